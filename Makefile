@@ -1,0 +1,69 @@
+# Bizerte-ERC build
+
+.PHONY: all lint test elab model h3 clean
+
+include tools/tools.mk
+
+BUILD ?= build
+TESTS ?=
+VARIANTS := train infer
+
+# Modules linted and elaborated on their own until the tops close over them
+UNIT_TOPS := $(shell sed -e 's/\#.*//' rtl/standalone.txt)
+
+all: lint test elab
+
+# Verilator -Wall and slang over every shipped build and standalone unit
+lint:
+	@echo "lint: verilator and slang"
+	@set -e; for variant in $(VARIANTS); do \
+	  if [ -f rtl/bzt_$${variant}_top.sv ]; then \
+	    echo "lint: bzt_$${variant}_top"; \
+	    verilator --lint-only -Wall -Irtl rtl/lint.vlt -f rtl/bzt_$${variant}.f --top-module bzt_$${variant}_top; \
+	    slang -q -Irtl -f rtl/bzt_$${variant}.f --top bzt_$${variant}_top; \
+	  fi; \
+	done
+	@set -e; for unit in $(UNIT_TOPS); do \
+	  echo "lint: $$unit"; \
+	  verilator --lint-only -Wall -Irtl rtl/lint.vlt -f rtl/bzt_train.f --top-module $$unit; \
+	  slang -q -Irtl -f rtl/bzt_train.f --top $$unit; \
+	done
+	@echo "lint: clean"
+
+# Self-checking unit and top-level tests
+test:
+	@SIM_CMD="$(SIM_CMD)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SIM_TOP_OPT="$(SIM_TOP_OPT)" \
+	  python3 dv/run_tests.py --build $(BUILD)/test $(TESTS)
+
+# Elaboration of both variants with the synthesis reader
+elab:
+	@set -e; for variant in $(VARIANTS); do \
+	  if [ -f rtl/bzt_$${variant}_top.sv ]; then \
+	    echo "elab: bzt_$${variant}_top"; \
+	    $(ELAB_CMD) --top bzt_$${variant}_top -Irtl $$(sed -e 's/\#.*//' -e '/^-/d' rtl/bzt_$${variant}.f); \
+	  fi; \
+	done
+	@set -e; for unit in $(UNIT_TOPS); do \
+	  echo "elab: $$unit"; \
+	  $(ELAB_CMD) --top $$unit -Irtl $$(sed -e 's/\#.*//' -e '/^-/d' rtl/bzt_train.f); \
+	done
+	@echo "elab: clean"
+
+# Murphi models of the row-state protocol and the slot pipeline, outside CI
+model:
+	@mkdir -p $(BUILD)/model
+	@set -e; for model in model/*.m; do \
+	  name=$$(basename $$model .m); \
+	  echo "model: $$name"; \
+	  rumur --output $(BUILD)/model/$$name.c $$model; \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+	  $(BUILD)/model/$$name; \
+	done
+	@echo "model: all passed"
+
+# Regenerate the H3 matrices
+h3:
+	python3 scripts/gen_h3.py rtl/bzt_h3.svh
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,110 @@
+#!/usr/bin/env python3
+"""Run the self-checking tests listed in dv/tests.txt."""
+import argparse
+import fnmatch
+import os
+import shlex
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+
+def read_list(path):
+    entries = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                entries.append(line.split())
+    return entries
+
+
+def run_one(test, build, sim, seed_opt, top_opt, timeout):
+    name, top, filelist, seeds = test["name"], test["top"], test["filelist"], test["seeds"]
+    results = []
+    for seed in seeds:
+        log_path = os.path.join(build, f"{name}.seed{seed}.log")
+        cmd = sim + ["-f", filelist] + test["extra"] + [top_opt, top, seed_opt, seed]
+        start = time.time()
+        try:
+            proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                  timeout=timeout, text=True)
+            output, code = proc.stdout, proc.returncode
+        except subprocess.TimeoutExpired as exc:
+            output = (exc.stdout or b"").decode() if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+            output += f"\nrun_tests: wall-clock limit of {timeout} s reached\n"
+            code = -1
+        with open(log_path, "w") as log:
+            log.write(" ".join(shlex.quote(part) for part in cmd) + "\n" + output)
+        # A test passes only if it exits 0 and prints its own PASS line
+        passed = code == 0 and f"{top}: PASS" in output
+        measures = [line for line in output.splitlines() if line.startswith("MEASURE")]
+        results.append((seed, passed, time.time() - start, log_path, measures))
+    return name, results
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/test")
+    parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.txt"))
+    parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) - 1))
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("patterns", nargs="*")
+    args = parser.parse_args()
+
+    sim = shlex.split(os.environ.get("SIM_CMD", ""))
+    if not sim:
+        print("run_tests: SIM_CMD is not set")
+        return 2
+    seed_opt = os.environ.get("SIM_SEED_OPT", "--seed")
+    top_opt = os.environ.get("SIM_TOP_OPT", "--top")
+    build = os.path.join(ROOT, args.build)
+    os.makedirs(build, exist_ok=True)
+
+    known = {entry[0] for entry in read_list(args.known)} if os.path.exists(args.known) else set()
+    tests = []
+    for entry in read_list(args.list):
+        name, top, filelist, seeds = entry[0], entry[1], entry[2], entry[3].split(",")
+        if args.patterns and not any(fnmatch.fnmatch(name, p) for p in args.patterns):
+            continue
+        tests.append({"name": name, "top": top, "filelist": filelist, "seeds": seeds,
+                      "extra": entry[4:]})
+    if not tests:
+        print("run_tests: no test matches")
+        return 2
+
+    print(f"run_tests: {len(tests)} tests on {args.jobs} jobs")
+    passed = failed = known_failed = 0
+    failures = []
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, t, build, sim, seed_opt, top_opt, args.timeout) for t in tests]
+        for future in futures:
+            name, results = future.result()
+            for seed, ok, seconds, log_path, measures in results:
+                for line in measures:
+                    print(f"  {name}: {line}")
+                if ok:
+                    passed += 1
+                    state = "pass" + (" (listed as a known failure)" if name in known else "")
+                elif name in known:
+                    known_failed += 1
+                    state = "known failure"
+                else:
+                    failed += 1
+                    failures.append(log_path)
+                    state = "FAIL"
+                print(f"  {name} seed {seed}: {state} ({seconds:.1f} s)", flush=True)
+    for path in failures:
+        print(f"run_tests: see {os.path.relpath(path, ROOT)}")
+    if known_failed:
+        print(f"run_tests: {known_failed} runs failed that are listed as known issues")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,9 @@
+`verilator_config
+
+// Package constants serve builds and units that do not all use each one
+lint_off -rule UNUSEDPARAM -file "*/bzt_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/bzt_h3.svh"
+
+// Assertions are disabled by the asynchronous reset, which Verilator counts
+// as a synchronous use of the net
+lint_off -rule SYNCASYNCNET
