@@ -1,0 +1,14 @@
+# Tool commands for the Makefile
+
+# Simulator: compile and run one test, exit status 1 on $error or a failed assertion
+SIM_CMD ?= poppy sim
+SIM_SEED_OPT ?= --seed
+SIM_TOP_OPT ?= --top
+
+# Elaboration check: latches, loops, undriven and multiply driven nets are refused
+ELAB_CMD ?= gatesyn lint --rules chip --no-latches --threads 4
+
+# Synthesis and layout, outside CI
+SYNTH_CMD ?= gatesyn
+PNR_EXE ?= /usr/local/bin/laypnr
+EQUIV_CMD ?= eqcheck
