@@ -12,3 +12,6 @@ ELAB_CMD ?= gatesyn lint --rules chip --no-latches --threads 4
 SYNTH_CMD ?= gatesyn
 PNR_EXE ?= /usr/local/bin/laypnr
 EQUIV_CMD ?= eqcheck
+
+# Simulator elaboration only, to tell a fault that does not build from a kill
+ELAB_SIM_CMD ?= poppy elab
