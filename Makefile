@@ -1,6 +1,6 @@
 # Bizerte-ERC build
 
-.PHONY: all lint test elab model h3 clean
+.PHONY: all lint test elab model mutants h3 clean
 
 include tools/tools.mk
 
@@ -34,6 +34,13 @@ lint:
 test:
 	@SIM_CMD="$(SIM_CMD)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SIM_TOP_OPT="$(SIM_TOP_OPT)" \
 	  python3 dv/run_tests.py --build $(BUILD)/test $(TESTS)
+
+# Deliberate one-line faults of the units listed, each against its own test
+MUTANT_UNITS ?= $(shell sed -e 's/\#.*//' dv/mutant_units.txt)
+
+mutants:
+	@SIM_CMD="$(SIM_CMD)" ELAB_SIM_CMD="$(ELAB_SIM_CMD)" SIM_SEED_OPT="$(SIM_SEED_OPT)" \
+	  SIM_TOP_OPT="$(SIM_TOP_OPT)" python3 scripts/mutants.py run $(MUTANT_UNITS)
 
 # Elaboration of both variants with the synthesis reader
 elab:
