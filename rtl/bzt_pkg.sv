@@ -316,6 +316,8 @@ package bzt_pkg;
     set_t      set;
     logic      has_way;
     way_t      way;
+    logic      victim_valid;
+    key_t      victim_key;
     logic      from_wb;
     wb_id_t    wb_id;
     logic      wait_write;
@@ -335,6 +337,8 @@ package bzt_pkg;
     set_t     set;
     logic     has_way;
     way_t     way;
+    logic     victim_valid;
+    key_t     victim_key;
     logic     admit;
     logic     changed;
     logic     fill_error;
@@ -461,14 +465,15 @@ package bzt_pkg;
     WB_SRC_MSHR    = 2'd1
   } wb_src_e;
 
-  // Allocation by tagpipe, charged to tenant
+  // Allocation by tagpipe, charged to tenant. wb_id is the entry offered on
+  // the free port, which wbuf must take.
   typedef struct packed {
     logic     valid;
     wb_src_e  src;
     tenant_t  tenant;
     key_t     key;
-    addr_t    addr;
     mshr_id_t mshr_id;
+    wb_id_t   wb_id;
   } wb_alloc_t;
 
   // Key probe at the slot, answered one cycle later
@@ -690,5 +695,138 @@ package bzt_pkg;
     end
     return hash;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // csr
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned ApbDataW = 32;
+  localparam int unsigned ApbStrbW = ApbDataW / 8;
+
+  // Maintenance places: one per tenant, then one for scope all
+  localparam int unsigned MaintPlaces = MaxTenants + 1;
+  localparam int unsigned MaintPlaceAll = MaxTenants;
+
+  // Corrected words reported in one cycle, 0 to 32
+  localparam int unsigned EccCountW = 6;
+
+  typedef struct packed {
+    logic   valid;
+    logic   all;
+    table_t table_id;
+  } poison_clear_t;
+
+  // ---------------------------------------------------------------------------
+  // tagpipe
+  // ---------------------------------------------------------------------------
+
+  // An MSHR is allocated from a write-back entry, which stops matching
+  typedef struct packed {
+    logic     valid;
+    wb_id_t   wb_id;
+    mshr_id_t mshr_id;
+  } wb_supersede_t;
+
+  // ---------------------------------------------------------------------------
+  // ingress
+  // ---------------------------------------------------------------------------
+
+  // MSHR reservation at issue (ingress to mshr)
+  typedef struct packed {
+    logic    valid;
+    tenant_t tenant;
+  } mshr_reserve_t;
+
+  // ---------------------------------------------------------------------------
+  // axim
+  // ---------------------------------------------------------------------------
+
+  // Tracker id whose W beats axim takes next, in AW order (axim to wbuf)
+  typedef struct packed {
+    logic    valid;
+    trk_id_t trk_id;
+  } write_next_t;
+
+  // ---------------------------------------------------------------------------
+  // sketch
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                                    epoch;
+    logic [SketchCountersPerWord-1:0][SketchCounterW-1:0] count;
+  } sketch_word_t;
+
+  // ---------------------------------------------------------------------------
+  // dataarr
+  // ---------------------------------------------------------------------------
+
+  // Row beat into a write-back entry. poison on the last beat covers the row.
+  typedef struct packed {
+    logic   valid;
+    wb_id_t wb_id;
+    beat_t  beat;
+    data_t  data;
+    logic   poison;
+  } wb_beat_t;
+
+  // Shared port a bank operation streams through
+  typedef enum logic [1:0] {
+    DA_PORT_EGRESS = 2'd0,
+    DA_PORT_WBUF   = 2'd1,
+    DA_PORT_FILL   = 2'd2
+  } da_port_e;
+
+  // One bank RAM access in the schedule
+  typedef enum logic [1:0] {
+    DA_CMD_READ_EGRESS = 2'd0,
+    DA_CMD_READ_WBUF   = 2'd1,
+    DA_CMD_WRITE_FILL  = 2'd2,
+    DA_CMD_WRITE_UPD   = 2'd3
+  } da_cmd_e;
+
+  // Hsiao (72,64) check matrix as the column of each data bit: the 56
+  // columns of weight three in increasing order, then the eight rotations of
+  // 8'h1F. Check bit r covers the data bits whose column has bit r set.
+  function automatic logic [WordW-1:0][EccW-1:0] secded_columns();
+    logic [WordW-1:0][EccW-1:0] columns;
+    int unsigned next;
+    columns = '0;
+    next = 0;
+    for (int unsigned value = 0; value < (1 << EccW); value++) begin
+      if ($countones(EccW'(value)) == 3) begin
+        columns[next] = EccW'(value);
+        next++;
+      end
+    end
+    for (int unsigned shift = 0; shift < EccW; shift++) begin
+      columns[next] = EccW'({8'h1F, 8'h1F} >> (EccW - shift));
+      next++;
+    end
+    return columns;
+  endfunction
+
+  localparam logic [WordW-1:0][EccW-1:0] SecdedColumns = secded_columns();
+
+  // ---------------------------------------------------------------------------
+  // mshr
+  // ---------------------------------------------------------------------------
+
+  // Fill buffer read by dataarr, data one cycle later
+  typedef struct packed {
+    logic     valid;
+    mshr_id_t mshr_id;
+    beat_t    beat;
+  } fill_rd_t;
+
+  // Fill buffer beat pushed into a write-back entry
+  typedef struct packed {
+    logic   valid;
+    wb_id_t wb_id;
+    beat_t  beat;
+    data_t  data;
+  } wb_copy_t;
+
+  // Cycles from an allocation within which its admission result arrives
+  localparam int unsigned AdmitWindow = 12;
 
 endpackage

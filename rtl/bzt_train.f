@@ -2,3 +2,9 @@
 rtl/bzt_pkg.sv
 rtl/bzt_ram_sp.sv
 rtl/bzt_quota.sv
+rtl/bzt_csr.sv
+rtl/bzt_keyhash.sv
+rtl/bzt_axim_queue.sv
+rtl/bzt_axim.sv
+rtl/bzt_sketch_bank.sv
+rtl/bzt_sketch.sv

@@ -1,0 +1,5 @@
+-Irtl
+rtl/bzt_pkg.sv
+rtl/bzt_csr.sv
+dv/unit/csr/tb_csr.sv
+dv/unit/csr/tb_csr_layout.sv

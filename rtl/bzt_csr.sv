@@ -1,0 +1,797 @@
+// Register file
+
+module bzt_csr
+  import bzt_pkg::*;
+#(
+    parameter int unsigned NumTenants = MaxTenants,
+    parameter int unsigned NumSets = MaxSets,
+    parameter int unsigned NumMshrs = MaxMshrs,
+    parameter int unsigned NumRespRows = MaxRespRows,
+    parameter bit Training = 1'b1,
+    parameter int unsigned NumErrSources = 6
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4 slave
+    input  logic                psel_i,
+    input  logic                penable_i,
+    input  logic                pwrite_i,
+    input  logic [ApbAddrW-1:0] paddr_i,
+    input  logic [ApbDataW-1:0] pwdata_i,
+    input  logic [ApbStrbW-1:0] pstrb_i,
+    input  logic [         2:0] pprot_i,
+    output logic                pready_o,
+    output logic [ApbDataW-1:0] prdata_o,
+    output logic                pslverr_o,
+
+    // Configuration
+    output descriptor_t [ NumTables-1:0] desc_o,
+    output tenant_cfg_t [NumTenants-1:0] tenant_cfg_o,
+
+    // Maintenance
+    output maint_cmd_t                      maint_cmd_o,
+    input  logic          [MaintPlaces-1:0] maint_busy_i,
+    input  logic                            maint_walk_i,
+    input  logic          [MaintPlaces-1:0] maint_done_i,
+    output poison_clear_t                   poison_clear_o,
+
+    // Events
+    input logic     [  NumCounters-1:0][NumTenants-1:0] ctr_inc_i,
+    input err_evt_t [NumErrSources-1:0]                 err_i,
+    input logic     [    EccCountW-1:0]                 ecc_corrected_i,
+
+    output logic irq_o
+);
+
+  `include "bzt_assert.svh"
+
+  localparam int unsigned CounterW = 32;
+  localparam int unsigned RefusedW = 8;
+  localparam int unsigned TenantRegW = $clog2(TenantStride);
+  localparam int unsigned TableRegW = $clog2(TableStride);
+  localparam int unsigned RegionWords = SketchWords / NumTenants;
+  localparam logic [CounterW-1:0] WbRowBytes = CounterW'(BeatsPerRow * DataW / 8);
+  localparam int unsigned ErrCountW = $clog2(NumErrSources + 1);
+
+  // Register layouts
+  typedef struct packed {
+    logic [7:0] rsp_rows;
+    logic [7:0] mshrs;
+    logic [7:0] log2_sets;
+    logic [3:0] tenants;
+    logic [2:0] reserved;
+    logic       training;
+  } config_reg_t;
+
+  typedef struct packed {
+    logic [29:0] reserved;
+    logic        maint_done;
+    logic        error;
+  } irq_reg_t;
+
+  typedef struct packed {
+    logic [12:0]  reserved2;
+    tenant_t      tenant;
+    logic [1:0]   reserved1;
+    table_t       table_id;
+    logic [3:0]   reserved0;
+    maint_scope_e scope;
+    maint_op_e    op;
+  } maint_cmd_reg_t;
+
+  typedef struct packed {
+    logic [7:0]             reserved1;
+    logic [RefusedW-1:0]    refused;
+    logic [5:0]             reserved0;
+    logic                   walk;
+    logic [MaintPlaces-1:0] busy;
+  } maint_status_reg_t;
+
+  typedef struct packed {
+    logic [22:0]            reserved;
+    logic [MaintPlaces-1:0] done;
+  } maint_done_reg_t;
+
+  typedef struct packed {
+    logic [9:0] reserved2;
+    table_t     table_id;
+    logic [4:0] reserved1;
+    tenant_t    tenant;
+    err_code_e  code;
+    logic [1:0] reserved0;
+    logic       overflow;
+    logic       valid;
+  } err_status_reg_t;
+
+  typedef struct packed {
+    logic [3:0] reserved;
+    row_t       row;
+  } err_row_reg_t;
+
+  typedef struct packed {
+    logic [22:0] reserved1;
+    logic        all;
+    logic [1:0]  reserved0;
+    table_t      table_id;
+  } poison_clear_reg_t;
+
+  typedef struct packed {
+    logic [15:0] reserved;
+    way_mask_t   way_mask;
+  } way_mask_reg_t;
+
+  typedef struct packed {
+    logic [27:0] reserved;
+    weight_t     weight;
+  } weight_reg_t;
+
+  typedef struct packed {
+    logic [15:0] reserved;
+    quota_t      cap;
+    quota_t      min;
+  } quota_reg_t;
+
+  typedef struct packed {
+    logic [11:0]            reserved1;
+    logic [SketchLog2W-1:0] log2_words;
+    logic [5:0]             reserved0;
+    sketch_word_idx_t       base;
+  } sketch_reg_t;
+
+  typedef struct packed {
+    logic [7:0]              reserved;
+    logic [AgingWindowW-1:0] window;
+  } aging_reg_t;
+
+  typedef struct packed {
+    logic [24:0] reserved1;
+    tenant_t     owner;
+    logic [1:0]  reserved0;
+    format_e     format;
+    logic        enable;
+  } table_ctrl_reg_t;
+
+  typedef struct packed {
+    logic [23:0] base;
+    logic [7:0]  reserved;
+  } table_base_lo_reg_t;
+
+  typedef struct packed {
+    logic [23:0] reserved;
+    logic [7:0]  base;
+  } table_base_hi_reg_t;
+
+  typedef struct packed {
+    logic [2:0] reserved;
+    row_count_t row_count;
+  } table_rows_reg_t;
+
+  // Places implemented in this build
+  function automatic logic [MaintPlaces-1:0] place_mask();
+    logic [MaintPlaces-1:0] mask;
+    mask = '0;
+    for (int place = 0; place < int'(MaxTenants); place++) begin
+      mask[place] = place < int'(NumTenants);
+    end
+    mask[MaintPlaceAll] = 1'b1;
+    return mask;
+  endfunction
+
+  localparam logic [MaintPlaces-1:0] PlaceMask = place_mask();
+
+  function automatic tenant_cfg_t tenant_reset(int unsigned tenant);
+    tenant_cfg_t cfg;
+    cfg.way_mask = '1;
+    cfg.weight = weight_t'(1);
+    cfg.mshr_quota.min = quota_t'(NumMshrs / (2 * NumTenants));
+    cfg.mshr_quota.cap = quota_t'(NumMshrs);
+    cfg.rsp_quota.min = quota_t'(NumRespRows / (2 * NumTenants));
+    cfg.rsp_quota.cap = quota_t'(NumRespRows);
+    cfg.wb_quota.min = quota_t'(1);
+    cfg.wb_quota.cap = quota_t'(NumWbEntries);
+    cfg.sketch_base = sketch_word_idx_t'(tenant * RegionWords);
+    cfg.sketch_log2_words = SketchLog2W'($clog2(RegionWords));
+    cfg.aging_window = '0;
+    return cfg;
+  endfunction
+
+  function automatic logic [CounterW-1:0] saturating_add(logic [CounterW-1:0] value,
+                                                         logic [CounterW-1:0] increment);
+    logic [CounterW:0] sum;
+    sum = {1'b0, value} + {1'b0, increment};
+    return sum[CounterW] ? '1 : sum[CounterW-1:0];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // APB phases
+  // ---------------------------------------------------------------------------
+
+  // Decide in the setup cycle and answer in the next, so every output is a
+  // register. A setup seen while in reset still completes one cycle late.
+  logic                access_q;
+  logic                sample;
+  logic                write_fire;
+  logic [ApbAddrW-1:0] addr;
+
+  assign sample = psel_i && !access_q;
+  assign write_fire = access_q && psel_i && penable_i && pwrite_i && !pslverr_o;
+  assign addr = {paddr_i[ApbAddrW-1:2], 2'b00};
+
+  // Protection is not checked
+  logic unused_prot;
+  assign unused_prot = ^pprot_i;
+
+  // ---------------------------------------------------------------------------
+  // Address decode
+  // ---------------------------------------------------------------------------
+
+  logic                   in_global;
+  logic                   in_tenant;
+  logic                   in_counter;
+  logic                   in_table;
+  logic    [ApbAddrW-1:0] tenant_rel;
+  logic    [ApbAddrW-1:0] counter_rel;
+  logic    [ApbAddrW-1:0] table_rel;
+  tenant_t                tenant_sel;
+  tenant_t                counter_tenant_sel;
+  table_t                 table_sel;
+  logic    [ApbAddrW-1:0] tenant_reg;
+  logic    [ApbAddrW-1:0] counter_reg;
+  logic    [ApbAddrW-1:0] table_reg;
+  logic                   tenant_hit;
+  logic                   counter_hit;
+
+  assign tenant_rel = addr - RegTenantBase;
+  assign counter_rel = addr - RegCounterBase;
+  assign table_rel = addr - RegTableBase;
+
+  assign in_global = addr < RegTenantBase;
+  assign in_tenant = (addr >= RegTenantBase) && (tenant_rel < ApbAddrW'(MaxTenants * TenantStride));
+  assign in_counter = (addr >= RegCounterBase) &&
+      (counter_rel < ApbAddrW'(MaxTenants * CounterStride));
+  assign in_table = (addr >= RegTableBase) && (table_rel < ApbAddrW'(NumTables * TableStride));
+
+  assign tenant_sel = tenant_rel[TenantRegW+:TenantW];
+  assign counter_tenant_sel = counter_rel[TenantRegW+:TenantW];
+  assign table_sel = table_rel[TableRegW+:TableW];
+  assign tenant_reg = ApbAddrW'(tenant_rel[TenantRegW-1:0]);
+  assign counter_reg = ApbAddrW'(counter_rel[TenantRegW-1:0]);
+  assign table_reg = ApbAddrW'(table_rel[TableRegW-1:0]);
+
+  assign tenant_hit = in_tenant && (32'(tenant_sel) < NumTenants);
+  assign counter_hit = in_counter && (32'(counter_tenant_sel) < NumTenants) &&
+      (counter_reg < ApbAddrW'(NumCounters * 4));
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+
+  descriptor_t    [  NumTables-1:0]                                desc_q;
+  descriptor_t    [  NumTables-1:0]                                desc_d;
+  tenant_cfg_t    [ NumTenants-1:0]                                tenant_q;
+  tenant_cfg_t    [ NumTenants-1:0]                                tenant_d;
+  logic           [ NumTenants-1:0][NumCounters-1:0][CounterW-1:0] counter_q;
+  logic           [ NumTenants-1:0][NumCounters-1:0][CounterW-1:0] counter_d;
+  logic           [            1:0]                                irq_status_q;
+  logic           [            1:0]                                irq_status_d;
+  logic           [            1:0]                                irq_enable_q;
+  logic           [            1:0]                                irq_enable_d;
+  logic           [MaintPlaces-1:0]                                maint_done_q;
+  logic           [MaintPlaces-1:0]                                maint_done_d;
+  logic           [   RefusedW-1:0]                                refused_q;
+  logic           [   RefusedW-1:0]                                refused_d;
+  logic           [            1:0][MaintPlaces-1:0]               claim_q;
+  logic           [            1:0][MaintPlaces-1:0]               claim_d;
+  maint_cmd_t                                                      maint_cmd_q;
+  maint_cmd_t                                                      maint_cmd_d;
+  poison_clear_t                                                   poison_clear_q;
+  poison_clear_t                                                   poison_clear_d;
+  err_evt_t                                                        err_log_q;
+  err_evt_t                                                        err_log_d;
+  logic                                                            err_overflow_q;
+  logic                                                            err_overflow_d;
+  logic           [   CounterW-1:0]                                err_count_q;
+  logic           [   CounterW-1:0]                                err_count_d;
+  logic           [   CounterW-1:0]                                ecc_count_q;
+  logic           [   CounterW-1:0]                                ecc_count_d;
+  logic                                                            irq_q;
+  logic                                                            irq_d;
+  logic                                                            access_d;
+  logic           [   ApbDataW-1:0]                                rdata_q;
+  logic           [   ApbDataW-1:0]                                rdata_d;
+  logic                                                            slverr_q;
+  logic                                                            slverr_d;
+  logic                                                            refuse_q;
+  logic                                                            refuse_d;
+
+  // ---------------------------------------------------------------------------
+  // Maintenance command check
+  // ---------------------------------------------------------------------------
+
+  maint_cmd_reg_t                                                  cmd_reg;
+  logic                                                            cmd_legal;
+  logic           [MaintPlaces-1:0]                                cmd_place;
+  tenant_t                                                         cmd_tenant;
+  logic           [MaintPlaces-1:0]                                place_busy;
+  logic                                                            cmd_refused;
+
+  assign cmd_reg = maint_cmd_reg_t'(pwdata_i);
+
+  // Find the place: the table's current owner, the tenant, or all
+  always_comb begin
+    cmd_place  = '0;
+    cmd_tenant = '0;
+    cmd_legal  = (cmd_reg.op == MAINT_FLUSH) || (cmd_reg.op == MAINT_INVALIDATE);
+    unique case (cmd_reg.scope)
+      SCOPE_TABLE: begin
+        cmd_tenant = desc_q[cmd_reg.table_id].owner;
+        cmd_legal &= 32'(cmd_tenant) < NumTenants;
+        cmd_place = MaintPlaces'(1) << cmd_tenant;
+      end
+      SCOPE_TENANT: begin
+        cmd_tenant = cmd_reg.tenant;
+        cmd_legal &= 32'(cmd_tenant) < NumTenants;
+        cmd_place = MaintPlaces'(1) << cmd_tenant;
+      end
+      SCOPE_ALL: cmd_place[MaintPlaceAll] = 1'b1;
+      default:   cmd_legal = 1'b0;
+    endcase
+  end
+
+  // Count a place as busy for two cycles after its command left, until
+  // maint shows it on maint_busy_i
+  assign place_busy  = (maint_busy_i | claim_q[0] | claim_q[1]) & PlaceMask;
+  assign cmd_refused = !cmd_legal || |(cmd_place & place_busy);
+
+  // ---------------------------------------------------------------------------
+  // Setup cycle: read data and errors
+  // ---------------------------------------------------------------------------
+
+  logic                             write_to_ro;
+  logic                             bad_strobe;
+  logic                             maint_write;
+  logic              [ApbDataW-1:0] read_global;
+  logic              [ApbDataW-1:0] read_tenant;
+  logic              [ApbDataW-1:0] read_table;
+  logic              [ApbDataW-1:0] read_data;
+  tenant_cfg_t                      tenant_view;
+  descriptor_t                      desc_view;
+  config_reg_t                      config_value;
+  maint_status_reg_t                maint_status_value;
+  err_status_reg_t                  err_status_value;
+  err_row_reg_t                     err_row_value;
+
+  always_comb begin
+    config_value = '0;
+    config_value.training = Training;
+    config_value.tenants = 4'(NumTenants);
+    config_value.log2_sets = 8'($clog2(NumSets));
+    config_value.mshrs = 8'(NumMshrs);
+    config_value.rsp_rows = 8'(NumRespRows);
+
+    maint_status_value = '0;
+    maint_status_value.busy = maint_busy_i & PlaceMask;
+    maint_status_value.walk = maint_walk_i;
+    maint_status_value.refused = refused_q;
+
+    err_status_value = '0;
+    err_status_value.valid = err_log_q.valid;
+    err_status_value.overflow = err_overflow_q;
+    err_status_value.code = err_log_q.code;
+    err_status_value.tenant = err_log_q.tenant;
+    err_status_value.table_id = err_log_q.key.table_id;
+
+    err_row_value = '0;
+    err_row_value.row = err_log_q.key.row;
+  end
+
+  // Read global registers
+  always_comb begin
+    read_global = '0;
+    unique case (addr)
+      RegId: read_global = BlockIdValue;
+      RegConfig: read_global = config_value;
+      RegIrqStatus: read_global = ApbDataW'(irq_status_q);
+      RegIrqEnable: read_global = ApbDataW'(irq_enable_q);
+      RegMaintStatus: read_global = maint_status_value;
+      RegMaintDone: read_global = ApbDataW'(maint_done_q);
+      RegErrStatus: read_global = err_status_value;
+      RegErrKey: read_global = err_row_value;
+      RegErrCount: read_global = err_count_q;
+      RegEccCorrected: read_global = ecc_count_q;
+      default: read_global = '0;
+    endcase
+  end
+
+  // Read tenant registers
+  always_comb begin
+    tenant_view = '0;
+    for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
+      if (tenant_sel == tenant_t'(tenant)) tenant_view = tenant_q[tenant];
+    end
+    read_tenant = '0;
+    unique case (tenant_reg)
+      RegTenantWayMask:
+      read_tenant = way_mask_reg_t'{reserved: '0, way_mask: tenant_view.way_mask};
+      RegTenantWeight: read_tenant = weight_reg_t'{reserved: '0, weight: tenant_view.weight};
+      RegTenantMshrQuota: begin
+        read_tenant = quota_reg_t'{
+            reserved: '0,
+            cap: tenant_view.mshr_quota.cap,
+            min: tenant_view.mshr_quota.min
+        };
+      end
+      RegTenantRspQuota: begin
+        read_tenant = quota_reg_t'{
+            reserved: '0,
+            cap: tenant_view.rsp_quota.cap,
+            min: tenant_view.rsp_quota.min
+        };
+      end
+      RegTenantWbQuota: begin
+        read_tenant = quota_reg_t'{
+            reserved: '0,
+            cap: tenant_view.wb_quota.cap,
+            min: tenant_view.wb_quota.min
+        };
+      end
+      RegTenantSketch: begin
+        read_tenant = sketch_reg_t'{
+            reserved1: '0,
+            log2_words: tenant_view.sketch_log2_words,
+            reserved0: '0,
+            base: tenant_view.sketch_base
+        };
+      end
+      RegTenantAging: begin
+        read_tenant = aging_reg_t'{reserved: '0, window: tenant_view.aging_window};
+      end
+      default: read_tenant = '0;
+    endcase
+  end
+
+  // Read table descriptors
+  always_comb begin
+    desc_view  = desc_q[table_sel];
+    read_table = '0;
+    unique case (table_reg)
+      RegTableCtrl: begin
+        read_table = table_ctrl_reg_t'{
+            reserved1: '0,
+            owner: desc_view.owner,
+            reserved0: '0,
+            format: desc_view.format,
+            enable: desc_view.enable
+        };
+      end
+      RegTableBaseLo: begin
+        read_table = table_base_lo_reg_t'{base: desc_view.base[23:0], reserved: '0};
+      end
+      RegTableBaseHi: begin
+        read_table = table_base_hi_reg_t'{reserved: '0, base: desc_view.base[31:24]};
+      end
+      RegTableRows: begin
+        read_table = table_rows_reg_t'{reserved: '0, row_count: desc_view.row_count};
+      end
+      default: read_table = '0;
+    endcase
+  end
+
+  // Select the region
+  always_comb begin
+    read_data = '0;
+    if (in_global) read_data = read_global;
+    else if (tenant_hit) read_data = read_tenant;
+    else if (counter_hit) begin
+      for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
+        for (int counter = 0; counter < int'(NumCounters); counter++) begin
+          if ((counter_tenant_sel == tenant_t'(tenant)) &&
+              (counter_reg == ApbAddrW'(counter * 4))) begin
+            read_data = counter_q[tenant][counter];
+          end
+        end
+      end
+    end else if (in_table) read_data = read_table;
+  end
+
+  // Refuse writes to read-only registers, partial strobes and busy places
+  assign write_to_ro = in_global && ((addr == RegId) || (addr == RegConfig) ||
+      (addr == RegMaintStatus) || (addr == RegErrStatus) || (addr == RegErrKey) ||
+      (addr == RegErrCount));
+  assign bad_strobe = pstrb_i != '1;
+  assign maint_write = in_global && (addr == RegMaintCmd);
+
+  assign access_d = sample;
+  assign rdata_d = (sample && !pwrite_i) ? read_data : '0;
+  assign refuse_d = sample && pwrite_i && !bad_strobe && maint_write && cmd_refused;
+  assign slverr_d = (sample && pwrite_i && (bad_strobe || write_to_ro)) || refuse_d;
+
+  assign pready_o = access_q;
+  assign prdata_o = rdata_q;
+  assign pslverr_o = slverr_q;
+
+  // ---------------------------------------------------------------------------
+  // Access cycle: writes and hardware updates
+  // ---------------------------------------------------------------------------
+
+  logic                               global_write;
+  logic                               err_clear;
+  logic               [          1:0] irq_set;
+  logic               [ErrCountW-1:0] err_events;
+  poison_clear_reg_t                  poison_reg;
+  irq_reg_t                           irq_reg;
+  way_mask_reg_t                      write_way_mask;
+  weight_reg_t                        write_weight;
+  quota_reg_t                         write_quota;
+  sketch_reg_t                        write_sketch;
+  aging_reg_t                         write_aging;
+  table_ctrl_reg_t                    write_table_ctrl;
+  table_base_lo_reg_t                 write_table_base_lo;
+  table_base_hi_reg_t                 write_table_base_hi;
+  table_rows_reg_t                    write_table_rows;
+  maint_done_reg_t                    write_maint_done;
+
+  assign global_write = write_fire && in_global;
+  assign err_clear = global_write && (addr == RegErrClear);
+  assign poison_reg = poison_clear_reg_t'(pwdata_i);
+
+  // View the write data in each layout
+  assign write_way_mask = pwdata_i;
+  assign write_weight = pwdata_i;
+  assign write_quota = pwdata_i;
+  assign write_sketch = pwdata_i;
+  assign write_aging = pwdata_i;
+  assign write_table_ctrl = pwdata_i;
+  assign write_table_base_lo = pwdata_i;
+  assign write_table_base_hi = pwdata_i;
+  assign write_table_rows = pwdata_i;
+  assign write_maint_done = pwdata_i;
+
+  // Reserved bits of written values are dropped
+  logic unused_reserved;
+  assign unused_reserved = ^{cmd_reg.reserved2, cmd_reg.reserved1, cmd_reg.reserved0,
+      poison_reg.reserved1, poison_reg.reserved0, irq_reg.reserved, write_way_mask.reserved,
+      write_weight.reserved, write_quota.reserved, write_sketch.reserved1,
+      write_sketch.reserved0, write_aging.reserved, write_table_ctrl.reserved1,
+      write_table_ctrl.reserved0, write_table_base_lo.reserved, write_table_base_hi.reserved,
+      write_table_rows.reserved, write_maint_done.reserved};
+  assign irq_reg = irq_reg_t'(pwdata_i);
+
+  // Write tenant registers
+  always_comb begin
+    tenant_d = tenant_q;
+    for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
+      if (write_fire && tenant_hit && (tenant_sel == tenant_t'(tenant))) begin
+        unique case (tenant_reg)
+          RegTenantWayMask: tenant_d[tenant].way_mask = write_way_mask.way_mask;
+          RegTenantWeight: begin
+            // Store weight 0 as 1, so issue and DRR never see a zero quantum
+            tenant_d[tenant].weight = write_weight.weight;
+            if (tenant_d[tenant].weight == '0) tenant_d[tenant].weight = weight_t'(1);
+          end
+          RegTenantMshrQuota: begin
+            tenant_d[tenant].mshr_quota.min = write_quota.min;
+            tenant_d[tenant].mshr_quota.cap = write_quota.cap;
+          end
+          RegTenantRspQuota: begin
+            tenant_d[tenant].rsp_quota.min = write_quota.min;
+            tenant_d[tenant].rsp_quota.cap = write_quota.cap;
+          end
+          RegTenantWbQuota: begin
+            tenant_d[tenant].wb_quota.min = write_quota.min;
+            tenant_d[tenant].wb_quota.cap = write_quota.cap;
+          end
+          RegTenantSketch: begin
+            tenant_d[tenant].sketch_base = write_sketch.base;
+            tenant_d[tenant].sketch_log2_words = write_sketch.log2_words;
+          end
+          RegTenantAging: tenant_d[tenant].aging_window = write_aging.window;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Write table descriptors
+  always_comb begin
+    desc_d = desc_q;
+    for (int table_index = 0; table_index < int'(NumTables); table_index++) begin
+      if (write_fire && in_table && (table_sel == table_t'(table_index))) begin
+        unique case (table_reg)
+          RegTableCtrl: begin
+            desc_d[table_index].enable = write_table_ctrl.enable;
+            desc_d[table_index].format = write_table_ctrl.format;
+            desc_d[table_index].owner  = write_table_ctrl.owner;
+          end
+          RegTableBaseLo: desc_d[table_index].base[23:0] = write_table_base_lo.base;
+          RegTableBaseHi: desc_d[table_index].base[31:24] = write_table_base_hi.base;
+          RegTableRows: desc_d[table_index].row_count = write_table_rows.row_count;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Count events; a write clears and the same cycle's event still counts
+  always_comb begin
+    for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
+      for (int counter = 0; counter < int'(NumCounters); counter++) begin
+        counter_d[tenant][counter] = counter_q[tenant][counter];
+        if (write_fire && counter_hit && (counter_tenant_sel == tenant_t'(tenant)) &&
+            (counter_reg == ApbAddrW'(counter * 4))) begin
+          counter_d[tenant][counter] = '0;
+        end
+        if (ctr_inc_i[counter][tenant]) begin
+          counter_d[tenant][counter] += (counter == int'(CTR_WB_ROW)) ? WbRowBytes : CounterW'(1);
+        end
+      end
+    end
+  end
+
+  // Log the first error after a clear, lowest source first
+  always_comb begin
+    err_log_d = err_log_q;
+    err_overflow_d = err_overflow_q;
+    err_count_d = err_count_q;
+    err_events = '0;
+    if (err_clear) begin
+      err_log_d = '0;
+      err_overflow_d = 1'b0;
+      err_count_d = '0;
+    end
+    for (int source = 0; source < int'(NumErrSources); source++) begin
+      if (err_i[source].valid) begin
+        err_events += ErrCountW'(1);
+        if (err_log_d.valid) err_overflow_d = 1'b1;
+        else err_log_d = err_i[source];
+      end
+    end
+    err_count_d = saturating_add(err_count_d, CounterW'(err_events));
+  end
+
+  // Count corrected words
+  always_comb begin
+    ecc_count_d = ecc_count_q;
+    if (global_write && (addr == RegEccCorrected)) ecc_count_d = '0;
+    ecc_count_d = saturating_add(ecc_count_d, CounterW'(ecc_corrected_i));
+  end
+
+  // Update interrupt and maintenance status
+  always_comb begin
+    irq_set = '0;
+    irq_set[1] = |(maint_done_i & PlaceMask);
+    for (int source = 0; source < int'(NumErrSources); source++) begin
+      irq_set[0] |= err_i[source].valid;
+    end
+  end
+
+  always_comb begin
+    irq_enable_d = irq_enable_q;
+    irq_status_d = irq_status_q;
+    maint_done_d = maint_done_q;
+    if (global_write && (addr == RegIrqEnable)) irq_enable_d = {irq_reg.maint_done, irq_reg.error};
+    if (global_write && (addr == RegIrqStatus)) begin
+      irq_status_d &= ~{irq_reg.maint_done, irq_reg.error};
+    end
+    if (global_write && (addr == RegMaintDone)) begin
+      maint_done_d &= ~write_maint_done.done;
+    end
+    irq_status_d |= irq_set;
+    maint_done_d |= maint_done_i & PlaceMask;
+    irq_d = |(irq_status_d & irq_enable_d);
+  end
+
+  // Issue maintenance and poison clear commands
+  always_comb begin
+    maint_cmd_d = '0;
+    claim_d = {claim_q[0], {MaintPlaces{1'b0}}};
+    refused_d = refused_q;
+    if (global_write && (addr == RegMaintCmd)) begin
+      maint_cmd_d.valid = 1'b1;
+      maint_cmd_d.op = cmd_reg.op;
+      maint_cmd_d.scope = cmd_reg.scope;
+      maint_cmd_d.table_id = (cmd_reg.scope == SCOPE_TABLE) ? cmd_reg.table_id : '0;
+      maint_cmd_d.tenant = cmd_tenant;
+      claim_d[0] = cmd_place;
+    end
+    if (access_q && psel_i && penable_i && refuse_q && (refused_q != '1)) begin
+      refused_d = refused_q + RefusedW'(1);
+    end
+
+    poison_clear_d = '0;
+    if (global_write && (addr == RegPoisonClear)) begin
+      poison_clear_d.valid = 1'b1;
+      poison_clear_d.all = poison_reg.all;
+      poison_clear_d.table_id = poison_reg.table_id;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_q <= 1'b0;
+      rdata_q  <= '0;
+      slverr_q <= 1'b0;
+      refuse_q <= 1'b0;
+      for (int table_index = 0; table_index < int'(NumTables); table_index++) begin
+        desc_q[table_index] <= '0;
+      end
+      for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
+        tenant_q[tenant] <= tenant_reset(tenant);
+      end
+      counter_q <= '0;
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      maint_done_q <= '0;
+      refused_q <= '0;
+      claim_q <= '0;
+      maint_cmd_q <= '0;
+      poison_clear_q <= '0;
+      err_log_q <= '0;
+      err_overflow_q <= 1'b0;
+      err_count_q <= '0;
+      ecc_count_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      access_q <= access_d;
+      rdata_q <= rdata_d;
+      slverr_q <= slverr_d;
+      refuse_q <= refuse_d;
+      desc_q <= desc_d;
+      tenant_q <= tenant_d;
+      counter_q <= counter_d;
+      irq_status_q <= irq_status_d;
+      irq_enable_q <= irq_enable_d;
+      maint_done_q <= maint_done_d;
+      refused_q <= refused_d;
+      claim_q <= claim_d;
+      maint_cmd_q <= maint_cmd_d;
+      poison_clear_q <= poison_clear_d;
+      err_log_q <= err_log_d;
+      err_overflow_q <= err_overflow_d;
+      err_count_q <= err_count_d;
+      ecc_count_q <= ecc_count_d;
+      irq_q <= irq_d;
+    end
+  end
+
+  assign desc_o = desc_q;
+  assign tenant_cfg_o = tenant_q;
+  assign maint_cmd_o = maint_cmd_q;
+  assign poison_clear_o = poison_clear_q;
+  assign irq_o = irq_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `BZT_ASSERT_INIT(TenantsInRange, (NumTenants > 0) && (NumTenants <= MaxTenants))
+  `BZT_ASSERT_INIT(SetsInRange, (NumSets > 1) && (NumSets <= MaxSets))
+  `BZT_ASSERT_INIT(ErrSourcesInRange, NumErrSources > 0)
+
+  // Check the manager's side of the handshake
+  `BZT_ASSERT(ApbSetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i)
+  `BZT_ASSERT(ApbStableInAccess, psel_i && !penable_i |=> $stable(paddr_i) && $stable(pwrite_i)
+                                 && $stable(pwdata_i) && $stable(pstrb_i))
+
+  // Check the slave's side
+  `BZT_ASSERT(ApbReadyInAccess, pready_o |-> psel_i && penable_i)
+  `BZT_ASSERT(ApbErrorWithReady, pslverr_o |-> pready_o)
+  `BZT_ASSERT(ApbReadDataIdle, !pready_o |-> prdata_o == '0)
+  `BZT_ASSERT(MaintCmdPulse, maint_cmd_o.valid |=> !maint_cmd_o.valid)
+  `BZT_ASSERT(
+      MaintCmdLegal,
+      maint_cmd_o.valid |-> (maint_cmd_o.op inside {MAINT_FLUSH, MAINT_INVALIDATE}) && (maint_cmd_o.scope inside {SCOPE_TABLE, SCOPE_TENANT, SCOPE_ALL}))
+  `BZT_ASSERT(PoisonClearPulse, poison_clear_o.valid |=> !poison_clear_o.valid)
+  for (genvar tenant = 0; tenant < NumTenants; tenant++) begin : g_weight_check
+    `BZT_ASSERT(WeightNotZero, tenant_q[tenant].weight != '0)
+  end
+  `BZT_ASSERT_KNOWN(KnownReady, pready_o)
+  `BZT_ASSERT_KNOWN(KnownIrq, irq_o)
+  `BZT_ASSERT_KNOWN(KnownMaintCmd, maint_cmd_o.valid)
+
+endmodule

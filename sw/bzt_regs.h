@@ -1,0 +1,191 @@
+/* Bizerte-ERC register map */
+
+#ifndef BZT_REGS_H
+#define BZT_REGS_H
+
+#include <stdint.h>
+
+/* Global registers */
+#define BZT_ID                0x000u
+#define BZT_CONFIG            0x004u
+#define BZT_IRQ_STATUS        0x008u
+#define BZT_IRQ_ENABLE        0x00Cu
+#define BZT_MAINT_CMD         0x010u
+#define BZT_MAINT_STATUS      0x014u
+#define BZT_MAINT_DONE        0x018u
+#define BZT_ERR_STATUS        0x020u
+#define BZT_ERR_ROW           0x024u
+#define BZT_ERR_COUNT         0x028u
+#define BZT_ERR_CLEAR         0x02Cu
+#define BZT_POISON_CLEAR      0x030u
+#define BZT_ECC_CORRECTED     0x034u
+
+/* Tenant registers, at BZT_TENANT_REG(tenant, offset) */
+#define BZT_TENANT_BASE       0x100u
+#define BZT_TENANT_STRIDE     0x20u
+#define BZT_TENANT_WAY_MASK   0x00u
+#define BZT_TENANT_WEIGHT     0x04u
+#define BZT_TENANT_MSHR_QUOTA 0x08u
+#define BZT_TENANT_RSP_QUOTA  0x0Cu
+#define BZT_TENANT_WB_QUOTA   0x10u
+#define BZT_TENANT_SKETCH     0x14u
+#define BZT_TENANT_AGING      0x18u
+#define BZT_TENANT_REG(tenant, offset) \
+  (BZT_TENANT_BASE + (uint32_t)(tenant) * BZT_TENANT_STRIDE + (offset))
+
+/* Per-tenant counters, at BZT_COUNTER_REG(tenant, offset) */
+#define BZT_COUNTER_BASE      0x200u
+#define BZT_COUNTER_STRIDE    0x20u
+#define BZT_CTR_HITS          0x00u
+#define BZT_CTR_MISSES        0x04u
+#define BZT_CTR_ADMITS        0x08u
+#define BZT_CTR_REJECTS       0x0Cu
+#define BZT_CTR_WB_BYTES      0x10u
+#define BZT_CTR_STALLS        0x14u
+#define BZT_CTR_DECERRS       0x18u
+#define BZT_COUNTER_REG(tenant, offset) \
+  (BZT_COUNTER_BASE + (uint32_t)(tenant) * BZT_COUNTER_STRIDE + (offset))
+
+/* Table descriptors, at BZT_TABLE_REG(table, offset) */
+#define BZT_TABLE_BASE        0x400u
+#define BZT_TABLE_STRIDE      0x10u
+#define BZT_TABLE_CTRL        0x0u
+#define BZT_TABLE_BASE_LO     0x4u
+#define BZT_TABLE_BASE_HI     0x8u
+#define BZT_TABLE_ROWS        0xCu
+#define BZT_TABLE_REG(table, offset) \
+  (BZT_TABLE_BASE + (uint32_t)(table) * BZT_TABLE_STRIDE + (offset))
+
+/* Field access: FIELD_SHIFT and FIELD_MASK, the mask in place */
+#define BZT_FIELD_GET(field, value) (((uint32_t)(value) & field##_MASK) >> field##_SHIFT)
+#define BZT_FIELD_PREP(field, value) (((uint32_t)(value) << field##_SHIFT) & field##_MASK)
+
+/* ID */
+#define BZT_ID_VALUE                0x425A4552u
+
+/* CONFIG */
+#define BZT_CONFIG_TRAINING_SHIFT   0
+#define BZT_CONFIG_TRAINING_MASK    0x00000001u
+#define BZT_CONFIG_TENANTS_SHIFT    4
+#define BZT_CONFIG_TENANTS_MASK     0x000000F0u
+#define BZT_CONFIG_LOG2_SETS_SHIFT  8
+#define BZT_CONFIG_LOG2_SETS_MASK   0x0000FF00u
+#define BZT_CONFIG_MSHRS_SHIFT      16
+#define BZT_CONFIG_MSHRS_MASK       0x00FF0000u
+#define BZT_CONFIG_RSP_ROWS_SHIFT   24
+#define BZT_CONFIG_RSP_ROWS_MASK    0xFF000000u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define BZT_IRQ_ERROR_SHIFT         0
+#define BZT_IRQ_ERROR_MASK          0x00000001u
+#define BZT_IRQ_MAINT_DONE_SHIFT    1
+#define BZT_IRQ_MAINT_DONE_MASK     0x00000002u
+
+/* MAINT_CMD */
+#define BZT_MAINT_CMD_OP_SHIFT      0
+#define BZT_MAINT_CMD_OP_MASK       0x00000003u
+#define BZT_MAINT_CMD_SCOPE_SHIFT   2
+#define BZT_MAINT_CMD_SCOPE_MASK    0x0000000Cu
+#define BZT_MAINT_CMD_TABLE_SHIFT   8
+#define BZT_MAINT_CMD_TABLE_MASK    0x00003F00u
+#define BZT_MAINT_CMD_TENANT_SHIFT  16
+#define BZT_MAINT_CMD_TENANT_MASK   0x00070000u
+
+#define BZT_MAINT_OP_FLUSH          1u
+#define BZT_MAINT_OP_INVALIDATE     2u
+#define BZT_MAINT_SCOPE_TABLE       0u
+#define BZT_MAINT_SCOPE_TENANT      1u
+#define BZT_MAINT_SCOPE_ALL         2u
+
+/* MAINT_STATUS */
+#define BZT_MAINT_STATUS_BUSY_SHIFT     0
+#define BZT_MAINT_STATUS_BUSY_MASK      0x000000FFu
+#define BZT_MAINT_STATUS_ALL_BUSY_SHIFT 8
+#define BZT_MAINT_STATUS_ALL_BUSY_MASK  0x00000100u
+#define BZT_MAINT_STATUS_WALK_SHIFT     9
+#define BZT_MAINT_STATUS_WALK_MASK      0x00000200u
+#define BZT_MAINT_STATUS_REFUSED_SHIFT  16
+#define BZT_MAINT_STATUS_REFUSED_MASK   0x00FF0000u
+
+/* MAINT_DONE */
+#define BZT_MAINT_DONE_TENANT_SHIFT 0
+#define BZT_MAINT_DONE_TENANT_MASK  0x000000FFu
+#define BZT_MAINT_DONE_ALL_SHIFT    8
+#define BZT_MAINT_DONE_ALL_MASK     0x00000100u
+
+/* ERR_STATUS and ERR_ROW */
+#define BZT_ERR_STATUS_VALID_SHIFT    0
+#define BZT_ERR_STATUS_VALID_MASK     0x00000001u
+#define BZT_ERR_STATUS_OVERFLOW_SHIFT 1
+#define BZT_ERR_STATUS_OVERFLOW_MASK  0x00000002u
+#define BZT_ERR_STATUS_CODE_SHIFT     4
+#define BZT_ERR_STATUS_CODE_MASK      0x000000F0u
+#define BZT_ERR_STATUS_TENANT_SHIFT   8
+#define BZT_ERR_STATUS_TENANT_MASK    0x00000700u
+#define BZT_ERR_STATUS_TABLE_SHIFT    16
+#define BZT_ERR_STATUS_TABLE_MASK     0x003F0000u
+#define BZT_ERR_ROW_ROW_SHIFT         0
+#define BZT_ERR_ROW_ROW_MASK          0x0FFFFFFFu
+
+/* Error codes in ERR_STATUS.CODE */
+#define BZT_ERR_ECC_UNCORRECTABLE   1u
+#define BZT_ERR_FILL                2u
+#define BZT_ERR_WRITE               3u
+#define BZT_ERR_WRITE_SUPPRESSED    4u
+#define BZT_ERR_NO_CREDIT           5u
+#define BZT_ERR_NO_PAY_CREDIT       6u
+#define BZT_ERR_POISON_FULL         7u
+
+/* POISON_CLEAR */
+#define BZT_POISON_CLEAR_TABLE_SHIFT 0
+#define BZT_POISON_CLEAR_TABLE_MASK  0x0000003Fu
+#define BZT_POISON_CLEAR_ALL_SHIFT   8
+#define BZT_POISON_CLEAR_ALL_MASK    0x00000100u
+
+/* TENANT_WAY_MASK */
+#define BZT_TENANT_WAY_MASK_MASK_SHIFT  0
+#define BZT_TENANT_WAY_MASK_MASK_MASK   0x0000FFFFu
+#define BZT_TENANT_WAY_MASK_RESET       0x0000FFFFu
+
+/* TENANT_WEIGHT */
+#define BZT_TENANT_WEIGHT_WEIGHT_SHIFT  0
+#define BZT_TENANT_WEIGHT_WEIGHT_MASK   0x0000000Fu
+#define BZT_TENANT_WEIGHT_RESET         0x00000001u
+
+/* TENANT_MSHR_QUOTA, TENANT_RSP_QUOTA and TENANT_WB_QUOTA */
+#define BZT_QUOTA_MIN_SHIFT         0
+#define BZT_QUOTA_MIN_MASK          0x000000FFu
+#define BZT_QUOTA_CAP_SHIFT         8
+#define BZT_QUOTA_CAP_MASK          0x0000FF00u
+#define BZT_TENANT_WB_QUOTA_RESET   0x00001001u
+
+/* TENANT_SKETCH */
+#define BZT_TENANT_SKETCH_BASE_SHIFT 0
+#define BZT_TENANT_SKETCH_BASE_MASK  0x000003FFu
+#define BZT_TENANT_SKETCH_LOG2_SHIFT 16
+#define BZT_TENANT_SKETCH_LOG2_MASK  0x000F0000u
+
+/* TENANT_AGING */
+#define BZT_TENANT_AGING_WINDOW_SHIFT 0
+#define BZT_TENANT_AGING_WINDOW_MASK  0x00FFFFFFu
+
+/* TABLE_CTRL */
+#define BZT_TABLE_CTRL_ENABLE_SHIFT 0
+#define BZT_TABLE_CTRL_ENABLE_MASK  0x00000001u
+#define BZT_TABLE_CTRL_FORMAT_SHIFT 1
+#define BZT_TABLE_CTRL_FORMAT_MASK  0x00000002u
+#define BZT_TABLE_CTRL_OWNER_SHIFT  4
+#define BZT_TABLE_CTRL_OWNER_MASK   0x00000070u
+
+#define BZT_FORMAT_FP32             0u
+#define BZT_FORMAT_BF16             1u
+
+/* TABLE_BASE_LO, TABLE_BASE_HI and TABLE_ROWS */
+#define BZT_TABLE_BASE_LO_ADDR_SHIFT 8
+#define BZT_TABLE_BASE_LO_ADDR_MASK  0xFFFFFF00u
+#define BZT_TABLE_BASE_HI_ADDR_SHIFT 0
+#define BZT_TABLE_BASE_HI_ADDR_MASK  0x000000FFu
+#define BZT_TABLE_ROWS_COUNT_SHIFT   0
+#define BZT_TABLE_ROWS_COUNT_MASK    0x1FFFFFFFu
+
+#endif /* BZT_REGS_H */
