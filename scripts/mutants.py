@@ -32,7 +32,7 @@ CONTROL_OPS = [
     (r"1'b1", "1'b0"), (r"1'b0", "1'b1"), (r"!(?!=)", ""),
 ]
 DATA_OPS = [
-    (r"(?<![+])\+(?![+:])", "-"), (r"(?<![-])-(?![->:])", "+"), (r"\^", "&"),
+    (r"(?<![+])\+(?![+:])", "-"), (r"(?<![-])-(?![->:]|\s*1\s*[:\]])", "+"), (r"\^", "&"),
     (r"<<", ">>"), (r">>", "<<"), (r"(?<![&])&(?![&])", "|"), (r"(?<![|])\|(?![|])", "&"),
     (r"1'b1", "1'b0"), (r"1'b0", "1'b1"),
 ]
@@ -54,6 +54,17 @@ def code_part(text):
     return text.split("//", 1)[0]
 
 
+def mutable_start(code):
+    """Offset of the condition or right-hand side that a fault may touch, or None."""
+    for keyword in ("if (", "case (", "while ("):
+        if keyword in code:
+            return code.index(keyword) + len(keyword)
+    for operator in (" <= ", " = "):
+        if operator in code:
+            return code.index(operator) + len(operator)
+    return None
+
+
 def candidates(unit, ops):
     lines = []
     for path in unit_files(unit):
@@ -61,11 +72,15 @@ def candidates(unit, ops):
         with open(os.path.join(ROOT, path)) as handle:
             for number, text in enumerate(handle, 1):
                 code = code_part(text)
-                if "BZT_ASSERT" in code or "BZT_COVER" in code:
+                # Lint sinks and assertions carry no function
+                if "BZT_ASSERT" in code or "BZT_COVER" in code or "unused" in code:
                     continue
                 if not code.strip() or SKIP.match(code):
                     continue
-                if any(re.search(pattern, code) for pattern, _ in ops):
+                start = mutable_start(code)
+                if start is None or code.lstrip().startswith("for "):
+                    continue
+                if any(re.search(pattern, code[start:]) for pattern, _ in ops):
                     lines.append(f"{path}:{number}")
     return lines
 
@@ -82,10 +97,11 @@ def shuf(items, count, seed):
 
 
 def apply_first(code, ops):
+    start = mutable_start(code)
     for pattern, replacement in ops:
-        match = re.search(pattern, code)
+        match = re.search(pattern, code[start:])
         if match:
-            return code[:match.start()] + replacement + code[match.end():]
+            return code[:start + match.start()] + replacement + code[start + match.end():]
     return None
 
 
