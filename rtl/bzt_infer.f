@@ -8,3 +8,8 @@ rtl/bzt_axim_queue.sv
 rtl/bzt_axim.sv
 rtl/bzt_sketch_bank.sv
 rtl/bzt_sketch.sv
+rtl/bzt_ingress_payload.sv
+rtl/bzt_ingress.sv
+rtl/bzt_egress_order.sv
+rtl/bzt_egress_fifo.sv
+rtl/bzt_egress.sv
