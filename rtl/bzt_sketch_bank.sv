@@ -299,6 +299,7 @@ module bzt_sketch_bank
   `BZT_ASSERT(KeyReadAfterWrite, key_rd_i |-> !wr_pending_q)
   `BZT_ASSERT(VictimReadAfterWrite, grant_vic |-> !wr_pending_q)
   `BZT_ASSERT(SweepStartIdle, sweep_start_i |-> (sweep_state_q == SW_IDLE))
+  `BZT_ASSERT(SweepIdleQuiet, (sweep_state_q == SW_IDLE) |-> !sweep_req)
   `BZT_ASSERT(SweepCheckOwnsData, (sweep_state_q == SW_CHECK) |-> (rd_owner_q == RD_SWEEP))
   `BZT_ASSERT(OneGrant, $onehot0({grant_key_rd, grant_key_wr, grant_vic, grant_sweep}))
   `BZT_ASSERT(SweepWordsNonZero, sweep_start_i |-> (sweep_words_i != '0))

@@ -341,7 +341,9 @@ module tb_axim;
       // Inference build keeps its write outputs low
       if (infer_awvalid || infer_wvalid || infer_bready || infer_write_ready ||
           infer_write_next.valid || infer_write_beat_ready || infer_write_resp.valid ||
-          (infer_ctr_wb_row != '0) || infer_arvalid || infer_fill_beat.valid) begin
+          (infer_ctr_wb_row != '0) || infer_arvalid || infer_fill_beat.valid ||
+          infer_wlast || (infer_wstrb != '0) || (infer_wdata != '0) || (infer_awid != '0) ||
+          (infer_awaddr != '0)) begin
         $error("inference build drives a write output or reads without a fill");
         errors++;
       end
