@@ -13,3 +13,9 @@ rtl/bzt_ingress.sv
 rtl/bzt_egress_order.sv
 rtl/bzt_egress_fifo.sv
 rtl/bzt_egress.sv
+rtl/bzt_secded_enc.sv
+rtl/bzt_secded_dec.sv
+rtl/bzt_dataarr_fifo.sv
+rtl/bzt_dataarr_bank.sv
+rtl/bzt_dataarr_egress.sv
+rtl/bzt_dataarr.sv

@@ -169,11 +169,12 @@ module bzt_ingress
   end
 
   // Open a slot at most every SlotCycles, giving maint every second slot
-  // while requests also wait
-  assign slot_open  = (timer_q == '0);
-  assign slot_start = slot_open && (any_eligible || maint_req_i || retire_pending_i);
+  // while requests also wait. A retirement or a walk step queues bank
+  // operations too, so no slot starts without bank room.
+  assign slot_open = (timer_q == '0);
+  assign slot_start = slot_open && bank_room_i && (any_eligible || maint_req_i || retire_pending_i);
   assign give_maint = maint_req_i && (!any_eligible || maint_turn_q);
-  assign issue      = slot_open && any_eligible && !give_maint;
+  assign issue = slot_open && any_eligible && !give_maint;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

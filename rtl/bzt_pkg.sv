@@ -727,6 +727,22 @@ package bzt_pkg;
     mshr_id_t mshr_id;
   } wb_supersede_t;
 
+  // Retirement decided at the slot and carried to its outputs
+  typedef struct packed {
+    logic     valid;
+    mshr_id_t mshr_id;
+    tenant_t  tenant;
+    key_t     key;
+    key_t     victim_key;
+    set_t     set;
+    way_t     way;
+    retire_e  outcome;
+    logic     victim_valid;
+    logic     victim_wb;
+    logic     wb_take;
+    wb_id_t   wb_id;
+  } tagpipe_ret_t;
+
   // ---------------------------------------------------------------------------
   // ingress
   // ---------------------------------------------------------------------------

@@ -2,6 +2,8 @@
 rtl/bzt_pkg.sv
 rtl/bzt_ram_sp.sv
 rtl/bzt_quota.sv
+rtl/bzt_gradacc_add.sv
+rtl/bzt_gradacc.sv
 rtl/bzt_csr.sv
 rtl/bzt_keyhash.sv
 rtl/bzt_axim_queue.sv
@@ -13,3 +15,9 @@ rtl/bzt_ingress.sv
 rtl/bzt_egress_order.sv
 rtl/bzt_egress_fifo.sv
 rtl/bzt_egress.sv
+rtl/bzt_secded_enc.sv
+rtl/bzt_secded_dec.sv
+rtl/bzt_dataarr_fifo.sv
+rtl/bzt_dataarr_bank.sv
+rtl/bzt_dataarr_egress.sv
+rtl/bzt_dataarr.sv

@@ -393,7 +393,7 @@ module tb_ingress;
       if (maint_req) maint_turn = 1'b1;
       last_slot = cycle;
       slots++;
-    end else if (slot_open && (maint_req || retire_pending)) begin
+    end else if (slot_open && bank_room && (maint_req || retire_pending)) begin
       if (maint_req && any_sure) begin
         check(maint_turn, "maint took a slot out of turn");
         contested_slots++;
@@ -896,6 +896,11 @@ module tb_ingress;
     maint_pct = 20;
     retire_pct = 10;
     run_random(10000);
+
+    // Offer retirements while requests are scarce, with bank room falling now and then
+    req_pct = 5;
+    retire_pct = 40;
+    run_random(4000);
     drain(4000);
 
     $display("tb_ingress: %0d checks, %0d slots (%0d maint, %0d retirement only, %0d contested)",

@@ -1,0 +1,5 @@
+-Irtl
+rtl/bzt_pkg.sv
+rtl/bzt_gradacc_add.sv
+rtl/bzt_gradacc.sv
+dv/unit/gradacc/tb_gradacc.sv
