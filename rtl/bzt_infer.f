@@ -19,3 +19,5 @@ rtl/bzt_dataarr_fifo.sv
 rtl/bzt_dataarr_bank.sv
 rtl/bzt_dataarr_egress.sv
 rtl/bzt_dataarr.sv
+rtl/bzt_tagpipe_victim.sv
+rtl/bzt_tagpipe.sv

@@ -80,7 +80,11 @@ module bzt_ram_sp #(
       end
     end
 
-    assign rdata_o = tile_rdata[row_sel_q][Width-1:0];
+    if (Rows > 1) begin : g_row_mux
+      assign rdata_o = tile_rdata[row_sel_q][Width-1:0];
+    end else begin : g_row_one
+      assign rdata_o = tile_rdata[0][Width-1:0];
+    end
 `endif
   end else begin : g_flops
     logic [Width-1:0] mem_q[Depth];
