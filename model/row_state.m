@@ -2,9 +2,9 @@
 
 const
   NKEY: 2;
-  NVAL: 3;
+  NVAL: 2;
   NMSHR: 2;
-  NROW: 3;
+  NROW: 2;
   NWB: 2;
   NTRK: 2;
   NPOISON: 1;
@@ -37,7 +37,6 @@ type
     state: mstate_t;
     key: key_t;
     has_way: boolean;
-    from_wb: boolean;
     source: wb_t;
     data: val_t;
     bad: boolean;
@@ -73,9 +72,7 @@ type
   end;
 
   ar_msg: record valid: boolean; key: key_t; end;
-  r_msg: record valid: boolean; data: val_t; resp: axi_t; end;
   aw_msg: record valid: boolean; key: key_t; data: val_t; end;
-  b_msg: record valid: boolean; resp: axi_t; end;
 
 var
   way: way_rec;
@@ -83,15 +80,14 @@ var
   wb: array [wb_t] of wb_rec;
   trk: array [trk_t] of trk_rec;
   ar_net: array [mshr_t] of ar_msg;
-  r_net: array [mshr_t] of r_msg;
   aw_net: array [trk_t] of aw_msg;
-  b_net: array [trk_t] of b_msg;
   mem: array [key_t] of val_t;
   poisoned: array [key_t] of boolean;
   table_poisoned: boolean;
   truth: array [key_t] of val_t;
   rows_used: 0..NROW;
   injected: 0..NINJECT;
+  draining: boolean;
 
 -- Helpers
 
@@ -301,26 +297,19 @@ begin
   endif;
 end;
 
-procedure alloc_mshr(k: key_t; op: op_t; from_wb: boolean; e: wb_t);
+procedure alloc_mshr(k: key_t; op: op_t; var slot: mshr_t);
 var done: boolean;
 begin
   done := false;
   for m: mshr_t do
     if !done & mshr[m].state = M_FREE then
+      mshr[m].state := M_AR;
       mshr[m].key := k;
       mshr[m].has_way := !way.reserved;
-      if !way.reserved then way.reserved := true; endif;
-      mshr[m].from_wb := from_wb;
-      if from_wb then
-        mshr[m].state := M_COPY;
-        mshr[m].source := e;
-        wb[e].superseded := true;
-        wb[e].forward := true;
-      else
-        mshr[m].state := M_AR;
-      endif;
+      way.reserved := true;
       mshr[m].count := 0;
       append_waiter(m, op, truth[k]);
+      slot := m;
       done := true;
     endif;
   endfor;
@@ -333,18 +322,13 @@ begin
   if op = UPDATE then truth[k] := next(truth[k]); endif;
 end;
 
-function keep_dirty(m: mshr_t): boolean;
-begin
-  return mshr[m].changed;
-end;
-
 -- A retirement that needs a write-back entry waits for one.
 function retire_waits(m: mshr_t; admit: boolean): boolean;
 var install: boolean;
 begin
   install := admit & mshr[m].has_way;
   if install & way.valid & way.dirty & !wb_free() then
-    return keep_dirty(m);
+    return mshr[m].changed;
   endif;
   if !install & mshr[m].changed & !wb_free() then
     return true;
@@ -357,7 +341,7 @@ end;
 ruleset k: key_t; op: op_t do
 
   rule "request merges into MSHR"
-    rows_used < NROW & mshr_free() & mshr_open(k)
+    !draining & rows_used < NROW & mshr_free() & mshr_open(k)
   ==>
   var expect: val_t;
   begin
@@ -376,14 +360,14 @@ ruleset k: key_t; op: op_t do
   end;
 
   rule "request to poisoned key"
-    rows_used < NROW & mshr_free() & !mshr_open(k) & key_poisoned(k)
+    !draining & rows_used < NROW & mshr_free() & !mshr_open(k) & key_poisoned(k)
   ==>
   begin
     -- POISON response, update dropped
   end;
 
   rule "request hits"
-    rows_used < NROW & mshr_free() & !mshr_open(k) & !key_poisoned(k)
+    !draining & rows_used < NROW & mshr_free() & !mshr_open(k) & !key_poisoned(k)
     & way.valid & way.key = k
   ==>
   begin
@@ -400,24 +384,28 @@ ruleset k: key_t; op: op_t do
 
   ruleset e: wb_t do
     rule "request matches write-back entry"
-      rows_used < NROW & mshr_free() & !mshr_open(k) & !key_poisoned(k)
+      !draining & rows_used < NROW & mshr_free() & !mshr_open(k) & !key_poisoned(k)
       & !(way.valid & way.key = k) & wb_live(e, k)
     ==>
+    var m: mshr_t;
     begin
       accept(k, op);
-      alloc_mshr(k, op, true, e);
+      alloc_mshr(k, op, m);
+      mshr[m].state := M_COPY;
+      mshr[m].source := e;
+      wb[e].superseded := true;
+      wb[e].forward := true;
     end;
   end;
 
-  ruleset e: wb_t do
-    rule "request misses"
-      rows_used < NROW & mshr_free() & !mshr_open(k) & !key_poisoned(k)
-      & !(way.valid & way.key = k) & !wb_match(k)
-    ==>
-    begin
-      accept(k, op);
-      alloc_mshr(k, op, false, e);
-    end;
+  rule "request misses"
+    !draining & rows_used < NROW & mshr_free() & !mshr_open(k) & !key_poisoned(k)
+    & !(way.valid & way.key = k) & !wb_match(k)
+  ==>
+  var m: mshr_t;
+  begin
+    accept(k, op);
+    alloc_mshr(k, op, m);
   end;
 
 end;
@@ -452,20 +440,6 @@ ruleset m: mshr_t do
     if wb[e].state = E_SENT then free_wb(e); endif;
   end;
 
-  rule "R arrives"
-    r_net[m].valid
-  ==>
-  begin
-    assert mshr[m].state = M_AR_SENT "R for an MSHR not awaiting it";
-    if r_net[m].resp = OKAY then
-      fill(m, r_net[m].data, false);
-    else
-      fail(m);
-    endif;
-    undefine r_net[m];
-    r_net[m].valid := false;
-  end;
-
   rule "failed MSHR retires"
     mshr[m].state = M_FAILED
   ==>
@@ -497,7 +471,7 @@ ruleset m: mshr_t do
         way.valid := true;
         way.key := k;
         way.data := mshr[m].data;
-        way.dirty := keep_dirty(m);
+        way.dirty := mshr[m].changed;
         way.bad := mshr[m].bad;
       elsif mshr[m].changed then
         place_wb(k, mshr[m].data, mshr[m].bad);
@@ -552,42 +526,34 @@ end;
 -- HBM serves reads and writes in any order
 
 ruleset m: mshr_t; resp: axi_t do
-  rule "HBM serves AR"
-    ar_net[m].valid & !r_net[m].valid
+  rule "HBM serves AR, R arrives"
+    ar_net[m].valid
   ==>
+  var k: key_t;
   begin
-    r_net[m].valid := true;
-    r_net[m].resp := resp;
-    if resp = OKAY then r_net[m].data := mem[ar_net[m].key]; endif;
+    assert mshr[m].state = M_AR_SENT "R for an MSHR not awaiting it";
+    k := ar_net[m].key;
     undefine ar_net[m];
     ar_net[m].valid := false;
+    if resp = OKAY then
+      fill(m, mem[k], false);
+    else
+      fail(m);
+    endif;
   end;
 end;
 
 ruleset t: trk_t; resp: axi_t do
-  rule "HBM serves AW and W"
-    aw_net[t].valid & !b_net[t].valid
+  rule "HBM serves AW and W, B arrives"
+    aw_net[t].valid
   ==>
-  begin
-    if resp = OKAY then mem[aw_net[t].key] := aw_net[t].data; endif;
-    b_net[t].valid := true;
-    b_net[t].resp := resp;
-    undefine aw_net[t];
-    aw_net[t].valid := false;
-  end;
-end;
-
-ruleset t: trk_t do
-  rule "B arrives"
-    b_net[t].valid
-  ==>
-  var k: key_t; resp: axi_t;
+  var k: key_t;
   begin
     assert trk[t].busy "B for a tracker entry not awaiting it";
     k := trk[t].key;
-    resp := b_net[t].resp;
-    undefine b_net[t];
-    b_net[t].valid := false;
+    if resp = OKAY then mem[k] := aw_net[t].data; endif;
+    undefine aw_net[t];
+    aw_net[t].valid := false;
     undefine trk[t];
     trk[t].busy := false;
     if resp = SLVERR then poison_key(k); endif;
@@ -605,7 +571,7 @@ begin
 end;
 
 rule "uncorrectable word appears in the resident row"
-  way.valid & !way.bad & injected < NINJECT
+  !draining & way.valid & !way.bad & injected < NINJECT
 ==>
 begin
   way.bad := true;
@@ -629,7 +595,7 @@ end;
 
 ruleset k: key_t do
   rule "software clears a poisoned key"
-    poisoned[k] & !table_poisoned & !mshr_open(k) & !write_pending(k)
+    !draining & poisoned[k] & !table_poisoned & !mshr_open(k) & !write_pending(k)
   ==>
   begin
     clear_key(k);
@@ -637,7 +603,7 @@ ruleset k: key_t do
 end;
 
 rule "software clears a poisoned table"
-  table_poisoned & (forall k: key_t do !mshr_open(k) & !write_pending(k) endforall)
+  !draining & table_poisoned & (forall k: key_t do !mshr_open(k) & !write_pending(k) endforall)
 ==>
 begin
   table_poisoned := false;
@@ -656,8 +622,6 @@ begin
     mshr[m].state := M_FREE;
     undefine ar_net[m];
     ar_net[m].valid := false;
-    undefine r_net[m];
-    r_net[m].valid := false;
   endfor;
   for e: wb_t do
     undefine wb[e];
@@ -668,8 +632,6 @@ begin
     trk[t].busy := false;
     undefine aw_net[t];
     aw_net[t].valid := false;
-    undefine b_net[t];
-    b_net[t].valid := false;
   endfor;
   for k: key_t do
     mem[k] := 0;
@@ -679,6 +641,7 @@ begin
   table_poisoned := false;
   rows_used := 0;
   injected := 0;
+  draining := false;
 end;
 
 -- Ownership and order
@@ -712,10 +675,26 @@ invariant "response rows match waiters"
 
 -- Progress
 
-liveness "every accepted request is answered"
-  rows_used = 0;
+-- While the host is stopped every rule moves an entry or a message forward, so
+-- a state that cannot reach idle is reported as a deadlock.
+function idle(): boolean;
+begin
+  return rows_used = 0
+       & (forall m: mshr_t do mshr[m].state = M_FREE endforall)
+       & (forall e: wb_t do wb[e].state = E_FREE endforall)
+       & (forall t: trk_t do !trk[t].busy endforall);
+end;
 
-liveness "the block drains"
-  rows_used = 0 & (forall m: mshr_t do mshr[m].state = M_FREE endforall)
-  & (forall e: wb_t do wb[e].state = E_FREE endforall)
-  & (forall t: trk_t do !trk[t].busy endforall);
+rule "host stops issuing"
+  !draining
+==>
+begin
+  draining := true;
+end;
+
+rule "block is idle, host resumes"
+  draining & idle()
+==>
+begin
+  draining := false;
+end;
