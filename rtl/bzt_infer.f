@@ -21,3 +21,7 @@ rtl/bzt_dataarr_egress.sv
 rtl/bzt_dataarr.sv
 rtl/bzt_tagpipe_victim.sv
 rtl/bzt_tagpipe.sv
+rtl/bzt_mshr_rr.sv
+rtl/bzt_mshr_buffer.sv
+rtl/bzt_mshr_replay.sv
+rtl/bzt_mshr.sv

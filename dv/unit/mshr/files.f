@@ -1,0 +1,10 @@
+-Irtl
+rtl/bzt_pkg.sv
+rtl/bzt_ram_sp.sv
+rtl/bzt_quota.sv
+rtl/bzt_mshr_rr.sv
+rtl/bzt_mshr_buffer.sv
+rtl/bzt_mshr_replay.sv
+rtl/bzt_mshr.sv
+dv/unit/mshr/tb_mshr.sv
+dv/unit/mshr/tb_mshr_infer.sv

@@ -1,0 +1,802 @@
+// Miss status holding registers
+
+module bzt_mshr
+  import bzt_pkg::*;
+#(
+    parameter int unsigned NumTenants = MaxTenants,
+    parameter int unsigned NumMshrs = MaxMshrs,
+    parameter int unsigned NumRespRows = MaxRespRows,
+    parameter bit Training = 1'b1
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  tenant_cfg_t   [NumTenants-1:0] tenant_cfg_i,
+    input  mshr_reserve_t                  reserve_i,
+    output logic          [NumTenants-1:0] can_take_o,
+    input  slot_t                          slot_i,
+    output mshr_match_t                    match_o,
+    output mshr_id_t                       free_id_o,
+    input  mshr_cmd_t                      cmd_i,
+    output retire_t                        retire_o,
+    output logic                           retire_pending_o,
+    input  retire_ack_t                    retire_ack_i,
+    input  logic          [NumTenants-1:0] wb_free_i,
+    output effect_t       [           1:0] effect_o,
+    input  admit_t                         admit_i,
+    output fill_req_t                      fill_req_o,
+    input  logic                           fill_ready_i,
+    input  fill_beat_t                     fill_beat_i,
+    input  fwd_beat_t                      fwd_beat_i,
+    input  write_done_t                    write_done_i,
+    output rsp_beat_t                      rsp_beat_o,
+    input  logic                           rsp_beat_ready_i,
+    output pay_rd_t                        pay_rd_o,
+    input  logic                           pay_rd_ready_i,
+    input  data_t                          pay_data_i,
+    output acc_in_t                        acc_o,
+    input  logic                           acc_ready_i,
+    input  acc_out_t                       acc_i,
+    output rsp_done_t                      done_o,
+    output err_evt_t                       err_o,
+    output logic          [  NumMshrs-1:0] fill_final_o,
+    input  fill_rd_t                       fill_rd_i,
+    output data_t                          fill_data_o,
+    output wb_copy_t                       wb_copy_o
+);
+
+  `include "bzt_assert.svh"
+
+  localparam int unsigned IdW = (NumMshrs > 1) ? $clog2(NumMshrs) : 1;
+  localparam int unsigned TenantIdxW = (NumTenants > 1) ? $clog2(NumTenants) : 1;
+  localparam int unsigned RowIdxW = (NumRespRows > 1) ? $clog2(NumRespRows) : 1;
+  localparam int unsigned CountW = RidW + 1;
+  localparam int unsigned HistoryDepth = 3;
+  localparam int unsigned PoolSlots = 8;
+  localparam int unsigned PoolCountW = $clog2(PoolSlots + 1);
+
+  // ---------------------------------------------------------------------------
+  // Entry table
+  // ---------------------------------------------------------------------------
+
+  logic [NumMshrs-1:0] valid_q, valid_d;
+  logic [NumMshrs-1:0] open_q, open_d;
+  key_t    [NumMshrs-1:0] key_q;
+  tenant_t [NumMshrs-1:0] tenant_q;
+  addr_t   [NumMshrs-1:0] addr_q;
+  format_e [NumMshrs-1:0] format_q;
+  set_t    [NumMshrs-1:0] set_q;
+  logic    [NumMshrs-1:0] has_way_q;
+  way_t    [NumMshrs-1:0] way_q;
+  logic    [NumMshrs-1:0] victim_valid_q;
+  key_t    [NumMshrs-1:0] victim_key_q;
+  logic    [NumMshrs-1:0] from_wb_q;
+  trk_id_t [NumMshrs-1:0] trk_q;
+  logic [NumMshrs-1:0] wait_q, wait_d;
+  logic [NumMshrs-1:0] ar_q, ar_d;
+  logic [NumMshrs-1:0] error_q, error_d;
+  logic [NumMshrs-1:0][NumBanks-1:0] settled_q, settled_d;
+  logic [NumMshrs-1:0] admit_seen_q, admit_seen_d;
+  logic [NumMshrs-1:0] admit_q, admit_d;
+  logic [NumMshrs-1:0] window_q, window_d;
+  logic [NumMshrs-1:0] changed_q, changed_d;
+  logic [NumMshrs-1:0][1:0][CountW-1:0] count_q, count_d;
+  logic [NumMshrs-1:0] err_pending_q, err_pending_d;
+  logic [NumMshrs-1:0] retired_q, retired_d;
+  retire_e [NumMshrs-1:0] outcome_q, outcome_d;
+  wb_id_t [NumMshrs-1:0] wb_dest_q, wb_dest_d;
+  logic [NumMshrs-1:0][NumBanks-1:0] read_mask_q, read_mask_d;
+  logic [NumMshrs-1:0] copy_wait_q, copy_wait_d;
+  logic [NumMshrs-1:0] copy_done_q, copy_done_d;
+
+  logic [NumMshrs-1:0] fill_done;
+  logic [NumMshrs-1:0] busy;
+  logic [NumMshrs-1:0] final_row;
+
+  // ---------------------------------------------------------------------------
+  // Commands at the decision
+  // ---------------------------------------------------------------------------
+
+  logic                free_valid_q;
+  logic [     IdW-1:0] free_id_q;
+  logic                alloc;
+  logic                merge;
+  logic                release_cmd;
+  logic [     IdW-1:0] merge_id;
+  logic                cmd_update;
+
+  assign alloc       = cmd_i.valid && (cmd_i.cmd == MSHR_CMD_ALLOC);
+  assign merge       = cmd_i.valid && (cmd_i.cmd == MSHR_CMD_MERGE);
+  assign release_cmd = cmd_i.valid && (cmd_i.cmd == MSHR_CMD_RELEASE);
+  assign merge_id    = IdW'(cmd_i.mshr_id);
+  assign cmd_update  = Training && (cmd_i.opcode == OP_UPDATE);
+
+  // Write completions from the slot cycle on may precede the allocation
+  // that waits for them, so keep the last three
+  logic    [HistoryDepth-1:0] history_valid_q;
+  trk_id_t [HistoryDepth-1:0] history_trk_q;
+  logic    [HistoryDepth-1:0] history_error_q;
+  logic                       early_done;
+  logic                       early_error;
+
+  always_comb begin
+    early_done  = write_done_i.valid && (write_done_i.trk_id == cmd_i.wait_trk);
+    early_error = early_done && write_done_i.error;
+    for (int age = 0; age < HistoryDepth; age++) begin
+      if (history_valid_q[age] && (history_trk_q[age] == cmd_i.wait_trk)) begin
+        early_done  = 1'b1;
+        early_error = early_error || history_error_q[age];
+      end
+    end
+    early_done  = early_done && cmd_i.wait_write;
+    early_error = early_error && cmd_i.wait_write;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_valid_q <= '0;
+      history_trk_q   <= '0;
+      history_error_q <= '0;
+    end else begin
+      history_valid_q <= {history_valid_q[HistoryDepth-2:0], write_done_i.valid};
+      history_trk_q   <= {history_trk_q[HistoryDepth-2:0], write_done_i.trk_id};
+      history_error_q <= {history_error_q[HistoryDepth-2:0], write_done_i.error};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Key match at the slot, closed to the entry retired in the same slot
+  // ---------------------------------------------------------------------------
+
+  logic                       taken;
+  logic        [     IdW-1:0] taken_id;
+  logic        [NumMshrs-1:0] cam_hit;
+  logic        [     IdW-1:0] cam_id;
+  mshr_match_t                match_q;
+  retire_t                    retire_q;
+
+  assign taken    = slot_i.valid && retire_q.valid;
+  assign taken_id = IdW'(retire_q.mshr_id);
+
+  always_comb begin
+    cam_id = '0;
+    for (int entry = 0; entry < NumMshrs; entry++) begin
+      cam_hit[entry] = valid_q[entry] && open_q[entry] && (key_q[entry] == slot_i.issue.key) &&
+                       !(taken && (taken_id == IdW'(entry)));
+      if (cam_hit[entry]) cam_id = cam_id | IdW'(entry);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_q <= '0;
+    end else begin
+      match_q.hit     <= slot_i.valid && slot_i.req_valid && (cam_hit != '0);
+      match_q.mshr_id <= mshr_id_t'(cam_id);
+    end
+  end
+
+  assign match_o = match_q;
+
+  // ---------------------------------------------------------------------------
+  // Fill requests to axim
+  // ---------------------------------------------------------------------------
+
+  fill_req_t           fill_req_q;
+  logic      [IdW-1:0] fill_start_q;
+  logic                fill_load;
+  logic                fill_pick_valid;
+  logic      [IdW-1:0] fill_pick;
+
+  assign fill_load = !fill_req_q.valid || fill_ready_i;
+
+  bzt_mshr_rr #(
+      .Width(NumMshrs)
+  ) u_fill_rr (
+      .req_i  (valid_q & ar_q & ~wait_q & ~error_q),
+      .start_i(fill_start_q),
+      .valid_o(fill_pick_valid),
+      .index_o(fill_pick)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_req_q   <= '0;
+      fill_start_q <= '0;
+    end else if (fill_load) begin
+      fill_req_q <= '{
+          valid: fill_pick_valid,
+          mshr_id: mshr_id_t'(fill_pick),
+          tenant: tenant_q[fill_pick],
+          addr: addr_q[fill_pick]
+      };
+      if (fill_pick_valid) fill_start_q <= fill_pick + 1'b1;
+    end
+  end
+
+  assign fill_req_o = fill_req_q;
+
+  // ---------------------------------------------------------------------------
+  // Admission window: no entry retires without its result or frees before
+  // the window ends, so a late result can never reach a later occupant
+  // ---------------------------------------------------------------------------
+
+  logic [AdmitWindow-1:0]          window_valid_q;
+  logic [AdmitWindow-1:0][IdW-1:0] window_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_valid_q <= '0;
+      window_id_q    <= '0;
+    end else begin
+      window_valid_q <= {window_valid_q[AdmitWindow-2:0], alloc};
+      window_id_q    <= {window_id_q[AdmitWindow-2:0], free_id_q};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Retirement offer
+  // ---------------------------------------------------------------------------
+
+  logic [NumMshrs-1:0] changed_now;
+  logic [NumMshrs-1:0] retire_ready;
+  logic [     IdW-1:0] retire_start_q;
+  logic                retire_pick_valid;
+  logic [     IdW-1:0] retire_pick;
+
+  always_comb begin
+    for (int entry = 0; entry < NumMshrs; entry++) begin
+      changed_now[entry] = changed_q[entry] || (merge && cmd_update && (merge_id == IdW'(entry)));
+      retire_ready[entry] = valid_q[entry] && open_q[entry] && fill_done[entry] &&
+                            (admit_seen_q[entry] || window_q[entry]) &&
+                            (!changed_now[entry] || error_q[entry] ||
+                             wb_free_i[TenantIdxW'(tenant_q[entry])]) &&
+                            !(taken && (taken_id == IdW'(entry)));
+    end
+  end
+
+  bzt_mshr_rr #(
+      .Width(NumMshrs)
+  ) u_retire_rr (
+      .req_i  (retire_ready),
+      .start_i(retire_start_q),
+      .valid_o(retire_pick_valid),
+      .index_o(retire_pick)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_q       <= '0;
+      retire_start_q <= '0;
+    end else begin
+      retire_q <= '{
+          valid: retire_pick_valid,
+          mshr_id: mshr_id_t'(retire_pick),
+          tenant: tenant_q[retire_pick],
+          key: key_q[retire_pick],
+          addr: addr_q[retire_pick],
+          set: set_q[retire_pick],
+          has_way: has_way_q[retire_pick],
+          way: way_q[retire_pick],
+          victim_valid: victim_valid_q[retire_pick],
+          victim_key: victim_key_q[retire_pick],
+          admit: admit_q[retire_pick],
+          changed: changed_now[retire_pick] && !error_q[retire_pick],
+          fill_error: error_q[retire_pick]
+      };
+      if (taken) retire_start_q <= taken_id + 1'b1;
+    end
+  end
+
+  assign retire_o         = retire_q;
+  assign retire_pending_o = retire_q.valid;
+
+  // ---------------------------------------------------------------------------
+  // Effects at the retirement ack
+  // ---------------------------------------------------------------------------
+
+  effect_t [1:0] effect_q;
+  logic [IdW-1:0] ack_id;
+
+  assign ack_id = IdW'(retire_ack_i.mshr_id);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      effect_q <= '0;
+    end else begin
+      for (int epoch = 0; epoch < 2; epoch++) begin
+        effect_q[epoch] <= '{
+            valid: retire_ack_i.valid && (count_q[ack_id][epoch] != '0),
+            tenant: tenant_q[ack_id],
+            epoch: epoch[0],
+            count: count_q[ack_id][epoch]
+        };
+      end
+    end
+  end
+
+  assign effect_o = effect_q;
+
+  // ---------------------------------------------------------------------------
+  // Fill error events, one a cycle
+  // ---------------------------------------------------------------------------
+
+  err_evt_t           err_q;
+  logic               err_pick_valid;
+  logic     [IdW-1:0] err_pick;
+
+  bzt_mshr_rr #(
+      .Width(NumMshrs)
+  ) u_err_pick (
+      .req_i  (err_pending_q),
+      .start_i('0),
+      .valid_o(err_pick_valid),
+      .index_o(err_pick)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q <= '{
+          valid: err_pick_valid,
+          code: ERR_FILL,
+          tenant: tenant_q[err_pick],
+          key: key_q[err_pick]
+      };
+    end
+  end
+
+  assign err_o = err_q;
+
+  // ---------------------------------------------------------------------------
+  // Copy-out and freeing
+  // ---------------------------------------------------------------------------
+
+  logic                    copy_idle;
+  logic                    copy_start;
+  logic     [     IdW-1:0] copy_pick;
+  logic                    copy_done;
+  mshr_id_t                copy_done_id;
+  logic     [NumMshrs-1:0] free_ready;
+  logic                    free_now;
+  logic     [     IdW-1:0] free_pick;
+
+  logic                    copy_any;
+
+  bzt_mshr_rr #(
+      .Width(NumMshrs)
+  ) u_copy_pick (
+      .req_i  (copy_wait_q & final_row),
+      .start_i('0),
+      .valid_o(copy_any),
+      .index_o(copy_pick)
+  );
+
+  bzt_mshr_rr #(
+      .Width(NumMshrs)
+  ) u_free_pick (
+      .req_i  (free_ready),
+      .start_i('0),
+      .valid_o(free_now),
+      .index_o(free_pick)
+  );
+
+  assign copy_start = copy_idle && copy_any;
+
+  always_comb begin
+    for (int entry = 0; entry < NumMshrs; entry++) begin
+      fill_done[entry] = settled_q[entry] == '1;
+      final_row[entry] = valid_q[entry] && fill_done[entry] && !error_q[entry] && !busy[entry];
+      free_ready[entry] = valid_q[entry] && retired_q[entry] && !busy[entry] &&
+                          !err_pending_q[entry] && window_q[entry] &&
+                          ((outcome_q[entry] == RET_ALLOCATE) ? (read_mask_q[entry] == '1) :
+                           (outcome_q[entry] == RET_WRITE) ? copy_done_q[entry] : 1'b1);
+    end
+  end
+
+  assign fill_final_o = final_row;
+
+  // ---------------------------------------------------------------------------
+  // Entry next state
+  // ---------------------------------------------------------------------------
+
+  logic     [NumBanks-1:0] wrote;
+  mshr_id_t [NumBanks-1:0] wrote_id;
+
+  always_comb begin
+    valid_d       = valid_q;
+    open_d        = open_q;
+    wait_d        = wait_q;
+    ar_d          = ar_q;
+    error_d       = error_q;
+    settled_d     = settled_q;
+    admit_seen_d  = admit_seen_q;
+    admit_d       = admit_q;
+    window_d      = window_q;
+    changed_d     = changed_q;
+    count_d       = count_q;
+    err_pending_d = err_pending_q;
+    retired_d     = retired_q;
+    outcome_d     = outcome_q;
+    wb_dest_d     = wb_dest_q;
+    read_mask_d   = read_mask_q;
+    copy_wait_d   = copy_wait_q;
+    copy_done_d   = copy_done_q;
+
+    // Release fills held behind a write, or fail them on its error
+    if (write_done_i.valid) begin
+      for (int entry = 0; entry < NumMshrs; entry++) begin
+        if (valid_q[entry] && wait_q[entry] && (trk_q[entry] == write_done_i.trk_id)) begin
+          wait_d[entry] = 1'b0;
+          if (write_done_i.error) begin
+            ar_d[entry]          = 1'b0;
+            error_d[entry]       = 1'b1;
+            settled_d[entry]     = '1;
+            err_pending_d[entry] = !error_q[entry];
+          end
+        end
+      end
+    end
+
+    // Take the AR
+    if (fill_load && fill_pick_valid) ar_d[fill_pick] = 1'b0;
+
+    // R beats: an error beat settles without a write
+    if (fill_beat_i.valid && fill_beat_i.error) begin
+      settled_d[IdW'(fill_beat_i.mshr_id)][fill_beat_i.beat] = 1'b1;
+      error_d[IdW'(fill_beat_i.mshr_id)] = 1'b1;
+      if (!error_q[IdW'(fill_beat_i.mshr_id)]) err_pending_d[IdW'(fill_beat_i.mshr_id)] = 1'b1;
+    end
+    if (fwd_beat_i.valid && fwd_beat_i.poison) begin
+      settled_d[IdW'(fwd_beat_i.mshr_id)][fwd_beat_i.beat] = 1'b1;
+      error_d[IdW'(fwd_beat_i.mshr_id)] = 1'b1;
+      if (!error_q[IdW'(fwd_beat_i.mshr_id)] &&
+          !(fill_beat_i.valid && fill_beat_i.error && (fill_beat_i.mshr_id == fwd_beat_i.mshr_id))) begin
+        err_pending_d[IdW'(fwd_beat_i.mshr_id)] = 1'b1;
+      end
+    end
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (wrote[bank]) settled_d[IdW'(wrote_id[bank])][bank] = 1'b1;
+    end
+
+    // Admission
+    if (admit_i.valid && valid_q[IdW'(admit_i.mshr_id)]) begin
+      admit_seen_d[IdW'(admit_i.mshr_id)] = 1'b1;
+      admit_d[IdW'(admit_i.mshr_id)] = admit_i.admit;
+    end
+    if (window_valid_q[AdmitWindow-1]) window_d[window_id_q[AdmitWindow-1]] = 1'b1;
+
+    // Merge
+    if (merge) begin
+      if (cmd_update) changed_d[merge_id] = 1'b1;
+      count_d[merge_id][cmd_i.epoch] = count_q[merge_id][cmd_i.epoch] + 1'b1;
+    end
+
+    // Retirement taken in the slot, then its ack
+    if (taken) open_d[taken_id] = 1'b0;
+    if (retire_ack_i.valid) begin
+      retired_d[ack_id]   = 1'b1;
+      outcome_d[ack_id]   = retire_ack_i.outcome;
+      wb_dest_d[ack_id]   = retire_ack_i.wb_id;
+      copy_wait_d[ack_id] = retire_ack_i.outcome == RET_WRITE;
+    end
+
+    // Copy-out
+    if (fill_rd_i.valid) read_mask_d[IdW'(fill_rd_i.mshr_id)][fill_rd_i.beat] = 1'b1;
+    if (copy_start) copy_wait_d[copy_pick] = 1'b0;
+    if (copy_done) copy_done_d[IdW'(copy_done_id)] = 1'b1;
+    if (err_pick_valid) err_pending_d[err_pick] = 1'b0;
+
+    // Free one entry a cycle
+    if (free_now) valid_d[free_pick] = 1'b0;
+
+    // Allocate the offered entry
+    if (alloc) begin
+      valid_d[free_id_q]              = 1'b1;
+      open_d[free_id_q]               = 1'b1;
+      wait_d[free_id_q]               = cmd_i.wait_write && !early_done;
+      ar_d[free_id_q]                 = !cmd_i.from_wb && !early_error;
+      error_d[free_id_q]              = early_error;
+      settled_d[free_id_q]            = early_error ? '1 : '0;
+      err_pending_d[free_id_q]        = early_error;
+      admit_seen_d[free_id_q]         = 1'b0;
+      admit_d[free_id_q]              = 1'b0;
+      window_d[free_id_q]             = 1'b0;
+      changed_d[free_id_q]            = cmd_update;
+      count_d[free_id_q]              = '0;
+      count_d[free_id_q][cmd_i.epoch] = CountW'(1);
+      retired_d[free_id_q]            = 1'b0;
+      read_mask_d[free_id_q]          = '0;
+      copy_wait_d[free_id_q]          = 1'b0;
+      copy_done_d[free_id_q]          = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q       <= '0;
+      open_q        <= '0;
+      wait_q        <= '0;
+      ar_q          <= '0;
+      error_q       <= '0;
+      settled_q     <= '0;
+      admit_seen_q  <= '0;
+      admit_q       <= '0;
+      window_q      <= '0;
+      changed_q     <= '0;
+      count_q       <= '0;
+      err_pending_q <= '0;
+      retired_q     <= '0;
+      outcome_q     <= '0;
+      wb_dest_q     <= '0;
+      read_mask_q   <= '0;
+      copy_wait_q   <= '0;
+      copy_done_q   <= '0;
+    end else begin
+      valid_q       <= valid_d;
+      open_q        <= open_d;
+      wait_q        <= wait_d;
+      ar_q          <= ar_d;
+      error_q       <= error_d;
+      settled_q     <= settled_d;
+      admit_seen_q  <= admit_seen_d;
+      admit_q       <= admit_d;
+      window_q      <= window_d;
+      changed_q     <= changed_d;
+      count_q       <= count_d;
+      err_pending_q <= err_pending_d;
+      retired_q     <= retired_d;
+      outcome_q     <= outcome_d;
+      wb_dest_q     <= wb_dest_d;
+      read_mask_q   <= read_mask_d;
+      copy_wait_q   <= copy_wait_d;
+      copy_done_q   <= copy_done_d;
+    end
+  end
+
+  // Fields written once at allocation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_q          <= '0;
+      tenant_q       <= '0;
+      addr_q         <= '0;
+      format_q       <= '0;
+      set_q          <= '0;
+      has_way_q      <= '0;
+      way_q          <= '0;
+      victim_valid_q <= '0;
+      victim_key_q   <= '0;
+      from_wb_q      <= '0;
+      trk_q          <= '0;
+    end else if (alloc) begin
+      key_q[free_id_q]          <= cmd_i.key;
+      tenant_q[free_id_q]       <= cmd_i.tenant;
+      addr_q[free_id_q]         <= cmd_i.addr;
+      format_q[free_id_q]       <= cmd_i.format;
+      set_q[free_id_q]          <= cmd_i.set;
+      has_way_q[free_id_q]      <= cmd_i.has_way;
+      way_q[free_id_q]          <= cmd_i.way;
+      victim_valid_q[free_id_q] <= cmd_i.victim_valid;
+      victim_key_q[free_id_q]   <= cmd_i.victim_key;
+      from_wb_q[free_id_q]      <= cmd_i.from_wb;
+      trk_q[free_id_q]          <= cmd_i.wait_trk;
+    end
+  end
+
+  // Offer the lowest free entry and hold it until an allocation takes it
+  logic [NumMshrs-1:0] unused_entries;
+  logic                offer_valid;
+  logic [     IdW-1:0] offer_id;
+
+  always_comb begin
+    unused_entries = ~valid_q;
+    if (alloc) unused_entries[free_id_q] = 1'b0;
+  end
+
+  bzt_mshr_rr #(
+      .Width(NumMshrs)
+  ) u_offer_pick (
+      .req_i  (unused_entries),
+      .start_i('0),
+      .valid_o(offer_valid),
+      .index_o(offer_id)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_q <= 1'b0;
+      free_id_q    <= '0;
+    end else if (alloc || !free_valid_q) begin
+      free_valid_q <= offer_valid;
+      free_id_q    <= offer_id;
+    end
+  end
+
+  assign free_id_o = mshr_id_t'(free_id_q);
+
+  // ---------------------------------------------------------------------------
+  // Quota of entries and reservations per tenant
+  // ---------------------------------------------------------------------------
+
+  quota_cfg_t [          NumTenants-1:0]                           quota_cfg;
+  logic       [          NumTenants-1:0][                     1:0] quota_release;
+  logic       [$clog2(NumMshrs + 1)-1:0]                           quota_free;
+  logic       [          NumTenants-1:0][$clog2(NumMshrs + 1)-1:0] quota_count;
+
+  always_comb begin
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      quota_cfg[tenant] = tenant_cfg_i[tenant].mshr_quota;
+      quota_release[tenant] =
+          2'((release_cmd || merge) && (TenantIdxW'(cmd_i.tenant) == TenantIdxW'(tenant))) +
+          2'(free_now && (TenantIdxW'(tenant_q[free_pick]) == TenantIdxW'(tenant)));
+    end
+  end
+
+  bzt_quota #(
+      .NumTenants(NumTenants),
+      .PoolSize  (NumMshrs),
+      .ReleaseW  (2)
+  ) u_quota (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (quota_cfg),
+      .take_i       (reserve_i.valid),
+      .take_tenant_i(TenantIdxW'(reserve_i.tenant)),
+      .release_i    (quota_release),
+      .can_take_o   (can_take_o),
+      .count_o      (quota_count),
+      .free_o       (quota_free)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Fill buffer and replay
+  // ---------------------------------------------------------------------------
+
+  fill_beat_t [           2:0] buffer_write;
+  fill_beat_t                  replay_result;
+  fill_rd_t                    replay_rd;
+  logic                        replay_grant;
+  data_t                       replay_data;
+  logic       [PoolCountW-1:0] pool_free;
+
+  always_comb begin
+    buffer_write[0] = fill_beat_i;
+    buffer_write[0].valid = fill_beat_i.valid && !fill_beat_i.error;
+    buffer_write[1] = '{
+        valid: fwd_beat_i.valid && !fwd_beat_i.poison,
+        mshr_id: fwd_beat_i.mshr_id,
+        beat: fwd_beat_i.beat,
+        data: fwd_beat_i.data,
+        error: 1'b0
+    };
+    buffer_write[2] = replay_result;
+  end
+
+  bzt_mshr_buffer #(
+      .NumMshrs (NumMshrs),
+      .PoolSlots(PoolSlots)
+  ) u_buffer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_i       (buffer_write),
+      .wrote_o       (wrote),
+      .wrote_id_o    (wrote_id),
+      .pool_free_o   (pool_free),
+      .fill_rd_i     (fill_rd_i),
+      .fill_data_o   (fill_data_o),
+      .replay_rd_i   (replay_rd),
+      .replay_grant_o(replay_grant),
+      .replay_data_o (replay_data),
+      .copy_start_i  (copy_start),
+      .copy_id_i     (mshr_id_t'(copy_pick)),
+      .copy_wb_id_i  (wb_dest_q[copy_pick]),
+      .copy_idle_o   (copy_idle),
+      .copy_done_o   (copy_done),
+      .copy_done_id_o(copy_done_id),
+      .wb_copy_o     (wb_copy_o)
+  );
+
+  bzt_mshr_replay #(
+      .NumMshrs   (NumMshrs),
+      .NumRespRows(NumRespRows),
+      .Training   (Training),
+      .PoolSlots  (PoolSlots)
+  ) u_replay (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .append_i        (alloc || merge),
+      .append_new_i    (alloc),
+      .append_id_i     (alloc ? mshr_id_t'(free_id_q) : cmd_i.mshr_id),
+      .append_rid_i    (cmd_i.rid),
+      .append_opcode_i (cmd_i.opcode),
+      .ready_i         (valid_q & fill_done & ~error_q),
+      .failed_i        (valid_q & error_q),
+      .format_i        (format_q),
+      .busy_o          (busy),
+      .rd_o            (replay_rd),
+      .rd_grant_i      (replay_grant),
+      .rd_data_i       (replay_data),
+      .result_o        (replay_result),
+      .wrote_i         (wrote),
+      .wrote_id_i      (wrote_id),
+      .pool_free_i     (pool_free),
+      .rsp_beat_o      (rsp_beat_o),
+      .rsp_beat_ready_i(rsp_beat_ready_i),
+      .pay_rd_o        (pay_rd_o),
+      .pay_rd_ready_i  (pay_rd_ready_i),
+      .pay_data_i      (pay_data_i),
+      .acc_o           (acc_o),
+      .acc_ready_i     (acc_ready_i),
+      .acc_i           (acc_i),
+      .done_o          (done_o)
+  );
+
+  // Unused fields
+  logic unused_fields;
+  assign unused_fields = ^{slot_i.maint_valid, slot_i.issue.tenant, slot_i.issue.tag,
+                           slot_i.issue.opcode, slot_i.issue.rid, slot_i.issue.epoch,
+                           cmd_i.wb_id, quota_free, from_wb_q, copy_done_id};
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  logic [NumRespRows-1:0] waiting_q;
+  logic [NumTenants-1:0][$clog2(NumMshrs + 1)-1:0] entries_of;
+
+  // Track every waiter from its command to its completion
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+    end else begin
+      if (done_o.valid) waiting_q[RowIdxW'(done_o.rid)] <= 1'b0;
+      if (alloc || merge) waiting_q[RowIdxW'(cmd_i.rid)] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    entries_of = '0;
+    for (int entry = 0; entry < NumMshrs; entry++) begin
+      if (valid_q[entry]) begin
+        entries_of[TenantIdxW'(tenant_q[entry])] = entries_of[TenantIdxW'(tenant_q[entry])] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar tenant = 0; tenant < NumTenants; tenant++) begin : g_tenant_checks
+    `BZT_ASSERT(EntriesWithinQuota, entries_of[tenant] <= quota_count[tenant])
+  end
+
+  `BZT_ASSERT(WaiterAddedOnce, (alloc || merge) |-> !waiting_q[RowIdxW'(cmd_i.rid)])
+  `BZT_ASSERT(WaiterCompletesOnce, done_o.valid |-> waiting_q[RowIdxW'(done_o.rid)])
+`endif
+
+  `BZT_ASSERT_ONEHOT0(CamAtMostOne, cam_hit)
+  `BZT_ASSERT(AllocFreeEntry, alloc |-> free_valid_q && !valid_q[free_id_q])
+  `BZT_ASSERT(AllocTakesOfferedId, alloc |-> (cmd_i.mshr_id == free_id_o))
+  `BZT_ASSERT(MergeOpen, merge |-> valid_q[merge_id] && open_q[merge_id])
+  `BZT_ASSERT(ReserveAllowed, reserve_i.valid |-> can_take_o[TenantIdxW'(reserve_i.tenant)])
+  `BZT_ASSERT(NoCmdAtSlot, cmd_i.valid |-> !slot_i.valid)
+  `BZT_ASSERT(
+      BeatForFillSent,
+      fill_beat_i.valid |-> valid_q[IdW'(fill_beat_i.mshr_id)] && !from_wb_q[IdW'(fill_beat_i.mshr_id)] && !ar_q[IdW'(fill_beat_i.mshr_id)] && !wait_q[IdW'(fill_beat_i.mshr_id)])
+  `BZT_ASSERT(BeatOnce,
+              fill_beat_i.valid |-> !settled_q[IdW'(fill_beat_i.mshr_id)][fill_beat_i.beat])
+  `BZT_ASSERT(
+      ForwardForCopy,
+      fwd_beat_i.valid |-> valid_q[IdW'(fwd_beat_i.mshr_id)] && from_wb_q[IdW'(fwd_beat_i.mshr_id)] && !settled_q[IdW'(fwd_beat_i.mshr_id)][fwd_beat_i.beat])
+  `BZT_ASSERT(AdmitForEntry, admit_i.valid |-> valid_q[IdW'(admit_i.mshr_id)])
+  `BZT_ASSERT(
+      AdmitInWindow,
+      window_valid_q[AdmitWindow-1] && has_way_q[window_id_q[AdmitWindow-1]] |-> admit_seen_q[window_id_q[AdmitWindow-1]] || (admit_i.valid && (IdW'(admit_i.mshr_id) == window_id_q[AdmitWindow-1])))
+  `BZT_ASSERT(AckForTaken,
+              retire_ack_i.valid |-> valid_q[ack_id] && !open_q[ack_id] && !retired_q[ack_id])
+  `BZT_ASSERT(FillReadFinal, fill_rd_i.valid |-> final_row[IdW'(fill_rd_i.mshr_id)])
+  `BZT_ASSERT(
+      FillReadAllocated,
+      fill_rd_i.valid |-> retired_q[IdW'(fill_rd_i.mshr_id)] && (outcome_q[IdW'(fill_rd_i.mshr_id)] == RET_ALLOCATE))
+  `BZT_ASSERT(FreeAfterCopy, free_now |-> !busy[free_pick])
+  `BZT_ASSERT(FillReqStable, fill_req_o.valid && !fill_ready_i |=> $stable(fill_req_o))
+
+endmodule
