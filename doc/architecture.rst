@@ -10,55 +10,17 @@ response row in egress. All units run on ``clk_i`` and reset together on
 enum named below, so this page gives their meaning and timing rather than
 their fields.
 
-Sizes
------
+Sizes and variants
+------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Parameter
-     - Full size
-     - Layout size
-   * - Tenants (``NumTenants``)
-     - 8
-     - 4
-   * - Tables
-     - 64
-     - 64
-   * - Sets x ways (``NumSets``)
-     - 256 x 16
-     - 32 x 16
-   * - MSHRs with fill buffers (``NumMshrs``)
-     - 64
-     - 16
-   * - Response rows (``NumRespRows``)
-     - 64
-     - 16
-   * - Write-back entries
-     - 16
-     - 16
-   * - Outstanding-write tracker (``NumTrackers``)
-     - 64
-     - 16
-   * - Poison store
-     - 16
-     - 16
-   * - Request queue per tenant
-     - 16
-     - 16
-   * - Payload rows per tenant
-     - 8
-     - 8
-   * - Sketch
-     - 4 x 16K 4-bit counters
-     - same
-
-Ids in the package structs are sized for the full build. A smaller build
-leaves their upper bits at zero and synthesis removes them. The training and
-inference builds come from one core through the ``Training`` parameter. With
-it cleared, ingress refuses nothing new but never sees an update (the top has
-no opcode port), and gradacc, wbuf, dirty state and the AXI write channels are
-not built.
+The build parameters and the fixed sizes are those of the interface
+specification (section Parameters), and the RAMs section below gives each
+array at full size. Ids in the package structs are sized for the full build.
+A smaller build leaves their upper bits at zero and synthesis removes them.
+The training and inference builds come from one core through the
+``Training`` parameter. With it cleared, ingress never sees an update (the
+top has no opcode port), and gradacc, wbuf, dirty state and the AXI write
+channels are not built.
 
 The slot
 --------
@@ -66,9 +28,12 @@ The slot
 The tag pipeline starts at most one slot every four cycles. A slot carries a
 request, a maintenance walk step or neither, and it always offers the MSHR
 retirement that is waiting. ingress owns the slot timer. It starts a slot in
-the first cycle allowed by the timer in which a request is eligible, maint
-asks for a step or mshr offers a retirement. While requests and maint both
-wait, maint gets every second slot.
+the first cycle allowed by the timer in which ``bank_room_i`` is high and a
+request is eligible, maint asks for a step or mshr offers a retirement. No
+slot of any kind starts while ``bank_room_i`` is low, because a retirement
+and a walk step queue bank operations too. While requests and maint both
+wait, they alternate: a request slot taken while maint waits gives maint the
+next turn, and a walk slot clears the turn.
 
 Cycles are counted from the slot cycle S, in which ``slot_o`` is valid. S is
 cycle 2 of the hit path budget in the interface specification.
@@ -82,34 +47,395 @@ cycle 2 of the hit path budget in the interface specification.
      - ingress picks the tenant by weighted round robin and takes its response
        row and MSHR reservation
    * - S
-     - keyhash computes the H3 hashes and reads the descriptor. mshr and wbuf
-       compare the key against their entries. tagpipe applies the retirement's
-       tag write and way state change
+     - the request and payload credits pulse. keyhash computes the H3 hashes
+       and reads the descriptor. mshr and wbuf compare the key against their
+       entries. tagpipe applies the retirement's tag write and way state
+       change. ingress reads payload beat 0
    * - S+1
      - tagpipe reads the tag RAM at the set from keyhash. keyhash checks the
        descriptor, adds the address and the sketch region bases. mshr and wbuf
-       answer their key matches
+       answer their key matches. Payload beat 0 enters the response row
    * - S+2
-     - tagpipe compares 16 ways, chooses the victim and decides
+     - tagpipe compares 16 ways, chooses the victim and decides. sketch reads
+       the key's counters
    * - S+3
-     - decision outputs are registered: the data array operation, the MSHR
-       command, the write-back allocation, the sketch request, completions and
-       counters. Every way state change of the slot is written by the end of
-       this cycle
+     - decision outputs are registered: the data array operations, the MSHR
+       command, the write-back allocation, the admission request, the victim
+       key, completions and counters. Every way state change of the slot is
+       written by the end of this cycle
    * - S+4
-     - earliest next slot
+     - earliest next slot. The last payload beat enters the response row
+   * - S+5
+     - keyhash hands the victim's counter indices to sketch
+   * - S+5 or S+7
+     - sketch answers the admission request
 
 The next slot reads tags and way state in S+5, after every change of the
 previous slot has been written, so no bypass exists between slots. The
 retirement is written in S, before the request of the same slot reads, so the
 retirement takes effect first.
 
+Flow control
+------------
+
+A request, once issued, never waits for a per-tenant resource. Everything it
+may need is taken in S-1, and a tenant that cannot get something stays in its
+queue, so only that tenant stalls. A queue head is eligible when every row of
+this table holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Source
+   * - a lookup, or an update whose payload is in the payload buffer
+     - ingress payload buffer
+   * - a response row within the tenant's quota
+     - ``rsp_can_take_i`` from egress
+   * - one MSHR within the tenant's quota, in case the request misses
+     - ``mshr_can_take_i`` from mshr
+   * - room in every bank queue for one slot's operations, the retirement's
+       included
+     - ``bank_room_i`` from dataarr
+
+Ingress picks among eligible tenants by weighted round robin, with the round
+and quantum rules of the interface specification (section Issue). The
+response row id (rid) is the request's handle from then on. The waiter
+record of a merged request in mshr is indexed by rid, so merge lists cannot
+overflow.
+
+Response rows, MSHRs and write-back entries each have a per-tenant reserved
+minimum and a cap, checked by one shared module (``bzt_quota``). A tenant may
+take an entry while below its minimum, or below its cap while the pool holds
+an entry not owed to another tenant's minimum. Every response uses a whole
+row, updates included, and an update's payload waits in that row until it is
+applied.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Taken
+     - Released
+   * - request queue entry
+     - at acceptance
+     - at issue in S-1. The credit pulses in S
+   * - payload row
+     - at the payload's first beat
+     - at issue in S-1. The row is read in S to S+3 and the credit pulses in S
+   * - response row
+     - in S-1
+     - after its last beat leaves the port
+   * - MSHR reservation
+     - in S-1
+     - at the decision, when the request hits, merges, is poisoned or fails
+       decode. On a miss or a write-back match it becomes the MSHR
+   * - MSHR
+     - at the decision
+     - after its retirement, once its buffer has been copied out
+   * - write-back entry
+     - at the retirement or walk step that fills it
+     - once its W beats have been sent and any MSHR copying from it has all
+       four beats
+   * - tracker entry
+     - with its write-back entry
+     - at B, or when its write is suppressed
+   * - response credit
+     - granted by the host
+     - spent when egress starts the response
+
+A tenant at its MSHR cap stops issuing until one of its misses retires. A
+retirement that needs a write-back entry waits with its MSHR open, so a full
+write-back buffer stalls only the tenants whose MSHRs fill up behind it.
+
+Row states and ordering
+-----------------------
+
+A key is in one of four places: resident in a way, pending in an MSHR, in a
+write-back entry that is not superseded, or only in HBM. Only tagpipe moves a
+key between places, at a decision or a retirement. Every request to a row
+comes from the table's owner, so issue order is acceptance order per row.
+
+Tagpipe decides each request in the order of this table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decision
+     - Action
+   * - decode error
+     - DECERR completion, payload dropped
+   * - MSHR match
+     - append a waiter to that MSHR. If its fill has failed, the request gets
+       POISON
+   * - poisoned key or poisoned table
+     - lookup returns POISON, update is dropped with POISON
+   * - tag hit
+     - lookup: queue a read of the row. Update: queue a read-modify-write
+       through gradacc and set dirty. The way's RRIP value becomes 0
+   * - write-back match
+     - allocate an MSHR whose fill is copied from that entry, with no AR, and
+       mark the entry superseded
+   * - miss
+     - allocate an MSHR, reserve a victim way and ask sketch for admission
+
+The victim is the RRIP choice among the ways of the tenant's mask that no
+other MSHR has reserved, invalid ways first. If no way qualifies, the MSHR
+has no way and its row is not allocated. The victim stays resident and can
+still hit until the MSHR retires. A row with merged waiters is pending, not
+resident, so it can never be a victim.
+
+Sketch compares estimates while the fill is outstanding and answers mshr,
+which holds the result until the MSHR retires. A row whose reserved way is
+still invalid at retirement is allocated whatever the answer.
+
+When the fill completes (all four R beats, or the copy from a write-back
+entry), mshr replays its waiters in merge order from the fill buffer. A lookup
+copies the buffer into its response row. An update reads its payload from its
+response row and runs the buffer through gradacc, and the result replaces the
+buffer. mshr then offers the retirement.
+
+The retirement closes the MSHR to merging in the slot where it takes effect.
+The way is marked dirty if any waiter merged before then is an update,
+replayed or not. The copy of the row to its destination is queued at
+retirement and released only when every waiter merged before the retirement
+has been replayed, so requests that follow are ordered behind it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome (``retire_e``)
+     - When
+     - Action
+   * - ``RET_ALLOCATE``
+     - admitted (or the reserved way still invalid), with a way, and the
+       victim clean or a write-back entry free
+     - read a dirty victim into a write-back entry, then write the row into
+       the way, dirty if changed, at RRIP value 2
+   * - ``RET_DROP``
+     - not allocated, and the row is clean
+     - nothing is written
+   * - ``RET_WRITE``
+     - not allocated, and the row was changed by updates
+     - copy the row from the fill buffer into a write-back entry
+   * - ``RET_ERROR``
+     - the fill failed
+     - nothing is allocated. The waiters were answered POISON
+
+A row is not allocated when it is not admitted, has no way, or is clean with a
+dirty victim while the write-back buffer is full. mshr offers a retirement
+only when its destination can be taken in that slot. A retirement that needs
+a write-back entry, for a dirty victim or for its own changed row, waits with
+the MSHR open until an entry is free.
+
+Each data bank serves its queue in order, with two exceptions. An update hit
+is one queue entry that becomes its own placeholder once granted, and a fill
+write waits until its buffer is final. Operations on other rows may pass
+either, but no operation on the same row passes them. A following update to
+the same row takes gradacc's forwarded result instead of reading the bank, so
+back-to-back updates to one row sustain one per slot. Within a slot the
+retirement's operations are queued first (victim read, then fill write), then
+the request's, then the walk step's, so a lookup hitting the row just retired
+reads after its fill write.
+
+A write-back entry holds its row from copy-in until its W beats have been
+sent, and forwards it to any MSHR allocated from it. An entry matched at a
+slot's read stage is marked superseded there, so it cannot drain before the
+MSHR is allocated. A superseded entry stops matching, still completes its
+write and is released only when the MSHR has copied all four beats. When a
+key is placed in a write-back entry, every older entry of that key is marked
+superseded in the same slot, and the older entries still write in order. A
+flush copies a dirty row into an entry and clears dirty while the row stays
+resident. The entry matches the key, but a tag hit is decided first, so the
+entry serves only after the row has left its way.
+
+Each write-back entry takes an outstanding-write tracker entry at allocation
+and keeps its id until B, so the id names the write from copy-in to B and is
+the AXI write ID. The holds that keep a read or a second write of a key
+behind an outstanding write are kept in mshr and wbuf, not in axim. At the
+decision, wbuf's match reports the newest write of the key that has not had
+its B, and the MSHR records it (``wait_write``, ``wait_trk``). mshr sends the
+fill request only after that write is done. wbuf sends the AW of a key only
+after the B of the older write of that key, so the writes of one key reach
+HBM in entry order. An MSHR buffer is reused only after its row has been
+copied out.
+
+A suppressed write, or one answered with an error on B, poisons its key. Keys
+are kept in a poison store separate from the tracker, and the tracker entry is
+freed at B either way. Each tenant has a share of the store, charged to the
+owner of the key's table. A poisoning that finds the share full poisons the
+whole table instead. When a key is poisoned, every MSHR of that key whose AR
+has not issued is cancelled and completes as a fill error. An AR is also
+checked against the poison store when its hold ends. An MSHR that copies from
+a write-back entry holding an uncorrectable word completes as a fill error,
+and the entry's own write is suppressed. A software clear takes effect once
+the key has no open MSHR and no pending write, and it drops any clean resident
+copy of the key.
+
+Memory port
+-----------
+
+axim keeps one queue per tenant of pending fills and writes and serves them
+by deficit round robin, with the rules given in the interface specification
+(section Memory port). The AR and AW pickers are independent and share only
+the per-tenant deficits. A write enters the W order when its AW is picked,
+and axim publishes the tracker whose beats it takes next on
+``write_next_o``, so W beats may go out before their AW handshake.
+
+A read ID is the MSHR id and a write ID the tracker id, so axim needs no ID
+table. A read ID is held until its last R beat and a write ID until its B. R
+and B are always accepted, because every fill has a buffer and every write an
+entry. The fill buffer is banked so that an R beat never waits for a buffer
+access.
+
+Data protection and errors
+--------------------------
+
+Each 64-bit data word is stored with an 8-bit (72,64) Hsiao SECDED check
+byte. Word w of a beat holds data bits 64w+63 to 64w and RAM bits 72w+71 to
+72w, with the check byte in the top eight. The check matrix is
+``SecdedColumns`` in the package. A data RAM word holds the eight words of one
+beat (576 bits).
+
+An uncorrectable word makes its whole row poisoned. The flag travels with the
+row's beats (``poison`` of ``rsp_beat_t``, ``acc_in_t`` and ``wb_beat_t``,
+where a write-back beat carries it on the last beat), and gradacc carries it
+with its forwarded result (``poison = in.poison | (forward & stored poison)``),
+so a chain of updates stays poisoned from its first poisoned link. A lookup
+hit streams beat 0 before beat 3 is decoded, so egress puts the status on the
+last beat only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Found by
+     - Outcome
+   * - correctable bit in a data word
+     - dataarr
+     - corrected data is used, and the word is counted
+   * - uncorrectable word on a lookup
+     - dataarr
+     - response POISON, logged once per row operation
+   * - uncorrectable word on an update hit
+     - dataarr
+     - the whole write is suppressed, update POISON, logged
+   * - forwarded result carrying the flag
+     - gradacc
+     - the whole write is suppressed, update POISON, not logged again
+   * - uncorrectable word in a dirty row read for write-back
+     - dataarr, then wbuf
+     - logged as uncorrectable data, write suppressed and logged, key
+       poisoned
+   * - SLVERR or DECERR on R
+     - axim, then mshr
+     - fill error, as in the retirement table, logged
+   * - SLVERR or DECERR on B
+     - axim, then wbuf
+     - key poisoned, logged
+   * - request to a disabled table, wrong tenant or row out of range
+     - keyhash, then tagpipe
+     - DECERR response, payload dropped, counted
+   * - request with no credit, or payload with no payload credit
+     - ingress
+     - not accepted, logged
+
+csr logs the first error after a clear. It takes one error event per source
+and cycle, and the lowest source wins a cycle with several.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Unit and port
+     - Codes
+   * - 0
+     - ingress ``err_o``
+     - request without credit
+   * - 1
+     - ingress ``pay_err_o``
+     - payload without credit
+   * - 2
+     - dataarr ``err_o``
+     - uncorrectable data
+   * - 3
+     - mshr ``err_o``
+     - fill error
+   * - 4
+     - wbuf ``err_o``
+     - write error, write suppressed, poison store full
+
+RAMs
+----
+
+Every RAM is single-port through the wrapper ``bzt_ram_sp``, which maps
+arrays over 4,096 bits to the kit's macros and leaves smaller ones as flops.
+A buffer that must be read and written in the same cycle is split into four
+beat banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Owner
+     - Organisation (full size)
+     - Accesses per slot
+   * - data
+     - dataarr
+     - 4 banks x 4,096 x 576 bits
+     - up to 16 across banks
+   * - tag keys
+     - tagpipe
+     - 256 x 544 bits (16 keys of 34 bits)
+     - 1 read, 1 retirement write
+   * - way state
+     - tagpipe
+     - flops: valid, dirty, reserved and a 2-bit RRIP value per way
+     - as needed
+   * - sketch
+     - sketch
+     - 4 banks x 1,024 x 65 bits (16 counters and an epoch bit)
+     - 4 per bank
+   * - fill buffers
+     - mshr
+     - 4 beat banks x 64 x 512 bits
+     - up to 16
+   * - write-back data
+     - wbuf
+     - 16 x 4 x 512 bits
+     - up to 12
+   * - response buffer
+     - egress
+     - 4 beat banks x 64 x 512 bits, also holding issued updates' payloads
+     - up to 16
+   * - payload buffer
+     - ingress
+     - 4 beat banks x 64 x 512 bits (8 rows per tenant), held only until
+       issue
+     - 8
+
+Reset
+-----
+
+``rst_ni`` resets every control register, queue pointer, credit count, way
+valid, dirty and reserved bit, and counter. RAM contents are not reset and are
+never read before they are written. The sketch is the one exception. Each
+bank keeps a written-since-reset bit per word, a word not yet written reads as
+zero, and a clear pass writes the remaining words in free bank cycles. The
+clear time is given in the interface specification. During reset every ready,
+valid and credit output is low. ``pay_tready_o``, ``m_axi_rready_o``,
+``m_axi_bready_o``, axim's ``fill_ready_o`` and ``write_ready_o`` and gradacc's
+``mshr_ready_o`` also stay low in the first cycle after reset. After reset the
+host holds every request and payload credit and no response credit.
+
 Unit interfaces
 ---------------
 
 Every link below is a registered output of its producer unless it says
 otherwise. A struct with a ``valid`` field is a one-cycle event, and the
-consumer must take it in that cycle. Links with a ready signal say so.
+consumer must take it in that cycle. Links with a ready signal say so. The
+top-level ports of a unit are those of the interface specification and are
+not repeated.
 
 Ingress
 ~~~~~~~
@@ -120,9 +446,12 @@ Ingress
    * - Signal
      - Direction and type
      - Meaning
-   * - ``slot_o``
-     - to keyhash, tagpipe, maint, mshr, wbuf: ``slot_t``
-     - the slot of cycle S. ``issue`` is valid when ``req_valid`` is set
+   * - ``req_credit_o``, ``pay_credit_o``
+     - to the top: per-tenant bit, cycle S
+     - credit pulses of the issued request and of its payload
+   * - ``err_o``, ``pay_err_o``
+     - to csr: ``err_evt_t``
+     - request without credit, payload without credit
    * - ``rsp_take_o``
      - to egress: ``rsp_take_t``, cycle S-1, combinational
      - takes the response row ``rsp_free_rid_i`` for the issued request.
@@ -131,7 +460,7 @@ Ingress
      - from egress: per-tenant bit, ``rid_t``
      - the tenant may take a row now, and the row it will get
    * - ``mshr_reserve_o``
-     - to mshr: valid and tenant, cycle S-1, combinational
+     - to mshr: ``mshr_reserve_t``, cycle S-1, combinational
      - reserves one MSHR for the issued request
    * - ``mshr_can_take_i``
      - from mshr: per-tenant bit
@@ -139,8 +468,11 @@ Ingress
    * - ``bank_room_i``
      - from dataarr: bit
      - every bank queue has room for one slot's operations
+   * - ``slot_o``
+     - to keyhash, tagpipe, maint, mshr, wbuf, dataarr: ``slot_t``, cycle S
+     - the slot. ``issue`` is valid when ``req_valid`` is set
    * - ``pay_wr_o``
-     - to egress: ``beat_wr_t``, cycles S to S+3
+     - to egress: ``beat_wr_t``, cycles S+1 to S+4
      - the update's payload beats, moved into its response row
    * - ``maint_req_i``
      - from maint: bit
@@ -152,13 +484,19 @@ Ingress
      - from maint: per-tenant bit
      - the tenant's maintenance epoch, stored with each accepted request
    * - ``accept_o``
-     - to maint: per-tenant bit
+     - to maint: per-tenant bit, combinational
      - a request was accepted this cycle, with the epoch above
+   * - ``tenant_cfg_i``
+     - from csr
+     - the tenant weights
+   * - ``stall_o``
+     - to csr: per-tenant bit
+     - the queue head was valid and not eligible in the previous cycle
 
-The per-tenant request queue holds 16 requests. A credit pulse on
-``req_credit_o`` leaves with each issue. The payload buffer holds eight rows
-per tenant in four beat banks. A payload credit pulse leaves when the update
-issues, because the payload moves out in S to S+3.
+The payload buffer holds the rows of every tenant in four beat banks. The move
+reads beat k in S+k and writes it into the response row in S+1+k. A payload
+beat that meets the move's read in its bank waits in a two-entry queue for
+that bank, so ``pay_tready_o`` stays high.
 
 Keyhash
 ~~~~~~~
@@ -169,6 +507,9 @@ Keyhash
    * - Signal
      - Direction and type
      - Meaning
+   * - ``slot_i``
+     - from ingress: ``slot_t``, cycle S
+     - the request key
    * - ``set_o``
      - to tagpipe: ``set_sel_t``, cycle S+1
      - set index of the request, for the tag RAM read
@@ -186,10 +527,15 @@ Keyhash
      - from csr
      - descriptors and tenant configuration
 
-The set hash is the fifth H3 matrix of the 34-bit key, taken modulo the
-number of sets. A sketch counter index is the region base in words times 16
-plus the H3 hash modulo the region size in counters. The checks give
-``KH_DISABLED``, ``KH_WRONG_OWNER`` and ``KH_ROW_RANGE`` in that priority.
+The set hash is the fifth H3 matrix of the 34-bit key, taken modulo the number
+of sets. A sketch counter index is the region base in words times 16 plus the
+H3 hash modulo the region size in counters, and the sum wraps at 16K counters.
+The row address (base plus row, in 256-byte units) wraps at 32 bits. The
+limits on region registers and owners are those of the interface specification
+(section Admission and replacement). The checks give ``KH_DISABLED``,
+``KH_WRONG_OWNER`` and ``KH_ROW_RANGE`` in that priority. The victim path
+takes two stages like the request, and reads the owner's region one cycle
+after its descriptor to keep both muxes out of the cycle with the add.
 
 Tagpipe
 ~~~~~~~
@@ -225,7 +571,10 @@ dirty and reserved bits reset to zero.
    * - ``wb_alloc_o``
      - to wbuf: ``wb_alloc_t``, cycle S+3
      - at most one write-back entry per slot
-   * - ``wb_free_i``
+   * - ``wb_supersede_o``
+     - to wbuf: ``wb_supersede_t``
+     - an MSHR is allocated from the entry
+   * - ``wb_free_i``, ``wb_free_id_i``
      - from wbuf: per-tenant bit and ``wb_id_t``
      - an entry the tenant may take, and which
    * - ``admit_req_o``
@@ -238,14 +587,15 @@ dirty and reserved bits reset to zero.
      - to egress: ``rsp_done_t``, cycle S+3
      - DECERR and POISON completions decided here
    * - ``maint_step_i``, ``maint_ack_o``
-     - from and to maint
+     - from and to maint: ``maint_step_t``, ``maint_step_ack_t``
      - the set and scope of a walk step, and whether the set must be visited
        again
    * - ``effect_o``
      - to maint: ``effect_t``
      - requests that took effect at the decision (DECERR and POISON)
-   * - ``ctr_o``
-     - to csr: hit and miss pulses per tenant
+   * - ``ctr_hit_o``, ``ctr_miss_o``, ``ctr_decerr_o``
+     - to csr: per-tenant bit
+     - hit, miss and DECERR pulses
 
 Mshr
 ~~~~
@@ -283,8 +633,8 @@ Mshr
    * - ``done_o``
      - to egress: ``rsp_done_t``
      - completion of a replayed update, or POISON of a failed fill
-   * - ``fill_rd_i``, ``fill_data_o``
-     - from and to dataarr
+   * - ``fill_final_o``, ``fill_rd_i``, ``fill_data_o``
+     - to and from dataarr
      - copy of a final fill buffer into its way or into a write-back entry
    * - ``effect_o``
      - to maint: ``effect_t``
@@ -294,8 +644,8 @@ Dataarr
 ~~~~~~~
 
 Dataarr has four banks, one per value of the low two set bits, each with an
-in-order queue. A row occupies four consecutive words of its bank, one per
-beat, at ``((set >> 2) * 16 + way) * 4 + beat``.
+in-order queue of 16 entries. A row occupies four consecutive words of its
+bank, one per beat, at ``((set >> 2) * 16 + way) * 4 + beat``.
 
 .. list-table::
    :header-rows: 1
@@ -303,53 +653,128 @@ beat, at ``((set >> 2) * 16 + way) * 4 + beat``.
    * - Signal
      - Direction and type
      - Meaning
+   * - ``slot_i``
+     - from ingress: ``slot_t``, cycle S
+     - marks the slots that move a payload into egress
    * - ``req_i``, ``ret_i``, ``maint_i``
-     - from tagpipe: ``da_op_t``
-     - operations, queued in that order within a slot
+     - from tagpipe: ``da_op_t``, cycle S+3
+     - the slot's operations, queued as retirement, request, walk step
    * - ``bank_room_o``
-     - to ingress
-     - every bank queue has four free entries
-   * - ``rsp_beat_o``, ``done_o``
-     - to egress
-     - lookup hit beats (last beat with the status) and update hit
-       completions
+     - to ingress: bit
+     - every bank has at least three free entries, or at least six while a
+       slot of the last three cycles has not delivered its operations
+   * - ``rsp_beat_o``
+     - to egress: ``rsp_beat_t``
+     - lookup hit beats, never refused
+   * - ``done_o``
+     - to egress: ``rsp_done_t``
+     - a lookup completes in the cycle of its beat 3 with the row status. An
+       update completes after its write has landed
    * - ``pay_rd_o``, ``pay_data_i``
-     - to and from egress
-     - payload beats for update hits, data one cycle later, never refused
+     - to egress: ``pay_rd_t``, data one cycle later
+     - payload beats for update hits, never refused
    * - ``acc_o``, ``acc_i``
-     - to and from gradacc
-     - update hits, always accepted by gradacc
-   * - ``fill_rd_o``, ``fill_data_i``, ``fill_final_i``
-     - to and from mshr
-     - fill writes wait until their buffer is final, then read it
+     - to gradacc: ``acc_in_t``, from gradacc: ``acc_out_t``
+     - update hits, always taken by gradacc
+   * - ``fill_final_i``, ``fill_rd_o``, ``fill_data_i``
+     - from mshr: per-MSHR bit, to mshr: ``fill_rd_t``, data one cycle later
+     - a fill write waits until its buffer is final, then reads it
    * - ``wb_beat_o``
-     - to wbuf: ``beat_wr_t`` with the entry id
+     - to wbuf: ``wb_beat_t``
      - victim and flush reads into write-back entries
-   * - ``err_o``, ``corrected_o``
-     - to csr
-     - uncorrectable words (per row) and corrected words
+   * - ``err_o``
+     - to csr: ``err_evt_t``
+     - one event per row operation that read an uncorrectable word
+   * - ``corrected_o``
+     - to csr: 0 to 32 per cycle
+     - corrected words
    * - ``effect_o``
-     - to maint
+     - to maint: ``effect_t``
      - hit operations that completed
+
+A slot needs at most three queue entries. An update hit forwards when every
+older live entry of its row in the bank queue is an update placeholder and
+the newest of them was the last dataarr update to use gradacc. Its write
+lands in the four cycles after its last gradacc result, and poison on any
+beat suppresses the whole write. Only the operation that read the
+uncorrectable word logs it. On an idle bank a lookup queued in S+3 sends its
+first beat to egress three cycles later. An egress stream whose first access
+would fall in S+1 of a payload-moving slot is delayed one cycle.
 
 Gradacc
 ~~~~~~~
 
-Gradacc takes one beat a cycle on ``acc_i`` from dataarr, which always has
-priority, or from mshr, which sees ``acc_ready_o`` low while dataarr uses the
-cycle. Results leave ``AccLatency`` (3) cycles later on ``acc_o`` with their
-source. An input with ``forward`` set takes the row beat from the unit's own
-result of the same beat produced four cycles earlier, together with its
-poison flag.
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction and type
+     - Meaning
+   * - ``da_i``
+     - from dataarr: ``acc_in_t``
+     - taken in every cycle in which it is valid
+   * - ``mshr_i``, ``mshr_ready_o``
+     - from mshr: ``acc_in_t``, ready to mshr, combinational
+     - taken when ``da_i`` is idle, except in reset and the first cycle after
+   * - ``acc_o``
+     - to dataarr and mshr: ``acc_out_t``
+     - the result, ``AccLatency`` (3) cycles after its beat, with its source
+
+The three stages are unpack, compare and align, then add and leading-zero
+count, then normalise, round and pack. The forwarding store keeps the last
+dataarr result of each beat index that has left ``acc_o``, and mshr results
+are never stored. The Gradient accumulator page gives the arithmetic and the
+forwarding rules.
 
 Egress
 ~~~~~~
 
 Egress owns the response buffer of ``NumRespRows`` rows in four beat banks,
-the per-tenant completion-order queues and the response port. A row is
-allocated at issue and freed after its last beat leaves the port. Beats and
-completions arrive from dataarr (fixed timing, never refused), from mshr
-(with ready) and from tagpipe (completions only).
+the per-tenant completion-order lists and the response port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction and type
+     - Meaning
+   * - ``rsp_can_take_o``, ``rsp_free_rid_o``
+     - to ingress: per-tenant bit, ``rid_t``
+     - a row within the tenant's quota, and the lowest free row
+   * - ``rsp_take_i``
+     - from ingress: ``rsp_take_t``, cycle S-1
+     - the row is taken, with tenant, tag and opcode
+   * - ``pay_wr_i``
+     - from ingress: ``beat_wr_t``, cycles S+1 to S+4
+     - payload move
+   * - ``da_beat_i``
+     - from dataarr: ``rsp_beat_t``
+     - hit beats, never refused
+   * - ``da_pay_rd_i``, ``da_pay_data_o``
+     - from dataarr: ``pay_rd_t``, data one cycle later
+     - payload reads of update hits, never refused
+   * - ``mshr_beat_i``, ``mshr_beat_ready_o``
+     - from mshr: ``rsp_beat_t``, with ready
+     - replayed lookup beats
+   * - ``mshr_pay_rd_i``, ``mshr_pay_rd_ready_o``, ``mshr_pay_data_o``
+     - from mshr: ``pay_rd_t``, with ready, data one cycle later
+     - payload reads of replayed updates
+   * - ``tp_done_i``, ``da_done_i``, ``mshr_done_i``
+     - from tagpipe, dataarr and mshr: ``rsp_done_t``
+     - completions, queued in that order within one cycle
+   * - ``tenant_cfg_i``
+     - from csr
+     - response quotas
+
+A row is allocated at issue and freed after its last beat leaves the port.
+The bank priority is payload move, dataarr, port reads, mshr. The next
+response is a completed one, chosen by round robin among tenants that hold a
+credit. A dataarr hit cuts through only at its beat 0, only while the port
+engine is free, its tenant holds a credit and no tenant has a completed
+response waiting with a credit. Otherwise its beats are stored and it is
+queued at completion. If the port stalls in the middle of a cut-through
+response, the remaining beats come from the banks. A credit is spent when
+egress starts a response.
 
 Wbuf
 ~~~~
@@ -369,20 +794,23 @@ the AXI write ID.
      - from tagpipe: ``wb_alloc_t``
      - new entry, filled from dataarr beats or from an MSHR's buffer
    * - ``supersede_i``
-     - from tagpipe: valid, ``wb_id_t``, ``mshr_id_t``
+     - from tagpipe: ``wb_supersede_t``
      - an MSHR is allocated from the entry, which stops matching and
        forwards its row to that MSHR
    * - ``write_req_o`` with ``write_ready_i``
      - to axim: ``write_req_t``
      - a write to send as AW once every older write of its key has its B
+   * - ``write_next_i``
+     - from axim: ``write_next_t``
+     - the tracker whose W beats axim takes next
    * - ``write_beat_o`` with ``write_beat_ready_i``
      - to axim: ``write_beat_t``
      - W beats, in AW order
    * - ``write_resp_i``
-     - from axim: tracker id and error
-     - B
+     - from axim: ``write_done_t``
+     - B, with its error
    * - ``write_done_o``
-     - to mshr: ``write_done_t``
+     - to mshr and maint: ``write_done_t``
      - a write is complete, with its error
    * - ``fwd_beat_o``
      - to mshr: ``fwd_beat_t``
@@ -390,28 +818,81 @@ the AXI write ID.
    * - ``match_o``
      - to tagpipe: ``wb_match_t``
      - the key probe of the slot
-   * - ``drain_o``
-     - to maint
-     - no entry or tracker entry holds a write older than the mark
-       ``drain_mark_i``
+   * - ``trk_busy_o``
+     - to maint: per-tracker bit
+     - the tracker entry holds a write
 
 Axim
 ~~~~
 
-Axim keeps one queue per tenant of fills and writes and chooses among
-tenants by deficit round robin with a quantum of weight x 256 bytes and a
-charge of 256 bytes a row. A write is charged to the tenant named in its
-``write_req_t``. ``RREADY`` and ``BREADY`` are high whenever reset is
-released. Read IDs are MSHR ids, write IDs are tracker ids.
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction and type
+     - Meaning
+   * - ``fill_req_i``, ``fill_ready_o``
+     - from mshr: ``fill_req_t``, valid and ready
+     - a fill to send as AR
+   * - ``fill_beat_o``
+     - to mshr: ``fill_beat_t``
+     - an R beat, with ``error`` set for SLVERR or DECERR
+   * - ``write_req_i``, ``write_ready_o``
+     - from wbuf: ``write_req_t``, valid and ready
+     - a write to send as AW, charged to the tenant it names
+   * - ``write_next_o``
+     - to wbuf: ``write_next_t``
+     - the tracker whose W beats axim takes next, in AW order
+   * - ``write_beat_i``, ``write_beat_ready_o``
+     - from wbuf: ``write_beat_t``, valid and ready
+     - W beats
+   * - ``write_resp_o``
+     - to wbuf: ``write_done_t``
+     - B, with ``error`` set for SLVERR or DECERR
+   * - ``ctr_wb_row_o``
+     - to csr: per-tenant bit
+     - one written row at its AW handshake
+   * - ``tenant_cfg_i``
+     - from csr
+     - the tenant weights
 
 Sketch
 ~~~~~~
 
-Sketch takes the key indices from ``key_info_o``, the victim indices from
-keyhash's second port and the admission request from tagpipe, and answers
-``admit_t`` to mshr within eight cycles of the decision. Lookups increment the
-key's counters by conservative update. The four banks hold 1,024 words of 16
-counters and an epoch bit.
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction and type
+     - Meaning
+   * - ``key_info_i``
+     - from keyhash: ``key_info_t``, cycle S+2
+     - the key's counter indices
+   * - ``admit_req_i``
+     - from tagpipe: ``admit_req_t``, cycle S+3
+     - a miss, with ``free_way`` and ``has_victim``
+   * - ``victim_idx_i``
+     - from keyhash: ``victim_idx_t``, cycle S+5
+     - the victim's counter indices
+   * - ``admit_o``
+     - to mshr: ``admit_t``, cycle S+5 or S+7
+     - the admission result
+   * - ``ctr_admit_o``, ``ctr_reject_o``
+     - to csr: per-tenant bit
+     - one pulse with each result
+   * - ``tenant_cfg_i``
+     - from csr
+     - regions and aging windows
+
+A lookup reads its key's words in S+2, computes the conservative update in
+S+3 and writes from S+4. The answer skips the victim read when a way is free
+or there is no victim. Each tenant counts its lookups and, at its window,
+flips its epoch and queues a sweep. A word read with a stale epoch is used
+halved, and any write of it stores the halved value with the new epoch. The
+sweeper halves stale words in free bank cycles, and its write is dropped if a
+lookup wrote that word since the sweeper read it. After reset a clear pass
+writes every word not yet written, in free bank cycles, and the first sweep
+starts only after it.
 
 Maint
 ~~~~~
@@ -420,11 +901,43 @@ Maint takes commands from csr, keeps one waiting command per tenant and one
 for all, and claims the set walk for a command whose wait has ended. It
 counts accepted requests per tenant and epoch from ``accept_o`` and counts
 them down from every unit's ``effect_o``. A command flips the epoch of the
-tenants in its scope and waits for the old epoch's count to reach zero.
+tenants in its scope and waits for the old epoch's count to reach zero. At
+the end of the walk it takes the set of busy trackers from ``trk_busy_i`` and
+waits for ``write_done_i`` of each.
 
 Csr
 ~~~
 
-Csr holds the register map of the interface specification, exports
-``desc_o`` (64 descriptors) and ``tenant_cfg_o`` (one ``tenant_cfg_t`` per
-tenant), counts the events of ``ctr_*`` per tenant and keeps the error log.
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction and type
+     - Meaning
+   * - ``desc_o``, ``tenant_cfg_o``
+     - to every unit: 64 ``descriptor_t``, one ``tenant_cfg_t`` per tenant
+     - descriptors and tenant configuration
+   * - ``maint_cmd_o``
+     - to maint: ``maint_cmd_t``
+     - an accepted command, after its access cycle
+   * - ``maint_busy_i``, ``maint_walk_i``, ``maint_done_i``
+     - from maint: per place, bit, per place
+     - place busy, walk running, place done
+   * - ``poison_clear_o``
+     - to wbuf: ``poison_clear_t``
+     - a write to ``POISON_CLEAR``
+   * - ``ctr_inc_i``
+     - per counter and tenant, gathered in the core
+     - counter events. A write-back row adds 256
+   * - ``err_i``
+     - ``err_evt_t`` per source
+     - error events
+   * - ``ecc_corrected_i``
+     - from dataarr
+     - corrected words this cycle
+
+Csr holds the register map of the interface specification. Every APB output
+is a register set in the setup cycle and presented in the access cycle. A
+place counts as busy for two cycles after its command has left, until maint
+shows it on ``maint_busy_i``, so a second command cannot slip in behind the
+first.

@@ -132,7 +132,7 @@ Payload (training top only)
    * - ``pay_tready_o``
      - out
      - 1
-     - high whenever reset is released
+     - low during reset and in the first cycle after it, high from then on
    * - ``pay_tdata_i``
      - in
      - 512
@@ -144,7 +144,7 @@ Payload (training top only)
    * - ``pay_tlast_i``
      - in
      - 1
-     - last of the four beats of a row
+     - high on the fourth beat of a row and only there
    * - ``pay_credit_o``
      - out
      - ``NumTenants``
@@ -207,7 +207,8 @@ Memory (AXI4 manager)
    * - R
      - ``m_axi_rvalid_i``, ``m_axi_rready_o``, ``m_axi_rid_i[5:0]``,
        ``m_axi_rdata_i[511:0]``, ``m_axi_rresp_i[1:0]``, ``m_axi_rlast_i``
-     - ``m_axi_rready_o`` is high whenever reset is released
+     - ``m_axi_rready_o`` is low during reset and in the first cycle after it,
+       and high from then on
    * - AW
      - ``m_axi_awvalid_o``, ``m_axi_awready_i``, ``m_axi_awid_o[5:0]``,
        ``m_axi_awaddr_o[39:0]``, ``m_axi_awlen_o[7:0]``, ``m_axi_awsize_o[2:0]``,
@@ -220,14 +221,14 @@ Memory (AXI4 manager)
    * - B
      - ``m_axi_bvalid_i``, ``m_axi_bready_o``, ``m_axi_bid_i[5:0]``,
        ``m_axi_bresp_i[1:0]``
-     - training only. ``m_axi_bready_o`` is high whenever reset is released
+     - training only. ``m_axi_bready_o`` behaves as ``m_axi_rready_o``
 
-Every burst moves one row: address ``base + row x 256``, length 3 (four
-beats), size 6 (64 bytes), burst INCR, cache ``4'b0011``, prot ``3'b000``. A
-row never crosses a 4 KiB boundary because bases are 256-byte aligned. W beats
-follow AW in AW order. Reads and writes may be reordered by the memory, and
-read data of different IDs may interleave. Beats of one read ID arrive in
-order.
+Every burst moves one row: address ``base + row x 256`` modulo 2\ :sup:`40`,
+length 3 (four beats), size 6 (64 bytes), burst INCR, cache ``4'b0011``, prot
+``3'b000``. A row never crosses a 4 KiB boundary because bases are 256-byte
+aligned. Reads and writes may be reordered by the memory, and read data of
+different IDs may interleave. Beats of one read ID arrive in order. The rules
+for issue on this port are given under Memory port below.
 
 Registers (APB4)
 ~~~~~~~~~~~~~~~~
@@ -250,8 +251,7 @@ Registers (APB4)
    * - ``pwdata_i``, ``pstrb_i``, ``pprot_i``
      - in
      - 32, 4, 3
-     - write data, strobes and protection. Strobes other than ``4'hF`` on a
-       write give ``PSLVERR``
+     - write data, strobes and protection. ``pprot_i`` is not checked
    * - ``pready_o``, ``prdata_o``, ``pslverr_o``
      - out
      - 1, 32, 1
@@ -265,12 +265,15 @@ Registers (APB4)
 Request and credits
 -------------------
 
-The host keeps a request credit count per tenant, 16 after reset, and a
-payload credit count per tenant, 8 after reset. It may present a request for
-a tenant only while that tenant's request credit count is above zero, and
-spends one credit with it. The block returns a credit with a one-cycle pulse
-on ``req_credit_o`` when the request leaves its tenant queue. Several tenants'
-bits may pulse in one cycle, and a bit never pulses twice in one cycle.
+The host keeps a request credit count and a payload credit count per tenant.
+After reset it holds, for every tenant, as many request credits as the
+tenant's queue holds requests and as many payload credits as the tenant has
+payload rows. It may present a request for a tenant only while it holds one
+of that tenant's request credits, and it spends one with the request. The
+block returns the credit with a one-cycle pulse on ``req_credit_o`` when the
+request issues. The pulse comes at the earliest two cycles after the cycle in
+which the request was presented. Several tenants' bits may pulse in one
+cycle, and each pulse returns exactly one credit.
 
 A request presented for a tenant whose queue is full is not accepted. It gets
 no response and is logged as ``NO_CREDIT``. The same holds for a tenant number
@@ -280,18 +283,55 @@ An update must be followed by its payload: four beats on the payload port with
 ``pay_tid_i`` set to its tenant and ``pay_tlast_i`` on the fourth. Each tenant's
 payloads come in the order of that tenant's update requests. A payload may
 start before or after its request is presented, and payloads of different
-tenants may interleave beat by beat. The host spends one payload credit per
-payload and may send a payload only while it holds one. The credit returns
-with a pulse on ``pay_credit_o`` when the update issues. A payload beyond the
-eight rows of a tenant is dropped and logged as ``NO_PAY_CREDIT``.
+tenants may interleave beat by beat. The block finds the rows by counting
+beats per tenant. It does not use ``pay_tlast_i``, which is checked only by
+assertions in simulation.
 
-An update does not issue until its whole payload has arrived. An update whose
-payload never arrives stalls only its own tenant.
+The host spends one payload credit per payload and may start a payload only
+while it holds one. The credit returns with a pulse on ``pay_credit_o`` when
+the update issues, in the same cycle as the update's request credit. A payload
+row is held from the payload's first beat until its update issues. A payload
+whose first beat arrives while all of its tenant's payload rows are held is
+dropped whole, all four beats, and logged once, at its first beat, as
+``NO_PAY_CREDIT``. Every beat with ``pay_tid_i`` at or above ``NumTenants`` is
+dropped and logged.
+
+An update does not issue until its whole payload has arrived, which the block
+sees 1 to 3 cycles after the last beat. An update whose payload never arrives
+stalls only its own tenant.
 
 Response credits start at zero for every tenant after reset. A pulse on
-``rsp_credit_i[t]`` grants tenant t one response credit. A response of tenant
-t starts only while t holds a credit, and its first beat spends it. The count
-saturates at 255.
+``rsp_credit_i[t]`` grants tenant t one response credit, and the count
+saturates at 255. A response of tenant t starts only while t holds a credit.
+The credit is spent when the block starts the response, which is in or before
+the cycle in which its first beat appears on the port. A grant in the cycle in
+which a response starts is counted.
+
+Issue
+-----
+
+Each tenant's requests issue in acceptance order from the head of its queue.
+The block issues at most one request every four cycles. A queue head is
+eligible to issue when all of the following hold:
+
+* it is a lookup, or an update whose payload has arrived,
+* the tenant can take a response row within its response quota,
+* the tenant can reserve an MSHR within its MSHR quota, in case the request
+  misses,
+* the data array can queue the operations of one more slot. This condition
+  is shared by all tenants.
+
+Among eligible tenants the block picks by weighted round robin. Each tenant
+has a quantum equal to its weight, and each issue spends one from it. The
+pointer moves past each pick. A round ends when no eligible tenant has
+quantum left, and every quantum is then reloaded to its weight, so a tenant
+that was not eligible loses the rest of its round. While a maintenance
+command walks the sets and requests are waiting, the walk gets every second
+slot.
+
+``STALLS`` counts the cycles in which a tenant's queue head is valid but not
+eligible. A cycle in which an eligible head waits for the next slot or loses
+the round robin is not counted.
 
 Responses
 ---------
@@ -325,10 +365,16 @@ The status is valid on the last beat only. A lookup hit starts its response
 before the SECDED check of the last beat, so the host must hold a row until
 its last beat and then use the status of that beat.
 
-Responses of one tenant leave in completion order, which for requests to one
-row is acceptance order. Responses of different tenants are interleaved by
-round robin among tenants holding a credit, a whole response at a time. A
-response is never interleaved with another on the port.
+Responses of one tenant leave in completion order. For requests to one row
+this is acceptance order. Between different rows of one tenant the order is
+free. A response is never interleaved with another on the port.
+
+Among tenants, the block starts the next response by round robin over the
+tenants that hold a credit and have a completed response waiting. When no
+such response waits and the port is free, a lookup hit whose tenant holds a
+credit goes to the port as its first beat leaves the data array, before it
+has completed. A lookup hit can therefore leave ahead of an earlier-completed
+response of another tenant only while that tenant holds no response credit.
 
 Row values and ordering
 -----------------------
@@ -385,6 +431,8 @@ Where requests meet
    * - Write-back buffer full at a fill
      - a clean row is not allocated. A row changed by updates waits for an
        entry, and its tenant's later misses may stall on the MSHR cap
+   * - A register write and a hardware event on one register in one cycle
+     - as stated under Register map
 
 Hit latency
 -----------
@@ -419,29 +467,78 @@ cycles after the cycle in which ``req_valid_i`` was high, with
    * - 9
      - first beat on the response port
 
-The block starts at most one request every four cycles. A stream of lookup
-hits with the response port always ready uses every cycle of the port.
+A stream of lookup hits with the response port always ready uses every cycle
+of the port.
 
 Admission and replacement
 -------------------------
 
-A missing row is read from HBM into an MSHR. It is placed in the cache only if
-the tenant's way mask holds an invalid way not reserved by another miss, or if
-its count-min estimate exceeds that of the victim chosen by RRIP among the
-tenant's ways. Lookups increment the row's four counters by conservative
-update, saturating at 15. Updates read the estimate and do not count.
+A missing row is read from HBM into an MSHR. It is placed in the cache
+(admitted) whatever its estimate when the tenant's way mask holds an invalid
+way not reserved by another miss. Otherwise it is admitted only if a victim
+exists and the row's count-min estimate is greater than the victim's. A miss
+with neither a free way nor a victim is not admitted.
 
-Each tenant's counters live in a region of every hash row, set by
-``TENANT_SKETCH``. After ``TENANT_AGING`` lookups of the tenant, its counters
-are halved. A window of 0 turns aging off.
+A row's estimate is the minimum of its four counters in the requesting
+tenant's region. A lookup increments the counters by conservative update,
+raising only those at the minimum and saturating at 15, and its estimate is
+taken after its own increment. An update reads the estimate and writes
+nothing. The victim's estimate is read from the region of the current owner
+of the victim's table. If that owner is at or above ``NumTenants``, the
+victim is looked up as if the region had base 0 and log2 size 0.
+
+Each tenant's region is set by ``TENANT_SKETCH`` and is the same in all four
+hash rows. A counter index is the region base in words times 16, plus the H3
+hash modulo the region size in counters. A log2 size above 10 acts as 10, and
+a region that runs past the last word wraps to word 0. Regions of different
+tenants should not overlap.
+
+Each tenant counts its lookups, and after each window of ``TENANT_AGING``
+lookups its counters are halved. The lookup that completes a window belongs to
+the old window. The halving applies to everything after it, including the
+victim estimate of a miss by that same lookup. A counter word is read as
+halved from that point on, while a background sweep rewrites the region.
+Sweeps run one at a time, lowest waiting tenant first, and a sweep covers the
+region as set when it starts. If a tenant's previous sweep is still waiting or
+running when a window completes, the halving waits until that sweep has
+finished, and lookups in the meantime still belong to the old window. A window
+of 0 turns aging off.
 
 RRIP uses 2-bit values. A hit sets the way's value to 0. A new row is placed
 at 2. A victim is the lowest-numbered way of value 3 among the tenant's
-ways not reserved by another miss, after ageing all those ways equally until
+ways not reserved by another miss, after aging all those ways equally until
 one reaches 3. Invalid ways are taken first, lowest-numbered first.
 
 A row not admitted is dropped if clean. If updates changed it, it is written
 to HBM.
+
+Memory port
+-----------
+
+Fills and write-backs of all tenants share the AXI port by deficit round robin
+on the tenant weights. Each tenant has one deficit, counted in rows and shared
+by its reads and its writes. The AR channel and the AW channel each have their
+own round-robin picker over the tenants that have a transaction waiting and a
+deficit above zero, and every pick spends one row. A picker's round ends when
+none of its waiting tenants has deficit left. It then adds each of those
+tenants' weight to its deficit, a weight of 0 counting as 1. Both pickers can
+take a tenant's last row in the same cycle, which leaves that deficit at -1
+until the next refill. A stalled AW channel never holds up reads, and a
+stalled AR channel never holds up writes.
+
+A write-back is charged to the tenant whose miss caused it, or, for a
+maintenance write-back, to the owner of its table. ``WB_BYTES`` of that
+tenant adds 256 at the AW handshake.
+
+A read ID is not reused before the last R beat of its burst, and a write ID
+not before its B. R and B are always accepted. W beats follow AW order, and
+the W beats of a write may be sent before its AW handshake, as AXI permits.
+
+The block never has a read and a write of one row outstanding at the same
+time, nor two writes of one row. A read of a row is not issued while a write
+of that row waits to be sent or awaits its B, and a second write of a row
+waits for the B of the first. Reads and writes of different rows are issued
+in any order.
 
 Errors
 ------
@@ -457,8 +554,12 @@ Errors
      - POISON, logged
    * - Uncorrectable word read by an update hit
      - POISON, the update is dropped, the row stays, logged
+   * - Update of the same row in close succession that takes over the result
+       of such an update
+     - POISON, the update is dropped, the row stays, not logged again
    * - Uncorrectable word in a dirty row being written back
-     - the write is not sent, the key is poisoned, logged
+     - the write is not sent, the key is poisoned. Logged as uncorrectable
+       data and as write suppressed
    * - SLVERR or DECERR on any R beat of a fill
      - every request waiting on the fill gets POISON, the row is not placed,
        logged
@@ -467,7 +568,7 @@ Errors
    * - A fill waiting for a write of its key whose B carries an error
      - the fill is not sent. Its requests get POISON
    * - Request to a disabled table, wrong tenant or row out of range
-     - DECERR, counted in ``DECERR`` of the tenant
+     - DECERR, counted in ``DECERRS`` of the tenant
    * - Request or payload without a credit
      - not accepted, logged
 
@@ -478,18 +579,74 @@ tenant's share is full, a further poisoning poisons the whole table of that
 key, and every request to the table returns POISON until it is cleared. The
 error is logged as ``POISON_FULL``.
 
+A clear of a key takes effect once no miss of that key is outstanding and no
+write of it is pending. It drops any clean copy of the key held in the cache,
+so afterwards the row reads as HBM's copy unless a dirty copy is resident.
+
+Error log
+~~~~~~~~~
+
+The log keeps the first error after a clear: its code, tenant and table in
+``ERR_STATUS`` and its row in ``ERR_ROW``. For a payload error, table and row
+read zero. Every error event, logged or not, adds one to ``ERR_COUNT`` and
+sets ``IRQ_STATUS[0]``. An event that finds the log already holding an error
+sets ``overflow``. When several events occur in one cycle, the one of highest
+priority in the table below is logged and the others set ``overflow``.
+``ERR_CLEAR`` zeroes ``ERR_STATUS``, ``ERR_ROW`` and ``ERR_COUNT``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Priority in one cycle
+     - Event
+   * - 1
+     - ``ECC_UNCORRECTABLE``
+     - 3
+     - uncorrectable word read from the data array
+   * - 2
+     - ``FILL``
+     - 4
+     - SLVERR or DECERR on a fill
+   * - 3
+     - ``WRITE``
+     - 5
+     - SLVERR or DECERR on B
+   * - 4
+     - ``WRITE_SUPPRESSED``
+     - 5
+     - write not sent because its row holds an uncorrectable word
+   * - 5
+     - ``NO_CREDIT``
+     - 1 (highest)
+     - request without a credit
+   * - 6
+     - ``NO_PAY_CREDIT``
+     - 2
+     - payload without a credit
+   * - 7
+     - ``POISON_FULL``
+     - 5
+     - poison store share full, table poisoned
+
+The events of priority 5 come from one source, which reports at most one per
+cycle.
+
 Reset
 -----
 
 While ``rst_ni`` is low every ready, valid and credit output is low and
 ``irq_o`` is low. After reset:
 
-* every tenant's request credit count is 16 and payload credit count is 8,
-  held by the host, and response credits are zero;
+* every tenant's request and payload credits are all held by the host, and
+  response credits are zero;
 * the cache is empty, and no key is poisoned;
 * every register holds the reset value in the register map;
-* the sketch is cleared in the background over the first 1,024 cycles, and
-  counters not yet cleared read as zero.
+* every sketch counter reads as zero. The counters are cleared in the
+  background, which takes 1,024 cycles on an idle block and up to about
+  4,096 cycles under full load, and no aging sweep starts before the clear
+  has finished.
 
 A request in the first cycle after reset is accepted. The block has one reset
 domain. Asserting ``rst_ni`` mid-traffic drops every request, response,
@@ -508,20 +665,54 @@ visits each row) or all. Write ``MAINT_CMD`` to start one.
 A command waits until every request of the tenants in its scope, accepted
 before the command, has taken effect. It then walks the sets, and reports
 completion once every write it caused, and every write pending at the end of
-the walk, has its B. Only tenants in scope are waited for.
+the walk, has its B. Only tenants in scope are waited for. Completion sets the
+command's bit in ``MAINT_DONE`` and ``IRQ_STATUS[1]``.
 
-The block holds one waiting command per tenant (for table and tenant scopes,
-indexed by the owner of the table or by the tenant) and one for scope all.
-A command whose place is taken is refused with ``PSLVERR`` and counted in
-``MAINT_STATUS.refused``. The set walk runs for one command at a time, in the
-order in which their waits end.
+The block has one place for a waiting command per tenant (for table and
+tenant scopes, indexed by the owner of the table or by the tenant) and one
+for scope all. A place is taken from the write of its command until the
+command completes.
+The set walk runs for one command at a time, in the order in which their
+waits end.
+
+A write to ``MAINT_CMD`` is refused in any of these cases:
+
+* the op is not 1 or 2,
+* the scope is 3,
+* the scope is a tenant at or above ``NumTenants``,
+* the scope is a table whose owner is at or above ``NumTenants``,
+* the command's place is taken.
+
+A refused command gets ``PSLVERR``, has no effect and adds one to
+``MAINT_STATUS.refused``. The refused count saturates at 255 and is cleared
+only by reset. A write to ``MAINT_CMD`` with partial strobes gets ``PSLVERR``
+but is not counted as refused.
 
 Register map
 ------------
 
-Every register is 32 bits. Unlisted offsets read zero and writes to them are
-ignored. A write to a read-only register gives ``PSLVERR``. Counters and the
-error log are cleared by writing as stated.
+Every register is 32 bits. An access takes a setup cycle and an access
+cycle, in which ``pready_o`` is high. Read data, ``PSLVERR`` and the refusal
+of a maintenance command are decided in the setup cycle from the state in
+that cycle. A write takes effect at the end of the access cycle.
+
+A write gets ``PSLVERR`` and has no effect in these cases:
+
+* its strobes are not ``4'hF``, at any address, listed or not,
+* it goes to a read-only register,
+* it is a refused maintenance command.
+
+Reads never get ``PSLVERR``. Unlisted offsets, and the registers and counters
+of tenants at or above ``NumTenants``, read zero and ignore writes without
+``PSLVERR``. Write-only registers read zero.
+
+When a write and a hardware event meet on one register in one cycle, the
+outcome is:
+
+* A write that clears a counter, ``ECC_CORRECTED`` or the error log clears
+  first, and the event of that cycle is still counted or logged.
+* In ``IRQ_STATUS`` and ``MAINT_DONE``, a bit set by an event in the cycle of
+  a write-one-to-clear stays set.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -549,7 +740,7 @@ Global registers
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - [0] error logged, [1] maintenance done
+     - [0] error event, [1] maintenance done
    * - 0x00C
      - ``IRQ_ENABLE``
      - RW
@@ -566,7 +757,7 @@ Global registers
      - RO
      - 0
      - [7:0] waiting or walking per tenant place, [8] all place busy,
-       [9] walk running, [23:16] refused count (saturates)
+       [9] walk running, [23:16] refused count
    * - 0x018
      - ``MAINT_DONE``
      - W1C
@@ -586,7 +777,7 @@ Global registers
      - ``ERR_COUNT``
      - RO
      - 0
-     - errors since the last clear, saturating
+     - error events since the last clear, saturating
    * - 0x02C
      - ``ERR_CLEAR``
      - WO
@@ -604,10 +795,8 @@ Global registers
      - 0
      - corrected words, saturating
 
-The log keeps the first error after a clear, and ``overflow`` is set when a
-later error is lost. Error codes are 1 uncorrectable data, 2 fill error,
-3 write error, 4 write suppressed, 5 request without credit, 6 payload
-without credit, 7 poison store full.
+Bits of ``MAINT_STATUS`` and ``MAINT_DONE`` for tenant places at or above
+``NumTenants`` read zero.
 
 Tenant registers
 ~~~~~~~~~~~~~~~~
@@ -628,7 +817,8 @@ Tenant t's registers are at 0x100 + 0x20 x t.
    * - 0x04
      - ``TENANT_WEIGHT``
      - 1
-     - [3:0] weight for issue and for the memory port, 0 reads as 1
+     - [3:0] weight for issue and for the memory port. A write of 0 is
+       stored as 1 and reads back as 1
    * - 0x08
      - ``TENANT_MSHR_QUOTA``
      - min ``NumMshrs/(2 x NumTenants)``, cap ``NumMshrs``
@@ -644,8 +834,7 @@ Tenant t's registers are at 0x100 + 0x20 x t.
    * - 0x14
      - ``TENANT_SKETCH``
      - base ``t x 1024/NumTenants``, log2 size ``log2(1024/NumTenants)``
-     - [9:0] region base in words, [19:16] log2 region size in words (0 to
-       10)
+     - [9:0] region base in words, [19:16] log2 region size in words
    * - 0x18
      - ``TENANT_AGING``
      - 0
@@ -653,8 +842,7 @@ Tenant t's registers are at 0x100 + 0x20 x t.
 
 The sum of the minimums of a pool must not exceed its size. A tenant below
 its minimum may take an entry. Otherwise it may take one below its cap while
-the pool holds an entry not owed to another tenant's minimum. Regions of
-different tenants should not overlap and must lie inside 1,024 words.
+the pool holds an entry not owed to another tenant's minimum.
 
 Counters
 ~~~~~~~~
@@ -676,21 +864,25 @@ cleared by a write of any value.
      - requests that allocated an MSHR, from HBM or from the write-back buffer
    * - 0x08
      - ``ADMITS``
-     - misses whose row was admitted
+     - misses that the admission rule accepted
    * - 0x0C
      - ``REJECTS``
-     - misses whose row was not admitted
+     - misses that the admission rule refused
    * - 0x10
      - ``WB_BYTES``
-     - bytes written to HBM for the tenant, 256 a row
+     - bytes of write-backs charged to the tenant, 256 a row, counted at the
+       AW handshake
    * - 0x14
      - ``STALLS``
-     - cycles in which the tenant's queue head was not eligible to issue
+     - cycles in which the tenant's queue head was valid but not eligible to
+       issue
    * - 0x18
      - ``DECERRS``
      - requests answered with DECERR
 
-A merge into a pending miss counts as neither hit nor miss.
+A merge into a pending miss counts as neither hit nor miss. An admitted row
+can still fail to be placed when the write-back buffer is full at its
+retirement.
 
 Table descriptors
 ~~~~~~~~~~~~~~~~~
