@@ -207,8 +207,8 @@ Memory (AXI4 manager)
    * - R
      - ``m_axi_rvalid_i``, ``m_axi_rready_o``, ``m_axi_rid_i[5:0]``,
        ``m_axi_rdata_i[511:0]``, ``m_axi_rresp_i[1:0]``, ``m_axi_rlast_i``
-     - ``m_axi_rready_o`` is low during reset and in the first cycle after it,
-       and high from then on
+     - ``m_axi_rready_o`` is low during reset and high whenever reset is
+       released
    * - AW
      - ``m_axi_awvalid_o``, ``m_axi_awready_i``, ``m_axi_awid_o[5:0]``,
        ``m_axi_awaddr_o[39:0]``, ``m_axi_awlen_o[7:0]``, ``m_axi_awsize_o[2:0]``,

@@ -267,7 +267,9 @@ module bzt_axim
   logic                            fill_error_q;
   data_t                           fill_data_q;
 
-  assign m_axi_rready_o = ready_q;
+  // Take R from the first cycle out of reset: every fill has a buffer, and
+  // the memory must never see RREADY low while the block runs
+  assign m_axi_rready_o = rst_ni;
   assign r_fire = m_axi_rvalid_i && m_axi_rready_o;
   assign rid_index = MshrIdxW'(m_axi_rid_i);
 
@@ -460,7 +462,7 @@ module bzt_axim
     assign m_axi_wstrb_o  = '1;
 
     // Pass B to wbuf
-    assign m_axi_bready_o = ready_q;
+    assign m_axi_bready_o = rst_ni;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

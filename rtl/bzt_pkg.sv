@@ -845,4 +845,18 @@ package bzt_pkg;
   // Cycles from an allocation within which its admission result arrives
   localparam int unsigned AdmitWindow = 12;
 
+  // ---------------------------------------------------------------------------
+  // wbuf
+  // ---------------------------------------------------------------------------
+
+  // Poison store check of a held AR's key (mshr to wbuf), answered one cycle
+  // later
+  typedef struct packed {
+    logic valid;
+    key_t key;
+  } poison_probe_t;
+
+  // Error events of wbuf in one cycle: the write's own, then POISON_FULL
+  localparam int unsigned WbErrSources = 2;
+
 endpackage

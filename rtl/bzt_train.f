@@ -27,3 +27,9 @@ rtl/bzt_mshr_rr.sv
 rtl/bzt_mshr_buffer.sv
 rtl/bzt_mshr_replay.sv
 rtl/bzt_mshr.sv
+rtl/bzt_wbuf_track.sv
+rtl/bzt_wbuf_poison.sv
+rtl/bzt_wbuf.sv
+rtl/bzt_maint.sv
+rtl/bzt_core.sv
+rtl/bzt_train_top.sv

@@ -7,3 +7,8 @@ lint_off -rule UNUSEDPARAM -file "*/bzt_h3.svh"
 // Assertions are disabled by the asynchronous reset, which Verilator counts
 // as a synchronous use of the net
 lint_off -rule SYNCASYNCNET
+
+// Outputs left open on purpose: the inference top drops the core's write
+// side, and the core does not use the poison probe answer
+lint_off -rule PINCONNECTEMPTY -file "*/bzt_infer_top.sv"
+lint_off -rule PINCONNECTEMPTY -file "*/bzt_core.sv"

@@ -1,0 +1,1196 @@
+// Write-back buffer unit test
+
+module tb_wbuf #(
+    parameter int unsigned NumTenants = 4,
+    parameter int unsigned NumTrackers = 16,
+    parameter string Name = "tb_wbuf"
+);
+  import bzt_pkg::*;
+
+  localparam int unsigned MaxCycles = 400_000;
+  localparam int unsigned RandomCycles = 60_000;
+  localparam int unsigned NumKeyTables = 8;
+  localparam int unsigned NumKeyRows = 4;
+  localparam int unsigned Share = NumPoisonEntries / NumTenants;
+  localparam int unsigned ReleaseSlack = 12;
+  localparam int unsigned DoneSlack = 4;
+  localparam int unsigned SuppressBound = 40;
+  localparam int unsigned ClearSlack = 4;
+  localparam int NoEntry = -1;
+  localparam int unsigned StallCycles = 3000;
+
+  logic                             clk = 1'b0;
+  logic                             rst_n = 1'b0;
+  tenant_cfg_t   [  NumTenants-1:0] cfg;
+  descriptor_t   [   NumTables-1:0] desc;
+  slot_t                            slot;
+  wb_match_t                        match;
+  poison_probe_t                    probe;
+  logic                             probe_hit;
+  logic          [  NumTenants-1:0] wb_free;
+  wb_id_t                           wb_free_id;
+  wb_alloc_t                        alloc;
+  wb_supersede_t                    supersede;
+  wb_beat_t                         da_beat;
+  wb_copy_t                         mshr_copy;
+  fwd_beat_t                        fwd_beat;
+  write_req_t                       write_req;
+  logic                             write_ready;
+  write_next_t                      write_next;
+  write_beat_t                      write_beat;
+  logic                             write_beat_ready;
+  write_done_t                      write_resp;
+  write_done_t                      write_done;
+  logic          [ NumTrackers-1:0] trk_busy;
+  poison_clear_t                    poison_clear;
+  err_evt_t      [WbErrSources-1:0] err;
+
+  bzt_wbuf #(
+      .NumTenants (NumTenants),
+      .NumTrackers(NumTrackers)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .tenant_cfg_i      (cfg),
+      .desc_i            (desc),
+      .slot_i            (slot),
+      .match_o           (match),
+      .poison_probe_i    (probe),
+      .poison_hit_o      (probe_hit),
+      .wb_free_o         (wb_free),
+      .wb_free_id_o      (wb_free_id),
+      .alloc_i           (alloc),
+      .supersede_i       (supersede),
+      .da_beat_i         (da_beat),
+      .mshr_copy_i       (mshr_copy),
+      .fwd_beat_o        (fwd_beat),
+      .write_req_o       (write_req),
+      .write_ready_i     (write_ready),
+      .write_next_i      (write_next),
+      .write_beat_o      (write_beat),
+      .write_beat_ready_i(write_beat_ready),
+      .write_resp_i      (write_resp),
+      .write_done_o      (write_done),
+      .trk_busy_o        (trk_busy),
+      .poison_clear_i    (poison_clear),
+      .err_o             (err)
+  );
+
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    EntFree,
+    EntLive,
+    EntReleasable
+  } ent_state_e;
+
+  typedef struct {
+    ent_state_e state;
+    int         serial;
+    key_t       key;
+    int         tenant;
+    int         trk;
+    bit         from_mshr;
+    data_t      data[BeatsPerRow];
+    bit         poison;
+    int         pushed;
+    int         copied_at;
+    bit         superseded;
+    bit         forward;
+    int         fwd_mshr;
+    bit [3:0]   fwd_seen;
+    bit         requested;
+    int         w_seen;
+    bit         suppressed;
+    int         hold_until;
+    int         releasable_at;
+    int         eligible_at;
+  } entry_t;
+
+  typedef struct {
+    bit   busy;
+    int   entry_serial;
+    int   entry;
+    key_t key;
+    int   tenant;
+    int   alloc_cycle;
+    bit   requested;
+    bit   w_done;
+    int   b_due;
+    bit   b_error;
+    bit   b_sent;
+    int   b_sent_at;
+    bit   suppress_left;
+  } tracker_t;
+
+  typedef struct {
+    err_code_e code;
+    key_t      key;
+    int        due;
+  } err_expect_t;
+
+  typedef struct {
+    int entry;
+    bit from_mshr;
+    int start;
+  } copy_job_t;
+
+  int            cycle = 0;
+  int            last_done = 0;
+  int            errors = 0;
+  int            checks = 0;
+  int            serial_next = 1;
+
+  entry_t        ent                      [NumWbEntries];
+  tracker_t      trk                      [ NumTrackers];
+  int            key_writes               [       key_t] [$];
+  bit            poison_keys              [       key_t];
+  bit            table_poison             [   NumTables];
+  int            clear_until              [   NumTables];
+  err_expect_t   err_expect               [           $];
+
+  // Copy-in sources
+  copy_job_t     da_jobs                  [           $];
+  copy_job_t     mshr_jobs                [           $];
+  int            da_beat_next = 0;
+  int            mshr_beat_next = 0;
+  int            copy_delay_high = 8;
+  int            copy_gap_percent = 20;
+
+  // Slots
+  int            slot_cycle = -100;
+  int            any_slot_cycle = -100;
+  key_t          slot_key;
+  int            slot_hit_entry = NoEntry;
+  bit            pend_alloc;
+  wb_alloc_t     pend_alloc_rec;
+  bit            pend_supersede;
+  wb_supersede_t pend_supersede_rec;
+  int            next_mshr = 0;
+  int            alloc_percent = 70;
+  int            supersede_percent = 40;
+  int            slot_gap_high = 8;
+  int            mshr_source_percent = 40;
+  int            da_poison_percent = 4;
+  int            fixed_tenant = -1;
+  key_t          fixed_key;
+  bit            use_fixed_key = 1'b0;
+
+  // Memory side
+  int            aw_order                 [           $];
+  int            w_current = -1;
+  int            w_beat_expect = 0;
+  int            ready_percent = 70;
+  int            beat_ready_percent = 70;
+  int            b_low = 5;
+  int            b_high = 200;
+  int            b_error_percent = 5;
+  int            error_tenant = -1;
+  int            b_queue                  [           $];
+
+  // Probes
+  bit            probe_pending;
+  key_t          probe_key;
+  bit            probe_expect;
+  bit            probe_dont_care;
+
+  // Statistics
+  int            n_allocs = 0;
+  int            n_probe_hits = 0;
+  int            n_late_hits = 0;
+  int            n_supersedes = 0;
+  int            n_fwd_beats = 0;
+  int            n_fwd_poison = 0;
+  int            n_writes = 0;
+  int            n_w_beats = 0;
+  int            n_b = 0;
+  int            n_b_errors = 0;
+  int            n_suppressed = 0;
+  int            n_table_poison = 0;
+  int            n_clears = 0;
+  int            n_stale_pairs = 0;
+  int            n_pending_hits = 0;
+  int            n_errors_seen = 0;
+  int            tenant_writes            [  NumTenants];
+
+  function automatic bit chance(int percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  task automatic fail(string message);
+    $error("%s: cycle %0d: %s", Name, cycle, message);
+    errors++;
+  endtask
+
+  task automatic check(bit condition, string message);
+    checks++;
+    if (!condition) fail(message);
+  endtask
+
+  function automatic key_t random_key();
+    key_t key;
+    key.table_id = table_t'($urandom_range(NumKeyTables - 1));
+    key.row = row_t'($urandom_range(NumKeyRows - 1));
+    return key;
+  endfunction
+
+  function automatic int owner_of(key_t key);
+    return int'(desc[key.table_id].owner);
+  endfunction
+
+  function automatic data_t random_data();
+    data_t value;
+    for (int word = 0; word < DataW / 32; word++) value[word*32+:32] = $urandom();
+    return value;
+  endfunction
+
+  function automatic bit key_poisoned(key_t key);
+    return poison_keys.exists(key) || table_poison[key.table_id];
+  endfunction
+
+  function automatic bit poison_dont_care(key_t key);
+    return cycle <= clear_until[key.table_id];
+  endfunction
+
+  // Entries held by a tenant: lower bound counts live entries only
+  function automatic int held(int tenant, bit upper);
+    int count;
+    count = 0;
+    for (int index = 0; index < NumWbEntries; index++) begin
+      if (ent[index].state == EntLive && (tenant < 0 || ent[index].tenant == tenant)) count++;
+      if (upper && ent[index].state == EntReleasable &&
+          cycle < ent[index].releasable_at + int'(ReleaseSlack) &&
+          (tenant < 0 || ent[index].tenant == tenant))
+        count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int trackers_busy();
+    int count;
+    count = 0;
+    for (int index = 0; index < NumTrackers; index++) if (trk[index].busy) count++;
+    return count;
+  endfunction
+
+  // Oldest pending write of the key
+  function automatic bit oldest_of_key(int id);
+    return key_writes.exists(trk[id].key) && key_writes[trk[id].key].size() != 0 &&
+        key_writes[trk[id].key][0] == id;
+  endfunction
+
+  // A row with an uncorrectable word whose write may be suppressed now
+  function automatic bit suppressible(int index);
+    return ent[index].state == EntLive && ent[index].poison &&
+           ent[index].pushed == int'(BeatsPerRow) && !ent[index].requested &&
+           (!ent[index].forward || ent[index].fwd_seen == 4'hF);
+  endfunction
+
+  task automatic maybe_releasable(int index);
+    if (ent[index].state != EntLive) return;
+    if (ent[index].forward && ent[index].fwd_seen != 4'hF) return;
+    if (cycle <= ent[index].hold_until) return;
+    if (ent[index].w_seen == int'(BeatsPerRow) || ent[index].suppressed) begin
+      ent[index].state = EntReleasable;
+      ent[index].releasable_at = cycle;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Poison store
+  // ---------------------------------------------------------------------------
+
+  task automatic poison(key_t key);
+    int owner;
+    int used;
+    owner = owner_of(key);
+    if (key_poisoned(key)) return;
+    used = 0;
+    foreach (poison_keys[stored]) if (owner_of(stored) == owner) used++;
+    if (used < int'(Share)) begin
+      poison_keys[key] = 1'b1;
+    end else begin
+      table_poison[key.table_id] = 1'b1;
+      n_table_poison++;
+      err_expect.push_back('{code: ERR_POISON_FULL, key: key, due: cycle + int'(DoneSlack)});
+    end
+  endtask
+
+  task automatic apply_clear(bit all, table_t table_id);
+    key_t doomed[$];
+    foreach (poison_keys[stored]) begin
+      if (all || stored.table_id == table_id) doomed.push_back(stored);
+    end
+    foreach (doomed[index]) poison_keys.delete(doomed[index]);
+    for (int table_index = 0; table_index < NumTables; table_index++) begin
+      if (all || table_index == int'(table_id)) begin
+        table_poison[table_index] = 1'b0;
+        clear_until[table_index]  = cycle + int'(ClearSlack);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Outputs of one cycle
+  // ---------------------------------------------------------------------------
+
+  task automatic observe_done();
+    int id;
+    int index;
+    if (!write_done.valid) return;
+    last_done = cycle;
+    id = int'(write_done.trk_id);
+    if (id >= NumTrackers || !trk[id].busy) begin
+      fail($sformatf("write done for idle tracker %0d", id));
+      return;
+    end
+    check(oldest_of_key(id), $sformatf("write %0d done before an older write of its key", id));
+    index = trk[id].entry;
+    if (trk[id].b_sent) begin
+      check(write_done.error == trk[id].b_error, $sformatf(
+            "write %0d done error %0b, B said %0b", id, write_done.error, trk[id].b_error));
+      if (trk[id].b_error) begin
+        poison(trk[id].key);
+        err_expect.push_back('{code: ERR_WRITE, key: trk[id].key, due: cycle + int'(DoneSlack)});
+      end
+    end else begin
+      // Suppressed write of a row holding an uncorrectable word, whose entry
+      // may already hold a new row
+      if (!trk[id].suppress_left) begin
+        check(index >= 0 && ent[index].serial == trk[id].entry_serial && suppressible(index),
+              $sformatf("write %0d done without B and not suppressible", id));
+        if (index >= 0 && ent[index].serial == trk[id].entry_serial) begin
+          ent[index].suppressed = 1'b1;
+          maybe_releasable(index);
+        end
+      end
+      check(write_done.error, $sformatf("suppressed write %0d done without error", id));
+      poison(trk[id].key);
+      err_expect.push_back('{code: ERR_WRITE_SUPPR, key: trk[id].key,
+                           due: cycle + int'(DoneSlack)});
+      n_suppressed++;
+    end
+    void'(key_writes[trk[id].key].pop_front());
+    trk[id].busy = 1'b0;
+  endtask
+
+  task automatic observe_errors();
+    for (int source = 0; source < WbErrSources; source++) begin
+      int found;
+      if (!err[source].valid) continue;
+      n_errors_seen++;
+      found = -1;
+      foreach (err_expect[index]) begin
+        if (found < 0 && err_expect[index].code == err[source].code &&
+            err_expect[index].key == err[source].key)
+          found = index;
+      end
+      if (found < 0) begin
+        fail($sformatf(
+             "unexpected error %s for table %0d row %0d",
+             err[source].code.name(),
+             err[source].key.table_id,
+             err[source].key.row
+             ));
+      end else begin
+        check(int'(err[source].tenant) == owner_of(err[source].key),
+              "error logged for a tenant other than the table's owner");
+        err_expect.delete(found);
+      end
+    end
+    foreach (err_expect[index]) begin
+      if (err_expect[index].due < cycle) begin
+        fail($sformatf(
+             "error %s for table %0d row %0d not logged",
+             err_expect[index].code.name(),
+             err_expect[index].key.table_id,
+             err_expect[index].key.row
+             ));
+        err_expect.delete(index);
+        break;
+      end
+    end
+  endtask
+
+  // A newly busy tracker names the allocation of the previous cycle
+  bit                     alloc_last;
+  int                     alloc_last_entry;
+  logic [NumTrackers-1:0] trk_busy_prev;
+
+  task automatic observe_trackers();
+    logic [NumTrackers-1:0] rose;
+    int id;
+    rose = trk_busy & ~trk_busy_prev;
+    if (alloc_last) begin
+      check($onehot(rose), $sformatf("allocation raised %0d tracker bits", $countones(rose)));
+      id = -1;
+      for (int index = 0; index < NumTrackers; index++) if (rose[index]) id = index;
+      if (id >= 0) begin
+        int index;
+        index = alloc_last_entry;
+        check(!trk[id].busy, $sformatf("tracker %0d given while busy", id));
+        trk[id] = '{default: 0};
+        trk[id].busy = 1'b1;
+        trk[id].entry = index;
+        trk[id].entry_serial = ent[index].serial;
+        trk[id].key = ent[index].key;
+        trk[id].tenant = ent[index].tenant;
+        trk[id].alloc_cycle = cycle - 1;
+        ent[index].trk = id;
+        if (!key_writes.exists(ent[index].key)) key_writes[ent[index].key] = {};
+        if (key_writes[ent[index].key].size() != 0) n_stale_pairs++;
+        key_writes[ent[index].key].push_back(id);
+      end
+    end else begin
+      check(rose == '0, "tracker bit rose without an allocation");
+    end
+    for (int index = 0; index < NumTrackers; index++) begin
+      check(trk_busy[index] == trk[index].busy, $sformatf(
+            "tracker %0d busy %0b, expected %0b", index, trk_busy[index], trk[index].busy));
+    end
+    trk_busy_prev = trk_busy;
+  endtask
+
+  // Key probe answered one cycle after the slot, against the state of the
+  // slot cycle
+  int exp_live;
+  int exp_maybe;
+  int exp_newest;
+  bit exp_poisoned;
+  bit exp_dont_care;
+
+  task automatic expect_match();
+    exp_live  = NoEntry;
+    exp_maybe = NoEntry;
+    for (int index = 0; index < NumWbEntries; index++) begin
+      if (ent[index].state != EntFree && ent[index].key == slot_key && !ent[index].superseded) begin
+        // A row whose write may have been suppressed can be gone already
+        if (ent[index].state == EntLive && !suppressible(index)) exp_live = index;
+        else exp_maybe = index;
+      end
+    end
+    exp_newest = -1;
+    if (key_writes.exists(slot_key) && key_writes[slot_key].size() != 0) begin
+      exp_newest = key_writes[slot_key][$];
+    end
+    exp_poisoned  = key_poisoned(slot_key);
+    exp_dont_care = poison_dont_care(slot_key);
+  endtask
+
+  task automatic observe_match();
+    if (slot_cycle != cycle - 1) return;
+    slot_hit_entry = NoEntry;
+    if (exp_live != NoEntry) begin
+      check(match.wb_hit && int'(match.wb_id) == exp_live, $sformatf(
+            "probe missed live entry %0d (hit %0b id %0d)", exp_live, match.wb_hit, match.wb_id));
+      slot_hit_entry = exp_live;
+    end else if (exp_maybe != NoEntry && match.wb_hit) begin
+      check(int'(match.wb_id) == exp_maybe, "probe hit the wrong drained entry");
+      slot_hit_entry = exp_maybe;
+      ent[exp_maybe].state = EntLive;
+      n_late_hits++;
+    end else begin
+      check(!match.wb_hit, $sformatf("probe hit entry %0d with no entry of the key", match.wb_id));
+    end
+    if (slot_hit_entry != NoEntry) begin
+      n_probe_hits++;
+      ent[slot_hit_entry].hold_until = cycle + 2;
+    end
+
+    check(match.write_pending == (exp_newest >= 0), $sformatf(
+          "probe write_pending %0b, expected %0b", match.write_pending, exp_newest >= 0));
+    if (exp_newest >= 0) begin
+      check(int'(match.write_trk) == exp_newest, $sformatf(
+            "probe write_trk %0d, expected newest %0d", match.write_trk, exp_newest));
+      n_pending_hits++;
+    end
+    if (!exp_dont_care) begin
+      check(match.poisoned == exp_poisoned, $sformatf(
+            "probe poisoned %0b, expected %0b", match.poisoned, exp_poisoned));
+    end
+  endtask
+
+  task automatic observe_probe();
+    if (!probe_pending) return;
+    probe_pending = 1'b0;
+    if (!probe_dont_care) begin
+      check(probe_hit == probe_expect, $sformatf(
+            "poison probe %0b, expected %0b", probe_hit, probe_expect));
+    end
+  endtask
+
+  task automatic observe_forward();
+    int index;
+    int beat;
+    if (!fwd_beat.valid) return;
+    index = NoEntry;
+    for (int candidate = 0; candidate < NumWbEntries; candidate++) begin
+      if (ent[candidate].state != EntFree && ent[candidate].forward &&
+          ent[candidate].fwd_seen != 4'hF &&
+          ent[candidate].fwd_mshr == int'(fwd_beat.mshr_id))
+        index = candidate;
+    end
+    if (index == NoEntry) begin
+      fail($sformatf("forward beat to MSHR %0d with no forward pending", fwd_beat.mshr_id));
+      return;
+    end
+    beat = int'(fwd_beat.beat);
+    check(!ent[index].fwd_seen[beat], $sformatf("forward beat %0d sent twice", beat));
+    check(fwd_beat.data == ent[index].data[beat], $sformatf(
+          "forward beat %0d of entry %0d differs", beat, index));
+    check(fwd_beat.poison == ent[index].poison, $sformatf(
+          "forward poison %0b, expected %0b", fwd_beat.poison, ent[index].poison));
+    if (fwd_beat.poison) n_fwd_poison++;
+    ent[index].fwd_seen[beat] = 1'b1;
+    n_fwd_beats++;
+    maybe_releasable(index);
+  endtask
+
+  // Write address: taken in this cycle if ready is high
+  task automatic observe_write_req();
+    int id;
+    int index;
+    addr_t expected;
+    if (!write_req.valid || !write_ready) return;
+    id = int'(write_req.trk_id);
+    if (id >= NumTrackers || !trk[id].busy) begin
+      fail($sformatf("write request for idle tracker %0d", id));
+      return;
+    end
+    index = trk[id].entry;
+    check(!trk[id].requested, $sformatf("write %0d requested twice", id));
+    check(ent[index].serial == trk[id].entry_serial && ent[index].state != EntFree, $sformatf(
+          "write %0d requested after its entry left", id));
+    check(ent[index].pushed == int'(BeatsPerRow), $sformatf("write %0d before its copy-in", id));
+    check(!ent[index].poison, $sformatf("write %0d of a row with an uncorrectable word", id));
+    check(oldest_of_key(id), $sformatf("write %0d requested before an older write's B", id));
+    expected = {row_addr_t'(desc[trk[id].key.table_id].base + row_addr_t'(trk[id].key.row)), 8'h00};
+    check(write_req.addr == expected, $sformatf(
+          "write %0d address %h, expected %h", id, write_req.addr, expected));
+    check(int'(write_req.tenant) == trk[id].tenant, $sformatf(
+          "write %0d charged to tenant %0d, expected %0d", id, write_req.tenant, trk[id].tenant));
+    trk[id].requested = 1'b1;
+    ent[index].requested = 1'b1;
+    aw_order.push_back(id);
+    n_writes++;
+    tenant_writes[trk[id].tenant]++;
+  endtask
+
+  task automatic observe_write_beat();
+    int id;
+    int index;
+    if (!write_beat.valid || !write_beat_ready) return;
+    id = int'(write_beat.trk_id);
+    check(write_next.valid && id == int'(write_next.trk_id), $sformatf(
+          "W beat of write %0d, axim takes %0d", id, write_next.trk_id));
+    check(int'(write_beat.beat) == w_beat_expect, $sformatf(
+          "W beat %0d, expected %0d", write_beat.beat, w_beat_expect));
+    if (id >= NumTrackers || !trk[id].busy || !trk[id].requested) begin
+      fail($sformatf("W beat of write %0d before its request", id));
+      return;
+    end
+    index = trk[id].entry;
+    check(write_beat.data == ent[index].data[write_beat.beat], $sformatf(
+          "W beat %0d of write %0d differs", write_beat.beat, id));
+    ent[index].w_seen++;
+    w_beat_expect++;
+    n_w_beats++;
+    if (w_beat_expect == int'(BeatsPerRow)) begin
+      trk[id].w_done = 1'b1;
+      trk[id].b_due = cycle + $urandom_range(b_high, b_low);
+      trk[id].b_error = chance(b_error_percent) ||
+          (error_tenant >= 0 && owner_of(trk[id].key) == error_tenant);
+      w_current = -1;
+      w_beat_expect = 0;
+      maybe_releasable(index);
+    end
+  endtask
+
+  // Wb free: a tenant below its minimum with room left must be offered one
+  task automatic observe_free();
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      if (held(
+              tenant, 1'b1
+          ) < int'(cfg[tenant].wb_quota.min) && held(
+              -1, 1'b1
+          ) < int'(NumWbEntries) && trackers_busy() < int'(NumTrackers) - 1) begin
+        check(wb_free[tenant], $sformatf("tenant %0d below its minimum not offered an entry", tenant
+              ));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Inputs of one cycle
+  // ---------------------------------------------------------------------------
+
+  task automatic clear_inputs();
+    slot = '0;
+    probe = '0;
+    alloc = '0;
+    supersede = '0;
+    da_beat = '0;
+    mshr_copy = '0;
+    write_ready = 1'b0;
+    write_next = '0;
+    write_beat_ready = 1'b0;
+    write_resp = '0;
+    poison_clear = '0;
+  endtask
+
+  task automatic drive_slot();
+    alloc_last = 1'b0;
+
+    // S+3: decisions registered by tagpipe
+    if (cycle == slot_cycle + 3) begin
+      if (pend_supersede) begin
+        supersede = pend_supersede_rec;
+        n_supersedes++;
+      end
+      if (pend_alloc) begin
+        alloc = pend_alloc_rec;
+      end
+      pend_supersede = 1'b0;
+      pend_alloc = 1'b0;
+    end
+
+    // S+2: decide from the probe and the free port
+    if (cycle == slot_cycle + 2) begin
+      int index;
+      pend_supersede = 1'b0;
+      pend_alloc = 1'b0;
+      if (slot_hit_entry != NoEntry && chance(supersede_percent)) begin
+        index = slot_hit_entry;
+        pend_supersede = 1'b1;
+        pend_supersede_rec = '{
+            valid: 1'b1,
+            wb_id: wb_id_t'(index),
+            mshr_id: mshr_id_t'(next_mshr)
+        };
+        ent[index].superseded = 1'b1;
+        ent[index].forward = 1'b1;
+        ent[index].fwd_mshr = next_mshr;
+        ent[index].fwd_seen = '0;
+        ent[index].hold_until = cycle + 1;
+        next_mshr = (next_mshr + 1) % int'(MaxMshrs);
+      end
+      if (chance(alloc_percent)) begin
+        int   tenant;
+        key_t key;
+        key = use_fixed_key ? fixed_key : random_key();
+        tenant = (fixed_tenant >= 0) ?
+            fixed_tenant : (chance(70) ? owner_of(key) : $urandom_range(NumTenants - 1));
+        if (wb_free[tenant]) begin
+          index = int'(wb_free_id);
+          check(ent[index].state != EntLive || suppressible(index), $sformatf(
+                "free port offers live entry %0d", index));
+          pend_alloc = 1'b1;
+          pend_alloc_rec = '0;
+          pend_alloc_rec.valid = 1'b1;
+          pend_alloc_rec.src = chance(mshr_source_percent) ? WB_SRC_MSHR : WB_SRC_DATAARR;
+          pend_alloc_rec.tenant = tenant_t'(tenant);
+          pend_alloc_rec.key = key;
+          pend_alloc_rec.mshr_id = mshr_id_t'($urandom_range(MaxMshrs - 1));
+          pend_alloc_rec.wb_id = wb_id_t'(index);
+        end
+      end
+    end
+
+    // Apply the allocation to the model in the cycle it is driven
+    if (alloc.valid) begin
+      int index;
+      index = int'(alloc.wb_id);
+      if (ent[index].state == EntLive) begin
+        check(suppressible(index), $sformatf("allocation over live entry %0d", index));
+        if (ent[index].trk >= 0) trk[ent[index].trk].suppress_left = 1'b1;
+      end
+      for (int other = 0; other < NumWbEntries; other++) begin
+        if (ent[other].state != EntFree && ent[other].key == alloc.key)
+          ent[other].superseded = 1'b1;
+      end
+      ent[index] = '{default: 0};
+      ent[index].state = EntLive;
+      ent[index].serial = serial_next++;
+      ent[index].key = alloc.key;
+      ent[index].tenant = int'(alloc.tenant);
+      ent[index].trk = -1;
+      ent[index].from_mshr = (alloc.src == WB_SRC_MSHR);
+      ent[index].hold_until = -1;
+      for (int beat = 0; beat < BeatsPerRow; beat++) ent[index].data[beat] = random_data();
+      ent[index].poison = !ent[index].from_mshr && chance(da_poison_percent);
+      check(held(int'(alloc.tenant), 1'b0) <= int'(cfg[alloc.tenant].wb_quota.cap), $sformatf(
+            "tenant %0d holds more entries than its cap", alloc.tenant));
+      check(held(-1, 1'b0) <= int'(NumWbEntries), "more entries than the buffer holds");
+      if (ent[index].from_mshr) begin
+        mshr_jobs.push_back('{entry: index, from_mshr: 1'b1,
+                            start: cycle + $urandom_range(copy_delay_high, 1)});
+      end else begin
+        da_jobs.push_back('{entry: index, from_mshr: 1'b0,
+                          start: cycle + $urandom_range(copy_delay_high, 1)});
+      end
+      alloc_last = 1'b1;
+      alloc_last_entry = index;
+      n_allocs++;
+    end
+
+    // S: a new slot with a probe
+    if (cycle >= any_slot_cycle + int'(SlotCycles) + int'($urandom_range(
+            slot_gap_high - 4, 0
+        )) && cycle > slot_cycle + 3) begin
+      slot.valid = 1'b1;
+      slot.req_valid = chance(85);
+      slot.maint_valid = !slot.req_valid && chance(50);
+      slot_key = use_fixed_key && chance(60) ? fixed_key : random_key();
+      slot.issue.key = slot_key;
+      slot.issue.tenant = tenant_t'(owner_of(slot_key));
+      any_slot_cycle = cycle;
+      if (slot.req_valid) begin
+        slot_cycle = cycle;
+        expect_match();
+      end
+    end
+  endtask
+
+  // Copy-in streams, one row at a time per source, beats in order
+  task automatic drive_copy();
+    if (da_jobs.size() != 0 && da_jobs[0].start <= cycle && !chance(copy_gap_percent)) begin
+      int index;
+      index = da_jobs[0].entry;
+      da_beat.valid = 1'b1;
+      da_beat.wb_id = wb_id_t'(index);
+      da_beat.beat = beat_t'(da_beat_next);
+      da_beat.data = ent[index].data[da_beat_next];
+      da_beat.poison = (da_beat_next == int'(BeatsPerRow) - 1) && ent[index].poison;
+      ent[index].pushed++;
+      da_beat_next++;
+      if (da_beat_next == int'(BeatsPerRow)) begin
+        da_beat_next = 0;
+        ent[index].copied_at = cycle;
+        void'(da_jobs.pop_front());
+      end
+    end
+    if (mshr_jobs.size() != 0 && mshr_jobs[0].start <= cycle && !chance(copy_gap_percent)) begin
+      int index;
+      index = mshr_jobs[0].entry;
+      mshr_copy.valid = 1'b1;
+      mshr_copy.wb_id = wb_id_t'(index);
+      mshr_copy.beat = beat_t'(mshr_beat_next);
+      mshr_copy.data = ent[index].data[mshr_beat_next];
+      ent[index].pushed++;
+      mshr_beat_next++;
+      if (mshr_beat_next == int'(BeatsPerRow)) begin
+        mshr_beat_next = 0;
+        ent[index].copied_at = cycle;
+        void'(mshr_jobs.pop_front());
+      end
+    end
+  endtask
+
+  // axim: AW ready, W order by its own pick, B after a latency
+  task automatic drive_memory();
+    int pick;
+    write_ready = chance(ready_percent);
+    if (w_current < 0 && aw_order.size() != 0 && chance(80)) begin
+      pick = $urandom_range(aw_order.size() - 1);
+      w_current = aw_order[pick];
+      aw_order.delete(pick);
+      w_beat_expect = 0;
+    end
+    if (w_current >= 0) begin
+      write_next = '{valid: 1'b1, trk_id: trk_id_t'(w_current)};
+      write_beat_ready = chance(beat_ready_percent);
+    end
+
+    for (int id = 0; id < NumTrackers; id++) begin
+      if (trk[id].busy && trk[id].w_done && !trk[id].b_sent && trk[id].b_due <= cycle) begin
+        trk[id].b_sent = 1'b1;
+        trk[id].b_sent_at = int'(MaxCycles);
+        b_queue.push_back(id);
+      end
+    end
+    if (b_queue.size() != 0) begin
+      pick = b_queue.pop_front();
+      write_resp = '{valid: 1'b1, trk_id: trk_id_t'(pick), error: trk[pick].b_error};
+      trk[pick].b_sent_at = cycle;
+      n_b++;
+      if (trk[pick].b_error) n_b_errors++;
+    end
+  endtask
+
+  task automatic drive_probe();
+    if (!chance(30)) return;
+    probe.valid = 1'b1;
+    probe.key = random_key();
+    probe_pending = 1'b1;
+    probe_key = probe.key;
+    probe_expect = key_poisoned(probe.key);
+    probe_dont_care = poison_dont_care(probe.key);
+  endtask
+
+  // Software clears a table once no write of it is pending
+  int clear_percent = 1;
+  bit force_clear = 1'b0;
+  table_t force_clear_table;
+
+  task automatic drive_clear();
+    table_t table_id;
+    bit all;
+    bit busy;
+    if (force_clear) begin
+      poison_clear = '{valid: 1'b1, all: 1'b0, table_id: force_clear_table};
+      force_clear  = 1'b0;
+      n_clears++;
+      return;
+    end
+    if (!chance(clear_percent)) return;
+    all = chance(15);
+    table_id = table_t'($urandom_range(NumKeyTables - 1));
+    busy = 1'b0;
+    for (int id = 0; id < NumTrackers; id++) begin
+      if (trk[id].busy && (all || trk[id].key.table_id == table_id)) busy = 1'b1;
+    end
+    if (busy) return;
+    poison_clear = '{valid: 1'b1, all: all, table_id: table_id};
+    apply_clear(all, table_id);
+    n_clears++;
+  endtask
+
+  // Liveness of suppressed writes and B responses
+  task automatic check_progress();
+    for (int id = 0; id < NumTrackers; id++) begin
+      if (trk[id].busy && trk[id].b_sent && cycle > trk[id].b_sent_at + int'(DoneSlack)) begin
+        fail($sformatf("write %0d not done %0d cycles after its B", id, DoneSlack));
+        trk[id].b_sent_at = cycle + 100000;
+      end
+    end
+    for (int index = 0; index < NumWbEntries; index++) begin
+      int id;
+      id = ent[index].trk;
+      if (ent[index].state == EntLive && ent[index].poison && id >= 0 &&
+          ent[index].pushed == int'(BeatsPerRow) && trk[id].busy &&
+          trk[id].entry_serial == ent[index].serial && oldest_of_key(
+              id
+          ) && (!ent[index].forward || ent[index].fwd_seen == 4'hF) &&
+              cycle > ent[index].hold_until) begin
+        if (ent[index].eligible_at == 0) ent[index].eligible_at = cycle;
+        if (cycle > ent[index].eligible_at + int'(SuppressBound)) begin
+          fail($sformatf("suppressed write %0d not completed", id));
+          ent[index].eligible_at = int'(MaxCycles);
+        end
+      end else begin
+        ent[index].eligible_at = 0;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Clocking
+  // ---------------------------------------------------------------------------
+
+  task automatic tick();
+    @(posedge clk);
+    #1;
+    cycle++;
+    if (cycle > int'(MaxCycles)) $fatal(1, "%s: watchdog at cycle %0d", Name, cycle);
+    if (trackers_busy() != 0 && cycle > last_done + int'(StallCycles)) begin
+      $fatal(1, "%s: no write completed for %0d cycles", Name, StallCycles);
+    end
+
+    clear_inputs();
+
+    // Outputs of this cycle
+    observe_done();
+    observe_trackers();
+    observe_errors();
+    observe_match();
+    observe_probe();
+    observe_forward();
+    observe_free();
+    for (int index = 0; index < NumWbEntries; index++) maybe_releasable(index);
+    check_progress();
+
+    drive_slot();
+    drive_copy();
+    drive_memory();
+    drive_probe();
+    drive_clear();
+
+    // Handshakes of this cycle
+    @(negedge clk);
+    observe_write_req();
+    observe_write_beat();
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) tick();
+  endtask
+
+  task automatic drain(int limit);
+    int start;
+    int saved_alloc;
+    bit busy;
+    start = cycle;
+    saved_alloc = alloc_percent;
+    alloc_percent = 0;
+    do begin
+      tick();
+      busy = (trackers_busy() != 0) || (held(-1, 1'b0) != 0);
+    end while (busy && cycle < start + limit);
+    if (busy) fail("buffer did not drain");
+    alloc_percent = saved_alloc;
+  endtask
+
+  task automatic reset_model();
+    for (int index = 0; index < NumWbEntries; index++) ent[index] = '{default: 0};
+    for (int index = 0; index < NumWbEntries; index++) ent[index].trk = -1;
+    for (int id = 0; id < NumTrackers; id++) trk[id] = '{default: 0};
+    key_writes.delete();
+    poison_keys.delete();
+    for (int table_index = 0; table_index < NumTables; table_index++) begin
+      table_poison[table_index] = 1'b0;
+      clear_until[table_index]  = -1;
+    end
+    err_expect.delete();
+    da_jobs.delete();
+    mshr_jobs.delete();
+    da_beat_next   = 0;
+    mshr_beat_next = 0;
+    aw_order.delete();
+    b_queue.delete();
+    w_current = -1;
+    w_beat_expect = 0;
+    slot_cycle = -100;
+    any_slot_cycle = -100;
+    slot_hit_entry = NoEntry;
+    pend_alloc = 1'b0;
+    pend_supersede = 1'b0;
+    probe_pending = 1'b0;
+    alloc_last = 1'b0;
+    trk_busy_prev = '0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed cases
+  // ---------------------------------------------------------------------------
+
+  // A flushed row updated and evicted again: the newer entry matches, the
+  // older one writes first
+  task automatic case_stale_pair();
+    int pairs;
+    $display("%s: flushed row evicted again, two entries of one key", Name);
+    pairs = n_stale_pairs;
+    use_fixed_key = 1'b1;
+    fixed_key = '{table_id: table_t'(2), row: row_t'(1)};
+    b_low = 300;
+    b_high = 400;
+    supersede_percent = 0;
+    run(400);
+    use_fixed_key = 1'b0;
+    b_low = 5;
+    b_high = 200;
+    supersede_percent = 40;
+    drain(5000);
+    check(n_stale_pairs > pairs, "no second entry of one key was made");
+  endtask
+
+  // One tenant's writes all fail: its keys fill its poison share, then its
+  // table is poisoned, and another tenant's writes keep completing
+  task automatic case_failing_tenant();
+    int start_writes;
+    int tables;
+    $display("%s: tenant 0 writes fail, tenant 1 writes continue", Name);
+    error_tenant = 0;
+    b_low = 50;
+    b_high = 100;
+    tables = n_table_poison;
+    start_writes = tenant_writes[1];
+    run(6000);
+    check(tenant_writes[1] > start_writes + 50, "tenant 1 writes stalled behind tenant 0 errors");
+    check(n_table_poison > tables, "poison share never filled");
+    error_tenant = -1;
+    b_low = 5;
+    b_high = 200;
+    drain(5000);
+  endtask
+
+  // Forwards from entries whose copy-in is slow
+  task automatic case_slow_copy();
+    int start_writes;
+    $display("%s: supersede with slow copy-in", Name);
+    start_writes = n_fwd_beats;
+    copy_delay_high = 60;
+    copy_gap_percent = 60;
+    supersede_percent = 90;
+    use_fixed_key = 1'b1;
+    fixed_key = '{table_id: table_t'(5), row: row_t'(2)};
+    run(3000);
+    use_fixed_key = 1'b0;
+    copy_delay_high = 8;
+    copy_gap_percent = 20;
+    supersede_percent = 40;
+    drain(5000);
+    check(n_fwd_beats > start_writes + 40, "too few forwarded beats");
+  endtask
+
+  // A clear requested while a write of the table is pending takes effect
+  // after that write's B
+  task automatic case_clear_pending();
+    key_t key;
+    int   start;
+    $display("%s: poison clear behind a pending write", Name);
+    drain(5000);
+    clear_percent = 0;
+    b_error_percent = 0;
+    key = '{table_id: table_t'(3), row: row_t'(0)};
+
+    // Poison a key of table 3 through failing writes
+    error_tenant = owner_of(key);
+    use_fixed_key = 1'b1;
+    fixed_key = key;
+    alloc_percent = 100;
+    run(12);
+    alloc_percent = 0;
+    drain(5000);
+    error_tenant = -1;
+    check(key_poisoned(key), "failing write did not poison its key");
+
+    // Start a slow write of table 3, then clear the table
+    b_low = 500;
+    b_high = 600;
+    fixed_key = '{table_id: table_t'(3), row: row_t'(2)};
+    alloc_percent = 100;
+    run(12);
+    alloc_percent = 0;
+    run(40);
+    check(trackers_busy() != 0, "no write of table 3 pending");
+    force_clear = 1'b1;
+    force_clear_table = table_t'(3);
+    start = cycle;
+    while (trackers_busy() != 0 && cycle < start + 2000) begin
+      tick();
+      check(key_poisoned(key), "model lost the poisoned key");
+    end
+    apply_clear(1'b0, table_t'(3));
+    run(int'(ClearSlack) + 2);
+    check(!key_poisoned(key), "clear did not apply");
+
+    use_fixed_key = 1'b0;
+    alloc_percent = 70;
+    clear_percent = 1;
+    b_error_percent = 5;
+    b_low = 5;
+    b_high = 200;
+  endtask
+
+  // Reset under traffic, then an allocation in the first cycle after it
+  task automatic case_reset();
+    $display("%s: reset under traffic", Name);
+    run(500);
+    @(negedge clk);
+    rst_n = 1'b0;
+    clear_inputs();
+    reset_model();
+    last_done = cycle;
+    repeat (3) @(posedge clk);
+    #1;
+    check(
+        !write_req.valid && !write_beat.valid && !write_done.valid && !fwd_beat.valid &&
+          trk_busy == '0 && wb_free == '0,
+        "outputs active in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+    cycle++;
+    check(wb_free != '0, "no entry offered in the first cycle after reset");
+    clear_inputs();
+    alloc = '0;
+    alloc.valid = 1'b1;
+    alloc.src = WB_SRC_DATAARR;
+    alloc.tenant = tenant_t'(1);
+    alloc.key = '{table_id: table_t'(1), row: row_t'(3)};
+    alloc.wb_id = wb_free_id;
+    begin
+      int index;
+      index = int'(wb_free_id);
+      ent[index] = '{default: 0};
+      ent[index].state = EntLive;
+      ent[index].serial = serial_next++;
+      ent[index].key = alloc.key;
+      ent[index].tenant = 1;
+      ent[index].trk = -1;
+      ent[index].hold_until = -1;
+      for (int beat = 0; beat < BeatsPerRow; beat++) ent[index].data[beat] = random_data();
+      da_jobs.push_back('{entry: index, from_mshr: 1'b0, start: cycle + 1});
+      alloc_last = 1'b1;
+      alloc_last_entry = index;
+      n_allocs++;
+    end
+    @(negedge clk);
+    run(200);
+    drain(5000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      cfg[tenant] = '0;
+      cfg[tenant].weight = weight_t'(1);
+      cfg[tenant].wb_quota.min = quota_t'(1 + (tenant % 2));
+      cfg[tenant].wb_quota.cap = quota_t'($urandom_range(NumWbEntries, 4));
+      tenant_writes[tenant] = 0;
+    end
+    for (int table_index = 0; table_index < NumTables; table_index++) begin
+      desc[table_index] = '0;
+      desc[table_index].enable = 1'b1;
+      desc[table_index].owner = tenant_t'(table_index % NumTenants);
+      desc[table_index].base = row_addr_t'({$urandom(), 4'h0});
+      desc[table_index].row_count = row_count_t'(1 << 20);
+    end
+    clear_inputs();
+    reset_model();
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    $display("%s: random traffic, %0d tenants, %0d trackers", Name, NumTenants, NumTrackers);
+    for (int chunk = 0; chunk < 6; chunk++) begin
+      ready_percent = (chunk % 2 == 0) ? 90 : 40;
+      beat_ready_percent = (chunk % 3 == 0) ? 95 : 50;
+      run(RandomCycles / 6);
+      $display("%s: cycle %0d, %0d allocations, %0d writes, %0d forwards, %0d checks", Name, cycle,
+               n_allocs, n_writes, n_fwd_beats, checks);
+    end
+    drain(10000);
+
+    case_stale_pair();
+    case_slow_copy();
+    case_failing_tenant();
+    case_clear_pending();
+    case_reset();
+
+    $display("%s: %0d allocations, %0d probe hits (%0d late), %0d pending probes", Name, n_allocs,
+             n_probe_hits, n_late_hits, n_pending_hits);
+    $display("%s: %0d supersedes, %0d forward beats (%0d poisoned), %0d writes, %0d W beats", Name,
+             n_supersedes, n_fwd_beats, n_fwd_poison, n_writes, n_w_beats);
+    $display("%s: %0d B (%0d errors), %0d suppressed, %0d table poisonings, %0d clears", Name, n_b,
+             n_b_errors, n_suppressed, n_table_poison, n_clears);
+    $display("%s: %0d stale pairs, %0d errors logged, %0d checks, %0d failures", Name,
+             n_stale_pairs, n_errors_seen, checks, errors);
+    if (errors != 0) $fatal(1, "%s: %0d failures", Name, errors);
+    if (n_allocs < 1000 || n_supersedes < 100 || n_suppressed < 10 || n_b_errors < 20 ||
+        n_table_poison < 1 || n_stale_pairs < 20 || n_fwd_poison < 4 || n_clears < 5) begin
+      $fatal(1, "%s: too little traffic", Name);
+    end
+    $display("%s: PASS", Name);
+    $finish;
+  end
+
+endmodule
