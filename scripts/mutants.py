@@ -161,7 +161,11 @@ def run_row(row, sim, timeout):
         lines = handle.readlines()
     index = int(number) - 1
     if index >= len(lines) or lines[index].strip() != old:
-        return ident, "line gone", ""
+        # Follow the line if edits above it moved it, as long as it is unique
+        moved = [i for i, text in enumerate(lines) if text.strip() == old]
+        if len(moved) != 1:
+            return ident, "line gone", ""
+        index = moved[0]
     lines[index] = lines[index].replace(old, new)
     with open(target, "w") as handle:
         handle.writelines(lines)
