@@ -39,7 +39,10 @@ module bzt_ram_sp #(
     logic [RowSelW-1:0]                  row_sel;
     logic [RowSelW-1:0]                  row_sel_q;
 
+    logic [TileAddrW-1:0] tile_addr;
+
     assign tile_wdata = {{(Cols * TileWidth - Width) {1'b0}}, wdata_i};
+    assign tile_addr  = TileAddrW'(addr_i);
 
     if (Rows > 1) begin : g_row_sel
       assign row_sel = RowSelW'(addr_i >> TileAddrW);
@@ -63,7 +66,7 @@ module bzt_ram_sp #(
             .clk    (clk_i),
             .ce_in  (req_i && (row_sel == RowSelW'(row))),
             .we_in  (we_i),
-            .addr_in(addr_i[TileAddrW-1:0]),
+            .addr_in(tile_addr),
             .wd_in  (tile_wdata[col*TileWidth+:TileWidth]),
             .rd_out (tile_rdata[row][col*TileWidth+:TileWidth])
           );
@@ -72,7 +75,7 @@ module bzt_ram_sp #(
             .clk    (clk_i),
             .ce_in  (req_i && (row_sel == RowSelW'(row))),
             .we_in  (we_i),
-            .addr_in(addr_i[TileAddrW-1:0]),
+            .addr_in(tile_addr),
             .wd_in  (tile_wdata[col*TileWidth+:TileWidth]),
             .rd_out (tile_rdata[row][col*TileWidth+:TileWidth])
           );
@@ -101,7 +104,17 @@ module bzt_ram_sp #(
       end
     end
 
+`ifndef SYNTHESIS
+    // Show read data only in the cycle after a read, as the macros do, so
+    // that no unit comes to rely on it being held
+    logic read_q;
+
+    always_ff @(posedge clk_i) read_q <= req_i && !we_i;
+
+    assign rdata_o = read_q ? rdata_q : 'x;
+`else
     assign rdata_o = rdata_q;
+`endif
   end
 
   `BZT_ASSERT(AddrInRange, req_i |-> (32'(addr_i) < Depth))

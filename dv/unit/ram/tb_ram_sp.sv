@@ -63,7 +63,7 @@ module tb_ram_sp;
       end
     end
 
-    // Read data holds while the RAM is idle
+    // Read data is shown only in the cycle after a read, as the macros do
     @(negedge clk);
     req = 1'b1;
     we = 1'b0;
@@ -72,9 +72,14 @@ module tb_ram_sp;
     @(posedge clk);
     #1;
     req = 1'b0;
-    repeat (3) @(posedge clk);
     if (rdata !== model[addr]) begin
-      $error("read data did not hold");
+      $error("read data missing in the cycle after the read");
+      errors++;
+    end
+    @(posedge clk);
+    #1;
+    if (!$isunknown(rdata)) begin
+      $error("read data still shown after an idle cycle");
       errors++;
     end
 
