@@ -1,6 +1,6 @@
 # Bizerte-ERC build
 
-.PHONY: all lint test elab model mutants h3 clean
+.PHONY: all lint test elab model mutants h3 clean synth
 
 include tools/tools.mk
 
@@ -12,6 +12,11 @@ VARIANTS := train infer
 UNIT_TOPS := $(shell sed -e 's/\#.*//' rtl/standalone.txt)
 
 all: lint test elab
+
+include tools/synth.mk
+
+# Full-size synthesis and timing of SYNTH_TOP, outside CI
+synth: synth-one
 
 # Verilator -Wall and slang over every shipped build and standalone unit
 lint:
