@@ -107,3 +107,77 @@ The architecture was reviewed before any RTL, and again once the protocol models
      - data corruption
      - A forwarded result stays available until the following update has taken it.
      - ``top_update_update_back_to_back``, slot pipeline model
+
+Changes during implementation
+-----------------------------
+
+The architecture changed while the units were written. The changes below were
+reviewed against the Interface specification and the Microarchitecture page,
+by working cases through the slot timing and the unit links. No simulation or
+model run was made for this review, and the tests named here have not been
+run.
+
+.. list-table:: Changes during implementation
+   :header-rows: 1
+   :widths: 4 16 30 8 24 18
+
+   * - #
+     - change
+     - failing case, or the case tried
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - C1
+     - The tag key RAM has no write mask. A retirement reads its set in S+2 and writes it in S+3, and the request of the slot sees the new key through a patch in S+2.
+     - A walk step (invalidate of table T2) and a retirement share a slot and a set. The retirement installs dirty row J in way w over clean V of T2, and the way state changes in S. With the patch on the request only, the walk reads way w as V with J's valid and dirty bits, writes J's row to V's address and drops J with its update. The Microarchitecture page still gives the retirement's tag write in S and one read per slot. The port budget holds: S+1, S+2 and S+3 of four cycles.
+     - data corruption
+     - Patch the slot's tag word in S+2 whatever the slot carries, request or walk step. Give the S+2 read, the S+3 write and the patch in the slot table, and two reads and one write in the RAM table. As built, tagpipe applies the patch to the word that both a request and a walk step read.
+     - ``maint_walk_retire_same_set``, ``top_lookup_at_retirement``, a one-access-per-cycle assertion on the tag RAM
+   * - C2
+     - A request whose key the retirement of its slot puts in a write-back entry is decided as a write-back match on that entry, allocated and superseded in the same cycle.
+     - V is flushed (entry E0 matches, V stays resident) and updated again. A retirement evicts dirty V into E, and a lookup of V shares the slot. wbuf reports E0 in S+1 and claims it at the read stage. The decision takes E, but a claimed entry is released only when an MSHR has copied it, so E0 is never freed. A tag hit on any flushed resident row leaks its entry the same way, and sixteen leaks stop every retirement that needs an entry.
+     - hang
+     - The same-slot entry takes priority over wbuf's match. A read-stage claim holds the entry only until S+3 and is dropped unless ``wb_supersede_o`` names that entry. Older entries are superseded by the allocation rule. As built, wbuf holds a matched entry until S+4 and marks it superseded only when a supersede arrives.
+     - ``top_retire_victim_same_slot``, ``top_flush_hit_repeat`` (sixteen hits on flushed rows, then drain), slot pipeline model with the same-slot decision
+   * - C3
+     - The read hold is kept in mshr. An MSHR waits for the newest pending write of its key and fails if that write's B fails. Completions broadcast in S to S+3 count for the allocation of slot S.
+     - K is flushed (write W1), updated and evicted (W2). Lookup L1 copies from W2's entry and its clean row is dropped. Lookup L2 misses and waits for W2. W1's B is SLVERR and K is poisoned. W2 then completes OKAY, L2's AR is sent and L2 returns OKAY, where the interface requires POISON. The mshr links carry no key poisoning, so the cancel by key and the check at AR time have no path. The data returned is the newest.
+     - wrong status
+     - When a write completes with an error, wbuf marks every newer pending write of its key so that their completions are also broadcast with the error. Drop the check at AR time from the page. State that a tracker stops matching no later than the cycle of its broadcast.
+     - ``top_held_fill_older_write_error``, ``top_fill_behind_write_b_edge`` (B in each cycle from S-2 to S+4)
+   * - C4
+     - axim publishes ``write_next_o``, because DRR reorders writes across tenants, and W beats may precede their AW.
+     - The only condition on ``write_req_o`` is the key hold, so an AW can be handshaken while the entry's victim read is still queued. If that read finds an uncorrectable word, the four W beats must still be sent and HBM gets the raw row, against the outcome "the write is not sent". After ``POISON_CLEAR`` the row reads it as OKAY. The W order itself holds, because it is the AW pick order and AWVALID never waits for WREADY.
+     - data corruption
+     - wbuf requests the AW only once the entry's four beats are in and checked, so a suppressed write never enters the AW order and axim never names a tracker whose beats are missing. As built, an entry requests its write only when its copy-in is complete and free of uncorrectable words.
+     - ``top_dirty_uncorrectable_evict`` with AWREADY high, ``top_w_before_aw`` (AWREADY low for 100 cycles, WREADY high)
+   * - C5
+     - Poisoned keys are kept in a 16-entry poison store with a share per tenant. A full share poisons the table. A clear waits for no open MSHR and no pending write and drops a clean resident copy.
+     - Tenant A's share holds K1 and K2 of table T. K3 of T is updated and flushed, stays resident clean, and its B is SLVERR, so T is poisoned. Software clears T. The store never held K3, so nothing drops its clean copy. A lookup of K3 returns the update, a miss evicts the clean copy, and the next lookup returns HBM's older row. For a key clear, ``poison_clear_o`` goes to wbuf only, and no link carries the drop to tagpipe or the open-MSHR check from mshr.
+     - data corruption
+     - Run a clear in slots. wbuf offers each cleared key as a drop step, tagpipe invalidates the way if the key is resident clean, and the store entry is freed in that step's S+3 once mshr shows no open MSHR of the key. A table clear runs a table walk that drops every clean row of the table and lifts the table poison at its end. Show a pending clear in a status bit.
+     - ``top_poison_share_full_clear``, ``top_poison_clear_clean_copy``, row-state model with a table clear
+   * - C6
+     - Maintenance keeps one waiting command per tenant and one for all, tags requests with a per-tenant epoch, and refuses a place while a tenant of its scope has a count in its non-current epoch.
+     - Tenant 0's host withholds response credits with requests queued. A flush of tenant 0 is accepted and waits. A flush of all is then written. The interface refuses a command only when its own place is taken, so it must be accepted, and the change refuses it. The refusal is needed, because accepted it would flip tenant 0 back and wait only for requests after the first command. The csr links carry place busy only, not the per-tenant bit that decides it in the setup cycle. Also tried: an all command waiting on stalled tenant 1 while a tenant-0 command flips tenant 0 again, which stays bounded because the non-current epoch takes no new requests.
+     - interface incomplete
+     - Add the case to the refusal list of the interface and show it per tenant in ``MAINT_STATUS``. Carry the per-tenant bit to csr. State that a wait follows the count of the non-current epoch.
+     - ``maint_refuse_overlapping_epoch``, ``maint_flush_per_tenant_wait``
+   * - C7
+     - Bank queue order in a slot is retirement, request, walk step. ``bank_room`` needs three free entries in every bank, or six while a recent slot's operations are pending, and gates every slot.
+     - Tried: a victim read, a fill write and a lookup in one bank, and the next slot at S+4 and at S+5 with three or six entries free. A slot needs at most three entries, and the next slot is decided in S+3 before they arrive, so six covers both. The Protocol models page (rule 15) still requires room for four operations.
+     - minor
+     - Reword rule 15 to three entries, or six while an earlier slot's operations are not yet queued. State that a slot counts as pending until its operations are in the queues, the cycle on the link included.
+     - ``top_bank_room_gap``, the queue-overflow assertion under ``tb_dataarr``
+   * - C8
+     - A lookup hit cuts through only if the port is free, its tenant holds a credit and no tenant has a queued response with a credit.
+     - None found. Tried: a tenant with a completed response queued and a credit, whose hit is stored, so completion order holds. An update hit then a lookup hit of one row, where the update completes when its write lands, before the lookup's beat 0. Unloaded hit latency is 9 cycles, or 10 behind a payload move, against 12. In an all-hit stream every beat 0 finds the port free, so every hit cuts through.
+     - none
+     - None needed. Once one response is stored, later hits are stored as well, so 95 percent also needs the stored path to start a response in the cycle after the previous last beat. The egress section should state this.
+     - ``tb_perf_hit`` (target 0.95) with a short pause in credits, ``top_update_lookup_cut_through``
+   * - C9
+     - Status is valid on the last beat only.
+     - None found. Tried: a cut-through lookup with an uncorrectable word in beat 3 and the port stalled after beat 1. The remaining beats come from the banks and the status from the completion at beat 3. An update response has one beat, so its status is on its last beat.
+     - none
+     - None needed.
+     - ``top_uncorrectable_each_beat`` with random ``rsp_tready_i``
