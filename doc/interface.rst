@@ -579,9 +579,13 @@ tenant's share is full, a further poisoning poisons the whole table of that
 key, and every request to the table returns POISON until it is cleared. The
 error is logged as ``POISON_FULL``.
 
-A clear of a key takes effect once no miss of that key is outstanding and no
-write of it is pending. It drops any clean copy of the key held in the cache,
-so afterwards the row reads as HBM's copy unless a dirty copy is resident.
+A clear takes effect once no write of the table's keys that was pending at
+the clear has its B outstanding. The block does not drop clean copies of a
+poisoned key at a clear. A clean copy can outlive the failed write of a newer
+value (a flushed row whose write failed), and a later eviction of it would
+expose HBM's older row. You must therefore invalidate the table
+(``MAINT_CMD``, invalidate, table scope, or scope all for a clear of every
+table) and wait for its completion before you write ``POISON_CLEAR``.
 
 Error log
 ~~~~~~~~~
