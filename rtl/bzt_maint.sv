@@ -138,6 +138,7 @@ module bzt_maint
   logic [MaintPlaces-1:0] place_valid;
   logic [MaintPlaces-1:0] cmd_place;
   logic [ NumTenants-1:0] cmd_scope;
+  logic [ NumTenants-1:0] arriving;
   logic [MaintPlaces-1:0] queued;
   logic [MaintPlaces-1:0] walking;
   logic [MaintPlaces-1:0] wait_end;
@@ -168,14 +169,26 @@ module bzt_maint
   assign cmd_take = cmd_i.valid;
   assign flip = cmd_take ? cmd_scope : '0;
 
+  // Show a place busy in the cycle a command of another place overlapping
+  // its scope arrives, while the tenants it flips still have requests. csr
+  // decides a refusal from this cycle, before the epochs have flipped.
+  always_comb begin
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      arriving[tenant] = flip[tenant] &&
+                         ((count_q[tenant][epoch_q[tenant]] != '0) || accept_i[tenant]);
+    end
+  end
+
   for (genvar tenant = 0; tenant < MaxTenants; tenant++) begin : g_tenant_busy
     if (tenant < NumTenants) begin : g_used
-      assign busy_o[tenant] = (state_q[tenant] != PlaceIdle) || old_busy[tenant];
+      assign busy_o[tenant] = (state_q[tenant] != PlaceIdle) || old_busy[tenant] ||
+                              (arriving[tenant] && !cmd_place[tenant]);
     end else begin : g_absent
       assign busy_o[tenant] = 1'b0;
     end
   end
-  assign busy_o[MaintPlaceAll] = (state_q[MaintPlaceAll] != PlaceIdle) || (old_busy != '0);
+  assign busy_o[MaintPlaceAll] = (state_q[MaintPlaceAll] != PlaceIdle) || (old_busy != '0) ||
+                                 ((arriving != '0) && !cmd_place[MaintPlaceAll]);
 
   // Find queued places and the oldest among them
   always_comb begin

@@ -55,6 +55,7 @@ module bzt_wbuf_track
   logic [NumTrackers-1:0] newest_d, newest_q;
   logic [NumTrackers-1:0] wait_d, wait_q;
   logic [NumTrackers-1:0] aw_d, aw_q;
+  logic [NumTrackers-1:0] failed_d, failed_q;
   trk_idx_t [NumTrackers-1:0] pred_q;
   key_t     [NumTrackers-1:0] key_q;
   wb_id_t   [NumTrackers-1:0] entry_q;
@@ -67,6 +68,7 @@ module bzt_wbuf_track
   trk_idx_t                      pred_idx;
   trk_idx_t                      probe_idx;
   logic                          has_pred;
+  logic                          comp_failed;
 
   // Pick the lowest free tracker
   always_comb begin
@@ -115,18 +117,30 @@ module bzt_wbuf_track
     end
   end
 
-  // Update busy, order and the address-issued flags
+  // A fill may wait only for the newest write of its key, so an error is
+  // passed on to every newer write of the key and reported again at its own
+  // completion. Only the first error poisons the key and is logged.
+  assign comp_failed = comp_q.valid && (comp_q.error || failed_q[comp_q.trk]);
+
+  // Update busy, order, error and the address-issued flags
   always_comb begin
     busy_d = busy_q;
     newest_d = newest_q;
     wait_d = wait_q;
     aw_d = aw_q;
+    failed_d = failed_q;
 
     if (comp_q.valid) begin
       busy_d[comp_q.trk] = 1'b0;
       aw_d[comp_q.trk]   = 1'b0;
       for (int trk = 0; trk < NumTrackers; trk++) begin
         if (pred_q[trk] == comp_q.trk) wait_d[trk] = 1'b0;
+      end
+    end
+
+    if (comp_failed) begin
+      for (int trk = 0; trk < NumTrackers; trk++) begin
+        if (busy_q[trk] && (key_q[trk] == comp_q.key)) failed_d[trk] = 1'b1;
       end
     end
 
@@ -138,6 +152,7 @@ module bzt_wbuf_track
       busy_d[alloc_idx]   = 1'b1;
       newest_d[alloc_idx] = 1'b1;
       wait_d[alloc_idx]   = has_pred && !(comp_q.valid && (comp_q.trk == pred_idx));
+      failed_d[alloc_idx] = comp_failed && (alloc_key_i == comp_q.key);
       if (has_pred) newest_d[pred_idx] = 1'b0;
     end
   end
@@ -148,6 +163,7 @@ module bzt_wbuf_track
       newest_q <= '0;
       wait_q <= '0;
       aw_q <= '0;
+      failed_q <= '0;
       pred_q <= '0;
       comp_q <= '0;
       done_q <= '0;
@@ -156,8 +172,9 @@ module bzt_wbuf_track
       newest_q <= newest_d;
       wait_q <= wait_d;
       aw_q <= aw_d;
+      failed_q <= failed_d;
       comp_q <= comp_d;
-      done_q <= '{valid: comp_q.valid, trk_id: trk_id_t'(comp_q.trk), error: comp_q.error};
+      done_q <= '{valid: comp_q.valid, trk_id: trk_id_t'(comp_q.trk), error: comp_failed};
       if (alloc_i) pred_q[alloc_idx] <= pred_idx;
     end
   end

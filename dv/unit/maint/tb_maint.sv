@@ -165,6 +165,7 @@ module tb_maint;
   int       n_waited_writes = 0;
   int       n_order_checks = 0;
   int       n_new_epoch_at_done = 0;
+  int       n_arrival_checks = 0;
 
   function automatic bit chance(int percent);
     return ($urandom_range(99) < percent);
@@ -549,6 +550,32 @@ module tb_maint;
     end
   endtask
 
+  // Csr decides the refusal of a command written back to back with this one
+  // in the cycle this one arrives. Every other place that shares a tenant with
+  // requests in flight must already be busy then, because the flip makes them
+  // the old epoch.
+  task automatic check_arrival();
+    bit [NumTenants-1:0] scope = scope_of(cmd);
+    int own = place_of(cmd);
+    #1;
+    for (int place = 0; place < MaintPlaces; place++) begin
+      bit loaded = 1'b0;
+      if (place == own || !place_exists(place)) continue;
+      for (int tenant = 0; tenant < NumTenants; tenant++) begin
+        if (scope[tenant] && (place == int'(MaintPlaceAll) || place == tenant) && outstanding(
+                tenant, model_epoch[tenant]
+            ) != 0) begin
+          loaded = 1'b1;
+        end
+      end
+      if (loaded) begin
+        n_arrival_checks++;
+        check(busy[place], $sformatf(
+              "place %0d not busy in the cycle a command of place %0d arrives", place, own));
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Clocking
   // ---------------------------------------------------------------------------
@@ -600,6 +627,7 @@ module tb_maint;
     if (cmd.valid) begin
       bit [NumTenants-1:0] scope = scope_of(cmd);
       for (int tenant = 0; tenant < NumTenants; tenant++) flip_next[tenant] = scope[tenant];
+      check_arrival();
     end
   endtask
 
@@ -667,6 +695,70 @@ module tb_maint;
     check(busy[0] && busy[MaintPlaceAll], "stalled scope not busy");
     stalled[0] = 1'b0;
     wait_idle(20000);
+  endtask
+
+  // A place whose scope shares a tenant with a waiting command is refused
+  // until that tenant's old epoch has drained, from the cycle the waiting
+  // command arrives
+  task automatic overlap_refused(int waiting_place, int stalled_tenant, int other_place);
+    maint_cmd_t command;
+    int start;
+    int drained;
+    int arrivals = n_arrival_checks;
+    stalled[stalled_tenant] = 1'b1;
+    run(100, 1'b0);
+    check(outstanding(stalled_tenant, model_epoch[stalled_tenant]) > 0, $sformatf(
+          "tenant %0d has no outstanding requests", stalled_tenant));
+
+    // Take the waiting place, then try the other place back to back
+    command = random_cmd(waiting_place);
+    command.op = MAINT_FLUSH;
+    issue_now(command);
+    check(places[waiting_place].active, $sformatf("place %0d refused", waiting_place));
+    check(n_arrival_checks > arrivals, "no arrival check was made");
+    check(busy[other_place], $sformatf(
+          "place %0d not busy in the cycle the command of place %0d arrives",
+          other_place,
+          waiting_place
+          ));
+
+    // Refused while the stalled tenant holds requests of its old epoch
+    repeat (200) begin
+      issue_now(random_cmd(other_place));
+      check(
+          !places[other_place].active, $sformatf(
+          "place %0d accepted while tenant %0d still has old requests", other_place, stalled_tenant
+          ));
+      check(places[waiting_place].wait_end < 0, $sformatf(
+            "place %0d ended its wait with tenant %0d stalled", waiting_place, stalled_tenant));
+    end
+
+    // Accepted soon after the stalled tenant's old epoch has drained
+    stalled[stalled_tenant] = 1'b0;
+    start = cycle;
+    drained = -1;
+    while (!places[other_place].active && cycle < start + 5000) begin
+      if (drained < 0 && outstanding(stalled_tenant, !model_epoch[stalled_tenant]) == 0) begin
+        drained = cycle;
+      end
+      issue_now(random_cmd(other_place));
+    end
+    check(places[other_place].active, $sformatf(
+          "place %0d never accepted after the drain", other_place));
+    check(drained >= 0 && places[other_place].issued <= drained + int'(BusyLag) + 2, $sformatf(
+          "place %0d accepted at cycle %0d, old epoch drained at %0d",
+          other_place,
+          places[other_place].issued,
+          drained
+          ));
+    wait_idle(40000);
+  endtask
+
+  task automatic case_refuse_overlapping_epoch();
+    $display("tb_maint: flush of all behind a waiting flush of stalled tenant 0");
+    overlap_refused(0, 0, int'(MaintPlaceAll));
+    $display("tb_maint: flush of tenant 1 behind a waiting flush of all, tenant 1 stalled");
+    overlap_refused(int'(MaintPlaceAll), 1, 1);
   endtask
 
   // A table flush under a steady stream of accepts to its tenant
@@ -861,6 +953,7 @@ module tb_maint;
     wait_idle(20000);
 
     case_stalled_tenant();
+    case_refuse_overlapping_epoch();
     case_flush_under_traffic();
     case_walk_order();
     case_slow_writes();
@@ -886,7 +979,8 @@ module tb_maint;
              n_effects, n_cmds, n_done, n_refused);
     $display("tb_maint: %0d steps, %0d revisits, %0d walks behind writes, %0d order checks",
              n_steps, n_revisits, n_waited_writes, n_order_checks);
-    $display("tb_maint: %0d checks, %0d errors", checks, errors);
+    $display("tb_maint: %0d arrival checks, %0d checks, %0d errors", n_arrival_checks, checks,
+             errors);
     if (errors != 0) $fatal(1, "tb_maint: %0d errors", errors);
     if (n_done < 40 || n_refused < 10 || n_revisits < 20 || n_waited_writes < 10 ||
         n_order_checks < 5) begin

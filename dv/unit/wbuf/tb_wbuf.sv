@@ -125,6 +125,7 @@ module tb_wbuf #(
     bit   b_sent;
     int   b_sent_at;
     bit   suppress_left;
+    bit   inherited;
   } tracker_t;
 
   typedef struct {
@@ -190,6 +191,9 @@ module tb_wbuf #(
   int            b_high = 200;
   int            b_error_percent = 5;
   int            error_tenant = -1;
+  key_t          error_key;
+  int            error_key_left = 0;
+  int            poison_alloc_after = -1;
   int            b_queue                  [           $];
 
   // Probes
@@ -215,6 +219,9 @@ module tb_wbuf #(
   int            n_stale_pairs = 0;
   int            n_pending_hits = 0;
   int            n_errors_seen = 0;
+  int            n_inherited = 0;
+  bit            failed_done;
+  key_t          failed_key;
   int            tenant_writes            [  NumTenants];
 
   function automatic bit chance(int percent);
@@ -351,11 +358,20 @@ module tb_wbuf #(
     check(oldest_of_key(id), $sformatf("write %0d done before an older write of its key", id));
     index = trk[id].entry;
     if (trk[id].b_sent) begin
-      check(write_done.error == trk[id].b_error, $sformatf(
-            "write %0d done error %0b, B said %0b", id, write_done.error, trk[id].b_error));
+      // A write behind a failed write of its key reports the error again
+      // without poisoning or logging
+      check(write_done.error == (trk[id].b_error || trk[id].inherited), $sformatf(
+            "write %0d done error %0b, B said %0b, older write failed %0b",
+            id,
+            write_done.error,
+            trk[id].b_error,
+            trk[id].inherited
+            ));
       if (trk[id].b_error) begin
         poison(trk[id].key);
         err_expect.push_back('{code: ERR_WRITE, key: trk[id].key, due: cycle + int'(DoneSlack)});
+      end else if (trk[id].inherited) begin
+        n_inherited++;
       end
     end else begin
       // Suppressed write of a row holding an uncorrectable word, whose entry
@@ -376,6 +392,16 @@ module tb_wbuf #(
     end
     void'(key_writes[trk[id].key].pop_front());
     trk[id].busy = 1'b0;
+
+    // Pass the error on to every newer write of the key, including one
+    // allocated in the cycle before this completion
+    if (write_done.error) begin
+      int newer[$];
+      newer = key_writes[trk[id].key];
+      foreach (newer[position]) trk[newer[position]].inherited = 1'b1;
+      failed_done = 1'b1;
+      failed_key  = trk[id].key;
+    end
   endtask
 
   task automatic observe_errors();
@@ -440,6 +466,7 @@ module tb_wbuf #(
         trk[id].key = ent[index].key;
         trk[id].tenant = ent[index].tenant;
         trk[id].alloc_cycle = cycle - 1;
+        trk[id].inherited = failed_done && (failed_key == ent[index].key);
         ent[index].trk = id;
         if (!key_writes.exists(ent[index].key)) key_writes[ent[index].key] = {};
         if (key_writes[ent[index].key].size() != 0) n_stale_pairs++;
@@ -604,6 +631,10 @@ module tb_wbuf #(
       trk[id].b_due = cycle + $urandom_range(b_high, b_low);
       trk[id].b_error = chance(b_error_percent) ||
           (error_tenant >= 0 && owner_of(trk[id].key) == error_tenant);
+      if (error_key_left > 0 && trk[id].key == error_key) begin
+        trk[id].b_error = 1'b1;
+        error_key_left--;
+      end
       w_current = -1;
       w_beat_expect = 0;
       maybe_releasable(index);
@@ -691,7 +722,8 @@ module tb_wbuf #(
           pend_alloc = 1'b1;
           pend_alloc_rec = '0;
           pend_alloc_rec.valid = 1'b1;
-          pend_alloc_rec.src = chance(mshr_source_percent) ? WB_SRC_MSHR : WB_SRC_DATAARR;
+          pend_alloc_rec.src = (poison_alloc_after != 0 && chance(mshr_source_percent)) ?
+              WB_SRC_MSHR : WB_SRC_DATAARR;
           pend_alloc_rec.tenant = tenant_t'(tenant);
           pend_alloc_rec.key = key;
           pend_alloc_rec.mshr_id = mshr_id_t'($urandom_range(MaxMshrs - 1));
@@ -722,6 +754,12 @@ module tb_wbuf #(
       ent[index].hold_until = -1;
       for (int beat = 0; beat < BeatsPerRow; beat++) ent[index].data[beat] = random_data();
       ent[index].poison = !ent[index].from_mshr && chance(da_poison_percent);
+      if (poison_alloc_after == 0) begin
+        ent[index].from_mshr = 1'b0;
+        ent[index].poison = 1'b1;
+        check(alloc.src == WB_SRC_DATAARR, "forced uncorrectable row not copied from dataarr");
+      end
+      if (poison_alloc_after >= 0) poison_alloc_after--;
       check(held(int'(alloc.tenant), 1'b0) <= int'(cfg[alloc.tenant].wb_quota.cap), $sformatf(
             "tenant %0d holds more entries than its cap", alloc.tenant));
       check(held(-1, 1'b0) <= int'(NumWbEntries), "more entries than the buffer holds");
@@ -834,6 +872,7 @@ module tb_wbuf #(
   // Software clears a table once no write of it is pending
   int clear_percent = 1;
   bit force_clear = 1'b0;
+  bit force_clear_all = 1'b0;
   table_t force_clear_table;
 
   task automatic drive_clear();
@@ -841,8 +880,9 @@ module tb_wbuf #(
     bit all;
     bit busy;
     if (force_clear) begin
-      poison_clear = '{valid: 1'b1, all: 1'b0, table_id: force_clear_table};
-      force_clear  = 1'b0;
+      poison_clear = '{valid: 1'b1, all: force_clear_all, table_id: force_clear_table};
+      force_clear = 1'b0;
+      force_clear_all = 1'b0;
       n_clears++;
       return;
     end
@@ -901,6 +941,7 @@ module tb_wbuf #(
     end
 
     clear_inputs();
+    failed_done = 1'b0;
 
     // Outputs of this cycle
     observe_done();
@@ -971,6 +1012,9 @@ module tb_wbuf #(
     probe_pending = 1'b0;
     alloc_last = 1'b0;
     trk_busy_prev = '0;
+    failed_done = 1'b0;
+    error_key_left = 0;
+    poison_alloc_after = -1;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1086,6 +1130,83 @@ module tb_wbuf #(
     b_high = 200;
   endtask
 
+  // Several writes of one key wait behind the first, which fails on B or is
+  // suppressed. The key is poisoned and logged once, and every newer write
+  // still goes to HBM in order and completes with the error, so a fill that
+  // waits for the newest write is cancelled.
+  task automatic older_write_error(key_t key, bit suppress_first);
+    int inherited;
+    int errors_seen;
+    int start;
+    drain(5000);
+    alloc_percent = 0;
+    clear_percent = 0;
+    b_error_percent = 0;
+    da_poison_percent = 0;
+    supersede_percent = 0;
+
+    // Start from an empty poison store
+    force_clear = 1'b1;
+    force_clear_all = 1'b1;
+    tick();
+    apply_clear(1'b1, '0);
+    run(int'(ClearSlack) + 2);
+
+    // Queue writes of the key behind a first write whose B is slow. With
+    // suppress_first the second write holds an uncorrectable word and is
+    // suppressed once the first completes.
+    inherited = n_inherited;
+    errors_seen = n_errors_seen;
+    use_fixed_key = 1'b1;
+    fixed_key = key;
+    fixed_tenant = owner_of(key);
+    if (suppress_first) poison_alloc_after = 1;
+    else begin
+      error_key = key;
+      error_key_left = 1;
+    end
+    b_low = 300;
+    b_high = 400;
+    alloc_percent = 100;
+    run(48);
+    alloc_percent = 0;
+    poison_alloc_after = -1;
+    check(key_writes.exists(key) && key_writes[key].size() >= 4, $sformatf(
+          "only %0d writes of the key pending", key_writes.exists(key) ? key_writes[key].size() : 0
+          ));
+    b_low  = 5;
+    b_high = 40;
+
+    // Let the writes of the key complete
+    start  = cycle;
+    while (key_writes[key].size() != 0 && cycle < start + 4000) tick();
+    check(key_writes[key].size() == 0, "writes of the key did not complete");
+    check(key_poisoned(key), "key not poisoned");
+    check(n_inherited >= inherited + (suppress_first ? 2 : 3), $sformatf(
+          "%0d newer writes completed with the older write's error", n_inherited - inherited));
+    run(int'(DoneSlack) + 2);
+    check(n_errors_seen == errors_seen + 1, $sformatf(
+          "%0d errors logged for one failed write", n_errors_seen - errors_seen));
+
+    use_fixed_key = 1'b0;
+    fixed_tenant = -1;
+    alloc_percent = 70;
+    clear_percent = 1;
+    b_error_percent = 5;
+    da_poison_percent = 4;
+    supersede_percent = 40;
+    b_low = 5;
+    b_high = 200;
+    drain(5000);
+  endtask
+
+  task automatic case_older_write_error();
+    $display("%s: newer writes of a key behind a write whose B fails", Name);
+    older_write_error('{table_id: table_t'(6), row: row_t'(3)}, 1'b0);
+    $display("%s: newer writes of a key behind a suppressed write", Name);
+    older_write_error('{table_id: table_t'(7), row: row_t'(1)}, 1'b1);
+  endtask
+
   // Reset under traffic, then an allocation in the first cycle after it
   task automatic case_reset();
     $display("%s: reset under traffic", Name);
@@ -1174,6 +1295,7 @@ module tb_wbuf #(
     case_slow_copy();
     case_failing_tenant();
     case_clear_pending();
+    case_older_write_error();
     case_reset();
 
     $display("%s: %0d allocations, %0d probe hits (%0d late), %0d pending probes", Name, n_allocs,
@@ -1182,8 +1304,9 @@ module tb_wbuf #(
              n_supersedes, n_fwd_beats, n_fwd_poison, n_writes, n_w_beats);
     $display("%s: %0d B (%0d errors), %0d suppressed, %0d table poisonings, %0d clears", Name, n_b,
              n_b_errors, n_suppressed, n_table_poison, n_clears);
-    $display("%s: %0d stale pairs, %0d errors logged, %0d checks, %0d failures", Name,
-             n_stale_pairs, n_errors_seen, checks, errors);
+    $display("%s: %0d stale pairs, %0d errors logged, %0d errors passed on", Name, n_stale_pairs,
+             n_errors_seen, n_inherited);
+    $display("%s: %0d checks, %0d failures", Name, checks, errors);
     if (errors != 0) $fatal(1, "%s: %0d failures", Name, errors);
     if (n_allocs < 1000 || n_supersedes < 100 || n_suppressed < 10 || n_b_errors < 20 ||
         n_table_poison < 1 || n_stale_pairs < 20 || n_fwd_poison < 4 || n_clears < 5) begin
