@@ -161,11 +161,11 @@ def run_row(row, sim, timeout):
         lines = handle.readlines()
     index = int(number) - 1
     if index >= len(lines) or lines[index].strip() != old:
-        # Follow the line if edits above it moved it, as long as it is unique
+        # Follow the line if edits above it moved it: the nearest same text
         moved = [i for i, text in enumerate(lines) if text.strip() == old]
-        if len(moved) != 1:
+        if not moved:
             return ident, "line gone", ""
-        index = moved[0]
+        index = min(moved, key=lambda i: abs(i - index))
     lines[index] = lines[index].replace(old, new)
     with open(target, "w") as handle:
         handle.writelines(lines)
