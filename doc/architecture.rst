@@ -264,9 +264,10 @@ A suppressed write, or one answered with an error on B, poisons its key. Keys
 are kept in a poison store separate from the tracker, and the tracker entry is
 freed at B either way. Each tenant has a share of the store, charged to the
 owner of the key's table. A poisoning that finds the share full poisons the
-whole table instead. When a key is poisoned, every MSHR of that key whose AR
-has not issued is cancelled and completes as a fill error. An AR is also
-checked against the poison store when its hold ends. An MSHR that copies from
+whole table instead. A miss whose key has a write pending waits for the newest such write. An
+error on any write of the key is passed on to the completions of every newer
+write of that key, so the waiting MSHR sees it, cancels its AR and completes
+as a fill error. An MSHR that copies from
 a write-back entry holding an uncorrectable word completes as a fill error,
 and the entry's own write is suppressed. A software clear takes effect once
 the key has no open MSHR and no pending write, and it drops any clean resident

@@ -685,7 +685,10 @@ A write to ``MAINT_CMD`` is refused in any of these cases:
 * the scope is 3,
 * the scope is a tenant at or above ``NumTenants``,
 * the scope is a table whose owner is at or above ``NumTenants``,
-* the command's place is taken.
+* the command's place is taken,
+* a tenant in the command's scope still has requests outstanding from before
+  an earlier command of another place (that command is still waiting for
+  them), including a command written in the cycle before.
 
 A refused command gets ``PSLVERR``, has no effect and adds one to
 ``MAINT_STATUS.refused``. The refused count saturates at 255 and is cleared

@@ -157,7 +157,7 @@ These rules belong to the specification. Each one was needed to make the models 
 #. A request is decided in this order: MSHR match, poisoned key or poisoned table, tag hit, write-back match, miss. A request that matches an MSHR whose fill has failed is answered POISON, and an update is dropped.
 #. A miss reserves the victim way only if no other MSHR has reserved it. Otherwise the MSHR has no way and its row is not allocated. A row whose reserved way is still invalid at retirement is allocated whatever the sketch decides.
 #. An AR whose key matches a write in the write-back buffer (from copy-in, superseded entries included) or in the tracker is held until that write's B. An AW whose key matches an older such write is held the same way, so the writes of one key reach HBM in entry order, and a write suppressed for an uncorrectable word takes its turn in that order.
-#. When a key becomes poisoned (B with an error, or a suppressed write), every MSHR of that key whose AR has not issued is cancelled and completes as a fill error, and all its waiters get POISON. An AR is also checked against the poison store when its hold ends, so a miss decided in the slot where the poisoning happens is cancelled too.
+#. When a key becomes poisoned (B with an error, or a suppressed write), every MSHR of that key whose AR has not issued is cancelled and completes as a fill error, and all its waiters get POISON. In the RTL the cancel reaches the MSHR through the write completions: an MSHR waits for the newest pending write of its key, an error on an older write of the key is passed on to the newer writes' completions, and completions in the cycles from the slot to the allocation count for the allocation.
 #. An MSHR that copies from a write-back entry holding an uncorrectable word completes as a fill error. The entry's own write is then suppressed and its key poisoned.
 #. When a key is placed in a write-back entry, every older entry of that key is marked superseded in the same slot. Older entries still complete their writes in order.
 #. A write-back entry matched at a slot's read stage is marked superseded and held for its forward copy at the read stage, so it cannot drain before the slot's write stage allocates the MSHR.

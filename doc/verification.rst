@@ -1,0 +1,267 @@
+Verification
+============
+
+The block is verified at the top level by a module-based SystemVerilog
+testbench. It drives the ports of ``bzt_train_top`` or ``bzt_infer_top``
+through bus-functional models, and checks every response and the final memory
+image against a transaction-level reference model written from the Interface
+specification alone. Units with their own testbenches are listed in
+``dv/tests.txt`` beside the top-level tests.
+
+Testbench
+---------
+
+The harness ``tb_top`` (``dv/tb/tb_top.sv``) instantiates the block, the
+memory model, one host model per tenant and an APB master. Each test is a small
+top module (``tb_<name>``) that instantiates the harness and runs its sequence
+with the harness tasks. The inference top is chosen by the define
+``BZT_INFER`` and the layout size by ``BZT_LAYOUT``, each set by a file list.
+
+.. list-table:: Testbench components
+   :header-rows: 1
+
+   * - File
+     - Component
+     - What it does and checks
+   * - ``dv/tb/bzt_axi_mem.sv``
+     - AXI4 memory
+     - Sparse image of 64-byte lines, whose unwritten lines hold a fixed
+       function of the address. Fixed or random read and write latency (80 to
+       400 cycles by default), R beats of different IDs interleaved, B out of
+       order, up to 64 reads and 64 writes outstanding, random AR, AW and W
+       ready. SLVERR or DECERR by address range or once at an address. It
+       checks the burst fields, ID reuse, WLAST and strobes, that RREADY and
+       BREADY are never low out of reset, that no AR overlaps a write awaiting
+       B, and that no AW overlaps a read in flight or a write awaiting B.
+   * - ``dv/tb/bzt_host.sv``, ``dv/tb/bzt_host_port.sv``
+     - hosts and port
+     - One host per tenant holds 16 request and 8 payload credits, sends
+       requests and payloads in order, and grants response credits at a random
+       rate. The port picks one request and one payload beat a cycle among the
+       tenants, drives a random ``rsp_tready_i``, and assembles responses. It
+       checks that no response starts without a credit, that credits never
+       exceed their depth, that a response is never interleaved, and that a
+       beat is held until it is taken.
+   * - ``dv/tb/bzt_apb.sv``
+     - APB4 master
+     - Write, read, and write expecting ``PSLVERR``, with helpers for table
+       descriptors, way masks, weights, counters and maintenance commands.
+   * - ``dv/model/bzt_ref_pkg.sv``, ``dv/model/bzt_ref_fp.c``
+     - reference model
+     - Row values in acceptance order, read from the memory model when a row
+       is first used. It predicts the status and data of every response
+       (DECERR from the descriptors, POISON for keys the test marks), checks
+       that each accepted request gets exactly one response with its tag,
+       opcode, length, status and data, and that a tenant's responses to one
+       row come in acceptance order. FP32 and BF16 addition runs in C over DPI
+       with rounding to nearest even, subnormals kept and canonical NaNs.
+   * - ``dv/tb/bzt_stub_train.sv``
+     - uncached stand-in
+     - A behavioural training top that serves each request straight from
+       memory. The harness self-tests run against it.
+
+The harness also checks that every ready, valid and credit output is low
+while ``rst_ni`` is low, and stops a test with an error when its cycle
+watchdog expires. A test prints ``tb_<name>: PASS`` only when every check
+passed and every accepted request was answered.
+
+Generated inputs
+----------------
+
+``dv/gen/gen_traces.py`` writes the files in ``dv/tests/cases/`` from fixed
+seeds with NumPy and ml_dtypes. Run it from the repository root with
+``python3 dv/gen/gen_traces.py``. Each file names its generator in its first
+lines.
+
+.. list-table:: Generated files
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``fp_vectors.hex``
+     - FP32 and BF16 addition vectors (specials, subnormals, exact ties) with
+       the NumPy float32 and ml_dtypes bfloat16 sums
+   * - ``pay_fp32.hex``, ``pay_bf16.hex``
+     - 32 update payload rows in each format
+   * - ``zipf_trace.hex``, ``zipf_image.hex``
+     - 3,000 requests with Zipf-distributed rows (exponent 1.2) over an FP32
+       table of 4,096 rows, 15 percent updates, and the expected image of every
+       updated row after accumulation in trace order
+   * - ``scan_trace.hex``, ``scan_image.hex``
+     - 1,600 requests scanning 768 rows of a BF16 table with a hot set of 16
+       rows that takes every update, and its expected image
+
+Running the tests
+-----------------
+
+``make test`` runs every test listed in ``dv/tests.txt`` on its seeds and
+writes one log per run under ``build/test``. To run one test, give its top, its
+file list and the C model to the simulator, for example with the command in
+``SIM_CMD`` of the tool settings::
+
+    $(SIM_CMD) -f dv/tb/train.f dv/model/bzt_ref_fp.c --top tb_rows --seed 1
+
+Use ``dv/tb/train_layout.f`` or ``dv/tb/infer.f`` for the other builds. Every
+test draws its random choices from the seed, so a failing seed repeats.
+
+Tests
+-----
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks beyond the scoreboard
+   * - ``tb_rows``
+     - Lookup and update hits and misses in FP32 and BF16, update payloads
+       with infinities, NaNs and subnormals, back-to-back lookups and updates
+       merging into a pending miss, then 3,000 random requests from four
+       tenants with random backpressure, a flush of everything and more
+       traffic
+     - memory image equals the model after the flush
+   * - ``tb_review_rmw``
+     - Update then lookup of a resident row in consecutive slots. An update
+       of a reserved victim swept across the cycles around its MSHR's
+       retirement (one way in the mask, memory latency 100). A random mix of
+       60 percent updates over six rows per table.
+     - memory image after flush
+   * - ``tb_review_wbread``
+     - A dirty row evicted by a one-way mask, looked up from the write-back
+       buffer, dropped, and looked up again while its write awaits a B held
+       300 to 400 cycles
+     - no AR overlaps the write, image after flush
+   * - ``tb_review_fillbuf``
+     - 600 update misses, each followed by an update, a lookup and an update
+       of the same row back to back, over four tenants with interleaved R
+     - RREADY never low, image after flush
+   * - ``tb_model_cases``
+     - The directed cases of the protocol models that can be reached from the
+       ports: a rejected update written back and looked up while B is held,
+       the same with an error on B, a clear of a poisoned key with a clean
+       copy resident, flush, update, flush and evict, and a second lookup
+       swept around the retirement of the first
+     - one AR per fill in the last case, image after flush
+   * - ``tb_maint``
+     - Random traffic with 60 to 70 percent updates, a flush of everything,
+       an invalidate of everything, and a flush while traffic arrives
+     - image after each command, and rows read back after invalidate
+   * - ``tb_decerr``
+     - Lookups and updates to a disabled table, to a table of another
+       tenant, one row past the row count and at the largest row index, then
+       the same tables enabled and disabled again
+     - ``DECERRS`` of the tenant
+   * - ``tb_fill_error``
+     - SLVERR on every fill of ten rows, one SLVERR or DECERR fill with merged
+       lookups and updates, and an error on B during a table flush followed
+       by ``POISON_CLEAR``
+     - ``ERR_STATUS`` and ``ERR_ROW`` for the fill error and the write error
+   * - ``tb_reset``
+     - Reset asserted between clock edges in mid-traffic, three times, with a
+       request presented through reset so that it is taken in the first cycle
+       after it
+     - outputs low in reset, the first request answered with DECERR because
+       the descriptors are reset, image after flush
+   * - ``tb_trace``
+     - The Zipf trace on tenant 0 and the scan trace on tenant 1, with
+       disjoint way masks and random backpressure
+     - image after flush equals the NumPy image bit for bit, and rows never
+       updated keep their contents
+   * - ``tb_perf_hit``
+     - 16 lookups of resident rows one at a time, then 20,000 lookups of 64
+       resident rows
+     - ``MEASURE hit_latency_cycles`` (limit 12) and
+       ``MEASURE hit_port_utilisation`` (target 0.95)
+   * - ``tb_perf_miss``
+     - 6,000 lookups of distinct rows spread over every tenant, memory
+       latency fixed at 150 cycles
+     - ``MEASURE miss_read_bandwidth`` (target 0.90)
+   * - ``tb_shares``
+     - Four tenants at weights 4:2:1:1 looking up distinct rows continuously,
+       memory latency 150 cycles, read bytes counted over 100,000 cycles
+     - ``MEASURE share_tenant<t>``, each within 5 percent of its share
+   * - ``tb_infer_lookup``
+     - Inference top: miss, merge and hit on every tenant, decode errors, and
+       4,000 random lookups with a failing row and backpressure
+     - scoreboard only
+
+The self-tests ``tb_axi_mem_self`` (the memory model against a simple
+manager with its own shadow image) and ``tb_ref_fp_self`` (the C rounding
+against the generated vectors) run without the block. The harness self-tests
+run ``tb_rows``, ``tb_trace`` and ``tb_maint`` against the uncached stand-in.
+
+Cover points
+------------
+
+The model prints, at the end of every test, the requests accepted and answered
+by opcode and status, by format, and the number of per-row order checks made.
+The memory model counts read and write bursts, and its self-test requires
+interleaved R beats, B out of order, a read error and a write error. These
+counts are printed, not collected as covergroups.
+
+.. list-table:: Cover points and where they are reached
+   :header-rows: 1
+
+   * - Cover point
+     - Test
+   * - lookup and update, OKAY, in FP32 and BF16
+     - ``tb_rows``, ``tb_trace``
+   * - lookup and update answered POISON after a fill error
+     - ``tb_fill_error``, ``tb_model_cases``
+   * - lookup and update answered DECERR for each cause
+     - ``tb_decerr``
+   * - requests merged into a pending miss
+     - ``tb_rows``, ``tb_review_fillbuf``, ``tb_fill_error``
+   * - dirty eviction and fill from the write-back buffer
+     - ``tb_review_wbread``, ``tb_model_cases``
+   * - flush and invalidate of everything, and of one table
+     - ``tb_maint``, ``tb_fill_error``, ``tb_model_cases``
+   * - reset in mid-traffic, request in the first cycle after reset
+     - ``tb_reset``
+
+Review and model findings
+-------------------------
+
+.. list-table:: Findings and the tests that cover them
+   :header-rows: 1
+
+   * - Finding (Design review)
+     - Test
+   * - 1, read-modify-write ordering (``top_update_then_lookup``,
+       ``top_update_reserved_victim``, ``top_random_same_row``)
+     - ``tb_review_rmw``
+   * - 2, read overtaking a superseded write-back
+       (``top_writeback_then_miss_lookup``)
+     - ``tb_review_wbread``, ``tb_model_cases``, and the memory model's
+       overlap check in every test
+   * - 3, flush completion with evictions during the walk
+     - ``tb_maint`` (flush under traffic)
+   * - 4, write errors poison the key (``top_b_error_poison``,
+       ``top_poison_clear``)
+     - ``tb_fill_error``, ``tb_model_cases``. The uncorrectable-word half
+       is not tested.
+   * - 9, fill buffer accesses with merged update misses
+       (``perf_update_miss_merged``)
+     - ``tb_review_fillbuf`` with the RREADY check
+   * - 10, flush, update, flush (``top_flush_update_flush``)
+     - ``tb_model_cases``
+   * - 11, held fill behind a failed write (``top_held_fill_write_error``)
+     - ``tb_model_cases``
+   * - 16, clear with a clean copy resident (``top_poison_clear_clean_copy``)
+     - ``tb_model_cases``
+   * - Protocol models, ``top_lookup_at_retirement``
+     - ``tb_model_cases``
+
+Limits
+------
+
+The ports offer no way to inject an uncorrectable word into the data array, so
+findings 4 (first half), 11 (second half), 13, 14 and 18, and the
+``top_uncorrectable_each_beat`` case, are not tested at the top level. The
+following are not tested yet: finding 5 (flush while another tenant stalls),
+findings 6 and 7 (update-miss bandwidth and shares), finding 15, the poison
+store share and ``POISON_FULL``, aging, the hit-rate isolation target of a
+Zipf tenant against a scanning tenant, way masks shrunk under dirty rows, and
+counters other than ``DECERRS``. The set of a row is taken from the set hash in
+the shared package, because the Interface specification does not state it.
+Directed set conflicts depend on that choice, and every check holds without it.
