@@ -270,8 +270,9 @@ write of that key, so the waiting MSHR sees it, cancels its AR and completes
 as a fill error. An MSHR that copies from
 a write-back entry holding an uncorrectable word completes as a fill error,
 and the entry's own write is suppressed. A software clear takes effect once
-the key has no open MSHR and no pending write, and it drops any clean resident
-copy of the key.
+the writes of the table pending at the clear have their B. It does not drop
+clean resident copies, so software invalidates the table before it clears
+(Interface specification, section Errors).
 
 Memory port
 -----------
