@@ -148,13 +148,15 @@ module bzt_mshr
   // ---------------------------------------------------------------------------
 
   logic                       taken;
+
+  logic                       retire_offer;
   logic        [     IdW-1:0] taken_id;
   logic        [NumMshrs-1:0] cam_hit;
   logic        [     IdW-1:0] cam_id;
   mshr_match_t                match_q;
   retire_t                    retire_q;
 
-  assign taken    = slot_i.valid && retire_q.valid;
+  assign taken    = slot_i.valid && retire_offer;
   assign taken_id = IdW'(retire_q.mshr_id);
 
   always_comb begin
@@ -287,8 +289,16 @@ module bzt_mshr
     end
   end
 
-  assign retire_o         = retire_q;
-  assign retire_pending_o = retire_q.valid;
+  // Check the write-back entry of a changed row again in the slot cycle,
+  // because the slot before may have taken the last one after the offer was
+  // registered
+  always_comb begin
+    retire_offer = retire_q.valid && (!retire_q.changed || wb_free_i[TenantIdxW'(retire_q.tenant)]);
+    retire_o = retire_q;
+    retire_o.valid = retire_offer;
+  end
+
+  assign retire_pending_o = retire_offer;
 
   // ---------------------------------------------------------------------------
   // Effects at the retirement ack

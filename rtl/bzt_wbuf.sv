@@ -597,12 +597,6 @@ module bzt_wbuf
     if (req_take) req_d[req_pick] = 1'b1;
     if (w_last_taken) sent_d[w_out.entry] = 1'b1;
 
-    // Supersede for an MSHR allocated from the entry
-    if (supersede_i.valid) begin
-      superseded_d[entry_idx_t'(supersede_i.wb_id)] = 1'b1;
-      fwd_d[entry_idx_t'(supersede_i.wb_id)] = 1'b1;
-    end
-
     if (free_fire) valid_d[free_pick] = 1'b0;
 
     // Allocate, superseding every older entry of the key
@@ -617,6 +611,14 @@ module bzt_wbuf
       fwd_d[alloc_entry] = 1'b0;
       req_d[alloc_entry] = 1'b0;
       sent_d[alloc_entry] = 1'b0;
+    end
+
+    // Supersede for an MSHR allocated from the entry. This comes after the
+    // allocation because a request can be decided on the entry that the
+    // retirement of its own slot allocates.
+    if (supersede_i.valid) begin
+      superseded_d[entry_idx_t'(supersede_i.wb_id)] = 1'b1;
+      fwd_d[entry_idx_t'(supersede_i.wb_id)] = 1'b1;
     end
   end
 
@@ -722,7 +724,7 @@ module bzt_wbuf
   `BZT_ASSERT_ONEHOT0(MatchOnce, probe_hit)
   `BZT_ASSERT(
       SupersedeHeld,
-      supersede_i.valid |-> live[entry_idx_t'(supersede_i.wb_id)] && hold_q[entry_idx_t'(supersede_i.wb_id)])
+      supersede_i.valid |-> (live[entry_idx_t'(supersede_i.wb_id)] && hold_q[entry_idx_t'(supersede_i.wb_id)]) || (alloc_i.valid && (alloc_entry == entry_idx_t'(supersede_i.wb_id))))
   `BZT_ASSERT(
       DaBeatAllocated,
       da_beat_i.valid |-> valid_q[entry_idx_t'(da_beat_i.wb_id)] && !beats_q[entry_idx_t'(da_beat_i.wb_id)][da_beat_i.beat])
