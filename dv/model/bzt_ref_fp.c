@@ -1,0 +1,60 @@
+/* Reference FP32 and BF16 accumulation */
+
+#include <math.h>
+#include <stdint.h>
+#include <string.h>
+
+/* Keep C linkage when a simulator builds this file as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define FP32_QUIET_NAN 0x7FC00000u
+#define BF16_QUIET_NAN 0x7FC0u
+
+static float float_of(uint32_t bits) {
+  float value;
+  memcpy(&value, &bits, sizeof value);
+  return value;
+}
+
+static uint32_t bits_of(float value) {
+  uint32_t bits;
+  memcpy(&bits, &value, sizeof bits);
+  return bits;
+}
+
+/* Add in single precision, round to nearest even, subnormals kept */
+unsigned int bzt_ref_fp32_add(unsigned int row, unsigned int grad) {
+  volatile float left = float_of(row);
+  volatile float right = float_of(grad);
+  volatile float sum = left + right;
+  if (isnan(sum)) return FP32_QUIET_NAN;
+  return bits_of(sum);
+}
+
+/*
+ * Add two BF16 values. The single-precision sum of two BF16 operands rounded
+ * again to BF16 equals the exactly rounded sum, because 24 >= 2 x 8 + 2 and
+ * every BF16 subnormal is exact in FP32.
+ */
+unsigned int bzt_ref_bf16_add(unsigned int row, unsigned int grad) {
+  volatile float left = float_of((row & 0xFFFFu) << 16);
+  volatile float right = float_of((grad & 0xFFFFu) << 16);
+  volatile float sum = left + right;
+  uint32_t bits;
+  if (isnan(sum)) return BF16_QUIET_NAN;
+  bits = bits_of(sum);
+  bits += 0x7FFFu + ((bits >> 16) & 1u);
+  return bits >> 16;
+}
+
+/* Add one 32-bit word of a row in its format (0 FP32, 1 BF16) */
+unsigned int bzt_ref_word_add(int format, unsigned int row, unsigned int grad) {
+  if (format == 0) return bzt_ref_fp32_add(row, grad);
+  return (bzt_ref_bf16_add(row >> 16, grad >> 16) << 16) | bzt_ref_bf16_add(row, grad);
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,1 @@
+dv/model/tb_ref_fp_self.sv

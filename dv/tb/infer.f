@@ -1,0 +1,10 @@
+-f rtl/bzt_infer.f
++define+BZT_INFER
+dv/model/bzt_ref_pkg.sv
+dv/tb/bzt_tb_pkg.sv
+dv/tb/bzt_axi_mem.sv
+dv/tb/bzt_host.sv
+dv/tb/bzt_host_port.sv
+dv/tb/bzt_apb.sv
+dv/tb/tb_top.sv
+dv/tb/tb_infer_lookup.sv

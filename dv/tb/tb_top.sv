@@ -1,0 +1,494 @@
+// Top-level testbench harness
+
+`ifdef BZT_LAYOUT
+  `define BZT_LAYOUT_DEFAULT 1'b1
+`else
+  `define BZT_LAYOUT_DEFAULT 1'b0
+`endif
+
+module tb_top
+  import bzt_pkg::*;
+  import bzt_tb_pkg::*;
+  import bzt_ref_pkg::*;
+#(
+  parameter bit Layout = `BZT_LAYOUT_DEFAULT
+);
+
+`ifndef BZT_TRAIN_DUT
+  `define BZT_TRAIN_DUT bzt_train_top
+`endif
+
+`ifdef BZT_INFER
+  localparam bit Training = 1'b0;
+`else
+  localparam bit Training = 1'b1;
+`endif
+
+  localparam int NumTenants = Layout ? LayoutTenants : MaxTenants;
+  localparam int NumSets = Layout ? LayoutSets : MaxSets;
+  localparam int NumMshrs = Layout ? LayoutMshrs : MaxMshrs;
+  localparam int NumRespRows = Layout ? LayoutRespRows : MaxRespRows;
+  localparam int NumTrackers = Layout ? LayoutTrackers : MaxTrackers;
+
+  logic clk;
+  logic rst_n;
+
+  // Host ports
+  logic                  req_valid;
+  tenant_t               req_tenant;
+  table_t                req_table;
+  row_t                  req_row;
+  tag_t                  req_tag;
+  logic                  req_opcode;
+  logic [NumTenants-1:0] req_credit;
+  logic                  pay_tvalid;
+  logic                  pay_tready;
+  data_t                 pay_tdata;
+  tenant_t               pay_tid;
+  logic                  pay_tlast;
+  logic [NumTenants-1:0] pay_credit;
+  logic                  rsp_tvalid;
+  logic                  rsp_tready;
+  data_t                 rsp_tdata;
+  tenant_t               rsp_tid;
+  logic                  rsp_tlast;
+  rsp_user_t             rsp_tuser;
+  logic [NumTenants-1:0] rsp_credit;
+
+  // Memory port
+  logic               arvalid, arready, rvalid, rready, rlast;
+  logic               awvalid, awready, wvalid, wready, wlast, bvalid, bready;
+  logic [AxiIdW-1:0]  arid, rid, awid, bid;
+  logic [AddrW-1:0]   araddr, awaddr;
+  logic [7:0]         arlen, awlen;
+  logic [2:0]         arsize, awsize, arprot, awprot;
+  logic [1:0]         arburst, awburst, rresp, bresp;
+  logic [3:0]         arcache, awcache;
+  data_t              rdata, wdata;
+  logic [DataW/8-1:0] wstrb;
+
+  // Registers
+  logic                psel, penable, pwrite, pready, pslverr, irq;
+  logic [ApbAddrW-1:0] paddr;
+  logic [31:0]         pwdata, prdata;
+  logic [3:0]          pstrb;
+  logic [2:0]          pprot;
+
+`ifdef BZT_INFER
+  bzt_infer_top #(
+    .NumTenants (NumTenants),
+    .NumSets    (NumSets),
+    .NumMshrs   (NumMshrs),
+    .NumRespRows(NumRespRows)
+  ) u_dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .req_valid_i    (req_valid),
+    .req_tenant_i   (req_tenant),
+    .req_table_i    (req_table),
+    .req_row_i      (req_row),
+    .req_tag_i      (req_tag),
+    .req_credit_o   (req_credit),
+    .rsp_tvalid_o   (rsp_tvalid),
+    .rsp_tready_i   (rsp_tready),
+    .rsp_tdata_o    (rsp_tdata),
+    .rsp_tid_o      (rsp_tid),
+    .rsp_tlast_o    (rsp_tlast),
+    .rsp_tuser_o    (rsp_tuser),
+    .rsp_credit_i   (rsp_credit),
+    .m_axi_arvalid_o(arvalid),
+    .m_axi_arready_i(arready),
+    .m_axi_arid_o   (arid),
+    .m_axi_araddr_o (araddr),
+    .m_axi_arlen_o  (arlen),
+    .m_axi_arsize_o (arsize),
+    .m_axi_arburst_o(arburst),
+    .m_axi_arcache_o(arcache),
+    .m_axi_arprot_o (arprot),
+    .m_axi_rvalid_i (rvalid),
+    .m_axi_rready_o (rready),
+    .m_axi_rid_i    (rid),
+    .m_axi_rdata_i  (rdata),
+    .m_axi_rresp_i  (rresp),
+    .m_axi_rlast_i  (rlast),
+    .psel_i         (psel),
+    .penable_i      (penable),
+    .pwrite_i       (pwrite),
+    .paddr_i        (paddr),
+    .pwdata_i       (pwdata),
+    .pstrb_i        (pstrb),
+    .pprot_i        (pprot),
+    .pready_o       (pready),
+    .prdata_o       (prdata),
+    .pslverr_o      (pslverr),
+    .irq_o          (irq)
+  );
+
+  assign pay_tready = 1'b0;
+  assign pay_credit = '0;
+  assign awvalid = 1'b0;
+  assign awid = '0;
+  assign awaddr = '0;
+  assign awlen = AxiLen;
+  assign awsize = AxiSize;
+  assign awburst = AxiBurstIncr;
+  assign awcache = AxiCache;
+  assign awprot = AxiProt;
+  assign wvalid = 1'b0;
+  assign wdata = '0;
+  assign wstrb = '1;
+  assign wlast = 1'b0;
+  assign bready = 1'b1;
+`else
+  `BZT_TRAIN_DUT #(
+    .NumTenants (NumTenants),
+    .NumSets    (NumSets),
+    .NumMshrs   (NumMshrs),
+    .NumRespRows(NumRespRows),
+    .NumTrackers(NumTrackers)
+  ) u_dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .req_valid_i    (req_valid),
+    .req_tenant_i   (req_tenant),
+    .req_table_i    (req_table),
+    .req_row_i      (req_row),
+    .req_tag_i      (req_tag),
+    .req_opcode_i   (req_opcode),
+    .req_credit_o   (req_credit),
+    .pay_tvalid_i   (pay_tvalid),
+    .pay_tready_o   (pay_tready),
+    .pay_tdata_i    (pay_tdata),
+    .pay_tid_i      (pay_tid),
+    .pay_tlast_i    (pay_tlast),
+    .pay_credit_o   (pay_credit),
+    .rsp_tvalid_o   (rsp_tvalid),
+    .rsp_tready_i   (rsp_tready),
+    .rsp_tdata_o    (rsp_tdata),
+    .rsp_tid_o      (rsp_tid),
+    .rsp_tlast_o    (rsp_tlast),
+    .rsp_tuser_o    (rsp_tuser),
+    .rsp_credit_i   (rsp_credit),
+    .m_axi_arvalid_o(arvalid),
+    .m_axi_arready_i(arready),
+    .m_axi_arid_o   (arid),
+    .m_axi_araddr_o (araddr),
+    .m_axi_arlen_o  (arlen),
+    .m_axi_arsize_o (arsize),
+    .m_axi_arburst_o(arburst),
+    .m_axi_arcache_o(arcache),
+    .m_axi_arprot_o (arprot),
+    .m_axi_rvalid_i (rvalid),
+    .m_axi_rready_o (rready),
+    .m_axi_rid_i    (rid),
+    .m_axi_rdata_i  (rdata),
+    .m_axi_rresp_i  (rresp),
+    .m_axi_rlast_i  (rlast),
+    .m_axi_awvalid_o(awvalid),
+    .m_axi_awready_i(awready),
+    .m_axi_awid_o   (awid),
+    .m_axi_awaddr_o (awaddr),
+    .m_axi_awlen_o  (awlen),
+    .m_axi_awsize_o (awsize),
+    .m_axi_awburst_o(awburst),
+    .m_axi_awcache_o(awcache),
+    .m_axi_awprot_o (awprot),
+    .m_axi_wvalid_o (wvalid),
+    .m_axi_wready_i (wready),
+    .m_axi_wdata_o  (wdata),
+    .m_axi_wstrb_o  (wstrb),
+    .m_axi_wlast_o  (wlast),
+    .m_axi_bvalid_i (bvalid),
+    .m_axi_bready_o (bready),
+    .m_axi_bid_i    (bid),
+    .m_axi_bresp_i  (bresp),
+    .psel_i         (psel),
+    .penable_i      (penable),
+    .pwrite_i       (pwrite),
+    .paddr_i        (paddr),
+    .pwdata_i       (pwdata),
+    .pstrb_i        (pstrb),
+    .pprot_i        (pprot),
+    .pready_o       (pready),
+    .prdata_o       (prdata),
+    .pslverr_o      (pslverr),
+    .irq_o          (irq)
+  );
+`endif
+
+  bzt_axi_mem #(
+    .HasWrite (Training),
+    .MaxReads (64),
+    .MaxWrites(64)
+  ) u_mem (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .m_axi_arvalid_o(arvalid),
+    .m_axi_arready_i(arready),
+    .m_axi_arid_o   (arid),
+    .m_axi_araddr_o (araddr),
+    .m_axi_arlen_o  (arlen),
+    .m_axi_arsize_o (arsize),
+    .m_axi_arburst_o(arburst),
+    .m_axi_arcache_o(arcache),
+    .m_axi_arprot_o (arprot),
+    .m_axi_rvalid_i (rvalid),
+    .m_axi_rready_o (rready),
+    .m_axi_rid_i    (rid),
+    .m_axi_rdata_i  (rdata),
+    .m_axi_rresp_i  (rresp),
+    .m_axi_rlast_i  (rlast),
+    .m_axi_awvalid_o(awvalid),
+    .m_axi_awready_i(awready),
+    .m_axi_awid_o   (awid),
+    .m_axi_awaddr_o (awaddr),
+    .m_axi_awlen_o  (awlen),
+    .m_axi_awsize_o (awsize),
+    .m_axi_awburst_o(awburst),
+    .m_axi_awcache_o(awcache),
+    .m_axi_awprot_o (awprot),
+    .m_axi_wvalid_o (wvalid),
+    .m_axi_wready_i (wready),
+    .m_axi_wdata_o  (wdata),
+    .m_axi_wstrb_o  (wstrb),
+    .m_axi_wlast_o  (wlast),
+    .m_axi_bvalid_i (bvalid),
+    .m_axi_bready_o (bready),
+    .m_axi_bid_i    (bid),
+    .m_axi_bresp_i  (bresp)
+  );
+
+  bzt_host_port #(
+    .NumTenants(NumTenants),
+    .Training  (Training)
+  ) u_port (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .req_valid_i (req_valid),
+    .req_tenant_i(req_tenant),
+    .req_table_i (req_table),
+    .req_row_i   (req_row),
+    .req_tag_i   (req_tag),
+    .req_opcode_i(req_opcode),
+    .req_credit_o(req_credit),
+    .pay_tvalid_i(pay_tvalid),
+    .pay_tready_o(pay_tready),
+    .pay_tdata_i (pay_tdata),
+    .pay_tid_i   (pay_tid),
+    .pay_tlast_i (pay_tlast),
+    .pay_credit_o(pay_credit),
+    .rsp_tvalid_o(rsp_tvalid),
+    .rsp_tready_i(rsp_tready),
+    .rsp_tdata_o (rsp_tdata),
+    .rsp_tid_o   (rsp_tid),
+    .rsp_tlast_o (rsp_tlast),
+    .rsp_tuser_o (rsp_tuser),
+    .rsp_credit_i(rsp_credit)
+  );
+
+  bzt_apb u_apb (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .psel_i   (psel),
+    .penable_i(penable),
+    .pwrite_i (pwrite),
+    .paddr_i  (paddr),
+    .pwdata_i (pwdata),
+    .pstrb_i  (pstrb),
+    .pprot_i  (pprot),
+    .pready_o (pready),
+    .prdata_o (prdata),
+    .pslverr_o(pslverr)
+  );
+
+  // Memory as the reference model sees it
+  class tb_mem_view extends bzt_mem_view;
+    virtual function ref_row_t read_row(input logic [AddrW-1:0] addr);
+      return u_mem.peek_row(addr);
+    endfunction
+  endclass
+
+  // Clock, cycle count and watchdog
+  string           test_name = "tb_top";
+  longint unsigned watchdog_cycles = 1_000_000;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(negedge clk) begin
+    cycle++;
+    if (cycle > watchdog_cycles) begin
+      fail($sformatf("%s: watchdog at %0d cycles", test_name, watchdog_cycles));
+      $display("%s: FAIL, %0d errors", test_name, error_count + (ref_model != null ? ref_model.errors : 0));
+      $finish;
+    end
+  end
+
+  // Every ready, valid and credit output is low in reset
+  int reset_cycles;
+
+  always @(posedge clk) begin
+    reset_cycles = rst_n ? 0 : reset_cycles + 1;
+    if (reset_cycles >= 2) begin
+      if ({req_credit, rsp_tvalid, arvalid, rready, pready, irq} !== '0 ||
+          (Training && {pay_credit, pay_tready, awvalid, wvalid, bready} !== '0)) begin
+        fail("harness: an output is not low in reset");
+      end
+    end
+  end
+
+  initial rst_n = 1'b0;
+
+  // Assert reset now, hold it, and release it just after a falling edge
+  task automatic reset_block(input int cycles);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic start(input string name, input longint unsigned cycles);
+    tb_mem_view view;
+    test_name = name;
+    watchdog_cycles = cycles;
+    ref_model = new(NumTenants);
+    view = new();
+    ref_model.mem = view;
+    $display("%s: %s top, %0d tenants, %0d sets, %0d MSHRs, watchdog %0d cycles", name,
+             Training ? "training" : "inference", NumTenants, NumSets, NumMshrs, cycles);
+    @(negedge clk);
+    reset_block(8);
+  endtask
+
+  // Requests
+  task automatic send(input int tenant, input int table_id, input row_t row, input opcode_e opcode,
+                      input row_data_t payload, input int gap = 0);
+    host_item_t item;
+    item.table_id = table_t'(table_id);
+    item.row = row;
+    item.opcode = opcode;
+    item.payload = payload;
+    item.gap = gap;
+    host_queue[tenant].push_back(item);
+  endtask
+
+  task automatic lookup(input int tenant, input int table_id, input row_t row, input int gap = 0);
+    send(tenant, table_id, row, OP_LOOKUP, '0, gap);
+  endtask
+
+  task automatic update(input int tenant, input int table_id, input row_t row, input row_data_t payload,
+                        input int gap = 0);
+    send(tenant, table_id, row, OP_UPDATE, payload, gap);
+  endtask
+
+  function automatic bit hosts_busy();
+    for (int tenant = 0; tenant < NumTenants; tenant++) if (host_busy[tenant] || host_queue[tenant].size() > 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  int drain_reports;
+
+  // Wait until every request was sent and answered
+  task automatic wait_idle(input longint unsigned timeout, input string what = "traffic");
+    longint unsigned start_cycle, last_report;
+    start_cycle = cycle;
+    last_report = cycle;
+    while ((hosts_busy() || ref_model.outstanding_all() > 0) && cycle - start_cycle < timeout) begin
+      @(posedge clk);
+      if (cycle - last_report >= 20000) begin
+        last_report = cycle;
+        $display("%s: %s, cycle %0d, %0d responses outstanding", test_name, what, cycle,
+                 ref_model.outstanding_all());
+      end
+    end
+    if (hosts_busy() || ref_model.outstanding_all() > 0) begin
+      fail($sformatf("%s: %s not drained in %0d cycles, %0d responses outstanding", test_name, what,
+                     timeout, ref_model.outstanding_all()));
+      drain_reports++;
+      if (drain_reports <= 2) for (int tenant = 0; tenant < NumTenants; tenant++) begin
+        foreach (ref_model.pending[tenant][index]) begin
+          if (index < 4) begin
+            $display("%s: waiting tenant %0d tag %0d opcode %0d table %0d row %0d accepted at %0d",
+                     test_name, tenant, ref_model.pending[tenant][index].tag,
+                     ref_model.pending[tenant][index].opcode, ref_model.pending[tenant][index].key.table_id,
+                     ref_model.pending[tenant][index].key.row, ref_model.pending[tenant][index].accept_cycle);
+          end
+        end
+      end
+    end
+  endtask
+
+  // Write back everything and compare memory with the model
+  task automatic flush_and_check(input maint_op_e op, input string what);
+    u_apb.maintain(op, SCOPE_ALL, 0, 0, 200000);
+    void'(ref_model.check_image(what));
+  endtask
+
+  task automatic finish();
+    int unsigned errors;
+    if (ref_model.outstanding_all() > 0) fail($sformatf("%s: %0d responses missing at the end", test_name,
+                                                       ref_model.outstanding_all()));
+    ref_model.report(test_name);
+    errors = error_count + ref_model.errors;
+    if (errors == 0) $display("%s: PASS", test_name);
+    else $display("%s: FAIL, %0d errors", test_name, errors);
+    $finish;
+  endtask
+
+  // One table per tenant: table t owned by t, FP32 for even t and BF16 for odd t
+  function automatic logic [AddrW-1:0] table_base(input int table_id);
+    return 40'h10_0000_0000 + AddrW'(table_id) * 40'h0_1000_0000;
+  endfunction
+
+  task automatic default_tables(input longint unsigned rows = 4096);
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      u_apb.set_table(tenant, 1'b1, format_e'(tenant % 2), tenant, table_base(tenant), rows);
+    end
+  endtask
+
+  // Set of a row, taken as the low bits of the package's set hash. The specification leaves the
+  // set function open, so directed set conflicts rest on this choice and every check holds without it.
+  function automatic int set_of(input int table_id, input row_t row);
+    key_t key;
+    key.table_id = table_t'(table_id);
+    key.row = row;
+    return int'(h3_set(key)) % NumSets;
+  endfunction
+
+  // First row at or after start in the given set
+  function automatic row_t row_in_set(input int table_id, input int set, input row_t start);
+    for (row_t row = start; row < start + 100000; row++) if (set_of(table_id, row) == set) return row;
+    return start;
+  endfunction
+
+  // Random traffic over a few rows of each tenant's table
+  task automatic random_traffic(input int requests, input int tenants, input int rows_per_table,
+                                input int update_percent, input int max_gap);
+    for (int index = 0; index < requests; index++) begin
+      int tenant;
+      row_t row;
+      tenant = $urandom_range(0, tenants - 1);
+      row = row_t'($urandom_range(0, rows_per_table - 1));
+      if (Training && $urandom_range(1, 100) <= update_percent) begin
+        update(tenant, tenant, row, random_payload(1'b0), $urandom_range(0, max_gap));
+      end else begin
+        lookup(tenant, tenant, row, $urandom_range(0, max_gap));
+      end
+    end
+  endtask
+
+  // Default hosts: always ready, credits granted freely
+  task automatic hosts_default();
+    for (int tenant = 0; tenant < MaxTenants; tenant++) host_cfg[tenant] = '{100, 100, 100, 200, 1'b0, 1'b0};
+    u_port.ready_percent = 100;
+  endtask
+
+  task automatic hosts_random();
+    for (int tenant = 0; tenant < MaxTenants; tenant++) begin
+      host_cfg[tenant] = '{$urandom_range(30, 100), $urandom_range(30, 100), $urandom_range(5, 60),
+                           $urandom_range(1, 8), 1'b0, 1'b0};
+    end
+    u_port.ready_percent = $urandom_range(40, 100);
+  endtask
+
+endmodule
