@@ -473,6 +473,13 @@ of the port.
 Admission and replacement
 -------------------------
 
+A row can live in any of the 16 ways of one set. Its set is the H3 hash of its
+34-bit key ``{table, row}`` under the matrix ``H3_SET`` of the package
+``bzt_pkg``, taken modulo ``NumSets``. The four sketch hashes use
+``H3_SKETCH0`` to ``H3_SKETCH3`` the same way. Bit i of the key selects row i
+of a matrix, and the hash is the XOR of the selected rows. The matrices are
+generated with a fixed seed by ``scripts/gen_h3.py``.
+
 A missing row is read from HBM into an MSHR. It is placed in the cache
 (admitted) whatever its estimate when the tenant's way mask holds an invalid
 way not reserved by another miss. Otherwise it is admitted only if a victim
@@ -579,13 +586,21 @@ tenant's share is full, a further poisoning poisons the whole table of that
 key, and every request to the table returns POISON until it is cleared. The
 error is logged as ``POISON_FULL``.
 
-A clear takes effect once no write of the table's keys that was pending at
-the clear has its B outstanding. The block does not drop clean copies of a
-poisoned key at a clear. A clean copy can outlive the failed write of a newer
-value (a flushed row whose write failed), and a later eviction of it would
-expose HBM's older row. You must therefore invalidate the table
-(``MAINT_CMD``, invalidate, table scope, or scope all for a clear of every
-table) and wait for its completion before you write ``POISON_CLEAR``.
+A write to ``POISON_CLEAR`` starts a maintenance invalidate. A clear of one
+table is an invalidate of that table in the place of the table's current
+owner, and a clear of every table is an invalidate with scope all. The write
+is refused in the same cases as a ``MAINT_CMD`` of that place (section
+Maintenance). The invalidate drops every copy of the table's rows, including
+a clean copy of a poisoned key that holds a newer value than HBM (a flushed
+row whose write failed), which a later eviction would otherwise lose.
+
+The clear is complete when the place's bit in ``MAINT_DONE`` is set, which
+also sets ``IRQ_STATUS[1]``. The block then lifts the poisoned keys and the
+table poison of that table, or of every table, within eight cycles, and the
+lift takes effect once no write of those tables that was pending at the lift
+has its B outstanding. Until then every request to a poisoned key or table
+returns POISON, so no copy of it can be read back during the walk. A
+``MAINT_CMD`` that completes in the same place lifts nothing.
 
 Error log
 ~~~~~~~~~
@@ -664,7 +679,8 @@ Maintenance
 A flush writes every dirty row in scope to HBM and leaves it clean in the
 cache. An invalidate writes every dirty row in scope and drops every row in
 scope. The scope is one table, one tenant (the tables it owns when the walk
-visits each row) or all. Write ``MAINT_CMD`` to start one.
+visits each row) or all. Write ``MAINT_CMD`` to start one. A write to
+``POISON_CLEAR`` also starts an invalidate (section Errors).
 
 A command waits until every request of the tenants in its scope, accepted
 before the command, has taken effect. It then walks the sets, and reports
@@ -675,7 +691,7 @@ command's bit in ``MAINT_DONE`` and ``IRQ_STATUS[1]``.
 The block has one place for a waiting command per tenant (for table and
 tenant scopes, indexed by the owner of the table or by the tenant) and one
 for scope all. A place is taken from the write of its command until the
-command completes.
+command completes, and for a poison clear until its poison is lifted.
 The set walk runs for one command at a time, in the order in which their
 waits end.
 
@@ -690,10 +706,14 @@ A write to ``MAINT_CMD`` is refused in any of these cases:
   an earlier command of another place (that command is still waiting for
   them), including a command written in the cycle before.
 
+A write to ``POISON_CLEAR`` is refused in the same cases, taking its command
+as invalidate, table scope for the table in bits 5:0, or scope all when
+bit 8 is set.
+
 A refused command gets ``PSLVERR``, has no effect and adds one to
 ``MAINT_STATUS.refused``. The refused count saturates at 255 and is cleared
-only by reset. A write to ``MAINT_CMD`` with partial strobes gets ``PSLVERR``
-but is not counted as refused.
+only by reset. A write to ``MAINT_CMD`` or ``POISON_CLEAR`` with partial
+strobes gets ``PSLVERR`` but is not counted as refused.
 
 Register map
 ------------
@@ -707,7 +727,7 @@ A write gets ``PSLVERR`` and has no effect in these cases:
 
 * its strobes are not ``4'hF``, at any address, listed or not,
 * it goes to a read-only register,
-* it is a refused maintenance command.
+* it is a refused maintenance command or poison clear.
 
 Reads never get ``PSLVERR``. Unlisted offsets, and the registers and counters
 of tenants at or above ``NumTenants``, read zero and ignore writes without
@@ -794,8 +814,8 @@ Global registers
      - ``POISON_CLEAR``
      - WO
      - 0
-     - [5:0] table, [8] all tables. Clears poisoned keys and the table
-       poison of that table, or of every table
+     - [5:0] table, [8] all tables. Invalidates that table, or every
+       table, then clears its poisoned keys and table poison
    * - 0x034
      - ``ECC_CORRECTED``
      - RO, write clears
