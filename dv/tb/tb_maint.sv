@@ -66,6 +66,31 @@ module tb_maint;
     tb.u_apb.maintain(MAINT_FLUSH, SCOPE_TENANT, 0, 0, 100000);
     host_cfg[1].credit_percent = 100;
     tb.wait_idle(1_000_000, "stalled tenant released");
+
+    // A flush of the stalled tenant itself waits, and a flush of another
+    // tenant's table is still accepted and completes meanwhile
+    $display("tb_maint: flush of a stalled tenant beside another tenant's flush");
+    host_cfg[1].credit_percent = 0;
+    tb.random_traffic(400, 2, 300, 60, 0);
+    repeat (2000) @(posedge tb.clk);
+    tb.u_apb.write(RegMaintCmd, {13'h0, 3'(1), 2'b00, 6'(0), 4'h0, SCOPE_TENANT, MAINT_FLUSH});
+    repeat (500) @(posedge tb.clk);
+    tb.u_apb.read_expect(RegMaintDone, 32'h0, 32'h2);
+    tb.u_apb.read_expect(RegMaintStatus, 32'h2, 32'h2);
+    tb.u_apb.maintain(MAINT_FLUSH, SCOPE_TABLE, 0, 0, 100000);
+    tb.u_apb.read_expect(RegMaintDone, 32'h0, 32'h2);
+    host_cfg[1].credit_percent = 100;
+    begin
+      logic [31:0] done;
+      longint unsigned start;
+      start = cycle;
+      do begin
+        tb.u_apb.read(RegMaintDone, done);
+      end while (!done[1] && cycle - start < 200000);
+      if (!done[1]) fail("tb_maint: flush of the released tenant not done");
+      tb.u_apb.write(RegMaintDone, 32'h2);
+    end
+    tb.wait_idle(1_000_000, "second stalled tenant released");
     tb.flush_and_check(MAINT_FLUSH, "after the last flush");
     tb.finish();
   end
