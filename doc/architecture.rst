@@ -269,10 +269,12 @@ error on any write of the key is passed on to the completions of every newer
 write of that key, so the waiting MSHR sees it, cancels its AR and completes
 as a fill error. An MSHR that copies from
 a write-back entry holding an uncorrectable word completes as a fill error,
-and the entry's own write is suppressed. A software clear takes effect once
-the writes of the table pending at the clear have their B. It does not drop
-clean resident copies, so software invalidates the table before it clears
-(Interface specification, section Errors).
+and the entry's own write is suppressed. A software clear runs as an
+invalidate of the table, or of all, and csr passes it to the poison store
+only when that command is done. The walk therefore drops every clean copy of
+a poisoned key while the key still decides as poisoned, so no request can
+bring a copy back in. The store applies the clear once the writes of the
+table pending when it arrives have their B.
 
 Memory port
 -----------
@@ -921,13 +923,13 @@ Csr
      - descriptors and tenant configuration
    * - ``maint_cmd_o``
      - to maint: ``maint_cmd_t``
-     - an accepted command, after its access cycle
+     - an accepted command or poison clear, after its access cycle
    * - ``maint_busy_i``, ``maint_walk_i``, ``maint_done_i``
      - from maint: per place, bit, per place
      - place busy, walk running, place done
    * - ``poison_clear_o``
      - to wbuf: ``poison_clear_t``
-     - a write to ``POISON_CLEAR``
+     - a poison clear whose invalidate is done
    * - ``ctr_inc_i``
      - per counter and tenant, gathered in the core
      - counter events. A write-back row adds 256
@@ -943,3 +945,12 @@ is a register set in the setup cycle and presented in the access cycle. A
 place counts as busy for two cycles after its command has left, until maint
 shows it on ``maint_busy_i``, so a second command cannot slip in behind the
 first.
+
+A write to ``POISON_CLEAR`` is checked like a command and sent as an
+invalidate, table scope in the owner's place or scope all. csr marks the
+place as holding a clear and keeps the table. When ``maint_done_i`` shows
+that place, the clear is sent on ``poison_clear_o`` in the next cycle, with
+the table or with ``all``. A done of a place that holds no clear sends
+nothing. Clears of several places that finish in one cycle are sent one a
+cycle, lowest place first (the all place last), and a place whose clear is
+still waiting counts as busy, so its table cannot be overwritten.

@@ -155,7 +155,7 @@ run.
      - Poisoned keys are kept in a 16-entry poison store with a share per tenant. A full share poisons the table. A clear waits for no open MSHR and no pending write and drops a clean resident copy.
      - Tenant A's share holds K1 and K2 of table T. K3 of T is updated and flushed, stays resident clean, and its B is SLVERR, so T is poisoned. Software clears T. The store never held K3, so nothing drops its clean copy. A lookup of K3 returns the update, a miss evicts the clean copy, and the next lookup returns HBM's older row. For a key clear, ``poison_clear_o`` goes to wbuf only, and no link carries the drop to tagpipe or the open-MSHR check from mshr.
      - data corruption
-     - Run a clear in slots. wbuf offers each cleared key as a drop step, tagpipe invalidates the way if the key is resident clean, and the store entry is freed in that step's S+3 once mshr shows no open MSHR of the key. A table clear runs a table walk that drops every clean row of the table and lifts the table poison at its end. Show a pending clear in a status bit.
+     - Run a clear in slots. wbuf offers each cleared key as a drop step, tagpipe invalidates the way if the key is resident clean, and the store entry is freed in that step's S+3 once mshr shows no open MSHR of the key. A table clear runs a table walk that drops every clean row of the table and lifts the table poison at its end. Show a pending clear in a status bit. As built, a write to ``POISON_CLEAR`` starts an invalidate of the table in its owner's place, or of all, and csr lifts the key and table poison only when that place reports done. Requests to the key get POISON until then. The pending clear shows as the place's busy bit, with no status bit of its own, and no per-key drop step was built.
      - ``top_poison_share_full_clear``, ``top_poison_clear_clean_copy``, row-state model with a table clear
    * - C6
      - Maintenance keeps one waiting command per tenant and one for all, tags requests with a per-tenant epoch, and refuses a place while a tenant of its scope has a count in its non-current epoch.

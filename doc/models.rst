@@ -169,7 +169,7 @@ These rules belong to the specification. Each one was needed to make the models 
 #. An update hit on a row whose previous update has not yet written the bank takes that update's gradacc result instead of reading the bank. The result stays available until the following update has taken it, even if its own write has been served.
 #. A forwarded result carries the uncorrectable flag of its input. An update that receives a flagged result is dropped with POISON and writes nothing.
 #. No slot starts unless every bank queue has room for the slot's operations: three entries, or six while the operations of an earlier slot are not yet in the queues (the cycle on the link included).
-#. A clear of a poisoned key or table takes effect only once the key has no open MSHR and no pending write. It drops any clean resident copy of the key, so afterwards the row reads as HBM's copy unless a dirty copy is resident. The block does not drop such copies by itself: the Interface specification (section Errors) requires software to invalidate the table before it clears the poison, which has the same effect.
+#. A clear of a poisoned key or table takes effect only once the key has no open MSHR and no pending write. It drops any clean resident copy of the key, so afterwards the row reads as HBM's copy unless a dirty copy is resident. In the RTL a clear is an invalidate of the table, and the poison is lifted when that invalidate completes.
 #. The poison store holds one key per tenant at the model size (two at full size). A poisoning that finds the tenant's share full poisons the whole table until software clears it, and the tracker entry is freed at B in either case.
 
 Directed tests from the models
@@ -196,7 +196,7 @@ K0 and K1 are two rows of one table that map to the same set, in a configuration
      - Make K0 resident and dirty. Inject a double-bit error into K0's row. Miss on K1 so that K0 is evicted. Look up K0 before K0's write issues.
      - The lookup returns POISON. No write of K0 reaches HBM, and K0 is logged as poisoned.
    * - ``top_poison_clear_clean_copy``
-     - Update K1 (installed dirty). Flush, and answer the write's B with SLVERR. Clear K1's record. Look up K1, miss on K1's set to evict it, and look up K1 again.
+     - Update K1 (installed dirty). Flush, and answer the write's B with SLVERR. Clear K1's record and wait for the clear to complete. Look up K1, miss on K1's set to evict it, and look up K1 again.
      - Both lookups after the clear return HBM's copy (without the update), with status OKAY.
    * - ``top_update_then_lookup``
      - Make K0 resident. Issue update K0 and lookup K0 in consecutive slots.

@@ -284,23 +284,28 @@ The measured figures below come from ``make test`` (tests ``perf_hit``,
      - within 5 percent of 0.5, 0.25, 0.125, 0.125
      - 0.500, 0.250, 0.125, 0.125
 
-The following tests fail on the design as it stands and are not in
-``dv/tests.txt``:
+Three tests failed on the design when they were first run, and each found a
+fault that has since been fixed in the RTL:
 
-.. list-table:: Failing tests
+.. list-table:: Faults found by the top-level tests
    :header-rows: 1
 
    * - Test
-     - Failure
+     - Fault, now fixed
    * - ``tb_review_victim`` (full and layout size)
      - A lookup of a row that follows an update of the row, issued while the
-       row is the reserved victim of a retiring miss, is never answered, and
-       the tenant stops.
+       row is the reserved victim of a retiring miss, was never answered, and
+       the tenant stopped. The write-back buffer lost a supersede of an entry
+       allocated in the same cycle.
    * - ``tb_fill_error``, ``tb_model_cases`` (full and layout size)
-     - After ``POISON_CLEAR``, a lookup returns the clean copy left in the
-       cache by the failed flush instead of HBM's copy.
+     - After ``POISON_CLEAR``, a lookup returned the clean copy left in the
+       cache by the failed flush instead of HBM's copy. A clear now runs an
+       invalidate of the table and lifts the poison when it completes, so the
+       tests wait for ``MAINT_DONE`` after the clear.
    * - ``tb_maint`` (layout size)
-     - A write ID is reused before its B during random update traffic.
+     - A write ID was reused before its B during random update traffic. A
+       changed row's retirement was offered with a write-back entry that the
+       slot before had taken.
 
 Limits
 ------
@@ -308,10 +313,8 @@ Limits
 The ports offer no way to inject an uncorrectable word into the data array, so
 findings 4 (first half), 11 (second half), 13, 14 and 18, and the
 ``top_uncorrectable_each_beat`` case, are not tested at the top level. The
-following are not tested yet: finding 5 (flush while another tenant stalls),
-findings 6 and 7 (update-miss bandwidth and shares), finding 15, the poison
+following are not tested yet: findings 6 and 7 (update-miss bandwidth and shares), finding 15, the poison
 store share and ``POISON_FULL``, aging, the hit-rate isolation target of a
-Zipf tenant against a scanning tenant, way masks shrunk under dirty rows, and
-counters other than ``DECERRS``. The set of a row is taken from the set hash in
-the shared package, because the Interface specification does not state it.
-Directed set conflicts depend on that choice, and every check holds without it.
+Zipf tenant against a scanning tenant, and
+counters other than ``DECERRS``. The set of a row is the set hash given in the Interface specification
+(section Admission and replacement).

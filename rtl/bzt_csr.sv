@@ -304,6 +304,12 @@ module bzt_csr
   logic                                                            slverr_d;
   logic                                                            refuse_q;
   logic                                                            refuse_d;
+  logic           [MaintPlaces-1:0]                                clear_pending_q;
+  logic           [MaintPlaces-1:0]                                clear_pending_d;
+  table_t         [ MaxTenants-1:0]                                clear_table_q;
+  table_t         [ MaxTenants-1:0]                                clear_table_d;
+  logic           [MaintPlaces-1:0]                                lift_q;
+  logic           [MaintPlaces-1:0]                                lift_d;
 
   // ---------------------------------------------------------------------------
   // Maintenance command check
@@ -340,9 +346,53 @@ module bzt_csr
   end
 
   // Count a place as busy for two cycles after its command left, until
-  // maint shows it on maint_busy_i
-  assign place_busy  = (maint_busy_i | claim_q[0] | claim_q[1]) & PlaceMask;
+  // maint shows it on maint_busy_i, and while a finished clear waits to be
+  // lifted, so the table it holds is not overwritten
+  assign place_busy  = (maint_busy_i | claim_q[0] | claim_q[1] | lift_d) & PlaceMask;
   assign cmd_refused = !cmd_legal || |(cmd_place & place_busy);
+
+  // ---------------------------------------------------------------------------
+  // Poison clear: an invalidate, then the lift at its done
+  // ---------------------------------------------------------------------------
+
+  poison_clear_reg_t                   poison_reg;
+  logic              [MaintPlaces-1:0] clear_place;
+  tenant_t                             clear_tenant;
+  logic                                clear_legal;
+  logic                                clear_refused;
+  logic              [MaintPlaces-1:0] lift_ready;
+  logic              [MaintPlaces-1:0] lift_pick;
+
+  assign poison_reg = poison_clear_reg_t'(pwdata_i);
+
+  // Find the place: the table's current owner, or all
+  always_comb begin
+    clear_place  = '0;
+    clear_tenant = '0;
+    clear_legal  = 1'b1;
+    if (poison_reg.all) begin
+      clear_place[MaintPlaceAll] = 1'b1;
+    end else begin
+      clear_tenant = desc_q[poison_reg.table_id].owner;
+      clear_legal  = 32'(clear_tenant) < NumTenants;
+      clear_place  = MaintPlaces'(1) << clear_tenant;
+    end
+  end
+
+  assign clear_refused = !clear_legal || |(clear_place & place_busy);
+
+  // Lift one finished clear a cycle, lowest place first. Several places can
+  // finish on the same write completion.
+  assign lift_ready = lift_q | (maint_done_i & clear_pending_q);
+
+  always_comb begin
+    lift_pick = '0;
+    for (int place = MaintPlaces - 1; place >= 0; place--) begin
+      if (lift_ready[place]) lift_pick = MaintPlaces'(1) << place;
+    end
+  end
+
+  assign lift_d = lift_ready & ~lift_pick;
 
   // ---------------------------------------------------------------------------
   // Setup cycle: read data and errors
@@ -351,6 +401,7 @@ module bzt_csr
   logic                             write_to_ro;
   logic                             bad_strobe;
   logic                             maint_write;
+  logic                             clear_write;
   logic              [ApbDataW-1:0] read_global;
   logic              [ApbDataW-1:0] read_tenant;
   logic              [ApbDataW-1:0] read_table;
@@ -501,10 +552,12 @@ module bzt_csr
       (addr == RegErrCount));
   assign bad_strobe = pstrb_i != '1;
   assign maint_write = in_global && (addr == RegMaintCmd);
+  assign clear_write = in_global && (addr == RegPoisonClear);
 
   assign access_d = sample;
   assign rdata_d = (sample && !pwrite_i) ? read_data : '0;
-  assign refuse_d = sample && pwrite_i && !bad_strobe && maint_write && cmd_refused;
+  assign refuse_d = sample && pwrite_i && !bad_strobe &&
+      ((maint_write && cmd_refused) || (clear_write && clear_refused));
   assign slverr_d = (sample && pwrite_i && (bad_strobe || write_to_ro)) || refuse_d;
 
   assign pready_o = access_q;
@@ -519,7 +572,6 @@ module bzt_csr
   logic                               err_clear;
   logic               [          1:0] irq_set;
   logic               [ErrCountW-1:0] err_events;
-  poison_clear_reg_t                  poison_reg;
   irq_reg_t                           irq_reg;
   way_mask_reg_t                      write_way_mask;
   weight_reg_t                        write_weight;
@@ -534,7 +586,6 @@ module bzt_csr
 
   assign global_write = write_fire && in_global;
   assign err_clear = global_write && (addr == RegErrClear);
-  assign poison_reg = poison_clear_reg_t'(pwdata_i);
 
   // View the write data in each layout
   assign write_way_mask = pwdata_i;
@@ -699,11 +750,31 @@ module bzt_csr
       refused_d = refused_q + RefusedW'(1);
     end
 
-    poison_clear_d = '0;
+    // Start a clear as an invalidate of its table, or of everything
+    clear_pending_d = clear_pending_q & ~maint_done_i;
+    clear_table_d   = clear_table_q;
     if (global_write && (addr == RegPoisonClear)) begin
+      maint_cmd_d.valid = 1'b1;
+      maint_cmd_d.op = MAINT_INVALIDATE;
+      maint_cmd_d.scope = poison_reg.all ? SCOPE_ALL : SCOPE_TABLE;
+      maint_cmd_d.table_id = poison_reg.all ? '0 : poison_reg.table_id;
+      maint_cmd_d.tenant = clear_tenant;
+      claim_d[0] = clear_place;
+      clear_pending_d |= clear_place;
+      if (!poison_reg.all) clear_table_d[clear_tenant] = poison_reg.table_id;
+    end
+
+    // Lift the poison of the picked place
+    poison_clear_d = '0;
+    if (lift_pick[MaintPlaceAll]) begin
       poison_clear_d.valid = 1'b1;
-      poison_clear_d.all = poison_reg.all;
-      poison_clear_d.table_id = poison_reg.table_id;
+      poison_clear_d.all   = 1'b1;
+    end
+    for (int place = 0; place < int'(MaxTenants); place++) begin
+      if (lift_pick[place]) begin
+        poison_clear_d.valid = 1'b1;
+        poison_clear_d.table_id = clear_table_q[place];
+      end
     end
   end
 
@@ -731,6 +802,9 @@ module bzt_csr
       claim_q <= '0;
       maint_cmd_q <= '0;
       poison_clear_q <= '0;
+      clear_pending_q <= '0;
+      clear_table_q <= '0;
+      lift_q <= '0;
       err_log_q <= '0;
       err_overflow_q <= 1'b0;
       err_count_q <= '0;
@@ -751,6 +825,9 @@ module bzt_csr
       claim_q <= claim_d;
       maint_cmd_q <= maint_cmd_d;
       poison_clear_q <= poison_clear_d;
+      clear_pending_q <= clear_pending_d;
+      clear_table_q <= clear_table_d;
+      lift_q <= lift_d;
       err_log_q <= err_log_d;
       err_overflow_q <= err_overflow_d;
       err_count_q <= err_count_d;
@@ -786,7 +863,8 @@ module bzt_csr
   `BZT_ASSERT(
       MaintCmdLegal,
       maint_cmd_o.valid |-> (maint_cmd_o.op inside {MAINT_FLUSH, MAINT_INVALIDATE}) && (maint_cmd_o.scope inside {SCOPE_TABLE, SCOPE_TENANT, SCOPE_ALL}))
-  `BZT_ASSERT(PoisonClearPulse, poison_clear_o.valid |=> !poison_clear_o.valid)
+  `BZT_ASSERT(PoisonClearAtDone, poison_clear_o.valid |-> $past(lift_ready != '0))
+  `BZT_ASSERT_ONEHOT0(OneLift, lift_pick)
   for (genvar tenant = 0; tenant < NumTenants; tenant++) begin : g_weight_check
     `BZT_ASSERT(WeightNotZero, tenant_q[tenant].weight != '0)
   end

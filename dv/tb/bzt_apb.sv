@@ -127,18 +127,30 @@ module bzt_apb
   // Run a maintenance command and wait for its done bit
   task automatic maintain(input maint_op_e op, input maint_scope_e scope, input int table_id,
                           input int tenant, input longint unsigned timeout);
-    logic [31:0] done;
     int place;
-    longint unsigned start;
     place = scope == SCOPE_ALL ? MaintPlaceAll : scope == SCOPE_TENANT ? tenant :
             ref_model.desc[table_id].owner;
     write(RegMaintCmd, {13'h0, 3'(tenant), 2'b00, 6'(table_id), 4'h0, scope, op});
+    wait_done(place, timeout, $sformatf("maintenance op %0d scope %0d", op, scope));
+  endtask
+
+  // Clear the poison of a table, or of every table, and wait until it takes effect
+  task automatic poison_clear(input int table_id, input bit all, input longint unsigned timeout);
+    int place;
+    place = all ? MaintPlaceAll : ref_model.desc[table_id].owner;
+    write(RegPoisonClear, {23'h0, all, 2'b00, 6'(table_id)});
+    wait_done(place, timeout, $sformatf("poison clear of table %0d", table_id));
+  endtask
+
+  // Wait for the done bit of a maintenance place and clear it
+  task automatic wait_done(input int place, input longint unsigned timeout, input string what);
+    logic [31:0] done;
+    longint unsigned start;
     start = cycle;
     do begin
       read(RegMaintDone, done);
     end while (!done[place] && cycle - start < timeout);
-    if (!done[place]) fail($sformatf("apb: maintenance op %0d scope %0d not done in %0d cycles", op, scope,
-                                     timeout));
+    if (!done[place]) fail($sformatf("apb: %s not done in %0d cycles", what, timeout));
     write(RegMaintDone, 32'(1) << place);
   endtask
 

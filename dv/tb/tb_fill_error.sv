@@ -88,7 +88,7 @@ module tb_fill_error;
       expect_log(ERR_WRITE, 2, 2, row);
 
       // Clear the key: the row comes back from memory as it was before the update
-      tb.u_apb.write(RegPoisonClear, 32'd2);
+      tb.u_apb.poison_clear(2, 1'b0, 200000);
       ref_model.poison_key(key_of(2, row), 1'b0);
       ref_model.forget_row(tb.table_base(2) + (AddrW'(row) << 8));
       tb.lookup(2, 2, row);

@@ -291,6 +291,9 @@ module tb_csr #(
   bit                         m_exp_write;
   maint_cmd_t                 m_exp_cmd;
   poison_clear_t              m_exp_poison;
+  bit            [Places-1:0] m_clear_pending;
+  bit            [       5:0] m_clear_table           [MaxTenants];
+  bit            [Places-1:0] m_lift;
 
   // Traffic statistics
   int                         stat_reads = 0;
@@ -299,6 +302,9 @@ module tb_csr #(
   int                         stat_refused = 0;
   int                         stat_refused_busy       [    Places];
   int                         stat_cmds = 0;
+  int                         stat_clears = 0;
+  int                         stat_lifts = 0;
+  int                         stat_lifts_waited = 0;
   int                         stat_err_logged = 0;
   int                         stat_err_overflow = 0;
   int                         stat_counter_clears = 0;
@@ -333,6 +339,9 @@ module tb_csr #(
     m_exp_write = 1'b0;
     m_exp_cmd = '0;
     m_exp_poison = '0;
+    m_clear_pending = '0;
+    m_lift = '0;
+    foreach (m_clear_table[place]) m_clear_table[place] = '0;
   endfunction
 
   function automatic bit [31:0] config_value();
@@ -405,6 +414,14 @@ module tb_csr #(
     endcase
   endfunction
 
+  // Place of a poison clear, or -1 if its table's owner is out of range
+  function automatic int clear_place(bit [31:0] data);
+    int owner;
+    if (data[8]) return Places - 1;
+    owner = m_table[data[5:0]][0][6:4];
+    return (owner < int'(NumTenants)) ? owner : -1;
+  endfunction
+
   function automatic void model_write(bit [11:0] address, bit [31:0] data);
     int tenant;
     int index;
@@ -432,9 +449,16 @@ module tb_csr #(
           m_err_count = '0;
         end
         12'h030: begin
-          m_exp_poison.valid = 1'b1;
-          m_exp_poison.all = data[8];
-          m_exp_poison.table_id = data[5:0];
+          place = clear_place(data);
+          m_exp_cmd.valid = 1'b1;
+          m_exp_cmd.op = MAINT_INVALIDATE;
+          m_exp_cmd.scope = data[8] ? SCOPE_ALL : SCOPE_TABLE;
+          m_exp_cmd.table_id = data[8] ? '0 : table_t'(data[5:0]);
+          m_exp_cmd.tenant = (place < int'(MaxTenants)) ? tenant_t'(place) : '0;
+          m_claim0[place] = 1'b1;
+          m_clear_pending[place] = 1'b1;
+          if (place < int'(MaxTenants)) m_clear_table[place] = data[5:0];
+          stat_clears++;
         end
         12'h034: m_ecc_count = '0;
         default: ;
@@ -473,6 +497,8 @@ module tb_csr #(
     bit [Places-1:0] busy;
     bit              any_error;
     bit [Places-1:0] claimed;
+    bit [Places-1:0] lift_ready;
+    int              lift_place;
 
     // A setup sees the claims of the two cycles before this edge
     claimed = m_claim0 | m_claim1;
@@ -481,9 +507,23 @@ module tb_csr #(
     m_exp_cmd = '0;
     m_exp_poison = '0;
 
+    // Lift the lowest finished clear; the others wait and hold their places
+    lift_ready = m_lift | (maint_done & m_clear_pending);
+    m_clear_pending &= ~maint_done;
+    lift_place = -1;
+    for (int place = Places - 1; place >= 0; place--) if (lift_ready[place]) lift_place = place;
+    m_lift = lift_ready;
+    if (lift_place >= 0) begin
+      m_lift[lift_place] = 1'b0;
+      m_exp_poison.valid = 1'b1;
+      m_exp_poison.all = lift_place == int'(Places) - 1;
+      m_exp_poison.table_id = m_exp_poison.all ? '0 : m_clear_table[lift_place];
+    end
+    if (m_lift != '0) stat_lifts_waited++;
+
     // Setup cycle: snapshot read data and the write decision
     setup = psel && !m_access;
-    fire = m_access && psel && penable && pwrite && !m_exp_err;
+    fire  = m_access && psel && penable && pwrite && !m_exp_err;
     if (m_access && psel && penable && m_exp_refuse && m_refused != 8'hFF) m_refused++;
     if (fire) model_write(paddr, pwdata);
     if (setup) begin
@@ -495,9 +535,9 @@ module tb_csr #(
       m_exp_write = pwrite;
       if (pwrite) begin
         if (pstrb != 4'hF || is_read_only(paddr)) m_exp_err = 1'b1;
-        else if (address == 12'h010) begin
-          place = command_place(pwdata);
-          busy  = (maint_busy | claimed) & place_mask();
+        else if (address == 12'h010 || address == 12'h030) begin
+          place = (address == 12'h010) ? command_place(pwdata) : clear_place(pwdata);
+          busy  = (maint_busy | claimed | m_lift) & place_mask();
           if (place < 0 || busy[place]) begin
             m_exp_refuse = 1'b1;
             m_exp_err = 1'b1;
@@ -575,6 +615,10 @@ module tb_csr #(
 
   bit irq_last = 1'b0;
 
+  // Commands and lifts seen on the outputs, for the directed phases
+  maint_cmd_t seen_cmds[$];
+  poison_clear_t seen_lifts[$];
+
   always @(negedge clk) begin
     if (!rst_n) begin
       // Keep every output low in reset
@@ -593,6 +637,11 @@ module tb_csr #(
       irq_last = irq;
       check_equal("maint_cmd", maint_cmd, m_exp_cmd);
       check_equal("poison_clear", poison_clear, m_exp_poison);
+      if (maint_cmd.valid) seen_cmds.push_back(maint_cmd);
+      if (poison_clear.valid) begin
+        seen_lifts.push_back(poison_clear);
+        stat_lifts++;
+      end
       for (int table_index = 0; table_index < int'(NumTables); table_index++) begin
         if (desc[table_index] !== expected_desc(table_index)) begin
           check_equal($sformatf("desc_o[%0d]", table_index), desc[table_index], expected_desc(
@@ -685,7 +734,10 @@ module tb_csr #(
   bit maint_model_on = 1'b0;
 
   // Maintenance model: a command sets its place busy after 0 to 2 cycles,
-  // holds it, then clears it and pulses done
+  // holds it, then clears it and pulses done. A poison clear arrives as an
+  // invalidate like any other command. Places that wait for the same write
+  // finish together, so a finishing place sometimes takes the other busy
+  // places with it.
   int place_delay[Places];
   int place_hold[Places];
   bit [Places-1:0] noise_busy = '0;
@@ -731,6 +783,14 @@ module tb_csr #(
             done_now[place]   = 1'b1;
           end else begin
             place_hold[place]--;
+          end
+        end
+      end
+      if (done_now != '0 && $urandom_range(3) == 0) begin
+        for (int place = 0; place < int'(Places); place++) begin
+          if (model_busy[place] && place_delay[place] < 0) begin
+            model_busy[place] = 1'b0;
+            done_now[place]   = 1'b1;
           end
         end
       end
@@ -1453,7 +1513,8 @@ module tb_csr #(
     write_expect(12'(hdr("BZT_IRQ_STATUS")), field_prep("BZT_IRQ_MAINT_DONE", 1), 1'b0);
     check_equal("irq after clear", irq, 0);
 
-    // Poison clear command through the header
+    // Poison clear command through the header: an invalidate of everything
+    // goes out, and the poison is lifted only at the all place's done
     fork
       write_expect(12'(hdr("BZT_POISON_CLEAR")), field_prep("BZT_POISON_CLEAR_TABLE", 37
                    ) | field_prep("BZT_POISON_CLEAR_ALL", 1), 1'b0);
@@ -1461,12 +1522,216 @@ module tb_csr #(
         @(posedge pready);
         @(negedge clk);
         @(negedge clk);
-        check_equal("poison_clear valid", poison_clear.valid, 1);
-        check_equal("poison_clear all", poison_clear.all, 1);
-        check_equal("poison_clear table", poison_clear.table_id, 37);
+        check_equal("poison_clear valid at the write", poison_clear.valid, 0);
+        check_equal("clear maint_cmd valid", maint_cmd.valid, 1);
+        check_equal("clear maint_cmd op", maint_cmd.op, MAINT_INVALIDATE);
+        check_equal("clear maint_cmd scope", maint_cmd.scope, SCOPE_ALL);
+        check_equal("clear maint_cmd table", maint_cmd.table_id, 0);
       end
     join
+    apb_idle(10);
+    maint_done[Places-1] = 1'b1;
+    @(negedge clk);
+    maint_done = '0;
+    check_equal("poison_clear valid", poison_clear.valid, 1);
+    check_equal("poison_clear all", poison_clear.all, 1);
+    check_equal("poison_clear table", poison_clear.table_id, 0);
     check_all_words("after maintenance");
+  endtask
+
+  // Poison clear: its command, refusal, lift at done and places in flight
+  task automatic poison_clear_write(int table_index, bit all, bit expect_refusal);
+    write_expect(12'(hdr("BZT_POISON_CLEAR")), field_prep("BZT_POISON_CLEAR_TABLE", table_index
+                 ) | field_prep("BZT_POISON_CLEAR_ALL", all), expect_refusal);
+  endtask
+
+  task automatic pulse_done(bit [Places-1:0] places);
+    @(negedge clk);
+    maint_done = places;
+    @(negedge clk);
+    maint_done = '0;
+  endtask
+
+  task automatic expect_lifts(string what, int count, int table_index, bit all);
+    apb_idle(Places + 2);
+    check_equal({what, ": lifts"}, seen_lifts.size(), count);
+    if (count > 0 && seen_lifts.size() > 0) begin
+      check_equal({what, ": lifted all"}, seen_lifts[0].all, all);
+      check_equal({what, ": lifted table"}, seen_lifts[0].table_id, all ? 0 : table_index);
+    end
+    seen_lifts.delete();
+  endtask
+
+  task automatic expect_clear_cmd(string what, int table_index, bit all);
+    apb_idle(2);
+    check_equal({what, ": commands"}, seen_cmds.size(), 1);
+    if (seen_cmds.size() > 0) begin
+      check_equal({what, ": op"}, seen_cmds[0].op, MAINT_INVALIDATE);
+      check_equal({what, ": scope"}, seen_cmds[0].scope, all ? SCOPE_ALL : SCOPE_TABLE);
+      check_equal({what, ": table"}, seen_cmds[0].table_id, all ? 0 : table_index);
+      check_equal({what, ": tenant"}, seen_cmds[0].tenant, all ? 0 : table_index % NumTenants);
+    end
+    seen_cmds.delete();
+  endtask
+
+  task automatic check_poison_clear();
+    bit [31:0] data;
+    bit [31:0] refused_before;
+    bit slave_error;
+    $display("%s: checking poison clears", Name);
+    quiet();
+
+    // Give each table an owner
+    for (int table_index = 0; table_index < int'(NumTables); table_index++) begin
+      write_expect(12'(bzt_regs_table_reg(table_index, hdr("BZT_TABLE_CTRL"))), field_prep(
+                   "BZT_TABLE_CTRL_OWNER", table_index % NumTenants), 1'b0);
+    end
+    write_expect(12'(hdr("BZT_MAINT_DONE")), '1, 1'b0);
+    write_expect(12'(hdr("BZT_IRQ_STATUS")), '1, 1'b0);
+    apb_idle(4);
+    seen_cmds.delete();
+    seen_lifts.delete();
+
+    // A table clear goes to the owner's place and waits for its done
+    poison_clear_write(13, 1'b0, 1'b0);
+    expect_clear_cmd("table clear", 13, 1'b0);
+    apb_idle(30);
+    expect_lifts("table clear before done", 0, 0, 1'b0);
+    pulse_done(Places'(1) << (13 % NumTenants));
+    check_equal("lift in the cycle after done", poison_clear.valid, 1);
+    check_equal("lifted table", poison_clear.table_id, 13);
+    @(negedge clk);
+    check_equal("lift is one pulse", poison_clear.valid, 0);
+    expect_lifts("table clear at done", 1, 13, 1'b0);
+    apb_read(12'(hdr("BZT_MAINT_DONE")), data);
+    check_equal("MAINT_DONE of the clear", field_get("BZT_MAINT_DONE_TENANT", data),
+                1 << (13 % NumTenants));
+    apb_read(12'(hdr("BZT_IRQ_STATUS")), data);
+    check_equal("IRQ_STATUS.MAINT_DONE of the clear", field_get("BZT_IRQ_MAINT_DONE", data), 1);
+
+    // A clear of every table goes to the all place
+    poison_clear_write(21, 1'b1, 1'b0);
+    expect_clear_cmd("all clear", 0, 1'b1);
+    pulse_done(Places'(1) << (21 % NumTenants));
+    expect_lifts("all clear at a tenant's done", 0, 0, 1'b0);
+    pulse_done(Places'(1) << (Places - 1));
+    expect_lifts("all clear at done", 1, 0, 1'b1);
+
+    // Refuse a clear whose place is busy, with nothing sent
+    apb_read(12'(hdr("BZT_MAINT_STATUS")), data);
+    refused_before = field_get("BZT_MAINT_STATUS_REFUSED", data);
+    for (int place = 0; place < int'(NumTenants); place++) begin
+      @(negedge clk);
+      maint_busy = Places'(1) << place;
+      poison_clear_write(8 + place, 1'b0, 1'b1);
+      poison_clear_write(0, 1'b1, 1'b0);
+      pulse_done(Places'(1) << (Places - 1));
+      expect_lifts("all clear beside a busy tenant", 1, 0, 1'b1);
+    end
+    @(negedge clk);
+    maint_busy = Places'(1) << (Places - 1);
+    poison_clear_write(3, 1'b1, 1'b1);
+    @(negedge clk);
+    maint_busy = '0;
+    seen_cmds.delete();
+    apb_read(12'(hdr("BZT_MAINT_STATUS")), data);
+    check_equal("refused clears counted", field_get("BZT_MAINT_STATUS_REFUSED", data),
+                refused_before + NumTenants + 1);
+
+    // Refuse a clear of a table whose owner is out of range
+    if (NumTenants < MaxTenants) begin
+      write_expect(12'(bzt_regs_table_reg(40, hdr("BZT_TABLE_CTRL"))), field_prep(
+                   "BZT_TABLE_CTRL_OWNER", NumTenants), 1'b0);
+      poison_clear_write(40, 1'b0, 1'b1);
+      write_expect(12'(bzt_regs_table_reg(40, hdr("BZT_TABLE_CTRL"))), field_prep(
+                   "BZT_TABLE_CTRL_OWNER", 40 % NumTenants), 1'b0);
+      check_equal("no command for an absent owner", seen_cmds.size(), 0);
+    end
+
+    // Refuse a second clear to the place before maint shows it busy, then
+    // a clear or a command while it is busy
+    poison_clear_write(2, 1'b0, 1'b0);
+    poison_clear_write(2 + NumTenants, 1'b0, 1'b1);
+    @(negedge clk);
+    maint_busy = Places'(1) << 2;
+    maint_command(1, 1, 0, 2, 1'b1);
+    poison_clear_write(2, 1'b0, 1'b1);
+    @(negedge clk);
+    maint_busy = '0;
+    expect_clear_cmd("clear before a claim refusal", 2, 1'b0);
+    pulse_done(Places'(1) << 2);
+    expect_lifts("clear after a claim refusal", 1, 2, 1'b0);
+
+    // A command's done on a place does not lift a clear nobody asked for
+    maint_command(2, 0, 6, 0, 1'b0);
+    pulse_done(Places'(1) << (6 % NumTenants));
+    expect_lifts("command done", 0, 0, 1'b0);
+    pulse_done(place_mask());
+    expect_lifts("done with nothing asked", 0, 0, 1'b0);
+    poison_clear_write(6, 1'b0, 1'b0);
+    pulse_done(Places'(1) << (6 % NumTenants));
+    maint_command(2, 0, 6, 0, 1'b0);
+    pulse_done(Places'(1) << (6 % NumTenants));
+    expect_lifts("clear then command on one place", 1, 6, 1'b0);
+    seen_cmds.delete();
+
+    // A clear and a command in flight on different places, either done first
+    poison_clear_write(4 * NumTenants, 1'b0, 1'b0);
+    maint_command(1, 1, 0, 1, 1'b0);
+    pulse_done(Places'(1) << 1);
+    expect_lifts("command done beside a clear", 0, 0, 1'b0);
+    pulse_done(Places'(1));
+    expect_lifts("clear done beside a command", 1, 4 * NumTenants, 1'b0);
+    maint_command(1, 1, 0, 0, 1'b0);
+    poison_clear_write(5 * NumTenants + 1, 1'b0, 1'b0);
+    pulse_done(Places'(1));
+    expect_lifts("command done first beside a clear", 0, 0, 1'b0);
+    pulse_done(Places'(1) << 1);
+    expect_lifts("clear done after a command", 1, 5 * NumTenants + 1, 1'b0);
+    maint_command(2, 2, 0, 0, 1'b0);
+    poison_clear_write(3 * NumTenants, 1'b0, 1'b0);
+    pulse_done(Places'(1) << (Places - 1));
+    expect_lifts("all command done beside a clear", 0, 0, 1'b0);
+    pulse_done(Places'(1));
+    expect_lifts("clear done beside an all command", 1, 3 * NumTenants, 1'b0);
+    seen_cmds.delete();
+
+    // Clears finishing together are lifted one a cycle, lowest place first,
+    // and a waiting place refuses a new clear
+    poison_clear_write(NumTenants, 1'b0, 1'b0);
+    poison_clear_write(NumTenants + 1, 1'b0, 1'b0);
+    poison_clear_write(0, 1'b1, 1'b0);
+    apb_idle(4);
+    fork
+      pulse_done((Places'(1) << (Places - 1)) | (Places'(1) << 1) | Places'(1));
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        check_equal("first lift", poison_clear.valid, 1);
+        check_equal("first lift table", poison_clear.table_id, NumTenants);
+        @(negedge clk);
+        check_equal("second lift", poison_clear.valid, 1);
+        check_equal("second lift table", poison_clear.table_id, NumTenants + 1);
+        @(negedge clk);
+        check_equal("third lift", poison_clear.valid, 1);
+        check_equal("third lift all", poison_clear.all, 1);
+        @(negedge clk);
+        check_equal("lifts end", poison_clear.valid, 0);
+      end
+      begin
+        // Set up the write in the done cycle, while the all place waits
+        apb(1'b1, 12'(hdr("BZT_POISON_CLEAR")), field_prep("BZT_POISON_CLEAR_ALL", 1), 4'hF, data,
+            slave_error);
+        check_equal("clear refused while its place waits to lift", slave_error, 1);
+      end
+    join
+    apb_idle(Places + 2);
+    seen_lifts.delete();
+    seen_cmds.delete();
+
+    write_expect(12'(hdr("BZT_MAINT_DONE")), '1, 1'b0);
+    write_expect(12'(hdr("BZT_IRQ_STATUS")), '1, 1'b0);
+    check_all_words("after poison clears");
   endtask
 
   // Interrupt: enable, W1C, set wins over clear
@@ -1573,6 +1838,41 @@ module tb_csr #(
     check_all_words("after random traffic");
   endtask
 
+  // Random clears and commands on few places, so that clears finish together
+  task automatic random_clears(int accesses);
+    bit [31:0] data;
+    bit [31:0] write_data;
+    bit [11:0] address;
+    bit slave_error;
+    int pick;
+    $display("%s: %0d random clears and commands", Name, accesses);
+    start_events(0, 0, 0, 1, 0);
+    maint_model_on = 1'b1;
+    for (int access = 0; access < accesses; access ++) begin
+      pick = $urandom_range(99);
+      write_data = $urandom;
+      if (pick < 50) begin
+        address = 12'(hdr("BZT_POISON_CLEAR"));
+        write_data[8] = $urandom_range(5) == 0;
+      end else if (pick < 75) begin
+        address = 12'(hdr("BZT_MAINT_CMD"));
+        write_data[1:0] = 2'($urandom_range(2, 1));
+        write_data[3:2] = 2'($urandom_range(2));
+        write_data[18:16] = 3'($urandom_range(NumTenants - 1));
+      end else if (pick < 85) begin
+        address = 12'(hdr("BZT_MAINT_DONE"));
+      end else begin
+        address = 12'(hdr("BZT_MAINT_STATUS"));
+      end
+      apb(pick < 85, address, write_data, 4'hF, data, slave_error);
+      if ($urandom_range(1) == 0) apb_idle($urandom_range(6));
+    end
+    quiet();
+    maint_model_on = 1'b0;
+    apb_idle(80);
+    check_all_words("after random clears");
+  endtask
+
   // Reset in the middle of a transfer and of event traffic
   task automatic reset_mid_traffic();
     bit [31:0] data;
@@ -1630,10 +1930,12 @@ module tb_csr #(
     check_access_rules();
     check_counters();
     check_error_log();
+    check_poison_clear();
     check_maintenance();
     check_irq();
     check_idle_noise();
     random_traffic(RandomAccesses);
+    random_clears(RandomAccesses / 4);
     reset_mid_traffic();
     random_traffic(RandomAccesses / 4);
 
@@ -1650,11 +1952,14 @@ module tb_csr #(
              stat_writes, stat_slverr, stat_cmds, stat_refused);
     $display("%s: %0d errors logged, %0d overflows, %0d counter clears, %0d irq rises", Name,
              stat_err_logged, stat_err_overflow, stat_counter_clears, stat_irq_rises);
+    $display("%s: %0d poison clears, %0d lifts, %0d cycles with a lift waiting", Name, stat_clears,
+             stat_lifts, stat_lifts_waited);
     $display("%s: %0d header values, %0d checks", Name, bzt_regs_count(), checks);
 
     if (stat_reads < 10000 || stat_writes < 8000 || stat_cmds < 100 || stat_refused < 300 ||
         stat_err_logged < 100 || stat_err_overflow < 100 || stat_counter_clears < 500 ||
-        stat_irq_rises < 20 || bzt_regs_count() < 100) begin
+        stat_irq_rises < 20 || bzt_regs_count() < 100 || stat_clears < 500 || stat_lifts < 500 ||
+        stat_lifts_waited < 50) begin
       fail("too little traffic was exercised");
     end
     for (int place = 0; place < int'(Places); place++) begin
