@@ -143,7 +143,7 @@ run.
      - The read hold is kept in mshr. An MSHR waits for the newest pending write of its key and fails if that write's B fails. Completions broadcast in S to S+3 count for the allocation of slot S.
      - K is flushed (write W1), updated and evicted (W2). Lookup L1 copies from W2's entry and its clean row is dropped. Lookup L2 misses and waits for W2. W1's B is SLVERR and K is poisoned. W2 then completes OKAY, L2's AR is sent and L2 returns OKAY, where the interface requires POISON. The mshr links carry no key poisoning, so the cancel by key and the check at AR time have no path. The data returned is the newest.
      - wrong status
-     - When a write completes with an error, wbuf marks every newer pending write of its key so that their completions are also broadcast with the error. Drop the check at AR time from the page. State that a tracker stops matching no later than the cycle of its broadcast.
+     - When a write completes with an error, wbuf marks every newer pending write of its key so that their completions are also broadcast with the error. Drop the check at AR time from the page. State that a tracker stops matching no later than the cycle of its broadcast. As built, wbuf passes an error on to every newer pending write of the key, and the wbuf test checks it with an older write failing on B and with an older write suppressed.
      - ``top_held_fill_older_write_error``, ``top_fill_behind_write_b_edge`` (B in each cycle from S-2 to S+4)
    * - C4
      - axim publishes ``write_next_o``, because DRR reorders writes across tenants, and W beats may precede their AW.
@@ -161,7 +161,7 @@ run.
      - Maintenance keeps one waiting command per tenant and one for all, tags requests with a per-tenant epoch, and refuses a place while a tenant of its scope has a count in its non-current epoch.
      - Tenant 0's host withholds response credits with requests queued. A flush of tenant 0 is accepted and waits. A flush of all is then written. The interface refuses a command only when its own place is taken, so it must be accepted, and the change refuses it. The refusal is needed, because accepted it would flip tenant 0 back and wait only for requests after the first command. The csr links carry place busy only, not the per-tenant bit that decides it in the setup cycle. Also tried: an all command waiting on stalled tenant 1 while a tenant-0 command flips tenant 0 again, which stays bounded because the non-current epoch takes no new requests.
      - interface incomplete
-     - Add the case to the refusal list of the interface and show it per tenant in ``MAINT_STATUS``. Carry the per-tenant bit to csr. State that a wait follows the count of the non-current epoch.
+     - Add the case to the refusal list of the interface and show it per tenant in ``MAINT_STATUS``. Carry the per-tenant bit to csr. State that a wait follows the count of the non-current epoch. As built, maint shows the overlapping places busy from the cycle the first command arrives, and the interface lists the refusal.
      - ``maint_refuse_overlapping_epoch``, ``maint_flush_per_tenant_wait``
    * - C7
      - Bank queue order in a slot is retirement, request, walk step. ``bank_room`` needs three free entries in every bank, or six while a recent slot's operations are pending, and gates every slot.

@@ -53,13 +53,34 @@ not part of CI). The tools behind each step and their versions are listed in
 
 ## Status
 
-See the known issues below. The results listed here are the only ones
-measured so far.
+Every unit is in RTL with its own self-checking test, and both tops run end
+to end under the top-level testbench, which checks every response and the
+memory image after a flush against a reference model. The figures below are
+the only results measured so far, each by the make target named.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
+| Unloaded hit latency, request to first response beat | at most 12 cycles | 9 cycles | `make test` (perf_hit) |
+| All-hit response port use, 20,000 lookups | at least 95% | 100% | `make test` (perf_hit) |
+| All-miss read bandwidth, fixed 150-cycle memory | at least 90% | 99.4% | `make test` (perf_miss) |
+| Read shares at weights 4:2:1:1, four tenants missing | within 5% | 0.500, 0.250, 0.125, 0.125 | `make test` (perf_shares) |
+| Setup slack of the full-size training top, slow corner, synthesis estimate before layout | 0 ps or more at 480 MHz | +34.9 ps, 532,053 cells, 243 macros | `make synth` |
+| Deliberate one-line faults caught by their unit's test | 30 | 29 caught, 1 proved equivalent | `make mutants` |
+| Protocol models | no error | both pass (11.1 M and 3.6 M states) | `make model` |
+
+Layout (`make pnr`), line and branch coverage, and formal proofs have not been
+run. See the known issues.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
+| A poison clear can remove a later poisoning | a write of the table issued after the clear's invalidate walk that fails before the clear takes effect is cleared with the others; its error is still logged |
+| Uncorrectable data words are not tested at the top level | no port injects them; the data array, gradacc and write-back buffer tests inject them at unit level |
+| Line and branch coverage not measured | the coverage target, its exclusions and the test plan's cover points are not set up yet |
+| Formal proofs not run | the MSHR, write-back and tag rules are concurrent assertions in simulation only; no SymbiYosys proof exists yet |
+| Layout not run | `make pnr` (both variants at layout size, both corners, equivalence of the routed netlist, gate-level reset test) does not exist yet; `make synth` gives a synthesis estimate only |
+| Zipf hit-rate isolation not measured | no test yet measures the Zipf tenant's hit rate before and after a scanning tenant with a disjoint mask starts |
+| Update-miss bandwidth and shares not measured | the all-miss and share measurements use lookups only |
+| Write beats of back-to-back writes | W runs at four beats in five cycles per row, because axim names only the head write of its W order |
+| Replay rate of one MSHR | an update followed by another waiter of the same MSHR waits for each beat's earlier result, about six cycles a waiter |
