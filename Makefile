@@ -79,3 +79,10 @@ h3:
 
 clean:
 	rm -rf $(BUILD)
+
+# Verilator: the same tests, built and run under Verilator, one build folder each
+VERILATE_JOBS ?= 4
+
+.PHONY: verilate
+verilate:
+	@python3 dv/run_tests.py --verilator --jobs $(VERILATE_JOBS) --build $(BUILD)/verilate $(TESTS)

@@ -22,23 +22,84 @@ def read_list(path):
     return entries
 
 
-def run_one(test, build, sim, seed_opt, top_opt, timeout):
+def verilate(test, build, threads, timeout):
+    """Build one test into its own folder under Verilator; return the binary or None."""
+    name, top = test["name"], test["top"]
+    folder = os.path.join(build, name)
+    os.makedirs(folder, exist_ok=True)
+    log_path = os.path.join(folder, "build.log")
+    # Take '{default: '0} into enum members, which Verilator refuses as ENUMVALUE
+    cmd = (shlex.split(os.environ.get("VERILATOR", "verilator"))
+           + ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-ENUMVALUE", "-Irtl"]
+           + ["-f", test["filelist"]]
+           + [os.path.join(ROOT, source) for source in test["extra"]]
+           + ["--top-module", top, "-j", str(threads), "--Mdir", folder, "-o", f"V{top}"])
+    start = time.time()
+    try:
+        proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              timeout=timeout, text=True)
+        output, code = proc.stdout, proc.returncode
+    except (subprocess.TimeoutExpired, OSError) as exc:
+        output, code = f"run_tests: build stopped: {exc}\n", -1
+    with open(log_path, "w") as log:
+        log.write(" ".join(shlex.quote(part) for part in cmd) + "\n" + output)
+    binary = os.path.join(folder, f"V{top}")
+    ok = code == 0 and os.path.exists(binary)
+    print(f"  {name}: Verilator build {'done' if ok else 'FAILED'} ({time.time() - start:.1f} s)",
+          flush=True)
+    return (binary if ok else None), log_path
+
+
+# A run that prints more than this has run away; it is stopped and fails
+LOG_LIMIT = 20 * 1024 * 1024
+
+
+def run_capped(cmd, log_path, timeout):
+    """Run cmd with its output in log_path, stopped at the time or size limit."""
+    start = time.time()
+    with open(log_path, "w") as log:
+        log.write(" ".join(shlex.quote(part) for part in cmd) + "\n")
+        log.flush()
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+        note = ""
+        while proc.poll() is None:
+            time.sleep(0.2)
+            if time.time() - start > timeout:
+                note = f"run_tests: wall-clock limit of {timeout} s reached"
+            elif os.path.getsize(log_path) > LOG_LIMIT:
+                note = f"run_tests: output over {LOG_LIMIT} bytes, run stopped"
+            if note:
+                proc.kill()
+                proc.wait()
+                break
+    if os.path.getsize(log_path) > LOG_LIMIT:
+        with open(log_path, "r+") as log:
+            log.truncate(LOG_LIMIT)
+    with open(log_path, "a") as log:
+        if note:
+            log.write("\n" + note + "\n")
+    with open(log_path, errors="replace") as log:
+        output = log.read()
+    return output, (-1 if note else proc.returncode)
+
+
+def run_one(test, build, sim, seed_opt, top_opt, timeout, verilator=None):
     name, top, filelist, seeds = test["name"], test["top"], test["filelist"], test["seeds"]
     results = []
+    if verilator:
+        # Build once per test, then run each seed from random initial values
+        binary, build_log = verilate(test, build, *verilator)
+        if binary is None:
+            return name, [(seed, False, 0.0, build_log, []) for seed in seeds]
+        build = os.path.dirname(binary)
     for seed in seeds:
         log_path = os.path.join(build, f"{name}.seed{seed}.log")
-        cmd = sim + ["-f", filelist] + test["extra"] + [top_opt, top, seed_opt, seed]
+        if verilator:
+            cmd = [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+        else:
+            cmd = sim + ["-f", filelist] + test["extra"] + [top_opt, top, seed_opt, seed]
         start = time.time()
-        try:
-            proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                  timeout=timeout, text=True)
-            output, code = proc.stdout, proc.returncode
-        except subprocess.TimeoutExpired as exc:
-            output = (exc.stdout or b"").decode() if isinstance(exc.stdout, bytes) else (exc.stdout or "")
-            output += f"\nrun_tests: wall-clock limit of {timeout} s reached\n"
-            code = -1
-        with open(log_path, "w") as log:
-            log.write(" ".join(shlex.quote(part) for part in cmd) + "\n" + output)
+        output, code = run_capped(cmd, log_path, timeout)
         # A test passes only if it exits 0 and prints its own PASS line
         passed = code == 0 and f"{top}: PASS" in output
         measures = [line for line in output.splitlines() if line.startswith("MEASURE")]
@@ -53,11 +114,18 @@ def main():
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) - 1))
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--verilator", action="store_true",
+                        help="build and run each test under Verilator instead of SIM_CMD")
+    parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("patterns", nargs="*")
     args = parser.parse_args()
 
     sim = shlex.split(os.environ.get("SIM_CMD", ""))
-    if not sim:
+    verilator = None
+    if args.verilator:
+        # Share the cores between parallel builds
+        verilator = (max(1, (os.cpu_count() or 2) // args.jobs), args.build_timeout)
+    elif not sim:
         print("run_tests: SIM_CMD is not set")
         return 2
     seed_opt = os.environ.get("SIM_SEED_OPT", "--seed")
@@ -81,7 +149,8 @@ def main():
     passed = failed = known_failed = 0
     failures = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, t, build, sim, seed_opt, top_opt, args.timeout) for t in tests]
+        futures = [pool.submit(run_one, t, build, sim, seed_opt, top_opt, args.timeout, verilator)
+                   for t in tests]
         for future in futures:
             name, results = future.result()
             for seed, ok, seconds, log_path, measures in results:
@@ -98,7 +167,7 @@ def main():
                     failures.append(log_path)
                     state = "FAIL"
                 print(f"  {name} seed {seed}: {state} ({seconds:.1f} s)", flush=True)
-    for path in failures:
+    for path in dict.fromkeys(failures):
         print(f"run_tests: see {os.path.relpath(path, ROOT)}")
     if known_failed:
         print(f"run_tests: {known_failed} runs failed that are listed as known issues")

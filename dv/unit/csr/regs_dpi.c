@@ -6,6 +6,11 @@
 
 #include "../../../sw/bzt_regs.h"
 
+/* Keep C linkage when a simulator builds this file as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 struct header_value {
   const char *name;
   uint32_t value;
@@ -201,3 +206,7 @@ unsigned int bzt_regs_prep_rsp_rows(unsigned int value) {
 unsigned int bzt_regs_get_rsp_rows(unsigned int value) {
   return BZT_FIELD_GET(BZT_CONFIG_RSP_ROWS, value);
 }
+
+#ifdef __cplusplus
+}
+#endif

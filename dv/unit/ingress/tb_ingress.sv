@@ -104,7 +104,8 @@ module tb_ingress;
   int                         errors = 0;
   int                         checks = 0;
   req_rec_t                   model_queue          [NumTenants] [$];
-  payload_t                   pay_expect           [NumTenants] [$];
+  // Queue rows packed, because Verilator fails on queues of unpacked wide arrays
+  data_t [BeatsPerRow-1:0]    pay_expect           [NumTenants] [$];
   int                         pay_done             [NumTenants] [$];
   payload_t                   pay_assembly         [NumTenants];
   int                         model_pay_beat       [NumTenants];
@@ -376,7 +377,8 @@ module tb_ingress;
         };
         exp_req_credit[tenant] = 1'b1;
         if (head_rec.opcode == OP_UPDATE && pay_expect[tenant].size() > 0) begin
-          data = pay_expect[tenant].pop_front();
+          foreach (data[beat]) data[beat] = pay_expect[tenant][0][beat];
+          pay_expect[tenant].delete(0);
           void'(pay_done[tenant].pop_front());
           model_pay_held[tenant]--;
           exp_pay_credit[tenant] = 1'b1;
@@ -448,7 +450,9 @@ module tb_ingress;
           end
           pay_assembly[tenant][model_pay_beat[tenant]] = pay_tdata;
           if (model_pay_beat[tenant] == BeatsPerRow - 1) begin
-            pay_expect[tenant].push_back(pay_assembly[tenant]);
+            data_t [BeatsPerRow-1:0] packed_row;
+            foreach (packed_row[beat]) packed_row[beat] = pay_assembly[tenant][beat];
+            pay_expect[tenant].push_back(packed_row);
             pay_done[tenant].push_back(cycle);
           end
         end

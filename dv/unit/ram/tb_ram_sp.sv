@@ -78,10 +78,15 @@ module tb_ram_sp;
     end
     @(posedge clk);
     #1;
+`ifndef VERILATOR
     if (!$isunknown(rdata)) begin
       $error("read data still shown after an idle cycle");
       errors++;
     end
+`else
+    // Skip the unknown-data check, because Verilator has two states and no X to show
+    $display("tb_ram_sp: idle-cycle check skipped, Verilator has no unknown value");
+`endif
 
     $display("tb_ram_sp: %0d reads checked", reads);
     if (errors == 0) $display("tb_ram_sp: PASS");

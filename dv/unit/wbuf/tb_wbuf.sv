@@ -95,7 +95,8 @@ module tb_wbuf #(
     int         tenant;
     int         trk;
     bit         from_mshr;
-    data_t      data[BeatsPerRow];
+    // Packed, because Verilator emits C++ that does not build for an unpacked wide array here
+    data_t [BeatsPerRow-1:0] data;
     bit         poison;
     int         pushed;
     int         copied_at;
