@@ -47,7 +47,9 @@ latches, combinational loops, undriven and multiply driven nets.
 `make mutants` applies each deliberate one-line fault of `dv/mutants.tsv`
 to a copy of the tree and runs it against its unit's test, for the units
 listed in `dv/mutant_units.txt`. These faults are test bugs made on purpose
-and never touch the product. `make model` runs the protocol models (it needs the Rumur model checker and is
+and never touch the product. `make verilate` builds and runs the same tests under Verilator, which is kept
+working because it will measure line and branch coverage. It is not part of
+CI because its builds take about 20 minutes. `make model` runs the protocol models (it needs the Rumur model checker and is
 not part of CI). The tools behind each step and their versions are listed in
 `tools/README.rst`.
 
@@ -83,4 +85,5 @@ run. See the known issues.
 | Zipf hit-rate isolation not measured | no test yet measures the Zipf tenant's hit rate before and after a scanning tenant with a disjoint mask starts |
 | Update-miss bandwidth and shares not measured | the all-miss and share measurements use lookups only |
 | Write beats of back-to-back writes | W runs at four beats in five cycles per row, because axim names only the head write of its W order |
+| `mshr` seed 2 fails under Verilator only | the simulator passes seeds 1 to 17; the cause is not found, and Verilator 5.052 was seen to miscompile queues of unpacked arrays in other testbenches |
 | Replay rate of one MSHR | an update followed by another waiter of the same MSHR waits for each beat's earlier result, about six cycles a waiter |
