@@ -182,6 +182,30 @@ Tests
      - Four tenants at weights 4:2:1:1 looking up distinct rows continuously,
        memory latency 150 cycles, read bytes counted over 100,000 cycles
      - ``MEASURE share_tenant<t>``, each within 5 percent of its share
+   * - ``tb_perf_update_miss``
+     - Every way filled with a dirty row, then 6,000 update misses of
+       distinct rows spread over every tenant, memory latency fixed at 150
+       cycles. Each row is first looked up once with an empty way mask, so
+       that its sketch estimate can beat a dirty victim's
+     - ``MEASURE update_miss_read_bandwidth`` (target 0.90) and
+       ``update_miss_write_bandwidth``, one read and one write per miss, the
+       ``MISSES`` and ``WB_BYTES`` counters, image after flush
+   * - ``tb_perf_update_shares``
+     - Every way filled with dirty rows, then four tenants at weights 4:2:1:1
+       sending update misses continuously, memory latency 150 cycles, read
+       bytes counted over 100,000 cycles
+     - ``MEASURE update_share_tenant<t>``, each within 5 percent of its share,
+       image after flush
+   * - ``tb_perf_isolation``
+     - A Zipf tenant (exponent 1.0 over 262,144 rows, ways 7:0) alone for
+       131,072 lookups, then a scanning tenant on ways 15:8 starts. Both age
+       every 8,192 lookups in sketch regions of their own. Each window holds
+       32,768 lookups drawn from equal slices of the distribution with a
+       fixed seed
+     - ``MEASURE isolation_hit_rate_change`` between the window just before
+       the scan and the window with it (limit 0.01). The hit rate is the
+       change of ``HITS`` read over APB divided by the lookups of the window,
+       so merges count as misses
    * - ``tb_infer_lookup``
      - Inference top: miss, merge and hit on every tenant, decode errors, and
        4,000 random lookups with a failing row and backpressure
@@ -246,6 +270,11 @@ Review and model findings
        ``top_poison_clear``)
      - ``tb_fill_error``, ``tb_model_cases``. The uncorrectable-word half
        is not tested.
+   * - 6, write-back entries and update-miss bandwidth
+       (``perf_update_miss_bandwidth``)
+     - ``tb_perf_update_miss``, which fails (see Results)
+   * - 7, payload rows and update-miss shares (``perf_update_miss_shares``)
+     - ``tb_perf_update_miss``, ``tb_perf_update_shares``
    * - 9, fill buffer accesses with merged update misses
        (``perf_update_miss_merged``)
      - ``tb_review_fillbuf`` with the RREADY check
@@ -263,7 +292,10 @@ Results
 
 Every top-level test and self-test in ``dv/tests.txt`` passed on its listed seeds.
 The measured figures below come from ``make test`` (tests ``perf_hit``,
-``perf_miss`` and ``perf_shares``, full size, seed 1).
+``perf_miss``, ``perf_shares``, ``perf_update_shares`` and ``perf_isolation``,
+full size, seed 1). The update-miss bandwidth comes from ``tb_perf_update_miss``,
+which is not listed in ``dv/tests.txt`` because it fails, run with the command
+under Running the tests at full size and seed 1.
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -283,6 +315,47 @@ The measured figures below come from ``make test`` (tests ``perf_hit``,
    * - read shares at weights 4:2:1:1
      - within 5 percent of 0.5, 0.25, 0.125, 0.125
      - 0.500, 0.250, 0.125, 0.125
+   * - AXI read bandwidth, update misses with dirty victims, 150-cycle memory
+     - at least 0.90
+     - 0.62 (not met), write bandwidth 0.62
+   * - read shares at weights 4:2:1:1, update misses with dirty victims
+     - within 5 percent of 0.5, 0.25, 0.125, 0.125
+     - 0.500, 0.250, 0.125, 0.125
+   * - Zipf tenant hit rate change when a scan on disjoint ways starts
+     - at most 0.01
+     - +0.0010 (0.5670 alone, 0.5681 with the scan)
+
+Two windows of the Zipf tenant alone gave 0.5679 and 0.5670, so the
+measurement repeats to about 0.001. A copy of ``tb_perf_isolation`` with both
+way masks set to all ways, run by hand, measured a change of -0.0345, so the
+test sees a scan that can take the Zipf tenant's ways.
+
+One target is not met, and its test is kept out of ``dv/tests.txt``:
+
+.. list-table:: Targets not met
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Expected
+     - Seen
+   * - ``tb_perf_update_miss`` (full size, seeds 1 and 2)
+     - 4,096 dirty rows fill every way. 6,000 update misses of distinct rows
+       over eight tenants follow, against a memory with a fixed 150-cycle read
+       and write latency and ready always high. Every miss reads its row and
+       writes one dirty row (4,096 evict a victim, 1,904 tie with theirs and
+       are written back themselves)
+     - read beats over the cycles from the first AR to the last R of at least
+       0.90
+     - 0.6248 (seed 1) and 0.6269 (seed 2). About 24 reads are in flight
+       on average, every request queue is full, and ``STALLS`` counts about
+       two thirds of the tenants' cycles. Responses, ``MISSES``,
+       ``WB_BYTES`` and the image after the flush are correct. Copies of the
+       test run by hand gave 0.99 with lookups in place of the updates, 0.60
+       with no dirty rows in the cache, and 0.6248 again with a write
+       latency of 20 cycles. In them an update miss answered 209 cycles after
+       its last R beat under this load, against 16 cycles for a lookup miss
+       under the same load and for an update miss sent alone
 
 Three tests failed on the design when they were first run, and each found a
 fault that has since been fixed in the RTL:
@@ -313,8 +386,9 @@ Limits
 The ports offer no way to inject an uncorrectable word into the data array, so
 findings 4 (first half), 11 (second half), 13, 14 and 18, and the
 ``top_uncorrectable_each_beat`` case, are not tested at the top level. The
-following are not tested yet: findings 6 and 7 (update-miss bandwidth and shares), finding 15, the poison
-store share and ``POISON_FULL``, aging, the hit-rate isolation target of a
-Zipf tenant against a scanning tenant, and
-counters other than ``DECERRS``. The set of a row is the set hash given in the Interface specification
+following are not tested yet: finding 15, the poison store share and
+``POISON_FULL``, and the counters other than ``DECERRS``, ``MISSES``,
+``ADMITS`` and ``WB_BYTES``. ``HITS`` is read by ``tb_perf_isolation`` but
+not checked against a count. Aging runs in ``tb_perf_isolation``, but no test
+checks the halving itself. The set of a row is the set hash given in the Interface specification
 (section Admission and replacement).
