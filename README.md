@@ -31,6 +31,9 @@ inference top (`bzt_infer_top`).
 | doc/architecture.rst | units, slot pipeline, unit interfaces |
 | doc/design_review.rst | faults found in the architecture and where each is covered |
 | doc/models.rst | protocol models of the row states and the slot pipeline |
+| doc/verification.rst | test plan, what each test checks, and the measured figures |
+| doc/gradacc.rst | accumulation arithmetic |
+| syn/README.rst | synthesis constraints and results |
 | sw/bzt_regs.h | register header for software |
 
 ## Building and testing
