@@ -43,17 +43,18 @@ The checks run by CI are
     make lint test elab mutants
 
 `make lint` runs Verilator with `-Wall` and slang over each shipped build,
-with every waiver and its reason in `rtl/lint.vlt`. `make test` runs the
-self-checking tests listed in `dv/tests.txt` and ends with a count of passed
-and failed runs. `make elab` reads the design for synthesis and refuses
-latches, combinational loops, undriven and multiply driven nets.
-`make mutants` applies each deliberate one-line fault of `dv/mutants.tsv`
-to a copy of the tree and runs it against its unit's test, for the units
-listed in `dv/mutant_units.txt`. These faults are test bugs made on purpose
-and never touch the product. `make verilate` builds and runs the same tests under Verilator, which is kept
-working because it will measure line and branch coverage. It is not part of
-CI because its builds take about 20 minutes. `make model` runs the protocol models (it needs the Rumur model checker and is
-not part of CI). The tools behind each step and their versions are listed in
+with every waiver and its reason in `rtl/lint.vlt`. `make test` runs the self-
+checking tests listed in `dv/tests.txt` and ends with a count of passed and
+failed runs. `make elab` reads the design for synthesis and refuses latches,
+combinational loops, undriven and multiply driven nets. `make mutants` applies
+each deliberate one-line fault of `dv/mutants.tsv` to a copy of the tree and
+runs it against its unit's test, for the units listed in
+`dv/mutant_units.txt`. These faults are test bugs made on purpose and never
+touch the product. `make verilate` builds and runs the same tests under
+Verilator, which is kept working because it will measure line and branch
+coverage. It is not part of CI because its builds take about 20 minutes. `make
+model` runs the protocol models (it needs the Rumur model checker and is not
+part of CI). The tools behind each step and their versions are listed in
 `tools/README.rst`.
 
 ## Status
