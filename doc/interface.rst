@@ -305,7 +305,10 @@ Response credits start at zero for every tenant after reset. A pulse on
 saturates at 255. A response of tenant t starts only while t holds a credit.
 The credit is spent when the block starts the response, which is in or before
 the cycle in which its first beat appears on the port. A grant in the cycle in
-which a response starts is counted.
+which a response starts is counted after the spend, so it leaves the count
+unchanged, also at 255, and cannot pay for that start. Because the start can
+come some cycles before the first beat, a host that keeps more than 255 credits
+outstanding cannot tell which of its grants were counted.
 
 Issue
 -----

@@ -106,6 +106,7 @@ module tb_egress;
   int        row_earliest            [NumRespRows];
   int        held_count              [ NumTenants];
   int        credit                  [ NumTenants];
+  int        started_rows            [          $];
   int        tag_next                [ NumTenants];
 
   // Producers acting as ingress, dataarr, mshr and tagpipe
@@ -215,6 +216,7 @@ module tb_egress;
     mshr_done_jobs.delete();
     forbid_start.delete();
     pay_wr_plan.delete();
+    started_rows.delete();
     last_take        = -100;
     da_active        = 1'b0;
     da_read_expect   = 1'b0;
@@ -415,8 +417,9 @@ module tb_egress;
                     "tenant %0d response of row %0d overtook row %0d", tenant, rid, other));
             end
           end
-          check(credit[tenant] > 0, $sformatf("tenant %0d response without a credit", tenant));
-          credit[tenant]--;
+          check(started_rows.size() > 0 && started_rows[0] == rid, $sformatf(
+                "tenant %0d response of row %0d on the port without a start", tenant, rid));
+          if (started_rows.size() > 0) void'(started_rows.pop_front());
           row_started[rid] = 1'b1;
           in_response = 1'b1;
           port_rid = rid;
@@ -446,6 +449,16 @@ module tb_egress;
         end
         port_beat++;
       end
+    end
+
+    // Spend the credit as the response starts inside the unit, which can be
+    // cycles before its first beat reaches the port. A grant in the same cycle is
+    // added after the spend, so a full count stays full.
+    if (dut.start) begin
+      tenant = int'(dut.act_tenant);
+      check(credit[tenant] > 0, $sformatf("tenant %0d response without a credit", tenant));
+      credit[tenant]--;
+      started_rows.push_back(int'(dut.act_row));
     end
 
     // Count cycles in which a completed response waits for a credit
@@ -632,6 +645,8 @@ module tb_egress;
       if (waited > limit) $fatal(1, "tb_egress: rows not free within %0d cycles", limit);
     end
     repeat (4) step();
+    check(started_rows.size() == 0, $sformatf(
+          "%0d started responses never sent", started_rows.size()));
   endtask
 
   task automatic set_quota(input int min, input int cap);
