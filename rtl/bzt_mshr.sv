@@ -666,6 +666,7 @@ module bzt_mshr
   fill_beat_t                  replay_result;
   fill_rd_t                    replay_rd;
   logic                        replay_grant;
+  logic       [  NumBanks-1:0] replay_free;
   data_t                       replay_data;
   logic       [PoolCountW-1:0] pool_free;
 
@@ -696,6 +697,7 @@ module bzt_mshr
       .fill_data_o   (fill_data_o),
       .replay_rd_i   (replay_rd),
       .replay_grant_o(replay_grant),
+      .replay_free_o (replay_free),
       .replay_data_o (replay_data),
       .copy_start_i  (copy_start),
       .copy_id_i     (mshr_id_t'(copy_pick)),
@@ -725,6 +727,7 @@ module bzt_mshr
       .busy_o          (busy),
       .rd_o            (replay_rd),
       .rd_grant_i      (replay_grant),
+      .rd_free_i       (replay_free),
       .rd_data_i       (replay_data),
       .result_o        (replay_result),
       .wrote_i         (wrote),

@@ -23,6 +23,7 @@ module bzt_mshr_buffer
     // Replay reads
     input  fill_rd_t                    replay_rd_i,
     output logic                        replay_grant_o,
+    output logic       [  NumBanks-1:0] replay_free_o,
     output data_t                       replay_data_o,
     // Copy into a write-back entry
     input  logic                        copy_start_i,
@@ -213,7 +214,8 @@ module bzt_mshr_buffer
   logic [BankW-1:0] replay_bank;
 
   assign replay_bank = BankW'(replay_rd_i.beat);
-  assign replay_grant_o = replay_rd_i.valid && !bank_used[replay_bank] && !copy_read[replay_bank];
+  assign replay_free_o = ~bank_used & ~copy_read;
+  assign replay_grant_o = replay_rd_i.valid && replay_free_o[replay_bank];
 
   // ---------------------------------------------------------------------------
   // Beat banks

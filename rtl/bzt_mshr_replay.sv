@@ -27,6 +27,7 @@ module bzt_mshr_replay
     // Fill buffer
     output fill_rd_t                    rd_o,
     input  logic                        rd_grant_i,
+    input  logic       [  NumBanks-1:0] rd_free_i,
     input  data_t                       rd_data_i,
     output fill_beat_t                  result_o,
     input  logic       [  NumBanks-1:0] wrote_i,
@@ -51,7 +52,6 @@ module bzt_mshr_replay
   localparam int unsigned DoneDepth = 4;
   localparam int unsigned DoneIdxW = $clog2(DoneDepth);
   localparam int unsigned InflightW = $clog2(FifoDepth + AccLatency + 2);
-  localparam beat_t LastBeat = beat_t'(BeatsPerRow - 1);
 
   // ---------------------------------------------------------------------------
   // Waiter lists
@@ -168,11 +168,17 @@ module bzt_mshr_replay
   // Issue: one beat read a cycle
   // ---------------------------------------------------------------------------
 
-  logic            current_valid_q;
-  logic  [IdW-1:0] current_entry_q;
-  rid_t            current_rid_q;
-  logic            current_update_q;
-  beat_t           current_beat_q;
+  logic                 current_valid_q;
+  logic  [     IdW-1:0] current_entry_q;
+  rid_t                 current_rid_q;
+  logic                 current_update_q;
+  logic  [NumBanks-1:0] current_left_q;
+  logic  [NumBanks-1:0] current_left_d;
+  logic  [NumBanks-1:0] current_order;
+  logic  [NumBanks-1:0] current_can;
+  logic                 current_any;
+  beat_t                current_beat;
+  logic                 current_last;
 
   logic [NumMshrs-1:0][NumBanks-1:0] scoreboard_q, scoreboard_d;
   logic [InflightW-1:0] results_q, results_d;
@@ -188,6 +194,7 @@ module bzt_mshr_replay
   logic     [FifoDepth-1:0] fifo_row_ok_q;
   logic     [FifoDepth-1:0] fifo_grad_ok_q;
   logic     [FifoDepth-1:0] fifo_need_pay_q;
+  logic     [FifoDepth-1:0] fifo_last_q;
   data_t                    fifo_row_q      [FifoDepth];
   data_t                    fifo_grad_q     [FifoDepth];
   logic     [ FifoIdxW-1:0] fifo_read_q;
@@ -199,18 +206,33 @@ module bzt_mshr_replay
   logic                     capture_q;
   logic     [ FifoIdxW-1:0] capture_slot_q;
 
-  // Hold reads and results until both fit, and read behind every pending
-  // update result of the same beat
-  assign room = (fifo_count_q < (FifoIdxW + 1)'(FifoDepth)) &&
-                (!current_update_q ||
-                 ((InflightW + 1)'(pool_free_i) > (InflightW + 1)'(results_q) + 2));
+  // Hold reads while the FIFO is full
+  assign room = fifo_count_q < (FifoIdxW + 1)'(FifoDepth);
+
+  // Read an update's beats in any order, taking a bank the buffer leaves free,
+  // because a strict order wastes the cycle whenever that one bank is busy.
+  // Lookups keep beat order for egress.
+  always_comb begin
+    current_order = current_left_q & (~current_left_q + 1'b1);
+    current_can   = (current_update_q ? current_left_q : current_order) &
+                    ~scoreboard_q[current_entry_q] & rd_free_i;
+    current_any = current_can != '0;
+    current_beat = '0;
+    for (int beat = NumBanks - 1; beat >= 0; beat--) begin
+      if (current_can[beat]) current_beat = beat_t'(beat);
+    end
+    current_left_d = current_left_q;
+    current_left_d[current_beat] = 1'b0;
+    current_last = current_left_d == '0;
+  end
+
   assign rd_o = '{
-          valid: current_valid_q && room && !scoreboard_q[current_entry_q][current_beat_q],
+          valid: current_valid_q && room && current_any,
           mshr_id: mshr_id_t'(current_entry_q),
-          beat: current_beat_q
+          beat: current_beat
       };
   assign issue = rd_o.valid && rd_grant_i;
-  assign next_take = next_valid_q && (!current_valid_q || (issue && (current_beat_q == LastBeat)));
+  assign next_take = next_valid_q && (!current_valid_q || (issue && current_last));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,7 +244,7 @@ module bzt_mshr_replay
       current_entry_q  <= '0;
       current_rid_q    <= '0;
       current_update_q <= 1'b0;
-      current_beat_q   <= '0;
+      current_left_q   <= '0;
     end else begin
       if (pop && !pop_failed) begin
         next_valid_q  <= 1'b1;
@@ -238,10 +260,10 @@ module bzt_mshr_replay
         current_entry_q  <= next_entry_q;
         current_rid_q    <= next_rid_q;
         current_update_q <= next_update_q;
-        current_beat_q   <= '0;
+        current_left_q   <= '1;
       end else if (issue) begin
-        current_valid_q <= current_beat_q != LastBeat;
-        current_beat_q  <= current_beat_q + 1'b1;
+        current_valid_q <= !current_last;
+        current_left_q  <= current_left_d;
       end
     end
   end
@@ -254,7 +276,7 @@ module bzt_mshr_replay
     for (int bank = 0; bank < NumBanks; bank++) begin
       if (wrote_i[bank]) scoreboard_d[IdW'(wrote_id_i[bank])][bank] = 1'b0;
     end
-    if (issue && current_update_q) scoreboard_d[current_entry_q][current_beat_q] = 1'b1;
+    if (issue && current_update_q) scoreboard_d[current_entry_q][current_beat] = 1'b1;
 
     results_d = results_q + InflightW'(issue && current_update_q) - InflightW'(result_in);
   end
@@ -310,16 +332,42 @@ module bzt_mshr_replay
   // Fill the FIFO and present its head
   // ---------------------------------------------------------------------------
 
-  logic [FifoIdxW-1:0] head;
-  logic                head_lookup;
-  logic                head_update;
-  logic                head_last;
+  logic [  FifoIdxW-1:0] head;
+  logic                  head_lookup;
+  logic                  head_update;
+  logic                  head_last;
+  logic [AccLatency-1:0] acc_sent_q;
+  logic [AccLatency-1:0] acc_last_q;
+  logic                  acc_open_q;
+  logic                  acc_pool_ok;
+  logic [ InflightW-1:0] acc_inflight;
 
   assign head = fifo_read_q;
   assign head_lookup = (fifo_count_q != '0) && !fifo_update_q[head] && fifo_row_ok_q[head];
-  assign head_update = Training && (fifo_count_q != '0) && fifo_update_q[head] &&
+  assign head_update = acc_pool_ok && Training && (fifo_count_q != '0) && fifo_update_q[head] &&
                        fifo_row_ok_q[head] && fifo_grad_ok_q[head];
-  assign head_last = fifo_beat_q[head] == LastBeat;
+  assign head_last = fifo_last_q[head];
+
+  // Send an update beat only while the pool can take every result in
+  // gradacc, this one and two more beats. A beat once offered stays offered.
+  always_comb begin
+    acc_inflight = '0;
+    for (int stage = 0; stage < AccLatency; stage++) begin
+      acc_inflight = acc_inflight + InflightW'(acc_sent_q[stage]);
+    end
+  end
+
+  assign acc_pool_ok = acc_open_q ||
+                       ((InflightW + 1)'(pool_free_i) > (InflightW + 1)'(acc_inflight) + 2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_open_q <= 1'b0;
+    end else begin
+      acc_open_q <= acc_o.valid && !acc_ready_i;
+    end
+  end
+
   assign fifo_pop = (head_lookup && rsp_beat_ready_i) || (head_update && acc_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -331,6 +379,7 @@ module bzt_mshr_replay
       fifo_row_ok_q      <= '0;
       fifo_grad_ok_q     <= '0;
       fifo_need_pay_q    <= '0;
+      fifo_last_q        <= '0;
       fifo_read_q        <= '0;
       fifo_write_q       <= '0;
       fifo_count_q       <= '0;
@@ -345,7 +394,8 @@ module bzt_mshr_replay
         fifo_update_q[fifo_write_q]   <= current_update_q;
         fifo_entry_q[fifo_write_q]    <= mshr_id_t'(current_entry_q);
         fifo_rid_q[fifo_write_q]      <= current_rid_q;
-        fifo_beat_q[fifo_write_q]     <= current_beat_q;
+        fifo_beat_q[fifo_write_q]     <= current_beat;
+        fifo_last_q[fifo_write_q]     <= current_last;
         fifo_row_ok_q[fifo_write_q]   <= 1'b0;
         fifo_grad_ok_q[fifo_write_q]  <= !current_update_q;
         fifo_need_pay_q[fifo_write_q] <= issue_pay && !(pay_free && !backlog_valid);
@@ -370,7 +420,7 @@ module bzt_mshr_replay
           pay_slot_q <= backlog_slot;
           fifo_need_pay_q[backlog_slot] <= 1'b0;
         end else if (issue_pay) begin
-          pay_q <= '{valid: 1'b1, rid: current_rid_q, beat: current_beat_q};
+          pay_q <= '{valid: 1'b1, rid: current_rid_q, beat: current_beat};
           pay_slot_q <= fifo_write_q;
         end else begin
           pay_q.valid <= 1'b0;
@@ -416,6 +466,18 @@ module bzt_mshr_replay
   // Completions: update results, lookup last beats, poisoned waiters
   // ---------------------------------------------------------------------------
 
+  // Follow each gradacc beat to its result to mark the waiter's last one
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_sent_q <= '0;
+      acc_last_q <= '0;
+    end else begin
+      acc_sent_q <= {acc_sent_q[AccLatency-2:0], head_update && acc_ready_i};
+      acc_last_q <= {acc_last_q[AccLatency-2:0], head_last};
+    end
+  end
+
   rsp_done_t [DoneDepth-1:0]               done_fifo_q;
   logic      [ DoneIdxW-1:0]               done_read_q;
   logic      [ DoneIdxW-1:0]               done_write_q;
@@ -428,7 +490,7 @@ module bzt_mshr_replay
 
   always_comb begin
     done_push[0] = '{
-        valid: result_in && (acc_i.beat == LastBeat),
+        valid: result_in && acc_last_q[AccLatency-1],
         rid: acc_i.rid,
         status: ST_OKAY
     };
@@ -492,6 +554,7 @@ module bzt_mshr_replay
       DoneNoOverflow,
       (DoneIdxW + 2)'(done_count_q) + (DoneIdxW + 2)'(done_pushes) <= (DoneIdxW + 2)'(DoneDepth) + (DoneIdxW + 2)'(done_count_q != '0))
   `BZT_ASSERT(ResultExpected, result_in |-> (results_q != '0))
+  `BZT_ASSERT(ResultOnTime, result_in == (Training && acc_sent_q[AccLatency-1]))
   `BZT_ASSERT(ResultScoreboarded, result_in |-> scoreboard_q[IdW'(acc_i.mshr_id)][acc_i.beat])
   `BZT_ASSERT(RspBeatStable, rsp_beat_o.valid && !rsp_beat_ready_i |=> $stable(rsp_beat_o))
   `BZT_ASSERT(PayStable, pay_rd_o.valid && !pay_rd_ready_i |=> $stable(pay_rd_o))
