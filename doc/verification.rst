@@ -317,7 +317,7 @@ under Running the tests at full size and seed 1.
      - 0.500, 0.250, 0.125, 0.125
    * - AXI read bandwidth, update misses with dirty victims, 150-cycle memory
      - at least 0.90
-     - 0.62 (not met), write bandwidth 0.62
+     - 0.75 (not met), write bandwidth 0.75
    * - read shares at weights 4:2:1:1, update misses with dirty victims
      - within 5 percent of 0.5, 0.25, 0.125, 0.125
      - 0.500, 0.250, 0.125, 0.125
@@ -355,7 +355,10 @@ One target is not met, and its test is kept out of ``dv/tests.txt``:
        with no dirty rows in the cache, and 0.6248 again with a write
        latency of 20 cycles. In them an update miss answered 209 cycles after
        its last R beat under this load, against 16 cycles for a lookup miss
-       under the same load and for an update miss sent alone
+       under the same load and for an update miss sent alone. After the
+       MSHR replay engine was changed to read an update's beats in any order
+       of free fill-buffer banks, the figure is 0.7503 (seed 1), with about
+       29 reads in flight
 
 Three tests failed on the design when they were first run, and each found a
 fault that has since been fixed in the RTL:

@@ -72,7 +72,7 @@ the only results measured so far, each by the make target named.
 | Read shares at weights 4:2:1:1, four tenants missing | within 5% | 0.500, 0.250, 0.125, 0.125 | `make test` (perf_shares) |
 | Read shares at weights 4:2:1:1, four tenants missing with updates | within 5% | 0.500, 0.250, 0.125, 0.125 | `make test` (perf_update_shares) |
 | Zipf tenant's hit rate when a scanning tenant with a disjoint mask starts | moves by at most 1 point | +0.1 point (0.5670 to 0.5681) | `make test` (perf_isolation) |
-| All-miss read bandwidth, update stream with dirty victims, 150-cycle memory | at least 90% | 62.5% (not met) | `make test` (perf_update_miss) |
+| All-miss read bandwidth, update stream with dirty victims, 150-cycle memory | at least 90% | 75.0% (not met) | `make test` (perf_update_miss) |
 | Setup slack of the full-size training top, slow corner, synthesis estimate before layout | 0 ps or more at 480 MHz | +34.9 ps, 532,053 cells, 243 macros | `make synth` |
 | Deliberate one-line faults caught by their unit's test | 30 | 29 caught, 1 proved equivalent | `make mutants` |
 | Protocol models | no error | both pass (11.1 M and 3.6 M states) | `make model` |
@@ -89,7 +89,7 @@ run. See the known issues.
 | Line and branch coverage not measured | the coverage target, its exclusions and the test plan's cover points are not set up yet |
 | Formal proofs not run | the MSHR, write-back and tag rules are concurrent assertions in simulation only; no SymbiYosys proof exists yet |
 | Layout not run | `make pnr` (both variants at layout size, both corners, equivalence of the routed netlist, gate-level reset test) does not exist yet; `make synth` gives a synthesis estimate only |
-| Update-miss read bandwidth 62.5% against 90% (`perf_update_miss`, listed in `dv/known_failures.txt`) | the MSHR replay engine takes about six cycles per update instead of four, so under load an update miss completes about 200 cycles after its last R beat and the MSHRs run out |
+| Update-miss read bandwidth 75.0% against 90% (`perf_update_miss`, listed in `dv/known_failures.txt`) | every update miss costs each fill-buffer bank four accesses (R write, replay read, result write, copy read), so the banks run near full; after the replay engine was made to read beats out of order (62.5% before), about 29 of 64 reads are in flight and the MSHRs are held after replay. Reaching 90% needs one of those accesses removed |
 | Write beats of back-to-back writes | W runs at four beats in five cycles per row, because axim names only the head write of its W order |
 | `mshr` seed 2 fails under Verilator only | the simulator passes seeds 1 to 17; the cause is not found, and Verilator 5.052 was seen to miscompile queues of unpacked arrays in other testbenches |
-| Replay rate of one MSHR | an update followed by another waiter of the same MSHR waits for each beat's earlier result, about six cycles a waiter |
+| Replay of waiters of one MSHR | an update followed by another waiter of the same MSHR waits for each beat's earlier result |
