@@ -148,6 +148,55 @@ A tenant at its MSHR cap stops issuing until one of its misses retires. A
 retirement that needs a write-back entry waits with its MSHR open, so a full
 write-back buffer stalls only the tenants whose MSHRs fill up behind it.
 
+Miss stream budget
+~~~~~~~~~~~~~~~~~~
+
+An all-miss stream at 90 percent of read bandwidth brings one row every 4.44
+cycles, so each fill-buffer beat bank, gradacc and the W channel see the
+loads below. A merged waiter adds its own accesses on top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Lookup miss
+     - Update miss
+     - Load at one miss every 4.44 cycles
+   * - fill-buffer accesses per bank
+     - 3 (R write, replay read, copy read)
+     - 2 (result write, copy read)
+     - 0.68 lookups, 0.45 updates
+   * - gradacc beats
+     - 0
+     - 4
+     - 0.90 for updates, shared with update hits
+   * - payload reads from egress
+     - 0
+     - 4, one per bank
+     - 0.23 of each egress bank
+   * - W beats, dirty victim or changed row
+     - 4 when the victim is dirty
+     - 4
+     - 0.90
+
+Before this change an update miss also wrote its R beats into the buffer and
+read them back for gradacc, which took four accesses per bank per miss. The
+banks then ran at 0.90 with no slack for the copy reads of dataarr, which
+cannot wait, and the measured read bandwidth stopped at 0.75. Three other
+cures were weighed. Two-port register files (the kit's 1R1W macros) would
+need a new wrapper and model and add macro area to every bank. More banks
+need more macros for the same 128 KiB. Copying the row to its destination as
+the result is written is not possible, because the destination is known only
+at retirement. Applying the allocating update on the way in costs four more
+entries in the replay beat queue (about 4 K flops) and nothing in the RAMs.
+
+W must carry one row per update miss, 0.90 beats a cycle. Wbuf reads a
+write's beats one cycle before they are offered, and axim used to name only
+the head of its W order, so a gap of one cycle followed every row and W
+stopped at 0.80. axim also names the write after the head on
+``write_after_o``, and wbuf starts reading it as soon as it has read the
+head's last beat.
+
 Row states and ordering
 -----------------------
 
@@ -193,7 +242,11 @@ When the fill completes (all four R beats, or the copy from a write-back
 entry), mshr replays its waiters in merge order from the fill buffer. A lookup
 copies the buffer into its response row. An update reads its payload from its
 response row and runs the buffer through gradacc, and the result replaces the
-buffer. mshr then offers the retirement.
+buffer. mshr then offers the retirement. When the request that allocated the
+MSHR is an update, it is applied to each R beat on its way into the buffer, so
+the buffer first holds the row with that update, and the replay skips it.
+Each beat is applied before any later waiter can read it, which keeps merge
+order. The section Mshr gives the replay pipeline.
 
 The retirement closes the MSHR to merging in the slot where it takes effect.
 The way is marked dirty if any waiter merged before then is an update,
@@ -403,7 +456,8 @@ beat banks.
    * - fill buffers
      - mshr
      - 4 beat banks x 64 x 512 bits
-     - up to 16
+     - up to 12 for a lookup miss and 8 for an update miss, plus 8 for each
+       merged update that reads the buffer (section Miss stream budget)
    * - write-back data
      - wbuf
      - 16 x 4 x 512 bits
@@ -644,6 +698,59 @@ Mshr
      - to maint: ``effect_t``
      - waiters of a retired MSHR, counted per tenant and epoch
 
+The fill buffer has four beat banks of one single-port RAM each. In each
+cycle a bank serves one access, in this order: a copy read by dataarr (which
+cannot wait), a write from the write pool, a write arriving this cycle (R
+beat, forwarded beat, gradacc result), a copy read into a write-back entry,
+and a replay read. A write whose bank is taken waits in the eight-entry write
+pool. The replay sends an update beat to gradacc only while the pool can take
+every result in flight.
+
+The replay is a pipeline with an in-order beat queue of eight entries. Its
+issue stage takes one waiter at a time, in merge order for an MSHR and round
+robin over MSHRs, and puts one beat a cycle into the queue. A beat's row comes
+from one of three places:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - When
+   * - the R beat itself
+     - the beat arrives for an MSHR whose allocating request is an update that
+       has not been replayed, the fill has not failed and the queue has room.
+       The beat is not written raw, and the result is its first write
+   * - an earlier result of the same MSHR and beat
+     - an update of the same MSHR and beat is in the queue or in gradacc and
+       is the newest such update (the beat's chain). The queue entry takes the
+       result as it leaves gradacc, matched by its response row id
+   * - a fill-buffer read
+     - otherwise, once no result of the same MSHR and beat is waiting to be
+       written
+
+Each beat index has one chain register, naming the newest update of that beat
+whose result has not left gradacc. An update takes the chain only when the
+chain is free or already names its MSHR, so two MSHRs never share it. A result
+whose chain has since passed to a newer update of the same MSHR is not
+written, so at most one result of an MSHR and beat is ever waiting to be
+written and the scoreboard needs one bit for each. A lookup beat that follows
+an update of the same beat takes the result in the same way. An MSHR stays
+busy, and is neither retired nor copied out, while any of its beats has a
+result in flight.
+
+An R beat that cannot enter the queue is written raw, and the allocating
+update then replays that beat from the buffer like any later waiter. The
+waiter's beats that were applied on the way in are skipped. A waiter whose
+beats were all applied completes when it is taken from the waiter list,
+after every result has landed. An R error fails the fill as before. Results
+already in flight for it still land, and the MSHR is freed only after them.
+
+With the chain, waiters of one MSHR follow each other at the issue rate of
+one beat a cycle, one waiter every four cycles, whether the waiter before is
+a lookup or an update. Gradacc taking dataarr beats first, a lookup beat
+refused by egress or a payload read refused by egress stop the queue head,
+and the issue stage stops when the queue is full.
+
 Dataarr
 ~~~~~~~
 
@@ -730,6 +837,12 @@ dataarr result of each beat index that has left ``acc_o``, and mshr results
 are never stored. The Gradient accumulator page gives the arithmetic and the
 forwarding rules.
 
+Mshr beats are R beats of an allocating update on their way into the fill
+buffer, or beats replayed from the buffer. Mshr does its own forwarding
+between waiters of one MSHR, by taking a result from ``acc_o`` with the
+response row id of the update before. In an all-miss update stream gradacc
+takes 0.9 beats a cycle from mshr.
+
 Egress
 ~~~~~~
 
@@ -807,6 +920,9 @@ the AXI write ID.
    * - ``write_next_i``
      - from axim: ``write_next_t``
      - the tracker whose W beats axim takes next
+   * - ``write_after_i``
+     - from axim: ``write_next_t``
+     - the tracker after it, read once the next one's four beats are read
    * - ``write_beat_o`` with ``write_beat_ready_i``
      - to axim: ``write_beat_t``
      - W beats, in AW order
@@ -847,6 +963,10 @@ Axim
    * - ``write_next_o``
      - to wbuf: ``write_next_t``
      - the tracker whose W beats axim takes next, in AW order
+   * - ``write_after_o``
+     - to wbuf: ``write_next_t``
+     - the tracker after that one in AW order, so wbuf can read its beats
+       early
    * - ``write_beat_i``, ``write_beat_ready_o``
      - from wbuf: ``write_beat_t``, valid and ready
      - W beats
