@@ -664,6 +664,7 @@ module bzt_mshr
 
   fill_beat_t [           2:0] buffer_write;
   fill_beat_t                  replay_result;
+  logic                        fill_take;
   fill_rd_t                    replay_rd;
   logic                        replay_grant;
   logic       [  NumBanks-1:0] replay_free;
@@ -672,7 +673,7 @@ module bzt_mshr
 
   always_comb begin
     buffer_write[0] = fill_beat_i;
-    buffer_write[0].valid = fill_beat_i.valid && !fill_beat_i.error;
+    buffer_write[0].valid = fill_beat_i.valid && !fill_beat_i.error && !fill_take;
     buffer_write[1] = '{
         valid: fwd_beat_i.valid && !fwd_beat_i.poison,
         mshr_id: fwd_beat_i.mshr_id,
@@ -725,6 +726,8 @@ module bzt_mshr
       .failed_i        (valid_q & error_q),
       .format_i        (format_q),
       .busy_o          (busy),
+      .fill_beat_i     (fill_beat_i),
+      .fill_take_o     (fill_take),
       .rd_o            (replay_rd),
       .rd_grant_i      (replay_grant),
       .rd_free_i       (replay_free),

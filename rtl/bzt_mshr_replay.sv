@@ -24,6 +24,9 @@ module bzt_mshr_replay
     input  logic       [  NumMshrs-1:0] failed_i,
     input  format_e    [  NumMshrs-1:0] format_i,
     output logic       [  NumMshrs-1:0] busy_o,
+    // R beats, taken into the queue for an allocating update
+    input  fill_beat_t                  fill_beat_i,
+    output logic                        fill_take_o,
     // Fill buffer
     output fill_rd_t                    rd_o,
     input  logic                        rd_grant_i,
@@ -47,7 +50,7 @@ module bzt_mshr_replay
 
   `include "bzt_assert.svh"
 
-  localparam int unsigned FifoDepth = 4;
+  localparam int unsigned FifoDepth = 8;
   localparam int unsigned FifoIdxW = $clog2(FifoDepth);
   localparam int unsigned DoneDepth = 4;
   localparam int unsigned DoneIdxW = $clog2(DoneDepth);
@@ -62,6 +65,8 @@ module bzt_mshr_replay
   rid_t [NumMshrs-1:0] head_q, head_d;
   rid_t [NumMshrs-1:0] tail_q, tail_d;
   logic [NumMshrs-1:0] pending_q, pending_d;
+  logic [NumMshrs-1:0] lead_q, lead_d;
+  logic [NumMshrs-1:0][NumBanks-1:0] applied_q, applied_d;
 
   logic               append_update;
   logic [    IdW-1:0] append_entry;
@@ -76,30 +81,42 @@ module bzt_mshr_replay
   logic [     IdW-1:0] select_q;
   logic [     IdW-1:0] select_start_q;
   logic [NumMshrs-1:0] eligible;
+  logic [NumMshrs-1:0][NumBanks-1:0] scoreboard_q, scoreboard_d;
   logic                pick_valid;
   logic [     IdW-1:0] pick;
   logic                pop;
   logic                pop_failed;
   logic                pop_last;
+  logic                pop_skip;
   rid_t                pop_rid;
   logic                done_room;
+  logic                take;
 
   // Waiter handed to the issue stage
   logic                next_valid_q;
   logic [     IdW-1:0] next_entry_q;
   rid_t                next_rid_q;
   logic                next_update_q;
+  logic [NumBanks-1:0] next_left_q;
   logic                next_take;
 
   assign pop_failed = failed_i[select_q];
   assign pop_rid    = head_q[select_q];
   assign pop_last   = pop_rid == tail_q[select_q];
+  // An allocating update applied to every R beat on the way in completes
+  // when it is popped, because fill_done has seen all its results land
+  assign pop_skip   = lead_q[select_q] && (applied_q[select_q] == '1);
   // Pop only into an empty hand-off register, which keeps the issue
   // handshake off the select path
-  assign pop        = select_valid_q && (pop_failed ? done_room : !next_valid_q);
+  assign pop        = select_valid_q && ((pop_failed || pop_skip) ? done_room : !next_valid_q);
 
+  // A failed entry answers its waiters only once the beats its allocating
+  // update took from R have left, so no payload read outlives its row
   always_comb begin
-    eligible = pending_q & (ready_i | failed_i);
+    for (int entry = 0; entry < NumMshrs; entry++) begin
+      eligible[entry] = pending_q[entry] &&
+                        (ready_i[entry] || (failed_i[entry] && (scoreboard_q[entry] == '0)));
+    end
     if (pop) eligible[select_q] = 1'b0;
   end
 
@@ -117,11 +134,16 @@ module bzt_mshr_replay
     head_d    = head_q;
     tail_d    = tail_q;
     pending_d = pending_q;
+    lead_d    = lead_q;
+    applied_d = applied_q;
 
     if (pop) begin
       head_d[select_q] = next_q[RowIdxW'(pop_rid)];
+      lead_d[select_q] = 1'b0;
       if (pop_last) pending_d[select_q] = 1'b0;
     end
+
+    if (take) applied_d[IdW'(fill_beat_i.mshr_id)][fill_beat_i.beat] = 1'b1;
 
     if (append_i) begin
       tail_d[append_entry] = append_rid_i;
@@ -129,6 +151,10 @@ module bzt_mshr_replay
         head_d[append_entry] = append_rid_i;
       end
       pending_d[append_entry] = 1'b1;
+      if (append_new_i) begin
+        lead_d[append_entry]    = append_update;
+        applied_d[append_entry] = '0;
+      end
     end
   end
 
@@ -137,6 +163,8 @@ module bzt_mshr_replay
       head_q         <= '0;
       tail_q         <= '0;
       pending_q      <= '0;
+      lead_q         <= '0;
+      applied_q      <= '0;
       next_q         <= '0;
       update_q       <= '0;
       select_valid_q <= 1'b0;
@@ -146,6 +174,8 @@ module bzt_mshr_replay
       head_q    <= head_d;
       tail_q    <= tail_d;
       pending_q <= pending_d;
+      lead_q    <= lead_d;
+      applied_q <= applied_d;
 
       // Link a merge behind the current tail
       if (append_i) begin
@@ -165,7 +195,7 @@ module bzt_mshr_replay
   end
 
   // ---------------------------------------------------------------------------
-  // Issue: one beat read a cycle
+  // Issue: one beat a cycle into the queue
   // ---------------------------------------------------------------------------
 
   logic                 current_valid_q;
@@ -175,18 +205,30 @@ module bzt_mshr_replay
   logic  [NumBanks-1:0] current_left_q;
   logic  [NumBanks-1:0] current_left_d;
   logic  [NumBanks-1:0] current_order;
+  logic  [NumBanks-1:0] current_forward;
   logic  [NumBanks-1:0] current_can;
   logic                 current_any;
   beat_t                current_beat;
   logic                 current_last;
+  logic                 current_go;
 
-  logic [NumMshrs-1:0][NumBanks-1:0] scoreboard_q, scoreboard_d;
   logic [InflightW-1:0] results_q, results_d;
   logic                     room;
   logic                     issue;
+  logic                     issue_read;
+  logic                     issue_forward;
   logic                     result_in;
+  logic                     result_superseded;
 
-  // Beat FIFO
+  // Chain of the newest update of each beat index whose result has not left
+  // gradacc, owned by one MSHR at a time
+  logic     [ NumBanks-1:0] chain_valid_q;
+  mshr_id_t [ NumBanks-1:0] chain_entry_q;
+  rid_t     [ NumBanks-1:0] chain_rid_q;
+  logic     [ NumBanks-1:0] chain_leaving;
+  logic                     chain_claim;
+
+  // Beat queue
   logic     [FifoDepth-1:0] fifo_update_q;
   mshr_id_t [FifoDepth-1:0] fifo_entry_q;
   rid_t     [FifoDepth-1:0] fifo_rid_q;
@@ -195,27 +237,58 @@ module bzt_mshr_replay
   logic     [FifoDepth-1:0] fifo_grad_ok_q;
   logic     [FifoDepth-1:0] fifo_need_pay_q;
   logic     [FifoDepth-1:0] fifo_last_q;
+  logic     [FifoDepth-1:0] fifo_forward_q;
+  rid_t     [FifoDepth-1:0] fifo_source_q;
   data_t                    fifo_row_q      [FifoDepth];
   data_t                    fifo_grad_q     [FifoDepth];
   logic     [ FifoIdxW-1:0] fifo_read_q;
   logic     [ FifoIdxW-1:0] fifo_write_q;
   logic     [   FifoIdxW:0] fifo_count_q;
   logic                     fifo_pop;
+  logic     [FifoDepth-1:0] fifo_catch;
 
   // Row data of the read issued last cycle
   logic                     capture_q;
   logic     [ FifoIdxW-1:0] capture_slot_q;
 
-  // Hold reads while the FIFO is full
+  // Beat pushed this cycle, from R or from the issue stage
+  logic                     push;
+  mshr_id_t                 push_entry;
+  rid_t                     push_rid;
+  beat_t                    push_beat;
+  logic                     push_update;
+  logic                     push_last;
+
+  // Hold reads while the queue is full
   assign room = fifo_count_q < (FifoIdxW + 1)'(FifoDepth);
+
+  // Take an R beat of an allocating update into the queue, so that the
+  // update is applied before the beat is first written
+  assign take = Training && fill_beat_i.valid && !fill_beat_i.error && room &&
+                lead_q[IdW'(fill_beat_i.mshr_id)] && !failed_i[IdW'(fill_beat_i.mshr_id)];
+  assign fill_take_o = take;
+
+  // Results leaving gradacc this cycle free their chain
+  assign result_in = Training && acc_i.valid && (acc_i.src == ACC_SRC_MSHR);
+
+  always_comb begin
+    for (int beat = 0; beat < NumBanks; beat++) begin
+      chain_leaving[beat] = result_in && chain_valid_q[beat] && (acc_i.beat == beat_t'(beat)) &&
+                            (acc_i.mshr_id == chain_entry_q[beat]) &&
+                            (acc_i.rid == chain_rid_q[beat]);
+      current_forward[beat] = chain_valid_q[beat] && !chain_leaving[beat] &&
+                              (chain_entry_q[beat] == mshr_id_t'(current_entry_q));
+    end
+  end
 
   // Read an update's beats in any order, taking a bank the buffer leaves free,
   // because a strict order wastes the cycle whenever that one bank is busy.
-  // Lookups keep beat order for egress.
+  // Lookups keep beat order for egress. A beat whose chain names this MSHR
+  // takes the chain's result instead of reading.
   always_comb begin
     current_order = current_left_q & (~current_left_q + 1'b1);
     current_can   = (current_update_q ? current_left_q : current_order) &
-                    ~scoreboard_q[current_entry_q] & rd_free_i;
+                    (current_forward | (~scoreboard_q[current_entry_q] & rd_free_i));
     current_any = current_can != '0;
     current_beat = '0;
     for (int beat = NumBanks - 1; beat >= 0; beat--) begin
@@ -226,13 +299,26 @@ module bzt_mshr_replay
     current_last = current_left_d == '0;
   end
 
+  assign current_go = current_valid_q && room && !take && current_any;
+
   assign rd_o = '{
-          valid: current_valid_q && room && current_any,
+          valid: current_go && !current_forward[current_beat],
           mshr_id: mshr_id_t'(current_entry_q),
           beat: current_beat
       };
-  assign issue = rd_o.valid && rd_grant_i;
+  assign issue_read = rd_o.valid && rd_grant_i;
+  assign issue_forward = current_go && current_forward[current_beat];
+  assign issue = issue_read || issue_forward;
   assign next_take = next_valid_q && (!current_valid_q || (issue && current_last));
+
+  always_comb begin
+    push        = issue || take;
+    push_entry  = take ? fill_beat_i.mshr_id : mshr_id_t'(current_entry_q);
+    push_rid    = take ? head_q[IdW'(fill_beat_i.mshr_id)] : current_rid_q;
+    push_beat   = take ? fill_beat_i.beat : current_beat;
+    push_update = take || current_update_q;
+    push_last   = !take && current_last;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,17 +326,19 @@ module bzt_mshr_replay
       next_entry_q     <= '0;
       next_rid_q       <= '0;
       next_update_q    <= 1'b0;
+      next_left_q      <= '0;
       current_valid_q  <= 1'b0;
       current_entry_q  <= '0;
       current_rid_q    <= '0;
       current_update_q <= 1'b0;
       current_left_q   <= '0;
     end else begin
-      if (pop && !pop_failed) begin
+      if (pop && !pop_failed && !pop_skip) begin
         next_valid_q  <= 1'b1;
         next_entry_q  <= select_q;
         next_rid_q    <= pop_rid;
         next_update_q <= update_q[RowIdxW'(pop_rid)];
+        next_left_q   <= lead_q[select_q] ? ~applied_q[select_q] : '1;
       end else if (next_take) begin
         next_valid_q <= 1'b0;
       end
@@ -260,7 +348,7 @@ module bzt_mshr_replay
         current_entry_q  <= next_entry_q;
         current_rid_q    <= next_rid_q;
         current_update_q <= next_update_q;
-        current_left_q   <= '1;
+        current_left_q   <= next_left_q;
       end else if (issue) begin
         current_valid_q <= !current_last;
         current_left_q  <= current_left_d;
@@ -268,31 +356,50 @@ module bzt_mshr_replay
     end
   end
 
-  // Track update results until they are written back
-  assign result_in = Training && acc_i.valid && (acc_i.src == ACC_SRC_MSHR);
+  // Track update results until they are written back. A result whose chain
+  // has passed to a newer update of its MSHR is not written, so at most one
+  // result of an MSHR and beat waits to be written.
+  assign result_superseded = chain_valid_q[acc_i.beat] &&
+                             (chain_entry_q[acc_i.beat] == acc_i.mshr_id) &&
+                             (chain_rid_q[acc_i.beat] != acc_i.rid);
+  assign chain_claim = issue && current_update_q &&
+                       (!chain_valid_q[current_beat] || chain_leaving[current_beat] ||
+                        (chain_entry_q[current_beat] == mshr_id_t'(current_entry_q)));
 
   always_comb begin
     scoreboard_d = scoreboard_q;
     for (int bank = 0; bank < NumBanks; bank++) begin
       if (wrote_i[bank]) scoreboard_d[IdW'(wrote_id_i[bank])][bank] = 1'b0;
     end
-    if (issue && current_update_q) scoreboard_d[current_entry_q][current_beat] = 1'b1;
+    if (push && push_update) scoreboard_d[IdW'(push_entry)][push_beat] = 1'b1;
 
-    results_d = results_q + InflightW'(issue && current_update_q) - InflightW'(result_in);
+    results_d = results_q + InflightW'(push && push_update) - InflightW'(result_in);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scoreboard_q <= '0;
-      results_q    <= '0;
+      scoreboard_q  <= '0;
+      results_q     <= '0;
+      chain_valid_q <= '0;
+      chain_entry_q <= '0;
+      chain_rid_q   <= '0;
     end else begin
       scoreboard_q <= scoreboard_d;
       results_q    <= results_d;
+      for (int beat = 0; beat < NumBanks; beat++) begin
+        if (chain_claim && (current_beat == beat_t'(beat))) begin
+          chain_valid_q[beat] <= 1'b1;
+          chain_entry_q[beat] <= mshr_id_t'(current_entry_q);
+          chain_rid_q[beat]   <= current_rid_q;
+        end else if (chain_leaving[beat]) begin
+          chain_valid_q[beat] <= 1'b0;
+        end
+      end
     end
   end
 
   assign result_o = '{
-          valid: result_in,
+          valid: result_in && !result_superseded,
           mshr_id: acc_i.mshr_id,
           beat: acc_i.beat,
           data: acc_i.data,
@@ -310,10 +417,10 @@ module bzt_mshr_replay
   logic                   pay_free;
   logic                   backlog_valid;
   logic    [FifoIdxW-1:0] backlog_slot;
-  logic                   issue_pay;
+  logic                   push_pay;
 
-  assign pay_free  = !pay_q.valid || pay_rd_ready_i;
-  assign issue_pay = issue && current_update_q;
+  assign pay_free = !pay_q.valid || pay_rd_ready_i;
+  assign push_pay = push && push_update;
 
   always_comb begin
     backlog_valid = 1'b0;
@@ -329,7 +436,7 @@ module bzt_mshr_replay
   end
 
   // ---------------------------------------------------------------------------
-  // Fill the FIFO and present its head
+  // Fill the queue and present its head
   // ---------------------------------------------------------------------------
 
   logic [  FifoIdxW-1:0] head;
@@ -370,6 +477,15 @@ module bzt_mshr_replay
 
   assign fifo_pop = (head_lookup && rsp_beat_ready_i) || (head_update && acc_ready_i);
 
+  // Catch the result named by a queued beat as it leaves gradacc
+  always_comb begin
+    for (int slot = 0; slot < FifoDepth; slot++) begin
+      fifo_catch[slot] = result_in && fifo_forward_q[slot] && !fifo_row_ok_q[slot] &&
+                         (fifo_entry_q[slot] == acc_i.mshr_id) &&
+                         (fifo_source_q[slot] == acc_i.rid) && (fifo_beat_q[slot] == acc_i.beat);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fifo_update_q      <= '0;
@@ -380,6 +496,8 @@ module bzt_mshr_replay
       fifo_grad_ok_q     <= '0;
       fifo_need_pay_q    <= '0;
       fifo_last_q        <= '0;
+      fifo_forward_q     <= '0;
+      fifo_source_q      <= '0;
       fifo_read_q        <= '0;
       fifo_write_q       <= '0;
       fifo_count_q       <= '0;
@@ -390,26 +508,32 @@ module bzt_mshr_replay
       pay_capture_q      <= 1'b0;
       pay_capture_slot_q <= '0;
     end else begin
-      if (issue) begin
-        fifo_update_q[fifo_write_q]   <= current_update_q;
-        fifo_entry_q[fifo_write_q]    <= mshr_id_t'(current_entry_q);
-        fifo_rid_q[fifo_write_q]      <= current_rid_q;
-        fifo_beat_q[fifo_write_q]     <= current_beat;
-        fifo_last_q[fifo_write_q]     <= current_last;
-        fifo_row_ok_q[fifo_write_q]   <= 1'b0;
-        fifo_grad_ok_q[fifo_write_q]  <= !current_update_q;
-        fifo_need_pay_q[fifo_write_q] <= issue_pay && !(pay_free && !backlog_valid);
+      for (int slot = 0; slot < FifoDepth; slot++) begin
+        if (fifo_catch[slot]) fifo_row_ok_q[slot] <= 1'b1;
+      end
+
+      if (push) begin
+        fifo_update_q[fifo_write_q]   <= push_update;
+        fifo_entry_q[fifo_write_q]    <= push_entry;
+        fifo_rid_q[fifo_write_q]      <= push_rid;
+        fifo_beat_q[fifo_write_q]     <= push_beat;
+        fifo_last_q[fifo_write_q]     <= push_last;
+        fifo_row_ok_q[fifo_write_q]   <= take;
+        fifo_grad_ok_q[fifo_write_q]  <= !push_update;
+        fifo_need_pay_q[fifo_write_q] <= push_pay && !(pay_free && !backlog_valid);
+        fifo_forward_q[fifo_write_q]  <= issue_forward;
+        fifo_source_q[fifo_write_q]   <= chain_rid_q[current_beat];
         fifo_write_q                  <= fifo_write_q + 1'b1;
       end
       fifo_read_q    <= fifo_read_q + FifoIdxW'(fifo_pop);
-      fifo_count_q   <= fifo_count_q + (FifoIdxW + 1)'(issue) - (FifoIdxW + 1)'(fifo_pop);
+      fifo_count_q   <= fifo_count_q + (FifoIdxW + 1)'(push) - (FifoIdxW + 1)'(fifo_pop);
 
       // Row arrives one cycle after the read
-      capture_q      <= issue;
+      capture_q      <= issue_read;
       capture_slot_q <= fifo_write_q;
       if (capture_q) fifo_row_ok_q[capture_slot_q] <= 1'b1;
 
-      // Payload request: backlog first, else the beat issued now
+      // Payload request: backlog first, else the beat pushed now
       if (pay_free) begin
         if (backlog_valid) begin
           pay_q <= '{
@@ -419,8 +543,8 @@ module bzt_mshr_replay
           };
           pay_slot_q <= backlog_slot;
           fifo_need_pay_q[backlog_slot] <= 1'b0;
-        end else if (issue_pay) begin
-          pay_q <= '{valid: 1'b1, rid: current_rid_q, beat: current_beat};
+        end else if (push_pay) begin
+          pay_q <= '{valid: 1'b1, rid: push_rid, beat: push_beat};
           pay_slot_q <= fifo_write_q;
         end else begin
           pay_q.valid <= 1'b0;
@@ -434,6 +558,10 @@ module bzt_mshr_replay
 
   // Data fields are qualified by the flags above
   always_ff @(posedge clk_i) begin
+    if (take) fifo_row_q[fifo_write_q] <= fill_beat_i.data;
+    for (int slot = 0; slot < FifoDepth; slot++) begin
+      if (fifo_catch[slot]) fifo_row_q[slot] <= acc_i.data;
+    end
     if (capture_q) fifo_row_q[capture_slot_q] <= rd_data_i;
     if (pay_capture_q) fifo_grad_q[pay_capture_slot_q] <= pay_data_i;
   end
@@ -499,7 +627,11 @@ module bzt_mshr_replay
         rid: fifo_rid_q[head],
         status: ST_OKAY
     };
-    done_push[2] = '{valid: pop && pop_failed, rid: pop_rid, status: ST_POISON};
+    done_push[2] = '{
+        valid: pop && (pop_failed || pop_skip),
+        rid: pop_rid,
+        status: pop_failed ? ST_POISON : ST_OKAY
+    };
     done_pushes = '0;
     for (int source = 0; source < 3; source++) begin
       done_slot[source] = done_write_q + DoneIdxW'(done_pushes);
@@ -549,13 +681,23 @@ module bzt_mshr_replay
   // Checks
   // ---------------------------------------------------------------------------
 
-  `BZT_ASSERT(FifoNoOverflow, issue |-> (fifo_count_q < (FifoIdxW + 1)'(FifoDepth)))
+  `BZT_ASSERT(FifoNoOverflow, push |-> (fifo_count_q < (FifoIdxW + 1)'(FifoDepth)))
+  `BZT_ASSERT(TakeAloneInCycle, take |-> !issue)
+  `BZT_ASSERT(WaiterHasBeats, next_take |-> next_left_q != '0)
+  `BZT_ASSERT(TakeBeforeReplay, take |-> pending_q[IdW'(fill_beat_i.mshr_id)] &&
+                                         !applied_q[IdW'(fill_beat_i.mshr_id)][fill_beat_i.beat])
+  `BZT_ASSERT(ForwardFromOwnChain, issue_forward |-> scoreboard_q[current_entry_q][current_beat])
+  `BZT_ASSERT(SkipOnlyUpdate, pop && pop_skip && !pop_failed |-> update_q[RowIdxW'(pop_rid)])
   `BZT_ASSERT(
       DoneNoOverflow,
       (DoneIdxW + 2)'(done_count_q) + (DoneIdxW + 2)'(done_pushes) <= (DoneIdxW + 2)'(DoneDepth) + (DoneIdxW + 2)'(done_count_q != '0))
   `BZT_ASSERT(ResultExpected, result_in |-> (results_q != '0))
   `BZT_ASSERT(ResultOnTime, result_in == (Training && acc_sent_q[AccLatency-1]))
   `BZT_ASSERT(ResultScoreboarded, result_in |-> scoreboard_q[IdW'(acc_i.mshr_id)][acc_i.beat])
+  for (genvar beat = 0; beat < NumBanks; beat++) begin : g_chain_checks
+    `BZT_ASSERT(ChainScoreboarded,
+                chain_valid_q[beat] |-> scoreboard_q[IdW'(chain_entry_q[beat])][beat])
+  end
   `BZT_ASSERT(RspBeatStable, rsp_beat_o.valid && !rsp_beat_ready_i |=> $stable(rsp_beat_o))
   `BZT_ASSERT(PayStable, pay_rd_o.valid && !pay_rd_ready_i |=> $stable(pay_rd_o))
   `BZT_ASSERT(AccStable, acc_o.valid && !acc_ready_i |=> $stable(acc_o))

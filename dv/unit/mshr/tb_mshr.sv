@@ -301,6 +301,14 @@ module tb_mshr #(
     return s_kind[serial] != FILL_OK;
   endfunction
 
+  // The allocating update of an R fill that fails after the given beat
+  function automatic bit lead_before_error(int rid, int beat);
+    int serial = w_serial[rid];
+    int entry = s_id[serial];
+    return s_waiters[serial].size() != 0 && s_waiters[serial][0] == rid &&
+           e_kind[entry] == FILL_R_ERROR && beat < e_err_beat[entry];
+  endfunction
+
   function automatic int open_entry_for(key_t key);
     for (int entry = 0; entry < NumMshrs; entry++) begin
       if (e_state[entry] == ENT_OPEN && e_key[entry] == key) return entry;
@@ -959,13 +967,14 @@ module tb_mshr #(
       end
     end
 
-    // Replayed updates into gradacc
+    // Updates into gradacc. The allocating update of a fill that fails on a
+    // later R beat may already have taken the good beats before it.
     if (acc_in.valid && acc_ready) begin
       rid  = int'(acc_in.rid);
       beat = int'(acc_in.beat);
-      if (!w_busy[rid] || !w_in_mshr[rid] || w_op[rid] != OP_UPDATE || w_done[rid] || serial_failed(
-              w_serial[rid]
-          ) || w_acc_issued[rid][beat]) begin
+      if (!w_busy[rid] || !w_in_mshr[rid] || w_op[rid] != OP_UPDATE || w_done[rid] ||
+          (serial_failed(w_serial[rid]) && !lead_before_error(rid, beat)) ||
+          w_acc_issued[rid][beat]) begin
         fail($sformatf("unexpected gradacc beat rid %0d beat %0d", rid, beat));
       end else begin
         check(acc_in.src == ACC_SRC_MSHR && !acc_in.forward && !acc_in.poison,
@@ -1007,8 +1016,8 @@ module tb_mshr #(
         s_next_done[serial]++;
         if (serial_failed(serial)) begin
           check(done.status == ST_POISON, $sformatf("rid %0d of a failed fill not POISON", rid));
-          check(w_beats[rid] == '0 && w_acc_issued[rid] == '0, $sformatf(
-                "rid %0d of a failed fill replayed data", rid));
+          check(w_beats[rid] == '0 && (w_acc_issued[rid] == '0 || lead_before_error(rid, 0)),
+                $sformatf("rid %0d of a failed fill replayed data", rid));
           n_poison++;
         end else begin
           check(done.status == ST_OKAY, $sformatf("rid %0d status %0d", rid, done.status));
