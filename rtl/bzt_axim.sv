@@ -21,6 +21,7 @@ module bzt_axim
     input  write_req_t                   write_req_i,
     output logic                         write_ready_o,
     output write_next_t                  write_next_o,
+    output write_next_t                  write_after_o,
     input  write_beat_t                  write_beat_i,
     output logic                         write_beat_ready_o,
     output write_done_t                  write_resp_o,
@@ -434,6 +435,14 @@ module bzt_axim
     assign write_next_o.valid = (order_count_q != '0);
     assign write_next_o.trk_id = trk_id_t'(order_q[order_rd_q]);
 
+    // Name the write after the head too, so wbuf reads its beats without a
+    // gap behind the head's last beat
+    logic [TrkIdxW-1:0] order_after;
+
+    assign order_after = (32'(order_rd_q) == NumTrackers - 1) ? '0 : order_rd_q + 1'b1;
+    assign write_after_o.valid = (order_count_q > OrderCountW'(1));
+    assign write_after_o.trk_id = trk_id_t'(order_q[order_after]);
+
     // Buffer two W beats so that ready does not wait on WREADY
     assign write_beat_ready_o = write_next_o.valid && (w_fifo_count_q != 2'd2);
     assign w_fire = m_axi_wvalid_o && m_axi_wready_i;
@@ -527,6 +536,7 @@ module bzt_axim
     assign aw_free = 1'b0;
     assign write_ready_o = 1'b0;
     assign write_next_o = '0;
+    assign write_after_o = '0;
     assign write_beat_ready_o = 1'b0;
     assign write_resp_o = '0;
     assign ctr_wb_row_o = '0;

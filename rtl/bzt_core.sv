@@ -196,6 +196,7 @@ module bzt_core
   write_req_t                                          write_req;
   logic                                                write_ready;
   write_next_t                                         write_next;
+  write_next_t                                         write_after;
   write_beat_t                                         write_beat;
   logic                                                write_beat_ready;
   write_done_t                                         write_resp;
@@ -535,6 +536,7 @@ module bzt_core
         .write_req_o       (write_req),
         .write_ready_i     (write_ready),
         .write_next_i      (write_next),
+        .write_after_i     (write_after),
         .write_beat_o      (write_beat),
         .write_beat_ready_i(write_beat_ready),
         .write_resp_i      (write_resp),
@@ -558,7 +560,7 @@ module bzt_core
     assign trk_busy = '0;
     assign err[5:4] = '0;
     assign unused_write_side = ^{poison_clear, wb_alloc, wb_supersede, wb_beat, wb_copy,
-                                 write_ready, write_next, write_beat_ready, write_resp};
+                                 write_ready, write_next, write_after, write_beat_ready, write_resp};
   end
 
   bzt_axim #(
@@ -576,6 +578,7 @@ module bzt_core
       .write_req_i       (write_req),
       .write_ready_o     (write_ready),
       .write_next_o      (write_next),
+      .write_after_o     (write_after),
       .write_beat_i      (write_beat),
       .write_beat_ready_o(write_beat_ready),
       .write_resp_o      (write_resp),

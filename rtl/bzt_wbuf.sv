@@ -32,6 +32,7 @@ module bzt_wbuf
     output write_req_t                    write_req_o,
     input  logic                          write_ready_i,
     input  write_next_t                   write_next_i,
+    input  write_next_t                   write_after_i,
     output write_beat_t                   write_beat_o,
     input  logic                          write_beat_ready_i,
     input  write_done_t                   write_resp_i,
@@ -357,7 +358,12 @@ module bzt_wbuf
   entry_idx_t                  w_entry;
   beat_t                       w_rd_beat_q;
   logic                        w_rd_done_q;
+  beat_t                       w_ahead_beat_q;
+  logic                        w_ahead_done_q;
+  write_next_t                 w_target;
+  beat_t                       w_beat;
   logic                        w_read;
+  logic                        w_read_ahead;
   logic                        w_rd_valid_q;
   trk_id_t                     w_rd_trk_q;
   entry_idx_t                  w_rd_entry_q;
@@ -374,10 +380,14 @@ module bzt_wbuf
   logic                        w_last_taken;
   data_t      [  NumBanks-1:0] bank_rdata;
 
-  assign w_entry = entry_idx_t'(trk_entry[trk_idx_t'(write_next_i.trk_id)]);
-  assign w_read = write_next_i.valid && !w_rd_done_q && !bank_write[w_rd_beat_q] &&
-                  !(fwd_read && (fwd_beat_q == w_rd_beat_q)) &&
+  // Read the head's beats, then the next write's while the head drains
+  assign w_target = w_rd_done_q ? write_after_i : write_next_i;
+  assign w_beat = w_rd_done_q ? w_ahead_beat_q : w_rd_beat_q;
+  assign w_entry = entry_idx_t'(trk_entry[trk_idx_t'(w_target.trk_id)]);
+  assign w_read = w_target.valid && !(w_rd_done_q && w_ahead_done_q) && !bank_write[w_beat] &&
+                  !(fwd_read && (fwd_beat_q == w_beat)) &&
                   ((32'(w_count_q) + 32'(w_rd_valid_q)) < WFifoDepth);
+  assign w_read_ahead = w_read && w_rd_done_q;
 
   assign w_stage = '{
           trk: w_rd_trk_q,
@@ -395,6 +405,8 @@ module bzt_wbuf
     if (!rst_ni) begin
       w_rd_beat_q <= '0;
       w_rd_done_q <= 1'b0;
+      w_ahead_beat_q <= '0;
+      w_ahead_done_q <= 1'b0;
       w_rd_valid_q <= 1'b0;
       w_rd_trk_q <= '0;
       w_rd_entry_q <= '0;
@@ -403,19 +415,25 @@ module bzt_wbuf
       w_head_q <= 1'b0;
       w_tail_q <= 1'b0;
     end else begin
-      // Read four beats, then wait for axim to move to its next write
+      // Hand the beats read ahead to the head when axim moves on
       if (w_last_taken) begin
-        w_rd_beat_q <= '0;
-        w_rd_done_q <= 1'b0;
+        w_rd_beat_q <= w_ahead_beat_q + beat_t'(w_read_ahead);
+        w_rd_done_q <= w_ahead_done_q ||
+                       (w_read_ahead && (w_ahead_beat_q == beat_t'(BeatsPerRow - 1)));
+        w_ahead_beat_q <= '0;
+        w_ahead_done_q <= 1'b0;
+      end else if (w_read_ahead) begin
+        w_ahead_beat_q <= w_ahead_beat_q + 1'b1;
+        if (w_ahead_beat_q == beat_t'(BeatsPerRow - 1)) w_ahead_done_q <= 1'b1;
       end else if (w_read) begin
         w_rd_beat_q <= w_rd_beat_q + 1'b1;
         if (w_rd_beat_q == beat_t'(BeatsPerRow - 1)) w_rd_done_q <= 1'b1;
       end
       w_rd_valid_q <= w_read;
       if (w_read) begin
-        w_rd_trk_q <= write_next_i.trk_id;
+        w_rd_trk_q <= w_target.trk_id;
         w_rd_entry_q <= w_entry;
-        w_rd_stage_beat_q <= w_rd_beat_q;
+        w_rd_stage_beat_q <= w_beat;
       end
       if (w_push) w_tail_q <= !w_tail_q;
       if (w_pop) w_head_q <= !w_head_q;
@@ -452,7 +470,7 @@ module bzt_wbuf
       end else if (fwd_read && (32'(fwd_beat_q) == bank)) begin
         req  = 1'b1;
         addr = fwd_entry_q;
-      end else if (w_read && (32'(w_rd_beat_q) == bank)) begin
+      end else if (w_read && (32'(w_beat) == bank)) begin
         req  = 1'b1;
         addr = w_entry;
       end
@@ -745,6 +763,8 @@ module bzt_wbuf
       WBeatAfterAw,
       write_beat_o.valid |-> req_q[w_out.entry] && valid_q[w_out.entry] && (trk_q[w_out.entry] == write_beat_o.trk_id))
   `BZT_ASSERT(WFifoBound, 32'(w_count_q) <= WFifoDepth)
+  `BZT_ASSERT(WLastAfterReads, w_last_taken |-> w_rd_done_q)
+  `BZT_ASSERT(WAheadNamed, w_read_ahead |-> write_after_i.valid && write_next_i.valid)
   `BZT_ASSERT(ReleaseAfterW, free_fire && !free_suppress |-> sent_q[free_pick])
   `BZT_ASSERT(ForwardComplete, fwd_read |-> complete[fwd_entry_q] && valid_q[fwd_entry_q])
   `BZT_ASSERT_KNOWN(WriteReqValidKnown, write_req_o.valid)

@@ -37,6 +37,7 @@ module tb_wbuf #(
   write_req_t                       write_req;
   logic                             write_ready;
   write_next_t                      write_next;
+  write_next_t                      write_after;
   write_beat_t                      write_beat;
   logic                             write_beat_ready;
   write_done_t                      write_resp;
@@ -67,6 +68,7 @@ module tb_wbuf #(
       .write_req_o       (write_req),
       .write_ready_i     (write_ready),
       .write_next_i      (write_next),
+      .write_after_i     (write_after),
       .write_beat_o      (write_beat),
       .write_beat_ready_i(write_beat_ready),
       .write_resp_i      (write_resp),
@@ -185,6 +187,7 @@ module tb_wbuf #(
   // Memory side
   int            aw_order                 [           $];
   int            w_current = -1;
+  int            w_after = -1;
   int            w_beat_expect = 0;
   int            ready_percent = 70;
   int            beat_ready_percent = 70;
@@ -669,6 +672,7 @@ module tb_wbuf #(
     mshr_copy = '0;
     write_ready = 1'b0;
     write_next = '0;
+    write_after = '0;
     write_beat_ready = 1'b0;
     write_resp = '0;
     poison_clear = '0;
@@ -833,16 +837,26 @@ module tb_wbuf #(
   task automatic drive_memory();
     int pick;
     write_ready = chance(ready_percent);
-    if (w_current < 0 && aw_order.size() != 0 && chance(80)) begin
+    if (w_current < 0 && w_after >= 0) begin
+      w_current = w_after;
+      w_after = -1;
+      w_beat_expect = 0;
+    end else if (w_current < 0 && aw_order.size() != 0 && chance(80)) begin
       pick = $urandom_range(aw_order.size() - 1);
       w_current = aw_order[pick];
       aw_order.delete(pick);
       w_beat_expect = 0;
     end
+    if (w_current >= 0 && w_after < 0 && aw_order.size() != 0 && chance(80)) begin
+      pick = $urandom_range(aw_order.size() - 1);
+      w_after = aw_order[pick];
+      aw_order.delete(pick);
+    end
     if (w_current >= 0) begin
       write_next = '{valid: 1'b1, trk_id: trk_id_t'(w_current)};
       write_beat_ready = chance(beat_ready_percent);
     end
+    if (w_after >= 0) write_after = '{valid: 1'b1, trk_id: trk_id_t'(w_after)};
 
     for (int id = 0; id < NumTrackers; id++) begin
       if (trk[id].busy && trk[id].w_done && !trk[id].b_sent && trk[id].b_due <= cycle) begin
@@ -1004,6 +1018,7 @@ module tb_wbuf #(
     aw_order.delete();
     b_queue.delete();
     w_current = -1;
+    w_after = -1;
     w_beat_expect = 0;
     slot_cycle = -100;
     any_slot_cycle = -100;
