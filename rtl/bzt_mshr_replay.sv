@@ -445,7 +445,6 @@ module bzt_mshr_replay
   logic                  head_last;
   logic [AccLatency-1:0] acc_sent_q;
   logic [AccLatency-1:0] acc_last_q;
-  logic                  acc_open_q;
   logic                  acc_pool_ok;
   logic [ InflightW-1:0] acc_inflight;
 
@@ -456,7 +455,9 @@ module bzt_mshr_replay
   assign head_last = fifo_last_q[head];
 
   // Send an update beat only while the pool can take every result in
-  // gradacc, this one and two more beats. A beat once offered stays offered.
+  // gradacc, this one and the two beats that cannot wait (R and forwarded).
+  // The offer is checked again in every cycle, because R and forwarded beats
+  // may fill the pool while gradacc serves dataarr.
   always_comb begin
     acc_inflight = '0;
     for (int stage = 0; stage < AccLatency; stage++) begin
@@ -464,16 +465,7 @@ module bzt_mshr_replay
     end
   end
 
-  assign acc_pool_ok = acc_open_q ||
-                       ((InflightW + 1)'(pool_free_i) > (InflightW + 1)'(acc_inflight) + 2);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_open_q <= 1'b0;
-    end else begin
-      acc_open_q <= acc_o.valid && !acc_ready_i;
-    end
-  end
+  assign acc_pool_ok = (InflightW + 1)'(pool_free_i) > (InflightW + 1)'(acc_inflight) + 2;
 
   assign fifo_pop = (head_lookup && rsp_beat_ready_i) || (head_update && acc_ready_i);
 
@@ -700,7 +692,7 @@ module bzt_mshr_replay
   end
   `BZT_ASSERT(RspBeatStable, rsp_beat_o.valid && !rsp_beat_ready_i |=> $stable(rsp_beat_o))
   `BZT_ASSERT(PayStable, pay_rd_o.valid && !pay_rd_ready_i |=> $stable(pay_rd_o))
-  `BZT_ASSERT(AccStable, acc_o.valid && !acc_ready_i |=> $stable(acc_o))
+  `BZT_ASSERT(AccStable, acc_o.valid && !acc_ready_i |=> !acc_o.valid || $stable(acc_o))
   `BZT_ASSERT(PopHasWaiter, pop |-> pending_q[select_q])
 
 endmodule
