@@ -195,7 +195,9 @@ write's beats one cycle before they are offered, and axim used to name only
 the head of its W order, so a gap of one cycle followed every row and W
 stopped at 0.80. axim also names the write after the head on
 ``write_after_o``, and wbuf starts reading it as soon as it has read the
-head's last beat.
+head's last beat. The beats read early wait in wbuf's two-beat W queue.
+Only a write whose AW has been picked is named, and its entry's beats are in
+and checked by then, so an early read never meets a suppressed write.
 
 Row states and ordering
 -----------------------
@@ -342,8 +344,8 @@ and axim publishes the tracker whose beats it takes next on
 A read ID is the MSHR id and a write ID the tracker id, so axim needs no ID
 table. A read ID is held until its last R beat and a write ID until its B. R
 and B are always accepted, because every fill has a buffer and every write an
-entry. The fill buffer is banked so that an R beat never waits for a buffer
-access.
+entry. An R beat never waits for the fill buffer. It is written in its
+cycle, taken into the replay queue, or held in the write pool (section Mshr).
 
 Data protection and errors
 --------------------------
@@ -703,8 +705,10 @@ cycle a bank serves one access, in this order: a copy read by dataarr (which
 cannot wait), a write from the write pool, a write arriving this cycle (R
 beat, forwarded beat, gradacc result), a copy read into a write-back entry,
 and a replay read. A write whose bank is taken waits in the eight-entry write
-pool. The replay sends an update beat to gradacc only while the pool can take
-every result in flight.
+pool. Two pool entries are kept for the writes that cannot wait, one R beat
+and one forwarded beat in a cycle. The replay sends an update beat to gradacc
+only while the rest of the pool can take every result in gradacc and this
+one, so results applied on the way in are counted like replayed ones.
 
 The replay is a pipeline with an in-order beat queue of eight entries. Its
 issue stage takes one waiter at a time, in merge order for an MSHR and round
@@ -719,7 +723,10 @@ from one of three places:
    * - the R beat itself
      - the beat arrives for an MSHR whose allocating request is an update that
        has not been replayed, the fill has not failed and the queue has room.
-       The beat is not written raw, and the result is its first write
+       The beat is not written raw, and the result is its first write. Such a
+       beat takes no chain. Beats forwarded from a write-back entry are always
+       written raw, so a poisoned forward fails the fill before any result of
+       it is written
    * - an earlier result of the same MSHR and beat
      - an update of the same MSHR and beat is in the queue or in gradacc and
        is the newest such update (the beat's chain). The queue entry takes the
@@ -728,9 +735,13 @@ from one of three places:
      - otherwise, once no result of the same MSHR and beat is waiting to be
        written
 
-Each beat index has one chain register, naming the newest update of that beat
-whose result has not left gradacc. An update takes the chain only when the
-chain is free or already names its MSHR, so two MSHRs never share it. A result
+Each beat index has one chain register, naming the newest replayed update of
+that beat whose result has not left gradacc. An update takes the chain only
+when the chain is free, already names its MSHR, or is freed in the same
+cycle, so two MSHRs never share it. In the cycle in which the chain's result
+leaves gradacc no waiter of that MSHR and beat can issue, because the chain no
+longer offers the result and the scoreboard bit is still set, so the waiter
+reads the buffer after the result has landed. A result
 whose chain has since passed to a newer update of the same MSHR is not
 written, so at most one result of an MSHR and beat is ever waiting to be
 written and the scoreboard needs one bit for each. A lookup beat that follows
