@@ -55,6 +55,8 @@ module bzt_mshr_replay
   localparam int unsigned DoneDepth = 4;
   localparam int unsigned DoneIdxW = $clog2(DoneDepth);
   localparam int unsigned InflightW = $clog2(FifoDepth + AccLatency + 2);
+  localparam int unsigned StayPops = 8;
+  localparam int unsigned StayW = $clog2(StayPops);
 
   // ---------------------------------------------------------------------------
   // Waiter lists
@@ -66,6 +68,7 @@ module bzt_mshr_replay
   rid_t [NumMshrs-1:0] tail_q, tail_d;
   logic [NumMshrs-1:0] pending_q, pending_d;
   logic [NumMshrs-1:0] lead_q, lead_d;
+  logic [NumMshrs-1:0] lead_update_q, lead_update_d;
   logic [NumMshrs-1:0][NumBanks-1:0] applied_q, applied_d;
 
   logic               append_update;
@@ -80,6 +83,7 @@ module bzt_mshr_replay
   logic                select_valid_q;
   logic [     IdW-1:0] select_q;
   logic [     IdW-1:0] select_start_q;
+  logic [   StayW-1:0] stay_q;
   logic [NumMshrs-1:0] eligible;
   logic [NumMshrs-1:0][NumBanks-1:0] scoreboard_q, scoreboard_d;
   logic                pick_valid;
@@ -91,6 +95,15 @@ module bzt_mshr_replay
   rid_t                pop_rid;
   logic                done_room;
   logic                take;
+  logic [     IdW-1:0] take_entry;
+  logic [NumBanks-1:0] take_below;
+  logic                take_update;
+  logic                take_last;
+  logic                take_break;
+  logic                unlink;
+  logic                unlink_last;
+  logic                select_queued;
+  logic [NumMshrs-1:0] queued;
 
   // Waiter handed to the issue stage
   logic                next_valid_q;
@@ -103,12 +116,16 @@ module bzt_mshr_replay
   assign pop_failed = failed_i[select_q];
   assign pop_rid    = head_q[select_q];
   assign pop_last   = pop_rid == tail_q[select_q];
-  // An allocating update applied to every R beat on the way in completes
-  // when it is popped, because fill_done has seen all its results land
-  assign pop_skip   = lead_q[select_q] && (applied_q[select_q] == '1);
+  // An allocating update that took every R beat on the way in needs no
+  // replay and completes when it is popped, because fill_done has seen all
+  // its results land
+  assign pop_skip   = lead_q[select_q] && lead_update_q[select_q] && (applied_q[select_q] == '1);
   // Pop only into an empty hand-off register, which keeps the issue
-  // handshake off the select path
-  assign pop        = select_valid_q && ((pop_failed || pop_skip) ? done_room : !next_valid_q);
+  // handshake off the select path. A failed entry waits until none of its
+  // beats is left in the queue, so egress sees its completion last.
+  assign pop        = select_valid_q &&
+                      ((pop_failed || pop_skip) ? (done_room && !(pop_failed && select_queued)) :
+                                                  !next_valid_q);
 
   // A failed entry answers its waiters only once the beats its allocating
   // update took from R have left, so no payload read outlives its row
@@ -135,6 +152,7 @@ module bzt_mshr_replay
     tail_d    = tail_q;
     pending_d = pending_q;
     lead_d    = lead_q;
+    lead_update_d = lead_update_q;
     applied_d = applied_q;
 
     if (pop) begin
@@ -143,7 +161,16 @@ module bzt_mshr_replay
       if (pop_last) pending_d[select_q] = 1'b0;
     end
 
-    if (take) applied_d[IdW'(fill_beat_i.mshr_id)][fill_beat_i.beat] = 1'b1;
+    if (take) applied_d[take_entry][fill_beat_i.beat] = 1'b1;
+    if (take_break) applied_d[take_entry] = '0;
+
+    // Unlink an allocating lookup as its last beat is taken, because it
+    // then completes from the queue and its response row may be reused
+    if (unlink) begin
+      head_d[take_entry] = next_q[RowIdxW'(head_q[take_entry])];
+      lead_d[take_entry] = 1'b0;
+      if (unlink_last) pending_d[take_entry] = 1'b0;
+    end
 
     if (append_i) begin
       tail_d[append_entry] = append_rid_i;
@@ -152,7 +179,8 @@ module bzt_mshr_replay
       end
       pending_d[append_entry] = 1'b1;
       if (append_new_i) begin
-        lead_d[append_entry]    = append_update;
+        lead_d[append_entry]        = 1'b1;
+        lead_update_d[append_entry] = append_update;
         applied_d[append_entry] = '0;
       end
     end
@@ -164,31 +192,40 @@ module bzt_mshr_replay
       tail_q         <= '0;
       pending_q      <= '0;
       lead_q         <= '0;
+      lead_update_q  <= '0;
       applied_q      <= '0;
       next_q         <= '0;
       update_q       <= '0;
       select_valid_q <= 1'b0;
       select_q       <= '0;
       select_start_q <= '0;
+      stay_q         <= '0;
     end else begin
       head_q    <= head_d;
       tail_q    <= tail_d;
       pending_q <= pending_d;
       lead_q    <= lead_d;
+      lead_update_q <= lead_update_d;
       applied_q <= applied_d;
 
       // Link a merge behind the current tail
       if (append_i) begin
         update_q[append_row] <= append_update;
         if (!append_new_i && pending_q[append_entry] &&
-            !(pop && pop_last && (select_q == append_entry))) begin
+            !(pop && pop_last && (select_q == append_entry)) &&
+            !(unlink && unlink_last && (take_entry == append_entry))) begin
           next_q[RowIdxW'(tail_q[append_entry])] <= append_rid_i;
         end
       end
 
-      if (!select_valid_q || pop) begin
+      // Stay on an entry for up to StayPops waiters, so that its waiters
+      // follow each other through the chain, then move round robin
+      if (pop && !pop_last && (stay_q != StayW'(StayPops - 1))) begin
+        stay_q <= stay_q + 1'b1;
+      end else if (!select_valid_q || pop) begin
         select_valid_q <= pick_valid;
         select_q       <= pick;
+        stay_q         <= '0;
         if (pick_valid) select_start_q <= pick + 1'b1;
       end
     end
@@ -237,6 +274,8 @@ module bzt_mshr_replay
   logic     [FifoDepth-1:0] fifo_grad_ok_q;
   logic     [FifoDepth-1:0] fifo_need_pay_q;
   logic     [FifoDepth-1:0] fifo_last_q;
+  logic     [FifoDepth-1:0] fifo_hold_q;
+  logic     [FifoDepth-1:0] fifo_drop_q;
   logic     [FifoDepth-1:0] fifo_forward_q;
   rid_t     [FifoDepth-1:0] fifo_source_q;
   data_t                    fifo_row_q      [FifoDepth];
@@ -262,11 +301,28 @@ module bzt_mshr_replay
   // Hold reads while the queue is full
   assign room = fifo_count_q < (FifoIdxW + 1)'(FifoDepth);
 
-  // Take an R beat of an allocating update into the queue, so that the
-  // update is applied before the beat is first written
-  assign take = Training && fill_beat_i.valid && !fill_beat_i.error && room &&
-                lead_q[IdW'(fill_beat_i.mshr_id)] && !failed_i[IdW'(fill_beat_i.mshr_id)];
-  assign fill_take_o = take;
+  // Take an R beat of the allocating request into the queue. An update is
+  // applied before the beat is first written, so the raw write is dropped. A
+  // lookup takes its beats in order only, because egress needs beat order,
+  // and the raw write still goes to the buffer for later waiters.
+  always_comb begin
+    for (int beat = 0; beat < NumBanks; beat++) take_below[beat] = beat < int'(fill_beat_i.beat);
+  end
+
+  assign take_entry  = IdW'(fill_beat_i.mshr_id);
+  assign take_update = Training && lead_update_q[take_entry];
+  assign take = fill_beat_i.valid && !fill_beat_i.error && room && lead_q[take_entry] &&
+                !failed_i[take_entry] && (take_update || (applied_q[take_entry] == take_below));
+  assign take_last = !take_update && (fill_beat_i.beat == beat_t'(NumBanks - 1));
+  assign fill_take_o = take && take_update;
+
+  // A lookup's taken beats wait in the queue until its last beat is taken.
+  // A beat of it that is not taken (queue full, or an R error) drops them,
+  // and the lookup replays the whole row or fails.
+  assign take_break = fill_beat_i.valid && !take && lead_q[take_entry] &&
+                      !lead_update_q[take_entry] && (applied_q[take_entry] != '0);
+  assign unlink = take && take_last;
+  assign unlink_last = head_q[take_entry] == tail_q[take_entry];
 
   // Results leaving gradacc this cycle free their chain
   assign result_in = Training && acc_i.valid && (acc_i.src == ACC_SRC_MSHR);
@@ -316,8 +372,8 @@ module bzt_mshr_replay
     push_entry  = take ? fill_beat_i.mshr_id : mshr_id_t'(current_entry_q);
     push_rid    = take ? head_q[IdW'(fill_beat_i.mshr_id)] : current_rid_q;
     push_beat   = take ? fill_beat_i.beat : current_beat;
-    push_update = take || current_update_q;
-    push_last   = !take && current_last;
+    push_update = take ? take_update : current_update_q;
+    push_last   = take ? take_last : current_last;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -443,13 +499,15 @@ module bzt_mshr_replay
   logic                  head_lookup;
   logic                  head_update;
   logic                  head_last;
+  logic                  head_drop;
   logic [AccLatency-1:0] acc_sent_q;
   logic [AccLatency-1:0] acc_last_q;
   logic                  acc_pool_ok;
   logic [ InflightW-1:0] acc_inflight;
 
   assign head = fifo_read_q;
-  assign head_lookup = (fifo_count_q != '0) && !fifo_update_q[head] && fifo_row_ok_q[head];
+  assign head_lookup = (fifo_count_q != '0) && !fifo_update_q[head] && fifo_row_ok_q[head] &&
+                       !fifo_hold_q[head] && !fifo_drop_q[head];
   assign head_update = acc_pool_ok && Training && (fifo_count_q != '0) && fifo_update_q[head] &&
                        fifo_row_ok_q[head] && fifo_grad_ok_q[head];
   assign head_last = fifo_last_q[head];
@@ -467,7 +525,22 @@ module bzt_mshr_replay
 
   assign acc_pool_ok = (InflightW + 1)'(pool_free_i) > (InflightW + 1)'(acc_inflight) + 2;
 
-  assign fifo_pop = (head_lookup && rsp_beat_ready_i) || (head_update && acc_ready_i);
+  assign head_drop = (fifo_count_q != '0) && fifo_drop_q[head];
+  assign fifo_pop = (head_lookup && rsp_beat_ready_i) || (head_update && acc_ready_i) || head_drop;
+
+  // Mark the entries with beats in the queue. An entry stays busy until its
+  // beats have left, so its row is not copied into a way, and hit by a later
+  // lookup, before an earlier waiter's last beat has reached egress.
+  always_comb begin
+    queued = '0;
+    for (int age = 0; age < FifoDepth; age++) begin
+      logic [FifoIdxW-1:0] slot;
+      slot = fifo_read_q + FifoIdxW'(age);
+      if ((FifoIdxW + 1)'(age) < fifo_count_q) queued[IdW'(fifo_entry_q[slot])] = 1'b1;
+    end
+  end
+
+  assign select_queued = queued[select_q];
 
   // Catch the result named by a queued beat as it leaves gradacc
   always_comb begin
@@ -488,6 +561,8 @@ module bzt_mshr_replay
       fifo_grad_ok_q     <= '0;
       fifo_need_pay_q    <= '0;
       fifo_last_q        <= '0;
+      fifo_hold_q        <= '0;
+      fifo_drop_q        <= '0;
       fifo_forward_q     <= '0;
       fifo_source_q      <= '0;
       fifo_read_q        <= '0;
@@ -502,6 +577,13 @@ module bzt_mshr_replay
     end else begin
       for (int slot = 0; slot < FifoDepth; slot++) begin
         if (fifo_catch[slot]) fifo_row_ok_q[slot] <= 1'b1;
+        if (fifo_hold_q[slot] && (IdW'(fifo_entry_q[slot]) == take_entry)) begin
+          if (take && take_last) fifo_hold_q[slot] <= 1'b0;
+          if (take_break) begin
+            fifo_hold_q[slot] <= 1'b0;
+            fifo_drop_q[slot] <= 1'b1;
+          end
+        end
       end
 
       if (push) begin
@@ -510,6 +592,8 @@ module bzt_mshr_replay
         fifo_rid_q[fifo_write_q]      <= push_rid;
         fifo_beat_q[fifo_write_q]     <= push_beat;
         fifo_last_q[fifo_write_q]     <= push_last;
+        fifo_hold_q[fifo_write_q]     <= take && !take_update && !take_last;
+        fifo_drop_q[fifo_write_q]     <= 1'b0;
         fifo_row_ok_q[fifo_write_q]   <= take;
         fifo_grad_ok_q[fifo_write_q]  <= !push_update;
         fifo_need_pay_q[fifo_write_q] <= push_pay && !(pay_free && !backlog_valid);
@@ -620,7 +704,7 @@ module bzt_mshr_replay
         status: ST_OKAY
     };
     done_push[2] = '{
-        valid: pop && (pop_failed || pop_skip),
+        valid: pop && (pop_failed || (pop_skip && lead_update_q[select_q])),
         rid: pop_rid,
         status: pop_failed ? ST_POISON : ST_OKAY
     };
@@ -659,7 +743,7 @@ module bzt_mshr_replay
 
   always_comb begin
     for (int entry = 0; entry < NumMshrs; entry++) begin
-      busy_o[entry] = pending_q[entry] || (scoreboard_q[entry] != '0) ||
+      busy_o[entry] = pending_q[entry] || (scoreboard_q[entry] != '0) || queued[entry] ||
                       (next_valid_q && (next_entry_q == IdW'(entry))) ||
                       (current_valid_q && (current_entry_q == IdW'(entry)));
     end
@@ -675,11 +759,13 @@ module bzt_mshr_replay
 
   `BZT_ASSERT(FifoNoOverflow, push |-> (fifo_count_q < (FifoIdxW + 1)'(FifoDepth)))
   `BZT_ASSERT(TakeAloneInCycle, take |-> !issue)
+  `BZT_ASSERT(UnlinkNotSelected, unlink |-> !(select_valid_q && (select_q == take_entry)))
   `BZT_ASSERT(WaiterHasBeats, next_take |-> next_left_q != '0)
   `BZT_ASSERT(TakeBeforeReplay, take |-> pending_q[IdW'(fill_beat_i.mshr_id)] &&
                                          !applied_q[IdW'(fill_beat_i.mshr_id)][fill_beat_i.beat])
   `BZT_ASSERT(ForwardFromOwnChain, issue_forward |-> scoreboard_q[current_entry_q][current_beat])
-  `BZT_ASSERT(SkipOnlyUpdate, pop && pop_skip && !pop_failed |-> update_q[RowIdxW'(pop_rid)])
+  `BZT_ASSERT(LeadOpKept, lead_q[select_q] && select_valid_q |->
+                          (lead_update_q[select_q] == update_q[RowIdxW'(pop_rid)]))
   `BZT_ASSERT(
       DoneNoOverflow,
       (DoneIdxW + 2)'(done_count_q) + (DoneIdxW + 2)'(done_pushes) <= (DoneIdxW + 2)'(DoneDepth) + (DoneIdxW + 2)'(done_count_q != '0))
