@@ -22,4 +22,6 @@ dv/tb/tb_model_cases.sv
 dv/tb/tb_review_victim.sv
 dv/tb/tb_perf_isolation.sv
 dv/tb/tb_perf_update_miss.sv
+dv/tb/tb_perf_mixed_miss.sv
+dv/tb/tb_perf_merge_miss.sv
 dv/tb/tb_perf_update_shares.sv
