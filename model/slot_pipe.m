@@ -220,6 +220,31 @@ begin
   undefine mshr[m].expect;
 end;
 
+-- Serve the head waiter from the fill buffer and pop it
+procedure serve_head(m: mshr_t);
+begin
+  if mshr[m].op[0] = LOOKUP then
+    respond_lookup(mshr[m].data, mshr[m].expect[0]);
+  else
+    mshr[m].data.value := next(mshr[m].data.value);
+  endif;
+  release_row();
+
+  for i: 0..NWAIT-2 do
+    if i + 1 < mshr[m].count then
+      mshr[m].op[i] := mshr[m].op[i + 1];
+      if mshr[m].op[i + 1] = LOOKUP then
+        mshr[m].expect[i] := mshr[m].expect[i + 1];
+      else
+        undefine mshr[m].expect[i];
+      endif;
+    endif;
+  endfor;
+  mshr[m].count := mshr[m].count - 1;
+  undefine mshr[m].op[mshr[m].count];
+  undefine mshr[m].expect[mshr[m].count];
+end;
+
 -- Retirement, applied before the slot's lookup
 
 function retire_ready(m: mshr_t): boolean;
@@ -538,16 +563,26 @@ ruleset m: mshr_t do
     fail(m);
   end;
 
+  -- The allocating request may be served from the R beats on their way into
+  -- the buffer, before any later waiter can read it, or left for the replay
+  -- when the replay queue has no room.
+  ruleset on_the_way: boolean do
   rule "R arrives"
     mshr[m].state = M_WAIT_R & !write_pending(mshr[m].key)
     & (!FIX_POISON_AT_AR | !poisoned[mshr[m].key])
+    & (!on_the_way | mshr[m].count > 0)
   ==>
   begin
     mshr[m].state := M_FILLED;
     mshr[m].data.value := mem[mshr[m].key];
     mshr[m].data.bad := false;
     mshr[m].data.taint := false;
+    if on_the_way then
+      serve_head(m);
+      try_free(m);
+    endif;
   end;
+  endruleset;
 
   rule "fill copies from the write-back entry"
     mshr[m].state = M_WAIT_COPY & wb.state = E_FULL
@@ -567,27 +602,7 @@ ruleset m: mshr_t do
     mshr[m].state = M_FILLED & mshr[m].count > 0
   ==>
   begin
-    if mshr[m].op[0] = LOOKUP then
-      respond_lookup(mshr[m].data, mshr[m].expect[0]);
-    else
-      mshr[m].data.value := next(mshr[m].data.value);
-    endif;
-    release_row();
-
-    -- pop the head waiter
-    for i: 0..NWAIT-2 do
-      if i + 1 < mshr[m].count then
-        mshr[m].op[i] := mshr[m].op[i + 1];
-        if mshr[m].op[i + 1] = LOOKUP then
-          mshr[m].expect[i] := mshr[m].expect[i + 1];
-        else
-          undefine mshr[m].expect[i];
-        endif;
-      endif;
-    endfor;
-    mshr[m].count := mshr[m].count - 1;
-    undefine mshr[m].op[mshr[m].count];
-    undefine mshr[m].expect[mshr[m].count];
+    serve_head(m);
     try_free(m);
   end;
 
