@@ -163,9 +163,13 @@ loads below. A merged waiter adds its own accesses on top.
      - Update miss
      - Load at one miss every 4.44 cycles
    * - fill-buffer accesses per bank
-     - 3 (R write, replay read, copy read)
+     - 2 (R write, copy read)
      - 2 (result write, copy read)
-     - 0.68 lookups, 0.45 updates
+     - 0.45
+   * - replay issue cycles
+     - 0
+     - 0
+     - none, the allocating request takes its R beats on the way in
    * - gradacc beats
      - 0
      - 4
@@ -182,7 +186,9 @@ loads below. A merged waiter adds its own accesses on top.
 Before this change an update miss also wrote its R beats into the buffer and
 read them back for gradacc, which took four accesses per bank per miss. The
 banks then ran at 0.90 with no slack for the copy reads of dataarr, which
-cannot wait, and the measured read bandwidth stopped at 0.75. Three other
+cannot wait, and the measured read bandwidth stopped at 0.75. A lookup miss
+read its beats back for egress, which took a replay issue cycle per beat and
+left the issue stage busy in a mixed stream. Three other
 cures were weighed. Two-port register files (the kit's 1R1W macros) would
 need a new wrapper and model and add macro area to every bank. More banks
 need more macros for the same 128 KiB. Copying the row to its destination as
@@ -244,10 +250,11 @@ When the fill completes (all four R beats, or the copy from a write-back
 entry), mshr replays its waiters in merge order from the fill buffer. A lookup
 copies the buffer into its response row. An update reads its payload from its
 response row and runs the buffer through gradacc, and the result replaces the
-buffer. mshr then offers the retirement. When the request that allocated the
-MSHR is an update, it is applied to each R beat on its way into the buffer, so
-the buffer first holds the row with that update, and the replay skips it.
-Each beat is applied before any later waiter can read it, which keeps merge
+buffer. mshr then offers the retirement. The request that allocated the MSHR
+is served from the R beats on their way into the buffer. An update is applied
+to each beat before its first write, so the buffer first holds the row with
+that update. A lookup copies the beats to its response row as they arrive.
+Both are done before any later waiter can read the buffer, which keeps merge
 order. The section Mshr gives the replay pipeline.
 
 The retirement closes the MSHR to merging in the slot where it takes effect.
@@ -458,8 +465,8 @@ beat banks.
    * - fill buffers
      - mshr
      - 4 beat banks x 64 x 512 bits
-     - up to 12 for a lookup miss and 8 for an update miss, plus 8 for each
-       merged update that reads the buffer (section Miss stream budget)
+     - 8 for a miss, plus 4 for each merged waiter that reads the buffer and
+       4 for each merged update's result (section Miss stream budget)
    * - write-back data
      - wbuf
      - 16 x 4 x 512 bits
@@ -711,8 +718,8 @@ only while the rest of the pool can take every result in gradacc and this
 one, so results applied on the way in are counted like replayed ones.
 
 The replay is a pipeline with an in-order beat queue of eight entries. Its
-issue stage takes one waiter at a time, in merge order for an MSHR and round
-robin over MSHRs, and puts one beat a cycle into the queue. A beat's row comes
+issue stage takes one waiter at a time, in merge order for an MSHR, and puts
+one beat a cycle into the queue. A beat's row comes
 from one of three places:
 
 .. list-table::
@@ -721,12 +728,13 @@ from one of three places:
    * - Source
      - When
    * - the R beat itself
-     - the beat arrives for an MSHR whose allocating request is an update that
-       has not been replayed, the fill has not failed and the queue has room.
-       The beat is not written raw, and the result is its first write. Such a
-       beat takes no chain. Beats forwarded from a write-back entry are always
-       written raw, so a poisoned forward fails the fill before any result of
-       it is written
+     - the beat arrives for an MSHR whose allocating request has not been
+       replayed, the fill has not failed and the queue has room. For an update
+       the beat is not written raw, and the result is its first write. For a
+       lookup the beat is also written raw, and the lookup takes beats in beat
+       order only. Such a beat takes no chain. Beats forwarded from a
+       write-back entry are always written raw, so a poisoned forward fails the
+       fill before any result of it is written
    * - an earlier result of the same MSHR and beat
      - an update of the same MSHR and beat is in the queue or in gradacc and
        is the newest such update (the beat's chain). The queue entry takes the
@@ -746,21 +754,36 @@ whose chain has since passed to a newer update of the same MSHR is not
 written, so at most one result of an MSHR and beat is ever waiting to be
 written and the scoreboard needs one bit for each. A lookup beat that follows
 an update of the same beat takes the result in the same way. An MSHR stays
-busy, and is neither retired nor copied out, while any of its beats has a
-result in flight.
+busy, and its row is not copied out, while any of its beats is in the queue
+or has a result in flight.
 
-An R beat that cannot enter the queue is written raw, and the allocating
-update then replays that beat from the buffer like any later waiter. The
-waiter's beats that were applied on the way in are skipped. A waiter whose
-beats were all applied completes when it is taken from the waiter list,
-after every result has landed. An R error fails the fill as before. Results
-already in flight for it still land, and the MSHR is freed only after them.
+An R beat of an allocating update that cannot enter the queue is written raw,
+and the update then replays that beat from the buffer like any later waiter,
+skipping the beats applied on the way in. An update whose beats were all
+applied completes when it is taken from the waiter list, after every result
+has landed.
 
-With the chain, waiters of one MSHR follow each other at the issue rate of
-one beat a cycle, one waiter every four cycles, whether the waiter before is
-a lookup or an update. Gradacc taking dataarr beats first, a lookup beat
-refused by egress or a payload read refused by egress stop the queue head,
-and the issue stage stops when the queue is full.
+A lookup's beats taken on the way in are held in the queue until its last
+beat is taken, because egress takes a lookup's completion only with all four
+beats. The lookup is then unlinked from the waiter list in that cycle and
+completes with its last beat from the queue, since its response row may be
+reused as soon as the response has left. If one of its beats cannot be taken
+(the queue is full, or the beat carries an R error), the held beats are
+dropped at the queue head and the lookup replays the whole row, or fails with
+the fill.
+
+An R error fails the fill as before. Results already in flight for it still
+land, dropped lookup beats leave the queue, and only then are the waiters
+answered with POISON and the MSHR freed.
+
+The issue stage stays on one MSHR for up to eight waiters before it moves
+round robin to the next. With the chain, waiters of one MSHR then follow each
+other at the issue rate of one beat a cycle, one waiter every four cycles,
+whether the waiter before is a lookup or an update. The limit of eight keeps
+one MSHR with a long merge list from holding the replay for more than 32
+cycles at a time. Gradacc taking dataarr beats first, a lookup beat refused
+by egress or a payload read refused by egress stop the queue head, and the
+issue stage stops when the queue is full.
 
 Dataarr
 ~~~~~~~

@@ -181,3 +181,75 @@ run.
      - none
      - None needed.
      - ``top_uncorrectable_each_beat`` with random ``rsp_tready_i``
+
+Update misses on the way into the fill buffer
+---------------------------------------------
+
+The update-miss path was changed so that the request that allocates an MSHR
+is served from its R beats on their way into the fill buffer, waiters of one
+MSHR are chained through gradacc results, and wbuf reads the write after the
+head of the W order early (Microarchitecture page, sections Miss stream
+budget and Mshr). The plan was reviewed before the RTL by working cases
+through it. Rows U1 to U5 come from that review, and rows U6 to U10 were found
+while the RTL was written, by the assertions and tests named. Every test named
+here was run on the final RTL and passed.
+
+.. list-table:: Update-miss path findings
+   :header-rows: 1
+   :widths: 4 30 10 32 24
+
+   * - #
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - U1
+     - The pool holds six results and two more update beats are in gradacc. An R beat and a forwarded beat of other MSHRs arrive for a bank that dataarr's copy read takes, and both need the pool, which has no room. The Memory port section still said that an R beat never waits for a buffer access.
+     - data corruption or RREADY low
+     - Two pool entries are kept for the R beat and the forwarded beat of a cycle, and gradacc is offered an update beat only while the rest of the pool can take every result in gradacc and this one, results applied on the way in included. The offer is checked again in every cycle, because arriving beats can fill the pool while gradacc serves dataarr. The Memory port section now says where an R beat goes.
+     - the pool-overflow assertion of the fill buffer in every test, ``tb_review_fillbuf`` (RREADY never low), ``perf_update_miss``, ``perf_merge_miss``
+   * - U2
+     - At one row every 4.44 cycles, MSHR B's beat 0 arrives while A's beat 0 result is still in gradacc. If a beat taken on the way in needed the beat's chain, B's beat would be written raw and replayed, which is the four-access path the change removes.
+     - target missed
+     - A beat taken on the way in takes no chain. It sets its MSHR's scoreboard bit, and a later waiter reads the buffer after the result lands. No later waiter can issue before then, because an MSHR is replayed only once its fill is complete.
+     - ``perf_update_miss`` (0.93), ``perf_mixed_miss`` (0.99)
+   * - U3
+     - U1 and U2 are updates of one MSHR and beat. U2 takes the chain in the cycle in which U1's result leaves gradacc. If the queue entry matched only from the next cycle, U1's result would be neither written nor caught.
+     - data corruption
+     - In the cycle in which the chain's result leaves gradacc the chain no longer offers it and the scoreboard bit is still set, so no waiter of that MSHR and beat can issue. The result is written, and the waiter reads the buffer after it lands. A chain-scoreboard assertion checks that a chain always names a beat with a result in flight.
+     - ``mshr`` unit test (random merges of lookups and updates, three seeds), ``perf_merge_miss`` and the memory image after its flush. The cycle is not swept by a directed test.
+   * - U4
+     - A fill from a write-back entry whose allocating request is an update, with a poisoned forwarded beat.
+     - minor, wording
+     - Forwarded beats are always written raw and replayed, so a poisoned forward fails the fill before any result of it is written. The row-source table says so.
+     - ``mshr`` unit test (poisoned forwards), ``top_model_cases``
+   * - U5
+     - Where the beats of the write after the head wait while W is stalled, and whether they can belong to a write that is later suppressed.
+     - minor, wording
+     - They wait in wbuf's two-beat W queue. Only a write whose AW has been picked is named, and its beats are in and checked by then.
+     - ``wbuf`` unit test (the W order model names the write after the head), ``perf_update_miss`` (W 0.93)
+   * - U6
+     - An allocating update takes beats 0 and 1 from R, and beat 2 carries SLVERR. The update was answered with POISON while its beats were still in the queue, so its response row could be reused before the queued beats read their payload from it.
+     - data corruption
+     - A failed MSHR answers its waiters only once no result of it is in flight and none of its beats is left in the queue.
+     - ``mshr`` unit test (R errors after taken beats), ``top_fill_error``
+   * - U7
+     - An allocating lookup takes beats 0 and 1 from R, and beat 2 carries SLVERR. Egress received two beats and then a completion with POISON, and took a lookup completion with part of a row.
+     - interface fault
+     - A lookup's taken beats are held in the queue until its last beat is taken. A beat that is not taken drops them, and the lookup replays the row or fails with no beat sent.
+     - egress assertion that a lookup completes with none or all four beats, ``top_fill_error``
+   * - U8
+     - An allocating lookup takes all four beats and completes from the queue before it is popped from the waiter list. Its response row is reused by a later update, which overwrites the list link stored at that row, so the MSHR's list is corrupted.
+     - data corruption, hang
+     - The lookup is unlinked from the waiter list in the cycle its last beat is taken, before it can complete.
+     - an assertion that a waiting allocating request keeps its opcode, which fired in ``top_rows``, ``top_maint``, ``top_reset`` and ``top_trace`` before the fix and passes after it
+   * - U9
+     - The replay moved to another MSHR after every waiter, so in a merge-heavy stream the waiters of one MSHR never followed each other and the chain was not used.
+     - target missed (replay rate)
+     - The issue stage stays on one MSHR for up to eight waiters, then moves round robin. Eight bounds the time one MSHR can hold the replay to 32 cycles.
+     - ``perf_merge_miss``
+   * - U10
+     - An allocating lookup's last beat waits in the replay queue for egress. The MSHR was no longer busy, so its row was copied into the way, and a later lookup of the row hit and was answered first.
+     - wrong order
+     - An MSHR stays busy while any of its beats is in the replay queue. The earlier design had the same window for replayed lookup beats, only shorter.
+     - ``infer_lookup`` seed 2, which failed on the per-row order check before the fix
