@@ -190,6 +190,24 @@ Tests
      - ``MEASURE update_miss_read_bandwidth`` (target 0.90) and
        ``update_miss_write_bandwidth``, one read and one write per miss, the
        ``MISSES`` and ``WB_BYTES`` counters, image after flush
+   * - ``tb_perf_mixed_miss``
+     - Every way filled with a dirty row, then 6,000 misses of distinct rows
+       over every tenant, lookups and updates taking turns, memory latency
+       fixed at 150 cycles. Each row is first looked up once with an empty
+       way mask, as in ``tb_perf_update_miss``
+     - ``MEASURE mixed_miss_read_bandwidth`` (target 0.90) and
+       ``mixed_miss_write_bandwidth``, one read per miss, at least one write
+       per update, the ``MISSES`` and ``WB_BYTES`` counters, image after flush
+   * - ``tb_perf_merge_miss``
+     - One tenant sends eight requests to each of 384 rows, updates and
+       lookups taking turns (the first an update on even rows and a lookup on
+       odd rows), memory latency fixed at 150 cycles, so that every request
+       after the first merges into the row's MSHR. The other tenants have no
+       reserved response rows
+     - ``MEASURE merge_cycles_per_waiter`` (mean cycles between the first and
+       last response of a row, over seven), ``merge_last_r_to_last_response_cycles``
+       and ``merge_response_rate`` (responses per cycle, at most 0.25 by the
+       slot), one read per row, image after flush
    * - ``tb_perf_update_shares``
      - Every way filled with dirty rows, then four tenants at weights 4:2:1:1
        sending update misses continuously, memory latency 150 cycles, read
@@ -272,7 +290,7 @@ Review and model findings
        is not tested.
    * - 6, write-back entries and update-miss bandwidth
        (``perf_update_miss_bandwidth``)
-     - ``tb_perf_update_miss``, which fails (see Results)
+     - ``tb_perf_update_miss``, ``tb_perf_mixed_miss``
    * - 7, payload rows and update-miss shares (``perf_update_miss_shares``)
      - ``tb_perf_update_miss``, ``tb_perf_update_shares``
    * - 9, fill buffer accesses with merged update misses
@@ -292,10 +310,9 @@ Results
 
 Every top-level test and self-test in ``dv/tests.txt`` passed on its listed seeds.
 The measured figures below come from ``make test`` (tests ``perf_hit``,
-``perf_miss``, ``perf_shares``, ``perf_update_shares`` and ``perf_isolation``,
-full size, seed 1). The update-miss bandwidth comes from ``tb_perf_update_miss``,
-which is not listed in ``dv/tests.txt`` because it fails, run with the command
-under Running the tests at full size and seed 1.
+``perf_miss``, ``perf_shares``, ``perf_update_shares``, ``perf_isolation``,
+``perf_update_miss``, ``perf_mixed_miss`` and ``perf_merge_miss``, full size,
+seed 1).
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -317,48 +334,35 @@ under Running the tests at full size and seed 1.
      - 0.500, 0.250, 0.125, 0.125
    * - AXI read bandwidth, update misses with dirty victims, 150-cycle memory
      - at least 0.90
-     - 0.75 (not met), write bandwidth 0.75
+     - 0.926, write bandwidth 0.928
+   * - AXI read bandwidth, misses half lookups and half updates with dirty
+       victims, 150-cycle memory
+     - at least 0.90
+     - 0.994 (0.992 on seed 2), write bandwidth 0.988
+   * - eight waiters per miss, half updates: cycles between responses of one
+       row, last R beat to last response, responses per cycle
+     - none set. The replay issues one beat a cycle (Microarchitecture, Mshr)
+     - 6.86 cycles, 67.4 cycles, 0.246
    * - read shares at weights 4:2:1:1, update misses with dirty victims
      - within 5 percent of 0.5, 0.25, 0.125, 0.125
      - 0.500, 0.250, 0.125, 0.125
    * - Zipf tenant hit rate change when a scan on disjoint ways starts
      - at most 0.01
-     - +0.0010 (0.5670 alone, 0.5681 with the scan)
+     - +0.0016 (0.5666 alone, 0.5683 with the scan)
 
 Two windows of the Zipf tenant alone gave 0.5679 and 0.5670, so the
 measurement repeats to about 0.001. A copy of ``tb_perf_isolation`` with both
 way masks set to all ways, run by hand, measured a change of -0.0345, so the
 test sees a scan that can take the Zipf tenant's ways.
 
-One target is not met, and its test is kept out of ``dv/tests.txt``:
-
-.. list-table:: Targets not met
-   :header-rows: 1
-
-   * - Test
-     - Case
-     - Expected
-     - Seen
-   * - ``tb_perf_update_miss`` (full size, seeds 1 and 2)
-     - 4,096 dirty rows fill every way. 6,000 update misses of distinct rows
-       over eight tenants follow, against a memory with a fixed 150-cycle read
-       and write latency and ready always high. Every miss reads its row and
-       writes one dirty row (4,096 evict a victim, 1,904 tie with theirs and
-       are written back themselves)
-     - read beats over the cycles from the first AR to the last R of at least
-       0.90
-     - 0.6248 (seed 1) and 0.6269 (seed 2). About 24 reads are in flight
-       on average, every request queue is full, and ``STALLS`` counts about
-       two thirds of the tenants' cycles. Responses, ``MISSES``,
-       ``WB_BYTES`` and the image after the flush are correct. Copies of the
-       test run by hand gave 0.99 with lookups in place of the updates, 0.60
-       with no dirty rows in the cache, and 0.6248 again with a write
-       latency of 20 cycles. In them an update miss answered 209 cycles after
-       its last R beat under this load, against 16 cycles for a lookup miss
-       under the same load and for an update miss sent alone. After the
-       MSHR replay engine was changed to read an update's beats in any order
-       of free fill-buffer banks, the figure is 0.7503 (seed 1), with about
-       29 reads in flight
+Every measured target is met, and no test is listed in
+``dv/known_failures.txt``. The update-miss bandwidth was 0.75 before each
+miss's allocating request was served from its R beats on the way into the
+fill buffer and wbuf read W beats without a gap (Microarchitecture, section
+Miss stream budget). The new tests were also run by hand against that earlier
+design, which gave 0.865 in ``tb_perf_mixed_miss`` (under its 0.90 target) and
+24.1 cycles per waiter, 202 cycles from the last R beat to the last response
+and 0.233 responses per cycle in ``tb_perf_merge_miss``.
 
 Three tests failed on the design when they were first run, and each found a
 fault that has since been fixed in the RTL:
