@@ -437,6 +437,41 @@ Where requests meet
    * - A register write and a hardware event on one register in one cycle
      - as stated under Register map
 
+Isolation between tenants
+-------------------------
+
+Tenants share the issue slot, the AXI port, the fill replay and the response
+port, and nothing else that a request waits for. Take a tenant U whose host
+grants response credits and keeps ``rsp_tready_i`` high, and which stays
+below its MSHR, response-row and write-back minimums. The other tenants can
+then delay each request of U, compared with U alone, by at most the sum of:
+
+* 4 cycles for each issue slot that one round of the weighted round robin
+  gives the other tenants (the sum of their weights), doubled while a
+  maintenance walk runs,
+* one AR pick for each other tenant's weight plus one, at one pick a cycle
+  while ``m_axi_arready_i`` is high,
+* 4 cycles for each fill of another tenant that is replayed ahead of U's
+  fill, which is at most the MSHRs the other tenants hold,
+* 4 cycles for each other tenant at the response port, and 3 for a response
+  already under way.
+
+A miss latency in this bound is counted from the cycle in which the request
+is presented to its first response beat, less the time the memory takes from
+its AR handshake to its last R beat, which the block does not control. A
+tenant whose queue head is not eligible takes no issue slot, AR pick or port
+cycle, so once its issued requests have drained it delays no other tenant.
+
+A tenant that holds no response credit keeps its completed responses in its
+response rows. Once it holds its response cap, or every row not owed to
+another tenant's minimum, it stops issuing, and ``m_axi_rready_o`` stays high
+because every fill already has its row.
+
+A write of ``TENANT_WEIGHT`` takes effect at the next round of issue and the
+next refill of each memory-port picker. Reads already in flight were picked
+under the old weights, so the read bytes returned follow the new weights from
+one memory latency after the write.
+
 Hit latency
 -----------
 
