@@ -1,0 +1,82 @@
+// Common parts of the tenant isolation tests, included in each test module
+
+`ifdef BZT_LAYOUT
+  localparam int Tenants = LayoutTenants;
+`else
+  localparam int Tenants = MaxTenants;
+`endif
+
+  tb_top tb ();
+
+  bzt_tenant_monitor #(
+    .NumTenants(Tenants)
+  ) monitor (
+    .clk_i       (tb.clk),
+    .rst_ni      (tb.rst_n),
+    .req_valid_i (tb.req_valid),
+    .req_tenant_i(tb.req_tenant),
+    .req_table_i (tb.req_table),
+    .req_row_i   (tb.req_row),
+    .req_tag_i   (tb.req_tag),
+    .req_opcode_i(tb.req_opcode),
+    .req_credit_i(tb.req_credit),
+    .rsp_tvalid_i(tb.rsp_tvalid),
+    .rsp_tready_i(tb.rsp_tready),
+    .rsp_tid_i   (tb.rsp_tid),
+    .rsp_tlast_i (tb.rsp_tlast),
+    .rsp_tuser_i (tb.rsp_tuser),
+    .arvalid_i   (tb.arvalid),
+    .arready_i   (tb.arready),
+    .arid_i      (tb.arid),
+    .araddr_i    (tb.araddr),
+    .rvalid_i    (tb.rvalid),
+    .rready_i    (tb.rready),
+    .rid_i       (tb.rid),
+    .rlast_i     (tb.rlast),
+    .awvalid_i   (tb.awvalid),
+    .awready_i   (tb.awready),
+    .awaddr_i    (tb.awaddr)
+  );
+
+  typedef logic [31:0] counters_t[7];
+
+  // Read every counter of a tenant
+  task automatic read_counters(input int tenant, output counters_t values);
+    for (int counter = 0; counter < 7; counter++) tb.u_apb.read_counter(tenant, counter_e'(counter), values[counter]);
+  endtask
+
+  // Compare the change of each counter with its expected change, -1 for any
+  task automatic check_counters(input string what, input int tenant, input counters_t earlier,
+                                input counters_t later, input int expected[7]);
+    string names[7] = '{"HITS", "MISSES", "ADMITS", "REJECTS", "WB_BYTES", "STALLS", "DECERRS"};
+    for (int counter = 0; counter < 7; counter++) begin
+      int change;
+      change = int'(later[counter] - earlier[counter]);
+      if (expected[counter] >= 0 && change != expected[counter]) begin
+        fail($sformatf("%s: %s, tenant %0d %s changed by %0d, expected %0d", tb.test_name, what, tenant,
+                       names[counter], change, expected[counter]));
+      end
+    end
+  endtask
+
+  function automatic bit tenant_busy(input int tenant);
+    return host_busy[tenant] || host_queue[tenant].size() > 0 || ref_model.outstanding(tenant) > 0;
+  endfunction
+
+  // Wait until every request of one tenant was sent and answered
+  task automatic wait_tenant(input int tenant, input longint unsigned timeout, input string what);
+    longint unsigned start_cycle;
+    start_cycle = cycle;
+    while (tenant_busy(tenant) && cycle - start_cycle < timeout) @(posedge tb.clk);
+    if (tenant_busy(tenant)) begin
+      fail($sformatf("%s: %s, tenant %0d not drained in %0d cycles, %0d outstanding", tb.test_name, what,
+                     tenant, timeout, ref_model.outstanding(tenant)));
+    end
+  endtask
+
+  function automatic key_t key_of(input int table_id, input row_t row);
+    key_t key;
+    key.table_id = table_t'(table_id);
+    key.row = row;
+    return key;
+  endfunction

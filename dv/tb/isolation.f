@@ -1,0 +1,5 @@
+-f dv/tb/train.f
+dv/model/bzt_sketch_ref_pkg.sv
+dv/tb/bzt_tenant_monitor.sv
++incdir+dv/tb
+dv/tb/tb_iso_admission.sv
