@@ -80,3 +80,32 @@
     key.row = row;
     return key;
   endfunction
+
+  // Largest delay that other tenants may add to a quiet tenant's request, from the Interface
+  // specification (section Isolation between tenants)
+  function automatic longint unsigned interference_bound(input int other_weights, input int other_tenants,
+                                                         input int other_mshrs, input bit walking);
+    return longint'(4 * other_weights * (walking ? 2 : 1) + other_weights + other_tenants + 4 * other_mshrs +
+                    4 * other_tenants + 3);
+  endfunction
+
+  // Check each miss of a tenant against its largest miss alone plus the bound
+  task automatic check_latency(input string what, input int tenant, input longint unsigned alone_largest,
+                               input longint unsigned bound);
+    longint unsigned largest;
+    real mean;
+    int count;
+    monitor.miss_figures(tenant, largest, mean, count);
+    $display("%s: %s, tenant %0d, %0d misses, latency less memory time mean %0.1f largest %0d, limit %0d",
+             tb.test_name, what, tenant, count, mean, largest, alone_largest + bound);
+    if (count == 0) fail($sformatf("%s: %s, tenant %0d had no miss to measure", tb.test_name, what, tenant));
+    if (largest > alone_largest + bound) begin
+      fail($sformatf("%s: %s, tenant %0d miss took %0d cycles less memory time, limit %0d alone plus %0d",
+                     tb.test_name, what, tenant, largest, alone_largest, bound));
+    end
+  endtask
+
+  task automatic set_quota(input int tenant, input logic [ApbAddrW-1:0] register, input int minimum,
+                           input int cap);
+    tb.u_apb.write(tb.u_apb.tenant_reg(tenant, register), (32'(cap) << 8) | 32'(minimum));
+  endtask

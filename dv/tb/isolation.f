@@ -3,3 +3,4 @@ dv/model/bzt_sketch_ref_pkg.sv
 dv/tb/bzt_tenant_monitor.sv
 +incdir+dv/tb
 dv/tb/tb_iso_admission.sv
+dv/tb/tb_iso_quota.sv
