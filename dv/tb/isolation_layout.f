@@ -4,3 +4,4 @@ dv/tb/bzt_tenant_monitor.sv
 +incdir+dv/tb
 dv/tb/tb_iso_admission.sv
 dv/tb/tb_iso_quota.sv
+dv/tb/tb_iso_stall.sv
