@@ -5,3 +5,4 @@ dv/tb/bzt_tenant_monitor.sv
 dv/tb/tb_iso_admission.sv
 dv/tb/tb_iso_quota.sv
 dv/tb/tb_iso_stall.sv
+dv/tb/tb_iso_wbfull.sv
