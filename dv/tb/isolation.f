@@ -6,3 +6,4 @@ dv/tb/tb_iso_admission.sv
 dv/tb/tb_iso_quota.sv
 dv/tb/tb_iso_stall.sv
 dv/tb/tb_iso_wbfull.sv
+dv/tb/tb_iso_counters.sv
