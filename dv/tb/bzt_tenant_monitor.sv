@@ -73,15 +73,22 @@ module bzt_tenant_monitor
   bit               in_response;
   longint unsigned  first_cycle;
 
-  // Tenant that owns the table an address falls in, or -1
+  // Tenant that owns the table an address falls in, or -1. Large tables may overlap in address,
+  // so the table with the nearest base below the address is taken.
   function automatic int tenant_of_addr(input logic [AddrW-1:0] addr);
+    int owner;
+    logic [AddrW-1:0] nearest;
+    owner = -1;
+    nearest = '0;
     for (int table_id = 0; table_id < NumTables; table_id++) begin
       if (ref_model.desc[table_id].enable && addr >= ref_model.desc[table_id].base &&
-          addr < ref_model.desc[table_id].base + (ref_model.desc[table_id].rows << 8)) begin
-        return int'(ref_model.desc[table_id].owner);
+          addr < ref_model.desc[table_id].base + (ref_model.desc[table_id].rows << 8) &&
+          (owner < 0 || ref_model.desc[table_id].base >= nearest)) begin
+        owner = int'(ref_model.desc[table_id].owner);
+        nearest = ref_model.desc[table_id].base;
       end
     end
-    return -1;
+    return owner;
   endfunction
 
   function automatic void clear_samples();

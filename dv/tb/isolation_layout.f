@@ -7,3 +7,4 @@ dv/tb/tb_iso_quota.sv
 dv/tb/tb_iso_stall.sv
 dv/tb/tb_iso_wbfull.sv
 dv/tb/tb_iso_counters.sv
+dv/tb/tb_iso_reprogram.sv
