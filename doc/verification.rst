@@ -59,6 +59,20 @@ with the harness tasks. The inference top is chosen by the define
      - uncached stand-in
      - A behavioural training top that serves each request straight from
        memory. The harness self-tests run against it.
+   * - ``dv/tb/bzt_tenant_monitor.sv``
+     - tenant monitor
+     - Watches the request, response and memory ports and keeps, per tenant,
+       the reads outstanding on AR, the read bytes, the response rows held
+       (requests issued and not yet answered) and, for each response, the
+       latency from the request to its first beat. A response is a miss when
+       an AR of its row follows the request, and its latency less the memory
+       time (AR handshake to last R beat) is what the block adds.
+   * - ``dv/model/bzt_sketch_ref_pkg.sv``
+     - sketch predictor
+     - The four sketch rows of the Interface specification (section Admission
+       and replacement), with each tenant's region, the H3 matrices of
+       ``bzt_pkg``, conservative update on lookups, estimates read by updates
+       and victims, and halving at the end of each aging window.
 
 The harness also checks that every ready, valid and credit output is low
 while ``rst_ni`` is low, and stops a test with an error when its cycle
@@ -210,6 +224,89 @@ Tests
      - Inference top: miss, merge and hit on every tenant, decode errors, and
        4,000 random lookups with a failing row and backpressure
      - scoreboard only
+   * - ``tb_iso_admission``
+     - Directed requests of single tenants through a one-way mask, each sent
+       alone: a row looked up more often than the victim, a one-touch row,
+       four updates of a row and then a lookup of it, and a lookup that ties
+       with the victim. A tenant with an aging window of 10 lookups. A tenant
+       whose one-word region sits beside that of a tenant making 120 lookups.
+       Then 16 hot rows in two ways of eight sets, looked up six times over
+       alone and six times with a fresh one-touch row of the same sets after
+       each hot lookup
+     - each step's change of ``HITS``, ``MISSES``, ``ADMITS`` and ``REJECTS``
+       equals the sketch predictor's, and each decision equals the one
+       worked out by hand for the sequence. Every hot lookup hits in both
+       phases and ``REJECTS`` counts every scan row.
+       ``MEASURE scan_hot_hit_rate_alone`` and ``scan_hot_hit_rate_with_scan``
+   * - ``tb_iso_quota``
+     - A flooding tenant (MSHR minimum 4, cap 24) looks up fresh rows against
+       a 400-cycle memory while a quiet tenant (minimum 8) misses every 300
+       cycles. Then the flood's cap is raised to the pool, then the flood
+       grants no response credit (response cap 16), then AW is held off with
+       the flood's write-back cap at 4 and the quiet tenant's minimum at 2
+     - the flood's reads outstanding never exceed its cap and reach it, or
+       reach exactly the MSHRs not owed to other minimums. Its response rows
+       reach their cap and no more. Each quiet miss stays within the
+       isolation bound of the Interface specification over its largest miss
+       alone. With AW held off the flood makes at most its MSHR cap plus its
+       write-back cap plus two reads (two entries can drain their W beats
+       ahead of AW), and the quiet tenant's two changed rows retire into its
+       reserved entries, so its lookups of them count as misses and do not
+       merge. ``RREADY`` never low, image after flush
+   * - ``tb_iso_stall``
+     - Two tenants stream 2,000 lookup hits and then 32 misses, alone and
+       while a third tenant is stalled, first without response credits (48
+       lookups queued, response cap 16) and then on an update whose payload
+       is held back. A flush of the stalled tenant and one of a running
+       tenant are written in each stall
+     - the hit stream takes at most the cycles it took alone plus the
+       isolation bound, and each latency as well. The stalled tenant holds
+       exactly its response cap. The running tenant's flush completes while
+       the stalled tenant's waits, and completes once the stall ends.
+       ``RREADY`` never low, every response checked after the stall
+   * - ``tb_iso_wbfull``
+     - With every write-back minimum at 0 and AW held off, 24 update misses
+       whose changed rows need entries fill the buffer. A lookup whose victim
+       is a dirty row is then sent twice, AW is released, and the row is
+       looked up twice more
+     - both lookups with the buffer full miss, are admitted and answered
+       within the isolation bound, so the row was not placed and the fill did
+       not wait. After the drain the row is placed on its next miss and then
+       hits. ``WB_BYTES`` adds 256 per written row, charged to the tenant
+       whose miss caused it
+   * - ``tb_iso_counters``
+     - An update whose payload arrives 500 cycles after it, two tenants'
+       back-to-back hit streams, and 3,000 random hits, misses and decode
+       errors while ``HITS``, ``MISSES`` and ``DECERRS`` are each cleared
+       once and ``HITS`` is read 30 times
+     - ``STALLS`` rises by the cycles from the request to the last payload
+       beat, within one cycle less and four more (the block sees a payload
+       one to three cycles after its last beat). It does not rise for heads
+       that only wait for a slot or lose the round robin. Reads under traffic
+       never decrease. A cleared counter ends between the events accepted
+       after the clear and the events not answered before it
+   * - ``tb_iso_reprogram``
+     - Four tenants missing continuously at a 150-cycle memory. Weights are
+       written as 4:2:1:1 and then 1:1:4:2, each followed by 300 cycles to
+       settle (two memory latencies) and 100,000 cycles of measurement. Then
+       every way of eight sets holds a dirty row of one tenant, whose mask
+       shrinks to ways 7:0 under lookups and updates, a second tenant takes
+       ways 15:8, and the first tenant's new rows are looked up nine times
+       each so that they beat the second tenant's estimates
+     - ``MEASURE reprogram_<first|second>_share_tenant<t>``, each within 5
+       percent of its share. Every row of the second tenant resident before
+       the first tenant's misses still hits after them, and the image after
+       the flush keeps every update
+
+The ``tb_iso_*`` tests are built from ``dv/tb/isolation.f`` and
+``dv/tb/isolation_layout.f``, which add the tenant monitor, the sketch
+predictor and the tests to the training lists, and each runs at full and at
+layout size. Their latency limits come from the Interface specification
+(section Isolation between tenants): 4 cycles per issue slot of the other
+tenants' weights, one AR pick per other tenant's weight plus one, 4 cycles
+per MSHR the other tenants may hold, and 4 cycles per other tenant at the
+port plus 3, added to the largest latency of the same tenant measured alone
+in the same test.
 
 The hosts follow the credit rules of the Interface specification: a response
 credit granted in the cycle in which a response starts counts for it, and
@@ -360,6 +457,63 @@ One target is not met, and its test is kept out of ``dv/tests.txt``:
        of free fill-buffer banks, the figure is 0.7503 (seed 1), with about
        29 reads in flight
 
+The tenant isolation figures below come from ``make test`` (tests
+``iso_quota``, ``iso_stall``, ``iso_wbfull``, ``iso_admission``,
+``iso_counters`` and ``iso_reprogram``, seed 1). Where the layout size
+differs, its figure follows in parentheses. Latencies are in cycles from the
+request to the first response beat, less the memory time of a miss.
+
+.. list-table:: Tenant isolation figures
+   :header-rows: 1
+
+   * - Figure
+     - Limit
+     - Measured
+   * - flooding tenant's reads outstanding, cap 24 (6)
+     - at most the cap, and reached
+     - 24 (6)
+   * - flooding tenant's reads outstanding, cap of the pool
+     - exactly the MSHRs not owed to other minimums, 32 (10)
+     - 32 (10)
+   * - flooding tenant's response rows without credits, cap 16 (4)
+     - at most the cap, and reached
+     - 16 (4)
+   * - flooding tenant's reads with AW held off
+     - MSHR cap plus write-back cap plus 2, 30 (12)
+     - 29 (11)
+   * - quiet tenant's largest miss latency alone, then against the flood at
+       its cap, at the pool and without credits
+     - alone plus 109, 141 and 109 (37, 53 and 37)
+     - 24, then 27, 27 and 27 (24, then 27, 26 and 27)
+   * - two tenants' 2,000-hit stream alone, with a tenant without credits,
+       with a tenant holding its payload
+     - alone plus 13
+     - 8,010, 8,010 and 8,010 cycles
+   * - miss latency whose dirty victim meets a full write-back buffer
+     - alone plus 264 (72)
+     - 24, as alone
+   * - hot rows' hit rate alone and with a one-touch scan in their ways
+     - every hot lookup hits
+     - 1.0000 and 1.0000
+   * - ``STALLS`` over a payload 504 cycles after its update
+     - 503 to 508
+     - 504
+   * - read shares after writing weights 4:2:1:1, then 1:1:4:2
+     - within 5 percent of each share
+     - 0.500, 0.250, 0.125, 0.125, then 0.125, 0.125, 0.500, 0.250
+       (0.4998, 0.2500, 0.1251, 0.1251, then 0.1251, 0.1251, 0.4999, 0.2499)
+   * - second tenant's rows resident in the removed ways, before and after
+       the first tenant's misses
+     - none lost
+     - 64 and 64
+
+The admission decisions of ``tb_iso_admission`` matched the predictor and
+the hand-worked sequences on every step. A copy of ``tb_iso_reprogram`` with
+the first tenant's mask left at all ways, run by hand, lost 32 of the second
+tenant's 64 rows, so the test sees an allocation outside a mask. Every
+``tb_iso_*`` test also passed, run by hand at full size on seed 3, from a
+random two-state start of ``bzt_train_top``.
+
 Three tests failed on the design when they were first run, and each found a
 fault that has since been fixed in the RTL:
 
@@ -389,9 +543,24 @@ Limits
 The ports offer no way to inject an uncorrectable word into the data array, so
 findings 4 (first half), 11 (second half), 13, 14 and 18, and the
 ``top_uncorrectable_each_beat`` case, are not tested at the top level. The
-following are not tested yet: finding 15, the poison store share and
-``POISON_FULL``, and the counters other than ``DECERRS``, ``MISSES``,
-``ADMITS`` and ``WB_BYTES``. ``HITS`` is read by ``tb_perf_isolation`` but
-not checked against a count. Aging runs in ``tb_perf_isolation``, but no test
-checks the halving itself. The set of a row is the set hash given in the Interface specification
-(section Admission and replacement).
+following are not tested yet: finding 15, and the poison store share and
+``POISON_FULL``. The set of a row is the set hash given in the Interface
+specification (section Admission and replacement).
+
+The isolation tests leave these out:
+
+* No counter is taken to its wrap. A counter can only be cleared, so a wrap
+  needs 2\ :sup:`32` events, far beyond a simulation.
+* The write-back entries a tenant holds cannot be seen at the ports. They are
+  bounded from the reads the tenant makes while AW is held off, and the two
+  entries that may drain their W beats ahead of AW leave that bound loose by
+  two.
+* ``ADMITS`` and ``REJECTS`` are predicted only for a tenant whose mask holds
+  one way, so that the victim needs no RRIP prediction, and only for misses
+  read from HBM, not from the write-back buffer.
+* Aging is checked with the window written before the tenant's first lookup,
+  over one window, and not with a sweep still running at the next window.
+* ``STALLS`` is checked exactly only for a held payload and for heads that are
+  always eligible, not for response-row or MSHR caps.
+* The latency limits hold the memory time out, so the memory's own ordering
+  of R beats is not judged.
