@@ -76,32 +76,25 @@ module tb_poison_window;
     $display("tb_poison_window: walk ended by cycle %0d", cycle);
   endtask
 
-  initial begin
+  // Clear the table, or every table, and fail a write-back of the table sent
+  // after the walk, with its B after the clear's done or before it
+  task automatic window_case(input bit all, input int walk_latency, input int late_latency,
+                            input row_t base);
     row_t old_row, dirty_row, late_row, other_row;
+    int place;
     longint unsigned done_cycle;
 
-    tb.start("tb_poison_window", 2_000_000);
-    tb.hosts_default();
-    tb.default_tables();
-    tb.u_mem.read_latency_min = 40;
-    tb.u_mem.read_latency_max = 40;
-    tb.u_mem.write_latency_min = 400;
-    tb.u_mem.write_latency_max = 400;
-    tb.u_mem.aw_ready_percent = 100;
-    tb.u_mem.w_ready_percent = 100;
-    tb.u_mem.ar_ready_percent = 100;
-
-    // Place one row a set, so a second row of the set evicts the first
-    tb.u_apb.set_way_mask(Tenant, 16'h0001);
-    old_row = tb.row_in_set(Table, 5, 100);
-    dirty_row = tb.row_in_set(Table, tb.NumSets - 1, 1000);
-    late_row = tb.row_in_set(Table, 3, 2000);
+    place = all ? MaintPlaceAll : Tenant;
+    old_row = tb.row_in_set(Table, 5, base);
+    dirty_row = tb.row_in_set(Table, tb.NumSets - 1, base + 1000);
+    late_row = tb.row_in_set(Table, 3, base + 2000);
     other_row = tb.row_in_set(Table, 3, late_row + 1);
-    $display("tb_poison_window: rows %0d (poisoned before), %0d (last set), %0d and %0d (set 3)",
-             old_row, dirty_row, late_row, other_row);
+    $display("tb_poison_window: %s clear, late write latency %0d, rows %0d (poisoned before), %0d (last set), %0d and %0d (set 3)",
+             all ? "all" : "table", late_latency, old_row, dirty_row, late_row, other_row);
+    tb.u_mem.write_latency_min = walk_latency;
+    tb.u_mem.write_latency_max = walk_latency;
 
     // Poison one key before the clear
-    $display("tb_poison_window: poison a key by a failed flush");
     tb.update(Tenant, Table, old_row, random_payload(1'b0));
     tb.wait_idle(20000, "dirty row");
     tb.u_apb.write(RegErrClear, 32'h1);
@@ -117,16 +110,17 @@ module tb_poison_window;
     tb.wait_idle(20000, "row in the last set");
 
     // Start the clear, and write back another row of the table after its walk
-    $display("tb_poison_window: clear, then a failed write-back issued after the walk");
-    tb.u_apb.write(RegPoisonClear, {23'h0, 1'b0, 2'b00, 6'(Table)});
-    wait_walk_end(Tenant);
+    tb.u_apb.write(RegPoisonClear, {23'h0, all, 2'b00, 6'(Table)});
+    wait_walk_end(place);
     tb.u_mem.inject_write_error_once(row_addr(late_row), AXI_SLVERR);
     watch(late_row);
     tb.update(Tenant, Table, late_row, random_payload(1'b0));
     tb.wait_idle(20000, "update after the walk");
+    tb.u_mem.write_latency_min = late_latency;
+    tb.u_mem.write_latency_max = late_latency;
     tb.lookup(Tenant, Table, other_row);
     tb.wait_idle(20000, "evicting lookup");
-    tb.u_apb.wait_done(Tenant, 100000, "poison clear");
+    tb.u_apb.wait_done(place, 100000, "poison clear");
     done_cycle = cycle;
     repeat (1000) @(posedge tb.clk);
     if (!watch_id_valid || watch_b_cycle == 0) begin
@@ -150,15 +144,33 @@ module tb_poison_window;
     expect_log(ERR_WRITE, late_row);
 
     // A second clear lifts it, and the row reads memory's copy without the lost update
-    $display("tb_poison_window: second clear");
-    tb.u_apb.poison_clear(Table, 1'b0, 200000);
+    tb.u_apb.poison_clear(Table, all, 200000);
     ref_model.poison_key(key_of(Table, late_row), 1'b0);
     ref_model.forget_row(row_addr(late_row));
     tb.lookup(Tenant, Table, late_row);
     tb.update(Tenant, Table, late_row, random_payload(1'b0));
     tb.lookup(Tenant, Table, late_row);
     tb.wait_idle(20000, "after the second clear");
+  endtask
 
+  initial begin
+    tb.start("tb_poison_window", 2_000_000);
+    tb.hosts_default();
+    tb.default_tables();
+    tb.u_mem.read_latency_min = 40;
+    tb.u_mem.read_latency_max = 40;
+    tb.u_mem.aw_ready_percent = 100;
+    tb.u_mem.w_ready_percent = 100;
+    tb.u_mem.ar_ready_percent = 100;
+
+    // Place one row a set, so a second row of the set evicts the first
+    tb.u_apb.set_way_mask(Tenant, 16'h0001);
+
+    window_case(1'b0, 400, 400, 100);
+    window_case(1'b1, 1200, 80, 400);
+
+    tb.u_mem.write_latency_min = 80;
+    tb.u_mem.write_latency_max = 400;
     tb.flush_and_check(MAINT_FLUSH, "after flush");
     tb.finish();
   end
