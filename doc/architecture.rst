@@ -269,12 +269,17 @@ error on any write of the key is passed on to the completions of every newer
 write of that key, so the waiting MSHR sees it, cancels its AR and completes
 as a fill error. An MSHR that copies from
 a write-back entry holding an uncorrectable word completes as a fill error,
-and the entry's own write is suppressed. A software clear runs as an
-invalidate of the table, or of all, and csr passes it to the poison store
-only when that command is done. The walk therefore drops every clean copy of
-a poisoned key while the key still decides as poisoned, so no request can
-bring a copy back in. The store applies the clear once the writes of the
-table pending when it arrives have their B.
+and the entry's own write is suppressed.
+
+A software clear runs as an invalidate of the table, or of all, and csr
+passes it to the poison store twice. At the register write it marks the keys
+and table poison then held in the clear's scope, with one mark bit per
+maintenance place. When the command is done it lifts what is still marked.
+The walk therefore drops every clean copy of a poisoned key while the key
+still decides as poisoned, so no request can bring a copy back in. A
+poisoning after the mark, also of a key or table already marked, clears that
+key's or table's marks, so a write that fails during or after the walk is
+never lifted by a clear written before it failed.
 
 Memory port
 -----------
@@ -825,6 +830,13 @@ the AXI write ID.
    * - ``trk_busy_o``
      - to maint: per-tracker bit
      - the tracker entry holds a write
+   * - ``poison_mark_i``, ``poison_clear_i``
+     - from csr: ``poison_clear_t``
+     - a poison clear written, and the same clear done
+
+The poison store keeps a mark bit per entry and place, a mark per table for
+the all place, and one marked table per tenant place. A lift removes the
+entries and table poison marked by its place in the cycle it arrives.
 
 Axim
 ~~~~
@@ -927,6 +939,9 @@ Csr
    * - ``maint_busy_i``, ``maint_walk_i``, ``maint_done_i``
      - from maint: per place, bit, per place
      - place busy, walk running, place done
+   * - ``poison_mark_o``
+     - to wbuf: ``poison_clear_t``
+     - a poison clear, in the cycle after its access cycle
    * - ``poison_clear_o``
      - to wbuf: ``poison_clear_t``
      - a poison clear whose invalidate is done
@@ -948,9 +963,10 @@ first.
 
 A write to ``POISON_CLEAR`` is checked like a command and sent as an
 invalidate, table scope in the owner's place or scope all. csr marks the
-place as holding a clear and keeps the table. When ``maint_done_i`` shows
-that place, the clear is sent on ``poison_clear_o`` in the next cycle, with
-the table or with ``all``. A done of a place that holds no clear sends
+place as holding a clear, keeps the table and sends the clear on
+``poison_mark_o``. When ``maint_done_i`` shows that place, the clear is sent
+on ``poison_clear_o`` in the next cycle, with the place and the table or with
+``all``. A done of a place that holds no clear sends
 nothing. Clears of several places that finish in one cycle are sent one a
 cycle, lowest place first (the all place last), and a place whose clear is
 still waiting counts as busy, so its table cannot be overwritten.

@@ -181,3 +181,9 @@ run.
      - none
      - None needed.
      - ``top_uncorrectable_each_beat`` with random ``rsp_tready_i``
+   * - C10
+     - A poison clear lifts the keys and table poison of its table once the writes of the table pending at its done have their B.
+     - A dirty row of table T is written back after the walk of a clear of T has ended, and its B is SLVERR, either before the clear's done or after it while the lift waits for it. The key is poisoned and then lifted with the others, and a lookup returns HBM's older row as OKAY.
+     - data corruption
+     - Mark the poison held at the register write and lift only what is still marked at the done. A poisoning after the mark clears the marks of its key or table. The lift no longer waits for pending writes, because every write pending at the mark has its B before the done. As built, csr sends the clear to the poison store at its write and at its done.
+     - ``top_poison_window`` (a table clear with B after the done, a clear of all with B before it), the mark and lift cases of ``tb_wbuf``

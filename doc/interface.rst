@@ -419,6 +419,9 @@ Where requests meet
        POISON
    * - A request to a poisoned key
      - POISON until software clears the key
+   * - A write of a table that fails while a poison clear of the table runs
+     - the key stays poisoned after the clear, unless the B came before the
+       setup cycle of the write to ``POISON_CLEAR`` (section Errors)
    * - A request while a maintenance command of its scope runs
      - if accepted before the command was written, it takes effect before the
        walk. If accepted after, it may land on either side
@@ -599,11 +602,20 @@ row whose write failed), which a later eviction would otherwise lose.
 
 The clear is complete when the place's bit in ``MAINT_DONE`` is set, which
 also sets ``IRQ_STATUS[1]``. The block then lifts the poisoned keys and the
-table poison of that table, or of every table, within eight cycles, and the
-lift takes effect once no write of those tables that was pending at the lift
-has its B outstanding. Until then every request to a poisoned key or table
-returns POISON, so no copy of it can be read back during the walk. A
-``MAINT_CMD`` that completes in the same place lifts nothing.
+table poison of that table, or of every table, within eight cycles. Until
+then every request to a poisoned key or table returns POISON, so no copy of it
+can be read back during the walk. A ``MAINT_CMD`` that completes in the same
+place lifts nothing.
+
+A clear lifts only the poisonings recorded before it was written. A key or
+table poisoned by a B that came before the setup cycle of the write to
+``POISON_CLEAR`` is lifted. A B with an error in the setup cycle or later
+keeps its key poisoned until a later clear, and keeps the key's table
+poisoned where the table is poisoned or the share is full, also when the key
+or table was poisoned before. This covers the writes of the clear's own walk
+and the writes of the table sent after the walk, because HBM did not take
+their data. A write suppressed for an uncorrectable word counts from the
+cycle in which it is suppressed.
 
 Error log
 ~~~~~~~~~
@@ -615,6 +627,11 @@ sets ``IRQ_STATUS[0]``. An event that finds the log already holding an error
 sets ``overflow``. When several events occur in one cycle, the one of highest
 priority in the table below is logged and the others set ``overflow``.
 ``ERR_CLEAR`` zeroes ``ERR_STATUS``, ``ERR_ROW`` and ``ERR_COUNT``.
+
+The log and the poison store are independent. ``POISON_CLEAR`` leaves the
+log as it is, and ``ERR_CLEAR`` lifts no poison. A ``WRITE`` or
+``WRITE_SUPPRESSED`` event can therefore be logged for a key that a clear
+written just before it leaves poisoned (section Errors).
 
 .. list-table::
    :header-rows: 1

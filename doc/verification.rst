@@ -158,6 +158,15 @@ Tests
        lookups and updates, and an error on B during a table flush followed
        by ``POISON_CLEAR``
      - ``ERR_STATUS`` and ``ERR_ROW`` for the fill error and the write error
+   * - ``tb_poison_window``
+     - A key of one table poisoned by a failed flush, then ``POISON_CLEAR``
+       of the table, and after its walk a dirty row of the table evicted by a
+       one-way mask with SLVERR on its B. Once with a table clear and the B
+       after the done, once with a clear of all and the B before the done,
+       each followed by a second clear
+     - the earlier key reads HBM's copy after the first clear, the late key
+       answers POISON until the second clear, ``ERR_STATUS`` and ``ERR_ROW``,
+       image after flush
    * - ``tb_reset``
      - Reset asserted between clock edges in mid-traffic, three times, with a
        request presented through reset so that it is taken in the first cycle
@@ -286,6 +295,9 @@ Review and model findings
      - ``tb_model_cases``
    * - Protocol models, ``top_lookup_at_retirement``
      - ``tb_model_cases``
+   * - C10, a write failing between a poison clear's walk and its lift
+       (``top_poison_window``)
+     - ``tb_poison_window``
 
 Results
 -------
@@ -360,7 +372,7 @@ One target is not met, and its test is kept out of ``dv/tests.txt``:
        of free fill-buffer banks, the figure is 0.7503 (seed 1), with about
        29 reads in flight
 
-Three tests failed on the design when they were first run, and each found a
+Four tests failed on the design when they were first run, and each found a
 fault that has since been fixed in the RTL:
 
 .. list-table:: Faults found by the top-level tests
@@ -382,6 +394,11 @@ fault that has since been fixed in the RTL:
      - A write ID was reused before its B during random update traffic. A
        changed row's retirement was offered with a write-back entry that the
        slot before had taken.
+   * - ``tb_poison_window`` (full size, seeds 1 and 2)
+     - A write of the table sent after the walk of a poison clear, whose B
+       carried SLVERR before the clear took effect, was lifted with the
+       clear, and lookups of its row returned HBM's older copy as OKAY. The
+       poison store now marks what a clear lifts when the clear is written.
 
 Limits
 ------

@@ -105,6 +105,7 @@ module bzt_core
   logic            [  MaintPlaces-1:0]                 maint_busy;
   logic                                                maint_walk;
   logic            [  MaintPlaces-1:0]                 maint_done;
+  poison_clear_t                                       poison_mark;
   poison_clear_t                                       poison_clear;
   logic            [  NumCounters-1:0][NumTenants-1:0] ctr_inc;
   err_evt_t        [NumErrSources-1:0]                 err;
@@ -231,6 +232,7 @@ module bzt_core
       .maint_busy_i   (maint_busy),
       .maint_walk_i   (maint_walk),
       .maint_done_i   (maint_done),
+      .poison_mark_o  (poison_mark),
       .poison_clear_o (poison_clear),
       .ctr_inc_i      (ctr_inc),
       .err_i          (err),
@@ -540,6 +542,7 @@ module bzt_core
         .write_resp_i      (write_resp),
         .write_done_o      (write_done),
         .trk_busy_o        (trk_busy),
+        .poison_mark_i     (poison_mark),
         .poison_clear_i    (poison_clear),
         .poison_probe_i    ('0),
         .poison_hit_o      (),
@@ -557,7 +560,7 @@ module bzt_core
     assign write_done = '0;
     assign trk_busy = '0;
     assign err[5:4] = '0;
-    assign unused_write_side = ^{poison_clear, wb_alloc, wb_supersede, wb_beat, wb_copy,
+    assign unused_write_side = ^{poison_mark, poison_clear, wb_alloc, wb_supersede, wb_beat, wb_copy,
                                  write_ready, write_next, write_beat_ready, write_resp};
   end
 

@@ -34,6 +34,7 @@ module bzt_csr
     input  logic          [MaintPlaces-1:0] maint_busy_i,
     input  logic                            maint_walk_i,
     input  logic          [MaintPlaces-1:0] maint_done_i,
+    output poison_clear_t                   poison_mark_o,
     output poison_clear_t                   poison_clear_o,
 
     // Events
@@ -285,6 +286,8 @@ module bzt_csr
   logic           [            1:0][MaintPlaces-1:0]               claim_d;
   maint_cmd_t                                                      maint_cmd_q;
   maint_cmd_t                                                      maint_cmd_d;
+  poison_clear_t                                                   poison_mark_q;
+  poison_clear_t                                                   poison_mark_d;
   poison_clear_t                                                   poison_clear_q;
   poison_clear_t                                                   poison_clear_d;
   err_evt_t                                                        err_log_q;
@@ -750,9 +753,11 @@ module bzt_csr
       refused_d = refused_q + RefusedW'(1);
     end
 
-    // Start a clear as an invalidate of its table, or of everything
+    // Start a clear as an invalidate of its table, or of everything, and
+    // mark the poison it will lift
     clear_pending_d = clear_pending_q & ~maint_done_i;
     clear_table_d   = clear_table_q;
+    poison_mark_d   = '0;
     if (global_write && (addr == RegPoisonClear)) begin
       maint_cmd_d.valid = 1'b1;
       maint_cmd_d.op = MAINT_INVALIDATE;
@@ -762,6 +767,12 @@ module bzt_csr
       claim_d[0] = clear_place;
       clear_pending_d |= clear_place;
       if (!poison_reg.all) clear_table_d[clear_tenant] = poison_reg.table_id;
+      poison_mark_d = '{
+          valid: 1'b1,
+          all: poison_reg.all,
+          tenant: clear_tenant,
+          table_id: poison_reg.all ? '0 : poison_reg.table_id
+      };
     end
 
     // Lift the poison of the picked place
@@ -773,6 +784,7 @@ module bzt_csr
     for (int place = 0; place < int'(MaxTenants); place++) begin
       if (lift_pick[place]) begin
         poison_clear_d.valid = 1'b1;
+        poison_clear_d.tenant = tenant_t'(place);
         poison_clear_d.table_id = clear_table_q[place];
       end
     end
@@ -801,6 +813,7 @@ module bzt_csr
       refused_q <= '0;
       claim_q <= '0;
       maint_cmd_q <= '0;
+      poison_mark_q <= '0;
       poison_clear_q <= '0;
       clear_pending_q <= '0;
       clear_table_q <= '0;
@@ -824,6 +837,7 @@ module bzt_csr
       refused_q <= refused_d;
       claim_q <= claim_d;
       maint_cmd_q <= maint_cmd_d;
+      poison_mark_q <= poison_mark_d;
       poison_clear_q <= poison_clear_d;
       clear_pending_q <= clear_pending_d;
       clear_table_q <= clear_table_d;
@@ -839,6 +853,7 @@ module bzt_csr
   assign desc_o = desc_q;
   assign tenant_cfg_o = tenant_q;
   assign maint_cmd_o = maint_cmd_q;
+  assign poison_mark_o = poison_mark_q;
   assign poison_clear_o = poison_clear_q;
   assign irq_o = irq_q;
 
@@ -864,6 +879,7 @@ module bzt_csr
       MaintCmdLegal,
       maint_cmd_o.valid |-> (maint_cmd_o.op inside {MAINT_FLUSH, MAINT_INVALIDATE}) && (maint_cmd_o.scope inside {SCOPE_TABLE, SCOPE_TENANT, SCOPE_ALL}))
   `BZT_ASSERT(PoisonClearAtDone, poison_clear_o.valid |-> $past(lift_ready != '0))
+  `BZT_ASSERT(PoisonMarkPulse, poison_mark_o.valid |=> !poison_mark_o.valid)
   `BZT_ASSERT_ONEHOT0(OneLift, lift_pick)
   for (genvar tenant = 0; tenant < NumTenants; tenant++) begin : g_weight_check
     `BZT_ASSERT(WeightNotZero, tenant_q[tenant].weight != '0)

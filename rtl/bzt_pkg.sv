@@ -710,10 +710,12 @@ package bzt_pkg;
   // Corrected words reported in one cycle, 0 to 32
   localparam int unsigned EccCountW = 6;
 
+  // Poison clear of one place, a tenant for a table clear or all
   typedef struct packed {
-    logic   valid;
-    logic   all;
-    table_t table_id;
+    logic    valid;
+    logic    all;
+    tenant_t tenant;
+    table_t  table_id;
   } poison_clear_t;
 
   // ---------------------------------------------------------------------------

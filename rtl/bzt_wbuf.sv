@@ -39,6 +39,7 @@ module bzt_wbuf
     output logic        [NumTrackers-1:0] trk_busy_o,
 
     // Poison store
+    input  poison_clear_t                    poison_mark_i,
     input  poison_clear_t                    poison_clear_i,
     output err_evt_t      [WbErrSources-1:0] err_o
 );
@@ -113,7 +114,6 @@ module bzt_wbuf
   trk_id_t                      trk_pending_id;
   logic       [NumTrackers-1:0] trk_wait_all;
   wb_id_t     [NumTrackers-1:0] trk_entry;
-  table_t     [NumTrackers-1:0] trk_table;
   logic                         poison_insert;
   key_t                         poison_key;
   logic                         poison_suppr;
@@ -682,13 +682,11 @@ module bzt_wbuf
       .poison_key_o  (poison_key),
       .poison_suppr_o(poison_suppr),
       .done_o        (write_done_o),
-      .busy_o        (trk_busy_o),
-      .table_o       (trk_table)
+      .busy_o        (trk_busy_o)
   );
 
   bzt_wbuf_poison #(
-      .NumTenants (NumTenants),
-      .NumTrackers(NumTrackers)
+      .NumTenants(NumTenants)
   ) u_poison (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -700,9 +698,8 @@ module bzt_wbuf
       .slot_poisoned_o(slot_poisoned),
       .probe_i        (poison_probe_i),
       .probe_hit_o    (poison_hit_o),
+      .mark_i         (poison_mark_i),
       .clear_i        (poison_clear_i),
-      .trk_busy_i     (trk_busy_o),
-      .trk_table_i    (trk_table),
       .err_o          (err_o)
   );
 

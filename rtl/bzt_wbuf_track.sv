@@ -35,8 +35,7 @@ module bzt_wbuf_track
     output key_t                          poison_key_o,
     output logic                          poison_suppr_o,
     output write_done_t                   done_o,
-    output logic        [NumTrackers-1:0] busy_o,
-    output table_t      [NumTrackers-1:0] table_o
+    output logic        [NumTrackers-1:0] busy_o
 );
 
   `include "bzt_assert.svh"
@@ -184,12 +183,6 @@ module bzt_wbuf_track
     if (alloc_i) begin
       key_q[alloc_idx]   <= alloc_key_i;
       entry_q[alloc_idx] <= alloc_entry_i;
-    end
-  end
-
-  always_comb begin
-    for (int trk = 0; trk < NumTrackers; trk++) begin
-      table_o[trk] = key_q[trk].table_id;
     end
   end
 

@@ -64,6 +64,7 @@ module tb_csr #(
   logic          [       Places-1:0]                 maint_busy = '0;
   logic                                              maint_walk = 1'b0;
   logic          [       Places-1:0]                 maint_done = '0;
+  poison_clear_t                                     poison_mark;
   poison_clear_t                                     poison_clear;
   logic          [  NumCounters-1:0][NumTenants-1:0] ctr_inc = '0;
   err_evt_t      [NumErrSources-1:0]                 err = '0;
@@ -96,6 +97,7 @@ module tb_csr #(
       .maint_busy_i   (maint_busy),
       .maint_walk_i   (maint_walk),
       .maint_done_i   (maint_done),
+      .poison_mark_o  (poison_mark),
       .poison_clear_o (poison_clear),
       .ctr_inc_i      (ctr_inc),
       .err_i          (err),
@@ -290,6 +292,7 @@ module tb_csr #(
   bit                         m_exp_refuse;
   bit                         m_exp_write;
   maint_cmd_t                 m_exp_cmd;
+  poison_clear_t              m_exp_mark;
   poison_clear_t              m_exp_poison;
   bit            [Places-1:0] m_clear_pending;
   bit            [       5:0] m_clear_table           [MaxTenants];
@@ -338,6 +341,7 @@ module tb_csr #(
     m_exp_refuse = 1'b0;
     m_exp_write = 1'b0;
     m_exp_cmd = '0;
+    m_exp_mark = '0;
     m_exp_poison = '0;
     m_clear_pending = '0;
     m_lift = '0;
@@ -458,6 +462,10 @@ module tb_csr #(
           m_claim0[place] = 1'b1;
           m_clear_pending[place] = 1'b1;
           if (place < int'(MaxTenants)) m_clear_table[place] = data[5:0];
+          m_exp_mark.valid = 1'b1;
+          m_exp_mark.all = data[8];
+          m_exp_mark.tenant = (place < int'(MaxTenants)) ? tenant_t'(place) : '0;
+          m_exp_mark.table_id = data[8] ? '0 : table_t'(data[5:0]);
           stat_clears++;
         end
         12'h034: m_ecc_count = '0;
@@ -505,6 +513,7 @@ module tb_csr #(
     m_claim1 = m_claim0;
     m_claim0 = '0;
     m_exp_cmd = '0;
+    m_exp_mark = '0;
     m_exp_poison = '0;
 
     // Lift the lowest finished clear; the others wait and hold their places
@@ -517,6 +526,7 @@ module tb_csr #(
       m_lift[lift_place] = 1'b0;
       m_exp_poison.valid = 1'b1;
       m_exp_poison.all = lift_place == int'(Places) - 1;
+      m_exp_poison.tenant = m_exp_poison.all ? '0 : tenant_t'(lift_place);
       m_exp_poison.table_id = m_exp_poison.all ? '0 : m_clear_table[lift_place];
     end
     if (m_lift != '0) stat_lifts_waited++;
@@ -625,6 +635,7 @@ module tb_csr #(
       check_equal("pready in reset", pready, 0);
       check_equal("irq in reset", irq, 0);
       check_equal("maint_cmd valid in reset", maint_cmd.valid, 0);
+      check_equal("poison_mark valid in reset", poison_mark.valid, 0);
       check_equal("poison_clear valid in reset", poison_clear.valid, 0);
     end else begin
       check_equal("pready", pready, m_access);
@@ -636,6 +647,7 @@ module tb_csr #(
       if (irq && !irq_last) stat_irq_rises++;
       irq_last = irq;
       check_equal("maint_cmd", maint_cmd, m_exp_cmd);
+      check_equal("poison_mark", poison_mark, m_exp_mark);
       check_equal("poison_clear", poison_clear, m_exp_poison);
       if (maint_cmd.valid) seen_cmds.push_back(maint_cmd);
       if (poison_clear.valid) begin

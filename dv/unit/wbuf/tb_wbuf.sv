@@ -16,6 +16,8 @@ module tb_wbuf #(
   localparam int unsigned DoneSlack = 4;
   localparam int unsigned SuppressBound = 40;
   localparam int unsigned ClearSlack = 4;
+  localparam int unsigned Places = NumTenants + 1;
+  localparam int unsigned PlaceAll = NumTenants;
   localparam int NoEntry = -1;
   localparam int unsigned StallCycles = 3000;
 
@@ -42,6 +44,7 @@ module tb_wbuf #(
   write_done_t                      write_resp;
   write_done_t                      write_done;
   logic          [ NumTrackers-1:0] trk_busy;
+  poison_clear_t                    poison_mark;
   poison_clear_t                    poison_clear;
   err_evt_t      [WbErrSources-1:0] err;
 
@@ -72,6 +75,7 @@ module tb_wbuf #(
       .write_resp_i      (write_resp),
       .write_done_o      (write_done),
       .trk_busy_o        (trk_busy),
+      .poison_mark_i     (poison_mark),
       .poison_clear_i    (poison_clear),
       .err_o             (err)
   );
@@ -152,6 +156,8 @@ module tb_wbuf #(
   int            key_writes               [       key_t] [$];
   bit            poison_keys              [       key_t];
   bit            table_poison             [   NumTables];
+  bit [Places-1:0] key_marks              [       key_t];
+  bit [Places-1:0] table_marks            [   NumTables];
   int            clear_until              [   NumTables];
   err_expect_t   err_expect               [           $];
 
@@ -217,6 +223,7 @@ module tb_wbuf #(
   int            n_suppressed = 0;
   int            n_table_poison = 0;
   int            n_clears = 0;
+  int            n_unmarks = 0;
   int            n_stale_pairs = 0;
   int            n_pending_hits = 0;
   int            n_errors_seen = 0;
@@ -312,33 +319,60 @@ module tb_wbuf #(
   // Poison store
   // ---------------------------------------------------------------------------
 
+  // A poisoning of a key or table already poisoned unmarks it, so a clear
+  // marked before it leaves it poisoned
   task automatic poison(key_t key);
     int owner;
     int used;
     owner = owner_of(key);
-    if (key_poisoned(key)) return;
+    if (poison_keys.exists(key)) begin
+      if (key_marks[key] != '0) n_unmarks++;
+      key_marks[key] = '0;
+      return;
+    end
+    if (table_poison[key.table_id]) begin
+      if (table_marks[key.table_id] != '0) n_unmarks++;
+      table_marks[key.table_id] = '0;
+      return;
+    end
     used = 0;
     foreach (poison_keys[stored]) if (owner_of(stored) == owner) used++;
     if (used < int'(Share)) begin
       poison_keys[key] = 1'b1;
+      key_marks[key] = '0;
     end else begin
       table_poison[key.table_id] = 1'b1;
+      table_marks[key.table_id] = '0;
       n_table_poison++;
       err_expect.push_back('{code: ERR_POISON_FULL, key: key, due: cycle + int'(DoneSlack)});
     end
   endtask
 
-  task automatic apply_clear(bit all, table_t table_id);
+  // Mark what a clear of the place lifts
+  task automatic mark_clear(int place, bit all, table_t table_id);
+    foreach (poison_keys[stored]) begin
+      if (all || stored.table_id == table_id) key_marks[stored][place] = 1'b1;
+    end
+    for (int table_index = 0; table_index < NumTables; table_index++) begin
+      if (all || table_index == int'(table_id)) table_marks[table_index][place] = table_poison[table_index];
+    end
+  endtask
+
+  // Lift what the place marked
+  task automatic apply_clear(int place, bit all, table_t table_id);
     key_t doomed[$];
     foreach (poison_keys[stored]) begin
-      if (all || stored.table_id == table_id) doomed.push_back(stored);
+      if (key_marks[stored][place]) doomed.push_back(stored);
     end
-    foreach (doomed[index]) poison_keys.delete(doomed[index]);
+    foreach (doomed[index]) begin
+      poison_keys.delete(doomed[index]);
+      key_marks.delete(doomed[index]);
+    end
+    foreach (key_marks[stored]) key_marks[stored][place] = 1'b0;
     for (int table_index = 0; table_index < NumTables; table_index++) begin
-      if (all || table_index == int'(table_id)) begin
-        table_poison[table_index] = 1'b0;
-        clear_until[table_index]  = cycle + int'(ClearSlack);
-      end
+      if (table_marks[table_index][place]) table_poison[table_index] = 1'b0;
+      table_marks[table_index][place] = 1'b0;
+      if (all || table_index == int'(table_id)) clear_until[table_index] = cycle + int'(ClearSlack);
     end
   endtask
 
@@ -671,6 +705,7 @@ module tb_wbuf #(
     write_next = '0;
     write_beat_ready = 1'b0;
     write_resp = '0;
+    poison_mark = '0;
     poison_clear = '0;
   endtask
 
@@ -860,44 +895,105 @@ module tb_wbuf #(
     end
   endtask
 
+  bit   force_probe = 1'b0;
+  key_t force_probe_key;
+
   task automatic drive_probe();
-    if (!chance(30)) return;
+    if (!force_probe && !chance(30)) return;
     probe.valid = 1'b1;
-    probe.key = random_key();
+    probe.key = force_probe ? force_probe_key : random_key();
+    force_probe = 1'b0;
     probe_pending = 1'b1;
     probe_key = probe.key;
     probe_expect = key_poisoned(probe.key);
     probe_dont_care = poison_dont_care(probe.key);
   endtask
 
-  // Software clears a table once no write of it is pending
+  // Software clears a table, or all, once no write of it is pending. The
+  // clear is marked at once and lifted some cycles later, at the done of
+  // its invalidate, while new writes of the table may fail.
   int clear_percent = 1;
   bit force_clear = 1'b0;
   bit force_clear_all = 1'b0;
   table_t force_clear_table;
+  int lift_at[Places] = '{default: -1};
+  table_t lift_table[Places];
 
   task automatic drive_clear();
     table_t table_id;
     bit all;
     bit busy;
+    int place;
+    bit lifted;
+
+    // Lift one due clear
+    lifted = 1'b0;
+    for (place = 0; place < int'(Places); place++) begin
+      if (lift_at[place] >= 0 && cycle >= lift_at[place]) begin
+        all = place == int'(PlaceAll);
+        poison_clear = '{
+            valid: 1'b1,
+            all: all,
+            tenant: all ? '0 : tenant_t'(place),
+            table_id: all ? '0 : lift_table[place]
+        };
+        apply_clear(place, all, lift_table[place]);
+        lift_at[place] = -1;
+        lifted = 1'b1;
+        break;
+      end
+    end
+
+    // Mark a new one
     if (force_clear) begin
-      poison_clear = '{valid: 1'b1, all: force_clear_all, table_id: force_clear_table};
+      all = force_clear_all;
+      table_id = force_clear_table;
       force_clear = 1'b0;
       force_clear_all = 1'b0;
-      n_clears++;
-      return;
+    end else begin
+      if (lifted || !chance(clear_percent)) return;
+      all = chance(15);
+      table_id = table_t'($urandom_range(NumKeyTables - 1));
+      busy = 1'b0;
+      for (int id = 0; id < NumTrackers; id++) begin
+        if (trk[id].busy && (all || trk[id].key.table_id == table_id)) busy = 1'b1;
+      end
+      if (busy) return;
     end
-    if (!chance(clear_percent)) return;
-    all = chance(15);
-    table_id = table_t'($urandom_range(NumKeyTables - 1));
-    busy = 1'b0;
-    for (int id = 0; id < NumTrackers; id++) begin
-      if (trk[id].busy && (all || trk[id].key.table_id == table_id)) busy = 1'b1;
-    end
-    if (busy) return;
-    poison_clear = '{valid: 1'b1, all: all, table_id: table_id};
-    apply_clear(all, table_id);
+    place = all ? int'(PlaceAll) : int'(desc[table_id].owner);
+    if (lift_at[place] >= 0) return;
+    poison_mark = '{
+        valid: 1'b1,
+        all: all,
+        tenant: all ? '0 : tenant_t'(place),
+        table_id: all ? '0 : table_id
+    };
+    mark_clear(place, all, table_id);
+    lift_at[place] = cycle + $urandom_range(1, 200);
+    lift_table[place] = table_id;
     n_clears++;
+  endtask
+
+  // Probe one key and check the answer against the model
+  task automatic probe_now(key_t key);
+    force_probe = 1'b1;
+    force_probe_key = key;
+    run(3);
+  endtask
+
+  // Mark a clear now and wait for its lift
+  task automatic clear_now(bit all, table_t table_id, int delay);
+    int place;
+    place = all ? int'(PlaceAll) : int'(desc[table_id].owner);
+    while (lift_at[place] >= 0) tick();
+    force_clear = 1'b1;
+    force_clear_all = all;
+    force_clear_table = table_id;
+    tick();
+    check(lift_at[place] >= 0, "forced clear not marked");
+    lift_at[place] = cycle + delay;
+    while (lift_at[place] >= 0) tick();
+    run(int'(ClearSlack) + 2);
   endtask
 
   // Liveness of suppressed writes and B responses
@@ -992,10 +1088,13 @@ module tb_wbuf #(
     for (int id = 0; id < NumTrackers; id++) trk[id] = '{default: 0};
     key_writes.delete();
     poison_keys.delete();
+    key_marks.delete();
     for (int table_index = 0; table_index < NumTables; table_index++) begin
       table_poison[table_index] = 1'b0;
+      table_marks[table_index]  = '0;
       clear_until[table_index]  = -1;
     end
+    for (int place = 0; place < int'(Places); place++) lift_at[place] = -1;
     err_expect.delete();
     da_jobs.delete();
     mshr_jobs.delete();
@@ -1081,47 +1180,64 @@ module tb_wbuf #(
     check(n_fwd_beats > start_writes + 40, "too few forwarded beats");
   endtask
 
-  // A clear requested while a write of the table is pending takes effect
-  // after that write's B
-  task automatic case_clear_pending();
-    key_t key;
-    int   start;
-    $display("%s: poison clear behind a pending write", Name);
+  // A clear lifts the keys poisoned before it was marked, and a write of
+  // the table that fails between the mark and the lift stays poisoned
+  task automatic case_clear_after_mark();
+    key_t old_key;
+    key_t late_key;
+    int   place;
+    $display("%s: write failing between a clear's mark and its lift", Name);
     drain(5000);
     clear_percent = 0;
     b_error_percent = 0;
-    key = '{table_id: table_t'(3), row: row_t'(0)};
+    old_key = '{table_id: table_t'(3), row: row_t'(0)};
+    late_key = '{table_id: table_t'(3), row: row_t'(2)};
+    place = owner_of(old_key);
+    clear_now(1'b1, '0, 1);
 
     // Poison a key of table 3 through failing writes
-    error_tenant = owner_of(key);
+    error_tenant = owner_of(old_key);
     use_fixed_key = 1'b1;
-    fixed_key = key;
+    fixed_key = old_key;
     alloc_percent = 100;
     run(12);
     alloc_percent = 0;
     drain(5000);
     error_tenant = -1;
-    check(key_poisoned(key), "failing write did not poison its key");
+    check(key_poisoned(old_key), "failing write did not poison its key");
 
-    // Start a slow write of table 3, then clear the table
-    b_low = 500;
-    b_high = 600;
-    fixed_key = '{table_id: table_t'(3), row: row_t'(2)};
+    // Mark a clear of table 3 and hold its lift
+    force_clear = 1'b1;
+    force_clear_table = table_t'(3);
+    tick();
+    check(lift_at[place] >= 0, "clear not marked");
+    lift_at[place] = int'(MaxCycles);
+
+    // Fail a write of another key of table 3 after the mark
+    error_key = late_key;
+    error_key_left = 1;
+    fixed_key = late_key;
     alloc_percent = 100;
     run(12);
     alloc_percent = 0;
-    run(40);
-    check(trackers_busy() != 0, "no write of table 3 pending");
-    force_clear = 1'b1;
-    force_clear_table = table_t'(3);
-    start = cycle;
-    while (trackers_busy() != 0 && cycle < start + 2000) begin
-      tick();
-      check(key_poisoned(key), "model lost the poisoned key");
-    end
-    apply_clear(1'b0, table_t'(3));
+    drain(5000);
+    check(key_poisoned(late_key), "failing write after the mark did not poison its key");
+    check(!key_marks.exists(late_key) || key_marks[late_key] == '0,
+          "key poisoned after the mark is marked");
+
+    // Lift, then probe both keys
+    lift_at[place] = cycle;
+    while (lift_at[place] >= 0) tick();
     run(int'(ClearSlack) + 2);
-    check(!key_poisoned(key), "clear did not apply");
+    check(!key_poisoned(old_key), "clear did not lift the key poisoned before it");
+    check(key_poisoned(late_key), "clear lifted the key poisoned after its mark");
+    probe_now(old_key);
+    probe_now(late_key);
+
+    // A second clear lifts the late key
+    clear_now(1'b0, table_t'(3), 10);
+    check(!key_poisoned(late_key), "second clear did not lift the key");
+    probe_now(late_key);
 
     use_fixed_key = 1'b0;
     alloc_percent = 70;
@@ -1147,11 +1263,7 @@ module tb_wbuf #(
     supersede_percent = 0;
 
     // Start from an empty poison store
-    force_clear = 1'b1;
-    force_clear_all = 1'b1;
-    tick();
-    apply_clear(1'b1, '0);
-    run(int'(ClearSlack) + 2);
+    clear_now(1'b1, '0, 1);
 
     // Queue writes of the key behind a first write whose B is slow. With
     // suppress_first the second write holds an uncorrectable word and is
@@ -1295,7 +1407,7 @@ module tb_wbuf #(
     case_stale_pair();
     case_slow_copy();
     case_failing_tenant();
-    case_clear_pending();
+    case_clear_after_mark();
     case_older_write_error();
     case_reset();
 
@@ -1303,8 +1415,8 @@ module tb_wbuf #(
              n_probe_hits, n_late_hits, n_pending_hits);
     $display("%s: %0d supersedes, %0d forward beats (%0d poisoned), %0d writes, %0d W beats", Name,
              n_supersedes, n_fwd_beats, n_fwd_poison, n_writes, n_w_beats);
-    $display("%s: %0d B (%0d errors), %0d suppressed, %0d table poisonings, %0d clears", Name, n_b,
-             n_b_errors, n_suppressed, n_table_poison, n_clears);
+    $display("%s: %0d B (%0d errors), %0d suppressed, %0d table poisonings, %0d clears (%0d unmarks)", Name,
+             n_b, n_b_errors, n_suppressed, n_table_poison, n_clears, n_unmarks);
     $display("%s: %0d stale pairs, %0d errors logged, %0d errors passed on", Name, n_stale_pairs,
              n_errors_seen, n_inherited);
     $display("%s: %0d checks, %0d failures", Name, checks, errors);
