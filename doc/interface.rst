@@ -419,6 +419,9 @@ Where requests meet
        POISON
    * - A request to a poisoned key
      - POISON until software clears the key
+   * - A write of a table that fails while a poison clear of the table runs
+     - the key stays poisoned after the clear, unless the B came before the
+       setup cycle of the write to ``POISON_CLEAR`` (section Errors)
    * - A request while a maintenance command of its scope runs
      - if accepted before the command was written, it takes effect before the
        walk. If accepted after, it may land on either side
@@ -436,6 +439,41 @@ Where requests meet
        entry, and its tenant's later misses may stall on the MSHR cap
    * - A register write and a hardware event on one register in one cycle
      - as stated under Register map
+
+Isolation between tenants
+-------------------------
+
+Tenants share the issue slot, the AXI port, the fill replay and the response
+port, and nothing else that a request waits for. Take a tenant U whose host
+grants response credits and keeps ``rsp_tready_i`` high, and which stays
+below its MSHR, response-row and write-back minimums. The other tenants can
+then delay each request of U, compared with U alone, by at most the sum of:
+
+* 4 cycles for each issue slot that one round of the weighted round robin
+  gives the other tenants (the sum of their weights), doubled while a
+  maintenance walk runs,
+* one AR pick for each other tenant's weight plus one, at one pick a cycle
+  while ``m_axi_arready_i`` is high,
+* 4 cycles for each fill of another tenant that is replayed ahead of U's
+  fill, which is at most the MSHRs the other tenants hold,
+* 4 cycles for each other tenant at the response port, and 3 for a response
+  already under way.
+
+A miss latency in this bound is counted from the cycle in which the request
+is presented to its first response beat, less the time the memory takes from
+its AR handshake to its last R beat, which the block does not control. A
+tenant whose queue head is not eligible takes no issue slot, AR pick or port
+cycle, so once its issued requests have drained it delays no other tenant.
+
+A tenant that holds no response credit keeps its completed responses in its
+response rows. Once it holds its response cap, or every row not owed to
+another tenant's minimum, it stops issuing, and ``m_axi_rready_o`` stays high
+because every fill already has its row.
+
+A write of ``TENANT_WEIGHT`` takes effect at the next round of issue and the
+next refill of each memory-port picker. Reads already in flight were picked
+under the old weights, so the read bytes returned follow the new weights from
+one memory latency after the write.
 
 Hit latency
 -----------
@@ -599,11 +637,20 @@ row whose write failed), which a later eviction would otherwise lose.
 
 The clear is complete when the place's bit in ``MAINT_DONE`` is set, which
 also sets ``IRQ_STATUS[1]``. The block then lifts the poisoned keys and the
-table poison of that table, or of every table, within eight cycles, and the
-lift takes effect once no write of those tables that was pending at the lift
-has its B outstanding. Until then every request to a poisoned key or table
-returns POISON, so no copy of it can be read back during the walk. A
-``MAINT_CMD`` that completes in the same place lifts nothing.
+table poison of that table, or of every table, within eight cycles. Until
+then every request to a poisoned key or table returns POISON, so no copy of it
+can be read back during the walk. A ``MAINT_CMD`` that completes in the same
+place lifts nothing.
+
+A clear lifts only the poisonings recorded before it was written. A key or
+table poisoned by a B that came before the setup cycle of the write to
+``POISON_CLEAR`` is lifted. A B with an error in the setup cycle or later
+keeps its key poisoned until a later clear, and keeps the key's table
+poisoned where the table is poisoned or the share is full, also when the key
+or table was poisoned before. This covers the writes of the clear's own walk
+and the writes of the table sent after the walk, because HBM did not take
+their data. A write suppressed for an uncorrectable word counts from the
+cycle in which it is suppressed.
 
 Error log
 ~~~~~~~~~
@@ -615,6 +662,11 @@ sets ``IRQ_STATUS[0]``. An event that finds the log already holding an error
 sets ``overflow``. When several events occur in one cycle, the one of highest
 priority in the table below is logged and the others set ``overflow``.
 ``ERR_CLEAR`` zeroes ``ERR_STATUS``, ``ERR_ROW`` and ``ERR_COUNT``.
+
+The log and the poison store are independent. ``POISON_CLEAR`` leaves the
+log as it is, and ``ERR_CLEAR`` lifts no poison. A ``WRITE`` or
+``WRITE_SUPPRESSED`` event can therefore be logged for a key that a clear
+written just before it leaves poisoned (section Errors).
 
 .. list-table::
    :header-rows: 1
