@@ -530,9 +530,10 @@ with neither a free way nor a victim is not admitted.
 A row's estimate is the minimum of its four counters in the requesting
 tenant's region. A lookup increments the counters by conservative update,
 raising only those at the minimum and saturating at 15, and its estimate is
-taken after its own increment. An update reads the estimate and writes
-nothing. The victim's estimate is read from the region of the current owner
-of the victim's table. If that owner is at or above ``NumTenants``, the
+taken after its own increment. This holds for every lookup not answered
+DECERR, whether it hits, misses or merges. An update reads the estimate and
+writes nothing. The victim's estimate is read from the region of the current
+owner of the victim's table. If that owner is at or above ``NumTenants``, the
 victim is looked up as if the region had base 0 and log2 size 0.
 
 Each tenant's region is set by ``TENANT_SKETCH`` and is the same in all four
@@ -541,16 +542,26 @@ hash modulo the region size in counters. A log2 size above 10 acts as 10, and
 a region that runs past the last word wraps to word 0. Regions of different
 tenants should not overlap.
 
-Each tenant counts its lookups, and after each window of ``TENANT_AGING``
-lookups its counters are halved. The lookup that completes a window belongs to
-the old window. The halving applies to everything after it, including the
-victim estimate of a miss by that same lookup. A counter word is read as
-halved from that point on, while a background sweep rewrites the region.
-Sweeps run one at a time, lowest waiting tenant first, and a sweep covers the
-region as set when it starts. If a tenant's previous sweep is still waiting or
-running when a window completes, the halving waits until that sweep has
-finished, and lookups in the meantime still belong to the old window. A window
-of 0 turns aging off.
+Each tenant counts its lookups that increment, and after each window of
+``TENANT_AGING`` lookups its counters are halved. The lookup that completes a
+window belongs to the old window, and its increment is halved with the rest.
+The halving applies to everything after it. A miss compares the two estimates
+on one scale. When the requesting tenant's counters are halved after the
+miss's own lookup and before its victim's estimate is read, the miss's own
+estimate is halved too. That is the case for a miss by the lookup that
+completes a window, unless the halving has to wait for a sweep. A counter word
+is read as halved from that point on, while a background sweep rewrites the
+region. Sweeps run one at a time, lowest waiting tenant first, and a sweep
+covers the region as set when it starts. If a tenant's previous sweep is still
+waiting or running when a window completes, the halving waits until that sweep
+has finished, and lookups in the meantime still belong to the old window. A
+window of 0 turns aging off.
+
+A write of ``TENANT_AGING`` does not restart the count. The lookups counted
+since the last halving are kept, and the window completes at the first lookup
+that brings the count to the new value or above it, so the first window after
+a write can be shorter than the value written. While the window is 0 the
+count is held, and a halving already waiting for a sweep still takes place.
 
 RRIP uses 2-bit values. A hit sets the way's value to 0. A new row is placed
 at 2. A victim is the lowest-numbered way of value 3 among the tenant's
