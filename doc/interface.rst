@@ -525,7 +525,10 @@ A missing row is read from HBM into an MSHR. It is placed in the cache
 (admitted) whatever its estimate when the tenant's way mask holds an invalid
 way not reserved by another miss. Otherwise it is admitted only if a victim
 exists and the row's count-min estimate is greater than the victim's. A miss
-with neither a free way nor a victim is not admitted.
+with neither a free way nor a victim is not admitted. A miss served from the
+write-back buffer goes through the same rule. Every miss adds one to either
+``ADMITS`` or ``REJECTS`` of its tenant, a few cycles after its ``MISSES``
+count, so once the block is idle the two add up to ``MISSES``.
 
 A row's estimate is the minimum of its four counters in the requesting
 tenant's region. A lookup increments the counters by conservative update,
@@ -566,7 +569,9 @@ count is held, and a halving already waiting for a sweep still takes place.
 RRIP uses 2-bit values. A hit sets the way's value to 0. A new row is placed
 at 2. A victim is the lowest-numbered way of value 3 among the tenant's
 ways not reserved by another miss, after aging all those ways equally until
-one reaches 3. Invalid ways are taken first, lowest-numbered first.
+one reaches 3. The aged values are stored in those ways at the decision,
+whether or not the row is later admitted. Invalid ways are taken first,
+lowest-numbered first, and then no way is aged.
 
 A row not admitted is dropped if clean. If updates changed it, it is written
 to HBM.
