@@ -942,6 +942,15 @@ The sum of the minimums of a pool must not exceed its size. A tenant below
 its minimum may take an entry. Otherwise it may take one below its cap while
 the pool holds an entry not owed to another tenant's minimum.
 
+A write-back minimum of 0 is allowed for a tenant that sends no updates. Such
+a tenant only needs an entry to evict another tenant's dirty row, and while it
+cannot take one, its miss is not allocated instead of waiting. A tenant that
+sends updates must have a write-back minimum of at least 1. With 0, its
+changed rows wait for an entry that no other tenant is owed, possibly for as
+long as the other tenants keep the pool full, and a flush or invalidate that
+reaches one of its dirty rows waits at that set. The walk serves one command
+at a time, so every later command waits too.
+
 Counters
 ~~~~~~~~
 
