@@ -443,21 +443,34 @@ Where requests meet
 Isolation between tenants
 -------------------------
 
-Tenants share the issue slot, the AXI port, the fill replay and the response
-port, and nothing else that a request waits for. Take a tenant U whose host
-grants response credits and keeps ``rsp_tready_i`` high, and which stays
-below its MSHR, response-row and write-back minimums. The other tenants can
-then delay each request of U, compared with U alone, by at most the sum of:
+Tenants share the issue slot, the data array, the AXI port, the fill replay
+and the response port. Take a tenant U whose host grants response credits and
+keeps ``rsp_tready_i`` high, and which stays below its MSHR, response-row and
+write-back minimums. The other tenants can then delay each request of U,
+compared with U alone, by at most the sum of:
 
-* 4 cycles for each issue slot that one round of the weighted round robin
-  gives the other tenants (the sum of their weights), doubled while a
-  maintenance walk runs,
-* one AR pick for each other tenant's weight plus one, at one pick a cycle
-  while ``m_axi_arready_i`` is high,
-* 4 cycles for each fill of another tenant that is replayed ahead of U's
-  fill, which is at most the MSHRs the other tenants hold,
+* 4 cycles for each issue slot given to other tenants ahead of U's request,
+  which is at most the sum of their weights plus one less than their number,
+  and 3 cycles for a slot already started without a request. While a
+  maintenance walk runs, a walk slot can follow each of those slots and one
+  can come just before U's,
+* one AR pick for each other tenant's weight, plus one less than their
+  number, at one pick a cycle while ``m_axi_arready_i`` is high,
+* 4 cycles for each waiter of another tenant's fill that is replayed ahead of
+  U's, which is at most one for each MSHR the other tenants hold,
 * 4 cycles for each other tenant at the response port, and 3 for a response
   already under way.
+
+These terms hold only while the other tenants have no operation in a data
+array bank when U's request issues and none arrives in U's bank before U's.
+Each bank queue serves all tenants in order, and no request issues while any
+bank lacks room for a slot (section Issue), so operations of other tenants in
+the banks add a delay that this list does not bound. The AR term holds only
+while no other tenant has a write waiting. Such a tenant has its deficit
+refilled at the end of every write round, also in the middle of a read round,
+so it can take more reads ahead of U than its weight. If U has weight 1 and
+its read and write took its last row in one cycle, its deficit is left at -1
+and needs two refills, so the AR term counts twice.
 
 A miss latency in this bound is counted from the cycle in which the request
 is presented to its first response beat, less the time the memory takes from
