@@ -443,21 +443,34 @@ Where requests meet
 Isolation between tenants
 -------------------------
 
-Tenants share the issue slot, the AXI port, the fill replay and the response
-port, and nothing else that a request waits for. Take a tenant U whose host
-grants response credits and keeps ``rsp_tready_i`` high, and which stays
-below its MSHR, response-row and write-back minimums. The other tenants can
-then delay each request of U, compared with U alone, by at most the sum of:
+Tenants share the issue slot, the data array, the AXI port, the fill replay
+and the response port. Take a tenant U whose host grants response credits and
+keeps ``rsp_tready_i`` high, and which stays below its MSHR, response-row and
+write-back minimums. The other tenants can then delay each request of U,
+compared with U alone, by at most the sum of:
 
-* 4 cycles for each issue slot that one round of the weighted round robin
-  gives the other tenants (the sum of their weights), doubled while a
-  maintenance walk runs,
-* one AR pick for each other tenant's weight plus one, at one pick a cycle
-  while ``m_axi_arready_i`` is high,
-* 4 cycles for each fill of another tenant that is replayed ahead of U's
-  fill, which is at most the MSHRs the other tenants hold,
+* 4 cycles for each issue slot given to other tenants ahead of U's request,
+  which is at most the sum of their weights plus one less than their number,
+  and 3 cycles for a slot already started without a request. While a
+  maintenance walk runs, a walk slot can follow each of those slots and one
+  can come just before U's,
+* one AR pick for each other tenant's weight, plus one less than their
+  number, at one pick a cycle while ``m_axi_arready_i`` is high,
+* 4 cycles for each waiter of another tenant's fill that is replayed ahead of
+  U's, which is at most one for each MSHR the other tenants hold,
 * 4 cycles for each other tenant at the response port, and 3 for a response
   already under way.
+
+These terms hold only while the other tenants have no operation in a data
+array bank when U's request issues and none arrives in U's bank before U's.
+Each bank queue serves all tenants in order, and no request issues while any
+bank lacks room for a slot (section Issue), so operations of other tenants in
+the banks add a delay that this list does not bound. The AR term holds only
+while no other tenant has a write waiting. Such a tenant has its deficit
+refilled at the end of every write round, also in the middle of a read round,
+so it can take more reads ahead of U than its weight. If U has weight 1 and
+its read and write took its last row in one cycle, its deficit is left at -1
+and needs two refills, so the AR term counts twice.
 
 A miss latency in this bound is counted from the cycle in which the request
 is presented to its first response beat, less the time the memory takes from
@@ -525,14 +538,18 @@ A missing row is read from HBM into an MSHR. It is placed in the cache
 (admitted) whatever its estimate when the tenant's way mask holds an invalid
 way not reserved by another miss. Otherwise it is admitted only if a victim
 exists and the row's count-min estimate is greater than the victim's. A miss
-with neither a free way nor a victim is not admitted.
+with neither a free way nor a victim is not admitted. A miss served from the
+write-back buffer goes through the same rule. Every miss adds one to either
+``ADMITS`` or ``REJECTS`` of its tenant, a few cycles after its ``MISSES``
+count, so once the block is idle the two add up to ``MISSES``.
 
 A row's estimate is the minimum of its four counters in the requesting
 tenant's region. A lookup increments the counters by conservative update,
 raising only those at the minimum and saturating at 15, and its estimate is
-taken after its own increment. An update reads the estimate and writes
-nothing. The victim's estimate is read from the region of the current owner
-of the victim's table. If that owner is at or above ``NumTenants``, the
+taken after its own increment. This holds for every lookup not answered
+DECERR, whether it hits, misses or merges. An update reads the estimate and
+writes nothing. The victim's estimate is read from the region of the current
+owner of the victim's table. If that owner is at or above ``NumTenants``, the
 victim is looked up as if the region had base 0 and log2 size 0.
 
 Each tenant's region is set by ``TENANT_SKETCH`` and is the same in all four
@@ -541,21 +558,33 @@ hash modulo the region size in counters. A log2 size above 10 acts as 10, and
 a region that runs past the last word wraps to word 0. Regions of different
 tenants should not overlap.
 
-Each tenant counts its lookups, and after each window of ``TENANT_AGING``
-lookups its counters are halved. The lookup that completes a window belongs to
-the old window. The halving applies to everything after it, including the
-victim estimate of a miss by that same lookup. A counter word is read as
-halved from that point on, while a background sweep rewrites the region.
-Sweeps run one at a time, lowest waiting tenant first, and a sweep covers the
-region as set when it starts. If a tenant's previous sweep is still waiting or
-running when a window completes, the halving waits until that sweep has
-finished, and lookups in the meantime still belong to the old window. A window
-of 0 turns aging off.
+Each tenant counts its lookups that increment, and after each window of
+``TENANT_AGING`` lookups its counters are halved. The lookup that completes a
+window belongs to the old window, and its increment is halved with the rest.
+The halving applies to everything after it. A miss compares the two estimates
+on one scale. When the requesting tenant's counters are halved after the
+miss's own lookup and before its victim's estimate is read, the miss's own
+estimate is halved too. That is the case for a miss by the lookup that
+completes a window, unless the halving has to wait for a sweep. A counter word
+is read as halved from that point on, while a background sweep rewrites the
+region. Sweeps run one at a time, lowest waiting tenant first, and a sweep
+covers the region as set when it starts. If a tenant's previous sweep is still
+waiting or running when a window completes, the halving waits until that sweep
+has finished, and lookups in the meantime still belong to the old window. A
+window of 0 turns aging off.
+
+A write of ``TENANT_AGING`` does not restart the count. The lookups counted
+since the last halving are kept, and the window completes at the first lookup
+that brings the count to the new value or above it, so the first window after
+a write can be shorter than the value written. While the window is 0 the
+count is held, and a halving already waiting for a sweep still takes place.
 
 RRIP uses 2-bit values. A hit sets the way's value to 0. A new row is placed
 at 2. A victim is the lowest-numbered way of value 3 among the tenant's
 ways not reserved by another miss, after aging all those ways equally until
-one reaches 3. Invalid ways are taken first, lowest-numbered first.
+one reaches 3. The aged values are stored in those ways at the decision,
+whether or not the row is later admitted. Invalid ways are taken first,
+lowest-numbered first, and then no way is aged.
 
 A row not admitted is dropped if clean. If updates changed it, it is written
 to HBM.
@@ -925,6 +954,15 @@ Tenant t's registers are at 0x100 + 0x20 x t.
 The sum of the minimums of a pool must not exceed its size. A tenant below
 its minimum may take an entry. Otherwise it may take one below its cap while
 the pool holds an entry not owed to another tenant's minimum.
+
+A write-back minimum of 0 is allowed for a tenant that sends no updates. Such
+a tenant only needs an entry to evict another tenant's dirty row, and while it
+cannot take one, its miss is not allocated instead of waiting. A tenant that
+sends updates must have a write-back minimum of at least 1. With 0, its
+changed rows wait for an entry that no other tenant is owed, possibly for as
+long as the other tenants keep the pool full, and a flush or invalidate that
+reaches one of its dirty rows waits at that set. The walk serves one command
+at a time, so every later command waits too.
 
 Counters
 ~~~~~~~~
