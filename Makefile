@@ -1,6 +1,6 @@
 # Bizerte-ERC build
 
-.PHONY: all lint test elab model mutants h3 clean synth
+.PHONY: all lint test elab model mutants h3 clean synth cases
 
 include tools/tools.mk
 
@@ -72,6 +72,12 @@ model:
 	  $(BUILD)/model/$$name; \
 	done
 	@echo "model: all passed"
+
+# Regenerate the trace and rounding files into the build folder and compare
+cases:
+	@python3 dv/gen/gen_traces.py $(BUILD)/cases
+	@diff -r $(BUILD)/cases dv/tests/cases
+	@echo "cases: generated files match dv/tests/cases"
 
 # Regenerate the H3 matrices
 h3:

@@ -1,16 +1,18 @@
 #!/usr/bin/env python3
 """Fixed-seed generators for the top-level traces and the rounding vectors.
 
-Writes dv/tests/cases/*.hex, read by $readmemh in the testbench. Run from the
-repository root: python3 dv/gen/gen_traces.py
+Writes dv/tests/cases/*.hex, read by $readmemh in the testbench, or the same
+files into the folder given as the only argument. Run from the repository
+root: python3 dv/gen/gen_traces.py [FOLDER]
 """
 import os
+import sys
 
 import ml_dtypes
 import numpy as np
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-CASES = os.path.join(ROOT, "dv", "tests", "cases")
+CASES = sys.argv[1] if len(sys.argv) > 1 else os.path.join(ROOT, "dv", "tests", "cases")
 COMMAND = "python3 dv/gen/gen_traces.py"
 MASK64 = np.uint64(0xFFFFFFFFFFFFFFFF)
 
