@@ -1186,6 +1186,8 @@ module tb_wbuf #(
     key_t old_key;
     key_t late_key;
     int   place;
+    int   allocs;
+    int   start;
     $display("%s: write failing between a clear's mark and its lift", Name);
     drain(5000);
     clear_percent = 0;
@@ -1218,7 +1220,9 @@ module tb_wbuf #(
     error_key_left = 1;
     fixed_key = late_key;
     alloc_percent = 100;
-    run(12);
+    allocs = n_allocs;
+    start = cycle;
+    while (n_allocs == allocs && cycle < start + 1000) tick();
     alloc_percent = 0;
     drain(5000);
     check(key_poisoned(late_key), "failing write after the mark did not poison its key");
