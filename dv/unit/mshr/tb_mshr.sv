@@ -400,6 +400,12 @@ module tb_mshr #(
     plan_slot = 1'b0;
     if (cycle + 1 < next_slot_min) return;
     if (sl_active && cycle + 1 < sl_cycle + SlotCycles) return;
+
+    // Hold the directed early-B request until a tracker is free for its write
+    if (dir_active && dir_early_b && dir_ops.size() > 0 && open_entry_for(keys[0]) < 0 &&
+        free_trk() < 0) begin
+      return;
+    end
     plan_req = 1'b0;
     if (dir_active ? (dir_ops.size() > 0) : (allow_requests && (first_after_reset || chance(
             70
@@ -459,16 +465,22 @@ module tb_mshr #(
 
     // Arm a write of this key that fails in the cycle after the slot
     if (dir_active && dir_early_b && sl_req && open_entry_for(sl_key) < 0) begin
-      dir_trk = -1;
-      for (int trk = 0; trk < NumTrk; trk++) if (dir_trk < 0 && !t_busy[trk]) dir_trk = trk;
+      dir_trk = free_trk();
       if (dir_trk >= 0) begin
         t_busy[dir_trk] = 1'b1;
         t_fired[dir_trk] = 1'b0;
         t_done_at[dir_trk] = cycle + 1;
         t_err[dir_trk] = 1'b1;
+      end else begin
+        fail("no free tracker for the directed failing write");
       end
     end
   endtask
+
+  function automatic int free_trk();
+    for (int trk = 0; trk < NumTrk; trk++) if (!t_busy[trk]) return trk;
+    return -1;
+  endfunction
 
   // Pick a pending write for a fill to wait on: one not yet complete, or
   // completed in or after the slot cycle
@@ -693,7 +705,7 @@ module tb_mshr #(
           end
         end
       end
-      if (!t_busy[trk] && chance(5)) begin
+      if (!t_busy[trk] && !dir_active && chance(5)) begin
         t_busy[trk] = 1'b1;
         t_fired[trk] = 1'b0;
         t_done_at[trk] = cycle + $urandom_range(3, 40);
