@@ -289,7 +289,12 @@ by deficit round robin, with the rules given in the interface specification
 (section Memory port). The AR and AW pickers are independent and share only
 the per-tenant deficits. A write enters the W order when its AW is picked,
 and axim publishes the tracker whose beats it takes next on
-``write_next_o``, so W beats may go out before their AW handshake.
+``write_next_o``, so W beats may go out before their AW handshake. It also
+names the write after that one, and wbuf reads that write's beats once it
+has read the four of the head. The first beat of the next write can then
+follow the last beat of the one before in the next cycle, and W carries a
+beat every cycle while writes are queued. A beat read still waits one cycle
+when a copy-in writes the same beat bank.
 
 A read ID is the MSHR id and a write ID the tracker id, so axim needs no ID
 table. A read ID is held until its last R beat and a write ID until its B. R
@@ -811,7 +816,7 @@ the AXI write ID.
      - a write to send as AW once every older write of its key has its B
    * - ``write_next_i``
      - from axim: ``write_next_t``
-     - the tracker whose W beats axim takes next
+     - the tracker whose W beats axim takes next, and the one after it
    * - ``write_beat_o`` with ``write_beat_ready_i``
      - to axim: ``write_beat_t``
      - W beats, in AW order
@@ -858,7 +863,8 @@ Axim
      - a write to send as AW, charged to the tenant it names
    * - ``write_next_o``
      - to wbuf: ``write_next_t``
-     - the tracker whose W beats axim takes next, in AW order
+     - the tracker whose W beats axim takes next, and the one after it, in
+       AW order
    * - ``write_beat_i``, ``write_beat_ready_o``
      - from wbuf: ``write_beat_t``, valid and ready
      - W beats

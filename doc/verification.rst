@@ -205,6 +205,14 @@ Tests
        bytes counted over 100,000 cycles
      - ``MEASURE update_share_tenant<t>``, each within 5 percent of its share,
        image after flush
+   * - ``tb_perf_writeback``
+     - W held while a flush of everything fills the write-back buffer with
+       16 dirty rows of eight tenants, then released. Then every way filled
+       with a dirty row and the same done for a flush of all 4,096 rows.
+       Memory latency 150 cycles, W ready high once released
+     - ``MEASURE writeback_w_use_backlog`` and ``writeback_w_use_flush``, W
+       beats over the cycles from the first to the last. No idle W cycle
+       between the 16 queued writes
    * - ``tb_perf_isolation``
      - A Zipf tenant (exponent 1.0 over 262,144 rows, ways 7:0) alone for
        131,072 lookups, then a scanning tenant on ways 15:8 starts. Both age
@@ -304,8 +312,8 @@ Results
 
 Every top-level test and self-test in ``dv/tests.txt`` passed on its listed seeds.
 The measured figures below come from ``make test`` (tests ``perf_hit``,
-``perf_miss``, ``perf_shares``, ``perf_update_shares`` and ``perf_isolation``,
-full size, seed 1). The update-miss bandwidth comes from ``tb_perf_update_miss``,
+``perf_miss``, ``perf_shares``, ``perf_update_shares``, ``perf_isolation``
+and ``perf_writeback``, full size, seed 1). The update-miss bandwidth comes from ``tb_perf_update_miss``,
 which is not listed in ``dv/tests.txt`` because it fails, run with the command
 under Running the tests at full size and seed 1.
 
@@ -336,11 +344,22 @@ under Running the tests at full size and seed 1.
    * - Zipf tenant hit rate change when a scan on disjoint ways starts
      - at most 0.01
      - +0.0010 (0.5670 alone, 0.5681 with the scan)
+   * - W use, 16 queued write-backs (``perf_writeback``)
+     - none stated
+     - 1.00 (0.81 before axim named the write after the head)
+   * - W use, flush of 4,096 dirty rows (``perf_writeback``)
+     - none stated
+     - 0.80
 
 Two windows of the Zipf tenant alone gave 0.5679 and 0.5670, so the
 measurement repeats to about 0.001. A copy of ``tb_perf_isolation`` with both
 way masks set to all ways, run by hand, measured a change of -0.0345, so the
 test sees a scan that can take the Zipf tenant's ways.
+
+In the flush of 4,096 rows the walk copies rows into the write-back buffer
+as fast as W frees entries. Each copy-in writes the beat banks in the cycles
+in which W reads the next write's first beat, and a copy-in has priority, so
+W still loses one cycle a row. The buffer of queued rows is not the limit.
 
 One target is not met, and its test is kept out of ``dv/tests.txt``:
 

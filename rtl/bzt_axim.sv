@@ -330,6 +330,7 @@ module bzt_axim
     logic        [NumTrackers-1:0][TrkIdxW-1:0] order_q;
     logic        [    TrkIdxW-1:0]              order_wr_q;
     logic        [    TrkIdxW-1:0]              order_rd_q;
+    logic        [    TrkIdxW-1:0]              order_after;
     logic        [OrderCountW-1:0]              order_count_q;
     logic                                       order_pop;
     beat_t                                      w_beat_q;
@@ -418,7 +419,7 @@ module bzt_axim
           order_wr_q <= (32'(order_wr_q) == NumTrackers - 1) ? '0 : order_wr_q + 1'b1;
         end
         if (order_pop) begin
-          order_rd_q <= (32'(order_rd_q) == NumTrackers - 1) ? '0 : order_rd_q + 1'b1;
+          order_rd_q <= order_after;
         end
         order_count_q <= order_count_q + OrderCountW'(write_pick) - OrderCountW'(order_pop);
         if (w_take) w_beat_q <= w_beat_q + 1'b1;
@@ -431,8 +432,13 @@ module bzt_axim
       end
     end
 
+    // Name the write after the head too, so wbuf can read its beats while
+    // the head's last beat is still in flight
+    assign order_after = (32'(order_rd_q) == NumTrackers - 1) ? '0 : order_rd_q + 1'b1;
     assign write_next_o.valid = (order_count_q != '0);
     assign write_next_o.trk_id = trk_id_t'(order_q[order_rd_q]);
+    assign write_next_o.after_valid = (order_count_q > OrderCountW'(1));
+    assign write_next_o.after_trk_id = trk_id_t'(order_q[order_after]);
 
     // Buffer two W beats so that ready does not wait on WREADY
     assign write_beat_ready_o = write_next_o.valid && (w_fifo_count_q != 2'd2);

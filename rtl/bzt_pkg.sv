@@ -759,10 +759,13 @@ package bzt_pkg;
   // axim
   // ---------------------------------------------------------------------------
 
-  // Tracker id whose W beats axim takes next, in AW order (axim to wbuf)
+  // Tracker id whose W beats axim takes next, and the one after it, in AW
+  // order (axim to wbuf)
   typedef struct packed {
     logic    valid;
     trk_id_t trk_id;
+    logic    after_valid;
+    trk_id_t after_trk_id;
   } write_next_t;
 
   // ---------------------------------------------------------------------------

@@ -355,8 +355,11 @@ module bzt_wbuf
   localparam int unsigned WCountW = $clog2(WFifoDepth + 1);
 
   entry_idx_t                  w_entry;
+  logic                        w_rd_valid;
+  trk_id_t                     w_rd_trk;
   beat_t                       w_rd_beat_q;
-  logic                        w_rd_done_q;
+  logic       [           1:0] w_rd_pos_q;
+  logic       [           1:0] w_rd_pos_d;
   logic                        w_read;
   logic                        w_rd_valid_q;
   trk_id_t                     w_rd_trk_q;
@@ -374,8 +377,13 @@ module bzt_wbuf
   logic                        w_last_taken;
   data_t      [  NumBanks-1:0] bank_rdata;
 
-  assign w_entry = entry_idx_t'(trk_entry[trk_idx_t'(write_next_i.trk_id)]);
-  assign w_read = write_next_i.valid && !w_rd_done_q && !bank_write[w_rd_beat_q] &&
+  // Read the head write of axim's order, then the write after it. Position 2
+  // means both are read and the next read waits for the head to leave.
+  assign w_rd_valid = (w_rd_pos_q == 2'd0) ? write_next_i.valid :
+                      (w_rd_pos_q == 2'd1) ? write_next_i.after_valid : 1'b0;
+  assign w_rd_trk = (w_rd_pos_q == 2'd0) ? write_next_i.trk_id : write_next_i.after_trk_id;
+  assign w_entry = entry_idx_t'(trk_entry[trk_idx_t'(w_rd_trk)]);
+  assign w_read = w_rd_valid && !bank_write[w_rd_beat_q] &&
                   !(fwd_read && (fwd_beat_q == w_rd_beat_q)) &&
                   ((32'(w_count_q) + 32'(w_rd_valid_q)) < WFifoDepth);
 
@@ -391,10 +399,17 @@ module bzt_wbuf
   assign w_push = w_rd_valid_q && !((w_count_q == '0) && w_take);
   assign w_last_taken = w_take && (w_out.beat == beat_t'(BeatsPerRow - 1));
 
+  // Move one write on after a last beat read, and one back as the head leaves
+  always_comb begin
+    w_rd_pos_d = w_rd_pos_q;
+    if (w_read && (w_rd_beat_q == beat_t'(BeatsPerRow - 1))) w_rd_pos_d = w_rd_pos_d + 2'd1;
+    if (w_last_taken) w_rd_pos_d = w_rd_pos_d - 2'd1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_rd_beat_q <= '0;
-      w_rd_done_q <= 1'b0;
+      w_rd_pos_q <= '0;
       w_rd_valid_q <= 1'b0;
       w_rd_trk_q <= '0;
       w_rd_entry_q <= '0;
@@ -403,17 +418,11 @@ module bzt_wbuf
       w_head_q <= 1'b0;
       w_tail_q <= 1'b0;
     end else begin
-      // Read four beats, then wait for axim to move to its next write
-      if (w_last_taken) begin
-        w_rd_beat_q <= '0;
-        w_rd_done_q <= 1'b0;
-      end else if (w_read) begin
-        w_rd_beat_q <= w_rd_beat_q + 1'b1;
-        if (w_rd_beat_q == beat_t'(BeatsPerRow - 1)) w_rd_done_q <= 1'b1;
-      end
+      if (w_read) w_rd_beat_q <= w_rd_beat_q + 1'b1;
+      w_rd_pos_q   <= w_rd_pos_d;
       w_rd_valid_q <= w_read;
       if (w_read) begin
-        w_rd_trk_q <= write_next_i.trk_id;
+        w_rd_trk_q <= w_rd_trk;
         w_rd_entry_q <= w_entry;
         w_rd_stage_beat_q <= w_rd_beat_q;
       end
@@ -742,6 +751,8 @@ module bzt_wbuf
       WBeatAfterAw,
       write_beat_o.valid |-> req_q[w_out.entry] && valid_q[w_out.entry] && (trk_q[w_out.entry] == write_beat_o.trk_id))
   `BZT_ASSERT(WFifoBound, 32'(w_count_q) <= WFifoDepth)
+  `BZT_ASSERT(WReadPosBound, w_rd_pos_q <= 2'd2)
+  `BZT_ASSERT(WLastAfterRead, w_last_taken |-> w_rd_pos_q != 2'd0)
   `BZT_ASSERT(ReleaseAfterW, free_fire && !free_suppress |-> sent_q[free_pick])
   `BZT_ASSERT(ForwardComplete, fwd_read |-> complete[fwd_entry_q] && valid_q[fwd_entry_q])
   `BZT_ASSERT_KNOWN(WriteReqValidKnown, write_req_o.valid)

@@ -260,6 +260,8 @@ module tb_axim;
 
   longint       cycle = 0;
   int           errors = 0;
+  int           next_expected = -1;
+  int           next_checks = 0;
   int           checks = 0;
   int           fills_done = 0;
   int           fill_errors = 0;
@@ -413,6 +415,17 @@ module tb_axim;
         write_state[write_req.trk_id] = ID_QUEUED;
       end
 
+      // The write named after the head becomes the head once the head's last beat is taken
+      if (next_expected >= 0) begin
+        if (!write_next.valid || (int'(write_next.trk_id) != next_expected)) begin
+          $error("axim named tracker %0d after the head, then took %0d next", next_expected,
+                 write_next.trk_id);
+          errors++;
+        end
+        next_checks++;
+      end
+      next_expected = -1;
+
       // W beat given by the write-back buffer
       if (write_beat.valid && write_beat_ready) begin
         if (!write_next.valid || (write_beat.trk_id != write_next.trk_id)) begin
@@ -421,6 +434,9 @@ module tb_axim;
           errors++;
         end
         write_beats_given[write_beat.trk_id]++;
+        if (write_beats_given[write_beat.trk_id] == BeatsPerRow && write_next.after_valid) begin
+          next_expected = int'(write_next.after_trk_id);
+        end
       end
 
       // AW handshake
@@ -844,9 +860,10 @@ module tb_axim;
 
     $display("tb_axim: %0d checks, %0d fills (%0d beats with errors), %0d writes (%0d B errors)",
              checks, fills_done, fill_errors, writes_done, write_errors);
+    $display("tb_axim: %0d heads named in advance", next_checks);
     if (errors != 0) $fatal(1, "tb_axim: FAIL with %0d errors", errors);
     if ((fills_done < 5000) || (writes_done < 1000) || (fill_errors == 0) ||
-        (write_errors == 0)) begin
+        (write_errors == 0) || (next_checks < 100)) begin
       $fatal(1, "tb_axim: not enough traffic exercised");
     end
     $display("tb_axim: PASS");

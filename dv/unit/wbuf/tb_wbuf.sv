@@ -191,6 +191,7 @@ module tb_wbuf #(
   // Memory side
   int            aw_order                 [           $];
   int            w_current = -1;
+  int            w_after = -1;
   int            w_beat_expect = 0;
   int            ready_percent = 70;
   int            beat_ready_percent = 70;
@@ -670,7 +671,8 @@ module tb_wbuf #(
         trk[id].b_error = 1'b1;
         error_key_left--;
       end
-      w_current = -1;
+      w_current = w_after;
+      w_after = -1;
       w_beat_expect = 0;
       maybe_releasable(index);
     end
@@ -874,8 +876,18 @@ module tb_wbuf #(
       aw_order.delete(pick);
       w_beat_expect = 0;
     end
+    if (w_current >= 0 && w_after < 0 && aw_order.size() != 0 && chance(80)) begin
+      pick = $urandom_range(aw_order.size() - 1);
+      w_after = aw_order[pick];
+      aw_order.delete(pick);
+    end
     if (w_current >= 0) begin
-      write_next = '{valid: 1'b1, trk_id: trk_id_t'(w_current)};
+      write_next = '{
+          valid: 1'b1,
+          trk_id: trk_id_t'(w_current),
+          after_valid: w_after >= 0,
+          after_trk_id: trk_id_t'(w_after >= 0 ? w_after : 0)
+      };
       write_beat_ready = chance(beat_ready_percent);
     end
 
@@ -1103,6 +1115,7 @@ module tb_wbuf #(
     aw_order.delete();
     b_queue.delete();
     w_current = -1;
+    w_after = -1;
     w_beat_expect = 0;
     slot_cycle = -100;
     any_slot_cycle = -100;
