@@ -197,6 +197,10 @@ module bzt_csr
     return cfg;
   endfunction
 
+  function automatic quota_reg_t quota_view(quota_cfg_t quota);
+    return quota_reg_t'{reserved: '0, cap: quota.cap, min: quota.min};
+  endfunction
+
   function automatic logic [CounterW-1:0] saturating_add(logic [CounterW-1:0] value,
                                                          logic [CounterW-1:0] increment);
     logic [CounterW:0] sum;
@@ -263,6 +267,88 @@ module bzt_csr
   assign tenant_hit = in_tenant && (32'(tenant_sel) < NumTenants);
   assign counter_hit = in_counter && (32'(counter_tenant_sel) < NumTenants) &&
       (counter_reg < ApbAddrW'(NumCounters * 4));
+
+  // Select one register. Reads in the setup cycle and writes in the access
+  // cycle both use these, since the address is held across the two.
+  typedef struct packed {
+    logic id;
+    logic block_config;
+    logic irq_status;
+    logic irq_enable;
+    logic maint_cmd;
+    logic maint_status;
+    logic maint_done;
+    logic err_status;
+    logic err_row;
+    logic err_count;
+    logic err_clear;
+    logic poison_clear;
+    logic ecc_corrected;
+  } global_sel_t;
+
+  typedef struct packed {
+    logic way_mask;
+    logic weight;
+    logic mshr_quota;
+    logic rsp_quota;
+    logic wb_quota;
+    logic sketch;
+    logic aging;
+  } tenant_field_t;
+
+  typedef struct packed {
+    logic ctrl;
+    logic base_lo;
+    logic base_hi;
+    logic rows;
+  } table_field_t;
+
+  global_sel_t                                     global_sel;
+  tenant_field_t                                   tenant_field;
+  table_field_t                                    table_field;
+  logic          [NumTenants-1:0]                  tenant_onehot;
+  logic          [ NumTables-1:0]                  table_onehot;
+  logic          [NumTenants-1:0][NumCounters-1:0] counter_onehot;
+
+  always_comb begin
+    global_sel.id            = in_global && (addr == RegId);
+    global_sel.block_config  = in_global && (addr == RegConfig);
+    global_sel.irq_status    = in_global && (addr == RegIrqStatus);
+    global_sel.irq_enable    = in_global && (addr == RegIrqEnable);
+    global_sel.maint_cmd     = in_global && (addr == RegMaintCmd);
+    global_sel.maint_status  = in_global && (addr == RegMaintStatus);
+    global_sel.maint_done    = in_global && (addr == RegMaintDone);
+    global_sel.err_status    = in_global && (addr == RegErrStatus);
+    global_sel.err_row       = in_global && (addr == RegErrKey);
+    global_sel.err_count     = in_global && (addr == RegErrCount);
+    global_sel.err_clear     = in_global && (addr == RegErrClear);
+    global_sel.poison_clear  = in_global && (addr == RegPoisonClear);
+    global_sel.ecc_corrected = in_global && (addr == RegEccCorrected);
+
+    tenant_field.way_mask    = tenant_reg == RegTenantWayMask;
+    tenant_field.weight      = tenant_reg == RegTenantWeight;
+    tenant_field.mshr_quota  = tenant_reg == RegTenantMshrQuota;
+    tenant_field.rsp_quota   = tenant_reg == RegTenantRspQuota;
+    tenant_field.wb_quota    = tenant_reg == RegTenantWbQuota;
+    tenant_field.sketch      = tenant_reg == RegTenantSketch;
+    tenant_field.aging       = tenant_reg == RegTenantAging;
+
+    table_field.ctrl         = table_reg == RegTableCtrl;
+    table_field.base_lo      = table_reg == RegTableBaseLo;
+    table_field.base_hi      = table_reg == RegTableBaseHi;
+    table_field.rows         = table_reg == RegTableRows;
+
+    for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
+      tenant_onehot[tenant] = tenant_hit && (tenant_sel == tenant_t'(tenant));
+      for (int counter = 0; counter < int'(NumCounters); counter++) begin
+        counter_onehot[tenant][counter] = counter_hit &&
+            (counter_tenant_sel == tenant_t'(tenant)) && (counter_reg == ApbAddrW'(counter * 4));
+      end
+    end
+    for (int table_index = 0; table_index < int'(NumTables); table_index++) begin
+      table_onehot[table_index] = in_table && (table_sel == table_t'(table_index));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // State
@@ -443,93 +529,69 @@ module bzt_csr
   // Read global registers
   always_comb begin
     read_global = '0;
-    unique case (addr)
-      RegId: read_global = BlockIdValue;
-      RegConfig: read_global = config_value;
-      RegIrqStatus: read_global = ApbDataW'(irq_status_q);
-      RegIrqEnable: read_global = ApbDataW'(irq_enable_q);
-      RegMaintStatus: read_global = maint_status_value;
-      RegMaintDone: read_global = ApbDataW'(maint_done_q);
-      RegErrStatus: read_global = err_status_value;
-      RegErrKey: read_global = err_row_value;
-      RegErrCount: read_global = err_count_q;
-      RegEccCorrected: read_global = ecc_count_q;
-      default: read_global = '0;
-    endcase
+    if (global_sel.id) read_global = BlockIdValue;
+    if (global_sel.block_config) read_global = config_value;
+    if (global_sel.irq_status) read_global = ApbDataW'(irq_status_q);
+    if (global_sel.irq_enable) read_global = ApbDataW'(irq_enable_q);
+    if (global_sel.maint_status) read_global = maint_status_value;
+    if (global_sel.maint_done) read_global = ApbDataW'(maint_done_q);
+    if (global_sel.err_status) read_global = err_status_value;
+    if (global_sel.err_row) read_global = err_row_value;
+    if (global_sel.err_count) read_global = err_count_q;
+    if (global_sel.ecc_corrected) read_global = ecc_count_q;
   end
 
   // Read tenant registers
   always_comb begin
     tenant_view = '0;
     for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
-      if (tenant_sel == tenant_t'(tenant)) tenant_view = tenant_q[tenant];
+      if (tenant_onehot[tenant]) tenant_view = tenant_q[tenant];
     end
     read_tenant = '0;
-    unique case (tenant_reg)
-      RegTenantWayMask:
+    if (tenant_field.way_mask) begin
       read_tenant = way_mask_reg_t'{reserved: '0, way_mask: tenant_view.way_mask};
-      RegTenantWeight: read_tenant = weight_reg_t'{reserved: '0, weight: tenant_view.weight};
-      RegTenantMshrQuota: begin
-        read_tenant = quota_reg_t'{
-            reserved: '0,
-            cap: tenant_view.mshr_quota.cap,
-            min: tenant_view.mshr_quota.min
-        };
-      end
-      RegTenantRspQuota: begin
-        read_tenant = quota_reg_t'{
-            reserved: '0,
-            cap: tenant_view.rsp_quota.cap,
-            min: tenant_view.rsp_quota.min
-        };
-      end
-      RegTenantWbQuota: begin
-        read_tenant = quota_reg_t'{
-            reserved: '0,
-            cap: tenant_view.wb_quota.cap,
-            min: tenant_view.wb_quota.min
-        };
-      end
-      RegTenantSketch: begin
-        read_tenant = sketch_reg_t'{
-            reserved1: '0,
-            log2_words: tenant_view.sketch_log2_words,
-            reserved0: '0,
-            base: tenant_view.sketch_base
-        };
-      end
-      RegTenantAging: begin
-        read_tenant = aging_reg_t'{reserved: '0, window: tenant_view.aging_window};
-      end
-      default: read_tenant = '0;
-    endcase
+    end
+    if (tenant_field.weight) begin
+      read_tenant = weight_reg_t'{reserved: '0, weight: tenant_view.weight};
+    end
+    if (tenant_field.mshr_quota) read_tenant = quota_view(tenant_view.mshr_quota);
+    if (tenant_field.rsp_quota) read_tenant = quota_view(tenant_view.rsp_quota);
+    if (tenant_field.wb_quota) read_tenant = quota_view(tenant_view.wb_quota);
+    if (tenant_field.sketch) begin
+      read_tenant = sketch_reg_t'{
+          reserved1: '0,
+          log2_words: tenant_view.sketch_log2_words,
+          reserved0: '0,
+          base: tenant_view.sketch_base
+      };
+    end
+    if (tenant_field.aging) begin
+      read_tenant = aging_reg_t'{reserved: '0, window: tenant_view.aging_window};
+    end
   end
 
   // Read table descriptors
   always_comb begin
     desc_view  = desc_q[table_sel];
     read_table = '0;
-    unique case (table_reg)
-      RegTableCtrl: begin
-        read_table = table_ctrl_reg_t'{
-            reserved1: '0,
-            owner: desc_view.owner,
-            reserved0: '0,
-            format: desc_view.format,
-            enable: desc_view.enable
-        };
-      end
-      RegTableBaseLo: begin
-        read_table = table_base_lo_reg_t'{base: desc_view.base[23:0], reserved: '0};
-      end
-      RegTableBaseHi: begin
-        read_table = table_base_hi_reg_t'{reserved: '0, base: desc_view.base[31:24]};
-      end
-      RegTableRows: begin
-        read_table = table_rows_reg_t'{reserved: '0, row_count: desc_view.row_count};
-      end
-      default: read_table = '0;
-    endcase
+    if (table_field.ctrl) begin
+      read_table = table_ctrl_reg_t'{
+          reserved1: '0,
+          owner: desc_view.owner,
+          reserved0: '0,
+          format: desc_view.format,
+          enable: desc_view.enable
+      };
+    end
+    if (table_field.base_lo) begin
+      read_table = table_base_lo_reg_t'{base: desc_view.base[23:0], reserved: '0};
+    end
+    if (table_field.base_hi) begin
+      read_table = table_base_hi_reg_t'{reserved: '0, base: desc_view.base[31:24]};
+    end
+    if (table_field.rows) begin
+      read_table = table_rows_reg_t'{reserved: '0, row_count: desc_view.row_count};
+    end
   end
 
   // Select the region
@@ -540,22 +602,18 @@ module bzt_csr
     else if (counter_hit) begin
       for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
         for (int counter = 0; counter < int'(NumCounters); counter++) begin
-          if ((counter_tenant_sel == tenant_t'(tenant)) &&
-              (counter_reg == ApbAddrW'(counter * 4))) begin
-            read_data = counter_q[tenant][counter];
-          end
+          if (counter_onehot[tenant][counter]) read_data = counter_q[tenant][counter];
         end
       end
     end else if (in_table) read_data = read_table;
   end
 
   // Refuse writes to read-only registers, partial strobes and busy places
-  assign write_to_ro = in_global && ((addr == RegId) || (addr == RegConfig) ||
-      (addr == RegMaintStatus) || (addr == RegErrStatus) || (addr == RegErrKey) ||
-      (addr == RegErrCount));
+  assign write_to_ro = global_sel.id || global_sel.block_config || global_sel.maint_status ||
+      global_sel.err_status || global_sel.err_row || global_sel.err_count;
   assign bad_strobe = pstrb_i != '1;
-  assign maint_write = in_global && (addr == RegMaintCmd);
-  assign clear_write = in_global && (addr == RegPoisonClear);
+  assign maint_write = global_sel.maint_cmd;
+  assign clear_write = global_sel.poison_clear;
 
   assign access_d = sample;
   assign rdata_d = (sample && !pwrite_i) ? read_data : '0;
@@ -571,7 +629,6 @@ module bzt_csr
   // Access cycle: writes and hardware updates
   // ---------------------------------------------------------------------------
 
-  logic                               global_write;
   logic                               err_clear;
   logic               [          1:0] irq_set;
   logic               [ErrCountW-1:0] err_events;
@@ -579,6 +636,7 @@ module bzt_csr
   way_mask_reg_t                      write_way_mask;
   weight_reg_t                        write_weight;
   quota_reg_t                         write_quota;
+  quota_cfg_t                         write_quota_cfg;
   sketch_reg_t                        write_sketch;
   aging_reg_t                         write_aging;
   table_ctrl_reg_t                    write_table_ctrl;
@@ -587,13 +645,13 @@ module bzt_csr
   table_rows_reg_t                    write_table_rows;
   maint_done_reg_t                    write_maint_done;
 
-  assign global_write = write_fire && in_global;
-  assign err_clear = global_write && (addr == RegErrClear);
+  assign err_clear = write_fire && global_sel.err_clear;
 
   // View the write data in each layout
   assign write_way_mask = pwdata_i;
   assign write_weight = pwdata_i;
   assign write_quota = pwdata_i;
+  assign write_quota_cfg = '{min: write_quota.min, cap: write_quota.cap};
   assign write_sketch = pwdata_i;
   assign write_aging = pwdata_i;
   assign write_table_ctrl = pwdata_i;
@@ -616,33 +674,21 @@ module bzt_csr
   always_comb begin
     tenant_d = tenant_q;
     for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
-      if (write_fire && tenant_hit && (tenant_sel == tenant_t'(tenant))) begin
-        unique case (tenant_reg)
-          RegTenantWayMask: tenant_d[tenant].way_mask = write_way_mask.way_mask;
-          RegTenantWeight: begin
-            // Store weight 0 as 1, so issue and DRR never see a zero quantum
-            tenant_d[tenant].weight = write_weight.weight;
-            if (tenant_d[tenant].weight == '0) tenant_d[tenant].weight = weight_t'(1);
-          end
-          RegTenantMshrQuota: begin
-            tenant_d[tenant].mshr_quota.min = write_quota.min;
-            tenant_d[tenant].mshr_quota.cap = write_quota.cap;
-          end
-          RegTenantRspQuota: begin
-            tenant_d[tenant].rsp_quota.min = write_quota.min;
-            tenant_d[tenant].rsp_quota.cap = write_quota.cap;
-          end
-          RegTenantWbQuota: begin
-            tenant_d[tenant].wb_quota.min = write_quota.min;
-            tenant_d[tenant].wb_quota.cap = write_quota.cap;
-          end
-          RegTenantSketch: begin
-            tenant_d[tenant].sketch_base = write_sketch.base;
-            tenant_d[tenant].sketch_log2_words = write_sketch.log2_words;
-          end
-          RegTenantAging: tenant_d[tenant].aging_window = write_aging.window;
-          default: ;
-        endcase
+      if (write_fire && tenant_onehot[tenant]) begin
+        if (tenant_field.way_mask) tenant_d[tenant].way_mask = write_way_mask.way_mask;
+        if (tenant_field.weight) begin
+          // Store weight 0 as 1, so issue and DRR never see a zero quantum
+          tenant_d[tenant].weight = write_weight.weight;
+          if (tenant_d[tenant].weight == '0) tenant_d[tenant].weight = weight_t'(1);
+        end
+        if (tenant_field.mshr_quota) tenant_d[tenant].mshr_quota = write_quota_cfg;
+        if (tenant_field.rsp_quota) tenant_d[tenant].rsp_quota = write_quota_cfg;
+        if (tenant_field.wb_quota) tenant_d[tenant].wb_quota = write_quota_cfg;
+        if (tenant_field.sketch) begin
+          tenant_d[tenant].sketch_base = write_sketch.base;
+          tenant_d[tenant].sketch_log2_words = write_sketch.log2_words;
+        end
+        if (tenant_field.aging) tenant_d[tenant].aging_window = write_aging.window;
       end
     end
   end
@@ -651,18 +697,15 @@ module bzt_csr
   always_comb begin
     desc_d = desc_q;
     for (int table_index = 0; table_index < int'(NumTables); table_index++) begin
-      if (write_fire && in_table && (table_sel == table_t'(table_index))) begin
-        unique case (table_reg)
-          RegTableCtrl: begin
-            desc_d[table_index].enable = write_table_ctrl.enable;
-            desc_d[table_index].format = write_table_ctrl.format;
-            desc_d[table_index].owner  = write_table_ctrl.owner;
-          end
-          RegTableBaseLo: desc_d[table_index].base[23:0] = write_table_base_lo.base;
-          RegTableBaseHi: desc_d[table_index].base[31:24] = write_table_base_hi.base;
-          RegTableRows: desc_d[table_index].row_count = write_table_rows.row_count;
-          default: ;
-        endcase
+      if (write_fire && table_onehot[table_index]) begin
+        if (table_field.ctrl) begin
+          desc_d[table_index].enable = write_table_ctrl.enable;
+          desc_d[table_index].format = write_table_ctrl.format;
+          desc_d[table_index].owner  = write_table_ctrl.owner;
+        end
+        if (table_field.base_lo) desc_d[table_index].base[23:0] = write_table_base_lo.base;
+        if (table_field.base_hi) desc_d[table_index].base[31:24] = write_table_base_hi.base;
+        if (table_field.rows) desc_d[table_index].row_count = write_table_rows.row_count;
       end
     end
   end
@@ -672,10 +715,7 @@ module bzt_csr
     for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
       for (int counter = 0; counter < int'(NumCounters); counter++) begin
         counter_d[tenant][counter] = counter_q[tenant][counter];
-        if (write_fire && counter_hit && (counter_tenant_sel == tenant_t'(tenant)) &&
-            (counter_reg == ApbAddrW'(counter * 4))) begin
-          counter_d[tenant][counter] = '0;
-        end
+        if (write_fire && counter_onehot[tenant][counter]) counter_d[tenant][counter] = '0;
         if (ctr_inc_i[counter][tenant]) begin
           counter_d[tenant][counter] += (counter == int'(CTR_WB_ROW)) ? WbRowBytes : CounterW'(1);
         end
@@ -707,7 +747,7 @@ module bzt_csr
   // Count corrected words
   always_comb begin
     ecc_count_d = ecc_count_q;
-    if (global_write && (addr == RegEccCorrected)) ecc_count_d = '0;
+    if (write_fire && global_sel.ecc_corrected) ecc_count_d = '0;
     ecc_count_d = saturating_add(ecc_count_d, CounterW'(ecc_corrected_i));
   end
 
@@ -724,13 +764,9 @@ module bzt_csr
     irq_enable_d = irq_enable_q;
     irq_status_d = irq_status_q;
     maint_done_d = maint_done_q;
-    if (global_write && (addr == RegIrqEnable)) irq_enable_d = {irq_reg.maint_done, irq_reg.error};
-    if (global_write && (addr == RegIrqStatus)) begin
-      irq_status_d &= ~{irq_reg.maint_done, irq_reg.error};
-    end
-    if (global_write && (addr == RegMaintDone)) begin
-      maint_done_d &= ~write_maint_done.done;
-    end
+    if (write_fire && global_sel.irq_enable) irq_enable_d = {irq_reg.maint_done, irq_reg.error};
+    if (write_fire && global_sel.irq_status) irq_status_d &= ~{irq_reg.maint_done, irq_reg.error};
+    if (write_fire && global_sel.maint_done) maint_done_d &= ~write_maint_done.done;
     irq_status_d |= irq_set;
     maint_done_d |= maint_done_i & PlaceMask;
     irq_d = |(irq_status_d & irq_enable_d);
@@ -741,7 +777,7 @@ module bzt_csr
     maint_cmd_d = '0;
     claim_d = {claim_q[0], {MaintPlaces{1'b0}}};
     refused_d = refused_q;
-    if (global_write && (addr == RegMaintCmd)) begin
+    if (write_fire && global_sel.maint_cmd) begin
       maint_cmd_d.valid = 1'b1;
       maint_cmd_d.op = cmd_reg.op;
       maint_cmd_d.scope = cmd_reg.scope;
@@ -758,7 +794,7 @@ module bzt_csr
     clear_pending_d = clear_pending_q & ~maint_done_i;
     clear_table_d   = clear_table_q;
     poison_mark_d   = '0;
-    if (global_write && (addr == RegPoisonClear)) begin
+    if (write_fire && global_sel.poison_clear) begin
       maint_cmd_d.valid = 1'b1;
       maint_cmd_d.op = MAINT_INVALIDATE;
       maint_cmd_d.scope = poison_reg.all ? SCOPE_ALL : SCOPE_TABLE;
