@@ -267,7 +267,8 @@ owner of the key's table. A poisoning that finds the share full poisons the
 whole table instead. A miss whose key has a write pending waits for the newest such write. An
 error on any write of the key is passed on to the completions of every newer
 write of that key, so the waiting MSHR sees it, cancels its AR and completes
-as a fill error. An MSHR that copies from
+as a fill error. It reports no fill error event, because the write's error
+was logged and no fill was sent. An MSHR that copies from
 a write-back entry holding an uncorrectable word completes as a fill error,
 and the entry's own write is suppressed.
 

@@ -579,7 +579,8 @@ Errors
    * - SLVERR or DECERR on B
      - the key is poisoned, logged
    * - A fill waiting for a write of its key whose B carries an error
-     - the fill is not sent. Its requests get POISON
+     - the fill is not sent. Its requests get POISON. The B is the only
+       error event, logged as ``WRITE``
    * - Request to a disabled table, wrong tenant or row out of range
      - DECERR, counted in ``DECERRS`` of the tenant
    * - Request or payload without a credit

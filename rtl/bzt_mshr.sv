@@ -433,16 +433,16 @@ module bzt_mshr
     copy_wait_d   = copy_wait_q;
     copy_done_d   = copy_done_q;
 
-    // Release fills held behind a write, or fail them on its error
+    // Release fills held behind a write, or fail them on its error. The
+    // write's own event logs the error, since the fill is never sent.
     if (write_done_i.valid) begin
       for (int entry = 0; entry < NumMshrs; entry++) begin
         if (valid_q[entry] && wait_q[entry] && (trk_q[entry] == write_done_i.trk_id)) begin
           wait_d[entry] = 1'b0;
           if (write_done_i.error) begin
-            ar_d[entry]          = 1'b0;
-            error_d[entry]       = 1'b1;
-            settled_d[entry]     = '1;
-            err_pending_d[entry] = !error_q[entry];
+            ar_d[entry]      = 1'b0;
+            error_d[entry]   = 1'b1;
+            settled_d[entry] = '1;
           end
         end
       end
@@ -508,7 +508,7 @@ module bzt_mshr
       ar_d[free_id_q]                 = !cmd_i.from_wb && !early_error;
       error_d[free_id_q]              = early_error;
       settled_d[free_id_q]            = early_error ? '1 : '0;
-      err_pending_d[free_id_q]        = early_error;
+      err_pending_d[free_id_q]        = 1'b0;
       admit_seen_d[free_id_q]         = 1'b0;
       admit_d[free_id_q]              = 1'b0;
       window_d[free_id_q]             = 1'b0;

@@ -658,7 +658,10 @@ module tb_mshr #(
       s_tenant[serial_count] = sl_tenant;
       s_key[serial_count] = sl_key;
       s_updates_merged[serial_count] = 1'b0;
-      if (e_kind[entry] != FILL_OK) err_wait.push_back(serial_count);
+      // A fill cancelled by its write's error is logged by that write, not here
+      if (e_kind[entry] == FILL_R_ERROR || e_kind[entry] == FILL_FWD_POISON) begin
+        err_wait.push_back(serial_count);
+      end
       add_waiter(entry, sl_rid, 1'b0);
       n_alloc++;
     end else begin
