@@ -186,7 +186,10 @@ still hit until the MSHR retires. A row with merged waiters is pending, not
 resident, so it can never be a victim.
 
 Sketch compares estimates while the fill is outstanding and answers mshr,
-which holds the result until the MSHR retires. A row whose reserved way is
+which holds the result until the MSHR retires. It keeps the epoch of the
+miss's own estimate, and halves that estimate at the compare when the
+requesting tenant's counters were halved after the miss's lookup, so both
+estimates are on one scale. A row whose reserved way is
 still invalid at retirement is allocated whatever the answer.
 
 When the fill completes (all four R beats, or the copy from a write-back

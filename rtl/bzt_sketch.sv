@@ -231,11 +231,14 @@ module bzt_sketch
   logic                           adm_free_q;
   logic                           adm_victim_q;
   sketch_count_t                  key_estimate_q;
+  logic                           key_estimate_epoch_q;
   logic                           key_estimate_valid_q;
   logic                           wait_valid_q;
   mshr_id_t                       wait_mshr_q;
   tenant_idx_t                    wait_tenant_q;
   sketch_count_t                  wait_estimate_q;
+  logic                           wait_epoch_q;
+  sketch_count_t                  wait_scaled;
   logic                           vic_take;
   logic                           vic_valid_q;
   tenant_idx_t                    vic_owner_q;
@@ -260,6 +263,7 @@ module bzt_sketch
       adm_free_q <= 1'b0;
       adm_victim_q <= 1'b0;
       key_estimate_q <= '0;
+      key_estimate_epoch_q <= 1'b0;
       key_estimate_valid_q <= 1'b0;
     end else begin
       adm_valid_q <= admit_req_i.valid;
@@ -270,7 +274,10 @@ module bzt_sketch
         adm_victim_q <= admit_req_i.has_victim;
       end
       key_estimate_valid_q <= key_valid_q;
-      if (key_valid_q) key_estimate_q <= key_estimate;
+      if (key_valid_q) begin
+        key_estimate_q <= key_estimate;
+        key_estimate_epoch_q <= key_epoch;
+      end
     end
   end
 
@@ -281,6 +288,7 @@ module bzt_sketch
       wait_mshr_q <= '0;
       wait_tenant_q <= '0;
       wait_estimate_q <= '0;
+      wait_epoch_q <= 1'b0;
       vic_valid_q <= 1'b0;
       vic_owner_q <= '0;
       vic_sel_q <= '0;
@@ -290,6 +298,7 @@ module bzt_sketch
         wait_mshr_q <= adm_mshr_q;
         wait_tenant_q <= adm_tenant_q;
         wait_estimate_q <= key_estimate_q;
+        wait_epoch_q <= key_estimate_epoch_q;
       end else if (vic_done) begin
         wait_valid_q <= 1'b0;
       end
@@ -312,6 +321,12 @@ module bzt_sketch
     vic_estimate = min4(vic_count);
   end
 
+  // Halve the miss's own estimate when its tenant aged after its lookup, so
+  // both sides of the compare are on one scale. The victim is read before
+  // the next slot's lookup, so the epoch can have flipped at most once.
+  assign wait_scaled = (epoch_q[wait_tenant_q] != wait_epoch_q) ? (wait_estimate_q >> 1) :
+                       wait_estimate_q;
+
   // Answer a miss with the result and its counter pulse
   always_comb begin
     admit_d = '0;
@@ -326,7 +341,7 @@ module bzt_sketch
     end else if (vic_done) begin
       admit_d.valid = 1'b1;
       admit_d.mshr_id = wait_mshr_q;
-      admit_d.admit = (wait_estimate_q > vic_estimate);
+      admit_d.admit = (wait_scaled > vic_estimate);
       ctr_admit_d[wait_tenant_q] = admit_d.admit;
       ctr_reject_d[wait_tenant_q] = !admit_d.admit;
     end
@@ -393,6 +408,10 @@ module bzt_sketch
   `BZT_ASSERT(OneMissWaiting, adm_valid_q && !answer_now |-> !wait_valid_q || vic_done)
   `BZT_ASSERT(VictimForWaitingMiss, vic_take |-> !vic_valid_q)
   `BZT_ASSERT(OneAnswer, !(answer_now && vic_done))
+  `BZT_ASSERT(OneFlipWhileWaiting,
+              wait_valid_q && $past(wait_valid_q) && !$past(vic_done) &&
+              ($past(epoch_q[wait_tenant_q]) != wait_epoch_q) |->
+              (epoch_q[wait_tenant_q] != wait_epoch_q))
   `BZT_COVER(SweepWriteDropped, sweep_cancel != '0)
   `BZT_ASSERT(SweepOneTenant, sweep_start |-> (sweep_busy == '0))
 

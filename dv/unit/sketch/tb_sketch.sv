@@ -74,6 +74,7 @@ module tb_sketch;
   int      updates = 0;
   int      admissions = 0;
   int      victim_compares = 0;
+  int      waiting_halved = 0;
   int      flips = 0;
   int      deferrals = 0;
   int      drops_seen = 0;
@@ -162,6 +163,11 @@ module tb_sketch;
             errors++;
           end
           model_halve(tenant);
+          // A miss waiting for its victim compares on the halved scale too
+          if (miss_waiting && (miss_tenant == tenant)) begin
+            miss_estimate = miss_estimate >> 1;
+            waiting_halved++;
+          end
           model_epoch[tenant]   = dut.epoch_q[tenant];
           model_lookups[tenant] = 0;
           flip_expected[tenant] = 1'b0;
@@ -520,6 +526,8 @@ module tb_sketch;
              checks, lookups, updates, admissions, victim_compares);
     $display("tb_sketch: %0d agings, %0d deferred, %0d sweep writes dropped, %0d resets", flips,
              deferrals, drops_seen, resets);
+    $display("tb_sketch: %0d misses whose tenant aged while they waited for the victim",
+             waiting_halved);
     if (errors != 0) $fatal(1, "tb_sketch: FAIL with %0d errors", errors);
     if ((admissions < 5000) || (victim_compares < 2000) || (flips < 100) || (drops_seen == 0) ||
         (deferrals == 0)) begin
