@@ -181,16 +181,23 @@ run.
      - none
      - None needed.
      - ``top_uncorrectable_each_beat`` with random ``rsp_tready_i``
+   * - C10
+     - A poison clear lifts the keys and table poison of its table once the writes of the table pending at its done have their B.
+     - A dirty row of table T is written back after the walk of a clear of T has ended, and its B is SLVERR, either before the clear's done or after it while the lift waits for it. The key is poisoned and then lifted with the others, and a lookup returns HBM's older row as OKAY.
+     - data corruption
+     - Mark the poison held at the register write and lift only what is still marked at the done. A poisoning after the mark clears the marks of its key or table. The lift no longer waits for pending writes, because every write pending at the mark has its B before the done. As built, csr sends the clear to the poison store at its write and at its done.
+     - ``top_poison_window`` (a table clear with B after the done, a clear of all with B before it), the mark and lift cases of ``tb_wbuf``
 
 Update misses on the way into the fill buffer
 ---------------------------------------------
 
 The update-miss path was changed so that the request that allocates an MSHR
-is served from its R beats on their way into the fill buffer, waiters of one
-MSHR are chained through gradacc results, and wbuf reads the write after the
-head of the W order early (Microarchitecture page, sections Miss stream
-budget and Mshr). The plan was reviewed before the RTL by working cases
-through it. Rows U1 to U5 come from that review, and rows U6 to U10 were found
+is served from its R beats on their way into the fill buffer, and waiters of
+one MSHR are chained through gradacc results (Microarchitecture page,
+sections Miss stream budget and Mshr). The plan also needs W to carry a beat
+every cycle across back-to-back writes, as wbuf now does by reading the write
+after the head of the W order early (section Memory port). The plan was
+reviewed before the RTL by working cases through it. Rows U1 to U5 come from that review, and rows U6 to U10 were found
 while the RTL was written, by the assertions and tests named. Every test named
 here was run on the final RTL and passed.
 

@@ -419,6 +419,9 @@ Where requests meet
        POISON
    * - A request to a poisoned key
      - POISON until software clears the key
+   * - A write of a table that fails while a poison clear of the table runs
+     - the key stays poisoned after the clear, unless the B came before the
+       setup cycle of the write to ``POISON_CLEAR`` (section Errors)
    * - A request while a maintenance command of its scope runs
      - if accepted before the command was written, it takes effect before the
        walk. If accepted after, it may land on either side
@@ -436,6 +439,54 @@ Where requests meet
        entry, and its tenant's later misses may stall on the MSHR cap
    * - A register write and a hardware event on one register in one cycle
      - as stated under Register map
+
+Isolation between tenants
+-------------------------
+
+Tenants share the issue slot, the data array, the AXI port, the fill replay
+and the response port. Take a tenant U whose host grants response credits and
+keeps ``rsp_tready_i`` high, and which stays below its MSHR, response-row and
+write-back minimums. The other tenants can then delay each request of U,
+compared with U alone, by at most the sum of:
+
+* 4 cycles for each issue slot given to other tenants ahead of U's request,
+  which is at most the sum of their weights plus one less than their number,
+  and 3 cycles for a slot already started without a request. While a
+  maintenance walk runs, a walk slot can follow each of those slots and one
+  can come just before U's,
+* one AR pick for each other tenant's weight, plus one less than their
+  number, at one pick a cycle while ``m_axi_arready_i`` is high,
+* 4 cycles for each waiter of another tenant's fill that is replayed ahead of
+  U's, which is at most one for each MSHR the other tenants hold,
+* 4 cycles for each other tenant at the response port, and 3 for a response
+  already under way.
+
+These terms hold only while the other tenants have no operation in a data
+array bank when U's request issues and none arrives in U's bank before U's.
+Each bank queue serves all tenants in order, and no request issues while any
+bank lacks room for a slot (section Issue), so operations of other tenants in
+the banks add a delay that this list does not bound. The AR term holds only
+while no other tenant has a write waiting. Such a tenant has its deficit
+refilled at the end of every write round, also in the middle of a read round,
+so it can take more reads ahead of U than its weight. If U has weight 1 and
+its read and write took its last row in one cycle, its deficit is left at -1
+and needs two refills, so the AR term counts twice.
+
+A miss latency in this bound is counted from the cycle in which the request
+is presented to its first response beat, less the time the memory takes from
+its AR handshake to its last R beat, which the block does not control. A
+tenant whose queue head is not eligible takes no issue slot, AR pick or port
+cycle, so once its issued requests have drained it delays no other tenant.
+
+A tenant that holds no response credit keeps its completed responses in its
+response rows. Once it holds its response cap, or every row not owed to
+another tenant's minimum, it stops issuing, and ``m_axi_rready_o`` stays high
+because every fill already has its row.
+
+A write of ``TENANT_WEIGHT`` takes effect at the next round of issue and the
+next refill of each memory-port picker. Reads already in flight were picked
+under the old weights, so the read bytes returned follow the new weights from
+one memory latency after the write.
 
 Hit latency
 -----------
@@ -487,14 +538,18 @@ A missing row is read from HBM into an MSHR. It is placed in the cache
 (admitted) whatever its estimate when the tenant's way mask holds an invalid
 way not reserved by another miss. Otherwise it is admitted only if a victim
 exists and the row's count-min estimate is greater than the victim's. A miss
-with neither a free way nor a victim is not admitted.
+with neither a free way nor a victim is not admitted. A miss served from the
+write-back buffer goes through the same rule. Every miss adds one to either
+``ADMITS`` or ``REJECTS`` of its tenant, a few cycles after its ``MISSES``
+count, so once the block is idle the two add up to ``MISSES``.
 
 A row's estimate is the minimum of its four counters in the requesting
 tenant's region. A lookup increments the counters by conservative update,
 raising only those at the minimum and saturating at 15, and its estimate is
-taken after its own increment. An update reads the estimate and writes
-nothing. The victim's estimate is read from the region of the current owner
-of the victim's table. If that owner is at or above ``NumTenants``, the
+taken after its own increment. This holds for every lookup not answered
+DECERR, whether it hits, misses or merges. An update reads the estimate and
+writes nothing. The victim's estimate is read from the region of the current
+owner of the victim's table. If that owner is at or above ``NumTenants``, the
 victim is looked up as if the region had base 0 and log2 size 0.
 
 Each tenant's region is set by ``TENANT_SKETCH`` and is the same in all four
@@ -503,21 +558,33 @@ hash modulo the region size in counters. A log2 size above 10 acts as 10, and
 a region that runs past the last word wraps to word 0. Regions of different
 tenants should not overlap.
 
-Each tenant counts its lookups, and after each window of ``TENANT_AGING``
-lookups its counters are halved. The lookup that completes a window belongs to
-the old window. The halving applies to everything after it, including the
-victim estimate of a miss by that same lookup. A counter word is read as
-halved from that point on, while a background sweep rewrites the region.
-Sweeps run one at a time, lowest waiting tenant first, and a sweep covers the
-region as set when it starts. If a tenant's previous sweep is still waiting or
-running when a window completes, the halving waits until that sweep has
-finished, and lookups in the meantime still belong to the old window. A window
-of 0 turns aging off.
+Each tenant counts its lookups that increment, and after each window of
+``TENANT_AGING`` lookups its counters are halved. The lookup that completes a
+window belongs to the old window, and its increment is halved with the rest.
+The halving applies to everything after it. A miss compares the two estimates
+on one scale. When the requesting tenant's counters are halved after the
+miss's own lookup and before its victim's estimate is read, the miss's own
+estimate is halved too. That is the case for a miss by the lookup that
+completes a window, unless the halving has to wait for a sweep. A counter word
+is read as halved from that point on, while a background sweep rewrites the
+region. Sweeps run one at a time, lowest waiting tenant first, and a sweep
+covers the region as set when it starts. If a tenant's previous sweep is still
+waiting or running when a window completes, the halving waits until that sweep
+has finished, and lookups in the meantime still belong to the old window. A
+window of 0 turns aging off.
+
+A write of ``TENANT_AGING`` does not restart the count. The lookups counted
+since the last halving are kept, and the window completes at the first lookup
+that brings the count to the new value or above it, so the first window after
+a write can be shorter than the value written. While the window is 0 the
+count is held, and a halving already waiting for a sweep still takes place.
 
 RRIP uses 2-bit values. A hit sets the way's value to 0. A new row is placed
 at 2. A victim is the lowest-numbered way of value 3 among the tenant's
 ways not reserved by another miss, after aging all those ways equally until
-one reaches 3. Invalid ways are taken first, lowest-numbered first.
+one reaches 3. The aged values are stored in those ways at the decision,
+whether or not the row is later admitted. Invalid ways are taken first,
+lowest-numbered first, and then no way is aged.
 
 A row not admitted is dropped if clean. If updates changed it, it is written
 to HBM.
@@ -576,7 +643,8 @@ Errors
    * - SLVERR or DECERR on B
      - the key is poisoned, logged
    * - A fill waiting for a write of its key whose B carries an error
-     - the fill is not sent. Its requests get POISON
+     - the fill is not sent. Its requests get POISON. The B is the only
+       error event, logged as ``WRITE``
    * - Request to a disabled table, wrong tenant or row out of range
      - DECERR, counted in ``DECERRS`` of the tenant
    * - Request or payload without a credit
@@ -599,11 +667,20 @@ row whose write failed), which a later eviction would otherwise lose.
 
 The clear is complete when the place's bit in ``MAINT_DONE`` is set, which
 also sets ``IRQ_STATUS[1]``. The block then lifts the poisoned keys and the
-table poison of that table, or of every table, within eight cycles, and the
-lift takes effect once no write of those tables that was pending at the lift
-has its B outstanding. Until then every request to a poisoned key or table
-returns POISON, so no copy of it can be read back during the walk. A
-``MAINT_CMD`` that completes in the same place lifts nothing.
+table poison of that table, or of every table, within eight cycles. Until
+then every request to a poisoned key or table returns POISON, so no copy of it
+can be read back during the walk. A ``MAINT_CMD`` that completes in the same
+place lifts nothing.
+
+A clear lifts only the poisonings recorded before it was written. A key or
+table poisoned by a B that came before the setup cycle of the write to
+``POISON_CLEAR`` is lifted. A B with an error in the setup cycle or later
+keeps its key poisoned until a later clear, and keeps the key's table
+poisoned where the table is poisoned or the share is full, also when the key
+or table was poisoned before. This covers the writes of the clear's own walk
+and the writes of the table sent after the walk, because HBM did not take
+their data. A write suppressed for an uncorrectable word counts from the
+cycle in which it is suppressed.
 
 Error log
 ~~~~~~~~~
@@ -615,6 +692,11 @@ sets ``IRQ_STATUS[0]``. An event that finds the log already holding an error
 sets ``overflow``. When several events occur in one cycle, the one of highest
 priority in the table below is logged and the others set ``overflow``.
 ``ERR_CLEAR`` zeroes ``ERR_STATUS``, ``ERR_ROW`` and ``ERR_COUNT``.
+
+The log and the poison store are independent. ``POISON_CLEAR`` leaves the
+log as it is, and ``ERR_CLEAR`` lifts no poison. A ``WRITE`` or
+``WRITE_SUPPRESSED`` event can therefore be logged for a key that a clear
+written just before it leaves poisoned (section Errors).
 
 .. list-table::
    :header-rows: 1
@@ -873,6 +955,15 @@ Tenant t's registers are at 0x100 + 0x20 x t.
 The sum of the minimums of a pool must not exceed its size. A tenant below
 its minimum may take an entry. Otherwise it may take one below its cap while
 the pool holds an entry not owed to another tenant's minimum.
+
+A write-back minimum of 0 is allowed for a tenant that sends no updates. Such
+a tenant only needs an entry to evict another tenant's dirty row, and while it
+cannot take one, its miss is not allocated instead of waiting. A tenant that
+sends updates must have a write-back minimum of at least 1. With 0, its
+changed rows wait for an entry that no other tenant is owed, possibly for as
+long as the other tenants keep the pool full, and a flush or invalidate that
+reaches one of its dirty rows waits at that set. The walk serves one command
+at a time, so every later command waits too.
 
 Counters
 ~~~~~~~~

@@ -21,7 +21,6 @@ module bzt_axim
     input  write_req_t                   write_req_i,
     output logic                         write_ready_o,
     output write_next_t                  write_next_o,
-    output write_next_t                  write_after_o,
     input  write_beat_t                  write_beat_i,
     output logic                         write_beat_ready_o,
     output write_done_t                  write_resp_o,
@@ -331,6 +330,7 @@ module bzt_axim
     logic        [NumTrackers-1:0][TrkIdxW-1:0] order_q;
     logic        [    TrkIdxW-1:0]              order_wr_q;
     logic        [    TrkIdxW-1:0]              order_rd_q;
+    logic        [    TrkIdxW-1:0]              order_after;
     logic        [OrderCountW-1:0]              order_count_q;
     logic                                       order_pop;
     beat_t                                      w_beat_q;
@@ -419,7 +419,7 @@ module bzt_axim
           order_wr_q <= (32'(order_wr_q) == NumTrackers - 1) ? '0 : order_wr_q + 1'b1;
         end
         if (order_pop) begin
-          order_rd_q <= (32'(order_rd_q) == NumTrackers - 1) ? '0 : order_rd_q + 1'b1;
+          order_rd_q <= order_after;
         end
         order_count_q <= order_count_q + OrderCountW'(write_pick) - OrderCountW'(order_pop);
         if (w_take) w_beat_q <= w_beat_q + 1'b1;
@@ -432,16 +432,13 @@ module bzt_axim
       end
     end
 
+    // Name the write after the head too, so wbuf can read its beats while
+    // the head's last beat is still in flight
+    assign order_after = (32'(order_rd_q) == NumTrackers - 1) ? '0 : order_rd_q + 1'b1;
     assign write_next_o.valid = (order_count_q != '0);
     assign write_next_o.trk_id = trk_id_t'(order_q[order_rd_q]);
-
-    // Name the write after the head too, so wbuf reads its beats without a
-    // gap behind the head's last beat
-    logic [TrkIdxW-1:0] order_after;
-
-    assign order_after = (32'(order_rd_q) == NumTrackers - 1) ? '0 : order_rd_q + 1'b1;
-    assign write_after_o.valid = (order_count_q > OrderCountW'(1));
-    assign write_after_o.trk_id = trk_id_t'(order_q[order_after]);
+    assign write_next_o.after_valid = (order_count_q > OrderCountW'(1));
+    assign write_next_o.after_trk_id = trk_id_t'(order_q[order_after]);
 
     // Buffer two W beats so that ready does not wait on WREADY
     assign write_beat_ready_o = write_next_o.valid && (w_fifo_count_q != 2'd2);
@@ -536,7 +533,6 @@ module bzt_axim
     assign aw_free = 1'b0;
     assign write_ready_o = 1'b0;
     assign write_next_o = '0;
-    assign write_after_o = '0;
     assign write_beat_ready_o = 1'b0;
     assign write_resp_o = '0;
     assign ctr_wb_row_o = '0;

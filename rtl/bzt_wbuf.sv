@@ -32,7 +32,6 @@ module bzt_wbuf
     output write_req_t                    write_req_o,
     input  logic                          write_ready_i,
     input  write_next_t                   write_next_i,
-    input  write_next_t                   write_after_i,
     output write_beat_t                   write_beat_o,
     input  logic                          write_beat_ready_i,
     input  write_done_t                   write_resp_i,
@@ -40,6 +39,7 @@ module bzt_wbuf
     output logic        [NumTrackers-1:0] trk_busy_o,
 
     // Poison store
+    input  poison_clear_t                    poison_mark_i,
     input  poison_clear_t                    poison_clear_i,
     output err_evt_t      [WbErrSources-1:0] err_o
 );
@@ -114,7 +114,6 @@ module bzt_wbuf
   trk_id_t                      trk_pending_id;
   logic       [NumTrackers-1:0] trk_wait_all;
   wb_id_t     [NumTrackers-1:0] trk_entry;
-  table_t     [NumTrackers-1:0] trk_table;
   logic                         poison_insert;
   key_t                         poison_key;
   logic                         poison_suppr;
@@ -356,14 +355,12 @@ module bzt_wbuf
   localparam int unsigned WCountW = $clog2(WFifoDepth + 1);
 
   entry_idx_t                  w_entry;
+  logic                        w_rd_valid;
+  trk_id_t                     w_rd_trk;
   beat_t                       w_rd_beat_q;
-  logic                        w_rd_done_q;
-  beat_t                       w_ahead_beat_q;
-  logic                        w_ahead_done_q;
-  write_next_t                 w_target;
-  beat_t                       w_beat;
+  logic       [           1:0] w_rd_pos_q;
+  logic       [           1:0] w_rd_pos_d;
   logic                        w_read;
-  logic                        w_read_ahead;
   logic                        w_rd_valid_q;
   trk_id_t                     w_rd_trk_q;
   entry_idx_t                  w_rd_entry_q;
@@ -380,14 +377,15 @@ module bzt_wbuf
   logic                        w_last_taken;
   data_t      [  NumBanks-1:0] bank_rdata;
 
-  // Read the head's beats, then the next write's while the head drains
-  assign w_target = w_rd_done_q ? write_after_i : write_next_i;
-  assign w_beat = w_rd_done_q ? w_ahead_beat_q : w_rd_beat_q;
-  assign w_entry = entry_idx_t'(trk_entry[trk_idx_t'(w_target.trk_id)]);
-  assign w_read = w_target.valid && !(w_rd_done_q && w_ahead_done_q) && !bank_write[w_beat] &&
-                  !(fwd_read && (fwd_beat_q == w_beat)) &&
+  // Read the head write of axim's order, then the write after it. Position 2
+  // means both are read and the next read waits for the head to leave.
+  assign w_rd_valid = (w_rd_pos_q == 2'd0) ? write_next_i.valid :
+                      (w_rd_pos_q == 2'd1) ? write_next_i.after_valid : 1'b0;
+  assign w_rd_trk = (w_rd_pos_q == 2'd0) ? write_next_i.trk_id : write_next_i.after_trk_id;
+  assign w_entry = entry_idx_t'(trk_entry[trk_idx_t'(w_rd_trk)]);
+  assign w_read = w_rd_valid && !bank_write[w_rd_beat_q] &&
+                  !(fwd_read && (fwd_beat_q == w_rd_beat_q)) &&
                   ((32'(w_count_q) + 32'(w_rd_valid_q)) < WFifoDepth);
-  assign w_read_ahead = w_read && w_rd_done_q;
 
   assign w_stage = '{
           trk: w_rd_trk_q,
@@ -401,12 +399,17 @@ module bzt_wbuf
   assign w_push = w_rd_valid_q && !((w_count_q == '0) && w_take);
   assign w_last_taken = w_take && (w_out.beat == beat_t'(BeatsPerRow - 1));
 
+  // Move one write on after a last beat read, and one back as the head leaves
+  always_comb begin
+    w_rd_pos_d = w_rd_pos_q;
+    if (w_read && (w_rd_beat_q == beat_t'(BeatsPerRow - 1))) w_rd_pos_d = w_rd_pos_d + 2'd1;
+    if (w_last_taken) w_rd_pos_d = w_rd_pos_d - 2'd1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_rd_beat_q <= '0;
-      w_rd_done_q <= 1'b0;
-      w_ahead_beat_q <= '0;
-      w_ahead_done_q <= 1'b0;
+      w_rd_pos_q <= '0;
       w_rd_valid_q <= 1'b0;
       w_rd_trk_q <= '0;
       w_rd_entry_q <= '0;
@@ -415,25 +418,13 @@ module bzt_wbuf
       w_head_q <= 1'b0;
       w_tail_q <= 1'b0;
     end else begin
-      // Hand the beats read ahead to the head when axim moves on
-      if (w_last_taken) begin
-        w_rd_beat_q <= w_ahead_beat_q + beat_t'(w_read_ahead);
-        w_rd_done_q <= w_ahead_done_q ||
-                       (w_read_ahead && (w_ahead_beat_q == beat_t'(BeatsPerRow - 1)));
-        w_ahead_beat_q <= '0;
-        w_ahead_done_q <= 1'b0;
-      end else if (w_read_ahead) begin
-        w_ahead_beat_q <= w_ahead_beat_q + 1'b1;
-        if (w_ahead_beat_q == beat_t'(BeatsPerRow - 1)) w_ahead_done_q <= 1'b1;
-      end else if (w_read) begin
-        w_rd_beat_q <= w_rd_beat_q + 1'b1;
-        if (w_rd_beat_q == beat_t'(BeatsPerRow - 1)) w_rd_done_q <= 1'b1;
-      end
+      if (w_read) w_rd_beat_q <= w_rd_beat_q + 1'b1;
+      w_rd_pos_q   <= w_rd_pos_d;
       w_rd_valid_q <= w_read;
       if (w_read) begin
-        w_rd_trk_q <= w_target.trk_id;
+        w_rd_trk_q <= w_rd_trk;
         w_rd_entry_q <= w_entry;
-        w_rd_stage_beat_q <= w_beat;
+        w_rd_stage_beat_q <= w_rd_beat_q;
       end
       if (w_push) w_tail_q <= !w_tail_q;
       if (w_pop) w_head_q <= !w_head_q;
@@ -470,7 +461,7 @@ module bzt_wbuf
       end else if (fwd_read && (32'(fwd_beat_q) == bank)) begin
         req  = 1'b1;
         addr = fwd_entry_q;
-      end else if (w_read && (32'(w_beat) == bank)) begin
+      end else if (w_read && (32'(w_rd_beat_q) == bank)) begin
         req  = 1'b1;
         addr = w_entry;
       end
@@ -700,13 +691,11 @@ module bzt_wbuf
       .poison_key_o  (poison_key),
       .poison_suppr_o(poison_suppr),
       .done_o        (write_done_o),
-      .busy_o        (trk_busy_o),
-      .table_o       (trk_table)
+      .busy_o        (trk_busy_o)
   );
 
   bzt_wbuf_poison #(
-      .NumTenants (NumTenants),
-      .NumTrackers(NumTrackers)
+      .NumTenants(NumTenants)
   ) u_poison (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -718,9 +707,8 @@ module bzt_wbuf
       .slot_poisoned_o(slot_poisoned),
       .probe_i        (poison_probe_i),
       .probe_hit_o    (poison_hit_o),
+      .mark_i         (poison_mark_i),
       .clear_i        (poison_clear_i),
-      .trk_busy_i     (trk_busy_o),
-      .trk_table_i    (trk_table),
       .err_o          (err_o)
   );
 
@@ -763,8 +751,8 @@ module bzt_wbuf
       WBeatAfterAw,
       write_beat_o.valid |-> req_q[w_out.entry] && valid_q[w_out.entry] && (trk_q[w_out.entry] == write_beat_o.trk_id))
   `BZT_ASSERT(WFifoBound, 32'(w_count_q) <= WFifoDepth)
-  `BZT_ASSERT(WLastAfterReads, w_last_taken |-> w_rd_done_q)
-  `BZT_ASSERT(WAheadNamed, w_read_ahead |-> write_after_i.valid && write_next_i.valid)
+  `BZT_ASSERT(WReadPosBound, w_rd_pos_q <= 2'd2)
+  `BZT_ASSERT(WLastAfterRead, w_last_taken |-> w_rd_pos_q != 2'd0)
   `BZT_ASSERT(ReleaseAfterW, free_fire && !free_suppress |-> sent_q[free_pick])
   `BZT_ASSERT(ForwardComplete, fwd_read |-> complete[fwd_entry_q] && valid_q[fwd_entry_q])
   `BZT_ASSERT_KNOWN(WriteReqValidKnown, write_req_o.valid)
