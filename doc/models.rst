@@ -54,6 +54,8 @@ Slot pipeline model
 
 ``model/slot_pipe.m`` steps the slot pipeline one clock at a time. A slot lasts four cycles. At its first cycle the retirement, if any, takes effect, and then the request reads the tags, the MSHR match, the write-back match and the poison store and is decided. The decision's bank operations are queued at once, and its tag, MSHR and write-back changes are written in the slot's fourth cycle. The next slot starts no earlier than the cycle after. A slot starts for a request, for a retirement or for both, and a request issues only with a free response row, a free MSHR and room in the bank queue for four operations.
 
+When a fill arrives, the MSHR's first waiter (the request that allocated it) may be served in the same step, as the RTL does with the R beats on their way into the fill buffer, or left for the replay, as when the replay queue has no room. Both choices are explored.
+
 The data bank has one in-order queue. An update hit queues its read and a placeholder for its write. The placeholder blocks the queue until gradacc's result for it arrives, three cycles after its input. A following update to a row with an update still pending takes that update's result from gradacc instead of reading the bank. A retirement queues the victim read ahead of the fill write, and the fill write waits until every waiter merged before the retirement has been replayed. The bank, HBM and the MSHR replay are free-running events, so their latencies are arbitrary.
 
 .. list-table:: Slot pipeline model sizes
@@ -78,12 +80,12 @@ The data bank has one in-order queue. An update hit queues its read and a placeh
    * - uncorrectable words injected
      - 1 per run
 
-The data checks and the drain check are those of the row-state model, with the ghost taint carried through gradacc. The model leaves out: rows other than the one data row (so operations passing a placeholder are not exercised), the tracker and B responses, R errors, the response port, maintenance and the sketch (admission is an arbitrary choice). Gradacc is modeled only for update hits, and an MSHR replays one waiter per step.
+The data checks and the drain check are those of the row-state model, with the ghost taint carried through gradacc. The model leaves out: rows other than the one data row (so operations passing a placeholder are not exercised), the tracker and B responses, R errors, the response port, maintenance and the sketch (admission is an arbitrary choice). Gradacc is modeled only for update hits, and an MSHR replays one waiter per step, so the chaining of waiters of one MSHR through gradacc results, the partial service of a first waiter whose later beats are written raw, and R errors after some beats were served are not modeled. Serving the first waiter with the fill did not change the number of states, because it is one of the orders in which the earlier model already let the fill and the first replay step happen.
 
 Results
 -------
 
-The run times were measured with other jobs sharing the machine, which explains their spread.
+The run times were measured with other jobs sharing the machine, which explains their spread. The slot_pipe figure is from the run after the first waiter could be served with its fill. In that run row_state, which did not change, took 1,151 s with the machine at a load of about 80 on its 8 cores, against 107 to 161 s before.
 
 .. list-table:: Model runs (``make model``, 8 cores)
    :header-rows: 1
@@ -100,8 +102,8 @@ The run times were measured with other jobs sharing the machine, which explains 
      - no error
    * - slot_pipe
      - 3,559,314
-     - 18,755,996
-     - 13 to 14 s
+     - 18,845,020
+     - 70 s
      - no error
 
 With each fix turned off the models fail as follows. Each trace lists only the steps that matter.
