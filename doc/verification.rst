@@ -451,7 +451,7 @@ The measured figures below come from ``make test`` (tests ``perf_hit``,
      - 0.500, 0.250, 0.125, 0.125
    * - AXI read bandwidth, update misses with dirty victims, 150-cycle memory
      - at least 0.90
-     - 0.926, write bandwidth 0.928
+     - 0.926 (0.927 on seed 2, run by hand), write bandwidth 0.928
    * - AXI read bandwidth, misses half lookups and half updates with dirty
        victims, 150-cycle memory
      - at least 0.90
