@@ -1318,6 +1318,14 @@ module tb_mshr #(
                    '{OP_LOOKUP, OP_UPDATE}, 2);
       run_directed("merged updates then lookups replayed in order", FILL_OK, 1'b0,
                    '{OP_UPDATE, OP_LOOKUP, OP_UPDATE, OP_UPDATE, OP_LOOKUP}, 0);
+      run_directed("eight waiters chained behind an allocating update", FILL_OK, 1'b0,
+                   '{OP_UPDATE, OP_UPDATE, OP_LOOKUP, OP_UPDATE, OP_LOOKUP, OP_LOOKUP, OP_UPDATE,
+                     OP_UPDATE}, 0);
+      run_directed("eight waiters chained behind an allocating lookup", FILL_OK, 1'b0,
+                   '{OP_LOOKUP, OP_UPDATE, OP_UPDATE, OP_LOOKUP, OP_UPDATE, OP_LOOKUP, OP_UPDATE,
+                     OP_LOOKUP}, 0);
+      run_directed("fill error behind an allocating lookup", FILL_R_ERROR, 1'b0,
+                   '{OP_LOOKUP, OP_UPDATE, OP_LOOKUP}, 3);
     end else begin
       run_directed("fill error with merged lookups", FILL_R_ERROR, 1'b0,
                    '{OP_LOOKUP, OP_LOOKUP, OP_LOOKUP}, 3);
