@@ -224,7 +224,7 @@ here was run on the final RTL and passed.
      - U1 and U2 are updates of one MSHR and beat. U2 takes the chain in the cycle in which U1's result leaves gradacc. If the queue entry matched only from the next cycle, U1's result would be neither written nor caught.
      - data corruption
      - In the cycle in which the chain's result leaves gradacc the chain no longer offers it and the scoreboard bit is still set, so no waiter of that MSHR and beat can issue. The result is written, and the waiter reads the buffer after it lands. A chain-scoreboard assertion checks that a chain always names a beat with a result in flight.
-     - ``mshr`` unit test (random merges of lookups and updates, three seeds), ``perf_merge_miss`` and the memory image after its flush. The cycle is not swept by a directed test.
+     - ``mshr`` unit test (random merges of lookups and updates on three seeds, about 1,900 chained beats on seed 1, and two directed cases of eight waiters behind an allocating update and lookup), ``perf_merge_miss`` and the memory image after its flush. The hand-off cycle is not swept by a directed test.
    * - U4
      - A fill from a write-back entry whose allocating request is an update, with a poisoned forwarded beat.
      - minor, wording
