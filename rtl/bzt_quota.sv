@@ -20,10 +20,13 @@ module bzt_quota #(
 
 `include "bzt_assert.svh"
 
-  localparam int unsigned SumW = CountW + TenantIdxW + 1;
+  // Compare at the register field width, so a minimum or cap above the pool
+  // size does not wrap
+  localparam int unsigned FieldW = (CountW > bzt_pkg::QuotaW) ? CountW : bzt_pkg::QuotaW;
+  localparam int unsigned SumW = FieldW + TenantIdxW + 1;
 
   logic [NumTenants-1:0][CountW-1:0] count_d, count_q;
-  logic [NumTenants-1:0][CountW-1:0] owed;
+  logic [NumTenants-1:0][FieldW-1:0] owed;
   logic [SumW-1:0]                   used_sum;
   logic [SumW-1:0]                   owed_sum;
   logic                              pool_spare;
@@ -51,8 +54,8 @@ module bzt_quota #(
     used_sum = '0;
     owed_sum = '0;
     for (int tenant = 0; tenant < NumTenants; tenant++) begin
-      owed[tenant] = (CountW'(cfg_i[tenant].min) > count_q[tenant]) ?
-                     CountW'(cfg_i[tenant].min) - count_q[tenant] : '0;
+      owed[tenant] = (FieldW'(cfg_i[tenant].min) > FieldW'(count_q[tenant])) ?
+                     FieldW'(cfg_i[tenant].min) - FieldW'(count_q[tenant]) : '0;
       used_sum += SumW'(count_q[tenant]);
       owed_sum += SumW'(owed[tenant]);
     end
@@ -66,7 +69,8 @@ module bzt_quota #(
     for (int tenant = 0; tenant < NumTenants; tenant++) begin
       can_take_o[tenant] = (used_sum < SumW'(PoolSize)) &&
                            ((owed[tenant] != '0) ||
-                            (pool_spare && (count_q[tenant] < CountW'(cfg_i[tenant].cap))));
+                            (pool_spare &&
+                             (FieldW'(count_q[tenant]) < FieldW'(cfg_i[tenant].cap))));
     end
   end
 

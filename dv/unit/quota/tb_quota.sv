@@ -111,6 +111,12 @@ module tb_quota;
 
       // Change the caps now and then, as software may
       if (cycle == Cycles / 2) cfg[3].cap = 8'd3;
+
+      // Caps above the pool size mean no cap
+      if (cycle == 3 * Cycles / 4) begin
+        cfg[1].cap = 8'd32;
+        cfg[3].cap = 8'd255;
+      end
     end
 
     $display("tb_quota: %0d takes, %0d refusals", takes, refusals);
