@@ -239,6 +239,7 @@ module bzt_sketch
   sketch_count_t                  wait_estimate_q;
   logic                           wait_epoch_q;
   sketch_count_t                  wait_scaled;
+  logic                           wait_flipped;
   logic                           vic_take;
   logic                           vic_valid_q;
   tenant_idx_t                    vic_owner_q;
@@ -324,8 +325,8 @@ module bzt_sketch
   // Halve the miss's own estimate when its tenant aged after its lookup, so
   // both sides of the compare are on one scale. The victim is read before
   // the next slot's lookup, so the epoch can have flipped at most once.
-  assign wait_scaled = (epoch_q[wait_tenant_q] != wait_epoch_q) ? (wait_estimate_q >> 1) :
-                       wait_estimate_q;
+  assign wait_flipped = (epoch_q[wait_tenant_q] != wait_epoch_q);
+  assign wait_scaled  = wait_flipped ? (wait_estimate_q >> 1) : wait_estimate_q;
 
   // Answer a miss with the result and its counter pulse
   always_comb begin
@@ -409,9 +410,8 @@ module bzt_sketch
   `BZT_ASSERT(VictimForWaitingMiss, vic_take |-> !vic_valid_q)
   `BZT_ASSERT(OneAnswer, !(answer_now && vic_done))
   `BZT_ASSERT(OneFlipWhileWaiting,
-              wait_valid_q && $past(wait_valid_q) && !$past(vic_done) &&
-              ($past(epoch_q[wait_tenant_q]) != wait_epoch_q) |->
-              (epoch_q[wait_tenant_q] != wait_epoch_q))
+              wait_valid_q && $past(wait_valid_q) && !$past(vic_done) && $past(wait_flipped) |->
+              wait_flipped)
   `BZT_COVER(SweepWriteDropped, sweep_cancel != '0)
   `BZT_ASSERT(SweepOneTenant, sweep_start |-> (sweep_busy == '0))
 
