@@ -1,0 +1,3 @@
+-f dv/tb/train.f
+-Idv/tb
+dv/tb/tb_data_errors.sv
