@@ -418,6 +418,13 @@ beat banks.
        issue
      - 8
 
+A data row of set s and way w is held in bank s mod 4, beat b at RAM word
+((s div 4) x 16 + w) x 4 + b. Data word k of the beat (bits 64k+63 to 64k) is
+at RAM bits 72k+63 to 72k, and its check byte at 72k+71 to 72k+64. The bank
+RAMs are ``u_core.u_dataarr.g_bank[n].u_bank.u_ram`` below either top. In a
+build without RAM macros their storage is the array ``g_flops.mem_q``, which
+the testbench reads and changes to inject data errors.
+
 Reset
 -----
 
