@@ -1,3 +1,4 @@
 -f dv/tb/train.f
 -Idv/tb
 dv/tb/tb_data_errors.sv
+dv/tb/tb_corner_wb_update.sv
