@@ -2,3 +2,4 @@
 -Idv/tb
 dv/tb/tb_data_errors.sv
 dv/tb/tb_corner_wb_update.sv
+dv/tb/tb_corner_way_mask.sv
