@@ -4,3 +4,4 @@ dv/tb/tb_data_errors.sv
 dv/tb/tb_corner_wb_update.sv
 dv/tb/tb_corner_way_mask.sv
 dv/tb/tb_corner_fill_merge.sv
+dv/tb/tb_corner_flush_updates.sv
