@@ -5,3 +5,4 @@ dv/tb/tb_corner_wb_update.sv
 dv/tb/tb_corner_way_mask.sv
 dv/tb/tb_corner_fill_merge.sv
 dv/tb/tb_corner_flush_updates.sv
+dv/tb/tb_review_impl.sv
