@@ -1,4 +1,4 @@
-// Table flush while updates of the table keep arriving
+// Table flush and invalidate while updates of the table keep arriving
 
 module tb_corner_flush_updates;
 
@@ -73,13 +73,16 @@ module tb_corner_flush_updates;
       stream(400);
       repeat (300 + 100 * round) @(posedge tb.clk);
       foreach (floor[index]) floor[index] = versions[index].size() - 1;
-      $display("tb_corner_flush_updates: round %0d, flush of table 0 at cycle %0d", round, cycle);
-      tb.u_apb.write(RegMaintCmd, {13'h0, 3'd0, 2'b00, 6'd0, 4'h0, SCOPE_TABLE, MAINT_FLUSH});
+      $display("tb_corner_flush_updates: round %0d, %s of table 0 at cycle %0d", round,
+               round % 2 ? "invalidate" : "flush", cycle);
+      tb.u_apb.write(RegMaintCmd, {13'h0, 3'd0, 2'b00, 6'd0, 4'h0, SCOPE_TABLE,
+                                   round % 2 ? MAINT_INVALIDATE : MAINT_FLUSH});
       start_cycle = cycle;
       do tb.u_apb.read(RegMaintDone, done); while (!done[0] && cycle - start_cycle < 200000);
-      if (!done[0]) fail("tb_corner_flush_updates: flush not done");
+      if (!done[0]) fail("tb_corner_flush_updates: command not done");
 
-      // Every update accepted before the command is in memory, and later ones may be
+      // Every update accepted before the command is in memory, and later ones may be. An invalidate
+      // also writes every dirty row, so the same holds for it
       later = 0;
       foreach (rows[index]) begin
         int version;
