@@ -296,6 +296,9 @@ module tb_data_errors;
     $display("tb_data_errors: uncorrectable word in a dirty victim, each beat");
     tb.u_apb.set_way_mask(3, 16'h0001);
     tb.u_apb.maintain(MAINT_INVALIDATE, SCOPE_ALL, 0, 0, 200000);
+
+    // Keep AWREADY high, so that a write the block offered would be taken at once
+    tb.u_mem.aw_ready_percent = 100;
     for (int beat = 0; beat < BeatsPerRow; beat++) begin
       row_t row, other;
       int set, admits;
@@ -333,12 +336,14 @@ module tb_data_errors;
       expect_no_error("cleared key");
     end
     tb.u_apb.set_way_mask(3, 16'hFFFF);
+    tb.u_mem.aw_ready_percent = 80;
   endtask
 
   // Flush read of a dirty row: the write is suppressed and the key poisoned
   task automatic flush_read();
     int ways[$];
     $display("tb_data_errors: uncorrectable word in a flushed dirty row, each beat");
+    tb.u_mem.aw_ready_percent = 100;
     for (int beat = 0; beat < BeatsPerRow; beat++) begin
       row_t row;
       row = row_t'(400 + beat);
@@ -364,6 +369,7 @@ module tb_data_errors;
       drain("cleared key after flush");
       expect_no_error("cleared key after flush");
     end
+    tb.u_mem.aw_ready_percent = 80;
   endtask
 
   // A request of the victim swept across the eviction, so that it hits the row, copies it from the
