@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL, and again once the protocol models had run. Each row gives a case that failed, its severity, the fix now in the architecture (or the reason for none) and the test or run that covers it. The protocol models are described in the Protocol models page. The model runs listed here have been made. The testbench tests are named for the test plan and have not been run yet.
+The architecture was reviewed before any RTL, and again once the protocol models had run. Each row gives a case that failed, its severity, the fix now in the architecture (or the reason for none) and the test or run that covers it. The protocol models are described in the Protocol models page. The model runs listed here have been made. Every test named in the last column is listed in ``dv/tests.txt`` and passes, except where the cell says otherwise, and a case that no test reaches is said so plainly.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -16,97 +16,97 @@ The architecture was reviewed before any RTL, and again once the protocol models
      - An update hit and a lookup of the same resident row issue in consecutive slots. The update's write reaches the bank queue after the lookup's read, so the lookup misses the update. The same happens when an update hits a reserved victim just before its MSHR retires.
      - data corruption
      - An update hit queues its read and a placeholder for its write together, and no operation on the same row passes the placeholder. A following update to the row takes gradacc's forwarded result.
-     - ``top_update_then_lookup``, ``top_update_reserved_victim``, ``top_random_same_row``, slot pipeline model
+     - ``tb_review_rmw`` (update then lookup in consecutive slots, random same-row mixes), ``tb_review_victim`` (update of a reserved victim swept around its retirement), slot pipeline model
    * - 2
      - A dirty row is evicted and its write waits. A lookup copies it from the write-back entry, the row is not admitted and is dropped, and the next lookup's AR overtakes the write at HBM.
      - data corruption
      - An AR is held while its key matches a write in the write-back buffer (superseded entries included) or in the tracker, until that write's B. A second AW of a key waits behind the first.
-     - ``top_writeback_then_miss_lookup`` with random B latency, the memory model's overlap assertion, row-state model
+     - ``tb_review_wbread``, ``tb_model_cases``, ``tb_corner_wb_update`` (update and lookups swept from the eviction to after B), the memory model's overlap check in every test, row-state model
    * - 3
      - A flush finds a dirty row already evicted by traffic, and reports completion before that row's write has reached HBM.
      - data corruption
      - Completion waits for the B of every write in the write-back buffer or the tracker at the end of the walk.
-     - ``maint_flush_under_eviction``
+     - ``tb_maint`` (flush under traffic), ``tb_corner_flush_updates`` (flush and invalidate walks while updates evict rows of the walked sets, checked at completion)
    * - 4
      - A dirty row with an uncorrectable word is evicted, its write is suppressed, and the next lookup returns the old HBM copy as OKAY.
      - data corruption
      - A suppressed write, or one answered with an error on B, poisons its key, and requests to the key return POISON until software clears the record.
-     - ``top_dirty_uncorrectable_evict``, ``top_b_error_poison``, ``top_poison_clear``, row-state model
+     - ``tb_data_errors`` (uncorrectable word in each beat of a dirty victim and of a flushed row, then POISON until the clear and memory's copy after it), ``tb_fill_error`` and ``tb_model_cases`` (error on B, poison clear), row-state model
    * - 5
      - One tenant's host withholds response credits, and a flush of another tenant's table waits for the stalled tenant's requests forever.
      - isolation broken, hang
      - Maintenance waits only for requests of tenants in its scope.
-     - ``maint_flush_other_tenant_stalled``
+     - ``tb_maint`` (flush of one table while another tenant withholds its response credits)
    * - 6
      - Sixteen write-back entries held until B drain 0.1 rows a cycle against 0.25 needed, and a slow tenant can hold every entry.
      - target missed, isolation broken
      - Entries hold data only until their W beats are sent, a 64-entry tracker holds keys until B, and entries are under the per-tenant quota.
-     - ``perf_update_miss_bandwidth``, ``top_low_weight_writebacks``
+     - ``tb_perf_update_miss``, which fails (0.75 against 0.90, a known issue). No test has two tenants with write-backs of different weights, so the per-tenant quota of write-back entries is not tested
    * - 7
      - Payload rows held for a whole update miss cap one tenant at about 19 percent of the read bandwidth, and weighted shares collapse.
      - target missed
      - The payload moves into its pooled response row at issue, which returns the payload credit.
-     - ``perf_update_miss_bandwidth``, ``perf_update_miss_shares``
+     - ``tb_perf_update_miss``, ``tb_perf_update_shares``
    * - 8
      - The descriptor mux and the address add or row-count compare in one cycle take about 2.3 ns against 2.08 ns.
      - timing not met
      - Cycle 2 holds only the hashes and the descriptor read. The checks and adds run in cycle 3 beside the tag RAM read.
-     - ``make synth`` timing report
+     - ``make synth`` (setup slack of the full-size training top before layout)
    * - 9
      - An update miss needs 16 fill-buffer accesses per slot, not 12, and R writes cannot wait.
      - minor
      - The fill buffer is banked so that R writes never wait.
-     - ``perf_update_miss_merged``, RREADY assertion
+     - ``tb_review_fillbuf``, with the memory model's check that RREADY is never low out of reset
    * - 10
      - A flushed row is updated and then evicted, so two write-back entries match its key and the older one is stale.
      - data corruption
      - Placing a key in a write-back entry marks every older entry of that key superseded in the same slot. Older entries still write in order.
-     - ``top_flush_update_flush``, row-state model
+     - ``tb_model_cases`` (flush, update, flush, evict), row-state model
    * - 11
      - A lookup's AR is held behind a write whose B returns SLVERR, and is then served with stale HBM data. An MSHR copying from a write-back entry whose victim read later finds an uncorrectable word copies bad data.
      - data corruption
      - If the awaited write fails, the held AR is cancelled and the MSHR completes as a fill error, with POISON for every waiter. An MSHR copying from an entry with an uncorrectable word does the same.
-     - ``top_held_fill_write_error``, ``top_wbuf_copy_uncorrectable``, row-state model
+     - ``tb_model_cases`` (held fill behind a failing write). The uncorrectable half: ``tb_data_errors`` (a lookup or update of a dirty victim with an uncorrectable word swept across its eviction, so that it hits the row, copies it from the write-back entry or finds the key poisoned), row-state model
    * - 12
      - Poisoned keys stay in the outstanding-write tracker, fill it, and stop every tenant's writes.
      - isolation broken, hang
      - Poisoned keys are kept in a separate poison store with a share per tenant (two at full size), and the tracker entry is freed at B. A poisoning that finds the tenant's share full poisons the whole table until software clears it.
-     - ``top_poison_share_full``, row-state model (one share)
+     - ``tb_data_errors`` (one tenant's failing writes fill its share and poison its table while another tenant's writes, flushes and own write error proceed), row-state model with one share
    * - 13
      - An update finds an uncorrectable word and is dropped, and the next update of the row takes the forwarded result as valid data.
      - data corruption
      - The forwarded result carries the uncorrectable flag, and an update receiving it is dropped with POISON and writes nothing.
-     - ``top_forward_uncorrectable``, slot pipeline model
+     - ``tb_data_errors`` (chain of three updates and a lookup in consecutive slots on an uncorrectable word, each beat), slot pipeline model
    * - 14
      - The first response beat leaves before the last beat has been SECDED-checked, so a later beat's uncorrectable word cannot change the status already sent.
      - data corruption
      - The response status in TUSER is valid only on the last beat (TLAST), and the host must not use the row before then.
-     - ``top_uncorrectable_each_beat`` (error in each of the four beats)
+     - ``tb_data_errors`` (uncorrectable word in each of the four beats of a lookup hit, response port always ready and ready 40 percent of cycles)
    * - 15
      - A flush of a stalled tenant blocks maintenance for every other tenant, because one command runs at a time.
      - isolation broken
      - Maintenance holds one waiting command per tenant and one for all. Only the set walk is exclusive, and a command claims it once its own wait has ended.
-     - ``maint_flush_per_tenant_wait``
+     - ``tb_maint`` (flush of a stalled tenant beside another tenant's flush), ``tb_review_impl`` (flush of another tenant's table completes while the stalled tenant's flush waits)
    * - 16
      - A poisoned key is cleared while a clean copy is resident. The copy is later dropped, and lookups then return HBM's older copy after having returned the newer one.
      - data corruption
      - A clear takes effect only once the key has no open MSHR and no pending write, and it drops any clean resident copy of the key.
-     - ``top_poison_clear_clean_copy``, row-state model
+     - ``tb_model_cases``, ``tb_data_errors`` (after the table clear, the row whose failed write filled the share reads memory's copy, not its clean copy)
    * - 17
      - A lookup matches a write-back entry at its read stage, and the entry is written and freed before the slot's write stage allocates the MSHR, which then waits forever.
      - hang
      - A write-back entry matched at the read stage is marked superseded and held for its forward copy at the read stage.
-     - ``top_wbuf_match_while_draining``, slot pipeline model
+     - ``tb_corner_wb_update`` sweeps requests of the row in 8-cycle steps across the whole write-back, which passes through this window. The exact cycle is not targeted. Slot pipeline model
    * - 18
      - A miss is decided at its read stage while the write of its key is being suppressed. The key is poisoned before the MSHR is allocated, so no held AR is cancelled, and the AR returns the old HBM copy as OKAY.
      - data corruption
      - An AR is checked against the poison store when its hold ends, and an MSHR whose key is poisoned completes as a fill error.
-     - ``top_miss_behind_suppressed_write``, slot pipeline model
+     - ``tb_data_errors`` sweeps a request of a dirty victim with an uncorrectable word in 2-cycle steps across its eviction, and some requests miss while the write is being suppressed. The exact cycle is not targeted. Slot pipeline model
    * - 19
      - An update takes a forwarded result in the cycle where the update ahead of it has its write served, and the result is gone before it is taken.
      - data corruption
      - A forwarded result stays available until the following update has taken it.
-     - ``top_update_update_back_to_back``, slot pipeline model
+     - ``tb_review_rmw``, ``tb_review_fillbuf`` (update, lookup and update of one row back to back), ``tb_data_errors`` (update chain on an uncorrectable word), slot pipeline model
 
 Changes during implementation
 -----------------------------
@@ -114,8 +114,8 @@ Changes during implementation
 The architecture changed while the units were written. The changes below were
 reviewed against the Interface specification and the Microarchitecture page,
 by working cases through the slot timing and the unit links. No simulation or
-model run was made for this review, and the tests named here have not been
-run.
+model run was made for the review itself. The tests named in the last column
+were written afterwards, are listed in ``dv/tests.txt`` and pass.
 
 .. list-table:: Changes during implementation
    :header-rows: 1
@@ -132,52 +132,52 @@ run.
      - A walk step (invalidate of table T2) and a retirement share a slot and a set. The retirement installs dirty row J in way w over clean V of T2, and the way state changes in S. With the patch on the request only, the walk reads way w as V with J's valid and dirty bits, writes J's row to V's address and drops J with its update. The Microarchitecture page still gives the retirement's tag write in S and one read per slot. The port budget holds: S+1, S+2 and S+3 of four cycles.
      - data corruption
      - Patch the slot's tag word in S+2 whatever the slot carries, request or walk step. Give the S+2 read, the S+3 write and the patch in the slot table, and two reads and one write in the RAM table. As built, tagpipe applies the patch to the word that both a request and a walk step read.
-     - ``maint_walk_retire_same_set``, ``top_lookup_at_retirement``, a one-access-per-cycle assertion on the tag RAM
+     - ``tb_corner_flush_updates`` (walks over four sets with two allowed ways while updates retire into them), ``tb_model_cases`` (lookup swept around a retirement), ``tb_maint``. A walk step and a retirement in one slot and set are reached only by chance. No tag RAM access assertion was checked for this review
    * - C2
      - A request whose key the retirement of its slot puts in a write-back entry is decided as a write-back match on that entry, allocated and superseded in the same cycle.
      - V is flushed (entry E0 matches, V stays resident) and updated again. A retirement evicts dirty V into E, and a lookup of V shares the slot. wbuf reports E0 in S+1 and claims it at the read stage. The decision takes E, but a claimed entry is released only when an MSHR has copied it, so E0 is never freed. A tag hit on any flushed resident row leaks its entry the same way, and sixteen leaks stop every retirement that needs an entry.
      - hang
      - The same-slot entry takes priority over wbuf's match. A read-stage claim holds the entry only until S+3 and is dropped unless ``wb_supersede_o`` names that entry. Older entries are superseded by the allocation rule. As built, wbuf holds a matched entry until S+4 and marks it superseded only when a supersede arrives.
-     - ``top_retire_victim_same_slot``, ``top_flush_hit_repeat`` (sixteen hits on flushed rows, then drain), slot pipeline model with the same-slot decision
+     - ``tb_review_impl`` (three rounds of hits and updates on 32 flushed rows, then 400 dirty evictions through one way, which must drain), ``tb_model_cases`` (flush, update, flush, evict). A retirement and a lookup of its victim in one slot are not targeted
    * - C3
      - The read hold is kept in mshr. An MSHR waits for the newest pending write of its key and fails if that write's B fails. Completions broadcast in S to S+3 count for the allocation of slot S.
      - K is flushed (write W1), updated and evicted (W2). Lookup L1 copies from W2's entry and its clean row is dropped. Lookup L2 misses and waits for W2. W1's B is SLVERR and K is poisoned. W2 then completes OKAY, L2's AR is sent and L2 returns OKAY, where the interface requires POISON. The mshr links carry no key poisoning, so the cancel by key and the check at AR time have no path. The data returned is the newest.
      - wrong status
      - When a write completes with an error, wbuf marks every newer pending write of its key so that their completions are also broadcast with the error. Drop the check at AR time from the page. State that a tracker stops matching no later than the cycle of its broadcast. As built, wbuf passes an error on to every newer pending write of the key, and the wbuf test checks it with an older write failing on B and with an older write suppressed.
-     - ``top_held_fill_older_write_error``, ``top_fill_behind_write_b_edge`` (B in each cycle from S-2 to S+4)
+     - ``tb_review_impl`` (a lookup that misses after a copy from the second write's entry, held behind that write while the first write of the key fails on B, six timings), the ``wbuf`` unit test. B in each cycle around the allocation is not swept at the top level
    * - C4
      - axim publishes ``write_next_o``, because DRR reorders writes across tenants, and W beats may precede their AW.
      - The only condition on ``write_req_o`` is the key hold, so an AW can be handshaken while the entry's victim read is still queued. If that read finds an uncorrectable word, the four W beats must still be sent and HBM gets the raw row, against the outcome "the write is not sent". After ``POISON_CLEAR`` the row reads it as OKAY. The W order itself holds, because it is the AW pick order and AWVALID never waits for WREADY.
      - data corruption
      - wbuf requests the AW only once the entry's four beats are in and checked, so a suppressed write never enters the AW order and axim never names a tracker whose beats are missing. As built, an entry requests its write only when its copy-in is complete and free of uncorrectable words.
-     - ``top_dirty_uncorrectable_evict`` with AWREADY high, ``top_w_before_aw`` (AWREADY low for 100 cycles, WREADY high)
+     - ``tb_data_errors`` (dirty victims and flushed rows with an uncorrectable word, AWREADY high, no AW of the row), ``tb_review_impl`` (AWREADY low for 100 cycles with WREADY high, W beats sent ahead of their AW)
    * - C5
      - Poisoned keys are kept in a 16-entry poison store with a share per tenant. A full share poisons the table. A clear waits for no open MSHR and no pending write and drops a clean resident copy.
      - Tenant A's share holds K1 and K2 of table T. K3 of T is updated and flushed, stays resident clean, and its B is SLVERR, so T is poisoned. Software clears T. The store never held K3, so nothing drops its clean copy. A lookup of K3 returns the update, a miss evicts the clean copy, and the next lookup returns HBM's older row. For a key clear, ``poison_clear_o`` goes to wbuf only, and no link carries the drop to tagpipe or the open-MSHR check from mshr.
      - data corruption
      - Run a clear in slots. wbuf offers each cleared key as a drop step, tagpipe invalidates the way if the key is resident clean, and the store entry is freed in that step's S+3 once mshr shows no open MSHR of the key. A table clear runs a table walk that drops every clean row of the table and lifts the table poison at its end. Show a pending clear in a status bit. As built, a write to ``POISON_CLEAR`` starts an invalidate of the table in its owner's place, or of all, and csr lifts the key and table poison only when that place reports done. Requests to the key get POISON until then. The pending clear shows as the place's busy bit, with no status bit of its own, and no per-key drop step was built.
-     - ``top_poison_share_full_clear``, ``top_poison_clear_clean_copy``, row-state model with a table clear
+     - ``tb_data_errors`` (table poisoned by a full share and cleared, rows read from memory after the clear), ``tb_model_cases`` (clear with a clean copy resident), row-state model with a table clear
    * - C6
      - Maintenance keeps one waiting command per tenant and one for all, tags requests with a per-tenant epoch, and refuses a place while a tenant of its scope has a count in its non-current epoch.
      - Tenant 0's host withholds response credits with requests queued. A flush of tenant 0 is accepted and waits. A flush of all is then written. The interface refuses a command only when its own place is taken, so it must be accepted, and the change refuses it. The refusal is needed, because accepted it would flip tenant 0 back and wait only for requests after the first command. The csr links carry place busy only, not the per-tenant bit that decides it in the setup cycle. Also tried: an all command waiting on stalled tenant 1 while a tenant-0 command flips tenant 0 again, which stays bounded because the non-current epoch takes no new requests.
      - interface incomplete
      - Add the case to the refusal list of the interface and show it per tenant in ``MAINT_STATUS``. Carry the per-tenant bit to csr. State that a wait follows the count of the non-current epoch. As built, maint shows the overlapping places busy from the cycle the first command arrives, and the interface lists the refusal.
-     - ``maint_refuse_overlapping_epoch``, ``maint_flush_per_tenant_wait``
+     - ``tb_review_impl`` (flush of all refused with PSLVERR and counted while a stalled tenant's flush waits), the ``maint`` unit test
    * - C7
      - Bank queue order in a slot is retirement, request, walk step. ``bank_room`` needs three free entries in every bank, or six while a recent slot's operations are pending, and gates every slot.
      - Tried: a victim read, a fill write and a lookup in one bank, and the next slot at S+4 and at S+5 with three or six entries free. A slot needs at most three entries, and the next slot is decided in S+3 before they arrive, so six covers both. The Protocol models page (rule 15) still requires room for four operations.
      - minor
      - Reword rule 15 to three entries, or six while an earlier slot's operations are not yet queued. State that a slot counts as pending until its operations are in the queues, the cycle on the link included.
-     - ``top_bank_room_gap``, the queue-overflow assertion under ``tb_dataarr``
+     - the queue-overflow assertion under ``tb_dataarr``. No directed top-level test of the gap
    * - C8
      - A lookup hit cuts through only if the port is free, its tenant holds a credit and no tenant has a queued response with a credit.
      - None found. Tried: a tenant with a completed response queued and a credit, whose hit is stored, so completion order holds. An update hit then a lookup hit of one row, where the update completes when its write lands, before the lookup's beat 0. Unloaded hit latency is 9 cycles, or 10 behind a payload move, against 12. In an all-hit stream every beat 0 finds the port free, so every hit cuts through.
      - none
      - None needed. Once one response is stored, later hits are stored as well, so 95 percent also needs the stored path to start a response in the cycle after the previous last beat. The egress section should state this.
-     - ``tb_perf_hit`` (target 0.95) with a short pause in credits, ``top_update_lookup_cut_through``
+     - ``tb_perf_hit`` (port use 1.00). A short pause in credits and an update followed by a lookup hit are not tested
    * - C9
      - Status is valid on the last beat only.
      - None found. Tried: a cut-through lookup with an uncorrectable word in beat 3 and the port stalled after beat 1. The remaining beats come from the banks and the status from the completion at beat 3. An update response has one beat, so its status is on its last beat.
      - none
      - None needed.
-     - ``top_uncorrectable_each_beat`` with random ``rsp_tready_i``
+     - ``tb_data_errors`` (uncorrectable word in each beat of a lookup hit, response ready 40 percent of cycles)
