@@ -55,6 +55,13 @@ with the harness tasks. The inference top is chosen by the define
        opcode, length, status and data, and that a tenant's responses to one
        row come in acceptance order. FP32 and BF16 addition runs in C over DPI
        with rounding to nearest even, subnormals kept and canonical NaNs.
+   * - ``dv/tb/bzt_data_backdoor.svh``
+     - data array backdoor
+     - Tasks included in a test module that find the way holding a row by
+       its value and flip chosen bits of one 72-bit word in the data RAM
+       storage of the simulation model, as laid out in the Microarchitecture
+       page (section RAMs). It changes no port or RTL file, and fails when
+       the build uses RAM macros, whose storage it does not reach.
    * - ``dv/tb/bzt_stub_train.sv``
      - uncached stand-in
      - A behavioural training top that serves each request straight from
@@ -101,7 +108,10 @@ file list and the C model to the simulator, for example with the command in
 
     $(SIM_CMD) -f dv/tb/train.f dv/model/bzt_ref_fp.c --top tb_rows --seed 1
 
-Use ``dv/tb/train_layout.f`` or ``dv/tb/infer.f`` for the other builds. Every
+Use ``dv/tb/train_layout.f`` or ``dv/tb/infer.f`` for the other builds. The
+data error, corner case and implementation review tests are compiled from
+``dv/tb/train_directed.f`` and ``dv/tb/train_directed_layout.f``, which add
+them and the backdoor's include folder to the training lists. Every
 test draws its random choices from the seed, so a failing seed repeats.
 
 Tests
@@ -169,6 +179,58 @@ Tests
        disjoint way masks and random backpressure
      - image after flush equals the NumPy image bit for bit, and rows never
        updated keep their contents
+   * - ``tb_data_errors``
+     - Bits flipped through the backdoor. One flipped bit (data or check
+       byte) under a lookup hit in each beat, a flush and an update hit.
+       Two flipped bits in each beat under a lookup hit (response ready
+       always and 40 percent of cycles), an update hit, a chain of three
+       updates and a lookup in consecutive slots, a dirty victim's write-back,
+       a flush, and a request of a dirty victim swept in 2-cycle steps across
+       its eviction. Then one tenant's writes fail on B until its poison share
+       is full and its table is poisoned, while another tenant updates,
+       flushes and has its own write error
+     - ``ECC_CORRECTED``, ``ERR_STATUS``, ``ERR_ROW``, ``ERR_COUNT``,
+       ``IRQ_STATUS`` and ``irq_o`` after every case, ``HITS``, ``MISSES``
+       and ``ADMITS``, no AW and no memory write of a row with an
+       uncorrectable word, POISON until ``POISON_CLEAR`` and memory's copy
+       after it, the row unchanged once a dropped update's word is repaired
+   * - ``tb_corner_wb_update``
+     - A dirty row evicted through a one-way mask, then an update of the row
+       swept in 8-cycle steps from before the eviction to after its B (B
+       latency 250 to 350 cycles), followed by lookups, then the same with
+       random latencies
+     - the row was written back, image after flush
+   * - ``tb_corner_way_mask``
+     - Sixteen dirty rows fill one set, the mask shrinks to ways 3:0, new
+       rows of the tenant miss into the set, a flush, more updates, then a
+       second tenant allowed ways 15:4 misses into the set
+     - through the backdoor, each dirty row in the lowest free way and every
+       new row inside its tenant's mask. ``HITS`` and ``MISSES`` for the
+       rows in removed ways, which are written back once by the flush and
+       again on eviction, image after flush
+   * - ``tb_corner_fill_merge``
+     - SLVERR or DECERR on the fill of ten groups of merged lookups and
+       updates, a failed fill whose victim is dirty, and a second lookup
+       swept in 4-cycle steps across a failed fill
+     - ``ERR_STATUS``, ``ERR_ROW`` and ``ERR_COUNT`` once per fill,
+       ``MISSES`` one per group and again after the failure, the row not
+       placed and not written, the dirty victim still in way 0 and not
+       written, image after flush
+   * - ``tb_corner_flush_updates``
+     - A stream of updates and lookups to 24 rows in four sets with two
+       allowed ways, and eight flushes and invalidates of the table written
+       while the stream runs
+     - at each completion, every row in memory holds its value after all
+       updates accepted before the command, or a later value of its history
+   * - ``tb_review_impl``
+     - Hits and updates on flushed rows, then 400 dirty evictions through one
+       way. A lookup that misses behind the second write of its key while
+       the first write fails on B. Dirty evictions with AWREADY low for 100
+       cycles and WREADY high. A flush of all written while a stalled
+       tenant's flush waits
+     - the traffic drains, POISON for the held lookup, W beats ahead of
+       their AW, ``PSLVERR`` and ``MAINT_STATUS.refused`` for the refused
+       command, image after flush
    * - ``tb_perf_hit``
      - 16 lookups of resident rows one at a time, then 20,000 lookups of 64
        resident rows
@@ -215,6 +277,33 @@ The hosts follow the credit rules of the Interface specification: a response
 credit granted in the cycle in which a response starts counts for it, and
 ``pay_tready_o`` may be low in the first cycle after reset.
 
+The unit test ``tb_sketch_sweep`` (``dv/unit/sketch``) loads two counters of
+one sketch word, completes the tenant's aging window, and looks one counter up
+again 4 to 24 cycles later, plus two cycles per word of the region. It repeats
+this for every word of regions of 1, 4 and 16 words, with the window completed by that counter or by another, and
+reads every counter of the region from the bank storage once the sweep has
+finished. Each must hold its exact halved value plus the later increment, and
+the test fails unless some cases drop a sweep write because the increment
+wrote the word first.
+
+The corner cases of the requirements are tested as follows.
+
+.. list-table:: Corner cases
+   :header-rows: 1
+
+   * - Corner case
+     - Test
+   * - an update to a row whose write-back is in flight, followed by a read
+     - ``tb_corner_wb_update``
+   * - a way mask shrunk while dirty rows live in the removed ways
+     - ``tb_corner_way_mask``
+   * - a fill error with merged lookups and updates
+     - ``tb_corner_fill_merge``
+   * - a sweep halving a counter word that is being incremented
+     - ``tb_sketch_sweep``
+   * - a table flush while updates to it keep arriving
+     - ``tb_corner_flush_updates``
+
 The self-tests ``tb_axi_mem_self`` (the memory model against a simple
 manager with its own shadow image) and ``tb_ref_fp_self`` (the C rounding
 against the generated vectors) run without the block. The harness self-tests
@@ -248,6 +337,18 @@ counts are printed, not collected as covergroups.
      - ``tb_maint``, ``tb_fill_error``, ``tb_model_cases``
    * - reset in mid-traffic, request in the first cycle after reset
      - ``tb_reset``
+   * - corrected word under a lookup, an update and a flush
+     - ``tb_data_errors``
+   * - uncorrectable word in each beat under a lookup hit, an update hit, an
+       update chain, a dirty victim, a flush and a copy from a write-back
+       entry
+     - ``tb_data_errors``
+   * - poison store share full and a poisoned table
+     - ``tb_data_errors``
+   * - sweep write dropped after an increment of its word
+     - ``tb_sketch_sweep``
+   * - W beats ahead of their AW, refused maintenance command
+     - ``tb_review_impl``
 
 Review and model findings
 -------------------------
@@ -266,10 +367,8 @@ Review and model findings
        overlap check in every test
    * - 3, flush completion with evictions during the walk
      - ``tb_maint`` (flush under traffic)
-   * - 4, write errors poison the key (``top_b_error_poison``,
-       ``top_poison_clear``)
-     - ``tb_fill_error``, ``tb_model_cases``. The uncorrectable-word half
-       is not tested.
+   * - 4, write errors and uncorrectable words poison the key
+     - ``tb_data_errors``, ``tb_fill_error``, ``tb_model_cases``
    * - 6, write-back entries and update-miss bandwidth
        (``perf_update_miss_bandwidth``)
      - ``tb_perf_update_miss``, which fails (see Results)
@@ -280,10 +379,37 @@ Review and model findings
      - ``tb_review_fillbuf`` with the RREADY check
    * - 10, flush, update, flush (``top_flush_update_flush``)
      - ``tb_model_cases``
-   * - 11, held fill behind a failed write (``top_held_fill_write_error``)
-     - ``tb_model_cases``
-   * - 16, clear with a clean copy resident (``top_poison_clear_clean_copy``)
-     - ``tb_model_cases``
+   * - 11, held fill behind a failed write, and a copy from an entry with an
+       uncorrectable word
+     - ``tb_model_cases``, ``tb_data_errors``
+   * - 12, poison store share
+     - ``tb_data_errors``
+   * - 13, forwarded result of an update on an uncorrectable word
+     - ``tb_data_errors``
+   * - 14, status on the last beat
+     - ``tb_data_errors``
+   * - 15, one waiting command per tenant
+     - ``tb_maint``, ``tb_review_impl``
+   * - 16, clear with a clean copy resident
+     - ``tb_model_cases``, ``tb_data_errors``
+   * - 17, write-back entry matched while it drains
+     - ``tb_corner_wb_update`` passes through the window, without targeting
+       the cycle
+   * - 18, miss behind a suppressed write
+     - ``tb_data_errors`` passes through the window, without targeting the
+       cycle
+   * - 19, update after an update in consecutive slots
+     - ``tb_review_rmw``, ``tb_review_fillbuf``, ``tb_data_errors``
+   * - C2, hits on flushed rows
+     - ``tb_review_impl``, ``tb_model_cases``
+   * - C3, read behind a newer write whose older write fails
+     - ``tb_review_impl``
+   * - C4, no AW for a suppressed write, and W before AW
+     - ``tb_data_errors``, ``tb_review_impl``
+   * - C5, table clear drops clean copies
+     - ``tb_data_errors``, ``tb_model_cases``
+   * - C6, refusal of an overlapping command
+     - ``tb_review_impl``
    * - Protocol models, ``top_lookup_at_retirement``
      - ``tb_model_cases``
 
@@ -386,12 +512,22 @@ fault that has since been fixed in the RTL:
 Limits
 ------
 
-The ports offer no way to inject an uncorrectable word into the data array, so
-findings 4 (first half), 11 (second half), 13, 14 and 18, and the
-``top_uncorrectable_each_beat`` case, are not tested at the top level. The
-following are not tested yet: finding 15, the poison store share and
-``POISON_FULL``, and the counters other than ``DECERRS``, ``MISSES``,
-``ADMITS`` and ``WB_BYTES``. ``HITS`` is read by ``tb_perf_isolation`` but
-not checked against a count. Aging runs in ``tb_perf_isolation``, but no test
-checks the halving itself. The set of a row is the set hash given in the Interface specification
-(section Admission and replacement).
+Data errors are injected through the backdoor into the flop model of the data
+RAMs. A build with RAM macros is not reached, and no other RAM (tags, fill
+buffers, write-back data) is corrupted. The inference top is not run with data
+errors. When a write fails on B and finds its tenant's poison share full, the
+block logs two events, and the first holds ``WRITE`` with the overflow bit,
+not ``POISON_FULL``. The Interface specification (section Errors) does not say
+which of the two is logged first, so ``tb_data_errors`` accepts either, and
+checks the table poisoning by the responses.
+
+Several review cases are passed through by sweeps with steps of two to eight
+cycles rather than hit at an exact cycle: findings 17 and 18, and C1, C2 and
+C3 of the implementation review. A per-tenant quota of write-back entries
+(finding 6) and a pause in response credits under an all-hit stream (C8) are
+not tested. ``STALLS`` is not checked against a count. ``HITS``, ``MISSES``
+and ``ADMITS`` are checked as differences in the directed tests only. Aging is
+checked at unit level by ``tb_sketch`` and ``tb_sketch_sweep``, and at the top
+level only through ``tb_perf_isolation``'s hit rate. The set of a row is the
+set hash given in the Interface specification (section Admission and
+replacement).
