@@ -111,7 +111,8 @@ file list and the C model to the simulator, for example with the command in
 Use ``dv/tb/train_layout.f`` or ``dv/tb/infer.f`` for the other builds. The
 data error, corner case and implementation review tests are compiled from
 ``dv/tb/train_directed.f`` and ``dv/tb/train_directed_layout.f``, which add
-them and the backdoor's include folder to the training lists. Every
+them and the backdoor's include folder to the training lists, and
+``tb_data_errors`` also from ``dv/tb/infer_directed.f``. Every
 test draws its random choices from the seed, so a failing seed repeats.
 
 Tests
@@ -514,8 +515,8 @@ Limits
 
 Data errors are injected through the backdoor into the flop model of the data
 RAMs. A build with RAM macros is not reached, and no other RAM (tags, fill
-buffers, write-back data) is corrupted. The inference top is not run with data
-errors. When a write fails on B and finds its tenant's poison share full, the
+buffers, write-back data) is corrupted. On the inference top the test runs
+its lookup cases only. When a write fails on B and finds its tenant's poison share full, the
 block logs two events, and the first holds ``WRITE`` with the overflow bit,
 not ``POISON_FULL``. The Interface specification (section Errors) does not say
 which of the two is logged first, so ``tb_data_errors`` accepts either, and

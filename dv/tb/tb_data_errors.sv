@@ -178,6 +178,13 @@ module tb_data_errors;
     drain("check bit lookup");
     expect_corrected("check bit", 1, 1);
     expect_no_error("check bit");
+    tb.u_apb.write(RegIrqStatus, 32'h3);
+  endtask
+
+  // Single-bit errors under a flush and an update
+  task automatic single_bit_writes();
+    int ways[$];
+    $display("tb_data_errors: single-bit errors under a flush and an update");
 
     // A dirty row flushed with a single-bit error reaches memory corrected
     tb.update(0, 0, 21, random_payload(1'b0));
@@ -506,11 +513,14 @@ module tb_data_errors;
 
     single_bit();
     lookup_hit();
+`ifndef BZT_INFER
+    single_bit_writes();
     update_hit();
     dirty_victim();
     flush_read();
     writeback_copy();
     poison_share();
+`endif
 
     tb.flush_and_check(MAINT_FLUSH, "after flush");
     tb.finish();

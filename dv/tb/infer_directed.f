@@ -1,0 +1,3 @@
+-f dv/tb/infer.f
+-Idv/tb
+dv/tb/tb_data_errors.sv
