@@ -280,9 +280,9 @@ credit granted in the cycle in which a response starts counts for it, and
 
 The unit test ``tb_sketch_sweep`` (``dv/unit/sketch``) loads two counters of
 one sketch word, completes the tenant's aging window, and looks one counter up
-again 4 to 24 cycles later, plus two cycles per word of the region. It repeats
-this for every word of regions of 1, 4 and 16 words, with the window completed by that counter or by another, and
-reads every counter of the region from the bank storage once the sweep has
+again 4 to 24 cycles later, plus two cycles per word of the region. It
+repeats this for every word of regions of 1, 4 and 16 words, with the window
+completed by that counter or by another, and reads every counter of the region from the bank storage once the sweep has
 finished. Each must hold its exact halved value plus the later increment, and
 the test fails unless some cases drop a sweep write because the increment
 wrote the word first.
@@ -401,6 +401,9 @@ Review and model findings
        cycle
    * - 19, update after an update in consecutive slots
      - ``tb_review_rmw``, ``tb_review_fillbuf``, ``tb_data_errors``
+   * - C1, walk step and retirement in one slot and set
+     - ``tb_corner_flush_updates``, ``tb_model_cases``, reached by chance
+       only
    * - C2, hits on flushed rows
      - ``tb_review_impl``, ``tb_model_cases``
    * - C3, read behind a newer write whose older write fails
@@ -516,8 +519,8 @@ Limits
 Data errors are injected through the backdoor into the flop model of the data
 RAMs. A build with RAM macros is not reached, and no other RAM (tags, fill
 buffers, write-back data) is corrupted. On the inference top the test runs
-its lookup cases only. When a write fails on B and finds its tenant's poison share full, the
-block logs two events, and the first holds ``WRITE`` with the overflow bit,
+its lookup cases only. When a write fails on B and finds its tenant's poison
+share full, the block logs two events, and the first holds ``WRITE`` with the overflow bit,
 not ``POISON_FULL``. The Interface specification (section Errors) does not say
 which of the two is logged first, so ``tb_data_errors`` accepts either, and
 checks the table poisoning by the responses.
