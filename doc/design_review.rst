@@ -144,7 +144,7 @@ were written afterwards, are listed in ``dv/tests.txt`` and pass.
      - K is flushed (write W1), updated and evicted (W2). Lookup L1 copies from W2's entry and its clean row is dropped. Lookup L2 misses and waits for W2. W1's B is SLVERR and K is poisoned. W2 then completes OKAY, L2's AR is sent and L2 returns OKAY, where the interface requires POISON. The mshr links carry no key poisoning, so the cancel by key and the check at AR time have no path. The data returned is the newest.
      - wrong status
      - When a write completes with an error, wbuf marks every newer pending write of its key so that their completions are also broadcast with the error. Drop the check at AR time from the page. State that a tracker stops matching no later than the cycle of its broadcast. As built, wbuf passes an error on to every newer pending write of the key, and the wbuf test checks it with an older write failing on B and with an older write suppressed.
-     - ``tb_review_impl`` (a lookup that misses after a copy from the second write's entry, held behind that write while the first write of the key fails on B, six timings), the ``wbuf`` unit test. B in each cycle around the allocation is not swept at the top level
+     - ``tb_review_impl`` (a lookup that misses after a copy from the second write's entry, held behind that write while the first write of the key fails on B, six timings, and a lookup queued in each cycle from 15 before to 10 after the failing B of its key's only write, always answered POISON), the ``wbuf`` unit test. The cycles are counted from the host queue, not from the allocation of the MSHR
    * - C4
      - axim publishes ``write_next_o``, because DRR reorders writes across tenants, and W beats may precede their AW.
      - The only condition on ``write_req_o`` is the key hold, so an AW can be handshaken while the entry's victim read is still queued. If that read finds an uncorrectable word, the four W beats must still be sent and HBM gets the raw row, against the outcome "the write is not sent". After ``POISON_CLEAR`` the row reads it as OKAY. The W order itself holds, because it is the AW pick order and AWVALID never waits for WREADY.

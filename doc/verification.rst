@@ -226,10 +226,11 @@ Tests
    * - ``tb_review_impl``
      - Hits and updates on flushed rows, then 400 dirty evictions through one
        way. A lookup that misses behind the second write of its key while
-       the first write fails on B. Dirty evictions with AWREADY low for 100
+       the first write fails on B, and a lookup queued in each cycle from 15
+       before to 10 after the failing B of its key's write. Dirty evictions with AWREADY low for 100
        cycles and WREADY high. A flush of all written while a stalled
        tenant's flush waits
-     - the traffic drains, POISON for the held lookup, W beats ahead of
+     - the traffic drains, POISON for the held lookups, W beats ahead of
        their AW, ``PSLVERR`` and ``MAINT_STATUS.refused`` for the refused
        command, image after flush
    * - ``tb_perf_hit``

@@ -15,6 +15,11 @@ module tb_review_impl;
     return key;
   endfunction
 
+  // Cycle of the last B handshake of each write ID
+  longint unsigned b_cycle_of[64];
+
+  always @(posedge tb.clk) if (tb.rst_n && tb.bvalid && tb.bready) b_cycle_of[tb.bid] = cycle;
+
   task automatic drain(input string what);
     tb.wait_idle(200000, what);
     repeat (300) @(posedge tb.clk);
@@ -112,6 +117,82 @@ module tb_review_impl;
     tb.u_mem.read_latency_max = 400;
   endtask
 
+  // A lookup presented in each cycle around the B error of its key's only write. It waits for the
+  // write or finds the key poisoned, and gets POISON either way
+  task automatic write_b_edge();
+    longint unsigned b_delay;
+    longint earliest, latest;
+    $display("tb_review_impl: lookup swept cycle by cycle across a failing B of its key");
+    earliest = 0;
+    latest = 0;
+    tb.u_mem.write_latency_min = 300;
+    tb.u_mem.write_latency_max = 300;
+    tb.u_mem.aw_ready_percent = 100;
+    tb.u_mem.w_ready_percent = 100;
+    tb.u_mem.read_latency_min = 100;
+    tb.u_mem.read_latency_max = 100;
+    b_delay = 0;
+    for (int offset = -16; offset <= 10; offset++) begin
+      row_t row, other;
+      longint unsigned aw_cycle, start_cycle;
+      logic [AxiIdW-1:0] write_id;
+      row = row_t'(4000 + offset + 16);
+      other = tb.row_in_set(1, tb.set_of(1, row), row_t'(700000 + 1000 * (offset + 16)));
+      tb.u_apb.maintain(MAINT_INVALIDATE, SCOPE_ALL, 0, 0, 200000);
+      tb.u_apb.set_way_mask(1, 16'h0000);
+      repeat (4) tb.lookup(1, 1, other);
+      drain("estimate of the other row");
+      tb.u_apb.set_way_mask(1, 16'h0001);
+      tb.update(1, 1, row, random_payload(1'b0));
+      drain("dirty row");
+
+      // Evict the row and time its write
+      tb.u_mem.inject_write_error_once(ref_model.row_addr(1, row), AXI_SLVERR);
+      tb.lookup(1, 1, other);
+      start_cycle = cycle;
+      while (!(tb.awvalid && tb.awready && tb.awaddr == ref_model.row_addr(1, row)) && cycle - start_cycle < 20000) begin
+        @(posedge tb.clk);
+      end
+      aw_cycle = cycle;
+      write_id = tb.awid;
+
+      // Measure the B once, then present the lookup at the offset from it
+      if (b_delay == 0) begin
+        while (!(tb.bvalid && tb.bready && tb.bid == write_id) && cycle - aw_cycle < 20000) @(posedge tb.clk);
+        b_delay = cycle - aw_cycle;
+        $display("tb_review_impl: B comes %0d cycles after AW", b_delay);
+      end else begin
+        while (longint'(cycle) < longint'(aw_cycle) + longint'(b_delay) + longint'(offset)) @(posedge tb.clk);
+      end
+      ref_model.poison_key(key_of(1, row), 1'b1);
+      tb.lookup(1, 1, row);
+      start_cycle = cycle;
+      drain("lookup around the B");
+      if (offset > -16) begin
+        longint relative;
+        relative = longint'(start_cycle) - longint'(b_cycle_of[write_id]);
+        if (relative < earliest) earliest = relative;
+        if (relative > latest) latest = relative;
+      end
+      tb.u_apb.poison_clear(1, 1'b0, 200000);
+      ref_model.poison_key(key_of(1, row), 1'b0);
+      ref_model.forget_row(ref_model.row_addr(1, row));
+      tb.lookup(1, 1, row);
+      drain("cleared key");
+      tb.u_mem.clear_errors();
+      tb.u_apb.write(RegErrClear, 32'h1);
+    end
+    $display("tb_review_impl: lookups queued from %0d to %0d cycles after the B", earliest, latest);
+    if (earliest > -8 || latest < 4) fail("tb_review_impl: the lookups did not straddle the B");
+    tb.u_apb.set_way_mask(1, 16'hFFFF);
+    tb.u_mem.write_latency_min = 80;
+    tb.u_mem.write_latency_max = 400;
+    tb.u_mem.read_latency_min = 80;
+    tb.u_mem.read_latency_max = 400;
+    tb.u_mem.aw_ready_percent = 80;
+    tb.u_mem.w_ready_percent = 80;
+  endtask
+
   // W beats sent while AWREADY is held low
   task automatic w_before_aw();
     longint unsigned ahead;
@@ -172,6 +253,7 @@ module tb_review_impl;
 
     flushed_hits();
     older_write_error();
+    write_b_edge();
     w_before_aw();
     overlapping_refusal();
 
