@@ -527,8 +527,9 @@ which of the two is logged first, so ``tb_data_errors`` accepts either, and
 checks the table poisoning by the responses.
 
 Several review cases are passed through by sweeps with steps of two to eight
-cycles rather than hit at an exact cycle: findings 17 and 18, and C1, C2 and
-C3 of the implementation review. A per-tenant quota of write-back entries
+cycles, or reached by chance, rather than hit at an exact cycle: findings 17
+and 18, and C1 and C2 of the implementation review. The sweep for C3 moves in
+single cycles, counted from the host queue rather than from the slot. A per-tenant quota of write-back entries
 (finding 6) and a pause in response credits under an all-hit stream (C8) are
 not tested. ``STALLS`` is not checked against a count. ``HITS``, ``MISSES``
 and ``ADMITS`` are checked as differences in the directed tests only. Aging is
