@@ -41,7 +41,7 @@ The architecture was reviewed before any RTL, and again once the protocol models
      - Sixteen write-back entries held until B drain 0.1 rows a cycle against 0.25 needed, and a slow tenant can hold every entry.
      - target missed, isolation broken
      - Entries hold data only until their W beats are sent, a 64-entry tracker holds keys until B, and entries are under the per-tenant quota.
-     - ``tb_perf_update_miss``, which fails (0.75 against 0.90, a known issue). No test has two tenants with write-backs of different weights, so the per-tenant quota of write-back entries is not tested
+     - ``tb_perf_update_miss``, which fails (0.75 against 0.90, a known issue). ``tb_iso_quota`` holds a flooding tenant at its write-back cap while AW is held off. A low-weight tenant's slow write-backs against a high-weight tenant's update throughput are not measured
    * - 7
      - Payload rows held for a whole update miss cap one tenant at about 19 percent of the read bandwidth, and weighted shares collapse.
      - target missed
@@ -181,3 +181,9 @@ were written afterwards, are listed in ``dv/tests.txt`` and pass.
      - none
      - None needed.
      - ``tb_data_errors`` (uncorrectable word in each beat of a lookup hit, response ready 40 percent of cycles)
+   * - C10
+     - A poison clear lifts the keys and table poison of its table once the writes of the table pending at its done have their B.
+     - A dirty row of table T is written back after the walk of a clear of T has ended, and its B is SLVERR, either before the clear's done or after it while the lift waits for it. The key is poisoned and then lifted with the others, and a lookup returns HBM's older row as OKAY.
+     - data corruption
+     - Mark the poison held at the register write and lift only what is still marked at the done. A poisoning after the mark clears the marks of its key or table. The lift no longer waits for pending writes, because every write pending at the mark has its B before the done. As built, csr sends the clear to the poison store at its write and at its done.
+     - ``top_poison_window`` (a table clear with B after the done, a clear of all with B before it), the mark and lift cases of ``tb_wbuf``
