@@ -75,9 +75,12 @@ package bzt_sketch_ref_pkg;
       return lowest;
     endfunction
 
-    // Raise the counters at the minimum, then count the lookup in its window
+    // Raise the counters at the minimum, count the lookup in its window, and return the estimate that
+    // a miss compares. The lookup that completes a window is compared on the halved scale, so it
+    // returns its estimate halved. The halving is taken at once, which holds only while the tenant's
+    // previous sweep has finished.
     function int unsigned lookup(input int tenant, input key_t key);
-      int unsigned lowest, result;
+      int unsigned lowest;
       lowest = estimate(tenant, key);
       if (lowest < MaxCount) begin
         for (int row = 0; row < SketchRows; row++) begin
@@ -86,10 +89,9 @@ package bzt_sketch_ref_pkg;
           if (counters[row][at] == lowest) counters[row][at] = lowest + 1;
         end
       end
-      result = estimate(tenant, key);
       lookups[tenant]++;
       if (window[tenant] != 0 && lookups[tenant] % window[tenant] == 0) halve(tenant);
-      return result;
+      return estimate(tenant, key);
     endfunction
 
     // Halve every counter of a tenant's region in all four rows

@@ -31,9 +31,10 @@ module tb_iso_admission;
     return set * NumWays + way;
   endfunction
 
-  // Rows of one set whose counters share nothing with each other in the tenant's region
+  // Rows of one set whose counters share nothing with each other, nor with the rows to avoid, in the
+  // tenant's region
   function automatic void pick_rows(input int tenant, input int table_id, input int set, input int count,
-                                    input row_t start, output row_t rows[$]);
+                                    input row_t start, input row_t avoid[$], output row_t rows[$]);
     row_t candidate;
     rows.delete();
     candidate = start;
@@ -42,6 +43,7 @@ module tb_iso_admission;
       candidate = tb.row_in_set(table_id, set, candidate);
       clash = 1'b0;
       foreach (rows[index]) if (!sketch.disjoint(tenant, key_of(table_id, candidate), key_of(table_id, rows[index]))) clash = 1'b1;
+      foreach (avoid[index]) if (!sketch.disjoint(tenant, key_of(table_id, candidate), key_of(table_id, avoid[index]))) clash = 1'b1;
       if (!clash) rows.push_back(candidate);
       candidate++;
     end
@@ -117,11 +119,11 @@ module tb_iso_admission;
   endtask
 
   initial begin
-    row_t rows[$], picked[$], hot[$], scan[$];
+    row_t rows[$], picked[$], second[$], hot[$], scan[$];
     opcode_e opcodes[$];
     int ways[$];
     outcome_e intended[$];
-    int set_a, set_b, set_b2, set_quiet, set_busy;
+    int set_a, set_b, set_b2, set_c, set_quiet, set_busy;
     counters_t earlier, later;
     int expected[7];
     longint unsigned hot_hits[2];
@@ -150,11 +152,12 @@ module tb_iso_admission;
     set_a = 3;
     set_b = 5;
     set_b2 = 6;
+    set_c = 7;
     set_quiet = 9;
     set_busy = 11;
 
     $display("tb_iso_admission: frequency against the victim, and updates that do not count");
-    pick_rows(0, 0, set_a, 3, 0, picked);
+    pick_rows(0, 0, set_a, 3, 0, '{}, picked);
     rows = '{picked[0], picked[0], picked[1], picked[1], picked[1], picked[2], picked[2], picked[2], picked[2],
              picked[2], picked[0], picked[1]};
     opcodes = '{OP_LOOKUP, OP_LOOKUP, OP_LOOKUP, OP_LOOKUP, OP_LOOKUP, OP_UPDATE, OP_UPDATE, OP_UPDATE, OP_UPDATE,
@@ -165,8 +168,8 @@ module tb_iso_admission;
     sequence_check("frequency", 0, 0, rows, opcodes, ways, intended);
 
     $display("tb_iso_admission: aging window of %0d lookups", AgingWindow);
-    pick_rows(AgingTenant, AgingTenant, set_b, 2, 0, picked);
-    pick_rows(AgingTenant, AgingTenant, set_b2, 1, 0, rows);
+    pick_rows(AgingTenant, AgingTenant, set_b, 2, 0, '{}, picked);
+    pick_rows(AgingTenant, AgingTenant, set_b2, 1, 0, picked, rows);
     picked.push_back(rows[0]);
     rows = '{picked[0], picked[0], picked[0], picked[0], picked[0], picked[1], picked[1], picked[1], picked[1],
              picked[2], picked[1], picked[0]};
@@ -177,13 +180,26 @@ module tb_iso_admission;
     sequence_check("aging", AgingTenant, AgingTenant, rows, opcodes, ways, intended);
     if (sketch.halvings[AgingTenant] != 1) fail("tb_iso_admission: the aging sequence did not complete one window");
 
+    // Complete the second window on a miss whose estimate and its victim's are both 3, so 1 and 1 after
+    // the halving. The miss must be rejected, as it would be without aging.
+    $display("tb_iso_admission: second window completed by a miss that ties with its victim after the halving");
+    pick_rows(AgingTenant, AgingTenant, set_c, 2, 0, picked, second);
+    rows = '{second[0], second[0], second[0], second[1], picked[2], picked[2], second[1], second[1], second[1],
+             second[0]};
+    opcodes = '{OP_LOOKUP, OP_LOOKUP, OP_LOOKUP, OP_LOOKUP, OP_LOOKUP, OP_LOOKUP, OP_LOOKUP, OP_LOOKUP, OP_LOOKUP,
+                OP_LOOKUP};
+    intended = '{OUT_ADMIT, OUT_HIT, OUT_HIT, OUT_REJECT, OUT_HIT, OUT_HIT, OUT_REJECT, OUT_REJECT, OUT_ADMIT,
+                 OUT_REJECT};
+    sequence_check("aging at the window end", AgingTenant, AgingTenant, rows, opcodes, ways, intended);
+    if (sketch.halvings[AgingTenant] != 2) fail("tb_iso_admission: the second aging sequence did not complete a window");
+
     $display("tb_iso_admission: one tenant's lookups leave another's estimates alone");
-    pick_rows(QuietTenant, QuietTenant, set_quiet, 2, 0, picked);
+    pick_rows(QuietTenant, QuietTenant, set_quiet, 2, 0, '{}, picked);
     rows = '{picked[0], picked[1]};
     opcodes = '{OP_LOOKUP, OP_LOOKUP};
     intended = '{OUT_ADMIT, OUT_REJECT};
     sequence_check("quiet tenant", QuietTenant, QuietTenant, rows, opcodes, ways, intended);
-    pick_rows(BusyTenant, BusyTenant, set_busy, 1, 0, rows);
+    pick_rows(BusyTenant, BusyTenant, set_busy, 1, 0, '{}, rows);
     for (int index = 0; index < 11; index++) rows.push_back(tb.row_in_set(BusyTenant, set_busy, rows[index] + 1));
     for (int index = 0; index < 120; index++) begin
       outcome_e outcome;
@@ -199,7 +215,7 @@ module tb_iso_admission;
     tb.u_apb.set_way_mask(0, 16'h0006);
     hot.delete();
     for (int set = 0; set < HotSets; set++) begin
-      pick_rows(0, 0, 16 + set, 2, 4096, picked);
+      pick_rows(0, 0, 16 + set, 2, 4096, '{}, picked);
       foreach (picked[index]) hot.push_back(picked[index]);
     end
 
