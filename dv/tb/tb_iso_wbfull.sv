@@ -40,16 +40,21 @@ module tb_iso_wbfull;
     tb.u_mem.read_latency_max = 150;
     tb.u_mem.ar_ready_percent = 100;
 
-    // No reserved entries, so that the filler can take the whole buffer
+    // Reserve one entry for the filler, which sends updates, and none for the tenants that do not, so that
+    // the filler can take the whole buffer
     for (int tenant = 0; tenant < Tenants; tenant++) set_quota(tenant, RegTenantWbQuota, 0, NumWbEntries);
-    tb.u_apb.set_way_mask(Filler, 16'h0001);
-    tb.u_apb.set_way_mask(Victim, 16'h0002);
+    set_quota(Filler, RegTenantWbQuota, 1, NumWbEntries);
 
+    // Place the filler's dirty row in way 1 of the victim tenant's set, then keep the filler to way 0
     $display("tb_iso_wbfull: clean rows in way 0 of %0d sets, a dirty row in way 1 of set %0d", FillerSets,
              VictimSet);
+    tb.u_apb.set_way_mask(Filler, 16'h0002);
+    tb.u_apb.set_way_mask(Victim, 16'h0002);
+    dirty_row = tb.row_in_set(Filler, VictimSet, 0);
+    tb.update(Filler, Filler, dirty_row, random_payload(1'b0));
+    tb.wait_idle(50000, "dirty row");
+    tb.u_apb.set_way_mask(Filler, 16'h0001);
     for (int set = 0; set < FillerSets; set++) tb.lookup(Filler, Filler, tb.row_in_set(Filler, set, 0));
-    dirty_row = tb.row_in_set(Victim, VictimSet, 0);
-    tb.update(Victim, Victim, dirty_row, random_payload(1'b0));
     tb.wait_idle(50000, "placement");
 
     // The victim tenant's miss latency alone, on a set with a free way
@@ -71,17 +76,18 @@ module tb_iso_wbfull;
     repeat (2000) @(posedge tb.clk);
 
     $display("tb_iso_wbfull: lookup whose victim is dirty, twice with the buffer full");
-    fresh_row = tb.row_in_set(Victim, VictimSet, dirty_row + 1);
+    fresh_row = tb.row_in_set(Victim, VictimSet, 0);
     monitor.clear_samples();
     victim_lookup("first lookup with the buffer full", fresh_row, '{0, 1, 1, 0, 0, 0, 0});
     victim_lookup("second lookup with the buffer full", fresh_row, '{0, 1, 1, 0, 0, 0, 0});
-    bound = interference_bound(0, 1, tb.NumMshrs, 1'b0);
+    bound = interference_bound(1, 1, FillerUpdates < tb.NumMshrs ? FillerUpdates : tb.NumMshrs, 1'b0);
     monitor.miss_figures(Victim, largest, mean, count);
     $display("MEASURE wbfull_miss_latency=%0d alone=%0d limit=%0d", largest, alone_largest, alone_largest + bound);
     if (count != 2 || largest > alone_largest + bound) begin
       fail($sformatf("tb_iso_wbfull: %0d misses with the buffer full, largest %0d cycles less memory time, limit %0d",
                      count, largest, alone_largest + bound));
     end
+    check_minimums("lookups with the buffer full", Victim, tb.NumMshrs / (2 * Tenants), tb.NumRespRows / (2 * Tenants));
     if (monitor.aw_count[Filler] != 0 || monitor.aw_count[Victim] != 0) fail("tb_iso_wbfull: AW handshake while held off");
 
     $display("tb_iso_wbfull: AW released, the row is placed on its next miss");
