@@ -82,11 +82,20 @@
   endfunction
 
   // Largest delay that other tenants may add to a quiet tenant's request, from the Interface
-  // specification (section Isolation between tenants)
+  // specification (section Isolation between tenants). Count only the other tenants that send requests.
+  // The bound holds only while none of them has an operation in the data array or a write waiting, and
+  // while the quiet tenant sends no update, so a test keeps its traffic to that while it checks.
   function automatic longint unsigned interference_bound(input int other_weights, input int other_tenants,
                                                          input int other_mshrs, input bit walking);
-    return longint'(4 * other_weights * (walking ? 2 : 1) + other_weights + other_tenants + 4 * other_mshrs +
-                    4 * other_tenants + 3);
+    longint unsigned slots, issue, picks, replay, port;
+    slots = longint'(other_weights + other_tenants - 1);
+    issue = 4 * slots + 3 + (walking ? 4 * (slots + 1) : 0);
+    picks = slots;
+    replay = 4 * longint'(other_mshrs);
+    port = 4 * longint'(other_tenants) + 3;
+    $display("%s: isolation bound %0d = issue %0d + AR picks %0d + replay %0d + port %0d", tb.test_name,
+             issue + picks + replay + port, issue, picks, replay, port);
+    return issue + picks + replay + port;
   endfunction
 
   // Check each miss of a tenant against its largest miss alone plus the bound
@@ -102,6 +111,17 @@
     if (largest > alone_largest + bound) begin
       fail($sformatf("%s: %s, tenant %0d miss took %0d cycles less memory time, limit %0d alone plus %0d",
                      tb.test_name, what, tenant, largest, alone_largest, bound));
+    end
+  endtask
+
+  // The bound assumes that the quiet tenant never needs more than its minimums, so check that it did not
+  task automatic check_minimums(input string what, input int tenant, input int mshr_minimum, input int row_minimum);
+    $display("%s: %s, tenant %0d held at most %0d reads and %0d response rows, minimums %0d and %0d", tb.test_name,
+             what, tenant, monitor.ar_outstanding_max[tenant], monitor.rows_held_max[tenant], mshr_minimum,
+             row_minimum);
+    if (monitor.ar_outstanding_max[tenant] > mshr_minimum || monitor.rows_held_max[tenant] > row_minimum) begin
+      fail($sformatf("%s: %s, tenant %0d went past its minimums, so the isolation bound does not apply", tb.test_name,
+                     what, tenant));
     end
   endtask
 

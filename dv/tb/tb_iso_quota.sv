@@ -75,13 +75,16 @@ module tb_iso_quota;
              alone_mean, alone_largest);
     $display("MEASURE quota_quiet_alone_largest=%0d", alone_largest);
 
-    $display("tb_iso_quota: flooding tenant at its MSHR cap");
+    // Give the flood no way, so that its misses are never placed and it has no operation in the data array
+    $display("tb_iso_quota: flooding tenant at its MSHR cap, with an empty way mask");
+    tb.u_apb.set_way_mask(Flood, 16'h0000);
     flooding = 1'b1;
     repeat (4 * MemoryLatency) @(posedge tb.clk);
     monitor.clear_samples();
     quiet_lookups("quiet tenant against the flood");
     bound = interference_bound(1, 1, flood_cap, 1'b0);
     check_latency("against the flood at its cap", Quiet, alone_largest, bound);
+    check_minimums("against the flood at its cap", Quiet, quiet_min, rows / (2 * Tenants));
     $display("MEASURE quota_flood_reads_largest=%0d cap=%0d", monitor.ar_outstanding_max[Flood], flood_cap);
     if (monitor.ar_outstanding_max[Flood] > flood_cap) begin
       fail($sformatf("tb_iso_quota: flooding tenant had %0d reads outstanding, cap %0d",
@@ -104,6 +107,7 @@ module tb_iso_quota;
     quiet_lookups("quiet tenant against the flood at the pool");
     bound = interference_bound(1, 1, pool_limit, 1'b0);
     check_latency("against the flood at the pool", Quiet, alone_largest, bound);
+    check_minimums("against the flood at the pool", Quiet, quiet_min, rows / (2 * Tenants));
     $display("MEASURE quota_pool_reads_largest=%0d limit=%0d", monitor.ar_outstanding_max[Flood], pool_limit);
     if (monitor.ar_outstanding_max[Flood] > pool_limit) begin
       fail($sformatf("tb_iso_quota: flooding tenant had %0d reads outstanding, %0d not owed to minimums",
@@ -128,6 +132,7 @@ module tb_iso_quota;
     quiet_lookups("quiet tenant against the flood without credits");
     bound = interference_bound(1, 1, flood_cap, 1'b0);
     check_latency("against the flood without credits", Quiet, alone_largest, bound);
+    check_minimums("against the flood without credits", Quiet, quiet_min, rows / (2 * Tenants));
     $display("MEASURE quota_flood_rows_largest=%0d cap=%0d", monitor.rows_held_max[Flood], flood_rsp_cap);
     if (monitor.rows_held_max[Flood] > flood_rsp_cap) begin
       fail($sformatf("tb_iso_quota: flooding tenant held %0d response rows, cap %0d", monitor.rows_held_max[Flood],
