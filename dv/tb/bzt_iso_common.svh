@@ -99,14 +99,15 @@
   endfunction
 
   // Check each miss of a tenant against its largest miss alone plus the bound
-  task automatic check_latency(input string what, input int tenant, input longint unsigned alone_largest,
-                               input longint unsigned bound);
+  task automatic check_latency(input string what, input string measure, input int tenant,
+                               input longint unsigned alone_largest, input longint unsigned bound);
     longint unsigned largest;
     real mean;
     int count;
     monitor.miss_figures(tenant, largest, mean, count);
     $display("%s: %s, tenant %0d, %0d misses, latency less memory time mean %0.1f largest %0d, limit %0d",
              tb.test_name, what, tenant, count, mean, largest, alone_largest + bound);
+    $display("MEASURE %s=%0d alone=%0d limit=%0d", measure, largest, alone_largest, alone_largest + bound);
     if (count == 0) fail($sformatf("%s: %s, tenant %0d had no miss to measure", tb.test_name, what, tenant));
     if (largest > alone_largest + bound) begin
       fail($sformatf("%s: %s, tenant %0d miss took %0d cycles less memory time, limit %0d alone plus %0d",

@@ -83,7 +83,7 @@ module tb_iso_quota;
     monitor.clear_samples();
     quiet_lookups("quiet tenant against the flood");
     bound = interference_bound(1, 1, flood_cap, 1'b0);
-    check_latency("against the flood at its cap", Quiet, alone_largest, bound);
+    check_latency("against the flood at its cap", "quota_quiet_cap_largest", Quiet, alone_largest, bound);
     check_minimums("against the flood at its cap", Quiet, quiet_min, rows / (2 * Tenants));
     $display("MEASURE quota_flood_reads_largest=%0d cap=%0d", monitor.ar_outstanding_max[Flood], flood_cap);
     if (monitor.ar_outstanding_max[Flood] > flood_cap) begin
@@ -106,7 +106,7 @@ module tb_iso_quota;
     monitor.clear_samples();
     quiet_lookups("quiet tenant against the flood at the pool");
     bound = interference_bound(1, 1, pool_limit, 1'b0);
-    check_latency("against the flood at the pool", Quiet, alone_largest, bound);
+    check_latency("against the flood at the pool", "quota_quiet_pool_largest", Quiet, alone_largest, bound);
     check_minimums("against the flood at the pool", Quiet, quiet_min, rows / (2 * Tenants));
     $display("MEASURE quota_pool_reads_largest=%0d limit=%0d", monitor.ar_outstanding_max[Flood], pool_limit);
     if (monitor.ar_outstanding_max[Flood] > pool_limit) begin
@@ -131,7 +131,7 @@ module tb_iso_quota;
     monitor.rready_low_cycles = 0;
     quiet_lookups("quiet tenant against the flood without credits");
     bound = interference_bound(1, 1, flood_cap, 1'b0);
-    check_latency("against the flood without credits", Quiet, alone_largest, bound);
+    check_latency("against the flood without credits", "quota_quiet_no_credit_largest", Quiet, alone_largest, bound);
     check_minimums("against the flood without credits", Quiet, quiet_min, rows / (2 * Tenants));
     $display("MEASURE quota_flood_rows_largest=%0d cap=%0d", monitor.rows_held_max[Flood], flood_rsp_cap);
     if (monitor.rows_held_max[Flood] > flood_rsp_cap) begin

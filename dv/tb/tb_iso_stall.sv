@@ -81,7 +81,7 @@ module tb_iso_stall;
                      cycles, largest, alone_cycles, alone_hit, bound));
     end
     miss_stream({what, ", misses"});
-    check_latency({what, ", misses"}, First, alone_miss, bound);
+    check_latency({what, ", misses"}, {"stall_", name, "_miss_latency"}, First, alone_miss, bound);
     hit_stream({what, ", both tenants"}, 1'b1, cycles, largest);
     $display("MEASURE stall_%s_pair_hit_cycles=%0d alone=%0d (no bound)", name, cycles, pair_alone_cycles);
   endtask
