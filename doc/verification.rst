@@ -72,7 +72,11 @@ with the harness tasks. The inference top is chosen by the define
      - The four sketch rows of the Interface specification (section Admission
        and replacement), with each tenant's region, the H3 matrices of
        ``bzt_pkg``, conservative update on lookups, estimates read by updates
-       and victims, and halving at the end of each aging window.
+       and victims, and halving at the end of each aging window. A lookup
+       that completes a window returns its estimate halved, because a miss
+       compares it with its victim's on the halved scale. The halving is
+       taken at once, so the predictor holds only while the tenant's
+       previous sweep has finished.
 
 The harness also checks that every ready, valid and credit output is low
 while ``rst_ni`` is low, and stops a test with an error when its cycle
@@ -245,52 +249,59 @@ Tests
      - Directed requests of single tenants through a one-way mask, each sent
        alone: a row looked up more often than the victim, a one-touch row,
        four updates of a row and then a lookup of it, and a lookup that ties
-       with the victim. A tenant with an aging window of 10 lookups. A tenant
-       whose one-word region sits beside that of a tenant making 120 lookups.
-       Then 16 hot rows in two ways of eight sets, looked up six times over
-       alone and six times with a fresh one-touch row of the same sets after
-       each hot lookup
+       with the victim. A tenant with an aging window of 10 lookups, over two
+       windows. The second window ends on a miss whose estimate and its
+       victim's are both 3, and so both 1 after the halving. A tenant whose
+       one-word region sits beside that of a tenant making 120 lookups. Then
+       16 hot rows in two ways of eight sets, looked up six times over alone
+       and six times with a fresh one-touch row of the same sets after each
+       hot lookup
      - each step's change of ``HITS``, ``MISSES``, ``ADMITS`` and ``REJECTS``
        equals the sketch predictor's, and each decision equals the one
-       worked out by hand for the sequence. Every hot lookup hits in both
-       phases and ``REJECTS`` counts every scan row.
+       worked out by hand for the sequence. The miss that ends the second
+       window is rejected. Every hot lookup hits in both phases and
+       ``REJECTS`` counts every scan row.
        ``MEASURE scan_hot_hit_rate_alone`` and ``scan_hot_hit_rate_with_scan``
    * - ``tb_iso_quota``
-     - A flooding tenant (MSHR minimum 4, cap 24) looks up fresh rows against
-       a 400-cycle memory while a quiet tenant (minimum 8) misses every 300
-       cycles. Then the flood's cap is raised to the pool, then the flood
+     - A flooding tenant (MSHR minimum 4, cap 24) with an empty way mask looks
+       up fresh rows against a 400-cycle memory while a quiet tenant
+       (minimum 8) misses every 300 cycles. Then the flood's cap is raised to the pool, then the flood
        grants no response credit (response cap 16), then AW is held off with
        the flood's write-back cap at 4 and the quiet tenant's minimum at 2
      - the flood's reads outstanding never exceed its cap and reach it, or
        reach exactly the MSHRs not owed to other minimums. Its response rows
        reach their cap and no more. Each quiet miss stays within the
-       isolation bound of the Interface specification over its largest miss
-       alone. With AW held off the flood makes at most its MSHR cap plus its
+       isolation bound over its largest miss alone. With AW held off the flood makes at most its MSHR cap plus its
        write-back cap plus two reads (two entries can drain their W beats
        ahead of AW), and the quiet tenant's two changed rows retire into its
        reserved entries, so its lookups of them count as misses and do not
        merge. ``RREADY`` never low, image after flush
    * - ``tb_iso_stall``
-     - Two tenants stream 2,000 lookup hits and then 32 misses, alone and
-       while a third tenant is stalled, first without response credits (48
-       lookups queued, response cap 16) and then on an update whose payload
-       is held back. A flush of the stalled tenant and one of a running
-       tenant are written in each stall
-     - the hit stream takes at most the cycles it took alone plus the
-       isolation bound, and each latency as well. The stalled tenant holds
-       exactly its response cap. The running tenant's flush completes while
-       the stalled tenant's waits, and completes once the stall ends.
+     - A first tenant streams 2,000 lookup hits and then 16 misses, and the
+       first and a second tenant stream 2,000 hits together. Each runs alone
+       and while a third tenant is stalled, first without response credits
+       (48 lookups queued, response cap 16) and then on an update whose
+       payload is held back. A flush of the stalled tenant and one of a
+       running tenant are written in each stall
+     - the first tenant's hit stream takes at most the cycles it took alone
+       plus the isolation bound, and each of its hit and miss latencies
+       stays within its largest alone plus the bound. The stream of both
+       tenants is measured with no bound. The stalled tenant holds exactly
+       its response cap. The running tenant's flush completes while the
+       stalled tenant's waits, and completes once the stall ends.
        ``RREADY`` never low, every response checked after the stall
    * - ``tb_iso_wbfull``
-     - With every write-back minimum at 0 and AW held off, 24 update misses
-       whose changed rows need entries fill the buffer. A lookup whose victim
-       is a dirty row is then sent twice, AW is released, and the row is
-       looked up twice more
+     - With AW held off, 24 update misses of a filling tenant whose changed
+       rows need entries fill the buffer. The filler has a write-back
+       minimum of 1 because it sends updates, and every other tenant has 0.
+       A lookup of another tenant whose victim is the filler's dirty row is
+       then sent twice, AW is released, and the row is looked up twice more
      - both lookups with the buffer full miss, are admitted and answered
        within the isolation bound, so the row was not placed and the fill did
        not wait. After the drain the row is placed on its next miss and then
        hits. ``WB_BYTES`` adds 256 per written row, charged to the tenant
-       whose miss caused it
+       whose miss caused it, also for the filler's row evicted by the other
+       tenant
    * - ``tb_iso_counters``
      - An update whose payload arrives 500 cycles after it, two tenants'
        back-to-back hit streams, and 3,000 random hits, misses and decode
@@ -318,12 +329,128 @@ Tests
 The ``tb_iso_*`` tests are built from ``dv/tb/isolation.f`` and
 ``dv/tb/isolation_layout.f``, which add the tenant monitor, the sketch
 predictor and the tests to the training lists, and each runs at full and at
-layout size. Their latency limits come from the Interface specification
-(section Isolation between tenants): 4 cycles per issue slot of the other
-tenants' weights, one AR pick per other tenant's weight plus one, 4 cycles
-per MSHR the other tenants may hold, and 4 cycles per other tenant at the
-port plus 3, added to the largest latency of the same tenant measured alone
-in the same test.
+layout size.
+
+Isolation bound
+~~~~~~~~~~~~~~~
+
+The latency limits of the isolation tests come from the Interface
+specification (section Isolation between tenants). Take the other tenants
+that send requests while a quiet tenant is measured, with weights adding up
+to W, N of them, and at most M MSHRs held among them. The delay that they can
+add to each request of the quiet tenant is at most the sum B of these terms:
+
+.. list-table:: Terms of the isolation bound
+   :header-rows: 1
+
+   * - Term
+     - Cycles
+   * - issue slots of the other tenants ahead of the request, and one slot
+       already started without a request
+     - 4 (W + N - 1) + 3
+   * - AR picks of the other tenants
+     - W + N - 1
+   * - replayed waiters of the other tenants' fills, one per MSHR held
+     - 4 M
+   * - other tenants at the response port, and one response under way
+     - 4 N + 3
+
+A maintenance walk would add 4 (W + N) cycles of issue, and no test
+runs one while it measures. Tenants that have sent nothing are not
+counted, because a tenant without a request takes no issue slot, AR pick or
+port cycle. ``interference_bound`` in ``dv/tb/bzt_iso_common.svh`` computes B and
+prints its four terms. A latency passes when it is at most the largest
+latency of the same kind (hit or miss) of the same tenant measured alone in
+the same test, plus B. The latency of a miss is taken less the memory time
+from its AR handshake to its last R beat.
+
+The specification states the bound only under conditions, and the tests keep
+to them while they measure:
+
+* The quiet tenant grants response credits, keeps ``rsp_tready_i`` high and
+  stays within its MSHR and response-row minimums. Every check also reads
+  the quiet tenant's reads outstanding and response rows held from the ports
+  and fails when either went past its minimum.
+* No other tenant has an operation in a data array bank. The flooding tenant
+  of ``tb_iso_quota`` has an empty way mask, so none of its misses is
+  admitted or placed, and the stalled tenant of ``tb_iso_stall`` has stopped
+  issuing before the measurement. Traffic in which another tenant hits is
+  measured with no bound (the stream of both running tenants in
+  ``tb_iso_stall``).
+* No other tenant has a write waiting. The exception is ``tb_iso_wbfull``,
+  whose filler holds its writes while AW is held off. It has no read
+  waiting, and the AR picker picks only tenants with a transaction waiting
+  (section Memory port), so it takes no AR pick and the term still bounds
+  it.
+* The quiet tenant sends only lookups, so its deficit is never left at -1 and
+  the AR term counts once.
+
+The quiet tenant of ``tb_iso_wbfull`` has a write-back minimum of 0, so it
+cannot be below it. The specification (section Tenant registers) says that
+such a tenant's miss is not allocated instead of waiting for an entry, which
+is the outcome the test checks, and the bound is applied to that miss.
+
+.. list-table:: Pass criteria of the isolation tests (layout size in parentheses)
+   :header-rows: 1
+
+   * - Test
+     - Pass criterion
+   * - ``tb_iso_admission``
+     - Every step's change of ``HITS``, ``MISSES``, ``ADMITS`` and
+       ``REJECTS`` equals the sketch predictor's, ``WB_BYTES`` and
+       ``STALLS`` not checked, and every predicted decision equals the one
+       worked out by hand. In the second aging window the miss that
+       completes the window has estimate 3 after its increment against a
+       victim of 3, both read as 1 after the halving, and is rejected. The
+       next lookup of the row (2 against 1) is admitted. Each hot phase adds
+       96 to ``HITS``, the scan phase adds its scan rows to ``MISSES`` and
+       ``REJECTS`` and nothing to ``ADMITS``. Memory image after the flush
+   * - ``tb_iso_quota``
+     - With W = 1 and N = 1, every quiet miss is at most its largest alone
+       plus B. B is 111 (39) against the flood at its cap (M = 24 (6)), 143
+       (55) at the pool (M = 32 (10)) and 111 (39) without credits. The
+       quiet tenant holds at most 8 (2) reads and 4 (2) response rows. The
+       flood's reads outstanding reach exactly 24 (6) at its cap and 32 (10)
+       at the pool, and its response rows exactly 16 (4) without credits.
+       With AW held off the flood makes 24 to 30 (6 to 12) reads and the
+       quiet tenant's two lookups of its changed rows count two misses and
+       no hit. ``RREADY`` never low. Memory image after the flush
+   * - ``tb_iso_stall``
+     - With W = 1 and N = 1, the first tenant's 2,000-hit stream takes at
+       most its cycles alone plus B, and every hit and miss of it is at most
+       its largest alone plus B. Without credits M is the stalled tenant's
+       response cap of 16 (4), because each of its lookups holds a response
+       row until it is answered, so B is 79 (31). With the payload held
+       nothing of the stalled tenant has issued, so M = 0 and B is 15. The
+       first tenant holds at most 4 (2) reads and 16 (4) response rows, its
+       own minimums. The stalled tenant holds exactly 16 (4) response rows,
+       and 9 requests outstanding while its payload is held. The running
+       tenant's flush completes while the stalled tenant's waits.
+       ``RREADY`` never low. Memory image after the flush
+   * - ``tb_iso_wbfull``
+     - With W = 1, N = 1 and M = 24 (16), the MSHRs that the filler's 24
+       misses can hold, B is 111 (79), and both misses with the buffer full
+       are at most the miss alone plus B. Each adds one to ``MISSES`` and
+       ``ADMITS`` and nothing to ``REJECTS`` or ``WB_BYTES``. No AW
+       handshake while AW is held off. After the drain the filler's
+       counters have risen by 24 misses, 24 rejects and 6,144 ``WB_BYTES``,
+       and the quiet tenant's by one hit, one miss, one admit and 256
+       ``WB_BYTES``. Memory image after the flush
+   * - ``tb_iso_counters``
+     - ``STALLS`` over a payload held after its update rises by the cycles
+       from the request to the last payload beat, less one to plus four. In
+       the two hit streams ``HITS`` rises by 2,000 for each tenant and no
+       other counter changes. ``HITS`` read 30 times under traffic never
+       decreases. Each counter cleared under traffic ends between the events
+       accepted after its clear and the events not answered before it.
+       Memory image after the flush
+   * - ``tb_iso_reprogram``
+     - Each tenant's read share over 100,000 cycles, from 300 cycles after
+       the weights are written, is within 5 percent of its weight share, at
+       4:2:1:1 and then at 1:1:4:2. The second tenant places at least one
+       row in the ways removed from the first, and after the first tenant's
+       nine rounds of lookups at least as many of those rows still hit.
+       Memory image after the flush
 
 The hosts follow the credit rules of the Interface specification: a response
 credit granted in the cycle in which a response starts counts for it, and
@@ -514,14 +641,21 @@ request to the first response beat, less the memory time of a miss.
      - 29 (11)
    * - quiet tenant's largest miss latency alone, then against the flood at
        its cap, at the pool and without credits
-     - alone plus 109, 141 and 109 (37, 53 and 37)
-     - 24, then 27, 27 and 27 (24, then 27, 26 and 27)
-   * - two tenants' 2,000-hit stream alone, with a tenant without credits,
-       with a tenant holding its payload
-     - alone plus 13
+     - alone plus 111, 143 and 111 (39, 55 and 39)
+     - 24, then 28, 27 and 27 (24, then 28, 26 and 27)
+   * - first tenant's 2,000-hit stream alone, with a tenant without
+       credits, with a tenant holding its payload
+     - alone plus 79 (31), then alone plus 15
+     - 8,010, 8,010 and 8,010 cycles
+   * - first tenant's largest hit latency in that stream, and largest miss
+       latency, in the same three cases
+     - alone plus 79 (31), then alone plus 15
+     - hits 70, 70 and 70, misses 24, 24 and 24
+   * - both running tenants' 2,000-hit stream in the same three cases
+     - none, another tenant hits in the data array
      - 8,010, 8,010 and 8,010 cycles
    * - miss latency whose dirty victim meets a full write-back buffer
-     - alone plus 264 (72)
+     - alone plus 111 (79)
      - 24, as alone
    * - hot rows' hit rate alone and with a one-touch scan in their ways
      - every hot lookup hits
@@ -539,13 +673,14 @@ request to the first response beat, less the memory time of a miss.
      - 64 and 64
 
 The admission decisions of ``tb_iso_admission`` matched the predictor and
-the hand-worked sequences on every step. A copy of ``tb_iso_reprogram`` with
+the hand-worked sequences on every step, once the sketch fault in the table
+below was fixed. A copy of ``tb_iso_reprogram`` with
 the first tenant's mask left at all ways, run by hand, lost 32 of the second
 tenant's 64 rows, so the test sees an allocation outside a mask. Every
 ``tb_iso_*`` test also passed, run by hand at full size on seed 3, from a
 random two-state start of ``bzt_train_top``.
 
-Four tests failed on the design when they were first run, and each found a
+Five tests failed on the design when they were first run, and each found a
 fault that has since been fixed in the RTL:
 
 .. list-table:: Faults found by the top-level tests
@@ -572,6 +707,11 @@ fault that has since been fixed in the RTL:
        carried SLVERR before the clear took effect, was lifted with the
        clear, and lookups of its row returned HBM's older copy as OKAY. The
        poison store now marks what a clear lifts when the clear is written.
+   * - ``tb_iso_admission`` (full size, seeds 1 and 2, and layout size)
+     - The miss that completes the second aging window, with estimate 3
+       against a victim of 3, was admitted. The sketch compared the miss's
+       own estimate from before the halving with the victim's halved
+       estimate (3 against 1) instead of both halved (1 against 1).
 
 Limits
 ------
@@ -595,8 +735,19 @@ The isolation tests leave these out:
   one way, so that the victim needs no RRIP prediction, and only for misses
   read from HBM, not from the write-back buffer.
 * Aging is checked with the window written before the tenant's first lookup,
-  over one window, and not with a sweep still running at the next window.
+  over two windows, and not with a sweep still running at the next window.
+  The predictor halves a region at once, so it does not model a halving
+  that waits for the tenant's previous sweep, nor the miss compared
+  unhalved in that case.
 * ``STALLS`` is checked exactly only for a held payload and for heads that are
   always eligible, not for response-row or MSHR caps.
 * The latency limits hold the memory time out, so the memory's own ordering
   of R beats is not judged.
+* The isolation bound is checked only where the specification states it. No
+  latency is bounded while another tenant has an operation in the data array
+  banks, for example its hits, or while the quiet tenant sends updates. No
+  latency is measured during a maintenance walk, at other tenants' weights
+  above 1, or while another tenant has both reads and writes waiting, so the
+  walk term and the extra refills of the AR term are not exercised.
+* The quiet tenant's MSHR minimum is checked from its reads outstanding. The
+  MSHR that a hit reserves in case it misses is not seen at the ports.
