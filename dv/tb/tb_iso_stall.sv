@@ -23,7 +23,9 @@ module tb_iso_stall;
   localparam int RowMinimum = MaxRespRows / 4;
 `endif
 
-  row_t fresh_next = row_t'(1 << 16);
+  row_t            fresh_next = row_t'(1 << 16);
+  longint unsigned alone_cycles, alone_hit, alone_miss, pair_alone_cycles;
+  int              rsp_cap;
 
   // Stream resident rows back to back, from the first tenant alone or from both running tenants; return the
   // cycles taken and the first tenant's largest latency
@@ -100,9 +102,6 @@ module tb_iso_stall;
       fail($sformatf("tb_iso_stall: %s, the stalled tenant's flush did not wait for its request", what));
     end
   endtask
-
-  longint unsigned alone_cycles, alone_hit, alone_miss, pair_alone_cycles;
-  int              rsp_cap;
 
   initial begin
     longint unsigned largest;
