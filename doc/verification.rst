@@ -676,7 +676,11 @@ The admission decisions of ``tb_iso_admission`` matched the predictor and
 the hand-worked sequences on every step, once the sketch fault in the table
 below was fixed. A copy of ``tb_iso_reprogram`` with
 the first tenant's mask left at all ways, run by hand, lost 32 of the second
-tenant's 64 rows, so the test sees an allocation outside a mask. Every
+tenant's 64 rows, so the test sees an allocation outside a mask. A copy of
+``tb_iso_quota`` with the flood's way mask at all ways, so that its rows are
+placed in the data array, run by hand at full size on seed 1, measured the
+quiet tenant's largest miss at 27, 27 and 27 cycles. That is within the
+limits, although the specification states no bound for that traffic. Every
 ``tb_iso_*`` test also passed, run by hand at full size on seed 3, from a
 random two-state start of ``bzt_train_top``.
 
