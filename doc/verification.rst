@@ -423,9 +423,10 @@ is the outcome the test checks, and the bound is applied to that miss.
        row until it is answered, so B is 79 (31). With the payload held
        nothing of the stalled tenant has issued, so M = 0 and B is 15. The
        first tenant holds at most 4 (2) reads and 16 (4) response rows, its
-       own minimums. The stalled tenant holds exactly 16 (4) response rows,
-       and 9 requests outstanding while its payload is held. The running
-       tenant's flush completes while the stalled tenant's waits.
+       own minimums, the second raised from the reset value for this test.
+       The stalled tenant holds exactly 16 (4) response rows, and 9 requests
+       outstanding while its payload is held. The running tenant's flush
+       completes while the stalled tenant's waits.
        ``RREADY`` never low. Memory image after the flush
    * - ``tb_iso_wbfull``
      - With W = 1, N = 1 and M = 24 (16), the MSHRs that the filler's 24
