@@ -373,8 +373,10 @@ to them while they measure:
   and fails when either went past its minimum.
 * No other tenant has an operation in a data array bank. The flooding tenant
   of ``tb_iso_quota`` has an empty way mask, so none of its misses is
-  admitted or placed, and the stalled tenant of ``tb_iso_stall`` has stopped
-  issuing before the measurement. Traffic in which another tenant hits is
+  admitted or placed. The stalled tenant of ``tb_iso_stall`` has stopped
+  issuing before the measurement, and the filler of ``tb_iso_wbfull`` has
+  no request left, its changed rows held in the write-back buffer and in
+  MSHRs. Traffic in which another tenant hits is
   measured with no bound (the stream of both running tenants in
   ``tb_iso_stall``).
 * No other tenant has a write waiting. The exception is ``tb_iso_wbfull``,
@@ -382,8 +384,8 @@ to them while they measure:
   waiting, and the AR picker picks only tenants with a transaction waiting
   (section Memory port), so it takes no AR pick and the term still bounds
   it.
-* The quiet tenant sends only lookups, so its deficit is never left at -1 and
-  the AR term counts once.
+* The quiet tenant sends only lookups while it is measured, so its deficit
+  is never left at -1 and the AR term counts once.
 
 The quiet tenant of ``tb_iso_wbfull`` has a write-back minimum of 0, so it
 cannot be below it. The specification (section Tenant registers) says that
