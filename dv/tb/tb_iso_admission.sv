@@ -119,7 +119,7 @@ module tb_iso_admission;
   endtask
 
   initial begin
-    row_t rows[$], picked[$], second[$], hot[$], scan[$];
+    row_t rows[$], picked[$], second[$], hot[$], scan[$], no_rows[$];
     opcode_e opcodes[$];
     int ways[$];
     outcome_e intended[$];
@@ -157,7 +157,7 @@ module tb_iso_admission;
     set_busy = 11;
 
     $display("tb_iso_admission: frequency against the victim, and updates that do not count");
-    pick_rows(0, 0, set_a, 3, 0, '{}, picked);
+    pick_rows(0, 0, set_a, 3, 0, no_rows, picked);
     rows = '{picked[0], picked[0], picked[1], picked[1], picked[1], picked[2], picked[2], picked[2], picked[2],
              picked[2], picked[0], picked[1]};
     opcodes = '{OP_LOOKUP, OP_LOOKUP, OP_LOOKUP, OP_LOOKUP, OP_LOOKUP, OP_UPDATE, OP_UPDATE, OP_UPDATE, OP_UPDATE,
@@ -168,7 +168,7 @@ module tb_iso_admission;
     sequence_check("frequency", 0, 0, rows, opcodes, ways, intended);
 
     $display("tb_iso_admission: aging window of %0d lookups", AgingWindow);
-    pick_rows(AgingTenant, AgingTenant, set_b, 2, 0, '{}, picked);
+    pick_rows(AgingTenant, AgingTenant, set_b, 2, 0, no_rows, picked);
     pick_rows(AgingTenant, AgingTenant, set_b2, 1, 0, picked, rows);
     picked.push_back(rows[0]);
     rows = '{picked[0], picked[0], picked[0], picked[0], picked[0], picked[1], picked[1], picked[1], picked[1],
@@ -194,12 +194,12 @@ module tb_iso_admission;
     if (sketch.halvings[AgingTenant] != 2) fail("tb_iso_admission: the second aging sequence did not complete a window");
 
     $display("tb_iso_admission: one tenant's lookups leave another's estimates alone");
-    pick_rows(QuietTenant, QuietTenant, set_quiet, 2, 0, '{}, picked);
+    pick_rows(QuietTenant, QuietTenant, set_quiet, 2, 0, no_rows, picked);
     rows = '{picked[0], picked[1]};
     opcodes = '{OP_LOOKUP, OP_LOOKUP};
     intended = '{OUT_ADMIT, OUT_REJECT};
     sequence_check("quiet tenant", QuietTenant, QuietTenant, rows, opcodes, ways, intended);
-    pick_rows(BusyTenant, BusyTenant, set_busy, 1, 0, '{}, rows);
+    pick_rows(BusyTenant, BusyTenant, set_busy, 1, 0, no_rows, rows);
     for (int index = 0; index < 11; index++) rows.push_back(tb.row_in_set(BusyTenant, set_busy, rows[index] + 1));
     for (int index = 0; index < 120; index++) begin
       outcome_e outcome;
@@ -215,7 +215,7 @@ module tb_iso_admission;
     tb.u_apb.set_way_mask(0, 16'h0006);
     hot.delete();
     for (int set = 0; set < HotSets; set++) begin
-      pick_rows(0, 0, 16 + set, 2, 4096, '{}, picked);
+      pick_rows(0, 0, 16 + set, 2, 4096, no_rows, picked);
       foreach (picked[index]) hot.push_back(picked[index]);
     end
 
