@@ -655,7 +655,10 @@ A poisoned key returns POISON to every request until software clears it with
 tenant in the layout build), charged to the owner of the key's table. When a
 tenant's share is full, a further poisoning poisons the whole table of that
 key, and every request to the table returns POISON until it is cleared. The
-error is logged as ``POISON_FULL``.
+B error and the table poisoning are then two events in one cycle, ``WRITE``
+(or ``WRITE_SUPPRESSED``) and ``POISON_FULL``, so ``ERR_COUNT`` grows by two.
+The write's own event is logged ahead of ``POISON_FULL``, which sets
+``overflow``.
 
 A write to ``POISON_CLEAR`` starts a maintenance invalidate. A clear of one
 table is an invalidate of that table in the place of the table's current
@@ -734,8 +737,9 @@ written just before it leaves poisoned (section Errors).
      - 5
      - poison store share full, table poisoned
 
-The events of priority 5 come from one source, which reports at most one per
-cycle.
+The events of priority 5 come from one source. It reports at most one per
+cycle, except a write error that fills its tenant's poison share, which is
+reported with ``POISON_FULL`` in the same cycle (section Errors).
 
 Reset
 -----
