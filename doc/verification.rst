@@ -55,6 +55,13 @@ with the harness tasks. The inference top is chosen by the define
        opcode, length, status and data, and that a tenant's responses to one
        row come in acceptance order. FP32 and BF16 addition runs in C over DPI
        with rounding to nearest even, subnormals kept and canonical NaNs.
+   * - ``dv/tb/bzt_data_backdoor.svh``
+     - data array backdoor
+     - Tasks included in a test module that find the way holding a row by
+       its value and flip chosen bits of one 72-bit word in the data RAM
+       storage of the simulation model, as laid out in the Microarchitecture
+       page (section RAMs). It changes no port or RTL file, and fails when
+       the build uses RAM macros, whose storage it does not reach.
    * - ``dv/tb/bzt_stub_train.sv``
      - uncached stand-in
      - A behavioural training top that serves each request straight from
@@ -72,7 +79,11 @@ with the harness tasks. The inference top is chosen by the define
      - The four sketch rows of the Interface specification (section Admission
        and replacement), with each tenant's region, the H3 matrices of
        ``bzt_pkg``, conservative update on lookups, estimates read by updates
-       and victims, and halving at the end of each aging window.
+       and victims, and halving at the end of each aging window. A lookup
+       that completes a window returns its estimate halved, because a miss
+       compares it with its victim's on the halved scale. The halving is
+       taken at once, so the predictor holds only while the tenant's
+       previous sweep has finished.
 
 The harness also checks that every ready, valid and credit output is low
 while ``rst_ni`` is low, and stops a test with an error when its cycle
@@ -115,7 +126,11 @@ file list and the C model to the simulator, for example with the command in
 
     $(SIM_CMD) -f dv/tb/train.f dv/model/bzt_ref_fp.c --top tb_rows --seed 1
 
-Use ``dv/tb/train_layout.f`` or ``dv/tb/infer.f`` for the other builds. Every
+Use ``dv/tb/train_layout.f`` or ``dv/tb/infer.f`` for the other builds. The
+data error, corner case and implementation review tests are compiled from
+``dv/tb/train_directed.f`` and ``dv/tb/train_directed_layout.f``, which add
+them and the backdoor's include folder to the training lists, and
+``tb_data_errors`` also from ``dv/tb/infer_directed.f``. Every
 test draws its random choices from the seed, so a failing seed repeats.
 
 Tests
@@ -192,6 +207,59 @@ Tests
        disjoint way masks and random backpressure
      - image after flush equals the NumPy image bit for bit, and rows never
        updated keep their contents
+   * - ``tb_data_errors``
+     - Bits flipped through the backdoor. One flipped bit (data or check
+       byte) under a lookup hit in each beat, a flush and an update hit.
+       Two flipped bits in each beat under a lookup hit (response ready
+       always and 40 percent of cycles), an update hit, a chain of three
+       updates and a lookup in consecutive slots, a dirty victim's write-back,
+       a flush, and a request of a dirty victim swept in 2-cycle steps across
+       its eviction. Then one tenant's writes fail on B until its poison share
+       is full and its table is poisoned, while another tenant updates,
+       flushes and has its own write error
+     - ``ECC_CORRECTED``, ``ERR_STATUS``, ``ERR_ROW``, ``ERR_COUNT``,
+       ``IRQ_STATUS`` and ``irq_o`` after every case, ``HITS``, ``MISSES``
+       and ``ADMITS``, no AW and no memory write of a row with an
+       uncorrectable word, POISON until ``POISON_CLEAR`` and memory's copy
+       after it, the row unchanged once a dropped update's word is repaired
+   * - ``tb_corner_wb_update``
+     - A dirty row evicted through a one-way mask, then an update of the row
+       swept in 8-cycle steps from before the eviction to after its B (B
+       latency 250 to 350 cycles), followed by lookups, then the same with
+       random latencies
+     - the row was written back, image after flush
+   * - ``tb_corner_way_mask``
+     - Sixteen dirty rows fill one set, the mask shrinks to ways 3:0, new
+       rows of the tenant miss into the set, a flush, more updates, then a
+       second tenant allowed ways 15:4 misses into the set
+     - through the backdoor, each dirty row in the lowest free way and every
+       new row inside its tenant's mask. ``HITS`` and ``MISSES`` for the
+       rows in removed ways, which are written back once by the flush and
+       again on eviction, image after flush
+   * - ``tb_corner_fill_merge``
+     - SLVERR or DECERR on the fill of ten groups of merged lookups and
+       updates, a failed fill whose victim is dirty, and a second lookup
+       swept in 4-cycle steps across a failed fill
+     - ``ERR_STATUS``, ``ERR_ROW`` and ``ERR_COUNT`` once per fill,
+       ``MISSES`` one per group and again after the failure, the row not
+       placed and not written, the dirty victim still in way 0 and not
+       written, image after flush
+   * - ``tb_corner_flush_updates``
+     - A stream of updates and lookups to 24 rows in four sets with two
+       allowed ways, and eight flushes and invalidates of the table written
+       while the stream runs
+     - at each completion, every row in memory holds its value after all
+       updates accepted before the command, or a later value of its history
+   * - ``tb_review_impl``
+     - Hits and updates on flushed rows, then 400 dirty evictions through one
+       way. A lookup that misses behind the second write of its key while
+       the first write fails on B, and a lookup queued in each cycle from 15
+       before to 10 after the failing B of its key's write. Dirty evictions with AWREADY low for 100
+       cycles and WREADY high. A flush of all written while a stalled
+       tenant's flush waits
+     - the traffic drains, POISON for the held lookups, W beats ahead of
+       their AW, ``PSLVERR`` and ``MAINT_STATUS.refused`` for the refused
+       command, image after flush
    * - ``tb_perf_hit``
      - 16 lookups of resident rows one at a time, then 20,000 lookups of 64
        resident rows
@@ -245,52 +313,59 @@ Tests
      - Directed requests of single tenants through a one-way mask, each sent
        alone: a row looked up more often than the victim, a one-touch row,
        four updates of a row and then a lookup of it, and a lookup that ties
-       with the victim. A tenant with an aging window of 10 lookups. A tenant
-       whose one-word region sits beside that of a tenant making 120 lookups.
-       Then 16 hot rows in two ways of eight sets, looked up six times over
-       alone and six times with a fresh one-touch row of the same sets after
-       each hot lookup
+       with the victim. A tenant with an aging window of 10 lookups, over two
+       windows. The second window ends on a miss whose estimate and its
+       victim's are both 3, and so both 1 after the halving. A tenant whose
+       one-word region sits beside that of a tenant making 120 lookups. Then
+       16 hot rows in two ways of eight sets, looked up six times over alone
+       and six times with a fresh one-touch row of the same sets after each
+       hot lookup
      - each step's change of ``HITS``, ``MISSES``, ``ADMITS`` and ``REJECTS``
        equals the sketch predictor's, and each decision equals the one
-       worked out by hand for the sequence. Every hot lookup hits in both
-       phases and ``REJECTS`` counts every scan row.
+       worked out by hand for the sequence. The miss that ends the second
+       window is rejected. Every hot lookup hits in both phases and
+       ``REJECTS`` counts every scan row.
        ``MEASURE scan_hot_hit_rate_alone`` and ``scan_hot_hit_rate_with_scan``
    * - ``tb_iso_quota``
-     - A flooding tenant (MSHR minimum 4, cap 24) looks up fresh rows against
-       a 400-cycle memory while a quiet tenant (minimum 8) misses every 300
-       cycles. Then the flood's cap is raised to the pool, then the flood
+     - A flooding tenant (MSHR minimum 4, cap 24) with an empty way mask looks
+       up fresh rows against a 400-cycle memory while a quiet tenant
+       (minimum 8) misses every 300 cycles. Then the flood's cap is raised to the pool, then the flood
        grants no response credit (response cap 16), then AW is held off with
        the flood's write-back cap at 4 and the quiet tenant's minimum at 2
      - the flood's reads outstanding never exceed its cap and reach it, or
        reach exactly the MSHRs not owed to other minimums. Its response rows
        reach their cap and no more. Each quiet miss stays within the
-       isolation bound of the Interface specification over its largest miss
-       alone. With AW held off the flood makes at most its MSHR cap plus its
+       isolation bound over its largest miss alone. With AW held off the flood makes at most its MSHR cap plus its
        write-back cap plus two reads (two entries can drain their W beats
        ahead of AW), and the quiet tenant's two changed rows retire into its
        reserved entries, so its lookups of them count as misses and do not
        merge. ``RREADY`` never low, image after flush
    * - ``tb_iso_stall``
-     - Two tenants stream 2,000 lookup hits and then 32 misses, alone and
-       while a third tenant is stalled, first without response credits (48
-       lookups queued, response cap 16) and then on an update whose payload
-       is held back. A flush of the stalled tenant and one of a running
-       tenant are written in each stall
-     - the hit stream takes at most the cycles it took alone plus the
-       isolation bound, and each latency as well. The stalled tenant holds
-       exactly its response cap. The running tenant's flush completes while
-       the stalled tenant's waits, and completes once the stall ends.
+     - A first tenant streams 2,000 lookup hits and then 16 misses, and the
+       first and a second tenant stream 2,000 hits together. Each runs alone
+       and while a third tenant is stalled, first without response credits
+       (48 lookups queued, response cap 16) and then on an update whose
+       payload is held back. A flush of the stalled tenant and one of a
+       running tenant are written in each stall
+     - the first tenant's hit stream takes at most the cycles it took alone
+       plus the isolation bound, and each of its hit and miss latencies
+       stays within its largest alone plus the bound. The stream of both
+       tenants is measured with no bound. The stalled tenant holds exactly
+       its response cap. The running tenant's flush completes while the
+       stalled tenant's waits, and completes once the stall ends.
        ``RREADY`` never low, every response checked after the stall
    * - ``tb_iso_wbfull``
-     - With every write-back minimum at 0 and AW held off, 24 update misses
-       whose changed rows need entries fill the buffer. A lookup whose victim
-       is a dirty row is then sent twice, AW is released, and the row is
-       looked up twice more
+     - With AW held off, 24 update misses of a filling tenant whose changed
+       rows need entries fill the buffer. The filler has a write-back
+       minimum of 1 because it sends updates, and every other tenant has 0.
+       A lookup of another tenant whose victim is the filler's dirty row is
+       then sent twice, AW is released, and the row is looked up twice more
      - both lookups with the buffer full miss, are admitted and answered
        within the isolation bound, so the row was not placed and the fill did
        not wait. After the drain the row is placed on its next miss and then
        hits. ``WB_BYTES`` adds 256 per written row, charged to the tenant
-       whose miss caused it
+       whose miss caused it, also for the filler's row evicted by the other
+       tenant
    * - ``tb_iso_counters``
      - An update whose payload arrives 500 cycles after it, two tenants'
        back-to-back hit streams, and 3,000 random hits, misses and decode
@@ -318,16 +393,162 @@ Tests
 The ``tb_iso_*`` tests are built from ``dv/tb/isolation.f`` and
 ``dv/tb/isolation_layout.f``, which add the tenant monitor, the sketch
 predictor and the tests to the training lists, and each runs at full and at
-layout size. Their latency limits come from the Interface specification
-(section Isolation between tenants): 4 cycles per issue slot of the other
-tenants' weights, one AR pick per other tenant's weight plus one, 4 cycles
-per MSHR the other tenants may hold, and 4 cycles per other tenant at the
-port plus 3, added to the largest latency of the same tenant measured alone
-in the same test.
+layout size.
+
+Isolation bound
+~~~~~~~~~~~~~~~
+
+The latency limits of the isolation tests come from the Interface
+specification (section Isolation between tenants). Take the other tenants
+that send requests while a quiet tenant is measured, with weights adding up
+to W, N of them, and at most M MSHRs held among them. The delay that they can
+add to each request of the quiet tenant is at most the sum B of these terms:
+
+.. list-table:: Terms of the isolation bound
+   :header-rows: 1
+
+   * - Term
+     - Cycles
+   * - issue slots of the other tenants ahead of the request, and one slot
+       already started without a request
+     - 4 (W + N - 1) + 3
+   * - AR picks of the other tenants
+     - W + N - 1
+   * - replayed waiters of the other tenants' fills, one per MSHR held
+     - 4 M
+   * - other tenants at the response port, and one response under way
+     - 4 N + 3
+
+A maintenance walk would add 4 (W + N) cycles of issue, and no test
+runs one while it measures. Tenants that have sent nothing are not
+counted, because a tenant without a request takes no issue slot, AR pick or
+port cycle. ``interference_bound`` in ``dv/tb/bzt_iso_common.svh`` computes B and
+prints its four terms. A latency passes when it is at most the largest
+latency of the same kind (hit or miss) of the same tenant measured alone in
+the same test, plus B. The latency of a miss is taken less the memory time
+from its AR handshake to its last R beat.
+
+The specification states the bound only under conditions, and the tests keep
+to them while they measure:
+
+* The quiet tenant grants response credits, keeps ``rsp_tready_i`` high and
+  stays within its MSHR and response-row minimums. Every check also reads
+  the quiet tenant's reads outstanding and response rows held from the ports
+  and fails when either went past its minimum.
+* No other tenant has an operation in a data array bank. The flooding tenant
+  of ``tb_iso_quota`` has an empty way mask, so none of its misses is
+  admitted or placed. The stalled tenant of ``tb_iso_stall`` has stopped
+  issuing before the measurement, and the filler of ``tb_iso_wbfull`` has
+  no request left, its changed rows held in the write-back buffer and in
+  MSHRs. Traffic in which another tenant hits is
+  measured with no bound (the stream of both running tenants in
+  ``tb_iso_stall``).
+* No other tenant has a write waiting. The exception is ``tb_iso_wbfull``,
+  whose filler holds its writes while AW is held off. It has no read
+  waiting, and the AR picker picks only tenants with a transaction waiting
+  (section Memory port), so it takes no AR pick and the term still bounds
+  it.
+* The quiet tenant sends only lookups while it is measured, so its deficit
+  is never left at -1 and the AR term counts once.
+
+The quiet tenant of ``tb_iso_wbfull`` has a write-back minimum of 0, so it
+cannot be below it. The specification (section Tenant registers) says that
+such a tenant's miss is not allocated instead of waiting for an entry, which
+is the outcome the test checks, and the bound is applied to that miss.
+
+.. list-table:: Pass criteria of the isolation tests (layout size in parentheses)
+   :header-rows: 1
+
+   * - Test
+     - Pass criterion
+   * - ``tb_iso_admission``
+     - Every step's change of ``HITS``, ``MISSES``, ``ADMITS`` and
+       ``REJECTS`` equals the sketch predictor's, ``WB_BYTES`` and
+       ``STALLS`` not checked, and every predicted decision equals the one
+       worked out by hand. In the second aging window the miss that
+       completes the window has estimate 3 after its increment against a
+       victim of 3, both read as 1 after the halving, and is rejected. The
+       next lookup of the row (2 against 1) is admitted. Each hot phase adds
+       96 to ``HITS``, the scan phase adds its scan rows to ``MISSES`` and
+       ``REJECTS`` and nothing to ``ADMITS``. Memory image after the flush
+   * - ``tb_iso_quota``
+     - With W = 1 and N = 1, every quiet miss is at most its largest alone
+       plus B. B is 111 (39) against the flood at its cap (M = 24 (6)), 143
+       (55) at the pool (M = 32 (10)) and 111 (39) without credits. The
+       quiet tenant holds at most 8 (2) reads and 4 (2) response rows. The
+       flood's reads outstanding reach exactly 24 (6) at its cap and 32 (10)
+       at the pool, and its response rows exactly 16 (4) without credits.
+       With AW held off the flood makes 24 to 30 (6 to 12) reads and the
+       quiet tenant's two lookups of its changed rows count two misses and
+       no hit. ``RREADY`` never low. Memory image after the flush
+   * - ``tb_iso_stall``
+     - With W = 1 and N = 1, the first tenant's 2,000-hit stream takes at
+       most its cycles alone plus B, and every hit and miss of it is at most
+       its largest alone plus B. Without credits M is the stalled tenant's
+       response cap of 16 (4), because each of its lookups holds a response
+       row until it is answered, so B is 79 (31). With the payload held
+       nothing of the stalled tenant has issued, so M = 0 and B is 15. The
+       first tenant holds at most 4 (2) reads and 16 (4) response rows, its
+       own minimums, the second raised from the reset value for this test.
+       The stalled tenant holds exactly 16 (4) response rows, and 9 requests
+       outstanding while its payload is held. The running tenant's flush
+       completes while the stalled tenant's waits.
+       ``RREADY`` never low. Memory image after the flush
+   * - ``tb_iso_wbfull``
+     - With W = 1, N = 1 and M = 24 (16), the MSHRs that the filler's 24
+       misses can hold, B is 111 (79), and both misses with the buffer full
+       are at most the miss alone plus B. Each adds one to ``MISSES`` and
+       ``ADMITS`` and nothing to ``REJECTS`` or ``WB_BYTES``. No AW
+       handshake while AW is held off. After the drain the filler's
+       counters have risen by 24 misses, 24 rejects and 6,144 ``WB_BYTES``,
+       and the quiet tenant's by one hit, one miss, one admit and 256
+       ``WB_BYTES``. Memory image after the flush
+   * - ``tb_iso_counters``
+     - ``STALLS`` over a payload held after its update rises by the cycles
+       from the request to the last payload beat, less one to plus four. In
+       the two hit streams ``HITS`` rises by 2,000 for each tenant and no
+       other counter changes. ``HITS`` read 30 times under traffic never
+       decreases. Each counter cleared under traffic ends between the events
+       accepted after its clear and the events not answered before it.
+       Memory image after the flush
+   * - ``tb_iso_reprogram``
+     - Each tenant's read share over 100,000 cycles, from 300 cycles after
+       the weights are written, is within 5 percent of its weight share, at
+       4:2:1:1 and then at 1:1:4:2. The second tenant places at least one
+       row in the ways removed from the first, and after the first tenant's
+       nine rounds of lookups at least as many of those rows still hit.
+       Memory image after the flush
 
 The hosts follow the credit rules of the Interface specification: a response
 credit granted in the cycle in which a response starts counts for it, and
 ``pay_tready_o`` may be low in the first cycle after reset.
+
+The unit test ``tb_sketch_sweep`` (``dv/unit/sketch``) loads two counters of
+one sketch word, completes the tenant's aging window, and looks one counter up
+again 4 to 24 cycles later, plus two cycles per word of the region. It
+repeats this for every word of regions of 1, 4 and 16 words, with the window
+completed by that counter or by another, and reads every counter of the region from the bank storage once the sweep has
+finished. Each must hold its exact halved value plus the later increment, and
+the test fails unless some cases drop a sweep write because the increment
+wrote the word first.
+
+The corner cases of the requirements are tested as follows.
+
+.. list-table:: Corner cases
+   :header-rows: 1
+
+   * - Corner case
+     - Test
+   * - an update to a row whose write-back is in flight, followed by a read
+     - ``tb_corner_wb_update``
+   * - a way mask shrunk while dirty rows live in the removed ways
+     - ``tb_corner_way_mask``
+   * - a fill error with merged lookups and updates
+     - ``tb_corner_fill_merge``
+   * - a sweep halving a counter word that is being incremented
+     - ``tb_sketch_sweep``
+   * - a table flush while updates to it keep arriving
+     - ``tb_corner_flush_updates``
 
 The self-tests ``tb_axi_mem_self`` (the memory model against a simple
 manager with its own shadow image) and ``tb_ref_fp_self`` (the C rounding
@@ -362,6 +583,18 @@ counts are printed, not collected as covergroups.
      - ``tb_maint``, ``tb_fill_error``, ``tb_model_cases``
    * - reset in mid-traffic, request in the first cycle after reset
      - ``tb_reset``
+   * - corrected word under a lookup, an update and a flush
+     - ``tb_data_errors``
+   * - uncorrectable word in each beat under a lookup hit, an update hit, an
+       update chain, a dirty victim, a flush and a copy from a write-back
+       entry
+     - ``tb_data_errors``
+   * - poison store share full and a poisoned table
+     - ``tb_data_errors``
+   * - sweep write dropped after an increment of its word
+     - ``tb_sketch_sweep``
+   * - W beats ahead of their AW, refused maintenance command
+     - ``tb_review_impl``
 
 Review and model findings
 -------------------------
@@ -380,10 +613,8 @@ Review and model findings
        overlap check in every test
    * - 3, flush completion with evictions during the walk
      - ``tb_maint`` (flush under traffic)
-   * - 4, write errors poison the key (``top_b_error_poison``,
-       ``top_poison_clear``)
-     - ``tb_fill_error``, ``tb_model_cases``. The uncorrectable-word half
-       is not tested.
+   * - 4, write errors and uncorrectable words poison the key
+     - ``tb_data_errors``, ``tb_fill_error``, ``tb_model_cases``
    * - 6, write-back entries and update-miss bandwidth
        (``perf_update_miss_bandwidth``)
      - ``tb_perf_update_miss``, which fails (see Results)
@@ -394,10 +625,40 @@ Review and model findings
      - ``tb_review_fillbuf`` with the RREADY check
    * - 10, flush, update, flush (``top_flush_update_flush``)
      - ``tb_model_cases``
-   * - 11, held fill behind a failed write (``top_held_fill_write_error``)
-     - ``tb_model_cases``
-   * - 16, clear with a clean copy resident (``top_poison_clear_clean_copy``)
-     - ``tb_model_cases``
+   * - 11, held fill behind a failed write, and a copy from an entry with an
+       uncorrectable word
+     - ``tb_model_cases``, ``tb_data_errors``
+   * - 12, poison store share
+     - ``tb_data_errors``
+   * - 13, forwarded result of an update on an uncorrectable word
+     - ``tb_data_errors``
+   * - 14, status on the last beat
+     - ``tb_data_errors``
+   * - 15, one waiting command per tenant
+     - ``tb_maint``, ``tb_review_impl``
+   * - 16, clear with a clean copy resident
+     - ``tb_model_cases``, ``tb_data_errors``
+   * - 17, write-back entry matched while it drains
+     - ``tb_corner_wb_update`` passes through the window, without targeting
+       the cycle
+   * - 18, miss behind a suppressed write
+     - ``tb_data_errors`` passes through the window, without targeting the
+       cycle
+   * - 19, update after an update in consecutive slots
+     - ``tb_review_rmw``, ``tb_review_fillbuf``, ``tb_data_errors``
+   * - C1, walk step and retirement in one slot and set
+     - ``tb_corner_flush_updates``, ``tb_model_cases``, reached by chance
+       only
+   * - C2, hits on flushed rows
+     - ``tb_review_impl``, ``tb_model_cases``
+   * - C3, read behind a newer write whose older write fails
+     - ``tb_review_impl``
+   * - C4, no AW for a suppressed write, and W before AW
+     - ``tb_data_errors``, ``tb_review_impl``
+   * - C5, table clear drops clean copies
+     - ``tb_data_errors``, ``tb_model_cases``
+   * - C6, refusal of an overlapping command
+     - ``tb_review_impl``
    * - Protocol models, ``top_lookup_at_retirement``
      - ``tb_model_cases``
    * - C10, a write failing between a poison clear's walk and its lift
@@ -514,14 +775,21 @@ request to the first response beat, less the memory time of a miss.
      - 29 (11)
    * - quiet tenant's largest miss latency alone, then against the flood at
        its cap, at the pool and without credits
-     - alone plus 109, 141 and 109 (37, 53 and 37)
-     - 24, then 27, 27 and 27 (24, then 27, 26 and 27)
-   * - two tenants' 2,000-hit stream alone, with a tenant without credits,
-       with a tenant holding its payload
-     - alone plus 13
+     - alone plus 111, 143 and 111 (39, 55 and 39)
+     - 24, then 28, 27 and 27 (24, then 28, 26 and 27)
+   * - first tenant's 2,000-hit stream alone, with a tenant without
+       credits, with a tenant holding its payload
+     - alone plus 79 (31), then alone plus 15
+     - 8,010, 8,010 and 8,010 cycles
+   * - first tenant's largest hit latency in that stream, and largest miss
+       latency, in the same three cases
+     - alone plus 79 (31), then alone plus 15
+     - hits 70, 70 and 70, misses 24, 24 and 24
+   * - both running tenants' 2,000-hit stream in the same three cases
+     - none, another tenant hits in the data array
      - 8,010, 8,010 and 8,010 cycles
    * - miss latency whose dirty victim meets a full write-back buffer
-     - alone plus 264 (72)
+     - alone plus 111 (79)
      - 24, as alone
    * - hot rows' hit rate alone and with a one-touch scan in their ways
      - every hot lookup hits
@@ -539,13 +807,18 @@ request to the first response beat, less the memory time of a miss.
      - 64 and 64
 
 The admission decisions of ``tb_iso_admission`` matched the predictor and
-the hand-worked sequences on every step. A copy of ``tb_iso_reprogram`` with
+the hand-worked sequences on every step, once the sketch fault in the table
+below was fixed. A copy of ``tb_iso_reprogram`` with
 the first tenant's mask left at all ways, run by hand, lost 32 of the second
-tenant's 64 rows, so the test sees an allocation outside a mask. Every
+tenant's 64 rows, so the test sees an allocation outside a mask. A copy of
+``tb_iso_quota`` with the flood's way mask at all ways, so that its rows are
+placed in the data array, run by hand at full size on seed 1, measured the
+quiet tenant's largest miss at 27, 27 and 27 cycles. That is within the
+limits, although the specification states no bound for that traffic. Every
 ``tb_iso_*`` test also passed, run by hand at full size on seed 3, from a
 random two-state start of ``bzt_train_top``.
 
-Four tests failed on the design when they were first run, and each found a
+Five tests failed on the design when they were first run, and each found a
 fault that has since been fixed in the RTL:
 
 .. list-table:: Faults found by the top-level tests
@@ -572,16 +845,30 @@ fault that has since been fixed in the RTL:
        carried SLVERR before the clear took effect, was lifted with the
        clear, and lookups of its row returned HBM's older copy as OKAY. The
        poison store now marks what a clear lifts when the clear is written.
+   * - ``tb_iso_admission`` (full size, seeds 1 and 2, and layout size)
+     - The miss that completes the second aging window, with estimate 3
+       against a victim of 3, was admitted. The sketch compared the miss's
+       own estimate from before the halving with the victim's halved
+       estimate (3 against 1) instead of both halved (1 against 1).
 
 Limits
 ------
 
-The ports offer no way to inject an uncorrectable word into the data array, so
-findings 4 (first half), 11 (second half), 13, 14 and 18, and the
-``top_uncorrectable_each_beat`` case, are not tested at the top level. The
-following are not tested yet: finding 15, and the poison store share and
-``POISON_FULL``. The set of a row is the set hash given in the Interface
-specification (section Admission and replacement).
+Data errors are injected through the backdoor into the flop model of the data
+RAMs. A build with RAM macros is not reached, and no other RAM (tags, fill
+buffers, write-back data) is corrupted. On the inference top the test runs
+its lookup cases only. When a write fails on B and finds its tenant's poison
+share full, the block logs two events, and the first holds ``WRITE`` with
+the overflow bit, not ``POISON_FULL``. The Interface specification (section
+Errors) does not say which of the two is logged first, so ``tb_data_errors``
+accepts either, and checks the table poisoning by the responses.
+
+Several review cases are passed through by sweeps with steps of two to eight
+cycles, or reached by chance, rather than hit at an exact cycle: findings 17
+and 18, and C1 and C2 of the implementation review. The sweep for C3 moves in
+single cycles, counted from the host queue rather than from the slot. A pause
+in response credits under an all-hit stream (C8) is not tested. The set of a row is the set hash given in the
+Interface specification (section Admission and replacement).
 
 The isolation tests leave these out:
 
@@ -595,8 +882,19 @@ The isolation tests leave these out:
   one way, so that the victim needs no RRIP prediction, and only for misses
   read from HBM, not from the write-back buffer.
 * Aging is checked with the window written before the tenant's first lookup,
-  over one window, and not with a sweep still running at the next window.
+  over two windows, and not with a sweep still running at the next window.
+  The predictor halves a region at once, so it does not model a halving
+  that waits for the tenant's previous sweep, nor the miss compared
+  unhalved in that case.
 * ``STALLS`` is checked exactly only for a held payload and for heads that are
   always eligible, not for response-row or MSHR caps.
 * The latency limits hold the memory time out, so the memory's own ordering
   of R beats is not judged.
+* The isolation bound is checked only where the specification states it. No
+  latency is bounded while another tenant has an operation in the data array
+  banks, for example its hits, or while the quiet tenant sends updates. No
+  latency is measured during a maintenance walk, at other tenants' weights
+  above 1, or while another tenant has both reads and writes waiting, so the
+  walk term and the extra refills of the AR term are not exercised.
+* The quiet tenant's MSHR minimum is checked from its reads outstanding. The
+  MSHR that a hit reserves in case it misses is not seen at the ports.
