@@ -701,7 +701,7 @@ under Running the tests at full size and seed 1.
      - 0.500, 0.250, 0.125, 0.125
    * - Zipf tenant hit rate change when a scan on disjoint ways starts
      - at most 0.01
-     - +0.0010 (0.5670 alone, 0.5681 with the scan)
+     - +0.0006 (0.5669 alone, 0.5675 with the scan)
    * - W use, 16 queued write-backs (``perf_writeback``)
      - none stated
      - 1.00 (0.81 before axim named the write after the head)
@@ -718,6 +718,11 @@ In the flush of 4,096 rows the walk copies rows into the write-back buffer
 as fast as W frees entries. Each copy-in writes the beat banks in the cycles
 in which W reads the next write's first beat, and a copy-in has priority, so
 W still loses one cycle a row. The buffer of queued rows is not the limit.
+
+The register decode of csr was rewritten to decode each address once, with
+no change in behaviour intended. Besides ``tb_csr`` and ``tb_csr_layout``, the
+equivalence checker proved the synthesized netlist of the new csr equal to
+the RTL before the rewrite, at full size, in a run made by hand.
 
 One target is not met, and its test is kept out of ``dv/tests.txt``:
 
