@@ -148,6 +148,63 @@ A tenant at its MSHR cap stops issuing until one of its misses retires. A
 retirement that needs a write-back entry waits with its MSHR open, so a full
 write-back buffer stalls only the tenants whose MSHRs fill up behind it.
 
+Miss stream budget
+~~~~~~~~~~~~~~~~~~
+
+An all-miss stream at 90 percent of read bandwidth brings one row every 4.44
+cycles, so each fill-buffer beat bank, gradacc and the W channel see the
+loads below. A merged waiter adds its own accesses on top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Lookup miss
+     - Update miss
+     - Load at one miss every 4.44 cycles
+   * - fill-buffer accesses per bank
+     - 2 (R write, copy read)
+     - 2 (result write, copy read)
+     - 0.45
+   * - replay issue cycles
+     - 0
+     - 0
+     - none, the allocating request takes its R beats on the way in
+   * - gradacc beats
+     - 0
+     - 4
+     - 0.90 for updates, shared with update hits
+   * - payload reads from egress
+     - 0
+     - 4, one per bank
+     - 0.23 of each egress bank
+   * - W beats, dirty victim or changed row
+     - 4 when the victim is dirty
+     - 4
+     - 0.90
+
+Before this change an update miss also wrote its R beats into the buffer and
+read them back for gradacc, which took four accesses per bank per miss. The
+banks then ran at 0.90 with no slack for the copy reads of dataarr, which
+cannot wait, and the measured read bandwidth stopped at 0.75. A lookup miss
+read its beats back for egress, which took a replay issue cycle per beat and
+left the issue stage busy in a mixed stream. Three other
+cures were weighed. Two-port register files (the kit's 1R1W macros) would
+need a new wrapper and model and add macro area to every bank. More banks
+need more macros for the same 128 KiB. Copying the row to its destination as
+the result is written is not possible, because the destination is known only
+at retirement. Applying the allocating update on the way in costs four more
+entries in the replay beat queue (about 4 K flops) and nothing in the RAMs.
+
+W must carry one row per update miss, 0.90 beats a cycle. Wbuf reads a
+write's beats one cycle before they are offered, and axim used to name only
+the head of its W order, so a gap of one cycle followed every row and W
+stopped at 0.80. axim also names the write after the head on
+``write_next_o``, and wbuf starts reading it as soon as it has read the
+head's last beat. The beats read early wait in wbuf's two-beat W queue.
+Only a write whose AW has been picked is named, and its entry's beats are in
+and checked by then, so an early read never meets a suppressed write.
+
 Row states and ordering
 -----------------------
 
@@ -196,7 +253,12 @@ When the fill completes (all four R beats, or the copy from a write-back
 entry), mshr replays its waiters in merge order from the fill buffer. A lookup
 copies the buffer into its response row. An update reads its payload from its
 response row and runs the buffer through gradacc, and the result replaces the
-buffer. mshr then offers the retirement.
+buffer. mshr then offers the retirement. The request that allocated the MSHR
+is served from the R beats on their way into the buffer. An update is applied
+to each beat before its first write, so the buffer first holds the row with
+that update. A lookup copies the beats to its response row as they arrive.
+Both are done before any later waiter can read the buffer, which keeps merge
+order. The section Mshr gives the replay pipeline.
 
 The retirement closes the MSHR to merging in the slot where it takes effect.
 The way is marked dirty if any waiter merged before then is an update,
@@ -303,8 +365,8 @@ when a copy-in writes the same beat bank.
 A read ID is the MSHR id and a write ID the tracker id, so axim needs no ID
 table. A read ID is held until its last R beat and a write ID until its B. R
 and B are always accepted, because every fill has a buffer and every write an
-entry. The fill buffer is banked so that an R beat never waits for a buffer
-access.
+entry. An R beat never waits for the fill buffer. It is written in its
+cycle, taken into the replay queue, or held in the write pool (section Mshr).
 
 Data protection and errors
 --------------------------
@@ -417,7 +479,8 @@ beat banks.
    * - fill buffers
      - mshr
      - 4 beat banks x 64 x 512 bits
-     - up to 16
+     - 8 for a miss, plus 4 for each merged waiter that reads the buffer and
+       4 for each merged update's result (section Miss stream budget)
    * - write-back data
      - wbuf
      - 16 x 4 x 512 bits
@@ -665,6 +728,84 @@ Mshr
      - to maint: ``effect_t``
      - waiters of a retired MSHR, counted per tenant and epoch
 
+The fill buffer has four beat banks of one single-port RAM each. In each
+cycle a bank serves one access, in this order: a copy read by dataarr (which
+cannot wait), a write from the write pool, a write arriving this cycle (R
+beat, forwarded beat, gradacc result), a copy read into a write-back entry,
+and a replay read. A write whose bank is taken waits in the eight-entry write
+pool. Two pool entries are kept for the writes that cannot wait, one R beat
+and one forwarded beat in a cycle. The replay sends an update beat to gradacc
+only while the rest of the pool can take every result in gradacc and this
+one, so results applied on the way in are counted like replayed ones.
+
+The replay is a pipeline with an in-order beat queue of eight entries. Its
+issue stage takes one waiter at a time, in merge order for an MSHR, and puts
+one beat a cycle into the queue. A beat's row comes
+from one of three places:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - When
+   * - the R beat itself
+     - the beat arrives for an MSHR whose allocating request has not been
+       replayed, the fill has not failed and the queue has room. For an update
+       the beat is not written raw, and the result is its first write. For a
+       lookup the beat is also written raw, and the lookup takes beats in beat
+       order only. Such a beat takes no chain. Beats forwarded from a
+       write-back entry are always written raw, so a poisoned forward fails the
+       fill before any result of it is written
+   * - an earlier result of the same MSHR and beat
+     - an update of the same MSHR and beat is in the queue or in gradacc and
+       is the newest such update (the beat's chain). The queue entry takes the
+       result as it leaves gradacc, matched by its response row id
+   * - a fill-buffer read
+     - otherwise, once no result of the same MSHR and beat is waiting to be
+       written
+
+Each beat index has one chain register, naming the newest replayed update of
+that beat whose result has not left gradacc. An update takes the chain only
+when the chain is free, already names its MSHR, or is freed in the same
+cycle, so two MSHRs never share it. In the cycle in which the chain's result
+leaves gradacc no waiter of that MSHR and beat can issue, because the chain no
+longer offers the result and the scoreboard bit is still set, so the waiter
+reads the buffer after the result has landed. A result
+whose chain has since passed to a newer update of the same MSHR is not
+written, so at most one result of an MSHR and beat is ever waiting to be
+written and the scoreboard needs one bit for each. A lookup beat that follows
+an update of the same beat takes the result in the same way. An MSHR stays
+busy, and its row is not copied out, while any of its beats is in the queue
+or has a result in flight.
+
+An R beat of an allocating update that cannot enter the queue is written raw,
+and the update then replays that beat from the buffer like any later waiter,
+skipping the beats applied on the way in. An update whose beats were all
+applied completes when it is taken from the waiter list, after every result
+has landed.
+
+A lookup's beats taken on the way in are held in the queue until its last
+beat is taken, because egress takes a lookup's completion only with all four
+beats. The lookup is then unlinked from the waiter list in that cycle and
+completes with its last beat from the queue, since its response row may be
+reused as soon as the response has left. If one of its beats cannot be taken
+(the queue is full, or the beat carries an R error), the held beats are
+dropped at the queue head and the lookup replays the whole row, or fails with
+the fill.
+
+An R error fails the fill as before. Results already in flight for it still
+land, dropped lookup beats leave the queue, and only then are the waiters
+answered with POISON and the MSHR freed.
+
+The issue stage stays on one MSHR for up to eight waiters before it moves
+round robin to the next. With the chain, waiters of one MSHR then follow each
+other at the issue rate of one beat a cycle, one waiter every four cycles,
+whether the waiter before is a lookup or an update. The limit of eight keeps
+one MSHR with a long merge list from holding the replay for more than 32
+cycles at a time. Gradacc taking dataarr beats first, a lookup beat refused
+by egress or a payload read refused by egress stop the queue head, and the
+issue stage stops when the queue is full.
+
 Dataarr
 ~~~~~~~
 
@@ -750,6 +891,12 @@ count, then normalise, round and pack. The forwarding store keeps the last
 dataarr result of each beat index that has left ``acc_o``, and mshr results
 are never stored. The Gradient accumulator page gives the arithmetic and the
 forwarding rules.
+
+Mshr beats are R beats of an allocating update on their way into the fill
+buffer, or beats replayed from the buffer. Mshr does its own forwarding
+between waiters of one MSHR, by taking a result from ``acc_o`` with the
+response row id of the update before. In an all-miss update stream gradacc
+takes 0.9 beats a cycle from mshr.
 
 Egress
 ~~~~~~
