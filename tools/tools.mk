@@ -5,6 +5,10 @@ SIM_CMD ?= poppy sim
 SIM_SEED_OPT ?= --seed
 SIM_TOP_OPT ?= --top
 
+# Simulator: start the block from a random two-state register state, {seed} and {module}
+# are filled in per run by the test runner
+SIM_RANDOM_STATE_OPT ?= --two-state=random:{seed} --two-state-module {module}
+
 # Elaboration check: latches, loops, undriven and multiply driven nets are refused
 ELAB_CMD ?= gatesyn lint --rules chip --no-latches --threads 4
 
