@@ -38,6 +38,7 @@ lint:
 # Self-checking unit and top-level tests
 test:
 	@SIM_CMD="$(SIM_CMD)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SIM_TOP_OPT="$(SIM_TOP_OPT)" \
+	  SIM_RANDOM_STATE_OPT="$(SIM_RANDOM_STATE_OPT)" \
 	  python3 dv/run_tests.py --build $(BUILD)/test $(TESTS)
 
 # Deliberate one-line faults of the units listed, each against its own test

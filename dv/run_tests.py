@@ -50,6 +50,67 @@ def verilate(test, build, threads, timeout):
     return (binary if ok else None), log_path
 
 
+HARNESS = "dv/tb/tb_top.sv"
+
+
+def read_filelist(path, defines, sources):
+    """Collect the defines and source files of a file list and the lists it includes."""
+    with open(os.path.join(ROOT, path)) as handle:
+        words = handle.read().split()
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-f", "-F") and index + 1 < len(words):
+            read_filelist(words[index + 1], defines, sources)
+            index += 2
+            continue
+        if word.startswith("+define+"):
+            for item in word[len("+define+"):].split("+"):
+                name, _, value = item.partition("=")
+                defines[name] = value
+        elif not word.startswith(("-", "+")):
+            sources.append(word)
+        index += 1
+
+
+def block_under_test(filelist):
+    """Module name of the block that the top-level harness instantiates, or None."""
+    defines, sources = {}, []
+    read_filelist(filelist, defines, sources)
+    if HARNESS not in sources or "BZT_TRAIN_DUT" in defines:
+        # Unit benches and the uncached stand-in are not the block
+        return None
+    module = "bzt_infer_top" if "BZT_INFER" in defines else "bzt_train_top"
+    for source in sources:
+        path = os.path.join(ROOT, source)
+        if os.path.exists(path):
+            with open(path, errors="replace") as handle:
+                if f"module {module}" in handle.read():
+                    return module
+    raise RuntimeError(f"{filelist}: the harness is used but module {module} is not in its sources")
+
+
+def random_state_options(test, seed):
+    """Options that start the block from a random register state drawn from the seed."""
+    template = os.environ.get("SIM_RANDOM_STATE_OPT")
+    if template is None:
+        template = tool_setting("SIM_RANDOM_STATE_OPT")
+    module = test["block"]
+    if module is None or not template.strip():
+        return []
+    return shlex.split(template.replace("{seed}", str(seed)).replace("{module}", module))
+
+
+def tool_setting(name):
+    """Default of a tool setting, read from the make include of the tool commands."""
+    with open(os.path.join(ROOT, "tools", "tools.mk")) as handle:
+        for line in handle:
+            key, sep, value = line.partition("?=")
+            if sep and key.strip() == name:
+                return value.strip()
+    raise RuntimeError(f"tools/tools.mk has no {name}")
+
+
 # A run that prints more than this has run away; it is stopped and fails
 LOG_LIMIT = 20 * 1024 * 1024
 
@@ -97,7 +158,8 @@ def run_one(test, build, sim, seed_opt, top_opt, timeout, verilator=None):
         if verilator:
             cmd = [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
         else:
-            cmd = sim + ["-f", filelist] + test["extra"] + [top_opt, top, seed_opt, seed]
+            cmd = (sim + ["-f", filelist] + test["extra"] + [top_opt, top, seed_opt, seed]
+                   + random_state_options(test, seed))
         start = time.time()
         output, code = run_capped(cmd, log_path, timeout)
         # A test passes only if it exits 0 and prints its own PASS line
@@ -139,8 +201,13 @@ def main():
         name, top, filelist, seeds = entry[0], entry[1], entry[2], entry[3].split(",")
         if args.patterns and not any(fnmatch.fnmatch(name, p) for p in args.patterns):
             continue
+        try:
+            block = block_under_test(filelist)
+        except (OSError, RuntimeError) as exc:
+            print(f"run_tests: {name}: {exc}")
+            return 2
         tests.append({"name": name, "top": top, "filelist": filelist, "seeds": seeds,
-                      "extra": entry[4:]})
+                      "extra": entry[4:], "block": block})
     if not tests:
         print("run_tests: no test matches")
         return 2
