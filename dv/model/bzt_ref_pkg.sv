@@ -34,7 +34,15 @@ package bzt_ref_pkg;
     bit              maybe_poison;
     ref_row_t        data;
     longint unsigned accept_cycle;
+    bit              deferred;
+    ref_row_t        payload;
   } expect_t;
+
+  // Versions of rows in the scope of one maintenance command, taken when it was written
+  class bzt_ref_snapshot;
+    string       what;
+    int unsigned version[longint unsigned];
+  endclass
 
   // Add a payload to a row in its format
   function automatic ref_row_t row_add(input format_e format, input ref_row_t row, input ref_row_t grad);
@@ -64,6 +72,29 @@ package bzt_ref_pkg;
     expect_t         pending[MaxTenants][$];
     longint unsigned serial;
     int unsigned     errors;
+
+    // Keys whose writes to HBM fail. Their status and value are decided when the response
+    // arrives, from the values the row can hold at that point.
+    bit              uncertain_keys[longint unsigned];
+    bit              uncertain_tables[int];
+    ref_row_t        uncertain_values[longint unsigned][$];
+    int unsigned     table_window[NumTables];
+    int unsigned     uncertain_resets;
+    int unsigned     uncertain_answered[2];
+
+    // Row versions and the values since the oldest open snapshot
+    int              image_table[longint unsigned];
+    int unsigned     row_version[longint unsigned];
+    ref_row_t        history[longint unsigned][$];
+    int unsigned     history_first[longint unsigned];
+    bzt_ref_snapshot snapshots[$];
+    int unsigned     snapshot_checks;
+
+    // Per-tenant counts since the last reset
+    longint unsigned count_decerr[MaxTenants];
+    longint unsigned count_tagged[MaxTenants];
+    longint unsigned count_okay[MaxTenants];
+    bit              keys_okay[MaxTenants][longint unsigned];
 
     // Coverage of what was accepted and answered
     int unsigned     accepted[2][3];
@@ -154,11 +185,26 @@ package bzt_ref_pkg;
       item.maybe_poison = item.status == ST_OKAY && opcode == OP_LOOKUP &&
                           maybe_poison_keys.exists(longint'(item.key));
 
-      if (item.status == ST_OKAY) begin
+      if (item.status == ST_OKAY && (uncertain_keys.exists(longint'(item.key)) ||
+                                     uncertain_tables.exists(table_id))) begin
+        item.deferred = 1'b1;
+        item.payload = payload;
+
+        // Take the first value when the row is first used, because a write-back of a later
+        // update can reach HBM before that update's response arrives
+        if (!uncertain_values.exists(longint'(item.key)) || uncertain_values[longint'(item.key)].size() == 0) begin
+          add_candidate(longint'(item.key), mem.read_row(item.addr));
+        end
+      end else if (item.status == ST_OKAY) begin
         ref_row_t value;
         value = row_value(item.addr, item.format);
-        if (opcode == OP_UPDATE) image[item.addr >> 8] = row_add(item.format, value, payload);
-        else item.data = value;
+        image_table[item.addr >> 8] = table_id;
+        if (opcode == OP_UPDATE) begin
+          image[item.addr >> 8] = row_add(item.format, value, payload);
+          note_update(item.addr >> 8);
+        end else begin
+          item.data = value;
+        end
       end
       accepted[opcode][item.status]++;
       accepted_format[opcode][item.format]++;
@@ -215,6 +261,10 @@ package bzt_ref_pkg;
       order_checks++;
 
       if (opcode != item.opcode) error($sformatf("%s: opcode %0d", name, opcode));
+      if (item.deferred) begin
+        item.status = status == ST_POISON ? ST_POISON : ST_OKAY;
+        resolve_uncertain(item, status, data, name);
+      end
       if (item.maybe_poison && status == ST_POISON) begin
         item.status = ST_POISON;
       end
@@ -222,7 +272,8 @@ package bzt_ref_pkg;
         error($sformatf("%s: status expected %0d seen %0d", name, item.status, status));
       end
       if (beats != (item.opcode == OP_UPDATE ? 1 : 4)) error($sformatf("%s: %0d beats", name, beats));
-      if (item.status == ST_OKAY && item.opcode == OP_LOOKUP && status == ST_OKAY && data !== item.data) begin
+      if (!item.deferred && item.status == ST_OKAY && item.opcode == OP_LOOKUP && status == ST_OKAY &&
+          data !== item.data) begin
         for (int word = 0; word < 64; word++) begin
           if (data[word*32+:32] !== item.data[word*32+:32]) begin
             error($sformatf("%s: data word %0d expected %h seen %h", name, word,
@@ -241,6 +292,12 @@ package bzt_ref_pkg;
         if (first_cycle - item.accept_cycle > latency_max) latency_max = first_cycle - item.accept_cycle;
       end
       answered[item.opcode][item.status]++;
+      if (status == ST_DECERR) count_decerr[tenant]++;
+      else count_tagged[tenant]++;
+      if (status == ST_OKAY) begin
+        count_okay[tenant]++;
+        keys_okay[tenant][longint'(item.key)] = 1'b1;
+      end
       pending[tenant].delete(found);
     endfunction
 
@@ -252,6 +309,219 @@ package bzt_ref_pkg;
       poison_keys.delete();
       maybe_poison_keys.delete();
       clear_descriptors();
+      uncertain_keys.delete();
+      uncertain_tables.delete();
+      uncertain_values.delete();
+      foreach (table_window[index]) table_window[index] = 0;
+      image_table.delete();
+      row_version.delete();
+      history.delete();
+      history_first.delete();
+      snapshots.delete();
+      reset_counts();
+    endfunction
+
+    function void reset_counts();
+      for (int tenant = 0; tenant < MaxTenants; tenant++) begin
+        count_decerr[tenant] = 0;
+        count_tagged[tenant] = 0;
+        count_okay[tenant] = 0;
+        keys_okay[tenant].delete();
+      end
+    endfunction
+
+    // Distinct keys of a tenant answered OKAY since the last reset
+    function longint unsigned keys_okay_count(input int unsigned tenant);
+      return keys_okay[tenant].num();
+    endfunction
+
+    // Count an update of a row, and keep its value while a snapshot is open
+    function void note_update(input longint unsigned index);
+      row_version[index] = row_version.exists(index) ? row_version[index] + 1 : 1;
+      if (snapshots.size() > 0 && history.exists(index)) history[index].push_back(image[index]);
+    endfunction
+
+    function bit table_in_scope(input int table_id, input maint_scope_e scope, input int scope_table,
+                                input int unsigned scope_tenant);
+      case (scope)
+        SCOPE_ALL: return 1'b1;
+        SCOPE_TENANT: return desc[table_id].owner == scope_tenant;
+        default: return table_id == scope_table;
+      endcase
+    endfunction
+
+    // Open a snapshot of every row in scope before a maintenance command is written
+    function bzt_ref_snapshot begin_snapshot(input string what, input maint_scope_e scope,
+                                             input int scope_table, input int unsigned scope_tenant);
+      bzt_ref_snapshot snap;
+      snap = new();
+      snap.what = what;
+      foreach (image[index]) begin
+        int unsigned version;
+        if (!image_table.exists(index)) continue;
+        if (!table_in_scope(image_table[index], scope, scope_table, scope_tenant)) continue;
+        version = row_version.exists(index) ? row_version[index] : 0;
+        snap.version[index] = version;
+        if (!history.exists(index)) begin
+          history[index].push_back(image[index]);
+          history_first[index] = version;
+        end
+      end
+      snapshots.push_back(snap);
+      return snap;
+    endfunction
+
+    // After the command completes, every row in scope holds in HBM a value it had at or after
+    // the command was written
+    function int unsigned end_snapshot(input bzt_ref_snapshot snap);
+      int unsigned mismatches;
+      mismatches = 0;
+      foreach (snap.version[index]) begin
+        ref_row_t seen;
+        bit matched;
+        seen = mem.read_row(AddrW'(index) << 8);
+        matched = 1'b0;
+        for (int step = int'(snap.version[index] - history_first[index]); step < history[index].size();
+             step++) begin
+          if (step >= 0 && history[index][step] === seen) matched = 1'b1;
+        end
+        if (!matched) begin
+          mismatches++;
+          if (mismatches <= 4) begin
+            error($sformatf("%s: row address %h holds in HBM no value it had since the command (version %0d, now %0d)",
+                            snap.what, AddrW'(index) << 8, snap.version[index],
+                            row_version.exists(index) ? row_version[index] : 0));
+          end
+        end
+      end
+      snapshot_checks++;
+      $display("ref: %s compared %0d rows with their values since the command, %0d differ", snap.what,
+               snap.version.num(), mismatches);
+      foreach (snapshots[index]) begin
+        if (snapshots[index] == snap) begin
+          snapshots.delete(index);
+          break;
+        end
+      end
+      if (snapshots.size() == 0) begin
+        history.delete();
+        history_first.delete();
+      end
+      return mismatches;
+    endfunction
+
+    // Drop a snapshot of a command that was refused
+    function void cancel_snapshot(input bzt_ref_snapshot snap);
+      foreach (snapshots[index]) begin
+        if (snapshots[index] == snap) begin
+          snapshots.delete(index);
+          break;
+        end
+      end
+      if (snapshots.size() == 0) begin
+        history.delete();
+        history_first.delete();
+      end
+    endfunction
+
+    // Mark a key whose writes fail
+    function void uncertain_key(input key_t key);
+      uncertain_keys[longint'(key)] = 1'b1;
+    endfunction
+
+    // Mark a table that can be poisoned whole, when its owner's share of the poison store fills.
+    // Its rows whose writes succeed keep their values while the table answers POISON.
+    function void uncertain_table(input int table_id);
+      uncertain_tables[table_id] = 1'b1;
+    endfunction
+
+    // After a final flush, HBM holds one of the values each row of an uncertain table can hold
+    function int unsigned check_uncertain(input string what);
+      int unsigned rows, mismatches;
+      rows = 0;
+      mismatches = 0;
+      foreach (uncertain_values[key]) begin
+        key_t full;
+        ref_row_t seen;
+        bit matched;
+        full = key_t'(key);
+        if (uncertain_keys.exists(key)) continue;
+        seen = mem.read_row(row_addr(int'(full.table_id), full.row));
+        matched = 1'b0;
+        foreach (uncertain_values[key][index]) if (uncertain_values[key][index] === seen) matched = 1'b1;
+        rows++;
+        if (!matched) begin
+          mismatches++;
+          if (mismatches <= 4) begin
+            error($sformatf("%s: table %0d row %0d holds in HBM none of its %0d possible values", what,
+                            full.table_id, full.row, uncertain_values[key].size()));
+          end
+        end
+      end
+      $display("ref: %s compared %0d rows of tables that can be poisoned whole, %0d differ", what, rows,
+               mismatches);
+      return mismatches;
+    endfunction
+
+    function void add_candidate(input longint unsigned key, input ref_row_t value);
+      foreach (uncertain_values[key][index]) if (uncertain_values[key][index] === value) return;
+      uncertain_values[key].push_back(value);
+      if (uncertain_values[key].size() > 64) void'(uncertain_values[key].pop_front());
+    endfunction
+
+    // A maintenance command that can drop rows of these tables opens or closes
+    function void maint_window(input bit open, input maint_scope_e scope, input int scope_table,
+                               input int unsigned scope_tenant);
+      for (int table_id = 0; table_id < NumTables; table_id++) begin
+        if (!table_in_scope(table_id, scope, scope_table, scope_tenant)) continue;
+        if (open) begin
+          table_window[table_id]++;
+        end else if (table_window[table_id] > 0) begin
+          table_window[table_id]--;
+          foreach (uncertain_keys[key]) begin
+            key_t full;
+            full = key_t'(key);
+            if (int'(full.table_id) == table_id) begin
+              add_candidate(key, mem.read_row(row_addr(table_id, full.row)));
+            end
+          end
+        end
+      end
+    endfunction
+
+    // Status and value of a key whose writes fail. Such a row holds the value built by the
+    // updates answered OKAY, or HBM's value once the block has dropped it after a failed write
+    // or a maintenance command.
+    function void resolve_uncertain(input expect_t item, input status_e status, input ref_row_t data,
+                                    input string name);
+      longint unsigned key;
+      ref_row_t stored;
+      ref_row_t next[$];
+      bit matched;
+      key = longint'(item.key);
+      stored = mem.read_row(item.addr);
+      uncertain_answered[status == ST_POISON]++;
+      if (status == ST_POISON) begin
+        if (uncertain_keys.exists(key)) add_candidate(key, stored);
+        return;
+      end
+      if (status != ST_OKAY) return;
+      if (uncertain_keys.exists(key) && table_window[item.key.table_id] > 0) add_candidate(key, stored);
+      if (item.opcode == OP_LOOKUP) begin
+        matched = 1'b0;
+        foreach (uncertain_values[key][index]) if (uncertain_values[key][index] === data) matched = 1'b1;
+        if (!matched) begin
+          error($sformatf("%s: data matches none of the %0d values the row can hold", name,
+                          uncertain_values[key].size()));
+        end
+        if (data === stored && uncertain_values[key][$] !== stored) uncertain_resets++;
+        uncertain_values[key].delete();
+        uncertain_values[key].push_back(data);
+      end else begin
+        foreach (uncertain_values[key][index]) next.push_back(row_add(item.format, uncertain_values[key][index],
+                                                                      item.payload));
+        uncertain_values[key] = next;
+      end
     endfunction
 
     // Memory must equal the model for every row the model holds
