@@ -42,6 +42,8 @@ module bzt_host
   tag_t            next_tag;
 
   row_data_t payload_queue[$];
+  longint unsigned payload_release[$];
+  int        early_payloads;
   row_data_t pending_payload;
   int        payload_beat;
 
@@ -62,7 +64,11 @@ module bzt_host
       request_credits = ReqQueueDepth;
       payload_credits = PayloadRows;
       response_credits = 0;
-      if (!held_in_reset) payload_queue.delete();
+      if (!held_in_reset) begin
+        payload_queue.delete();
+        payload_release.delete();
+      end
+      early_payloads = 0;
       payload_beat = 0;
       next_tag = tag_t'($urandom());
 
@@ -74,7 +80,7 @@ module bzt_host
         offering = 1'b1;
         req_o <= '{tenant_t'(Tenant), item.table_id, item.row, next_tag, item.opcode};
         pending_payload = item.payload;
-        if (item.opcode == OP_UPDATE) payload_queue.push_back(item.payload);
+        if (item.opcode == OP_UPDATE) queue_payload(item.payload);
         next_tag++;
         host_cfg[Tenant].offer_in_reset = 1'b0;
         held_in_reset = 1'b1;
@@ -115,6 +121,7 @@ module bzt_host
         if (payload_beat == BeatsPerRow) begin
           payload_beat = 0;
           void'(payload_queue.pop_front());
+          void'(payload_release.pop_front());
           payloads_sent++;
         end
       end
@@ -136,17 +143,26 @@ module bzt_host
           req_o.tag <= next_tag;
           req_o.opcode <= item.opcode;
           pending_payload = item.payload;
-          if (item.opcode == OP_UPDATE) payload_queue.push_back(item.payload);
+          if (item.opcode == OP_UPDATE && early_payloads > 0) early_payloads--;
+          else if (item.opcode == OP_UPDATE) queue_payload(item.payload);
           next_tag++;
         end else if (host_queue[Tenant].size() > 0 && host_queue[Tenant][0].gap > 0) begin
           host_queue[Tenant][0].gap--;
         end
       end
 
+      // Queue the payload of the next update ahead of its request
+      if (host_payload_early[Tenant] && early_payloads == 0 && payload_queue.size() < 2 &&
+          host_queue[Tenant].size() > 0 && host_queue[Tenant][0].opcode == OP_UPDATE) begin
+        queue_payload(host_queue[Tenant][0].payload);
+        early_payloads = 1;
+      end
+
       // Offer the next payload beat
       if (pay_grant_i || !pay_offer_o) begin
         pay_offer_o <= 1'b0;
-        if (payload_queue.size() > 0 && (payload_beat > 0 || payload_credits > 0) &&
+        if (payload_queue.size() > 0 &&
+            (payload_beat > 0 || (payload_credits > 0 && payload_release[0] <= cycle)) &&
             $urandom_range(1, 100) <= host_cfg[Tenant].payload_percent) begin
           pay_offer_o <= 1'b1;
           pay_data_o <= payload_queue[0][payload_beat*DataW+:DataW];
@@ -160,5 +176,10 @@ module bzt_host
       host_busy[Tenant] = host_queue[Tenant].size() > 0 || offering || payload_queue.size() > 0;
     end
   end
+
+  function automatic void queue_payload(input row_data_t payload);
+    payload_queue.push_back(payload);
+    payload_release.push_back(cycle + longint'($urandom_range(0, host_payload_delay[Tenant])));
+  endfunction
 
 endmodule

@@ -60,6 +60,11 @@ package bzt_tb_pkg;
   } host_cfg_t;
 
   host_cfg_t host_cfg[MaxTenants] = '{default: host_cfg_t'{100, 100, 100, 200, 1'b0, 1'b0}};
+  // Payload timing per tenant: a payload waits up to host_payload_delay cycles before its first
+  // beat, and with host_payload_early an update's payload may start before its request
+  int unsigned host_payload_delay[MaxTenants];
+  bit host_payload_early[MaxTenants];
+
   longint unsigned host_requests[MaxTenants];
   bit host_busy[MaxTenants];
 
