@@ -59,6 +59,13 @@ module bzt_apb
     bus.put(1);
   endtask
 
+  // Drop a transfer cut short by a reset, and free the bus for the next one
+  task automatic abort();
+    psel_i <= 1'b0;
+    penable_i <= 1'b0;
+    bus = new(1);
+  endtask
+
   task automatic write(input logic [ApbAddrW-1:0] addr, input logic [31:0] data);
     logic [31:0] unused;
     logic error;
