@@ -8,3 +8,4 @@ dv/tb/bzt_host_port.sv
 dv/tb/bzt_apb.sv
 dv/tb/tb_top.sv
 dv/tb/tb_infer_lookup.sv
+dv/tb/tb_stress.sv

@@ -23,3 +23,4 @@ dv/tb/tb_review_victim.sv
 dv/tb/tb_perf_isolation.sv
 dv/tb/tb_perf_update_miss.sv
 dv/tb/tb_perf_update_shares.sv
+dv/tb/tb_stress.sv
