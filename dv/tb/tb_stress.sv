@@ -31,6 +31,8 @@ module tb_stress;
   longint unsigned requests_goal = 50000;
   bit              no_fill_errors;
   bit              no_write_errors;
+  bit              no_poison_full;
+  bit              no_error_count;
   bit              stop_background;
   bit              stop_generate;
   int              background_running;
@@ -546,7 +548,7 @@ module tb_stress;
 
     // Each failed fill and each failed write is one error event. A write that finds its owner's
     // share of the poison store full may add a POISON_FULL event.
-    begin
+    if (!no_error_count) begin
       logic [31:0] count, status;
       tb.u_apb.read(RegErrCount, count);
       tb.u_apb.read(RegErrStatus, status);
@@ -619,6 +621,8 @@ module tb_stress;
     if ($value$plusargs("requests=%d", requests_goal)) $display("tb_stress: %0d requests asked for", requests_goal);
     no_fill_errors = $test$plusargs("no_fill_errors");
     no_write_errors = $test$plusargs("no_write_errors");
+    no_poison_full = $test$plusargs("no_poison_full");
+    no_error_count = $test$plusargs("no_error_count");
     tb.start("tb_stress", 60_000_000);
     start_epoch();
     accepted_at_start = accepted_total();
@@ -634,7 +638,7 @@ module tb_stress;
 
     reset_under_traffic(second);
     $display("tb_stress: epoch 2");
-    configure(1'b1, 1'b1);
+    configure(1'b1, !no_poison_full);
     traffic(third, "second traffic");
     host_cfg[stalled_tenant].credit_percent = 100;
     tb.flush_and_check(MAINT_FLUSH, "final flush");
