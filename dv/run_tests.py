@@ -32,7 +32,7 @@ def verilate(test, build, threads, timeout):
     cmd = (shlex.split(os.environ.get("VERILATOR", "verilator"))
            + ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-ENUMVALUE", "-Irtl"]
            + ["-f", test["filelist"]]
-           + [os.path.join(ROOT, source) for source in test["extra"]]
+           + [os.path.join(ROOT, source) for source in test["extra"] if not source.startswith("+")]
            + ["--top-module", top, "-j", str(threads), "--Mdir", folder, "-o", f"V{top}"])
     start = time.time()
     try:
@@ -156,7 +156,8 @@ def run_one(test, build, sim, seed_opt, top_opt, timeout, verilator=None):
     for seed in seeds:
         log_path = os.path.join(build, f"{name}.seed{seed}.log")
         if verilator:
-            cmd = [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+            cmd = ([binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+                   + [word for word in test["extra"] if word.startswith("+")])
         else:
             cmd = (sim + ["-f", filelist] + test["extra"] + [top_opt, top, seed_opt, seed]
                    + random_state_options(test, seed))
