@@ -37,7 +37,8 @@ with the harness tasks. The inference top is chosen by the define
      - hosts and port
      - One host per tenant holds 16 request and 8 payload credits, sends
        requests and payloads in order, and grants response credits at a random
-       rate. The port picks one request and one payload beat a cycle among the
+       rate. A host can hold each payload back by a random number of cycles
+       and can start an update's payload before its request. The port picks one request and one payload beat a cycle among the
        tenants, drives a random ``rsp_tready_i``, and assembles responses. It
        checks that no response starts without a credit, that credits never
        exceed their depth, that a response is never interleaved, and that a
@@ -45,7 +46,8 @@ with the harness tasks. The inference top is chosen by the define
    * - ``dv/tb/bzt_apb.sv``
      - APB4 master
      - Write, read, and write expecting ``PSLVERR``, with helpers for table
-       descriptors, way masks, weights, counters and maintenance commands.
+       descriptors, way masks, weights, counters and maintenance commands. A
+       transfer cut short by a reset is dropped with ``abort``.
    * - ``dv/model/bzt_ref_pkg.sv``, ``dv/model/bzt_ref_fp.c``
      - reference model
      - Row values in acceptance order, read from the memory model when a row
@@ -54,7 +56,11 @@ with the harness tasks. The inference top is chosen by the define
        that each accepted request gets exactly one response with its tag,
        opcode, length, status and data, and that a tenant's responses to one
        row come in acceptance order. FP32 and BF16 addition runs in C over DPI
-       with rounding to nearest even, subnormals kept and canonical NaNs.
+       with rounding to nearest even, subnormals kept and canonical NaNs. It
+       also keeps, since the last reset, the requests each tenant had answered
+       with and without DECERR and the rows answered OKAY, the values of each
+       row since a maintenance command was written, and, for rows whose writes
+       to HBM fail, the values the row can hold (see ``tb_stress``).
    * - ``dv/tb/bzt_stub_train.sv``
      - uncached stand-in
      - A behavioural training top that serves each request straight from
@@ -103,6 +109,18 @@ file list and the C model to the simulator, for example with the command in
 
 Use ``dv/tb/train_layout.f`` or ``dv/tb/infer.f`` for the other builds. Every
 test draws its random choices from the seed, so a failing seed repeats.
+
+Every test whose harness is ``tb_top`` with the block in it (full size, layout
+size and inference) starts the block from a random register state drawn from
+the test's seed. ``dv/run_tests.py`` adds the simulator options for this, from
+``SIM_RANDOM_STATE_OPT`` of the tool settings, with the seed and the block's
+module (``bzt_train_top`` or ``bzt_infer_top``) filled in. The module is taken
+from the file list, and a file list that names the harness without the module
+stops the run. Set ``SIM_RANDOM_STATE_OPT`` to an empty string to run from the
+simulator's default state. The unit tests and the harness self-tests against
+the uncached stand-in run without it. Under ``make verilate`` every register
+starts random in any case. Assertions stay on in every test, because no test
+defines ``SYNTHESIS``.
 
 Tests
 -----
@@ -210,6 +228,84 @@ Tests
      - Inference top: miss, merge and hit on every tenant, decode errors, and
        4,000 random lookups with a failing row and backpressure
      - scoreboard only
+   * - ``tb_stress``
+     - At least 50,000 accepted requests a seed from every tenant, in two
+       reset epochs, described below
+     - scoreboard, memory image after each maintenance command and after
+       the final flush, counters at the end of each epoch, registers at
+       their reset values after the reset
+
+``tb_stress`` runs every feature at once. It is listed three times, as
+``top_stress`` (full size, four seeds), ``top_stress_layout`` and
+``top_stress_infer`` (two seeds each). Each epoch draws a new configuration:
+
+* two or three tables a tenant, FP32 or BF16 at random, of 1,500 to 12,000
+  rows, so that most requests miss and evict. One table starts 1 MiB below
+  the top of the address space in the second epoch (and in the first on
+  about half the seeds), so that its rows past 4,095 wrap to address 0. A tenant
+  sends 10 to 40 percent of its requests to 16 hot rows a table and 10 to 60
+  percent updates (training only). About 1.5 percent of the requests are
+  answered DECERR (row past the count, another tenant's table, a disabled
+  table);
+* tenants 0 and 1 on one and two ways, the others on random masks or all
+  ways, random weights from 0 to 15, MSHR, response-row and write-back
+  minimums that sum to at most the pool with caps from 1 to the pool, sketch
+  regions of random size that do not overlap, and aging windows of 8 to
+  1,500 lookups (off for about one tenant in eight);
+* a memory with random 80 to 400 cycle latency, interleaved R beats,
+  B out of order and random AR, AW and W readiness, SLVERR or DECERR on every
+  fill of three ranges of 4 to 8 rows and three hot rows, and SLVERR or DECERR
+  on every write of one or two hot rows (up to the share of the poison store)
+  of about half the tenants. In the second epoch one tenant gets two failing
+  rows more than its share, so that its tables can be poisoned whole
+  (``POISON_FULL``);
+* hosts with random request, payload, response credit and TREADY rates,
+  redrawn every 3,000 to 15,000 cycles, payloads held back up to 300 cycles or
+  sent before their request, and one tenant that grants no response credit
+  for stretches of 5,000 to 40,000 cycles.
+
+While traffic runs, two workers write flushes and invalidates of a table, a
+tenant or everything and ``POISON_CLEAR`` of a table or of every table at
+random times, each waiting for its place to be free, and a third rewrites way
+masks and weights. A refusal is a failure unless another command was busy or
+the same place finished a poison clear less than 5,000 cycles before. The
+first epoch ends with a drain, a flush of everything and the counter check.
+The second epoch starts with reset asserted between clock edges while traffic
+and maintenance run, after which the model and the configuration start over,
+and it ends the same way as the first.
+
+The checks are these:
+
+* every response against the model. A row whose writes fail holds either the
+  value built by its updates answered OKAY or, once the block may have
+  dropped it (after a POISON response or while a maintenance command of its
+  table runs), HBM's value, so its status and value are decided when each
+  response arrives, and its responses may be POISON;
+* after each maintenance command completes, every row in scope that the
+  model holds has in HBM a value it had between the write of the command and
+  its completion. After the final flush, HBM equals the model exactly;
+* at the end of each epoch, for each tenant, ``DECERRS`` equals the requests
+  the model answered with DECERR. The Interface specification does not let
+  the model tell a hit from a miss or a merge, so for ``HITS`` and ``MISSES``
+  the test checks what the specification does give: ``HITS + MISSES`` is at
+  most the requests answered without DECERR and at least the distinct rows
+  answered OKAY, ``MISSES`` is at least the tenant's AR bursts, and
+  ``ADMITS + REJECTS`` is at most ``MISSES``. Write-backs may be charged to a
+  tenant other than the row's owner, so ``WB_BYTES`` is checked as a sum: 256
+  times the AW handshakes of the epoch;
+* at the end of each epoch, ``ERR_COUNT`` equals the failed fills (R bursts
+  with an error beat) plus the failed writes (B with an error). In the second
+  epoch a failed write may add a ``POISON_FULL`` event, so there the count may
+  be up to the failed fills plus twice the failed writes;
+* a row of a table that can be poisoned whole, whose writes succeed, keeps its
+  value while the table answers POISON, and after the final flush HBM holds
+  its value;
+* after the reset, ``MAINT_STATUS``, ``MAINT_DONE``, ``ERR_STATUS``, the way
+  masks and the ``HITS`` and ``MISSES`` counters read their reset values.
+
+The plusargs ``+requests=N`` (default 50,000), ``+no_fill_errors`` and
+``+no_write_errors`` change the run for investigation. The tests in
+``dv/tests.txt`` use none of them.
 
 The hosts follow the credit rules of the Interface specification: a response
 credit granted in the cycle in which a response starts counts for it, and
@@ -248,6 +344,23 @@ counts are printed, not collected as covergroups.
      - ``tb_maint``, ``tb_fill_error``, ``tb_model_cases``
    * - reset in mid-traffic, request in the first cycle after reset
      - ``tb_reset``
+   * - reset in mid-traffic with maintenance running, every tenant active
+     - ``tb_stress``
+   * - flush and invalidate of a table, a tenant and everything, and poison
+       clear of a table and of everything, under traffic
+     - ``tb_stress``
+   * - way masks and weights rewritten under traffic, one- and two-way masks
+     - ``tb_stress``, ``tb_maint``
+   * - write errors on B, with the key answered POISON and read back after a
+       clear
+     - ``tb_stress``, ``tb_fill_error``
+   * - a tenant without response credits for long stretches while the others
+       run
+     - ``tb_stress``, ``tb_maint``
+   * - payloads held back, and payloads ahead of their request
+     - ``tb_stress``
+   * - rows wrapping past the top of the address space
+     - ``tb_stress``
 
 Review and model findings
 -------------------------
@@ -290,7 +403,9 @@ Review and model findings
 Results
 -------
 
-Every top-level test and self-test in ``dv/tests.txt`` passed on its listed seeds.
+Every top-level test and self-test in ``dv/tests.txt`` passed on its listed
+seeds, started from a random register state, except the runs listed in
+``dv/known_failures.txt``.
 The measured figures below come from ``make test`` (tests ``perf_hit``,
 ``perf_miss``, ``perf_shares``, ``perf_update_shares`` and ``perf_isolation``,
 full size, seed 1). The update-miss bandwidth comes from ``tb_perf_update_miss``,
@@ -383,15 +498,53 @@ fault that has since been fixed in the RTL:
        changed row's retirement was offered with a write-back entry that the
        slot before had taken.
 
+``tb_stress`` was run by hand on full-size seeds 1 to 44, layout seeds 1 to 12
+and inference seeds 1 to 6 before its seeds were chosen. Every response and
+image check, and every counter check but ``ERR_COUNT``, passed on all of
+them. Two faults
+remain open, and the seeds that show them are listed in ``dv/tests.txt``
+under their own names and in ``dv/known_failures.txt``:
+
+.. list-table:: Open faults found by the stress test
+   :header-rows: 1
+
+   * - Test entry
+     - Case
+     - Expected
+     - Seen
+   * - ``top_stress_error_count`` (full size, seed 14),
+       ``top_stress_layout_error_count`` (layout size, seed 2)
+     - Fill errors and write errors in one epoch, no tenant over its share of
+       the poison store
+     - ``ERR_COUNT`` equals the failed fills plus the failed writes (Interface
+       specification, Error log)
+     - one to three events more (81 against 53 and 26 at seed 14). With
+       only one kind of error, on four seeds each, the count is exact
+   * - ``top_stress_pool`` (full size, seed 12, with ``+no_poison_full`` and
+       ``+no_error_count``)
+     - Second epoch after a reset in mid-traffic, every feature running
+     - no assertion fires, and every maintenance command completes
+     - the fill buffer assertion ``PoolNeverFull`` of the MSHR fires at cycle
+       229,527. Traffic goes on, but an invalidate of everything and one of
+       a tenant written afterwards never complete
+
+Four of the 44 full-size seeds (14, 23, 41 and 43) and four of the 12 layout
+seeds (2, 4, 9 and 12) show the ``ERR_COUNT`` excess. ``PoolNeverFull`` was seen on one seed only, with a
+version of the test that had neither the over-share tenant nor the error
+count check, and the two switches bring that run back.
+
 Limits
 ------
 
 The ports offer no way to inject an uncorrectable word into the data array, so
 findings 4 (first half), 11 (second half), 13, 14 and 18, and the
 ``top_uncorrectable_each_beat`` case, are not tested at the top level. The
-following are not tested yet: finding 15, the poison store share and
-``POISON_FULL``, and the counters other than ``DECERRS``, ``MISSES``,
-``ADMITS`` and ``WB_BYTES``. ``HITS`` is read by ``tb_perf_isolation`` but
-not checked against a count. Aging runs in ``tb_perf_isolation``, but no test
-checks the halving itself. The set of a row is the set hash given in the Interface specification
+following are not tested yet: finding 15, whether a table is poisoned whole
+exactly when its owner's share of the poison store is full (``tb_stress`` only
+accepts POISON for such tables and checks the values of their rows), and
+``STALLS``. ``HITS`` and ``MISSES`` are checked by ``tb_stress`` only against
+the bounds the Interface specification gives, not against exact counts, and
+``WB_BYTES`` only as a sum over the tenants. Aging runs in ``tb_perf_isolation`` and, with short
+windows in every tenant, in ``tb_stress``, but no test checks the halving
+itself. The set of a row is the set hash given in the Interface specification
 (section Admission and replacement).
