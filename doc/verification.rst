@@ -38,8 +38,8 @@ with the harness tasks. The inference top is chosen by the define
      - One host per tenant holds 16 request and 8 payload credits, sends
        requests and payloads in order, and grants response credits at a random
        rate. A host can hold each payload back by a random number of cycles
-       and can start an update's payload before its request. The port picks one request and one payload beat a cycle among the
-       tenants, drives a random ``rsp_tready_i``, and assembles responses. It
+       and can start an update's payload before its request. The port picks
+       one request and one payload beat a cycle among the tenants, drives a random ``rsp_tready_i``, and assembles responses. It
        checks that no response starts without a credit, that credits never
        exceed their depth, that a response is never interleaved, and that a
        beat is held until it is taken.
@@ -235,15 +235,16 @@ Tests
        the final flush, counters at the end of each epoch, registers at
        their reset values after the reset
 
-``tb_stress`` runs every feature at once. It is listed three times, as
-``top_stress`` (full size, four seeds), ``top_stress_layout`` and
-``top_stress_infer`` (two seeds each). Each epoch draws a new configuration:
+``tb_stress`` runs every feature at once. It is listed as ``top_stress``
+(full size, four seeds), ``top_stress_layout`` and ``top_stress_infer`` (two
+seeds each), and under three more names for the seeds that fail (see
+Results). Each epoch draws a new configuration:
 
 * two or three tables a tenant, FP32 or BF16 at random, of 1,500 to 12,000
   rows, so that most requests miss and evict. One table starts 1 MiB below
   the top of the address space in the second epoch (and in the first on
-  about half the seeds), so that its rows past 4,095 wrap to address 0. A tenant
-  sends 10 to 40 percent of its requests to 16 hot rows a table and 10 to 60
+  about half the seeds), so that its rows past 4,095 wrap to address 0. A
+  tenant sends 10 to 40 percent of its requests to 16 hot rows a table and 10 to 60
   percent updates (training only). About 1.5 percent of the requests are
   answered DECERR (row past the count, another tenant's table, a disabled
   table);
@@ -303,9 +304,12 @@ The checks are these:
 * after the reset, ``MAINT_STATUS``, ``MAINT_DONE``, ``ERR_STATUS``, the way
   masks and the ``HITS`` and ``MISSES`` counters read their reset values.
 
-The plusargs ``+requests=N`` (default 50,000), ``+no_fill_errors`` and
-``+no_write_errors`` change the run for investigation. The tests in
-``dv/tests.txt`` use none of them.
+Plusargs change the run for investigation: ``+requests=N`` (default 50,000),
+``+no_fill_errors``, ``+no_write_errors``, ``+no_poison_full`` (no tenant
+over its share in the second epoch) and ``+no_error_count`` (no
+``ERR_COUNT`` read, which also keeps the APB timing of runs made before that
+check existed). Of the entries in ``dv/tests.txt`` only ``top_stress_pool``
+uses any of them.
 
 The hosts follow the credit rules of the Interface specification: a response
 credit granted in the cycle in which a response starts counts for it, and
@@ -501,9 +505,8 @@ fault that has since been fixed in the RTL:
 ``tb_stress`` was run by hand on full-size seeds 1 to 44, layout seeds 1 to 12
 and inference seeds 1 to 6 before its seeds were chosen. Every response and
 image check, and every counter check but ``ERR_COUNT``, passed on all of
-them. Two faults
-remain open, and the seeds that show them are listed in ``dv/tests.txt``
-under their own names and in ``dv/known_failures.txt``:
+them. Two faults remain open, and the seeds that show them are listed in
+``dv/tests.txt`` under their own names and in ``dv/known_failures.txt``:
 
 .. list-table:: Open faults found by the stress test
    :header-rows: 1
@@ -529,9 +532,10 @@ under their own names and in ``dv/known_failures.txt``:
        a tenant written afterwards never complete
 
 Four of the 44 full-size seeds (14, 23, 41 and 43) and four of the 12 layout
-seeds (2, 4, 9 and 12) show the ``ERR_COUNT`` excess. ``PoolNeverFull`` was seen on one seed only, with a
-version of the test that had neither the over-share tenant nor the error
-count check, and the two switches bring that run back.
+seeds (2, 4, 9 and 12) show the ``ERR_COUNT`` excess. ``PoolNeverFull`` was
+seen on one seed only, with a version of the test that had neither the
+over-share tenant nor the error count check, and the two switches bring that
+run back.
 
 Limits
 ------
@@ -544,7 +548,7 @@ exactly when its owner's share of the poison store is full (``tb_stress`` only
 accepts POISON for such tables and checks the values of their rows), and
 ``STALLS``. ``HITS`` and ``MISSES`` are checked by ``tb_stress`` only against
 the bounds the Interface specification gives, not against exact counts, and
-``WB_BYTES`` only as a sum over the tenants. Aging runs in ``tb_perf_isolation`` and, with short
-windows in every tenant, in ``tb_stress``, but no test checks the halving
-itself. The set of a row is the set hash given in the Interface specification
+``WB_BYTES`` only as a sum over the tenants. Aging runs in
+``tb_perf_isolation`` and, with short windows in every tenant, in
+``tb_stress``, but no test checks the halving itself. The set of a row is the set hash given in the Interface specification
 (section Admission and replacement).
