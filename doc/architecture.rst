@@ -186,7 +186,10 @@ still hit until the MSHR retires. A row with merged waiters is pending, not
 resident, so it can never be a victim.
 
 Sketch compares estimates while the fill is outstanding and answers mshr,
-which holds the result until the MSHR retires. A row whose reserved way is
+which holds the result until the MSHR retires. It keeps the epoch of the
+miss's own estimate, and halves that estimate at the compare when the
+requesting tenant's counters were halved after the miss's lookup, so both
+estimates are on one scale. A row whose reserved way is
 still invalid at retirement is allocated whatever the answer.
 
 When the fill completes (all four R beats, or the copy from a write-back
@@ -267,14 +270,20 @@ owner of the key's table. A poisoning that finds the share full poisons the
 whole table instead. A miss whose key has a write pending waits for the newest such write. An
 error on any write of the key is passed on to the completions of every newer
 write of that key, so the waiting MSHR sees it, cancels its AR and completes
-as a fill error. An MSHR that copies from
+as a fill error. It reports no fill error event, because the write's error
+was logged and no fill was sent. An MSHR that copies from
 a write-back entry holding an uncorrectable word completes as a fill error,
-and the entry's own write is suppressed. A software clear runs as an
-invalidate of the table, or of all, and csr passes it to the poison store
-only when that command is done. The walk therefore drops every clean copy of
-a poisoned key while the key still decides as poisoned, so no request can
-bring a copy back in. The store applies the clear once the writes of the
-table pending when it arrives have their B.
+and the entry's own write is suppressed.
+
+A software clear runs as an invalidate of the table, or of all, and csr
+passes it to the poison store twice. At the register write it marks the keys
+and table poison then held in the clear's scope, with one mark bit per
+maintenance place. When the command is done it lifts what is still marked.
+The walk therefore drops every clean copy of a poisoned key while the key
+still decides as poisoned, so no request can bring a copy back in. A
+poisoning after the mark, also of a key or table already marked, clears that
+key's or table's marks, so a write that fails during or after the walk is
+never lifted by a clear written before it failed.
 
 Memory port
 -----------
@@ -284,7 +293,12 @@ by deficit round robin, with the rules given in the interface specification
 (section Memory port). The AR and AW pickers are independent and share only
 the per-tenant deficits. A write enters the W order when its AW is picked,
 and axim publishes the tracker whose beats it takes next on
-``write_next_o``, so W beats may go out before their AW handshake.
+``write_next_o``, so W beats may go out before their AW handshake. It also
+names the write after that one, and wbuf reads that write's beats once it
+has read the four of the head. The first beat of the next write can then
+follow the last beat of the one before in the next cycle, and W carries a
+beat every cycle while writes are queued. A beat read still waits one cycle
+when a copy-in writes the same beat bank.
 
 A read ID is the MSHR id and a write ID the tracker id, so axim needs no ID
 table. A read ID is held until its last R beat and a write ID until its B. R
@@ -806,7 +820,7 @@ the AXI write ID.
      - a write to send as AW once every older write of its key has its B
    * - ``write_next_i``
      - from axim: ``write_next_t``
-     - the tracker whose W beats axim takes next
+     - the tracker whose W beats axim takes next, and the one after it
    * - ``write_beat_o`` with ``write_beat_ready_i``
      - to axim: ``write_beat_t``
      - W beats, in AW order
@@ -825,6 +839,13 @@ the AXI write ID.
    * - ``trk_busy_o``
      - to maint: per-tracker bit
      - the tracker entry holds a write
+   * - ``poison_mark_i``, ``poison_clear_i``
+     - from csr: ``poison_clear_t``
+     - a poison clear written, and the same clear done
+
+The poison store keeps a mark bit per entry and place, a mark per table for
+the all place, and one marked table per tenant place. A lift removes the
+entries and table poison marked by its place in the cycle it arrives.
 
 Axim
 ~~~~
@@ -846,7 +867,8 @@ Axim
      - a write to send as AW, charged to the tenant it names
    * - ``write_next_o``
      - to wbuf: ``write_next_t``
-     - the tracker whose W beats axim takes next, in AW order
+     - the tracker whose W beats axim takes next, and the one after it, in
+       AW order
    * - ``write_beat_i``, ``write_beat_ready_o``
      - from wbuf: ``write_beat_t``, valid and ready
      - W beats
@@ -927,6 +949,9 @@ Csr
    * - ``maint_busy_i``, ``maint_walk_i``, ``maint_done_i``
      - from maint: per place, bit, per place
      - place busy, walk running, place done
+   * - ``poison_mark_o``
+     - to wbuf: ``poison_clear_t``
+     - a poison clear, in the cycle after its access cycle
    * - ``poison_clear_o``
      - to wbuf: ``poison_clear_t``
      - a poison clear whose invalidate is done
@@ -948,9 +973,10 @@ first.
 
 A write to ``POISON_CLEAR`` is checked like a command and sent as an
 invalidate, table scope in the owner's place or scope all. csr marks the
-place as holding a clear and keeps the table. When ``maint_done_i`` shows
-that place, the clear is sent on ``poison_clear_o`` in the next cycle, with
-the table or with ``all``. A done of a place that holds no clear sends
+place as holding a clear, keeps the table and sends the clear on
+``poison_mark_o``. When ``maint_done_i`` shows that place, the clear is sent
+on ``poison_clear_o`` in the next cycle, with the place and the table or with
+``all``. A done of a place that holds no clear sends
 nothing. Clears of several places that finish in one cycle are sent one a
 cycle, lowest place first (the all place last), and a place whose clear is
 still waiting counts as busy, so its table cannot be overwritten.

@@ -23,4 +23,6 @@ dv/tb/tb_review_victim.sv
 dv/tb/tb_perf_isolation.sv
 dv/tb/tb_perf_update_miss.sv
 dv/tb/tb_perf_update_shares.sv
+dv/tb/tb_poison_window.sv
+dv/tb/tb_perf_writeback.sv
 dv/tb/tb_stress.sv
