@@ -33,6 +33,7 @@ module tb_stress;
   bit              no_write_errors;
   bit              no_poison_full;
   bit              no_error_count;
+  bit              wb_minimum_zero;
   bit              stop_background;
   bit              stop_generate;
   int              background_running;
@@ -111,10 +112,11 @@ module tb_stress;
     return mask;
   endfunction
 
-  // Minimum and cap of a pool: minimums sum to at most the pool, caps from 1 to the pool
-  function automatic logic [31:0] random_quota(input int pool, input int tenants);
+  // Minimum and cap of a pool: minimums from floor up sum to at most the pool, caps from 1 to
+  // the pool
+  function automatic logic [31:0] random_quota(input int pool, input int tenants, input int floor = 0);
     int minimum, cap;
-    minimum = $urandom_range(0, pool / tenants);
+    minimum = $urandom_range(floor, pool / tenants);
     if ($urandom_range(0, 3) == 0) cap = $urandom_range(minimum > 1 ? minimum : 1, pool / 4 > 1 ? pool / 4 : 1);
     else cap = $urandom_range(pool / 4 > minimum ? pool / 4 : minimum, pool);
     if (cap < minimum) cap = minimum;
@@ -168,7 +170,7 @@ module tb_stress;
       weight = $urandom_range(0, 15);
       mshr_quota = random_quota(tb.NumMshrs, tb.NumTenants);
       rsp_quota = random_quota(tb.NumRespRows, tb.NumTenants);
-      wb_quota = random_quota(NumWbEntries, tb.NumTenants);
+      wb_quota = random_quota(NumWbEntries, tb.NumTenants, tb.Training && !wb_minimum_zero ? 1 : 0);
       tb.u_apb.set_way_mask(tenant, mask);
       tb.u_apb.set_weight(tenant, weight);
       tb.u_apb.write(tb.u_apb.tenant_reg(tenant, RegTenantMshrQuota), mshr_quota);
@@ -538,8 +540,8 @@ module tb_stress;
         fail($sformatf("tb_stress: %s tenant %0d MISSES %0d below its %0d fills", what, tenant, misses,
                        ar_of_tenant[tenant]));
       end
-      if (longint'(admits) + longint'(rejects) > longint'(misses)) begin
-        fail($sformatf("tb_stress: %s tenant %0d ADMITS + REJECTS %0d above MISSES %0d", what, tenant,
+      if (longint'(admits) + longint'(rejects) != longint'(misses)) begin
+        fail($sformatf("tb_stress: %s tenant %0d ADMITS + REJECTS %0d, MISSES %0d", what, tenant,
                        longint'(admits) + longint'(rejects), misses));
       end
       wb_sum += wb_bytes;
@@ -623,6 +625,7 @@ module tb_stress;
     no_write_errors = $test$plusargs("no_write_errors");
     no_poison_full = $test$plusargs("no_poison_full");
     no_error_count = $test$plusargs("no_error_count");
+    wb_minimum_zero = $test$plusargs("wb_minimum_zero");
     tb.start("tb_stress", 60_000_000);
     start_epoch();
     accepted_at_start = accepted_total();
