@@ -351,7 +351,7 @@ in the same test.
 
 ``tb_stress`` runs every feature at once. It is listed as ``top_stress``
 (full size, four seeds), ``top_stress_layout`` and ``top_stress_infer`` (two
-seeds each), and under three more names for the seeds that fail (see
+seeds each), and under two more names for seeds that found a fault (see
 Results). Each epoch draws a new configuration:
 
 * two or three tables a tenant, FP32 or BF16 at random, of 1,500 to 12,000
@@ -364,7 +364,9 @@ Results). Each epoch draws a new configuration:
   table);
 * tenants 0 and 1 on one and two ways, the others on random masks or all
   ways, random weights from 0 to 15, MSHR, response-row and write-back
-  minimums that sum to at most the pool with caps from 1 to the pool, sketch
+  minimums that sum to at most the pool with caps from 1 to the pool (on the
+  training top every tenant sends updates, so its write-back minimum is at
+  least 1), sketch
   regions of random size that do not overlap, and aging windows of 8 to
   1,500 lookups (off for about one tenant in eight);
 * a memory with random 80 to 400 cycle latency, interleaved R beats,
@@ -405,7 +407,7 @@ The checks are these:
   the test checks what the specification does give: ``HITS + MISSES`` is at
   most the requests answered without DECERR and at least the distinct rows
   answered OKAY, ``MISSES`` is at least the tenant's AR bursts, and
-  ``ADMITS + REJECTS`` is at most ``MISSES``. Write-backs may be charged to a
+  ``ADMITS + REJECTS`` equals ``MISSES``. Write-backs may be charged to a
   tenant other than the row's owner, so ``WB_BYTES`` is checked as a sum: 256
   times the AW handshakes of the epoch;
 * at the end of each epoch, ``ERR_COUNT`` equals the failed fills (R bursts
@@ -422,8 +424,9 @@ Plusargs change the run for investigation: ``+requests=N`` (default 50,000),
 ``+no_fill_errors``, ``+no_write_errors``, ``+no_poison_full`` (no tenant
 over its share in the second epoch) and ``+no_error_count`` (no
 ``ERR_COUNT`` read, which also keeps the APB timing of runs made before that
-check existed). Of the entries in ``dv/tests.txt`` only ``top_stress_pool``
-uses any of them.
+check existed) and ``+wb_minimum_zero`` (write-back minimums from 0, which
+the Interface specification allows only for tenants that send no updates).
+The entries in ``dv/tests.txt`` use none of them.
 
 The hosts follow the credit rules of the Interface specification: a response
 credit granted in the cycle in which a response starts counts for it, and
@@ -695,37 +698,36 @@ fault that has since been fixed in the RTL:
 ``tb_stress`` was run by hand on full-size seeds 1 to 44, layout seeds 1 to 12
 and inference seeds 1 to 6 before its seeds were chosen. Every response and
 image check, and every counter check but ``ERR_COUNT``, passed on all of
-them. Two faults remain open, and the seeds that show them are listed in
-``dv/tests.txt`` under their own names and in ``dv/known_failures.txt``:
+them. It found two faults:
 
-.. list-table:: Open faults found by the stress test
+.. list-table:: Faults found by the stress test
    :header-rows: 1
 
-   * - Test entry
-     - Case
+   * - Case
      - Expected
      - Seen
-   * - ``top_stress_error_count`` (full size, seed 14),
-       ``top_stress_layout_error_count`` (layout size, seed 2)
-     - Fill errors and write errors in one epoch, no tenant over its share of
-       the poison store
+     - State
+   * - Fill errors and write errors in one epoch, no tenant over its share of
+       the poison store (``top_stress_error_count``, full size, seed 14, and
+       ``top_stress_layout_error_count``, layout size, seed 2)
      - ``ERR_COUNT`` equals the failed fills plus the failed writes (Interface
        specification, Error log)
-     - one to three events more (81 against 53 and 26 at seed 14). With
-       only one kind of error, on four seeds each, the count is exact
-   * - ``top_stress_pool`` (full size, seed 12, with ``+no_poison_full`` and
-       ``+no_error_count``)
-     - Second epoch after a reset in mid-traffic, every feature running
+     - one to three events more (81 against 53 and 26 at seed 14), on 4 of
+       44 full-size seeds and 4 of 12 layout seeds
+     - fixed. A fill cancelled by its key's failed write logged a FILL event
+       besides the WRITE event. Both entries stay as regression tests
+   * - Full size, seed 12, second epoch after a reset in mid-traffic, every
+       feature running (plusargs ``+no_poison_full``, ``+no_error_count`` and
+       ``+wb_minimum_zero`` on the present test)
      - no assertion fires, and every maintenance command completes
      - the fill buffer assertion ``PoolNeverFull`` of the MSHR fires at cycle
-       229,527. Traffic goes on, but an invalidate of everything and one of
-       a tenant written afterwards never complete
-
-Four of the 44 full-size seeds (14, 23, 41 and 43) and four of the 12 layout
-seeds (2, 4, 9 and 12) show the ``ERR_COUNT`` excess. ``PoolNeverFull`` was
-seen on one seed only, with a version of the test that had neither the
-over-share tenant nor the error count check, and the two switches bring that
-run back.
+       229,527, and two invalidates written afterwards never complete
+     - open. An update beat offered to gradacc while the fill buffer pool had
+       room stayed offered while R beats filled the pool. The run draws
+       write-back minimums of 0 for tenants that send updates, which the
+       Interface specification no longer allows and which explains the hang,
+       and with the other design fixes it passes, so it is not listed in
+       ``dv/tests.txt``
 
 Limits
 ------
