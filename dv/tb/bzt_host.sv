@@ -177,9 +177,14 @@ module bzt_host
     end
   end
 
+  // Draw a delay only when one is set, so that hosts without one keep their random sequence
   function automatic void queue_payload(input row_data_t payload);
     payload_queue.push_back(payload);
-    payload_release.push_back(cycle + longint'($urandom_range(0, host_payload_delay[Tenant])));
+    if (host_payload_delay[Tenant] > 0) begin
+      payload_release.push_back(cycle + longint'($urandom_range(0, host_payload_delay[Tenant])));
+    end else begin
+      payload_release.push_back(cycle);
+    end
   endfunction
 
 endmodule
