@@ -714,10 +714,11 @@ measurement repeats to about 0.001. A copy of ``tb_perf_isolation`` with both
 way masks set to all ways, run by hand, measured a change of -0.0345, so the
 test sees a scan that can take the Zipf tenant's ways.
 
-In the flush of 4,096 rows the walk copies rows into the write-back buffer
-as fast as W frees entries. Each copy-in writes the beat banks in the cycles
-in which W reads the next write's first beat, and a copy-in has priority, so
-W still loses one cycle a row. The buffer of queued rows is not the limit.
+In the flush of 4,096 rows the 4,096 writes take 20,463 cycles, one row
+every five cycles, which is the rate at which the walk copies dirty rows into
+the write-back buffer. That figure is bound by the walk, not by W. A copy of
+the write-back buffer that let W reads go ahead of copy-in beats, run by
+hand, gave 0.80 again, with W waiting for rows.
 
 The register decode of csr was rewritten to decode each address once, with
 no change in behaviour intended. Besides ``tb_csr`` and ``tb_csr_layout``, the
