@@ -169,7 +169,7 @@ These rules belong to the specification. Each one was needed to make the models 
 #. An update hit on a row whose previous update has not yet written the bank takes that update's gradacc result instead of reading the bank. The result stays available until the following update has taken it, even if its own write has been served.
 #. A forwarded result carries the uncorrectable flag of its input. An update that receives a flagged result is dropped with POISON and writes nothing.
 #. No slot starts unless every bank queue has room for the slot's operations: three entries, or six while the operations of an earlier slot are not yet in the queues (the cycle on the link included).
-#. A clear of a poisoned key or table takes effect only once the key has no open MSHR and no pending write. It drops any clean resident copy of the key, so afterwards the row reads as HBM's copy unless a dirty copy is resident. In the RTL a clear is an invalidate of the table, and the poison is lifted when that invalidate completes.
+#. A clear of a poisoned key or table takes effect only once the key has no open MSHR and no pending write. It drops any clean resident copy of the key, so afterwards the row reads as HBM's copy unless a dirty copy is resident. In the RTL a clear is an invalidate of the table, and the poison recorded before the clear was written is lifted when that invalidate completes. A poisoning recorded later stays, which the model covers by taking a clear only while no write of the key is pending.
 #. The poison store holds one key per tenant at the model size (two at full size). A poisoning that finds the tenant's share full poisons the whole table until software clears it, and the tracker entry is freed at B in either case.
 
 Directed tests from the models
