@@ -723,7 +723,8 @@ hand, gave 0.80 again, with W waiting for rows.
 The register decode of csr was rewritten to decode each address once, with
 no change in behaviour intended. Besides ``tb_csr`` and ``tb_csr_layout``, the
 equivalence checker proved the synthesized netlist of the new csr equal to
-the RTL before the rewrite, at full size, in a run made by hand.
+the RTL before the rewrite, at full and at layout size, in runs made by
+hand.
 
 One target is not met, and its test is kept out of ``dv/tests.txt``:
 
