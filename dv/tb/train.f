@@ -22,6 +22,8 @@ dv/tb/tb_model_cases.sv
 dv/tb/tb_review_victim.sv
 dv/tb/tb_perf_isolation.sv
 dv/tb/tb_perf_update_miss.sv
+dv/tb/tb_perf_mixed_miss.sv
+dv/tb/tb_perf_merge_miss.sv
 dv/tb/tb_perf_update_shares.sv
 dv/tb/tb_poison_window.sv
 dv/tb/tb_perf_writeback.sv
