@@ -34,6 +34,7 @@ module tb_stress;
   bit              no_poison_full;
   bit              no_error_count;
   bit              wb_minimum_zero;
+  bit              caps_above_pool;
   bit              stop_background;
   bit              stop_generate;
   int              background_running;
@@ -113,7 +114,7 @@ module tb_stress;
   endfunction
 
   // Minimum and cap of a pool: minimums from floor up sum to at most the pool, caps from 1 to
-  // the pool
+  // the pool, or to 255 with caps_above_pool
   function automatic logic [31:0] random_quota(input int pool, input int tenants, input int floor = 0);
     int minimum, cap;
     minimum = $urandom_range(floor, pool / tenants);
@@ -121,6 +122,9 @@ module tb_stress;
     else cap = $urandom_range(pool / 4 > minimum ? pool / 4 : minimum, pool);
     if (cap < minimum) cap = minimum;
     if (cap < 1) cap = 1;
+
+    // Take a cap above the pool now and then, which binds nothing
+    if (caps_above_pool && $urandom_range(0, 7) == 0) cap = $urandom_range(pool + 1, 255);
     return {16'h0, 8'(cap), 8'(minimum)};
   endfunction
 
@@ -626,6 +630,7 @@ module tb_stress;
     no_poison_full = $test$plusargs("no_poison_full");
     no_error_count = $test$plusargs("no_error_count");
     wb_minimum_zero = $test$plusargs("wb_minimum_zero");
+    caps_above_pool = $test$plusargs("caps_above_pool");
     tb.start("tb_stress", 60_000_000);
     start_epoch();
     accepted_at_start = accepted_total();
