@@ -563,8 +563,9 @@ is the outcome the test checks, and the bound is applied to that miss.
 
 ``tb_stress`` runs every feature at once. It is listed as ``top_stress``
 (full size, four seeds), ``top_stress_layout`` and ``top_stress_infer`` (two
-seeds each), and under two more names for seeds that found a fault (see
-Results). Each epoch draws a new configuration:
+seeds each), under two more names for seeds that found a fault, and as
+``top_stress_caps`` and ``top_stress_caps_layout`` with caps above the pool
+(see Results). Each epoch draws a new configuration:
 
 * two or three tables a tenant, FP32 or BF16 at random, of 1,500 to 12,000
   rows, so that most requests miss and evict. One table starts 1 MiB below
@@ -576,7 +577,8 @@ Results). Each epoch draws a new configuration:
   table);
 * tenants 0 and 1 on one and two ways, the others on random masks or all
   ways, random weights from 0 to 15, MSHR, response-row and write-back
-  minimums that sum to at most the pool with caps from 1 to the pool (on the
+  minimums that sum to at most the pool with caps from 1 to the pool, or with
+  ``+caps_above_pool`` one cap in eight from the pool plus one to 255 (on the
   training top every tenant sends updates, so its write-back minimum is at
   least 1), sketch
   regions of random size that do not overlap, and aging windows of 8 to
@@ -638,7 +640,9 @@ over its share in the second epoch) and ``+no_error_count`` (no
 ``ERR_COUNT`` read, which also keeps the APB timing of runs made before that
 check existed) and ``+wb_minimum_zero`` (write-back minimums from 0, which
 the Interface specification allows only for tenants that send no updates).
-The entries in ``dv/tests.txt`` use none of them.
+``+caps_above_pool`` draws some caps above the pool size, which the 8-bit cap
+fields allow and which bind nothing. Of the entries in ``dv/tests.txt`` only
+``top_stress_caps`` and ``top_stress_caps_layout`` use one, that last.
 
 The hosts follow the credit rules of the Interface specification: a response
 credit granted in the cycle in which a response starts counts for it, and
