@@ -37,15 +37,17 @@ with the harness tasks. The inference top is chosen by the define
      - hosts and port
      - One host per tenant holds 16 request and 8 payload credits, sends
        requests and payloads in order, and grants response credits at a random
-       rate. The port picks one request and one payload beat a cycle among the
-       tenants, drives a random ``rsp_tready_i``, and assembles responses. It
+       rate. A host can hold each payload back by a random number of cycles
+       and can start an update's payload before its request. The port picks
+       one request and one payload beat a cycle among the tenants, drives a random ``rsp_tready_i``, and assembles responses. It
        checks that no response starts without a credit, that credits never
        exceed their depth, that a response is never interleaved, and that a
        beat is held until it is taken.
    * - ``dv/tb/bzt_apb.sv``
      - APB4 master
      - Write, read, and write expecting ``PSLVERR``, with helpers for table
-       descriptors, way masks, weights, counters and maintenance commands.
+       descriptors, way masks, weights, counters and maintenance commands. A
+       transfer cut short by a reset is dropped with ``abort``.
    * - ``dv/model/bzt_ref_pkg.sv``, ``dv/model/bzt_ref_fp.c``
      - reference model
      - Row values in acceptance order, read from the memory model when a row
@@ -54,7 +56,11 @@ with the harness tasks. The inference top is chosen by the define
        that each accepted request gets exactly one response with its tag,
        opcode, length, status and data, and that a tenant's responses to one
        row come in acceptance order. FP32 and BF16 addition runs in C over DPI
-       with rounding to nearest even, subnormals kept and canonical NaNs.
+       with rounding to nearest even, subnormals kept and canonical NaNs. It
+       also keeps, since the last reset, the requests each tenant had answered
+       with and without DECERR and the rows answered OKAY, the values of each
+       row since a maintenance command was written, and, for rows whose writes
+       to HBM fail, the values the row can hold (see ``tb_stress``).
    * - ``dv/tb/bzt_data_backdoor.svh``
      - data array backdoor
      - Tasks included in a test module that find the way holding a row by
@@ -132,6 +138,18 @@ data error, corner case and implementation review tests are compiled from
 them and the backdoor's include folder to the training lists, and
 ``tb_data_errors`` also from ``dv/tb/infer_directed.f``. Every
 test draws its random choices from the seed, so a failing seed repeats.
+
+Every test whose harness is ``tb_top`` with the block in it (full size, layout
+size and inference) starts the block from a random register state drawn from
+the test's seed. ``dv/run_tests.py`` adds the simulator options for this, from
+``SIM_RANDOM_STATE_OPT`` of the tool settings, with the seed and the block's
+module (``bzt_train_top`` or ``bzt_infer_top``) filled in. The module is taken
+from the file list, and a file list that names the harness without the module
+stops the run. Set ``SIM_RANDOM_STATE_OPT`` to an empty string to run from the
+simulator's default state. The unit tests and the harness self-tests against
+the uncached stand-in run without it. Under ``make verilate`` every register
+starts random in any case. Assertions stay on in every test, because no test
+defines ``SYNTHESIS``.
 
 Tests
 -----
@@ -407,6 +425,12 @@ Tests
        percent of its share. Every row of the second tenant resident before
        the first tenant's misses still hits after them, and the image after
        the flush keeps every update
+   * - ``tb_stress``
+     - At least 50,000 accepted requests a seed from every tenant, in two
+       reset epochs, described below
+     - scoreboard, memory image after each maintenance command and after
+       the final flush, counters at the end of each epoch, registers at
+       their reset values after the reset
 
 The ``tb_iso_*`` tests are built from ``dv/tb/isolation.f`` and
 ``dv/tb/isolation_layout.f``, which add the tenant monitor, the sketch
@@ -537,6 +561,89 @@ is the outcome the test checks, and the bound is applied to that miss.
        nine rounds of lookups at least as many of those rows still hit.
        Memory image after the flush
 
+``tb_stress`` runs every feature at once. It is listed as ``top_stress``
+(full size, four seeds), ``top_stress_layout`` and ``top_stress_infer`` (two
+seeds each), under two more names for seeds that found a fault, and as
+``top_stress_caps`` and ``top_stress_caps_layout`` with caps above the pool
+(see Results). Each epoch draws a new configuration:
+
+* two or three tables a tenant, FP32 or BF16 at random, of 1,500 to 12,000
+  rows, so that most requests miss and evict. One table starts 1 MiB below
+  the top of the address space in the second epoch (and in the first on
+  about half the seeds), so that its rows past 4,095 wrap to address 0. A
+  tenant sends 10 to 40 percent of its requests to 16 hot rows a table and 10 to 60
+  percent updates (training only). About 1.5 percent of the requests are
+  answered DECERR (row past the count, another tenant's table, a disabled
+  table);
+* tenants 0 and 1 on one and two ways, the others on random masks or all
+  ways, random weights from 0 to 15, MSHR, response-row and write-back
+  minimums that sum to at most the pool with caps from 1 to the pool, or with
+  ``+caps_above_pool`` one cap in eight from the pool plus one to 255 (on the
+  training top every tenant sends updates, so its write-back minimum is at
+  least 1), sketch
+  regions of random size that do not overlap, and aging windows of 8 to
+  1,500 lookups (off for about one tenant in eight);
+* a memory with random 80 to 400 cycle latency, interleaved R beats,
+  B out of order and random AR, AW and W readiness, SLVERR or DECERR on every
+  fill of three ranges of 4 to 8 rows and three hot rows, and SLVERR or DECERR
+  on every write of one or two hot rows (up to the share of the poison store)
+  of about half the tenants. In the second epoch one tenant gets two failing
+  rows more than its share, so that its tables can be poisoned whole
+  (``POISON_FULL``);
+* hosts with random request, payload, response credit and TREADY rates,
+  redrawn every 3,000 to 15,000 cycles, payloads held back up to 300 cycles or
+  sent before their request, and one tenant that grants no response credit
+  for stretches of 5,000 to 40,000 cycles.
+
+While traffic runs, two workers write flushes and invalidates of a table, a
+tenant or everything and ``POISON_CLEAR`` of a table or of every table at
+random times, each waiting for its place to be free, and a third rewrites way
+masks and weights. A refusal is a failure unless another command was busy or
+the same place finished a poison clear less than 5,000 cycles before. The
+first epoch ends with a drain, a flush of everything and the counter check.
+The second epoch starts with reset asserted between clock edges while traffic
+and maintenance run, after which the model and the configuration start over,
+and it ends the same way as the first.
+
+The checks are these:
+
+* every response against the model. A row whose writes fail holds either the
+  value built by its updates answered OKAY or, once the block may have
+  dropped it (after a POISON response or while a maintenance command of its
+  table runs), HBM's value, so its status and value are decided when each
+  response arrives, and its responses may be POISON;
+* after each maintenance command completes, every row in scope that the
+  model holds has in HBM a value it had between the write of the command and
+  its completion. After the final flush, HBM equals the model exactly;
+* at the end of each epoch, for each tenant, ``DECERRS`` equals the requests
+  the model answered with DECERR. The Interface specification does not let
+  the model tell a hit from a miss or a merge, so for ``HITS`` and ``MISSES``
+  the test checks what the specification does give: ``HITS + MISSES`` is at
+  most the requests answered without DECERR and at least the distinct rows
+  answered OKAY, ``MISSES`` is at least the tenant's AR bursts, and
+  ``ADMITS + REJECTS`` equals ``MISSES``. Write-backs may be charged to a
+  tenant other than the row's owner, so ``WB_BYTES`` is checked as a sum: 256
+  times the AW handshakes of the epoch;
+* at the end of each epoch, ``ERR_COUNT`` equals the failed fills (R bursts
+  with an error beat) plus the failed writes (B with an error). In the second
+  epoch a failed write may add a ``POISON_FULL`` event, so there the count may
+  be up to the failed fills plus twice the failed writes;
+* a row of a table that can be poisoned whole, whose writes succeed, keeps its
+  value while the table answers POISON, and after the final flush HBM holds
+  its value;
+* after the reset, ``MAINT_STATUS``, ``MAINT_DONE``, ``ERR_STATUS``, the way
+  masks and the ``HITS`` and ``MISSES`` counters read their reset values.
+
+Plusargs change the run for investigation: ``+requests=N`` (default 50,000),
+``+no_fill_errors``, ``+no_write_errors``, ``+no_poison_full`` (no tenant
+over its share in the second epoch) and ``+no_error_count`` (no
+``ERR_COUNT`` read, which also keeps the APB timing of runs made before that
+check existed) and ``+wb_minimum_zero`` (write-back minimums from 0, which
+the Interface specification allows only for tenants that send no updates).
+``+caps_above_pool`` draws some caps above the pool size, which the 8-bit cap
+fields allow and which bind nothing. Of the entries in ``dv/tests.txt`` only
+``top_stress_caps`` and ``top_stress_caps_layout`` use one, that last.
+
 The hosts follow the credit rules of the Interface specification: a response
 credit granted in the cycle in which a response starts counts for it, and
 ``pay_tready_o`` may be low in the first cycle after reset.
@@ -601,6 +708,23 @@ counts are printed, not collected as covergroups.
      - ``tb_maint``, ``tb_fill_error``, ``tb_model_cases``
    * - reset in mid-traffic, request in the first cycle after reset
      - ``tb_reset``
+   * - reset in mid-traffic with maintenance running, every tenant active
+     - ``tb_stress``
+   * - flush and invalidate of a table, a tenant and everything, and poison
+       clear of a table and of everything, under traffic
+     - ``tb_stress``
+   * - way masks and weights rewritten under traffic, one- and two-way masks
+     - ``tb_stress``, ``tb_maint``
+   * - write errors on B, with the key answered POISON and read back after a
+       clear
+     - ``tb_stress``, ``tb_fill_error``
+   * - a tenant without response credits for long stretches while the others
+       run
+     - ``tb_stress``, ``tb_maint``
+   * - payloads held back, and payloads ahead of their request
+     - ``tb_stress``
+   * - rows wrapping past the top of the address space
+     - ``tb_stress``
    * - corrected word under a lookup, an update and a flush
      - ``tb_data_errors``
    * - uncorrectable word in each beat under a lookup hit, an update hit, an
@@ -686,7 +810,9 @@ Review and model findings
 Results
 -------
 
-Every top-level test and self-test in ``dv/tests.txt`` passed on its listed seeds.
+Every top-level test and self-test in ``dv/tests.txt`` passed on its listed
+seeds, started from a random register state, except the runs listed in
+``dv/known_failures.txt``.
 The measured figures below come from ``make test`` (tests ``perf_hit``,
 ``perf_miss``, ``perf_shares``, ``perf_update_shares``, ``perf_isolation``,
 ``perf_writeback``, ``perf_update_miss``, ``perf_mixed_miss`` and
@@ -739,15 +865,17 @@ measurement repeats to about 0.001. A copy of ``tb_perf_isolation`` with both
 way masks set to all ways, run by hand, measured a change of -0.0345, so the
 test sees a scan that can take the Zipf tenant's ways.
 
-In the flush of 4,096 rows the walk copies rows into the write-back buffer
-as fast as W frees entries. Each copy-in writes the beat banks in the cycles
-in which W reads the next write's first beat, and a copy-in has priority, so
-W still loses one cycle a row. The buffer of queued rows is not the limit.
+In the flush of 4,096 rows the 4,096 writes take 20,463 cycles, one row
+every five cycles, which is the rate at which the walk copies dirty rows into
+the write-back buffer. That figure is bound by the walk, not by W. A copy of
+the write-back buffer that let W reads go ahead of copy-in beats, run by
+hand, gave 0.80 again, with W waiting for rows.
 
 The register decode of csr was rewritten to decode each address once, with
 no change in behaviour intended. Besides ``tb_csr`` and ``tb_csr_layout``, the
 equivalence checker proved the synthesized netlist of the new csr equal to
-the RTL before the rewrite, at full size, in a run made by hand.
+the RTL before the rewrite, at full and at layout size, in runs made by
+hand.
 
 Every measured target is met, and no test is listed in
 ``dv/known_failures.txt``. The update-miss bandwidth was 0.75 before each
@@ -861,6 +989,40 @@ fault that has since been fixed in the RTL:
        own estimate from before the halving with the victim's halved
        estimate (3 against 1) instead of both halved (1 against 1).
 
+``tb_stress`` was run by hand on full-size seeds 1 to 44, layout seeds 1 to 12
+and inference seeds 1 to 6 before its seeds were chosen. Every response and
+image check, and every counter check but ``ERR_COUNT``, passed on all of
+them. It found two faults:
+
+.. list-table:: Faults found by the stress test
+   :header-rows: 1
+
+   * - Case
+     - Expected
+     - Seen
+     - State
+   * - Fill errors and write errors in one epoch, no tenant over its share of
+       the poison store (``top_stress_error_count``, full size, seed 14, and
+       ``top_stress_layout_error_count``, layout size, seed 2)
+     - ``ERR_COUNT`` equals the failed fills plus the failed writes (Interface
+       specification, Error log)
+     - one to three events more (81 against 53 and 26 at seed 14), on 4 of
+       44 full-size seeds and 4 of 12 layout seeds
+     - fixed. A fill cancelled by its key's failed write logged a FILL event
+       besides the WRITE event. Both entries stay as regression tests
+   * - Full size, seed 12, second epoch after a reset in mid-traffic, every
+       feature running (plusargs ``+no_poison_full``, ``+no_error_count`` and
+       ``+wb_minimum_zero`` on the present test)
+     - no assertion fires, and every maintenance command completes
+     - the fill buffer assertion ``PoolNeverFull`` of the MSHR fires at cycle
+       229,527, and two invalidates written afterwards never complete
+     - open. An update beat offered to gradacc while the fill buffer pool had
+       room stayed offered while R beats filled the pool. The run draws
+       write-back minimums of 0 for tenants that send updates, which the
+       Interface specification no longer allows and which explains the hang,
+       and with the other design fixes it passes, so it is not listed in
+       ``dv/tests.txt``
+
 Limits
 ------
 
@@ -877,8 +1039,13 @@ Several review cases are passed through by sweeps with steps of two to eight
 cycles, or reached by chance, rather than hit at an exact cycle: findings 17
 and 18, and C1 and C2 of the implementation review. The sweep for C3 moves in
 single cycles, counted from the host queue rather than from the slot. A pause
-in response credits under an all-hit stream (C8) is not tested. The set of a row is the set hash given in the
-Interface specification (section Admission and replacement).
+in response credits under an all-hit stream (C8) is not tested.
+
+``tb_stress`` only accepts POISON for a table that can be poisoned whole and
+checks the values of its rows. It checks ``HITS`` and ``MISSES`` only against
+the bounds the Interface specification gives, and ``WB_BYTES`` only as a sum
+over the tenants. The set of a row is the set hash given in the Interface
+specification (section Admission and replacement).
 
 The isolation tests leave these out:
 

@@ -26,3 +26,4 @@ dv/tb/tb_perf_update_miss.sv
 dv/tb/tb_perf_mixed_miss.sv
 dv/tb/tb_perf_merge_miss.sv
 dv/tb/tb_perf_update_shares.sv
+dv/tb/tb_stress.sv
