@@ -5,6 +5,7 @@ module bzt_tagpipe
 #(
     parameter int unsigned NumTenants = MaxTenants,
     parameter int unsigned NumSets = MaxSets,
+    parameter int unsigned NumWays = bzt_pkg::NumWays,
     parameter bit Training = 1'b1,
     localparam int unsigned SetIdxW = (NumSets > 1) ? $clog2(NumSets) : 1
 ) (
@@ -337,6 +338,7 @@ module bzt_tagpipe
 
   // Compare all ways, reserved and outside the mask included
   always_comb begin
+    hit_vec = '0;
     for (int way = 0; way < NumWays; way++) begin
       hit_vec[way] = valid_s2_q[way] && (keys[way] == issue.key);
     end
@@ -378,7 +380,9 @@ module bzt_tagpipe
     end
   end
 
-  bzt_tagpipe_victim u_victim (
+  bzt_tagpipe_victim #(
+      .NumWays(NumWays)
+  ) u_victim (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .mask_i    (req_mask),
@@ -408,6 +412,7 @@ module bzt_tagpipe
   logic                    maint_take;
 
   always_comb begin
+    in_scope = '0;
     for (int way = 0; way < NumWays; way++) begin
       owners[way] = desc_i[keys[way].table_id].owner;
       unique case (step_s2_q.scope)

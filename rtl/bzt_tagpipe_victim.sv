@@ -2,7 +2,9 @@
 
 module bzt_tagpipe_victim
   import bzt_pkg::*;
-(
+#(
+    parameter int unsigned NumWays = bzt_pkg::NumWays
+) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  way_mask_t               mask_i,
@@ -18,6 +20,7 @@ module bzt_tagpipe_victim
   `include "bzt_assert.svh"
 
   localparam rrpv_t RrpvMax = '1;
+  localparam way_mask_t WaysBuilt = way_mask_t'((64'd1 << NumWays) - 1);
 
   way_mask_t             candidates;
   way_mask_t             invalid;
@@ -28,10 +31,11 @@ module bzt_tagpipe_victim
   way_mask_t             lowest;
 
   // Sort candidates by state
-  assign candidates = mask_i & ~reserved_i;
+  assign candidates = mask_i & ~reserved_i & WaysBuilt;
   assign invalid    = candidates & ~valid_i;
 
   always_comb begin
+    at_level = '0;
     for (int level = 0; level <= RrpvMax; level++) begin
       for (int way = 0; way < NumWays; way++) begin
         at_level[level][way] = candidates[way] && (rrpv_i[way] == rrpv_t'(level));

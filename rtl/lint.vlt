@@ -12,3 +12,7 @@ lint_off -rule SYNCASYNCNET
 // side, and the core does not use the poison probe answer
 lint_off -rule PINCONNECTEMPTY -file "*/bzt_infer_top.sv"
 lint_off -rule PINCONNECTEMPTY -file "*/bzt_core.sv"
+
+// Tagpipe takes the way count as a parameter so that proofs can build it at
+// four ways. It defaults to the package value, which it hides on purpose.
+lint_off -rule VARHIDDEN -file "*/bzt_tagpipe*.sv" -match "*'NumWays'*"
