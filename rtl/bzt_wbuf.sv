@@ -4,7 +4,8 @@ module bzt_wbuf
   import bzt_pkg::*;
 #(
     parameter int unsigned NumTenants  = MaxTenants,
-    parameter int unsigned NumTrackers = MaxTrackers
+    parameter int unsigned NumTrackers = MaxTrackers,
+    parameter int unsigned NumEntries  = NumWbEntries
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
@@ -45,7 +46,7 @@ module bzt_wbuf
 
   `include "bzt_assert.svh"
 
-  localparam int unsigned Entries = NumWbEntries;
+  localparam int unsigned Entries = NumEntries;
   localparam int unsigned EntryIdxW = $clog2(Entries);
   localparam int unsigned TrkIdxW = (NumTrackers > 1) ? $clog2(NumTrackers) : 1;
   localparam int unsigned TenantIdxW = (NumTenants > 1) ? $clog2(NumTenants) : 1;
