@@ -1,5 +1,10 @@
 -f rtl/bzt_infer.f
 +define+BZT_INFER
+-Idv/checkers
+dv/checkers/bzt_tagpipe_rules.sv
+dv/checkers/bzt_tagpipe_bind.sv
+dv/checkers/bzt_mshr_rules.sv
+dv/checkers/bzt_mshr_bind.sv
 dv/model/bzt_ref_pkg.sv
 dv/tb/bzt_tb_pkg.sv
 dv/tb/bzt_axi_mem.sv

@@ -1,0 +1,219 @@
+// MSHR rules
+
+module bzt_mshr_rules
+  import bzt_pkg::*;
+#(
+    parameter int unsigned NumTenants = MaxTenants,
+    parameter int unsigned NumMshrs = MaxMshrs,
+    parameter int unsigned NumTrackers = MaxTrackers
+) (
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input tenant_cfg_t   [  NumTenants-1:0] tenant_cfg_i,
+    input mshr_reserve_t                    reserve_i,
+    input slot_t                            slot_i,
+    input mshr_match_t                      match_o,
+    input mshr_cmd_t                        cmd_i,
+    input retire_t                          retire_o,
+    input fill_req_t                        fill_req_o,
+    input logic                             fill_ready_i,
+    input write_done_t                      write_done_i,
+    input logic          [    NumMshrs-1:0] valid_q,
+    input logic          [    NumMshrs-1:0] open_q,
+    input key_t          [    NumMshrs-1:0] key_q,
+    input tenant_t       [    NumMshrs-1:0] tenant_q
+);
+
+  `include "bzt_rules.svh"
+
+  localparam int unsigned IdW = (NumMshrs > 1) ? $clog2(NumMshrs) : 1;
+  localparam int unsigned TrkIdxW = (NumTrackers > 1) ? $clog2(NumTrackers) : 1;
+  localparam int unsigned CountW = $clog2(NumMshrs + 1) + 1;
+  localparam int unsigned DoneWindow = 3;
+
+  typedef logic [IdW-1:0] id_t;
+  typedef logic [TrkIdxW-1:0] trk_idx_t;
+  typedef logic [CountW-1:0] count_t;
+
+  logic alloc;
+  logic merge;
+  logic release_cmd;
+  id_t  cmd_id;
+  logic taken;
+  id_t  taken_id;
+
+  assign alloc       = cmd_i.valid && (cmd_i.cmd == MSHR_CMD_ALLOC);
+  assign merge       = cmd_i.valid && (cmd_i.cmd == MSHR_CMD_MERGE);
+  assign release_cmd = cmd_i.valid && (cmd_i.cmd == MSHR_CMD_RELEASE);
+  assign cmd_id      = id_t'(cmd_i.mshr_id);
+  assign taken       = slot_i.valid && retire_o.valid;
+  assign taken_id    = id_t'(retire_o.mshr_id);
+
+  // ---------------------------------------------------------------------------
+  // Key match as the slot saw the entries
+  // ---------------------------------------------------------------------------
+
+  logic match_expect_q;
+  id_t  match_id_q;
+  logic match_check_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_expect_q <= 1'b0;
+      match_id_q     <= '0;
+      match_check_q  <= 1'b0;
+    end else begin
+      match_check_q  <= slot_i.valid && slot_i.req_valid;
+      match_expect_q <= 1'b0;
+      for (int entry = 0; entry < NumMshrs; entry++) begin
+        if (valid_q[entry] && open_q[entry] && (key_q[entry] == slot_i.issue.key) &&
+            !(taken && (taken_id == id_t'(entry)))) begin
+          match_expect_q <= 1'b1;
+          match_id_q     <= id_t'(entry);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reservations and entries per tenant
+  // ---------------------------------------------------------------------------
+
+  count_t [NumTenants-1:0] reserved_q;
+  count_t [NumTenants-1:0] entries;
+  count_t [NumTenants-1:0] held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+    end else begin
+      for (int tenant = 0; tenant < NumTenants; tenant++) begin
+        reserved_q[tenant] <= reserved_q[tenant] +
+            count_t'(reserve_i.valid && (reserve_i.tenant == tenant_t'(tenant))) -
+            count_t'(cmd_i.valid && (cmd_i.tenant == tenant_t'(tenant)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      entries[tenant] = '0;
+      for (int entry = 0; entry < NumMshrs; entry++) begin
+        if (valid_q[entry] && (tenant_q[entry] == tenant_t'(tenant))) begin
+          entries[tenant] = entries[tenant] + 1'b1;
+        end
+      end
+      held[tenant] = entries[tenant] + reserved_q[tenant];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Writes that a fill waits for
+  // ---------------------------------------------------------------------------
+
+  // A write named at the decision was pending when the slot probed it. Its
+  // completion may come in any cycle from the probe to the allocation.
+  logic [DoneWindow-1:0] done_valid_q;
+  trk_id_t [DoneWindow-1:0] done_trk_q;
+  logic [DoneWindow-1:0] done_error_q;
+  logic early_done;
+  logic early_error;
+  logic [NumMshrs-1:0] awaiting_q;
+  logic [NumMshrs-1:0] failed_q;
+  trk_id_t [NumMshrs-1:0] await_trk_q;
+
+  always_comb begin
+    early_done  = write_done_i.valid && (write_done_i.trk_id == cmd_i.wait_trk);
+    early_error = early_done && write_done_i.error;
+    for (int age = 0; age < DoneWindow; age++) begin
+      if (done_valid_q[age] && (done_trk_q[age] == cmd_i.wait_trk)) begin
+        early_done  = 1'b1;
+        early_error = early_error || done_error_q[age];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= '0;
+      done_trk_q   <= '0;
+      done_error_q <= '0;
+      awaiting_q   <= '0;
+      failed_q     <= '0;
+      await_trk_q  <= '0;
+    end else begin
+      done_valid_q <= {done_valid_q[DoneWindow-2:0], write_done_i.valid};
+      done_trk_q   <= {done_trk_q[DoneWindow-2:0], write_done_i.trk_id};
+      done_error_q <= {done_error_q[DoneWindow-2:0], write_done_i.error};
+      for (int entry = 0; entry < NumMshrs; entry++) begin
+        if (write_done_i.valid && awaiting_q[entry] && (await_trk_q[entry] == write_done_i.trk_id)) begin
+          awaiting_q[entry] <= 1'b0;
+          if (write_done_i.error) failed_q[entry] <= 1'b1;
+        end
+      end
+      if (alloc) begin
+        awaiting_q[cmd_id]  <= cmd_i.wait_write && !early_done;
+        failed_q[cmd_id]    <= cmd_i.wait_write && early_error;
+        await_trk_q[cmd_id] <= cmd_i.wait_trk;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rule terms
+  // ---------------------------------------------------------------------------
+
+  logic one_open_per_key;
+  logic alloc_key_free;
+  logic read_clear;
+  logic reserve_in_cap;
+  id_t  read_id;
+  quota_cfg_t reserve_quota;
+
+  always_comb begin
+    one_open_per_key = 1'b1;
+    alloc_key_free   = 1'b1;
+    for (int first = 0; first < NumMshrs; first++) begin
+      if (valid_q[first] && open_q[first] && (key_q[first] == cmd_i.key)) alloc_key_free = 1'b0;
+      for (int second = first + 1; second < NumMshrs; second++) begin
+        if (valid_q[first] && open_q[first] && valid_q[second] && open_q[second] &&
+            (key_q[first] == key_q[second])) begin
+          one_open_per_key = 1'b0;
+        end
+      end
+    end
+    read_id    = id_t'(fill_req_o.mshr_id);
+    read_clear = !awaiting_q[read_id] && !failed_q[read_id];
+    reserve_quota = '0;
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      if (reserve_i.tenant == tenant_t'(tenant)) reserve_quota = tenant_cfg_i[tenant].mshr_quota;
+    end
+    reserve_in_cap = 1'b0;
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      if ((reserve_i.tenant == tenant_t'(tenant)) &&
+          ((held[tenant] < count_t'(reserve_quota.cap)) ||
+           (held[tenant] < count_t'(reserve_quota.min)))) begin
+        reserve_in_cap = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rules
+  // ---------------------------------------------------------------------------
+
+  `BZT_RULE(MshrOneOpenPerKey, one_open_per_key)
+  `BZT_RULE(MshrMatchTruthful, !match_check_q ||
+                               ((match_o.hit == match_expect_q) &&
+                                (!match_o.hit || (id_t'(match_o.mshr_id) == match_id_q))))
+  `BZT_RULE(MshrAllocNoOpenOfKey, !alloc || alloc_key_free)
+  `BZT_RULE(MshrMergeIntoOpen, !merge || (valid_q[cmd_id] && open_q[cmd_id] &&
+                                          (key_q[cmd_id] == cmd_i.key)))
+  `BZT_RULE(MshrReserveWithinCap, !reserve_i.valid || reserve_in_cap)
+  `BZT_RULE(MshrNoReadBeforeWriteDone, !(fill_req_o.valid && fill_ready_i) || read_clear)
+
+  // Keep the fields that no rule reads
+  logic unused_inputs;
+  assign unused_inputs = ^{release_cmd, trk_idx_t'(0)};
+
+endmodule
