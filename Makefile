@@ -1,6 +1,6 @@
 # Bizerte-ERC build
 
-.PHONY: all lint test elab model mutants h3 clean synth
+.PHONY: all lint test elab model mutants h3 clean synth formal
 
 include tools/tools.mk
 
@@ -60,6 +60,13 @@ elab:
 	  $(ELAB_CMD) --top $$unit -Irtl $$(sed -e 's/\#.*//' -e '/^-/d' rtl/bzt_train.f); \
 	done
 	@echo "elab: clean"
+
+# SymbiYosys proofs of the MSHR, write-back and tag rules, jobs in parallel
+FORMAL_JOBS ?= tagpipe:check mshr:check wbuf:check mshr:bound wbuf:bound \
+  tagpipe:cover mshr:cover wbuf:cover
+
+formal:
+	@TMPDIR=/tmp python3 scripts/formal.py --build $(BUILD)/formal --jobs 8 $(FORMAL_JOBS)
 
 # Murphi models of the row-state protocol and the slot pipeline, outside CI
 model:

@@ -1,0 +1,26 @@
+[tasks]
+check
+prove
+cover
+
+[options]
+check: mode bmc
+check: depth 20
+prove: mode prove
+cover: mode cover
+cover: depth 24
+cover: vcd off
+
+[engines]
+check: smtbmc bitwuzla
+prove: abc pdr
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=24 -I rtl -I checkers --top bzt_tagpipe_formal rtl/bzt_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_tagpipe_victim.sv rtl/bzt_tagpipe.sv checkers/bzt_tagpipe_rules.sv tagpipe.sv
+prep -top bzt_tagpipe_formal
+
+[files]
+rtl ../rtl
+checkers ../dv/checkers
+tagpipe.sv

@@ -1,0 +1,398 @@
+// Write-back buffer proof harness
+
+module bzt_wbuf_formal
+  import bzt_pkg::*;
+#(
+    parameter int unsigned NumTenants = 2,
+    parameter int unsigned NumTrackers = 4,
+    parameter int unsigned NumEntries = 4,
+    localparam int unsigned EntryIdxW = $clog2(NumEntries)
+) (
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input quota_cfg_t [  NumTenants-1:0] quota_any,
+    input descriptor_t [             1:0] desc_any,
+    input logic                          slot_any,
+    input logic                          slot_req_any,
+    input key_t                          key_any,
+    input logic                          alloc_any,
+    input wb_src_e                       alloc_src_any,
+    input tenant_t                       alloc_tenant_any,
+    input key_t                          alloc_key_any,
+    input logic                          supersede_any,
+    input logic                          bypass_any,
+    input mshr_id_t                      supersede_mshr_any,
+    input logic                          da_beat_any,
+    input logic       [   EntryIdxW-1:0] da_entry_any,
+    input logic                          da_poison_any,
+    input logic                          copy_any,
+    input logic       [   EntryIdxW-1:0] copy_entry_any,
+    input data_t                         data_any,
+    input logic                          write_ready_any,
+    input logic                          beat_ready_any,
+    input logic                          resp_any,
+    input logic       [             1:0] resp_trk_any,
+    input logic                          resp_error_any,
+    input poison_probe_t                 poison_probe_any,
+    input poison_clear_t                 poison_clear_any
+);
+
+  localparam int unsigned Entries = NumEntries;
+  localparam int unsigned KeyRows = 4;
+  localparam int unsigned KeyTables = 2;
+  localparam int unsigned TrkIdxW = $clog2(NumTrackers);
+
+  typedef logic [TrkIdxW-1:0] trk_idx_t;
+
+  // ---------------------------------------------------------------------------
+  // Reset in the first cycle only, quotas fixed after it
+  // ---------------------------------------------------------------------------
+
+  logic init_q = 1'b1;
+  logic [7:0] cycle_q = '0;
+  quota_cfg_t [NumTenants-1:0] quota_q;
+  logic [5:0] min_sum;
+
+  always_ff @(posedge clk_i) begin
+    init_q  <= 1'b0;
+    cycle_q <= cycle_q + 1'b1;
+    quota_q <= quota_any;
+  end
+
+  always_comb begin
+    assume (rst_ni == !init_q);
+    if (!init_q) assume (quota_any == quota_q);
+    min_sum = '0;
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      assume (quota_any[tenant].cap <= quota_t'(Entries));
+      assume (quota_any[tenant].min <= quota_t'(Entries));
+      min_sum = min_sum + 6'(quota_any[tenant].min);
+    end
+    assume (min_sum <= 6'(Entries));
+  end
+
+  tenant_cfg_t [NumTenants-1:0] tenant_cfg;
+  descriptor_t [ NumTables-1:0] desc;
+
+  always_comb begin
+    tenant_cfg = '0;
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      tenant_cfg[tenant].wb_quota = quota_any[tenant];
+    end
+    desc    = '0;
+    desc[0] = desc_any[0];
+    desc[1] = desc_any[1];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slots four cycles apart; allocation and supersede at the decision
+  // ---------------------------------------------------------------------------
+
+  slot_t       slot;
+  slot_t [2:0] slot_pipe_q;
+  logic  [2:0] gap_q;
+  wb_match_t   match;
+  wb_match_t   match_q;
+  logic [NumTenants-1:0] wb_free;
+  wb_id_t      wb_free_id;
+  wb_alloc_t   alloc;
+  wb_supersede_t supersede;
+
+  always_comb begin
+    slot                 = '0;
+    slot.valid           = slot_any;
+    slot.req_valid       = slot_any && slot_req_any;
+    slot.issue.key       = key_any;
+    assume (32'(key_any.table_id) < KeyTables);
+    assume (32'(key_any.row) < KeyRows);
+    assume (32'(alloc_key_any.table_id) < KeyTables);
+    assume (32'(alloc_key_any.row) < KeyRows);
+    assume (32'(alloc_tenant_any) < NumTenants);
+    if (slot.valid) assume (gap_q >= 3'd4 && !init_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_pipe_q <= '0;
+      gap_q       <= 3'd4;
+      match_q     <= '0;
+    end else begin
+      slot_pipe_q <= {slot_pipe_q[1:0], slot};
+      if (slot_pipe_q[0].valid) match_q <= match;
+      if (slot.valid) begin
+        gap_q <= 3'd1;
+      end else if (gap_q < 3'd4) begin
+        gap_q <= gap_q + 1'b1;
+      end
+    end
+  end
+
+  // A retirement or walk step takes the offered entry, and a request that
+  // matched an entry, or the key that this allocation places, supersedes it
+  always_comb begin
+    alloc         = '0;
+    alloc.valid   = slot_pipe_q[2].valid && alloc_any;
+    alloc.src     = alloc_src_any;
+    alloc.tenant  = alloc_tenant_any;
+    alloc.key     = alloc_key_any;
+    alloc.wb_id   = wb_free_id;
+    if (alloc.valid) begin
+      assume (wb_free[alloc_tenant_any[0]]);
+      assume (alloc_src_any inside {WB_SRC_DATAARR, WB_SRC_MSHR});
+    end
+
+    supersede         = '0;
+    supersede.valid   = slot_pipe_q[2].valid && slot_pipe_q[2].req_valid && supersede_any;
+    supersede.mshr_id = supersede_mshr_any;
+    if (bypass_any) begin
+      supersede.wb_id = wb_free_id;
+      if (supersede.valid) assume (alloc.valid && (alloc_key_any == slot_pipe_q[2].issue.key));
+    end else begin
+      supersede.wb_id = match_q.wb_id;
+      if (supersede.valid) assume (match_q.wb_hit);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Copy-in beats in order, from the source the entry was allocated with
+  // ---------------------------------------------------------------------------
+
+  logic [Entries-1:0] entry_da_q;
+  logic [Entries-1:0][2:0] entry_beats_q;
+  logic [Entries-1:0] entry_open_q;
+  wb_beat_t da_beat;
+  wb_copy_t copy;
+
+  always_comb begin
+    da_beat        = '0;
+    da_beat.valid  = da_beat_any;
+    da_beat.wb_id  = wb_id_t'(da_entry_any);
+    da_beat.beat   = beat_t'(entry_beats_q[da_entry_any]);
+    da_beat.data   = data_any;
+    da_beat.poison = da_poison_any && (entry_beats_q[da_entry_any] == 3'd3);
+    if (da_beat_any) begin
+      assume (entry_open_q[da_entry_any] && entry_da_q[da_entry_any] &&
+              (entry_beats_q[da_entry_any] < 3'd4));
+    end
+    copy       = '0;
+    copy.valid = copy_any;
+    copy.wb_id = wb_id_t'(copy_entry_any);
+    copy.beat  = beat_t'(entry_beats_q[copy_entry_any]);
+    copy.data  = data_any;
+    if (copy_any) begin
+      assume (entry_open_q[copy_entry_any] && !entry_da_q[copy_entry_any] &&
+              (entry_beats_q[copy_entry_any] < 3'd4));
+      assume (!(da_beat_any && (da_entry_any == copy_entry_any)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_da_q    <= '0;
+      entry_beats_q <= '0;
+      entry_open_q  <= '0;
+    end else begin
+      if (da_beat_any) entry_beats_q[da_entry_any] <= entry_beats_q[da_entry_any] + 1'b1;
+      if (copy_any) entry_beats_q[copy_entry_any] <= entry_beats_q[copy_entry_any] + 1'b1;
+      if (alloc.valid) begin
+        entry_da_q[alloc.wb_id[EntryIdxW-1:0]]    <= alloc_src_any == WB_SRC_DATAARR;
+        entry_beats_q[alloc.wb_id[EntryIdxW-1:0]] <= '0;
+        entry_open_q[alloc.wb_id[EntryIdxW-1:0]]  <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // axim: W beats in AW order, B after the last W beat
+  // ---------------------------------------------------------------------------
+
+  write_req_t  write_req;
+  write_beat_t write_beat;
+  write_next_t write_next;
+  write_done_t write_resp;
+  trk_idx_t [NumTrackers-1:0] order_q;
+  logic [2:0] order_count_q;
+  logic [NumTrackers-1:0] b_due_q;
+  logic aw_fire;
+  logic w_last;
+
+  assign aw_fire = write_req.valid && write_ready_any;
+  assign w_last  = write_beat.valid && beat_ready_any && (write_beat.beat == beat_t'(3));
+
+  always_comb begin
+    write_next        = '0;
+    write_next.valid  = order_count_q != '0;
+    write_next.trk_id = trk_id_t'(order_q[0]);
+    write_resp        = '0;
+    write_resp.valid  = resp_any;
+    write_resp.trk_id = trk_id_t'(resp_trk_any);
+    write_resp.error  = resp_error_any;
+    if (resp_any) assume (b_due_q[resp_trk_any]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_q       <= '0;
+      order_count_q <= '0;
+      b_due_q       <= '0;
+    end else begin
+      if (w_last) begin
+        b_due_q[order_q[0]] <= 1'b1;
+        for (int index = 0; index < NumTrackers - 1; index++) order_q[index] <= order_q[index+1];
+      end
+      if (aw_fire) begin
+        order_q[order_count_q - 3'(w_last)] <= trk_idx_t'(write_req.trk_id);
+      end
+      order_count_q <= order_count_q + 3'(aw_fire) - 3'(w_last);
+      if (resp_any) b_due_q[resp_trk_any] <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Unit
+  // ---------------------------------------------------------------------------
+
+  bzt_wbuf #(
+      .NumTenants (NumTenants),
+      .NumTrackers(NumTrackers),
+      .NumEntries (NumEntries)
+  ) u_wbuf (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tenant_cfg_i      (tenant_cfg),
+      .desc_i            (desc),
+      .slot_i            (slot),
+      .match_o           (match),
+      .poison_probe_i    (poison_probe_any),
+      .poison_hit_o      (),
+      .wb_free_o         (wb_free),
+      .wb_free_id_o      (wb_free_id),
+      .alloc_i           (alloc),
+      .supersede_i       (supersede),
+      .da_beat_i         (da_beat),
+      .mshr_copy_i       (copy),
+      .fwd_beat_o        (),
+      .write_req_o       (write_req),
+      .write_ready_i     (write_ready_any),
+      .write_next_i      (write_next),
+      .write_beat_o      (write_beat),
+      .write_beat_ready_i(beat_ready_any),
+      .write_resp_i      (write_resp),
+      .write_done_o      (),
+      .trk_busy_o        (),
+      .poison_clear_i    (poison_clear_any),
+      .err_o             ()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Retirement bound under a fair environment
+  // ---------------------------------------------------------------------------
+
+`ifdef BOUND
+  // Every entry is freed within WbufBound cycles of its allocation when the
+  // environment answers as follows: copy-in beats for the lowest-numbered
+  // entry still filling from each source one a cycle, AW and W always
+  // ready, B for the lowest-numbered write whose W beats are sent in the
+  // next cycle, and no two request slots in a row probing the same key. A
+  // request probing an entry holds it for four cycles, so probes of one key
+  // in every slot would hold it for as long as they last.
+  localparam int unsigned WbufBound = `WBUF_BOUND;
+
+  logic [Entries-1:0][6:0] age_q;
+  logic [Entries-1:0] da_due;
+  logic [Entries-1:0] copy_due;
+  logic [Entries-1:0] lower;
+  logic [NumTrackers-1:0] b_lower;
+  key_t last_key_q;
+  logic last_req_q;
+
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      da_due[entry]   = entry_open_q[entry] && entry_da_q[entry] && (entry_beats_q[entry] < 3'd4) &&
+                        u_wbuf.valid_q[entry];
+      copy_due[entry] = entry_open_q[entry] && !entry_da_q[entry] &&
+                        (entry_beats_q[entry] < 3'd4) && u_wbuf.valid_q[entry];
+    end
+    assume (write_ready_any && beat_ready_any);
+    assume (da_beat_any == (da_due != '0));
+    assume (copy_any == (copy_due != '0));
+    assume (resp_any == (b_due_q != '0));
+    for (int entry = 0; entry < Entries; entry++) begin
+      lower[entry] = 1'b0;
+      for (int other = 0; other < entry; other++) lower[entry] = lower[entry] | da_due[other];
+      if (da_due[entry] && !lower[entry]) assume (da_entry_any == EntryIdxW'(entry));
+      lower[entry] = 1'b0;
+      for (int other = 0; other < entry; other++) lower[entry] = lower[entry] | copy_due[other];
+      if (copy_due[entry] && !lower[entry]) assume (copy_entry_any == EntryIdxW'(entry));
+    end
+    for (int trk = 0; trk < NumTrackers; trk++) begin
+      b_lower[trk] = 1'b0;
+      for (int other = 0; other < trk; other++) b_lower[trk] = b_lower[trk] | b_due_q[other];
+      if (b_due_q[trk] && !b_lower[trk]) assume (resp_trk_any == 2'(trk));
+    end
+    if (slot.req_valid && last_req_q) assume (key_any != last_key_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q      <= '0;
+      last_key_q <= '0;
+      last_req_q <= 1'b0;
+    end else begin
+      if (slot.valid) begin
+        last_req_q <= slot.req_valid;
+        last_key_q <= key_any;
+      end
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (u_wbuf.valid_q[entry] && (age_q[entry] != '1)) age_q[entry] <= age_q[entry] + 1'b1;
+      end
+      if (alloc.valid) age_q[alloc.wb_id[EntryIdxW-1:0]] <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      cover (u_wbuf.free_fire && (age_q[u_wbuf.free_pick] >= 7'(WbufBound - 6)));
+    end
+  end
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_bound
+    WbufRetireBound: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                      !u_wbuf.valid_q[entry] || (age_q[entry] <= 7'(WbufBound)));
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Reachability of the rule triggers
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      cover (cycle_q == 8'(`COVER_DEPTH - 1));
+      cover (supersede.valid);
+      cover (write_resp.valid);
+      cover (match.write_pending && slot_pipe_q[0].valid);
+      cover (u_wbuf.u_rules.pending_q[0] && u_wbuf.u_rules.pending_q[1] &&
+             (u_wbuf.u_rules.trk_key_q[0] == u_wbuf.u_rules.trk_key_q[1]));
+    end
+  end
+
+endmodule
+
+bind bzt_wbuf bzt_wbuf_rules #(
+    .NumTrackers(NumTrackers),
+    .Entries    (NumEntries)
+) u_rules (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .slot_i       (slot_i),
+    .match_o      (match_o),
+    .alloc_i      (alloc_i),
+    .write_req_o  (write_req_o),
+    .write_ready_i(write_ready_i),
+    .write_done_o (write_done_o),
+    .trk_alloc_id (trk_alloc_id),
+    .valid_q      (valid_q),
+    .superseded_q (superseded_q),
+    .key_q        (key_q)
+);

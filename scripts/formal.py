@@ -1,0 +1,70 @@
+#!/usr/bin/env python3
+"""Run the SymbiYosys jobs of formal/ in parallel and judge their results."""
+import argparse
+import os
+import re
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+FORMAL = os.path.join(ROOT, "formal")
+
+
+def run_job(job, build, timeout):
+    """Run one unit:task pair; return (job, verdict, seconds, detail)."""
+    unit, task = job.split(":")
+    prefix = os.path.join(build, unit)
+    workdir = f"{prefix}_{task}"
+    log_path = os.path.join(build, f"{unit}_{task}.log")
+    print(f"formal: {job} started", flush=True)
+    start = time.time()
+    try:
+        with open(log_path, "w") as log:
+            proc = subprocess.run(["sby", "-f", "--prefix", prefix, f"{unit}.sby", task],
+                                  cwd=FORMAL, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=timeout)
+        code = proc.returncode
+    except subprocess.TimeoutExpired:
+        return job, "TIMEOUT", time.time() - start, f"no result after {timeout} s"
+    seconds = time.time() - start
+    text = open(log_path).read()
+    done = re.findall(r"DONE \((\w+), rc=(\d+)\)", text)
+    if not done:
+        return job, "ERROR", seconds, f"no verdict, see {log_path}"
+    verdict = done[-1][0]
+    detail = ""
+    failed = re.findall(r"(?:failed assertion|unreached cover statement) (\S+)", text)
+    if failed:
+        detail = ", ".join(sorted(set(failed)))
+    if code != 0 and verdict == "PASS":
+        verdict = "ERROR"
+    return job, verdict, seconds, detail or os.path.relpath(workdir, ROOT)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build/formal")
+    parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--timeout", type=int, default=1500)
+    parser.add_argument("job", nargs="+", help="unit:task, as in formal/UNIT.sby")
+    args = parser.parse_args()
+
+    build = os.path.abspath(os.path.join(ROOT, args.build))
+    os.makedirs(build, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda job: run_job(job, build, args.timeout), args.job))
+
+    # Print the table, then the verdict
+    passed = 0
+    print(f"{'job':<18} {'result':<8} {'seconds':>8}  detail")
+    for job, verdict, seconds, detail in results:
+        print(f"{job:<18} {verdict:<8} {seconds:8.0f}  {detail}")
+        passed += verdict == "PASS"
+    print(f"formal: {passed} passed, {len(results) - passed} failed")
+    return 0 if passed == len(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
