@@ -5,7 +5,8 @@ module bzt_mshr_rules
 #(
     parameter int unsigned NumTenants = MaxTenants,
     parameter int unsigned NumMshrs = MaxMshrs,
-    parameter int unsigned NumTrackers = MaxTrackers
+    parameter int unsigned NumTrackers = MaxTrackers,
+    parameter int unsigned HeldLimit = 50000
 ) (
     input logic                             clk_i,
     input logic                             rst_ni,
@@ -160,6 +161,38 @@ module bzt_mshr_rules
   end
 
   // ---------------------------------------------------------------------------
+  // Cycles each entry has been held
+  // ---------------------------------------------------------------------------
+
+  // The proofs bound the hold under a fair environment. The simulator checks
+  // a loose limit that any test of the block stays far below.
+  localparam int unsigned HeldW = $clog2(HeldLimit + 2);
+
+  logic [NumMshrs-1:0][HeldW-1:0] held_for_q;
+  logic                           held_in_limit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_for_q <= '0;
+    end else begin
+      for (int entry = 0; entry < NumMshrs; entry++) begin
+        if (!valid_q[entry]) begin
+          held_for_q[entry] <= '0;
+        end else if (held_for_q[entry] <= HeldW'(HeldLimit)) begin
+          held_for_q[entry] <= held_for_q[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    held_in_limit = 1'b1;
+    for (int entry = 0; entry < NumMshrs; entry++) begin
+      if (held_for_q[entry] > HeldW'(HeldLimit)) held_in_limit = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Rule terms
   // ---------------------------------------------------------------------------
 
@@ -210,6 +243,7 @@ module bzt_mshr_rules
   `BZT_RULE(MshrMergeIntoOpen, !merge || (valid_q[cmd_id] && open_q[cmd_id] &&
                                           (key_q[cmd_id] == cmd_i.key)))
   `BZT_RULE(MshrReserveWithinCap, !reserve_i.valid || reserve_in_cap)
+  `BZT_RULE(MshrHeldInLimit, held_in_limit)
   `BZT_RULE(MshrNoReadBeforeWriteDone, !(fill_req_o.valid && fill_ready_i) || read_clear)
 
   // Keep the fields that no rule reads

@@ -4,7 +4,8 @@ module bzt_wbuf_rules
   import bzt_pkg::*;
 #(
     parameter int unsigned NumTrackers = MaxTrackers,
-    parameter int unsigned Entries = NumWbEntries
+    parameter int unsigned Entries = NumWbEntries,
+    parameter int unsigned HeldLimit = 50000
 ) (
     input logic                       clk_i,
     input logic                       rst_ni,
@@ -129,6 +130,38 @@ module bzt_wbuf_rules
   end
 
   // ---------------------------------------------------------------------------
+  // Cycles each entry has been held
+  // ---------------------------------------------------------------------------
+
+  // The proofs bound the hold under a fair environment. The simulator checks
+  // a loose limit that any test of the block stays far below.
+  localparam int unsigned HeldW = $clog2(HeldLimit + 2);
+
+  logic [Entries-1:0][HeldW-1:0] held_for_q;
+  logic                          held_in_limit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_for_q <= '0;
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (!valid_q[entry]) begin
+          held_for_q[entry] <= '0;
+        end else if (held_for_q[entry] <= HeldW'(HeldLimit)) begin
+          held_for_q[entry] <= held_for_q[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    held_in_limit = 1'b1;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (held_for_q[entry] > HeldW'(HeldLimit)) held_in_limit = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Rule terms
   // ---------------------------------------------------------------------------
 
@@ -190,6 +223,7 @@ module bzt_wbuf_rules
                                   (!match_o.write_pending || (match_o.write_trk == probe_trk_q))))
   `BZT_RULE(WbufOneWriteOfKeyInFlight, one_write_in_flight)
   `BZT_RULE(WbufWritesOfKeyInOrder, done_in_order)
+  `BZT_RULE(WbufHeldInLimit, held_in_limit)
   `BZT_RULE(WbufDoneForPendingWrite, !write_done_o.valid || pending_q[done_trk])
 
 endmodule
