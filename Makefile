@@ -63,7 +63,7 @@ elab:
 
 # SymbiYosys proofs of the MSHR, write-back and tag rules, jobs in parallel
 FORMAL_JOBS ?= tagpipe:check mshr:check wbuf:check mshr:bound wbuf:bound \
-  tagpipe:cover mshr:cover wbuf:cover
+  tagpipe:cover mshr:cover wbuf:cover mshr:boundcover wbuf:boundcover
 
 formal:
 	@TMPDIR=/tmp python3 scripts/formal.py --build $(BUILD)/formal --jobs 8 $(FORMAL_JOBS)

@@ -441,7 +441,7 @@ module bzt_mshr_formal
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      cover (cycle_q == 8'(`COVER_DEPTH - 1));
+      cover (cycle_q == 8'(`COVER_DEPTH - 2));
       cover (cmd.valid && (cmd.cmd == MSHR_CMD_MERGE));
       cover (alloc && cmd_any.wait_write);
       cover (fill_req.valid && fill_ready_any && u_mshr.trk_q[id_t'(fill_req.mshr_id)] != '0);

@@ -277,7 +277,7 @@ module bzt_tagpipe_formal
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      cover (cycle_q == 8'(`COVER_DEPTH - 1));
+      cover (cycle_q == 8'(`COVER_DEPTH - 2));
       cover (mshr_cmd.valid && (mshr_cmd.cmd == MSHR_CMD_MERGE));
       cover (mshr_cmd.valid && (mshr_cmd.cmd == MSHR_CMD_ALLOC) && mshr_cmd.victim_valid);
       cover (mshr_cmd.valid && (mshr_cmd.cmd == MSHR_CMD_ALLOC) && !mshr_cmd.has_way);

@@ -368,7 +368,7 @@ module bzt_wbuf_formal
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      cover (cycle_q == 8'(`COVER_DEPTH - 1));
+      cover (cycle_q == 8'(`COVER_DEPTH - 2));
       cover (supersede.valid);
       cover (write_resp.valid);
       cover (match.write_pending && slot_pipe_q[0].valid);

@@ -12,13 +12,28 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 FORMAL = os.path.join(ROOT, "formal")
 
 
+def report(line):
+    """Print one whole line, so that lines of parallel jobs do not mix."""
+    sys.stdout.write(line + "\n")
+    sys.stdout.flush()
+
+
 def run_job(job, build, timeout):
+    """Run one unit:task pair and report its verdict."""
+    result = judge_job(job, build, timeout)
+    report(f"formal: {job} {result[1]} after {result[2]:.0f} s")
+    return result
+
+
+def judge_job(job, build, timeout):
     """Run one unit:task pair; return (job, verdict, seconds, detail)."""
     unit, task = job.split(":")
-    prefix = os.path.join(build, unit)
+    # One prefix per job, because jobs of one unit share a status database
+    # under their prefix and may run at the same time
+    prefix = os.path.join(build, f"{unit}-{task}")
     workdir = f"{prefix}_{task}"
     log_path = os.path.join(build, f"{unit}_{task}.log")
-    print(f"formal: {job} started", flush=True)
+    report(f"formal: {job} started")
     start = time.time()
     try:
         with open(log_path, "w") as log:
