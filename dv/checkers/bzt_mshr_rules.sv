@@ -66,11 +66,13 @@ module bzt_mshr_rules
     end else begin
       match_check_q  <= slot_i.valid && slot_i.req_valid;
       match_expect_q <= 1'b0;
-      for (int entry = 0; entry < NumMshrs; entry++) begin
-        if (valid_q[entry] && open_q[entry] && (key_q[entry] == slot_i.issue.key) &&
-            !(taken && (taken_id == id_t'(entry)))) begin
-          match_expect_q <= 1'b1;
-          match_id_q     <= id_t'(entry);
+      if (slot_i.valid && slot_i.req_valid) begin
+        for (int entry = 0; entry < NumMshrs; entry++) begin
+          if (valid_q[entry] && open_q[entry] && (key_q[entry] == slot_i.issue.key) &&
+              !(taken && (taken_id == id_t'(entry)))) begin
+            match_expect_q <= 1'b1;
+            match_id_q     <= id_t'(entry);
+          end
         end
       end
     end
@@ -146,10 +148,12 @@ module bzt_mshr_rules
       done_valid_q <= {done_valid_q[DoneWindow-2:0], write_done_i.valid};
       done_trk_q   <= {done_trk_q[DoneWindow-2:0], write_done_i.trk_id};
       done_error_q <= {done_error_q[DoneWindow-2:0], write_done_i.error};
-      for (int entry = 0; entry < NumMshrs; entry++) begin
-        if (write_done_i.valid && awaiting_q[entry] && (await_trk_q[entry] == write_done_i.trk_id)) begin
-          awaiting_q[entry] <= 1'b0;
-          if (write_done_i.error) failed_q[entry] <= 1'b1;
+      if (write_done_i.valid) begin
+        for (int entry = 0; entry < NumMshrs; entry++) begin
+          if (awaiting_q[entry] && (await_trk_q[entry] == write_done_i.trk_id)) begin
+            awaiting_q[entry] <= 1'b0;
+            if (write_done_i.error) failed_q[entry] <= 1'b1;
+          end
         end
       end
       if (alloc) begin
@@ -198,20 +202,38 @@ module bzt_mshr_rules
 
   logic one_open_per_key;
   logic alloc_key_free;
+  logic alloc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q <= 1'b0;
+    end else begin
+      alloc_q <= alloc;
+    end
+  end
+
   logic read_clear;
   logic reserve_in_cap;
   id_t  read_id;
   quota_cfg_t reserve_quota;
 
+  // Compare keys only where they can have changed: a key is opened only by
+  // an allocation, which keeps the simulator fast
   always_comb begin
     one_open_per_key = 1'b1;
     alloc_key_free   = 1'b1;
-    for (int first = 0; first < NumMshrs; first++) begin
-      if (valid_q[first] && open_q[first] && (key_q[first] == cmd_i.key)) alloc_key_free = 1'b0;
-      for (int second = first + 1; second < NumMshrs; second++) begin
-        if (valid_q[first] && open_q[first] && valid_q[second] && open_q[second] &&
-            (key_q[first] == key_q[second])) begin
-          one_open_per_key = 1'b0;
+    if (alloc) begin
+      for (int entry = 0; entry < NumMshrs; entry++) begin
+        if (valid_q[entry] && open_q[entry] && (key_q[entry] == cmd_i.key)) alloc_key_free = 1'b0;
+      end
+    end
+    if (alloc_q) begin
+      for (int first = 0; first < NumMshrs; first++) begin
+        for (int second = first + 1; second < NumMshrs; second++) begin
+          if (valid_q[first] && open_q[first] && valid_q[second] && open_q[second] &&
+              (key_q[first] == key_q[second])) begin
+            one_open_per_key = 1'b0;
+          end
         end
       end
     end

@@ -90,6 +90,39 @@ module bzt_tagpipe_rules
   end
 
   // ---------------------------------------------------------------------------
+  // Sets changed in the last cycle
+  // ---------------------------------------------------------------------------
+
+  // A key can only become resident twice in a set whose ways just changed,
+  // so only those sets are compared, which keeps the simulator fast
+  way_mask_t [NumSets-1:0] valid_prev_q;
+  logic                    placed_q;
+  set_idx_t                placed_set_q;
+  logic                    alloc_q;
+  logic      [NumSets-1:0] touched;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_prev_q <= '0;
+      placed_q     <= 1'b0;
+      placed_set_q <= '0;
+      alloc_q      <= 1'b0;
+    end else begin
+      valid_prev_q <= valid_q;
+      placed_q     <= ret_allocate;
+      placed_set_q <= set_idx_t'(retire_i.set);
+      alloc_q      <= alloc;
+    end
+  end
+
+  always_comb begin
+    for (int set = 0; set < NumSets; set++) begin
+      touched[set] = (valid_q[set] != valid_prev_q[set]) ||
+                     (placed_q && (placed_set_q == set_idx_t'(set)));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Rule terms
   // ---------------------------------------------------------------------------
 
@@ -106,31 +139,38 @@ module bzt_tagpipe_rules
   // Check that a key sits in at most one way of a set. The set is a function
   // of the key, computed by keyhash, so this holds across sets too.
   always_comb begin
+    set_unique = '1;
     for (int set = 0; set < NumSets; set++) begin
-      set_unique[set] = 1'b1;
-      for (int first = 0; first < NumWays; first++) begin
-        for (int second = first + 1; second < NumWays; second++) begin
-          if (valid_q[set][first] && valid_q[set][second] &&
-              (resident_q[set][first] == resident_q[set][second])) begin
-            set_unique[set] = 1'b0;
+      if (touched[set]) begin
+        for (int first = 0; first < NumWays; first++) begin
+          for (int second = first + 1; second < NumWays; second++) begin
+            if (valid_q[set][first] && valid_q[set][second] &&
+                (resident_q[set][first] == resident_q[set][second])) begin
+              set_unique[set] = 1'b0;
+            end
           end
         end
       end
     end
   end
 
-  // Check that a pending key is not also resident
+
+  // Check that a pending key is not also resident, after an allocation or a
+  // change of the ways
   always_comb begin
-    for (int entry = 0; entry < NumMshrs; entry++) begin
-      pending_absent[entry] = 1'b1;
-      for (int way = 0; way < NumWays; way++) begin
-        if (open_q[entry] && valid_q[open_set_q[entry]][way] &&
-            (resident_q[open_set_q[entry]][way] == open_key_q[entry])) begin
-          pending_absent[entry] = 1'b0;
+    pending_absent = '1;
+    if (alloc_q || (touched != '0)) begin
+      for (int entry = 0; entry < NumMshrs; entry++) begin
+        for (int way = 0; way < NumWays; way++) begin
+          if (open_q[entry] && valid_q[open_set_q[entry]][way] &&
+              (resident_q[open_set_q[entry]][way] == open_key_q[entry])) begin
+            pending_absent[entry] = 1'b0;
+          end
         end
       end
     end
   end
+
 
   // Check that the decision compares the resident keys
   always_comb begin

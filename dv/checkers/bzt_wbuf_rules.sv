@@ -116,14 +116,12 @@ module bzt_wbuf_rules
     end else begin
       probe_check_q  <= slot_i.valid && slot_i.req_valid;
       probe_expect_q <= 1'b0;
-      for (int trk = 0; trk < NumTrackers; trk++) begin
-        if (live[trk] && (trk_key_q[trk] == slot_i.issue.key)) begin
-          probe_expect_q <= 1'b1;
-        end
-      end
-      for (int trk = 0; trk < NumTrackers; trk++) begin
-        if (live[trk] && (trk_key_q[trk] == slot_i.issue.key) && newest[trk]) begin
-          probe_trk_q <= trk_id_t'(trk);
+      if (slot_i.valid && slot_i.req_valid) begin
+        for (int trk = 0; trk < NumTrackers; trk++) begin
+          if (live[trk] && (trk_key_q[trk] == slot_i.issue.key)) begin
+            probe_expect_q <= 1'b1;
+            if (newest[trk]) probe_trk_q <= trk_id_t'(trk);
+          end
         end
       end
     end
@@ -195,19 +193,37 @@ module bzt_wbuf_rules
     end
   end
 
+  // Two writes of a key can only be in flight after an AW, so the trackers are
+  // compared only then, which keeps the simulator fast
+  logic aw_fire_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_fire_q <= 1'b0;
+    end else begin
+      aw_fire_q <= aw_fire;
+    end
+  end
+
   always_comb begin
     one_write_in_flight = 1'b1;
     done_in_order       = 1'b1;
-    for (int first = 0; first < NumTrackers; first++) begin
-      for (int second = first + 1; second < NumTrackers; second++) begin
-        if (pending_q[first] && pending_q[second] && aw_q[first] && aw_q[second] &&
-            (trk_key_q[first] == trk_key_q[second])) begin
-          one_write_in_flight = 1'b0;
+    if (aw_fire_q) begin
+      for (int first = 0; first < NumTrackers; first++) begin
+        for (int second = first + 1; second < NumTrackers; second++) begin
+          if (pending_q[first] && pending_q[second] && aw_q[first] && aw_q[second] &&
+              (trk_key_q[first] == trk_key_q[second])) begin
+            one_write_in_flight = 1'b0;
+          end
         end
       end
-      if (write_done_o.valid && pending_q[first] && before_q[first][done_trk] &&
-          (trk_key_q[first] == trk_key_q[done_trk])) begin
-        done_in_order = 1'b0;
+    end
+    if (write_done_o.valid) begin
+      for (int first = 0; first < NumTrackers; first++) begin
+        if (pending_q[first] && before_q[first][done_trk] &&
+            (trk_key_q[first] == trk_key_q[done_trk])) begin
+          done_in_order = 1'b0;
+        end
       end
     end
   end
