@@ -374,13 +374,13 @@ module bzt_mshr_formal
   // ---------------------------------------------------------------------------
 
 `ifdef BOUND
-  // Every entry is freed within MshrBound cycles of its allocation when the
-  // environment answers as follows: a slot every four cycles, AR always
-  // ready, R beats for the lowest-numbered entry whose AR has gone (and
-  // forwarded beats likewise) one a cycle, the awaited write done in the
-  // cycle after the entry waits for it, every replay port ready, a
-  // write-back entry always free, and the data array reading a final row
-  // one beat a cycle.
+  // Check that every entry is freed within MshrBound cycles of its allocation
+  // when the environment answers as follows: a slot every four cycles, AR
+  // always ready, R beats for the lowest-numbered entry whose AR has gone
+  // (and forwarded beats likewise) one a cycle, the awaited write done in the
+  // cycle after the entry waits for it, every replay port ready, a write-back
+  // entry always free, and the data array reading a final row one beat a
+  // cycle.
   localparam int unsigned MshrBound = `MSHR_BOUND;
 
   logic [NumMshrs-1:0][7:0] age_q;

@@ -289,11 +289,11 @@ module bzt_wbuf_formal
   // ---------------------------------------------------------------------------
 
 `ifdef BOUND
-  // Every entry is freed within WbufBound cycles of its allocation when the
-  // environment answers as follows: copy-in beats for the lowest-numbered
-  // entry still filling from each source one a cycle, AW and W always
-  // ready, B for the lowest-numbered write whose W beats are sent in the
-  // next cycle, and no two request slots in a row probing the same key. A
+  // Check that every entry is freed within WbufBound cycles of its allocation
+  // when the environment answers as follows: copy-in beats for the
+  // lowest-numbered entry still filling from each source one a cycle, AW and
+  // W always ready, B for the lowest-numbered write whose W beats are sent in
+  // the next cycle, and no two request slots in a row probing the same key. A
   // request probing an entry holds it for four cycles, so probes of one key
   // in every slot would hold it for as long as they last.
   localparam int unsigned WbufBound = `WBUF_BOUND;
