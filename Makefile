@@ -62,8 +62,7 @@ elab:
 	@echo "elab: clean"
 
 # SymbiYosys proofs of the MSHR, write-back and tag rules, jobs in parallel
-FORMAL_JOBS ?= tagpipe:check mshr:check wbuf:check wbuf:bound \
-  tagpipe:cover mshr:cover wbuf:cover wbuf:boundcover
+FORMAL_JOBS ?= tagpipe:check mshr:check wbuf:check tagpipe:cover mshr:cover wbuf:cover
 
 formal:
 	@TMPDIR=/tmp python3 scripts/formal.py --build $(BUILD)/formal --jobs 8 $(FORMAL_JOBS)

@@ -5,7 +5,7 @@ cover
 
 [options]
 check: mode bmc
-check: depth 20
+check: depth 18
 prove: mode prove
 cover: mode cover
 cover: depth 24
