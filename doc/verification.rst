@@ -383,6 +383,317 @@ fault that has since been fixed in the RTL:
        changed row's retirement was offered with a write-back entry that the
        slot before had taken.
 
+Formal checks
+-------------
+
+SymbiYosys checks the MSHR, write-back-buffer and tag rules on tagpipe, mshr
+and wbuf, each unit alone, at two tenants, four sets, four ways, four MSHRs,
+four write trackers and four write-back entries. The rules are written once,
+as checker modules in ``dv/checkers/`` that are bound to every instance of
+their unit. The same checkers therefore run in the simulator in the unit
+tests (``tb_tagpipe``, ``tb_mshr``, ``tb_wbuf`` and their variants) and in
+every top-level test, where the other units drive the unit's inputs. Each
+rule is one clocked expression (``assert property`` with ``disable iff`` on
+the reset and no implication or sequence), because Yosys, which reads the
+design for SymbiYosys through ``read_slang``, takes nothing more. The units'
+own assertions are left out of the proofs for the same reason.
+
+Each unit has a harness in ``formal/`` with its ``.sby`` file. The harness
+instantiates the unit, drives every input from a free value, and constrains
+the free values by assumptions that follow the unit interfaces of the
+Microarchitecture page. Run the checks with::
+
+    make formal
+
+It runs the jobs below in parallel, one per core up to eight, writes each
+job's folder and log under ``build/formal``, and ends with a count of passed
+and failed jobs. A job passes only when SymbiYosys reports PASS. A check that
+finds a counterexample, a cover point that is not reached, a proof that is not
+decided, a time-out and a job that cannot start all fail. To run one job, name
+it, for example ``make formal FORMAL_JOBS=mshr:check``.
+
+.. list-table:: Formal jobs
+   :header-rows: 1
+
+   * - Job
+     - What it runs
+   * - ``tagpipe:check``, ``mshr:check``, ``wbuf:check``
+     - the unit's rules as bounded model checks (BMC) from reset
+   * - ``tagpipe:cover``, ``mshr:cover``, ``wbuf:cover``
+     - cover points that show the rules' triggers are reached, and that
+       the assumptions allow a trace of the full depth
+   * - ``mshr:bound``, ``wbuf:bound``
+     - the retirement bounds under a fair environment, as BMC. Not in the
+       default jobs, because no bound is established (see below)
+   * - ``mshr:boundcover``, ``wbuf:boundcover``
+     - the cover points under the fair environment of the bound jobs
+   * - ``tagpipe:prove``, ``mshr:prove``, ``wbuf:prove``
+     - the rules by property-directed reachability (``abc pdr``). Not in the
+       default jobs, see below
+
+Every result below is bounded: no rule has a full proof. A BMC of depth N, as
+SymbiYosys counts it, shows that no trace from reset breaks the rule within
+that many steps. A clocked rule is checked on the values before each clock
+edge, so the last state checked is that of step N - 2. Slots are four cycles
+apart, so a depth of 24 covers five slots.
+
+.. list-table:: Rules and results (``make formal``)
+   :header-rows: 1
+
+   * - Rule
+     - Unit
+     - SVA name
+     - Engine
+     - Result
+     - Run time
+   * - A key is resident in at most one way
+     - tagpipe
+     - ``TagKeyInOneWay``
+     - smtbmc bitwuzla
+     - BMC depth 18, no counterexample
+     - 915, from the depth-20 run
+   * - A key with an open MSHR is not also resident
+     - tagpipe
+     - ``TagPendingNotResident``
+     - smtbmc bitwuzla
+     - BMC depth 18, no counterexample
+     - 915, from the depth-20 run
+   * - The decision compares the keys that retirements placed
+     - tagpipe
+     - ``TagReadAgrees``
+     - smtbmc bitwuzla
+     - BMC depth 18, no counterexample
+     - 915, from the depth-20 run
+   * - No MSHR is allocated for a key that has an open one
+     - tagpipe
+     - ``TagAllocOneOpenPerKey``
+     - smtbmc bitwuzla
+     - BMC depth 18, no counterexample
+     - 915, from the depth-20 run
+   * - A merge goes into the open MSHR of its key
+     - tagpipe
+     - ``TagMergeIntoOpen``
+     - smtbmc bitwuzla
+     - BMC depth 18, no counterexample
+     - 915, from the depth-20 run
+   * - Allocation only inside the tenant's way mask
+     - tagpipe
+     - ``TagAllocInMask``
+     - smtbmc bitwuzla
+     - BMC depth 18, no counterexample
+     - 915, from the depth-20 run
+   * - A victim never has an open MSHR, so never merged waiters
+     - tagpipe
+     - ``TagVictimNotPending``
+     - smtbmc bitwuzla
+     - BMC depth 18, no counterexample
+     - 915, from the depth-20 run
+   * - A victim way is not reserved by another MSHR
+     - tagpipe
+     - ``TagVictimNotReserved``
+     - smtbmc bitwuzla
+     - BMC depth 18, no counterexample
+     - 915, from the depth-20 run
+   * - At most one open MSHR per key
+     - mshr
+     - ``MshrOneOpenPerKey``
+     - abc bmc3
+     - BMC depth 24, no counterexample
+     - 784
+   * - The key match names the open MSHR of the key, or none
+     - mshr
+     - ``MshrMatchTruthful``
+     - abc bmc3
+     - BMC depth 24, no counterexample
+     - 784
+   * - No allocation for a key that has an open MSHR
+     - mshr
+     - ``MshrAllocNoOpenOfKey``
+     - abc bmc3
+     - BMC depth 24, no counterexample
+     - 784
+   * - A merge goes into an open MSHR of its key
+     - mshr
+     - ``MshrMergeIntoOpen``
+     - abc bmc3
+     - BMC depth 24, no counterexample
+     - 784
+   * - No tenant reserves an MSHR at or above its cap, unless below its minimum
+     - mshr
+     - ``MshrReserveWithinCap``
+     - abc bmc3
+     - BMC depth 24, no counterexample
+     - 784
+   * - No AR of a key before the awaited write of the key has its B, nor after that B failed
+     - mshr
+     - ``MshrNoReadBeforeWriteDone``
+     - abc bmc3
+     - BMC depth 24, no counterexample
+     - 784
+   * - Every MSHR is freed within 20 cycles of its allocation (fair environment)
+     - mshr
+     - ``MshrRetireBound`` (harness only)
+     - abc bmc3
+     - fails at step 31 of depth 32 (held 22 cycles), so no bound is
+       established. Not in the default jobs
+     - 346, run alone
+   * - No MSHR held beyond 50,000 cycles
+     - mshr
+     - ``MshrHeldInLimit`` (simulation)
+     - simulator only
+     - holds in every test run
+     - not run by ``make formal``
+   * - One live write-back entry per key
+     - wbuf
+     - ``WbufOneLivePerKey``
+     - smtbmc bitwuzla
+     - BMC depth 24, no counterexample
+     - 743
+   * - Of two entries of one key the older is superseded
+     - wbuf
+     - ``WbufOlderSuperseded``
+     - smtbmc bitwuzla
+     - BMC depth 24, no counterexample
+     - 743
+   * - The key probe reports the newest write of the key still awaiting B
+     - wbuf
+     - ``WbufProbeShowsWrite``
+     - smtbmc bitwuzla
+     - BMC depth 24, no counterexample
+     - 743
+   * - At most one write of a key between AW and B
+     - wbuf
+     - ``WbufOneWriteOfKeyInFlight``
+     - smtbmc bitwuzla
+     - BMC depth 24, no counterexample
+     - 743
+   * - Writes of one key complete in allocation order
+     - wbuf
+     - ``WbufWritesOfKeyInOrder``
+     - smtbmc bitwuzla
+     - BMC depth 24, no counterexample
+     - 743
+   * - A completion only for a write that is pending
+     - wbuf
+     - ``WbufDoneForPendingWrite``
+     - smtbmc bitwuzla
+     - BMC depth 24, no counterexample
+     - 743
+   * - Every entry is freed within 16 cycles of its allocation (fair environment)
+     - wbuf
+     - ``WbufRetireBound`` (harness only)
+     - abc bmc3
+     - fails at step 23 of depth 24 (held 18 cycles), so no bound is
+       established. Not in the default jobs
+     - 1,142
+   * - No write-back entry held beyond 50,000 cycles
+     - wbuf
+     - ``WbufHeldInLimit`` (simulation)
+     - simulator only
+     - holds in every test run
+     - not run by ``make formal``
+
+A job checks all the rules of its unit at once, so the run time is that of
+the job, in wall-clock seconds. The times come from one ``make formal`` run, on eight cores that other work loaded to an average
+of about 75 runnable processes, so they are far above what the jobs take on
+an idle machine. In that run the cover jobs took 282 s (tagpipe), 355 s (mshr)
+and 838 s (wbuf), and ``tagpipe:check``, then at depth 20, did not finish
+within the 1,500 s time-out of a job. It had checked every step up to 18
+without a counterexample, and the steps of depth 18 had taken 915 s of its
+solver time, so its depth is now 18. A run of ``tagpipe:check`` at depth 18
+alone was started but had not finished when this page was written.
+
+The retirement bounds are checked under these fairness assumptions, which the
+harnesses add only in the bound jobs:
+
+* mshr: a slot every four cycles, AR always ready, the R beats of the
+  lowest-numbered MSHR whose AR has gone one a cycle (forwarded beats
+  likewise), the completion of the awaited write in the cycle after an MSHR
+  starts to wait for it, every replay port ready, a write-back entry always
+  free, and the data array reading a final row one beat a cycle.
+* wbuf: copy-in beats of the lowest-numbered filling entry of each source one
+  a cycle, AW and W always ready, B for the lowest-numbered write whose W
+  beats have all been sent in the next cycle, and no two request slots in a
+  row probing the same key.
+
+The last assumption is needed because a request that probes an entry holds it
+for four cycles, so a request to the same key in every slot keeps a written
+entry from being freed for as long as the stream lasts (see Limits).
+
+No retirement bound is established. The first MSHR can be allocated in cycle
+5 and the first write-back entry in cycle 4, and an entry's age counts from
+the cycle after, so a bound of B is checked only at a depth above B + 8 (mshr)
+or B + 7 (wbuf), and then only for the entries allocated first. Both bound
+jobs find longer holds than the bounds first tried:
+
+* ``mshr:bound`` with a bound of 20 at depth 32 finds an MSHR held 22 cycles.
+  It was allocated in cycle 9 with merged waiters, its replay waited behind
+  those of two other MSHRs, and its changed row was then copied to a
+  write-back entry. A bound of 16 fails the same way.
+* ``wbuf:bound`` with a bound of 16 at depth 24 finds an entry held 18
+  cycles. The entry was allocated in cycle 4 and sent its W beats by cycle
+  16, but a request probing its key held it, an MSHR was then allocated from
+  it, and its forward waited for the forward of another entry. A bound of 12
+  fails the same way.
+
+These holds follow from the design as specified, not from a fault. A bound
+that covers four MSHRs of four waiters each, or four entries each forwarding,
+needs a depth that the run time of ``make formal`` does not allow, so the
+bound jobs are not in the default jobs.
+
+Assumptions and cuts
+~~~~~~~~~~~~~~~~~~~~
+
+The harnesses constrain their units as follows, and leave out what is
+listed.
+
+.. list-table:: Harness environments
+   :header-rows: 1
+
+   * - Harness
+     - Environment
+     - Left out
+   * - ``formal/tagpipe.sv``
+     - Slots four cycles apart, requests of two tenants on keys of tables 0
+       and 1 with rows 0 to 15, the set of a key from the set hash. An MSHR
+       model that allocates on the decision, answers the key match one cycle
+       after the slot without the MSHR retired in that slot, and offers the
+       retirement of any allocated MSHR with its recorded set, way and victim,
+       and a free admission, change and fill error. Free write-back matches,
+       decode results, walk steps, way masks (which may change in any cycle)
+       and write-back entry offers
+     - tables 2 to 63, rows above 15, the data array, and the order of
+       retirements, which the model offers in any order
+   * - ``formal/mshr.sv``
+     - A reservation one cycle before each request slot, only while the
+       tenant may take one, with quotas fixed after reset (caps up to 7,
+       minimums summing to at most four). Keys of tables 0 and 1 with rows 0
+       to 3, response rows not reused before their completion. Decisions three
+       cycles after the slot that merge on a match and otherwise allocate or
+       release. R beats only for MSHRs whose AR has gone, forwarded beats only
+       for MSHRs allocated from a write-back entry, admission two or four
+       cycles after the allocation, gradacc results three cycles after each
+       accepted beat, retirement outcomes that agree with the retirement, and
+       data array reads only of final rows placed in a way
+     - key values beyond those, the data contents of the fill buffers (the
+       rules read none), and the order of write completions, which are free
+   * - ``formal/wbuf.sv``
+     - Slots four cycles apart, allocations of the offered entry at the
+       decision with a free tenant and source, a supersede only of the entry
+       that the slot matched or that the same decision allocates for the
+       request's key. Copy-in beats in order from the entry's source, W beats
+       taken in AW order, and B only after the last W beat of a write.
+       Quotas fixed after reset, keys of tables 0 and 1 with rows 0 to 3
+     - the poison store's clear and probe, which are free, and the data
+       contents of the entries
+
+Twelve of the 16 write-back entries are left out (``NumEntries`` of
+``bzt_wbuf`` is 4 in the harness), which at four trackers changes nothing,
+because an entry always holds a tracker. The ``prove`` jobs with ``abc pdr``
+were run by hand on the shared machine. Neither the tagpipe nor the mshr proof
+had decided all of its rules after 20 minutes, so they are not in ``make
+formal``, and no rule is claimed as proved. The wbuf proof was not run.
+
 Limits
 ------
 
@@ -395,3 +706,10 @@ following are not tested yet: finding 15, the poison store share and
 not checked against a count. Aging runs in ``tb_perf_isolation``, but no test
 checks the halving itself. The set of a row is the set hash given in the Interface specification
 (section Admission and replacement).
+
+The formal results are bounded, and no retirement bound is established for
+MSHRs or write-back entries (section Formal checks). A write-back entry
+whose key is probed by a request in every slot, for example a flushed row that
+stays resident and is hit at the full issue rate, is held by the probes and is
+not freed until the stream stops. Its write is still sent. The retirement
+bound of wbuf assumes that no two request slots in a row probe the same key.
