@@ -14,6 +14,7 @@ UNIT_TOPS := $(shell sed -e 's/\#.*//' rtl/standalone.txt)
 all: lint test elab
 
 include tools/synth.mk
+include tools/pnr.mk
 
 # Full-size synthesis and timing of SYNTH_TOP, outside CI
 synth: synth-one
