@@ -39,12 +39,15 @@ def split_sections(text, path):
 
 
 def worst_slack(lines, name):
-    # Take the slack of the first endpoint row of the end-point table
+    # Take the lowest slack of the end-point tables, one row per path group
+    slacks = []
     for line in lines:
         match = re.match(r"^\S+ \(\S+\)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \((MET|VIOLATED)\)", line)
         if match:
-            return float(match.group(3))
-    fail(f"no timed endpoint in section '{name}'")
+            slacks.append(float(match.group(3)))
+    if not slacks:
+        fail(f"no timed endpoint in section '{name}'")
+    return min(slacks)
 
 
 def main():
