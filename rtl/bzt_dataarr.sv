@@ -648,11 +648,33 @@ module bzt_dataarr
 
   // Log an uncorrectable word once per row operation that read it
   logic     wb_err;
+  logic     wb_err_q;
+  logic     eg_err_q;
+  err_rec_t wb_err_rec_q;
+  err_rec_t eg_err_rec_q;
   err_rec_t err_head;
   logic     err_empty;
   err_evt_t err_q;
 
   assign wb_err = wb_cur_last && wb_cur_poison;
+
+  // Register both pushes before the log FIFO. The write-back push comes from
+  // the SECDED decode late in the cycle, and its FIFO count update missed the
+  // clock after layout. Both are delayed alike to keep their order.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_err_q <= 1'b0;
+      eg_err_q <= 1'b0;
+    end else begin
+      wb_err_q <= wb_err;
+      eg_err_q <= eg_err.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wb_err_rec_q <= '{tenant: wb_cur_rec.tenant, key: wb_cur_rec.key};
+    eg_err_rec_q <= '{tenant: eg_err.tenant, key: eg_err.key};
+  end
 
   bzt_dataarr_fifo #(
       .Depth    (4),
@@ -661,8 +683,8 @@ module bzt_dataarr
   ) u_err_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i ({wb_err, eg_err.valid}),
-      .data_i ({wb_cur_rec.tenant, wb_cur_rec.key, eg_err.tenant, eg_err.key}),
+      .push_i ({wb_err_q, eg_err_q}),
+      .data_i ({wb_err_rec_q, eg_err_rec_q}),
       .pop_i  (!err_empty),
       .data_o (err_head),
       .empty_o(err_empty)
