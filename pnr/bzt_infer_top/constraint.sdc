@@ -12,11 +12,18 @@ set output_delay_min -20
 # Create the clock
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
+# Time the ports against a virtual clock of the same period. The neighbours'
+# registers sit on a clock tree like this block's own, so the layout gives
+# the virtual clock the arrival of the tree at the registers as its latency.
+# Against the ideal clock every input would need a hold delay as long as the
+# tree, and every output would lose that much of its setup time.
+create_clock -name clk_io -period $clock_period
+
 # Delay every other input, the reset included
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $input_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
+set_input_delay -max $input_delay_max -clock clk_io $data_inputs
+set_input_delay -min $input_delay_min -clock clk_io $data_inputs
 
 # Delay every output
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+set_output_delay -max $output_delay_max -clock clk_io [all_outputs]
+set_output_delay -min $output_delay_min -clock clk_io [all_outputs]
