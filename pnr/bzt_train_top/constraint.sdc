@@ -12,11 +12,9 @@ set output_delay_min -20
 # Create the clock
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
-# Time the ports against a virtual clock of the same period. The neighbours'
-# registers sit on a clock tree like this block's own, so the layout gives
-# the virtual clock the arrival of the tree at the registers as its latency.
-# Against the ideal clock every input would need a hold delay as long as the
-# tree, and every output would lose that much of its setup time.
+# Time the ports against a virtual clock of the same period, which stays
+# ideal. An input's hold check then carries the whole clock tree delay, which
+# the layout pads with hold buffers, and its setup check gains that delay.
 create_clock -name clk_io -period $clock_period
 
 # Delay every other input, the reset included
