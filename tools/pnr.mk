@@ -6,13 +6,11 @@ PNR_ROOT = $(abspath $(or $(BUILD),build))/pnr
 PNR_TOOL_EXE ?= /usr/local/bin/laypnr
 
 # The layout flow's Makefile, with the synthesis targets of tools/pnr_flow.mk
-# and the variables of one variant's config.mk. PNR_ALIGN_VIRTUAL_CLOCKS has
-# the port clock of the constraints follow the clock tree at every step.
+# and the variables of one variant's config.mk
 define pnr_flow
 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile -f $(CURDIR)/tools/pnr_flow.mk \
   DESIGN_CONFIG=$(CURDIR)/pnr/bzt_$(1)_top/config.mk WORK_HOME=$(PNR_ROOT)/$(1) \
-  NUM_CORES=$(PNR_THREADS) OPENROAD_EXE=$(PNR_TOOL_EXE) SYNTH_OUT=$(PNR_ROOT)/$(1)/synth \
-  PNR_ALIGN_VIRTUAL_CLOCKS=1
+  NUM_CORES=$(PNR_THREADS) OPENROAD_EXE=$(PNR_TOOL_EXE) SYNTH_OUT=$(PNR_ROOT)/$(1)/synth
 endef
 
 pnr_results = $(PNR_ROOT)/$(1)/results/asap7/bzt_$(1)_top/base
