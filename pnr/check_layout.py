@@ -71,9 +71,17 @@ def main():
         fail(f"no count of unrouted nets in {corner_path}")
     unrouted = int(match.group(1))
 
-    # Router violations, one block per violation
+    # Router violations, one block per violation in the report, which is empty
+    # when clean, and the count the router leaves in its metrics
     drc_path = reports / "5_route_drc.rpt"
     drc_count = len(re.findall(r"^\s*violation type:", read(drc_path), re.MULTILINE))
+    route_path = logs / "5_2_route.json"
+    try:
+        route_metrics = json.loads(read(route_path))
+        drc_count = max(drc_count, int(route_metrics["detailedroute__route__drc_errors"]))
+        antenna_nets = int(route_metrics["detailedroute__antenna__violating__nets"])
+    except (ValueError, KeyError) as error:
+        fail(f"no violation count in {route_path}: {error}")
 
     # Cells and area of the finished design
     metrics_path = logs / "6_report.json"
@@ -88,12 +96,14 @@ def main():
     for name in CORNER_SECTIONS:
         print(f"  {name:9} worst slack {slacks[name]:9.1f} ps")
     print(f"  cells {cells}, area {area:.0f} um2, utilization {100 * utilization:.1f}%")
-    print(f"  router violations {drc_count}, unrouted nets {unrouted}")
+    print(f"  router violations {drc_count}, antenna nets {antenna_nets}, unrouted nets {unrouted}")
 
     problems = []
     problems += [f"negative {name} slack" for name in CORNER_SECTIONS if slacks[name] < 0]
     if drc_count:
         problems.append(f"{drc_count} router violations")
+    if antenna_nets:
+        problems.append(f"{antenna_nets} nets with antenna violations")
     if unrouted:
         problems.append(f"{unrouted} unrouted nets")
     if constraint_lines:
