@@ -87,15 +87,18 @@ def main():
     metrics_path = logs / "6_report.json"
     try:
         metrics = json.loads(read(metrics_path))
-        cells = int(metrics["finish__design__instance__count"])
-        area = float(metrics["finish__design__instance__area"])
-        utilization = float(metrics["finish__design__instance__utilization"])
+        cells = int(metrics["finish__design__instance__count__stdcell"])
+        cell_area = float(metrics["finish__design__instance__area__stdcell"])
+        macros = int(metrics["finish__design__instance__count__class:macro"])
+        macro_area = float(metrics["finish__design__instance__area__class:macro"])
+        die_area = float(metrics["finish__design__die__area"])
     except (ValueError, KeyError) as error:
         fail(f"no cell count or area in {metrics_path}: {error}")
 
     for name in CORNER_SECTIONS:
         print(f"  {name:9} worst slack {slacks[name]:9.1f} ps")
-    print(f"  cells {cells}, area {area:.0f} um2, utilization {100 * utilization:.1f}%")
+    print(f"  standard cells {cells} ({cell_area:.0f} um2), macros {macros} ({macro_area:.0f} um2),"
+          f" die {die_area:.0f} um2")
     print(f"  router violations {drc_count}, antenna nets {antenna_nets}, unrouted nets {unrouted}")
 
     problems = []
