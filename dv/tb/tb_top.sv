@@ -312,8 +312,16 @@ module tb_top
   string           test_name = "tb_top";
   longint unsigned watchdog_cycles = 1_000_000;
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
+  // Start the clock only in a running harness. Tests that share one build
+  // are all instantiated, and every one but the test named by +test= waits
+  // in start() with its clock stopped.
+  bit running;
+
+  initial begin
+    clk = 1'b0;
+    wait (running);
+    forever #1 clk = ~clk;
+  end
 
   always @(negedge clk) begin
     cycle++;
@@ -348,7 +356,10 @@ module tb_top
   endtask
 
   task automatic start(input string name, input longint unsigned cycles);
+    string chosen;
     tb_mem_view view;
+    if ($value$plusargs("test=%s", chosen) && chosen != name) wait (1'b0);
+    running = 1'b1;
     test_name = name;
     watchdog_cycles = cycles;
     ref_model = new(NumTenants);
