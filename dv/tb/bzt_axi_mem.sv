@@ -68,8 +68,7 @@ module bzt_axi_mem
   longint unsigned first_ar_cycle;
   longint unsigned last_r_cycle;
 
-  // Sparse image of 64-byte lines
-  logic [DataW-1:0] image[longint unsigned];
+  // The sparse image of 64-byte lines is mem_image of the testbench package
 
   typedef struct {
     logic [AxiIdW-1:0] id;
@@ -122,7 +121,7 @@ module bzt_axi_mem
 
   // Read and write the image
   function automatic logic [DataW-1:0] peek_line(input longint unsigned line);
-    if (image.exists(line)) return image[line];
+    if (mem_image.exists(line)) return mem_image[line];
     return mem_default_line(line);
   endfunction
 
@@ -133,11 +132,11 @@ module bzt_axi_mem
   endfunction
 
   function automatic void poke_row(input logic [AddrW-1:0] addr, input row_data_t data);
-    for (int beat = 0; beat < 4; beat++) image[(addr >> 6) + beat] = data[beat*DataW+:DataW];
+    for (int beat = 0; beat < 4; beat++) mem_image[(addr >> 6) + beat] = data[beat*DataW+:DataW];
   endfunction
 
   function automatic bit row_written(input logic [AddrW-1:0] addr);
-    return image.exists(addr >> 6);
+    return mem_image.exists(addr >> 6);
   endfunction
 
   // Error injection
@@ -295,7 +294,7 @@ module bzt_axi_mem
       // Commit a whole row unless the write fails
       if (writes[0].beat == 4) begin
         if (writes[0].resp == AXI_OKAY) begin
-          for (int beat = 0; beat < 4; beat++) image[(writes[0].addr >> 6) + beat] = writes[0].data[beat];
+          for (int beat = 0; beat < 4; beat++) mem_image[(writes[0].addr >> 6) + beat] = writes[0].data[beat];
         end
         bresp.id = writes[0].id;
         bresp.addr = writes[0].addr;

@@ -38,6 +38,11 @@ package bzt_tb_pkg;
     return data;
   endfunction
 
+  // Sparse image of the memory model, in 64-byte lines. It is kept here and
+  // not in the model, because tests that share one build each hold a
+  // harness, and the reference model's memory view reads one fixed instance.
+  logic [DataW-1:0] mem_image[longint unsigned];
+
   // Request handed to a tenant's host model
   typedef struct {
     table_t    table_id;
