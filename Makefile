@@ -1,6 +1,6 @@
 # Bizerte-ERC build
 
-.PHONY: all lint test elab model mutants h3 clean synth
+.PHONY: all lint test elab model mutants h3 clean synth coverage
 
 include tools/tools.mk
 
@@ -86,3 +86,9 @@ VERILATE_JOBS ?= 4
 .PHONY: verilate
 verilate:
 	@python3 dv/run_tests.py --verilator --jobs $(VERILATE_JOBS) --build $(BUILD)/verilate $(TESTS)
+
+# Line, branch and cover-point coverage of every test under Verilator
+COVERAGE_JOBS ?= 4
+
+coverage:
+	@python3 dv/coverage.py --jobs $(COVERAGE_JOBS) --build $(BUILD)/coverage $(TESTS)

@@ -1,0 +1,271 @@
+#!/usr/bin/env python3
+"""Run the tests of dv/tests.txt under Verilator with coverage and report it."""
+import argparse
+import fnmatch
+import glob
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from run_tests import ROOT, read_list, run_capped  # noqa: E402
+
+TARGET = 90.0
+CHECKER = "dv/tb/bzt_cover.sv"
+WAIVERS = "dv/coverage_waivers.txt"
+
+# Units and the RTL files that make them up
+UNITS = [
+    ("top", r"bzt_(train_top|infer_top|core)\.sv"),
+    ("csr", r"bzt_csr\.sv"),
+    ("ingress", r"bzt_ingress.*\.sv"),
+    ("keyhash", r"bzt_keyhash\.sv"),
+    ("tagpipe", r"bzt_tagpipe.*\.sv"),
+    ("sketch", r"bzt_sketch.*\.sv"),
+    ("mshr", r"bzt_mshr.*\.sv"),
+    ("dataarr", r"bzt_(dataarr.*|secded_.*)\.sv"),
+    ("gradacc", r"bzt_gradacc.*\.sv"),
+    ("wbuf", r"bzt_wbuf.*\.sv"),
+    ("axim", r"bzt_axim.*\.sv"),
+    ("maint", r"bzt_maint\.sv"),
+    ("egress", r"bzt_egress.*\.sv"),
+    ("shared", r"bzt_(pkg|quota|ram_sp)\.sv"),
+]
+
+
+def shared_harness(filelist):
+    """A file list of the top-level harness builds every test it names into one binary."""
+    with open(os.path.join(ROOT, filelist)) as handle:
+        text = handle.read()
+    return "dv/tb/tb_top.sv" in text, "-f rtl/bzt_" in text
+
+
+def plan_builds(tests):
+    builds = {}
+    for test in tests:
+        shared, with_rtl = shared_harness(test["filelist"])
+        key = (test["filelist"], tuple(test["extra"])) if shared else (test["filelist"], test["top"],
+                                                                       tuple(test["extra"]))
+        name = re.sub(r"[^A-Za-z0-9]+", "_", test["filelist"] if shared else test["name"])
+        build = builds.setdefault(key, {"name": name, "filelist": test["filelist"], "extra": test["extra"],
+                                        "top": None if shared else test["top"], "checker": shared and with_rtl,
+                                        "tests": []})
+        build["tests"].append(test)
+    return list(builds.values())
+
+
+def verilate(build, folder, threads, timeout):
+    os.makedirs(folder, exist_ok=True)
+    cmd = (shlex.split(os.environ.get("VERILATOR", "verilator"))
+           + ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+              "-Wno-fatal", "-Wno-ENUMVALUE", "-Irtl", "-f", build["filelist"]]
+           + build["extra"] + ([CHECKER] if build["checker"] else [])
+           + (["--top-module", build["top"]] if build["top"] else [])
+           + ["-j", str(threads), "--Mdir", folder, "-o", "Vsim"])
+    start = time.time()
+    try:
+        proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              timeout=timeout, text=True)
+        output, code = proc.stdout, proc.returncode
+    except (subprocess.TimeoutExpired, OSError) as exc:
+        output, code = f"coverage: build stopped: {exc}\n", -1
+    with open(os.path.join(folder, "build.log"), "w") as log:
+        log.write(" ".join(shlex.quote(part) for part in cmd) + "\n" + output)
+    binary = os.path.join(folder, "Vsim")
+    ok = code == 0 and os.path.exists(binary)
+    print(f"  build {build['name']}: {'done' if ok else 'FAILED'} ({time.time() - start:.0f} s)", flush=True)
+    return binary if ok else None
+
+
+def run_one(binary, test, seed, shared, out, timeout):
+    data = os.path.join(out, "data", f"{test['name']}.seed{seed}.dat")
+    log_path = os.path.join(out, "logs", f"{test['name']}.seed{seed}.log")
+    if os.path.exists(data):
+        os.remove(data)
+    if binary is None:
+        return test["name"], seed, False, log_path
+    cmd = [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
+           f"+verilator+coverage+file+{data}"] + ([f"+test={test['top']}"] if shared else [])
+    start = time.time()
+    output, code = run_capped(cmd, log_path, timeout)
+    passed = code == 0 and f"{test['top']}: PASS" in output
+    print(f"  {test['name']} seed {seed}: {'pass' if passed else 'FAIL'} ({time.time() - start:.0f} s)",
+          flush=True)
+    return test["name"], seed, passed, log_path
+
+
+def build_and_queue(build, out, threads, args, runs):
+    """Build once, then queue every seed of every test of the build."""
+    binary = verilate(build, os.path.join(out, "obj", build["name"]), threads, args.build_timeout)
+    return [runs.submit(run_one, binary, test, seed, build["top"] is None, out, args.timeout)
+            for test in build["tests"] for seed in test["seeds"]]
+
+
+def read_points(path):
+    """Coverage points of a Verilator data file as (fields, count)."""
+    points = []
+    with open(path) as handle:
+        for line in handle:
+            match = re.match(r"C '(.*)' (\d+)$", line.strip())
+            if match:
+                fields = dict(re.findall(r"\x01([^\x02]*)\x02([^\x01]*)", match.group(1)))
+                points.append((fields, int(match.group(2))))
+    return points
+
+
+def read_waivers():
+    """Waived points as (file, line pattern, reason); a point is waived when its source line matches."""
+    waivers = []
+    for entry in read_list(os.path.join(ROOT, WAIVERS)):
+        if len(entry) < 3:
+            raise SystemExit(f"coverage: waiver without a reason: {' '.join(entry)}")
+        waivers.append((entry[0], re.compile(entry[1].replace("\\s", r"\s")), " ".join(entry[2:])))
+    return waivers
+
+
+def report(merged, waivers):
+    """Print line and branch figures per unit and every cover bin; return the list of failures."""
+    failures = []
+    sources = {}
+    units = {name: {"line": [0, 0], "branch": [0, 0]} for name, _ in UNITS}
+    waived = {}
+    bins = {}
+    # A source point counts as hit when any instance in any build hit it
+    points = {}
+    for fields, count in read_points(merged):
+        if fields.get("t") == "covergroup":
+            bins[fields["h"]] = bins.get(fields["h"], 0) + count
+            continue
+        key = tuple(sorted((name, value) for name, value in fields.items() if name != "h"))
+        points[key] = points.get(key, 0) + count
+    for key, count in points.items():
+        fields = dict(key)
+        kind = fields.get("t")
+        path = os.path.relpath(os.path.join(ROOT, fields.get("f", "")), ROOT)
+        if kind not in ("line", "branch") or not path.startswith("rtl/"):
+            continue
+        if path not in sources:
+            with open(os.path.join(ROOT, path)) as handle:
+                sources[path] = handle.read().splitlines()
+        text = sources[path][int(fields["l"]) - 1]
+        waiver = next((w for w in waivers if fnmatch.fnmatch(path, w[0]) and w[1].search(text)), None)
+        if waiver:
+            waived.setdefault(waiver, [0, 0])[count > 0] += 1
+            continue
+        unit = next((name for name, pattern in UNITS if re.fullmatch(pattern, os.path.basename(path))), None)
+        if unit is None:
+            failures.append(f"{path} belongs to no unit")
+            continue
+        units[unit][kind][0] += count > 0
+        units[unit][kind][1] += 1
+
+    def percent(pair):
+        return 100.0 * pair[0] / pair[1] if pair[1] else 0.0
+
+    print("\nLine and branch coverage of rtl/ (points hit / points)")
+    print(f"  {'unit':10} {'line':>18} {'branch':>18}")
+    total = {"line": [0, 0], "branch": [0, 0]}
+    for name, _ in UNITS:
+        row = units[name]
+        if row["line"][1] == 0:
+            failures.append(f"no coverage data for unit {name}")
+        for kind in total:
+            total[kind][0] += row[kind][0]
+            total[kind][1] += row[kind][1]
+        print(f"  {name:10} " + " ".join(f"{percent(row[k]):6.1f}% {row[k][0]:5}/{row[k][1]:<5}" for k in total))
+    print(f"  {'total':10} " + " ".join(f"{percent(total[k]):6.1f}% {total[k][0]:5}/{total[k][1]:<5}" for k in total))
+    for kind in total:
+        if percent(total[kind]) < TARGET:
+            failures.append(f"{kind} coverage {percent(total[kind]):.1f}% is below {TARGET:.0f}%")
+
+    print("\nWaived points (hit / waived), from " + WAIVERS)
+    for (pattern, _, reason), counts in waived.items():
+        print(f"  {pattern:28} {counts[1]:4}/{counts[0] + counts[1]:<4} {reason}")
+
+    print("\nCover bins of the test plan (hits)")
+    if not bins:
+        failures.append("no cover bins in the coverage data")
+    for name in sorted(bins):
+        print(f"  {name:64} {bins[name]:8}{'' if bins[name] else '  NOT HIT'}")
+        if not bins[name]:
+            failures.append(f"cover bin {name} not hit")
+    return failures
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/coverage")
+    parser.add_argument("--jobs", type=int, default=4, help="builds at a time")
+    parser.add_argument("--threads", type=int, default=os.cpu_count() or 2,
+                        help="Verilator and compiler threads of each build")
+    parser.add_argument("--runs", type=int, default=os.cpu_count() or 2, help="test runs at a time")
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--build-timeout", type=int, default=2400)
+    parser.add_argument("--report-only", action="store_true", help="report on the data of an earlier run")
+    parser.add_argument("patterns", nargs="*")
+    args = parser.parse_args()
+    out = os.path.join(ROOT, args.build)
+    start = time.time()
+
+    known = {entry[0] for entry in read_list(os.path.join(ROOT, "dv", "known_failures.txt"))}
+    tests = []
+    for entry in read_list(os.path.join(ROOT, "dv", "tests.txt")):
+        if args.patterns and not any(fnmatch.fnmatch(entry[0], p) for p in args.patterns):
+            continue
+        tests.append({"name": entry[0], "top": entry[1], "filelist": entry[2], "seeds": entry[3].split(","),
+                      "extra": entry[4:]})
+    builds = plan_builds(tests)
+    failures = []
+    if not args.report_only:
+        for folder in ("data", "logs"):
+            os.makedirs(os.path.join(out, folder), exist_ok=True)
+        # Start the largest builds first, since they set the wall time
+        builds.sort(key=lambda b: (b["top"] is not None, -len(b["tests"])))
+        print(f"coverage: {len(tests)} tests in {len(builds)} builds, {args.jobs} builds and "
+              f"{args.runs} runs at a time", flush=True)
+        with ThreadPoolExecutor(max_workers=args.jobs) as builders, \
+                ThreadPoolExecutor(max_workers=args.runs) as runs:
+            queued = [builders.submit(build_and_queue, build, out, args.threads, args, runs)
+                      for build in builds]
+            results = [run.result() for future in queued for run in future.result()]
+        for name, seed, passed, log_path in results:
+            if not passed and name not in known:
+                failures.append(f"{name} seed {seed} failed, see {os.path.relpath(log_path, ROOT)}")
+            elif not passed:
+                print(f"coverage: {name} seed {seed} failed and is listed as a known failure")
+        print(f"coverage: runs finished after {time.time() - start:.0f} s", flush=True)
+
+    data_files = []
+    for test in tests:
+        for seed in test["seeds"]:
+            data = os.path.join(out, "data", f"{test['name']}.seed{seed}.dat")
+            if os.path.exists(data):
+                data_files.append(data)
+            else:
+                failures.append(f"no coverage data from {test['name']} seed {seed}")
+    merged = os.path.join(out, "merged.dat")
+    annotated = os.path.join(out, "annotated")
+    if not data_files:
+        failures.append("no coverage data at all")
+    else:
+        subprocess.run(["verilator_coverage", "--write", merged] + data_files, check=True,
+                       stdout=subprocess.DEVNULL)
+        subprocess.run(["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", merged],
+                       check=True, stdout=subprocess.DEVNULL)
+        failures += report(merged, read_waivers())
+        print(f"\ncoverage: merged data in {os.path.relpath(merged, ROOT)}, annotated sources in "
+              f"{os.path.relpath(annotated, ROOT)}")
+
+    print(f"coverage: {time.time() - start:.0f} s wall time")
+    for failure in failures:
+        print(f"coverage: FAIL: {failure}")
+    print("coverage: " + ("FAILED" if failures else "passed"))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
