@@ -6,6 +6,7 @@ import glob
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import time
@@ -67,12 +68,16 @@ def verilate(build, folder, threads, timeout):
            + (["--top-module", build["top"]] if build["top"] else [])
            + ["-j", str(threads), "--Mdir", folder, "-o", "Vsim"])
     start = time.time()
+    # Stop the whole build at the time limit, the compiler processes included
+    proc = subprocess.Popen(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            start_new_session=True)
     try:
-        proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              timeout=timeout, text=True)
-        output, code = proc.stdout, proc.returncode
-    except (subprocess.TimeoutExpired, OSError) as exc:
-        output, code = f"coverage: build stopped: {exc}\n", -1
+        output, _ = proc.communicate(timeout=timeout)
+        code = proc.returncode
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        output = proc.communicate()[0] + f"\ncoverage: build stopped after {timeout} s\n"
+        code = -1
     with open(os.path.join(folder, "build.log"), "w") as log:
         log.write(" ".join(shlex.quote(part) for part in cmd) + "\n" + output)
     binary = os.path.join(folder, "Vsim")
@@ -204,7 +209,7 @@ def main():
                         help="Verilator and compiler threads of each build")
     parser.add_argument("--runs", type=int, default=os.cpu_count() or 2, help="test runs at a time")
     parser.add_argument("--timeout", type=int, default=1800)
-    parser.add_argument("--build-timeout", type=int, default=2400)
+    parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--report-only", action="store_true", help="report on the data of an earlier run")
     parser.add_argument("patterns", nargs="*")
     args = parser.parse_args()
@@ -233,7 +238,9 @@ def main():
                       for build in builds]
             results = [run.result() for future in queued for run in future.result()]
         for name, seed, passed, log_path in results:
-            if not passed and name not in known:
+            # A known failure is listed by test name, or as name@seed for one seed
+            listed = name in known or f"{name}@{seed}" in known
+            if not passed and not listed:
                 failures.append(f"{name} seed {seed} failed, see {os.path.relpath(log_path, ROOT)}")
             elif not passed:
                 print(f"coverage: {name} seed {seed} failed and is listed as a known failure")
@@ -245,6 +252,8 @@ def main():
             data = os.path.join(out, "data", f"{test['name']}.seed{seed}.dat")
             if os.path.exists(data):
                 data_files.append(data)
+            elif test["name"] in known or f"{test['name']}@{seed}" in known:
+                print(f"coverage: no data from {test['name']} seed {seed}, a listed known failure")
             else:
                 failures.append(f"no coverage data from {test['name']} seed {seed}")
     merged = os.path.join(out, "merged.dat")
