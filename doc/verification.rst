@@ -223,31 +223,138 @@ run ``tb_rows`` and ``tb_trace`` against the uncached stand-in.
 Cover points
 ------------
 
-The model prints, at the end of every test, the requests accepted and answered
-by opcode and status, by format, and the number of per-row order checks made.
-The memory model counts read and write bursts, and its self-test requires
-interleaved R beats, B out of order, a read error and a write error. These
-counts are printed, not collected as covergroups.
+The cover points of the test plan are covergroups in ``dv/tb/bzt_cover.sv``.
+The module is bound into the harness by the coverage build only, and samples
+the ports of the block and, where a point is internal, the unit interfaces
+named in the Microarchitecture page and a few registers of the sketch unit.
+Each group is built at the first clock edge of the harness that runs, and
+its bins are read from the coverage data by the report of ``make coverage``
+(Verilator's ``get_coverage()`` returns 0). The model also prints, at the
+end of every test, the requests answered by opcode and status and the number
+of per-row order checks made.
 
-.. list-table:: Cover points and where they are reached
+.. list-table:: Covergroups and the tests expected to reach them
    :header-rows: 1
 
-   * - Cover point
-     - Test
-   * - lookup and update, OKAY, in FP32 and BF16
-     - ``tb_rows``, ``tb_trace``
-   * - lookup and update answered POISON after a fill error
-     - ``tb_fill_error``, ``tb_model_cases``
-   * - lookup and update answered DECERR for each cause
+   * - Group
+     - Bins
+     - Sampled from
+     - Tests
+   * - ``response_cg``
+     - opcode x status (OKAY, POISON, DECERR) x table format
+     - last response beat, with the format of the table at acceptance
+     - ``tb_rows``, ``tb_trace``, ``tb_fill_error``, ``tb_decerr``
+   * - ``decerr_cg``
+     - opcode x cause (disabled, wrong owner, row out of range)
+     - keyhash check result
      - ``tb_decerr``
-   * - requests merged into a pending miss
-     - ``tb_rows``, ``tb_review_fillbuf``, ``tb_fill_error``
-   * - dirty eviction and fill from the write-back buffer
+   * - ``miss_cg``
+     - opcode x MSHR allocation or merge
+     - tagpipe command to mshr
+     - ``tb_rows``, ``tb_review_fillbuf``
+   * - ``forward_cg``
+     - opcode x allocation from a write-back entry, or held for a write
+       awaiting B
+     - tagpipe command to mshr
      - ``tb_review_wbread``, ``tb_model_cases``
-   * - flush and invalidate of everything, and of one table
-     - ``tb_maint``, ``tb_fill_error``, ``tb_model_cases``
-   * - reset in mid-traffic, request in the first cycle after reset
-     - ``tb_reset``
+   * - ``retire_cg``
+     - placed clean or changed, rejected and dropped, rejected and written,
+       admitted clean row not placed (the no-allocate fallback), fill error
+     - tagpipe retirement and its outcome
+     - ``tb_perf_update_miss``, ``tb_fill_error``
+   * - ``maint_cg``
+     - flush and invalidate of a table, a tenant and all, poison clear of a
+       table and of all, a refused command, a command under traffic
+     - APB writes of ``MAINT_CMD`` and ``POISON_CLEAR``
+     - ``tb_maint``, ``tb_fill_error``, ``tb_model_cases``, stress test
+   * - ``error_cg``
+     - SLVERR and DECERR on R and on B
+     - memory port
+     - ``tb_fill_error``, ``tb_model_cases``
+   * - ``error_log_cg``
+     - every error code
+     - error events into csr
+     - ``tb_fill_error``, ``tb_reset``, backdoor and quota tests
+   * - ``uncorrectable_cg``
+     - uncorrectable word read by a lookup hit, an update hit and a
+       write-back
+     - data array completions and the write-suppressed event
+     - backdoor tests of uncorrectable words
+   * - ``quota_cg``
+     - a tenant holding exactly its cap of response rows, MSHRs and
+       write-back entries
+     - quota counters of egress, mshr and wbuf
+     - quota tests at their caps
+   * - ``aging_cg``
+     - end of an aging window, start of a sweep, a lookup of the tenant
+       whose region is being swept
+     - sketch epoch and sweep registers
+     - ``tb_perf_isolation``
+   * - ``reset_cg``
+     - reset with reads, writes or responses outstanding, and a request in
+       the first cycle after reset
+     - reset, memory port and reference model
+     - ``tb_reset``, stress test
+
+Coverage
+--------
+
+``make coverage`` runs every test of ``dv/tests.txt`` on its seeds under
+Verilator with line, branch and covergroup coverage, merges the data with
+``verilator_coverage``, and prints the line and branch figures of each unit
+of ``rtl/`` and the hits of every cover bin. A line or branch point counts as
+hit when a test hit it in any build, unit tests included, and the figures
+count points as Verilator places them (a block of statements is one line
+point, each arm of an ``if`` or ``case`` one branch point). It fails when the line or branch
+total is below 90 percent, when a bin is not hit, when a test fails that is
+not listed in ``dv/known_failures.txt``, or when a build, a data file or a
+section of the report is missing. The merged data is left in
+``build/coverage/merged.dat`` and the annotated sources in
+``build/coverage/annotated``, where ``%000000`` marks a point never hit.
+
+The builds set the run time, so the tests of a top-level file list share one
+build. Every test module of ``dv/tb/train.f`` (and likewise of
+``train_layout.f``, ``infer.f``, ``infer_layout.f`` and ``stub.f``) is a top
+of one binary, and each run names its test with ``+test=tb_<name>``. The
+harness of every other test waits in ``start`` with its clock stopped. A unit
+test gets a build of its own. That gives 27 builds for the 47 tests. Set
+``COVERAGE_JOBS`` for the number of builds at a time (4 by default).
+
+A point is left out of the figures only when no shipped build can reach it.
+Each such waiver stands in ``dv/coverage_waivers.txt`` with its reason, and
+the report prints how many points each waiver removed.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+``make coverage`` has not completed here yet. Its first run shared the 8
+cores with other work at a load average of 50 to 88. Under that load the
+unit builds took 1 to 20 minutes each, the inference builds 6 to 9 minutes,
+and the builds of ``train.f`` and ``train_layout.f`` passed the build time
+limit (then 40 minutes) while still compiling, so the 20-minute budget of
+the target could not be checked. Every test that ran passed: the unit tests
+of csr, keyhash, sketch, axim, gradacc, quota, ram and secded, both
+inference tests, the harness self-tests and the memory and rounding
+self-tests.
+
+The figures of that partial data are below. They are not the target's
+figures, because the training top-level tests and the unit tests of
+ingress, tagpipe, mshr, dataarr, wbuf, maint and egress had not run.
+
+.. list-table:: Line and branch points hit, partial run
+   :header-rows: 1
+
+   * - Data
+     - Line
+     - Branch
+   * - unit tests listed above, inference and harness tests
+     - 92.5 percent (1,127 of 1,218)
+     - 87.9 percent (1,594 of 1,814)
+
+In the same data the bins of ``response_cg``, ``decerr_cg``, ``miss_cg``
+and ``retire_cg`` that lookups reach were hit, and every bin that needs an
+update, a maintenance command, a write, a reset under traffic, aging or a
+quota cap was not, as expected of tests that do not send them.
 
 Review and model findings
 -------------------------
