@@ -100,6 +100,31 @@ module tb_stress;
     end
   end
 
+  // Stop the run when responses are owed and none arrives for 300,000 cycles, so that a hang
+  // fails in minutes rather than at the cycle watchdog
+  initial begin
+    longint unsigned last_answered, last_change;
+    last_change = 0;
+    forever begin
+      longint unsigned answered;
+      repeat (1000) @(posedge tb.clk);
+      if (ref_model == null) continue;
+      answered = 0;
+      foreach (ref_model.answered[opcode, status]) answered += ref_model.answered[opcode][status];
+      if (answered != last_answered || ref_model.outstanding_all() == 0) begin
+        last_answered = answered;
+        last_change = cycle;
+      end else if (cycle - last_change >= 300_000) begin
+        fail($sformatf("tb_stress: no response for 300,000 cycles, %0d outstanding", ref_model.outstanding_all()));
+        for (int tenant = 0; tenant < tb.NumTenants; tenant++) begin
+          $display("tb_stress: tenant %0d has %0d responses outstanding, %0d queued in its host", tenant,
+                   ref_model.outstanding(tenant), host_queue[tenant].size());
+        end
+        tb.finish();
+      end
+    end
+  end
+
   // Random way mask: one way, two ways, any nonzero mask or all ways
   function automatic logic [15:0] random_mask(input int kind);
     logic [15:0] mask;
