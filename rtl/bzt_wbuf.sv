@@ -725,7 +725,7 @@ module bzt_wbuf
   `BZT_ASSERT(AllocOffered, alloc_i.valid |-> wb_free_o[TenantIdxW'(alloc_i.tenant)])
   `BZT_ASSERT(
       AllocWithinCap,
-      alloc_i.valid |-> (quota_count[TenantIdxW'(alloc_i.tenant)] < QuotaCountW'(tenant_cfg_i[TenantIdxW'(alloc_i.tenant)].wb_quota.cap)) || (quota_count[TenantIdxW'(alloc_i.tenant)] < QuotaCountW'(tenant_cfg_i[TenantIdxW'(alloc_i.tenant)].wb_quota.min)))
+      alloc_i.valid |-> (32'(quota_count[TenantIdxW'(alloc_i.tenant)]) < 32'(tenant_cfg_i[TenantIdxW'(alloc_i.tenant)].wb_quota.cap)) || (32'(quota_count[TenantIdxW'(alloc_i.tenant)]) < 32'(tenant_cfg_i[TenantIdxW'(alloc_i.tenant)].wb_quota.min)))
   `BZT_ASSERT(AllocTenantInRange, alloc_i.valid |-> 32'(alloc_i.tenant) < NumTenants)
   `BZT_ASSERT_ONEHOT0(MatchOnce, probe_hit)
   `BZT_ASSERT(
