@@ -775,8 +775,22 @@ whose chain has since passed to a newer update of the same MSHR is not
 written, so at most one result of an MSHR and beat is ever waiting to be
 written and the scoreboard needs one bit for each. A lookup beat that follows
 an update of the same beat takes the result in the same way. An MSHR stays
-busy, and its row is not copied out, while any of its beats is in the queue
-or has a result in flight.
+busy, and its row is not copied out, while it has a waiter left, a waiter in
+the issue stage, a beat in the queue or a result in flight.
+
+The retirement does not wait for the replay, so an MSHR can be retired while
+it is busy, and a dropped outcome has no copy to wait for. The MSHR is freed,
+whatever the outcome, only once it is no longer busy, so its id is never
+reused while a queue entry, a chain register or a scoreboard bit still names
+it. A dropped allocating lookup stays in the waiter list and replays from
+it, so its MSHR stays busy until its replayed beats have left the queue.
+
+A waiter is linked behind the tail in the cycle its merge command arrives.
+If in the same cycle the last waiter of that list leaves it (the allocating
+lookup is unlinked as its last R beat is taken, or the last waiter is popped),
+the merged waiter becomes the head and the link write into the departing
+waiter's row is skipped. The list then holds exactly the merged waiter, and
+it is answered like any other.
 
 An R beat of an allocating update that cannot enter the queue is written raw,
 and the update then replays that beat from the buffer like any later waiter,

@@ -813,6 +813,7 @@ module bzt_mshr
       FillReadAllocated,
       fill_rd_i.valid |-> retired_q[IdW'(fill_rd_i.mshr_id)] && (outcome_q[IdW'(fill_rd_i.mshr_id)] == RET_ALLOCATE))
   `BZT_ASSERT(FreeAfterCopy, free_now |-> !busy[free_pick])
+  `BZT_ASSERT(BusyOnlyWhileValid, (busy & ~valid_q) == '0)
   `BZT_ASSERT(FillReqStable, fill_req_o.valid && !fill_ready_i |=> $stable(fill_req_o))
 
 endmodule
