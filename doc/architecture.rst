@@ -814,11 +814,16 @@ answered with POISON and the MSHR freed.
 The issue stage stays on one MSHR for up to eight waiters before it moves
 round robin to the next. With the chain, waiters of one MSHR then follow each
 other at the issue rate of one beat a cycle, one waiter every four cycles,
-whether the waiter before is a lookup or an update. The limit of eight keeps
-one MSHR with a long merge list from holding the replay for more than 32
-cycles at a time. Gradacc taking dataarr beats first, a lookup beat refused
-by egress or a payload read refused by egress stop the queue head, and the
-issue stage stops when the queue is full.
+whether the waiter before is a lookup or an update. It stays only while no
+MSHR of another tenant has a complete fill with waiters ready. Otherwise it
+moves on after each waiter, so another tenant's waiters are delayed by at
+most one waiter (four cycles) for each MSHR the other tenants hold, as
+section Isolation between tenants of the interface specification requires.
+The limit of eight keeps one MSHR with a long merge list from holding the
+replay for more than 32 cycles at a time while one tenant alone has waiters
+ready. Gradacc taking dataarr beats first, a lookup beat refused by egress
+or a payload read refused by egress stop the queue head, and the issue stage
+stops when the queue is full.
 
 Dataarr
 ~~~~~~~

@@ -725,6 +725,7 @@ module bzt_mshr
       .ready_i         (valid_q & fill_done & ~error_q),
       .failed_i        (valid_q & error_q),
       .format_i        (format_q),
+      .tenant_i        (tenant_q),
       .busy_o          (busy),
       .fill_beat_i     (fill_beat_i),
       .fill_take_o     (fill_take),

@@ -23,6 +23,7 @@ module bzt_mshr_replay
     input  logic       [  NumMshrs-1:0] ready_i,
     input  logic       [  NumMshrs-1:0] failed_i,
     input  format_e    [  NumMshrs-1:0] format_i,
+    input  tenant_t    [  NumMshrs-1:0] tenant_i,
     output logic       [  NumMshrs-1:0] busy_o,
     // R beats, taken into the queue for an allocating update
     input  fill_beat_t                  fill_beat_i,
@@ -84,6 +85,7 @@ module bzt_mshr_replay
   logic [     IdW-1:0] select_q;
   logic [     IdW-1:0] select_start_q;
   logic [   StayW-1:0] stay_q;
+  logic                other_ready;
   logic [NumMshrs-1:0] eligible;
   logic [NumMshrs-1:0][NumBanks-1:0] scoreboard_q, scoreboard_d;
   logic                pick_valid;
@@ -135,6 +137,14 @@ module bzt_mshr_replay
                         (ready_i[entry] || (failed_i[entry] && (scoreboard_q[entry] == '0)));
     end
     if (pop) eligible[select_q] = 1'b0;
+  end
+
+  // Find waiters of another tenant ready behind the selected entry
+  always_comb begin
+    other_ready = 1'b0;
+    for (int entry = 0; entry < NumMshrs; entry++) begin
+      if (eligible[entry] && (tenant_i[entry] != tenant_i[select_q])) other_ready = 1'b1;
+    end
   end
 
   bzt_mshr_rr #(
@@ -219,8 +229,10 @@ module bzt_mshr_replay
       end
 
       // Stay on an entry for up to StayPops waiters, so that its waiters
-      // follow each other through the chain, then move round robin
-      if (pop && !pop_last && (stay_q != StayW'(StayPops - 1))) begin
+      // follow each other through the chain, then move round robin. Leave
+      // after one waiter while another tenant has waiters ready, so that a
+      // long merge list delays another tenant by one waiter per entry.
+      if (pop && !pop_last && !other_ready && (stay_q != StayW'(StayPops - 1))) begin
         stay_q <= stay_q + 1'b1;
       end else if (!select_valid_q || pop) begin
         select_valid_q <= pick_valid;
@@ -788,5 +800,7 @@ module bzt_mshr_replay
               ((unlink && unlink_last && (take_entry == append_entry)) ||
                (pop && pop_last && (select_q == append_entry))) |=>
               head_q[$past(append_entry)] == $past(append_rid_i))
+  `BZT_ASSERT(StayOnlyWithinTenant,
+              pop && !pop_last && other_ready |=> (stay_q == '0))
 
 endmodule
