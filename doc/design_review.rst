@@ -198,8 +198,9 @@ sections Miss stream budget and Mshr). The plan also needs W to carry a beat
 every cycle across back-to-back writes, as wbuf now does by reading the write
 after the head of the W order early (section Memory port). The plan was
 reviewed before the RTL by working cases through it. Rows U1 to U5 come from that review, and rows U6 to U10 were found
-while the RTL was written, by the assertions and tests named. Every test named
-here was run on the final RTL and passed.
+while the RTL was written, by the assertions and tests named. Rows U11 to U14
+come from a later review of the RTL change that worked cases through the
+design documents. Every test named here was run on the final RTL and passed.
 
 .. list-table:: Update-miss path findings
    :header-rows: 1
@@ -260,3 +261,23 @@ here was run on the final RTL and passed.
      - wrong order
      - An MSHR stays busy while any of its beats is in the replay queue. The earlier design had the same window for replayed lookup beats, only shorter.
      - ``infer_lookup`` seed 2, which failed on the per-row order check before the fix
+   * - U11
+     - Tenant V has ten lookups of one row waiting on MSHR MV, and tenant U has two lookups of another row on MU. Both fills complete in the same cycle with the round robin at MV. The issue stage stayed on MV for eight waiters, so U's merged lookup issued 32 cycles later than with U alone, against 4 cycles in the isolation bound.
+     - isolation broken
+     - The issue stage stays on one MSHR only while no MSHR of another tenant has a complete fill with waiters ready, and otherwise moves round robin after each waiter. A merge-heavy single tenant keeps the stay (``perf_merge_miss`` 6.86 cycles per waiter and 0.246 responses per cycle, as before), and ``perf_update_miss`` (0.926) and ``perf_mixed_miss`` (0.994 and 0.992 on seeds 1 and 2) are unchanged.
+     - an assertion that the stay ends at a pop while another tenant has waiters ready, in every test. No directed test of two tenants' waiter lists at the replay has been written, so the bound itself is not measured for this case.
+   * - U12
+     - Allocating lookup L of MSHR M is dropped at beat 2 and replays the row from the buffer. M's waiter list is then empty, M retires as dropped, and M is reused by a write-back match while L's buffer reads are still queued.
+     - none, not a fault
+     - A dropped lookup stays in M's waiter list and replays from it, so M stays busy. The retirement can still come while M is busy, but an MSHR of any outcome is freed only once it has no waiter left, no waiter in the issue stage, no beat in the queue and no result in flight, so M cannot be reused until L's replayed beats have left. The freeing rule is now stated in the Mshr section of the microarchitecture.
+     - an assertion that only a valid MSHR is busy (no queue entry, chain register or scoreboard bit names a free MSHR) and the existing assertion that an MSHR is freed only when not busy, in every test. The ``mshr`` unit test retires 236 to 254 MSHRs as dropped on its three seeds. The exact sequence (drop, dropped retirement, reuse from a write-back entry with the queue head held) has no directed case.
+   * - U13
+     - Tenant V's allocating lookup takes beats 0 to 2, then the memory pauses V's burst or interleaves other IDs into it. The held beat 0 stops the queue head, so tenant U's entries behind it wait, U's R beats find the queue full and are dropped or written raw, and U's replays cost issue cycles and buffer reads that the budget counts as zero.
+     - isolation broken, budget missed with an interleaving memory
+     - Not fixed. Removing the hold (writing each lookup beat into the response row as it arrives and completing after beat 3, with zero data for the beats not written on a failed fill) changes egress and the R-error rule and was not done in this change. Until then the isolation bound does not hold against a memory that pauses or interleaves a burst that another tenant's allocating lookup is taking.
+     - none. Every test memory returns a burst's beats back to back, so no test reaches the case.
+   * - U14
+     - L is the only waiter of MSHR M. In the cycle its beat 3 is taken and L is unlinked, a merge appends waiter W to M. If the unlink took the new head from L's link, W would be lost.
+     - none, not a fault
+     - The unlink clears the list, and the append in the same cycle then makes W the head and skips the link write into L's row. A pop of the last waiter in the cycle of an append is handled the same way. The rule is now stated in the Mshr section of the microarchitecture.
+     - assertions that a merged waiter is in its MSHR's list (pending, at the tail) in the next cycle, and that it is the head after a same-cycle unlink or pop of the last waiter, in every test. The ``mshr`` unit test merges at random, and no directed case sweeps the merge across the lookup's last beat.
