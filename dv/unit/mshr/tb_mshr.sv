@@ -226,6 +226,13 @@ module tb_mshr #(
   int                          dir_trk = -1;
   int                          dir_delay = 60;
 
+  // Merge placed against the allocating lookup's last R beat
+  bit                          dir_sweep = 1'b0;
+  int                          dir_offset;
+  int                          dir_last_beat_at;
+  int                          dir_last_beat_cyc;
+  int                          dir_merge_cyc;
+
   // Side models
   int                          pay_rd_rid = -1;
   int                          pay_rd_beat;
@@ -409,6 +416,12 @@ module tb_mshr #(
     if (cycle + 1 < next_slot_min) return;
     if (sl_active && cycle + 1 < sl_cycle + SlotCycles) return;
 
+    // Hold the merge until its command meets the last R beat at the offset
+    if (dir_active && dir_sweep && dir_ops.size() == 1 &&
+        (dir_last_beat_at < 0 || cycle + 4 < dir_last_beat_at - dir_offset)) begin
+      return;
+    end
+
     // Hold the directed early-B request until a tracker is free for its write
     if (dir_active && dir_early_b && dir_ops.size() > 0 && open_entry_for(keys[0]) < 0 &&
         free_trk() < 0) begin
@@ -579,6 +592,7 @@ module tb_mshr #(
       cmd.cmd = MSHR_CMD_MERGE;
       cmd.mshr_id = mshr_id_t'(entry);
       if (e_fill_done_cyc[entry] >= 0) n_straggler++;
+      if (dir_sweep) dir_merge_cyc = cycle;
       add_waiter(entry, sl_rid, 1'b1);
       n_merge++;
     end else if (!sl_exp_hit && (dir_active || chance(60))) begin
@@ -735,7 +749,9 @@ module tb_mshr #(
     // One R beat, beats of one entry in order
     for (int index = 0; index < NumMshrs; index++) begin
       if (e_state[index] != ENT_FREE && !e_from_wb[index] && e_ar_seen[index] &&
-          e_beats_sent[index] < BeatsPerRow && e_next_beat_at[index] <= cycle) begin
+          e_beats_sent[index] < BeatsPerRow && e_next_beat_at[index] <= cycle &&
+          !(dir_sweep && e_beats_sent[index] == BeatsPerRow - 1 &&
+            (dir_last_beat_at < 0 || cycle < dir_last_beat_at))) begin
         candidates.push_back(index);
       end
     end
@@ -749,6 +765,13 @@ module tb_mshr #(
       e_beats_sent[entry]++;
       e_next_beat_at[entry] = cycle + (chance(60) ? 1 : $urandom_range(2, 8));
       if (e_beats_sent[entry] == BeatsPerRow) e_fill_done_cyc[entry] = cycle;
+
+      // Place the last beat of a swept lookup well after its third. The
+      // hold outlasts the directed slots, because the beat can follow the merge.
+      if (dir_sweep) begin
+        if (e_beats_sent[entry] == BeatsPerRow - 1) dir_last_beat_at = cycle + 16;
+        if (e_beats_sent[entry] == BeatsPerRow) dir_last_beat_cyc = cycle;
+      end
     end
 
     // One forwarded beat from the write-back buffer
@@ -1264,6 +1287,24 @@ module tb_mshr #(
           "%s: %0d poisoned", title, n_poison - poison_before));
   endtask
 
+  // Merge a second lookup from four cycles before to four cycles after the
+  // allocating lookup's last R beat, which unlinks it when taken
+  task automatic run_merge_sweep();
+    for (int offset = -4; offset <= 4; offset++) begin
+      dir_sweep = 1'b1;
+      dir_offset = offset;
+      dir_last_beat_at = -1;
+      dir_last_beat_cyc = -1;
+      dir_merge_cyc = -1;
+      run_directed($sformatf("merged lookup, allocating lookup's last beat %0d cycles after it",
+                             offset), FILL_OK, 1'b0, '{OP_LOOKUP, OP_LOOKUP}, 0);
+      dir_sweep = 1'b0;
+      check(dir_last_beat_cyc - dir_merge_cyc == offset, $sformatf(
+            "merge sweep: last beat %0d cycles after the merge, wanted %0d",
+            dir_last_beat_cyc - dir_merge_cyc, offset));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------
@@ -1326,6 +1367,7 @@ module tb_mshr #(
                      OP_LOOKUP}, 0);
       run_directed("fill error behind an allocating lookup", FILL_R_ERROR, 1'b0,
                    '{OP_LOOKUP, OP_UPDATE, OP_LOOKUP}, 3);
+      run_merge_sweep();
     end else begin
       run_directed("fill error with merged lookups", FILL_R_ERROR, 1'b0,
                    '{OP_LOOKUP, OP_LOOKUP, OP_LOOKUP}, 3);
