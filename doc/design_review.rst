@@ -270,7 +270,7 @@ design documents. Every test named here was run on the final RTL and passed.
      - Allocating lookup L of MSHR M is dropped at beat 2 and replays the row from the buffer. M's waiter list is then empty, M retires as dropped, and M is reused by a write-back match while L's buffer reads are still queued.
      - none, not a fault
      - A dropped lookup stays in M's waiter list and replays from it, so M stays busy. The retirement can still come while M is busy, but an MSHR of any outcome is freed only once it has no waiter left, no waiter in the issue stage, no beat in the queue and no result in flight, so M cannot be reused until L's replayed beats have left. The freeing rule is now stated in the Mshr section of the microarchitecture.
-     - an assertion that only a valid MSHR is busy (no queue entry, chain register or scoreboard bit names a free MSHR) and the existing assertion that an MSHR is freed only when not busy, in every test. The ``mshr`` unit test retires 236 to 254 MSHRs as dropped on its three seeds. The exact sequence (drop, dropped retirement, reuse from a write-back entry with the queue head held) has no directed case.
+     - an assertion that only a valid MSHR is busy (no queue entry, chain register or scoreboard bit names a free MSHR) and the existing assertion that an MSHR is freed only when not busy, in every test. The ``mshr`` unit test retires 236 to 254 MSHRs as dropped on its three seeds. With the busy term removed from the freeing rule in a copy of the RTL (a deliberate test bug, not committed), the new assertion fails on every seed of the ``mshr`` unit test. The exact sequence (drop, dropped retirement, reuse from a write-back entry with the queue head held) has no directed case.
    * - U13
      - Tenant V's allocating lookup takes beats 0 to 2, then the memory pauses V's burst or interleaves other IDs into it. The held beat 0 stops the queue head, so tenant U's entries behind it wait, U's R beats find the queue full and are dropped or written raw, and U's replays cost issue cycles and buffer reads that the budget counts as zero.
      - isolation broken, budget missed with an interleaving memory
@@ -280,4 +280,4 @@ design documents. Every test named here was run on the final RTL and passed.
      - L is the only waiter of MSHR M. In the cycle its beat 3 is taken and L is unlinked, a merge appends waiter W to M. If the unlink took the new head from L's link, W would be lost.
      - none, not a fault
      - The unlink clears the list, and the append in the same cycle then makes W the head and skips the link write into L's row. A pop of the last waiter in the cycle of an append is handled the same way. The rule is now stated in the Mshr section of the microarchitecture.
-     - assertions that a merged waiter is in its MSHR's list (pending, at the tail) in the next cycle, and that it is the head after a same-cycle unlink or pop of the last waiter, in every test. The ``mshr`` unit test merges at random, and no directed case sweeps the merge across the lookup's last beat.
+     - assertions that a merged waiter is in its MSHR's list (pending, at the tail) in the next cycle, and that it is the head after a same-cycle unlink or pop of the last waiter, in every test, and the ``mshr`` directed case that merges a second lookup from four cycles before to four cycles after the allocating lookup's last R beat. With the bypass removed for the unlink in a copy of the RTL (a deliberate test bug, not committed), that case fails at the same-cycle merge on the assertion and on an unexpected response, and the random phase fails as well.
