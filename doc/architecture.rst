@@ -816,9 +816,11 @@ round robin to the next. With the chain, waiters of one MSHR then follow each
 other at the issue rate of one beat a cycle, one waiter every four cycles,
 whether the waiter before is a lookup or an update. It stays only while no
 MSHR of another tenant has a complete fill with waiters ready. Otherwise it
-moves on after each waiter, so another tenant's waiters are delayed by at
-most one waiter (four cycles) for each MSHR the other tenants hold, as
-section Isolation between tenants of the interface specification requires.
+moves round robin after each waiter, so once a tenant's fill is complete, at
+most one more waiter of each MSHR of the other tenants is popped ahead of its
+waiters, which is the replay term of section Isolation between tenants of the
+interface specification. Note that up to two waiters already popped, one
+issuing and one in the hand-off register, also go ahead.
 The limit of eight keeps one MSHR with a long merge list from holding the
 replay for more than 32 cycles at a time while one tenant alone has waiters
 ready. Gradacc taking dataarr beats first, a lookup beat refused by egress

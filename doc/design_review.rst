@@ -265,7 +265,7 @@ design documents. Every test named here was run on the final RTL and passed.
      - Tenant V has ten lookups of one row waiting on MSHR MV, and tenant U has two lookups of another row on MU. Both fills complete in the same cycle with the round robin at MV. The issue stage stayed on MV for eight waiters, so U's merged lookup issued 32 cycles later than with U alone, against 4 cycles in the isolation bound.
      - isolation broken
      - The issue stage stays on one MSHR only while no MSHR of another tenant has a complete fill with waiters ready, and otherwise moves round robin after each waiter. A merge-heavy single tenant keeps the stay (``perf_merge_miss`` 6.86 cycles per waiter and 0.246 responses per cycle, as before), and ``perf_update_miss`` (0.926) and ``perf_mixed_miss`` (0.994 and 0.992 on seeds 1 and 2) are unchanged.
-     - an assertion that the stay ends at a pop while another tenant has waiters ready, in every test. No directed test of two tenants' waiter lists at the replay has been written, so the bound itself is not measured for this case.
+     - an assertion that the stay ends at a pop while another tenant has waiters ready, in every test. No directed test of two tenants' waiter lists at the replay has been written, so the bound is not measured for this case. By reading the issue stage, up to two waiters of another tenant that were popped before U's fill completed (one issuing, one in the hand-off register) also go ahead of U's waiter, about 8 cycles that the specification term does not name. The stay does not add to it, and it is listed as a known issue.
    * - U12
      - Allocating lookup L of MSHR M is dropped at beat 2 and replays the row from the buffer. M's waiter list is then empty, M retires as dropped, and M is reused by a write-back match while L's buffer reads are still queued.
      - none, not a fault
