@@ -775,8 +775,22 @@ whose chain has since passed to a newer update of the same MSHR is not
 written, so at most one result of an MSHR and beat is ever waiting to be
 written and the scoreboard needs one bit for each. A lookup beat that follows
 an update of the same beat takes the result in the same way. An MSHR stays
-busy, and its row is not copied out, while any of its beats is in the queue
-or has a result in flight.
+busy, and its row is not copied out, while it has a waiter left, a waiter in
+the issue stage, a beat in the queue or a result in flight.
+
+The retirement does not wait for the replay, so an MSHR can be retired while
+it is busy, and a dropped outcome has no copy to wait for. The MSHR is freed,
+whatever the outcome, only once it is no longer busy, so its id is never
+reused while a queue entry, a chain register or a scoreboard bit still names
+it. A dropped allocating lookup stays in the waiter list and replays from
+it, so its MSHR stays busy until its replayed beats have left the queue.
+
+A waiter is linked behind the tail in the cycle its merge command arrives.
+If in the same cycle the last waiter of that list leaves it (the allocating
+lookup is unlinked as its last R beat is taken, or the last waiter is popped),
+the merged waiter becomes the head and the link write into the departing
+waiter's row is skipped. The list then holds exactly the merged waiter, and
+it is answered like any other.
 
 An R beat of an allocating update that cannot enter the queue is written raw,
 and the update then replays that beat from the buffer like any later waiter,
@@ -800,11 +814,18 @@ answered with POISON and the MSHR freed.
 The issue stage stays on one MSHR for up to eight waiters before it moves
 round robin to the next. With the chain, waiters of one MSHR then follow each
 other at the issue rate of one beat a cycle, one waiter every four cycles,
-whether the waiter before is a lookup or an update. The limit of eight keeps
-one MSHR with a long merge list from holding the replay for more than 32
-cycles at a time. Gradacc taking dataarr beats first, a lookup beat refused
-by egress or a payload read refused by egress stop the queue head, and the
-issue stage stops when the queue is full.
+whether the waiter before is a lookup or an update. It stays only while no
+MSHR of another tenant has a complete fill with waiters ready. Otherwise it
+moves round robin after each waiter, so once a tenant's fill is complete, at
+most one more waiter of each MSHR of the other tenants is popped ahead of its
+waiters, which is the replay term of section Isolation between tenants of the
+interface specification. Note that up to two waiters already popped, one
+issuing and one in the hand-off register, also go ahead.
+The limit of eight keeps one MSHR with a long merge list from holding the
+replay for more than 32 cycles at a time while one tenant alone has waiters
+ready. Gradacc taking dataarr beats first, a lookup beat refused by egress
+or a payload read refused by egress stop the queue head, and the issue stage
+stops when the queue is full.
 
 Dataarr
 ~~~~~~~
