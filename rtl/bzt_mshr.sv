@@ -372,12 +372,15 @@ module bzt_mshr
   logic     [     IdW-1:0] free_pick;
 
   logic                    copy_any;
+  logic     [     IdW-1:0] copy_next_q;
 
+  // Rotate the copy turn so that a steady run of copies from low entries
+  // cannot hold back a copy waiting in a higher entry
   bzt_mshr_rr #(
       .Width(NumMshrs)
   ) u_copy_pick (
       .req_i  (copy_wait_q & final_row),
-      .start_i('0),
+      .start_i(copy_next_q),
       .valid_o(copy_any),
       .index_o(copy_pick)
   );
@@ -392,6 +395,14 @@ module bzt_mshr
   );
 
   assign copy_start = copy_idle && copy_any;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_next_q <= '0;
+    end else if (copy_start) begin
+      copy_next_q <= copy_pick + 1'b1;
+    end
+  end
 
   always_comb begin
     for (int entry = 0; entry < NumMshrs; entry++) begin
@@ -778,6 +789,30 @@ module bzt_mshr
         entries_of[TenantIdxW'(tenant_q[entry])] = entries_of[TenantIdxW'(tenant_q[entry])] + 1'b1;
       end
     end
+  end
+
+  // Age of each copy ready to start
+  localparam int unsigned CopyWaitLimit = NumMshrs * 64;
+  localparam int unsigned CopyAgeW = $clog2(CopyWaitLimit + 1);
+  logic [NumMshrs-1:0][CopyAgeW-1:0] copy_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_age_q <= '0;
+    end else begin
+      for (int entry = 0; entry < NumMshrs; entry++) begin
+        if (!(copy_wait_q[entry] && final_row[entry]) ||
+            (copy_start && (copy_pick == IdW'(entry)))) begin
+          copy_age_q[entry] <= '0;
+        end else if (copy_age_q[entry] != CopyAgeW'(CopyWaitLimit)) begin
+          copy_age_q[entry] <= copy_age_q[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < NumMshrs; entry++) begin : g_copy_checks
+    `BZT_ASSERT(CopyServedInLimit, copy_age_q[entry] < CopyAgeW'(CopyWaitLimit))
   end
 
   for (genvar tenant = 0; tenant < NumTenants; tenant++) begin : g_tenant_checks
