@@ -1109,6 +1109,12 @@ fault that has since been fixed in the RTL:
        against a victim of 3, was admitted. The sketch compared the miss's
        own estimate from before the halving with the victim's halved
        estimate (3 against 1) instead of both halved (1 against 1).
+   * - ``tb_perf_update_shares`` (full size, seed 1), with the rule checkers
+     - MSHRs whose changed rows were rejected by admission waited over 50,000
+       cycles for their copy into a write-back entry while the four-tenant
+       update stream ran, so the checkers' hold limit fired. The copy picker
+       of the MSHR unit never moved its start, so low entries always won. It
+       now rotates, and an assertion bounds the wait of a ready copy.
 
 ``tb_stress`` was run by hand on full-size seeds 1 to 44, layout seeds 1 to 12
 and inference seeds 1 to 6 before its seeds were chosen. Every response and
@@ -1137,8 +1143,9 @@ them. It found two faults:
      - no assertion fires, and every maintenance command completes
      - the fill buffer assertion ``PoolNeverFull`` of the MSHR fires at cycle
        229,527, and two invalidates written afterwards never complete
-     - open. An update beat offered to gradacc while the fill buffer pool had
-       room stayed offered while R beats filled the pool. The run draws
+     - fixed. An update beat offered to gradacc while the fill buffer pool had
+       room stayed offered while R beats filled the pool, and the offer now
+       checks the pool room in every cycle. The run draws
        write-back minimums of 0 for tenants that send updates, which the
        Interface specification no longer allows and which explains the hang,
        and with the other design fixes it passes, so it is not listed in

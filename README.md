@@ -40,56 +40,81 @@ inference top (`bzt_infer_top`).
 
 The checks run by CI are
 
-    make lint test elab mutants
+    make lint test elab cases mutants formal
 
 `make lint` runs Verilator with `-Wall` and slang over each shipped build,
-with every waiver and its reason in `rtl/lint.vlt`. `make test` runs the self-
-checking tests listed in `dv/tests.txt` and ends with a count of passed and
-failed runs. `make elab` reads the design for synthesis and refuses latches,
-combinational loops, undriven and multiply driven nets. `make mutants` applies
+with every waiver and its reason in `rtl/lint.vlt`. `make test` runs the
+self-checking tests listed in `dv/tests.txt` and ends with a count of passed
+and failed runs. Every top-level test starts the block from a random register
+state drawn from its seed. Tests that fail on the design as it stands are
+listed with their reasons in `dv/known_failures.txt`; they run every time and
+do not fail the count. `make elab` reads the design for synthesis and refuses
+latches, combinational loops, undriven and multiply driven nets. `make cases`
+regenerates the trace and rounding files of `dv/tests/cases` with NumPy and
+ml-dtypes and compares them with the committed ones. `make mutants` applies
 each deliberate one-line fault of `dv/mutants.tsv` to a copy of the tree and
-runs it against its unit's test, for the units listed in
-`dv/mutant_units.txt`. These faults are test bugs made on purpose and never
-touch the product. `make verilate` builds and runs the same tests under
-Verilator, which is kept working because it will measure line and branch
-coverage. It is not part of CI because its builds take about 20 minutes. `make
-model` runs the protocol models (it needs the Rumur model checker and is not
-part of CI). The tools behind each step and their versions are listed in
-`tools/README.rst`.
+runs it against its unit's test. These faults are test bugs made on purpose
+and never touch the product. `make formal` runs the SymbiYosys checks of the
+tag, MSHR and write-back rules in `formal/` at two tenants, four sets, four
+ways and four MSHRs.
+
+These targets are outside CI. `make coverage` builds the tests under
+Verilator with line, branch and covergroup coverage and reports each unit's
+figures (doc/verification.rst, section Coverage). `make verilate` runs the
+tests under Verilator without coverage. `make synth` synthesizes and times a
+top or a unit, and `make pnr` takes both tops at the layout size through
+layout, equivalence and gate-level tests (syn/README.rst). `make model` runs
+the protocol models with the Rumur model checker. The tools behind each step
+and their versions are listed in `tools/README.rst`.
 
 ## Status
 
 Every unit is in RTL with its own self-checking test, and both tops run end
 to end under the top-level testbench, which checks every response and the
-memory image after a flush against a reference model. The figures below are
-the only results measured so far, each by the make target named.
+memory image after a flush against a reference model. The stress test runs
+every feature at once under random traffic, errors, maintenance, register
+changes and a reset in mid-traffic. The figures below were measured by the
+make target named. Synthesis and layout figures name the commit they were
+measured on where it is older than the present RTL.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
 | Unloaded hit latency, request to first response beat | at most 12 cycles | 9 cycles | `make test` (perf_hit) |
 | All-hit response port use, 20,000 lookups | at least 95% | 100% | `make test` (perf_hit) |
-| All-miss read bandwidth, fixed 150-cycle memory | at least 90% | 99.4% | `make test` (perf_miss) |
+| All-miss read bandwidth, lookups, fixed 150-cycle memory | at least 90% | 99.4% | `make test` (perf_miss) |
+| All-miss read bandwidth, updates with dirty victims, 150-cycle memory | at least 90% | 92.6% | `make test` (perf_update_miss) |
+| All-miss read bandwidth, half lookups and half updates with dirty victims, 150-cycle memory | at least 90% | 99.4% | `make test` (perf_mixed_miss) |
 | Read shares at weights 4:2:1:1, four tenants missing | within 5% | 0.500, 0.250, 0.125, 0.125 | `make test` (perf_shares) |
-| Read shares at weights 4:2:1:1, four tenants missing with updates | within 5% | 0.500, 0.250, 0.125, 0.125 | `make test` (perf_update_shares) |
-| Zipf tenant's hit rate when a scanning tenant with a disjoint mask starts | moves by at most 1 point | +0.1 point (0.5670 to 0.5681) | `make test` (perf_isolation) |
-| All-miss read bandwidth, update stream with dirty victims, 150-cycle memory | at least 90% | 75.0% (not met) | `make test` (perf_update_miss) |
-| Setup slack of the full-size training top, slow corner, synthesis estimate before layout | 0 ps or more at 480 MHz | +34.9 ps, 532,053 cells, 243 macros | `make synth` |
+| Read shares after the weights are rewritten under traffic (4:2:1:1, then 1:1:4:2) | within 5% | 0.500, 0.250, 0.125, 0.125, then 0.125, 0.125, 0.500, 0.250 | `make test` (iso_reprogram) |
+| Zipf tenant's hit rate when a scanning tenant with a disjoint mask starts | moves by at most 1 point | +0.09 point (0.5666 to 0.5674) | `make test` (perf_isolation) |
+| Quiet tenant's largest miss latency against a tenant flooding at its MSHR cap, at the pool, without credits | alone (19) plus the isolation bound (130, 162, 130 cycles) | 23, 22, 22 cycles | `make test` (iso_quota) |
+| Hot rows' hit rate with a one-touch scan in their ways | every hot lookup hits | 1.0000 | `make test` (iso_admission) |
+| Replay of eight waiters per miss, half updates | none set | 6.86 cycles between responses of a row, 0.246 responses a cycle (slot limit 0.25) | `make test` (perf_merge_miss) |
+| W use, 16 queued write-backs | none set | 100% | `make test` (perf_writeback) |
+| All features under random traffic, 50,000 requests a seed | every response and image correct | full size seeds 1 to 4, layout size, inference top, caps above the pool | `make test` (top_stress*) |
+| Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +38.5 ps, 558,143 cells, 243 macros (before the stay rule and the error log change) | `make synth` |
+| Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +17.8 ps, 329,592 cells, 227 macros (commit 174feea) | `make synth SYNTH_TOP=bzt_infer_top SYNTH_FILES=rtl/bzt_infer.f` |
+| Inference top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +103.1 and +752.9 ps, hold +42.6 and +12.4 ps, 0 router violations, 0 unrouted nets (commit 174feea) | `make pnr-layout-infer pnr-check-infer` |
+| Gate-level test of the synthesized layout-size netlists | passes | training: tb_rows and the reset test pass; inference: the reset test passes | `make pnr-gate-train pnr-gate-infer` |
+| Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | bounded only: no counterexample to depth 24 (mshr, wbuf) and 18 (tagpipe), every cover reached | `make formal` |
 | Deliberate one-line faults caught by their unit's test | 30 | 29 caught, 1 proved equivalent | `make mutants` |
-| Protocol models | no error | both pass (11.1 M and 3.6 M states) | `make model` |
-
-Layout (`make pnr`), line and branch coverage, and formal proofs have not been
-run. See the known issues.
+| Protocol models | no error | both pass | `make model` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| A poison clear can remove a later poisoning | a write of the table issued after the clear's invalidate walk that fails before the clear takes effect is cleared with the others; its error is still logged |
-| Uncorrectable data words are not tested at the top level | no port injects them; the data array, gradacc and write-back buffer tests inject them at unit level |
-| Line and branch coverage not measured | the coverage target, its exclusions and the test plan's cover points are not set up yet |
-| Formal proofs not run | the MSHR, write-back and tag rules are concurrent assertions in simulation only; no SymbiYosys proof exists yet |
-| Layout not run | `make pnr` (both variants at layout size, both corners, equivalence of the routed netlist, gate-level reset test) does not exist yet; `make synth` gives a synthesis estimate only |
-| Update-miss read bandwidth 75.0% against 90% (`perf_update_miss`, listed in `dv/known_failures.txt`) | every update miss costs each fill-buffer bank four accesses (R write, replay read, result write, copy read), so the banks run near full; after the replay engine was made to read beats out of order (62.5% before), about 29 of 64 reads are in flight and the MSHRs are held after replay. Reaching 90% needs one of those accesses removed |
-| Write beats of back-to-back writes | W runs at four beats in five cycles per row, because axim names only the head write of its W order |
-| `mshr` seed 2 fails under Verilator only | the simulator passes seeds 1 to 17; the cause is not found, and Verilator 5.052 was seen to miscompile queues of unpacked arrays in other testbenches |
-| Replay of waiters of one MSHR | an update followed by another waiter of the same MSHR waits for each beat's earlier result |
+| Held lookup beats block the replay queue during a paused or interleaved R burst | the queue head waits for the held lookup's last R beat, so the isolation bound and the miss budget do not hold against a memory that pauses or interleaves another tenant's burst; no test memory does that |
+| The replay's fair stay lets up to two waiters already in its pipeline go ahead of another tenant | about 8 cycles that the isolation bound of the Interface specification does not name |
+| Line and branch coverage not measured in full | `make coverage` has not completed on a quiet machine; a partial run without the training top-level tests gave 92.5% of lines and 87.9% of branches, and it is not part of CI |
+| Formal checks are bounded, and no retirement bound is established | abc pdr did not decide the rules in 20 minutes; bounded model checks find MSHRs held 22 cycles and write-back entries 18 cycles under a fair environment, past the bounds tried |
+| Training top layout not finished, and no layout of the present RTL | runs were stopped by memory exhaustion on a loaded machine; the best training figure is -716 ps after placement, before timing repair, on an older RTL |
+| Routed netlists not proved equal to the RTL | the equivalence checker gave no answer within 2,400 s on a loaded machine; gate-level tests ran on synthesized netlists only, without delays |
+| Layout ports timed against an ideal clock | inputs carry 250 to 450 ps of clock-tree delay as hold padding and outputs lose it from setup |
+| Data errors are injected through the flop model of the data RAMs only | builds with RAM macros and the tag, fill-buffer and write-back RAMs are not reached by the backdoor |
+| A write-back entry whose key is probed in every slot is not freed while that stream lasts | found by reasoning during the formal work; its write is still sent |
+| Write-pool room of the fill buffer rests on an assertion | the two entries kept for R and forwarded beats are checked by the pool-overflow assertion, not by argument |
+| Counter wrap and the write-back entries held per tenant are not checked directly | a wrap needs 2^32 events; entries held are bounded from reads made while AW is held off |
+| `HITS` and `MISSES` are checked against bounds in the stress test | the specification does not let the model tell a hit from a miss under random traffic |
+| Update-miss read bandwidth at the layout size is 35% | no target is set for the layout size, which has 16 MSHRs |
+| W use in a flush of every row is 80% | a copy-in of the walk takes the beat banks ahead of W reads |
