@@ -777,8 +777,13 @@ build. Every test module of ``dv/tb/train.f`` (and likewise of
 ``train_layout.f``, ``infer.f``, ``infer_layout.f`` and ``stub.f``) is a top
 of one binary, and each run names its test with ``+test=tb_<name>``. The
 harness of every other test waits in ``start`` with its clock stopped. A unit
-test gets a build of its own. That gives 27 builds for the 47 tests. Set
-``COVERAGE_JOBS`` for the number of builds at a time (4 by default).
+test gets a build of its own. The tests listed now give 55 builds for 84
+tests, because the directed, isolation and stress tests added their own file
+lists. Set ``COVERAGE_JOBS`` for the number of builds at a time (4 by
+default). Each build compiles on as many threads as the machine has cores,
+so four builds at a time can run out of memory on a 24 GiB machine; run it
+with fewer builds at a time (``python3 dv/coverage.py --jobs 2 --threads 3``)
+until the target caps its compile jobs itself.
 
 A point is left out of the figures only when no shipped build can reach it.
 Each such waiver stands in ``dv/coverage_waivers.txt`` with its reason, and
