@@ -1156,6 +1156,15 @@ them. It found two faults:
        and with the other design fixes it passes, so it is not listed in
        ``dv/tests.txt``
 
+At commit a9f5e59, full-size seed 2 of ``tb_stress`` answered a lookup of a
+row (tag 87 of tenant 0, table 16, row 3649) ahead of an earlier request to
+the same row (tag 81), at about cycle 130,000, with every value correct. The
+same seed passes on the present RTL, after the replay's stay rule was made to
+yield to other tenants and the copy picker of the MSHR unit was made to
+rotate. Both change the timing, so the fault may be masked rather than fixed.
+The seed runs as its own entry, ``top_stress_order``, and the README lists it
+as a known issue.
+
 Formal checks
 -------------
 
