@@ -264,7 +264,11 @@ The retirement closes the MSHR to merging in the slot where it takes effect.
 The way is marked dirty if any waiter merged before then is an update,
 replayed or not. The copy of the row to its destination is queued at
 retirement and released only when every waiter merged before the retirement
-has been replayed, so requests that follow are ordered behind it.
+has been replayed, so requests that follow are ordered behind it. An MSHR
+allocated while a closed MSHR of its key is still valid holds its fill request
+(and the POISON answers of a failed fill) until that MSHR is freed, so every
+older waiter of the row is answered before the first R beat of the new MSHR;
+the slot's key compare names the newest closed MSHR of the key.
 
 .. list-table::
    :header-rows: 1

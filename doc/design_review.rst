@@ -200,7 +200,7 @@ after the head of the W order early (section Memory port). The plan was
 reviewed before the RTL by working cases through it. Rows U1 to U5 come from that review, and rows U6 to U10 were found
 while the RTL was written, by the assertions and tests named. Rows U11 to U14
 come from a later review of the RTL change that worked cases through the
-design documents. Every test named here was run on the final RTL and passed.
+design documents. Row U15 was found by the stress test. Every test named here was run on the final RTL and passed.
 
 .. list-table:: Update-miss path findings
    :header-rows: 1
@@ -281,3 +281,8 @@ design documents. Every test named here was run on the final RTL and passed.
      - none, not a fault
      - The unlink clears the list, and the append in the same cycle then makes W the head and skips the link write into L's row. A pop of the last waiter in the cycle of an append is handled the same way. The rule is now stated in the Mshr section of the microarchitecture.
      - assertions that a merged waiter is in its MSHR's list (pending, at the tail) in the next cycle, and that it is the head after a same-cycle unlink or pop of the last waiter, in every test, and the ``mshr`` directed case that merges a second lookup from four cycles before to four cycles after the allocating lookup's last R beat. With the bypass removed for the unlink in a copy of the RTL (a deliberate test bug, not committed), that case fails at the same-cycle merge on the assertion and on an unexpected response, and the random phase fails as well.
+   * - U15
+     - Lookup L allocates MSHR M, which falls back to a full replay and retires by a drop (clean, not admitted) while L still waits. M is closed, so a later lookup L2 of the same tenant and row misses, allocates MSHR N and is served from N's R beats, answering before L.
+     - response order (data correct)
+     - An MSHR allocated while a closed MSHR of its key is still valid holds its AR, and the POISON answers of a failed fill, until that MSHR is freed. The slot's key compare, shared with the match, names the newest closed entry of the key, registered until the command. A held entry freed before its own leader (one copied from a write-back entry) passes its followers on to that leader.
+     - ``top_stress_order``, and the assertion that no R beat arrives for an MSHR while another valid, closed MSHR holds its key, in every test. On the commit where ``top_stress_order`` failed, the assertion alone fires at the closed MSHR before the order error, and with the fix the test passes.

@@ -72,6 +72,9 @@ module bzt_mshr
   logic    [NumMshrs-1:0] from_wb_q;
   trk_id_t [NumMshrs-1:0] trk_q;
   logic [NumMshrs-1:0] wait_q, wait_d;
+  logic [NumMshrs-1:0] hold_q, hold_d;
+  logic [NumMshrs-1:0][IdW-1:0] hold_id_q, hold_id_d;
+  logic [NumMshrs-1:0] led_q, led_d;
   logic [NumMshrs-1:0] ar_q, ar_d;
   logic [NumMshrs-1:0] error_q, error_d;
   logic [NumMshrs-1:0][NumBanks-1:0] settled_q, settled_d;
@@ -151,20 +154,40 @@ module bzt_mshr
 
   logic                       retire_offer;
   logic        [     IdW-1:0] taken_id;
+  logic        [NumMshrs-1:0] key_hit;
   logic        [NumMshrs-1:0] cam_hit;
   logic        [     IdW-1:0] cam_id;
+  logic        [NumMshrs-1:0] older_hit;
+  logic        [     IdW-1:0] older_id;
   mshr_match_t                match_q;
+  logic                       older_valid_q;
+  logic        [     IdW-1:0] older_id_q;
   retire_t                    retire_q;
 
   assign taken    = slot_i.valid && retire_offer;
   assign taken_id = IdW'(retire_q.mshr_id);
 
   always_comb begin
-    cam_id = '0;
+    cam_id   = '0;
+    older_id = '0;
     for (int entry = 0; entry < NumMshrs; entry++) begin
-      cam_hit[entry] = valid_q[entry] && open_q[entry] && (key_q[entry] == slot_i.issue.key) &&
-                       !(taken && (taken_id == IdW'(entry)));
+      key_hit[entry] = valid_q[entry] && (key_q[entry] == slot_i.issue.key);
+      cam_hit[entry] = key_hit[entry] && open_q[entry] && !(taken && (taken_id == IdW'(entry)));
+      // The newest closed entry of the key, which no later entry follows yet
+      older_hit[entry] = key_hit[entry] && !cam_hit[entry] && !led_q[entry];
       if (cam_hit[entry]) cam_id = cam_id | IdW'(entry);
+      if (older_hit[entry]) older_id = older_id | IdW'(entry);
+    end
+  end
+
+  // Keep the closed entry of the key until the slot's command
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_valid_q <= 1'b0;
+      older_id_q    <= '0;
+    end else if (slot_i.valid) begin
+      older_valid_q <= slot_i.req_valid && (older_hit != '0);
+      older_id_q    <= older_id;
     end
   end
 
@@ -194,7 +217,7 @@ module bzt_mshr
   bzt_mshr_rr #(
       .Width(NumMshrs)
   ) u_fill_rr (
-      .req_i  (valid_q & ar_q & ~wait_q & ~error_q),
+      .req_i  (valid_q & ar_q & ~wait_q & ~hold_q & ~error_q),
       .start_i(fill_start_q),
       .valid_o(fill_pick_valid),
       .index_o(fill_pick)
@@ -423,11 +446,36 @@ module bzt_mshr
 
   logic     [NumBanks-1:0] wrote;
   mshr_id_t [NumBanks-1:0] wrote_id;
+  logic                    freed_q;
+  logic     [     IdW-1:0] freed_id_q;
+  logic                    hold_new;
+  logic     [     IdW-1:0] hold_target;
+
+  // An entry freed in a cycle is not offered again before the next, so the
+  // registered free still names it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed_q    <= 1'b0;
+      freed_id_q <= '0;
+    end else begin
+      freed_q    <= free_now;
+      freed_id_q <= free_pick;
+    end
+  end
+
+  // Hold a new entry behind a closed entry of its key still valid, or
+  // behind the entry that one was held behind when it was freed since the slot
+  assign hold_target = valid_q[older_id_q] ? older_id_q : hold_id_q[older_id_q];
+  assign hold_new    = alloc && older_valid_q &&
+                       (valid_q[older_id_q] || (hold_q[older_id_q] && valid_q[hold_target]));
 
   always_comb begin
     valid_d       = valid_q;
     open_d        = open_q;
     wait_d        = wait_q;
+    hold_d        = hold_q;
+    hold_id_d     = hold_id_q;
+    led_d         = led_q;
     ar_d          = ar_q;
     error_d       = error_q;
     settled_d     = settled_q;
@@ -457,6 +505,23 @@ module bzt_mshr
           end
         end
       end
+    end
+
+    // Release entries held behind the entry freed last cycle, or pass them
+    // to the entry it was itself held behind
+    if (freed_q) begin
+      for (int entry = 0; entry < NumMshrs; entry++) begin
+        if (hold_q[entry] && (hold_id_q[entry] == freed_id_q)) begin
+          if (hold_q[freed_id_q]) hold_id_d[entry] = hold_id_q[freed_id_q];
+          else hold_d[entry] = 1'b0;
+        end
+      end
+    end
+
+    // A held entry freed with no follower leaves its own leader the newest
+    // entry of the key
+    if (freed_q && hold_q[freed_id_q] && !led_q[freed_id_q]) begin
+      led_d[hold_id_q[freed_id_q]] = 1'b0;
     end
 
     // Take the AR
@@ -516,6 +581,9 @@ module bzt_mshr
       valid_d[free_id_q]              = 1'b1;
       open_d[free_id_q]               = 1'b1;
       wait_d[free_id_q]               = cmd_i.wait_write && !early_done;
+      hold_d[free_id_q]               = hold_new;
+      led_d[free_id_q]                = 1'b0;
+      hold_id_d[free_id_q]            = hold_target;
       ar_d[free_id_q]                 = !cmd_i.from_wb && !early_error;
       error_d[free_id_q]              = early_error;
       settled_d[free_id_q]            = early_error ? '1 : '0;
@@ -530,6 +598,7 @@ module bzt_mshr
       read_mask_d[free_id_q]          = '0;
       copy_wait_d[free_id_q]          = 1'b0;
       copy_done_d[free_id_q]          = 1'b0;
+      if (hold_new) led_d[hold_target] = 1'b1;
     end
   end
 
@@ -538,6 +607,9 @@ module bzt_mshr
       valid_q       <= '0;
       open_q        <= '0;
       wait_q        <= '0;
+      hold_q        <= '0;
+      led_q         <= '0;
+      hold_id_q     <= '0;
       ar_q          <= '0;
       error_q       <= '0;
       settled_q     <= '0;
@@ -557,6 +629,9 @@ module bzt_mshr
       valid_q       <= valid_d;
       open_q        <= open_d;
       wait_q        <= wait_d;
+      hold_q        <= hold_d;
+      led_q         <= led_d;
+      hold_id_q     <= hold_id_d;
       ar_q          <= ar_d;
       error_q       <= error_d;
       settled_q     <= settled_d;
@@ -734,7 +809,7 @@ module bzt_mshr
       .append_rid_i    (cmd_i.rid),
       .append_opcode_i (cmd_i.opcode),
       .ready_i         (valid_q & fill_done & ~error_q),
-      .failed_i        (valid_q & error_q),
+      .failed_i        (valid_q & error_q & ~hold_q),
       .format_i        (format_q),
       .tenant_i        (tenant_q),
       .busy_o          (busy),
@@ -814,6 +889,14 @@ module bzt_mshr
 
   for (genvar entry = 0; entry < NumMshrs; entry++) begin : g_copy_checks
     `BZT_ASSERT(CopyServedInLimit, copy_age_q[entry] < CopyAgeW'(CopyWaitLimit))
+  end
+
+  // Every older waiter of a row is answered before an R beat of a newer entry
+  // of that row arrives
+  for (genvar entry = 0; entry < NumMshrs; entry++) begin : g_order_checks
+    `BZT_ASSERT(
+        NoBeatBehindClosedKey,
+        fill_beat_i.valid && (IdW'(fill_beat_i.mshr_id) != IdW'(entry)) |-> !(valid_q[entry] && !open_q[entry] && (key_q[entry] == key_q[IdW'(fill_beat_i.mshr_id)])))
   end
 
   for (genvar tenant = 0; tenant < NumTenants; tenant++) begin : g_tenant_checks
