@@ -1158,12 +1158,14 @@ them. It found two faults:
 
 At commit a9f5e59, full-size seed 2 of ``tb_stress`` answered a lookup of a
 row (tag 87 of tenant 0, table 16, row 3649) ahead of an earlier request to
-the same row (tag 81), at about cycle 130,000, with every value correct. The
-same seed passes on the present RTL, after the replay's stay rule was made to
-yield to other tenants and the copy picker of the MSHR unit was made to
-rotate. Both change the timing, so the fault may be masked rather than fixed.
-The seed runs as its own entry, ``top_stress_order``, and the README lists it
-as a known issue.
+the same row (tag 81), at about cycle 130,000, with every value correct. Tag
+81 was the allocating lookup of an MSHR that retired by drop while its lookup
+still waited to replay. The closed MSHR no longer matched its key, so tag 87
+allocated a new MSHR and was served from its own R beats first. A new MSHR is
+now held before its AR while a closed MSHR of its key is still valid, and the
+assertion ``NoBeatBehindClosedKey`` of the MSHR unit fires on that seed at
+a9f5e59 without the fix. Later timing changes had already hidden the fault on
+that seed, which runs as its own entry, ``top_stress_order``.
 
 Formal checks
 -------------
