@@ -92,7 +92,7 @@ measured on where it is older than the present RTL.
 | Replay of eight waiters per miss, half updates | none set | 6.86 cycles between responses of a row, 0.246 responses a cycle (slot limit 0.25) | `make test` (perf_merge_miss) |
 | W use, 16 queued write-backs | none set | 100% | `make test` (perf_writeback) |
 | All features under random traffic, 50,000 requests a seed | every response and image correct | pass on full size seeds 1 to 4, layout size, inference top and caps above the pool | `make test` (top_stress*) |
-| Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +38.5 ps, 558,143 cells, 243 macros (on an earlier RTL than the present one) | `make synth` |
+| Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +48.8 ps, 564,900 cells, 243 macros | `make synth` |
 | Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +17.8 ps, 329,592 cells, 227 macros (commit 174feea) | `make synth SYNTH_TOP=bzt_infer_top SYNTH_FILES=rtl/bzt_infer.f` |
 | Inference top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +103.1 and +752.9 ps, hold +42.6 and +12.4 ps, 0 router violations, 0 unrouted nets (commit 174feea) | `make pnr-layout-infer pnr-check-infer` |
 | Gate-level test of the synthesized layout-size netlists | passes | training: tb_rows and the reset test pass; inference: the reset test passes | `make pnr-gate-train pnr-gate-infer` |
