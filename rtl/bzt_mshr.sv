@@ -908,6 +908,7 @@ module bzt_mshr
 `endif
 
   `BZT_ASSERT_ONEHOT0(CamAtMostOne, cam_hit)
+  `BZT_ASSERT_ONEHOT0(OlderAtMostOne, older_hit)
   `BZT_ASSERT(AllocFreeEntry, alloc |-> free_valid_q && !valid_q[free_id_q])
   `BZT_ASSERT(AllocTakesOfferedId, alloc |-> (cmd_i.mshr_id == free_id_o))
   `BZT_ASSERT(MergeOpen, merge |-> valid_q[merge_id] && open_q[merge_id])
