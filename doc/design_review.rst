@@ -286,3 +286,29 @@ design documents. Row U15 was found by the stress test. Every test named here wa
      - response order (data correct)
      - An MSHR allocated while a closed MSHR of its key is still valid holds its AR, and the POISON answers of a failed fill, until that MSHR is freed. The slot's key compare, shared with the match, names the newest closed entry of the key, registered until the command. A held entry freed before its own leader (one copied from a write-back entry) passes its followers on to that leader.
      - ``top_stress_order``, and the assertion that no R beat arrives for an MSHR while another valid, closed MSHR holds its key, in every test. On the commit where ``top_stress_order`` failed, the assertion alone fires at the closed MSHR before the order error, and with the fix the test passes.
+
+Write-back release and memory-port deficits
+-------------------------------------------
+
+Two faults were found by working cases through the RTL of wbuf and axim. The
+fixes below were planned before the RTL was changed, by the same method.
+
+.. list-table:: Write-back release and memory-port deficits
+   :header-rows: 1
+   :widths: 4 30 10 32 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - W1
+     - Tenant B's dirty row K is written back into entry E, and B's later misses wait at its MSHR cap for write-back entries. Tenant A, now the only tenant issuing, sends a request naming K in every slot (a wrong-owner request answered with DECERR will do, because the key is probed before its check). Each probe renews the four-cycle hold on E, so E is not freed after its W beats are sent while the stream lasts. E is charged to B, so with a write-back minimum of 1 and the rest of the pool owed to other tenants, B's retirements wait on A without bound. A hot row whose flush copy sits in E, hit in every slot, and requests to a poisoned key do the same. Only the key of the latest slot is held, so a stream holds one entry at a time and cannot fill the buffer.
+     - isolation broken (write-back minimum)
+     - An entry stops answering the key probe once its last W beat has been taken, or, with an uncorrectable word, once its suppression is due. A later request to the key waits for the write's B, as it does once the entry is freed, so forwarding and per-row order are unchanged. Holds taken by earlier probes end within three cycles, and the entry is then freed.
+     - ``wbuf`` directed case that probes one sent entry's key in every slot for a long stretch while another tenant's entries are allocated and written back, and the assertion that a draining entry stays held for at most three cycles, in every test
+   * - W2
+     - Tenants U (weight 1) and V (weight 4) miss continuously and V also has write-backs waiting. Reads and writes shared one deficit, and each write round's end refilled V, also in the middle of a read round, so V took more than four AR picks ahead of U. When U's read and write took its last row in the same cycle, its deficit was left at -1 and needed two refills, so the AR term of the isolation bound counted twice.
+     - isolation broken (AR term narrowed)
+     - The AR and AW pickers each keep their own deficit per tenant, spent only by their own picks and refilled only at the end of their own rounds. Reads are shared by weight among reads and write-backs by weight among write-backs. A deficit never goes below zero, and the plain AR term holds with writes waiting.
+     - ``axim`` phase with four tenants at 4:2:1:1 in which tenants 0 and 3 keep writes waiting, checking the read shares within 5% and, for each tenant, the AR picks of the others while it waits against the AR term. ``perf_shares``, ``iso_reprogram``, ``perf_update_shares``, ``perf_writeback`` and ``perf_update_miss`` are rerun for the shares and bandwidth.
