@@ -95,6 +95,7 @@ module bzt_wbuf
 
   logic       [    Entries-1:0] complete;
   logic       [    Entries-1:0] live;
+  logic       [    Entries-1:0] draining;
   logic       [    Entries-1:0] probe_hit;
   logic       [    Entries-1:0] held;
   logic       [    Entries-1:0] trk_wait;
@@ -122,12 +123,18 @@ module bzt_wbuf
 
   assign alloc_entry = entry_idx_t'(alloc_i.wb_id);
 
+  // An entry whose write has left, or whose suppression is due, no longer
+  // answers the probe. A request to its key then waits for the tracker like
+  // one that comes after the entry is freed, and a probe in every slot cannot
+  // renew the hold that keeps the entry from being freed.
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
       complete[entry] = (beats_q[entry] == '1);
       live[entry] = valid_q[entry] && !superseded_q[entry];
-      probe_hit[entry] = live[entry] && (key_q[entry] == slot_i.issue.key);
       trk_wait[entry] = trk_wait_all[trk_idx_t'(trk_q[entry])];
+      draining[entry] = valid_q[entry] && !fwd_q[entry] &&
+                        (sent_q[entry] || (complete[entry] && poison_q[entry] && !trk_wait[entry]));
+      probe_hit[entry] = live[entry] && !draining[entry] && (key_q[entry] == slot_i.issue.key);
     end
   end
 
@@ -562,9 +569,8 @@ module bzt_wbuf
 
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
-      release_ready[entry] = valid_q[entry] && sent_q[entry] && !fwd_q[entry] && !held[entry];
-      suppress_ready[entry] = valid_q[entry] && complete[entry] && poison_q[entry] &&
-                              !fwd_q[entry] && !held[entry] && !trk_wait[entry] &&
+      release_ready[entry] = draining[entry] && sent_q[entry] && !held[entry];
+      suppress_ready[entry] = draining[entry] && !sent_q[entry] && !held[entry] &&
                               !write_resp_i.valid;
     end
     free_ready = release_ready | suppress_ready;
@@ -759,6 +765,31 @@ module bzt_wbuf
   `BZT_ASSERT_KNOWN(WriteReqValidKnown, write_req_o.valid)
   `BZT_ASSERT_KNOWN(WBeatValidKnown, write_beat_o.valid)
   `BZT_ASSERT_KNOWN(FwdValidKnown, fwd_beat_o.valid)
+
+`ifndef SYNTHESIS
+  logic [Entries-1:0][1:0] drain_held_q;
+
+  // Count the cycles a draining entry is still held
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_held_q <= '0;
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (!(draining[entry] && held[entry])) begin
+          drain_held_q[entry] <= '0;
+        end else if (drain_held_q[entry] != 2'd3) begin
+          drain_held_q[entry] <= drain_held_q[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // A hold taken before the entry drained ends within three cycles
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_drain_checks
+    `BZT_ASSERT(DrainHoldEnds, draining[entry] && held[entry] |-> drain_held_q[entry] < 2'd3)
+    `BZT_ASSERT(DrainNoMatch, draining[entry] |-> !probe_hit[entry])
+  end
+`endif
 
   // One live entry per key, and tracker ids unique among entries
   for (genvar entry = 0; entry < Entries; entry++) begin : g_entry_checks
