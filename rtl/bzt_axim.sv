@@ -75,7 +75,7 @@ module bzt_axim
   localparam int unsigned TenantIdxW = (NumTenants > 1) ? $clog2(NumTenants) : 1;
   localparam int unsigned MshrIdxW = (NumMshrs > 1) ? $clog2(NumMshrs) : 1;
   localparam int unsigned TrkIdxW = (NumTrackers > 1) ? $clog2(NumTrackers) : 1;
-  localparam int unsigned DeficitW = WeightW + 2;
+  localparam int unsigned DeficitW = WeightW + 1;
 
   typedef logic [TenantIdxW-1:0] tenant_idx_t;
   typedef logic [DeficitW-1:0] deficit_t;
@@ -133,16 +133,19 @@ module bzt_axim
   // Deficit round robin
   // -------------------------------------------------------------------------
 
-  // Both pickers spend one deficit per tenant, counted in rows. A picker
+  // Each channel keeps its own deficit per tenant, counted in rows. A picker
   // whose pending tenants have all spent their deficit ends its round and
-  // refills exactly those tenants, so a stalled channel never holds up the
-  // other channel's rounds. Both pickers may take a tenant's last row in one
-  // cycle, which leaves its deficit at -1 until the next refill.
-  deficit_t [NumTenants-1:0] deficit_d, deficit_q;
-  logic        [NumTenants-1:0] deficit_positive;
+  // refills exactly those tenants. A write round never refills reads, so the
+  // AR picks of a tenant stay within its weight while it has writes waiting.
+  deficit_t [NumTenants-1:0] read_deficit_d, read_deficit_q;
+  deficit_t [NumTenants-1:0] write_deficit_d, write_deficit_q;
+  deficit_t    [NumTenants-1:0] quantum;
+  logic        [NumTenants-1:0] read_positive;
+  logic        [NumTenants-1:0] write_positive;
   logic        [NumTenants-1:0] read_eligible;
   logic        [NumTenants-1:0] write_eligible;
-  logic        [NumTenants-1:0] refill;
+  logic        [NumTenants-1:0] read_refill;
+  logic        [NumTenants-1:0] write_refill;
   logic                         read_round_end;
   logic                         write_round_end;
   logic                         ar_free;
@@ -152,16 +155,19 @@ module bzt_axim
 
   always_comb begin
     for (int tenant = 0; tenant < NumTenants; tenant++) begin
-      deficit_positive[tenant] = !deficit_q[tenant][DeficitW-1] && (deficit_q[tenant] != '0);
+      quantum[tenant] = (tenant_cfg_i[tenant].weight == '0) ? deficit_t'(1) :
+                        deficit_t'(tenant_cfg_i[tenant].weight);
+      read_positive[tenant] = (read_deficit_q[tenant] != '0);
+      write_positive[tenant] = (write_deficit_q[tenant] != '0);
     end
   end
 
-  assign read_eligible = read_pending & deficit_positive;
-  assign write_eligible = write_pending & deficit_positive;
+  assign read_eligible = read_pending & read_positive;
+  assign write_eligible = write_pending & write_positive;
   assign read_round_end = (read_pending != '0) && (read_eligible == '0);
   assign write_round_end = (write_pending != '0) && (write_eligible == '0);
-  assign refill = ({NumTenants{read_round_end}} & read_pending) |
-                  ({NumTenants{write_round_end}} & write_pending);
+  assign read_refill = {NumTenants{read_round_end}} & read_pending;
+  assign write_refill = {NumTenants{write_round_end}} & write_pending;
 
   assign read_grant = ar_free ? rr_pick(read_eligible, read_last_q) : '0;
   assign write_grant = aw_free ? rr_pick(write_eligible, write_last_q) : '0;
@@ -173,24 +179,22 @@ module bzt_axim
   // Charge one row per grant and refill by the quantum
   always_comb begin
     for (int tenant = 0; tenant < NumTenants; tenant++) begin
-      deficit_t quantum;
-      quantum = (tenant_cfg_i[tenant].weight == '0) ? deficit_t'(1) :
-                deficit_t'(tenant_cfg_i[tenant].weight);
-      deficit_d[tenant] = deficit_q[tenant] - deficit_t'(read_grant[tenant]) -
-                          deficit_t'(write_grant[tenant]);
-      if (refill[tenant]) begin
-        deficit_d[tenant] = deficit_q[tenant] + quantum;
-      end
+      read_deficit_d[tenant] = read_deficit_q[tenant] - deficit_t'(read_grant[tenant]);
+      write_deficit_d[tenant] = write_deficit_q[tenant] - deficit_t'(write_grant[tenant]);
+      if (read_refill[tenant]) read_deficit_d[tenant] = read_deficit_q[tenant] + quantum[tenant];
+      if (write_refill[tenant]) write_deficit_d[tenant] = write_deficit_q[tenant] + quantum[tenant];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      deficit_q <= '0;
+      read_deficit_q <= '0;
+      write_deficit_q <= '0;
       read_last_q <= '0;
       write_last_q <= '0;
     end else begin
-      deficit_q <= deficit_d;
+      read_deficit_q <= read_deficit_d;
+      write_deficit_q <= write_deficit_d;
       if (read_pick) read_last_q <= read_tenant;
       if (write_pick) write_last_q <= write_tenant;
     end
@@ -595,10 +599,12 @@ module bzt_axim
   `BZT_ASSERT_ONEHOT0(WriteGrantOneHot, write_grant)
 
   for (genvar tenant = 0; tenant < NumTenants; tenant++) begin : g_deficit_check
-    // Keep every deficit within -1 and the largest quantum
-    `BZT_ASSERT(DeficitRange, ($signed(deficit_q[tenant]) >= -1) && ($signed(deficit_q[tenant]
-                ) <= $signed(deficit_t'(2 ** WeightW - 1))))
-    `BZT_ASSERT(RefillSpent, refill[tenant] |-> !deficit_positive[tenant])
+    // Keep every deficit between 0 and the largest quantum
+    `BZT_ASSERT(ReadDeficitRange, read_deficit_q[tenant] <= deficit_t'(2 ** WeightW - 1))
+    `BZT_ASSERT(WriteDeficitRange, write_deficit_q[tenant] <= deficit_t'(2 ** WeightW - 1))
+    `BZT_ASSERT(ReadRefillSpent, read_refill[tenant] |-> read_deficit_q[tenant] == '0)
+    `BZT_ASSERT(WriteRefillSpent, write_refill[tenant] |-> write_deficit_q[tenant] == '0)
+    `BZT_ASSERT(ReadGrantPositive, read_grant[tenant] |-> read_positive[tenant])
   end
 `endif
 
