@@ -303,6 +303,7 @@ module tb_axim;
       write_w_beats[trk] = 0;
     end
     reads_in_memory = 0;
+    next_expected = -1;
     aw_order.delete();
     w_seen_data.delete();
     w_seen_last.delete();

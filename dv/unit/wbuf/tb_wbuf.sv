@@ -530,7 +530,9 @@ module tb_wbuf #(
     exp_live  = NoEntry;
     exp_maybe = NoEntry;
     for (int index = 0; index < NumWbEntries; index++) begin
-      if (ent[index].state != EntFree && ent[index].key == slot_key && !ent[index].superseded) begin
+      // An entry whose W beats have all been taken no longer matches
+      if (ent[index].state != EntFree && ent[index].key == slot_key && !ent[index].superseded &&
+          ent[index].w_seen != int'(BeatsPerRow)) begin
         // A row whose write may have been suppressed can be gone already
         if (ent[index].state == EntLive && !suppressible(index)) exp_live = index;
         else exp_maybe = index;
@@ -561,6 +563,9 @@ module tb_wbuf #(
     end
     if (slot_hit_entry != NoEntry) begin
       n_probe_hits++;
+      // A probe in the cycle of the last W beat still matches, and its hold
+      // keeps the entry past the release the beat allowed
+      ent[slot_hit_entry].state = EntLive;
       ent[slot_hit_entry].hold_until = cycle + 2;
     end
 
@@ -1210,15 +1215,18 @@ module tb_wbuf #(
     place = owner_of(old_key);
     clear_now(1'b1, '0, 1);
 
-    // Poison a key of table 3 through failing writes
-    error_tenant = owner_of(old_key);
+    // Poison a key of table 3 through failing writes. Fail only that key, so
+    // the owner's share keeps room and the late failure poisons a key, not
+    // the table.
+    error_key = old_key;
+    error_key_left = 1000;
     use_fixed_key = 1'b1;
     fixed_key = old_key;
     alloc_percent = 100;
     run(12);
     alloc_percent = 0;
     drain(5000);
-    error_tenant = -1;
+    error_key_left = 0;
     check(key_poisoned(old_key), "failing write did not poison its key");
 
     // Mark a clear of table 3 and hold its lift
