@@ -187,6 +187,8 @@ module tb_wbuf #(
   int            fixed_tenant = -1;
   key_t          fixed_key;
   bit            use_fixed_key = 1'b0;
+  bit            stream_on = 1'b0;
+  key_t          stream_key;
 
   // Memory side
   int            aw_order                 [           $];
@@ -818,6 +820,21 @@ module tb_wbuf #(
       n_allocs++;
     end
 
+    // S: a request probing the stream key in every slot
+    if (stream_on) begin
+      if (cycle >= any_slot_cycle + int'(SlotCycles) && cycle > slot_cycle + 3) begin
+        slot.valid = 1'b1;
+        slot.req_valid = 1'b1;
+        slot_key = stream_key;
+        slot.issue.key = slot_key;
+        slot.issue.tenant = tenant_t'(owner_of(slot_key));
+        any_slot_cycle = cycle;
+        slot_cycle = cycle;
+        expect_match();
+      end
+      return;
+    end
+
     // S: a new slot with a probe
     if (cycle >= any_slot_cycle + int'(SlotCycles) + int'($urandom_range(
             slot_gap_high - 4, 0
@@ -1139,6 +1156,82 @@ module tb_wbuf #(
   // Directed cases
   // ---------------------------------------------------------------------------
 
+  // A key probed in every slot, as by hits on a flushed row or by requests
+  // to a poisoned key, must not keep its sent entry from being freed. The
+  // entry is charged to a tenant whose cap is 1, so that tenant can take
+  // another entry only once it is freed.
+  task automatic case_probe_stream();
+    key_t hot_key;
+    int   tenant;
+    quota_cfg_t saved_quota;
+    int   saved_supersede;
+    int   saved_poison;
+    int   saved_b_error;
+    int   index;
+    int   start;
+    int   sent_at;
+    int   freed_at;
+    int   start_writes;
+    $display("%s: one key probed in every slot while its entry drains", Name);
+    drain(5000);
+    hot_key = '{table_id: table_t'(6), row: row_t'(NumKeyRows + 3)};
+    tenant = (owner_of(hot_key) + 1) % int'(NumTenants);
+    saved_quota = cfg[tenant].wb_quota;
+    saved_supersede = supersede_percent;
+    saved_poison = da_poison_percent;
+    saved_b_error = b_error_percent;
+    cfg[tenant].wb_quota.min = quota_t'(1);
+    cfg[tenant].wb_quota.cap = quota_t'(1);
+    supersede_percent = 0;
+    da_poison_percent = 0;
+    b_error_percent = 0;
+
+    // Place the hot key in an entry charged to the other tenant
+    fixed_tenant = tenant;
+    use_fixed_key = 1'b1;
+    fixed_key = hot_key;
+    alloc_percent = 100;
+    start = n_allocs;
+    while (n_allocs == start && cycle < int'(MaxCycles)) tick();
+    alloc_percent = 0;
+    use_fixed_key = 1'b0;
+    index = alloc_last_entry;
+    check(ent[index].key == hot_key, "hot key not placed");
+
+    // Probe it in every slot until its W beats are sent, then time the free
+    stream_key = hot_key;
+    stream_on = 1'b1;
+    start = cycle;
+    while (ent[index].w_seen != int'(BeatsPerRow) && cycle < start + 2000) tick();
+    check(ent[index].w_seen == int'(BeatsPerRow), "hot entry never sent");
+    sent_at = cycle;
+    while (!wb_free[tenant] && cycle < sent_at + 2000) tick();
+    freed_at = cycle;
+    $display("%s: hot entry freed %0d cycles after its last W beat, probed in every slot", Name,
+             freed_at - sent_at);
+    check(freed_at - sent_at <= int'(ReleaseSlack), $sformatf(
+          "hot entry held %0d cycles after its last W beat", freed_at - sent_at));
+
+    // The charged tenant keeps writing back while the stream goes on
+    start_writes = tenant_writes[tenant];
+    alloc_percent = 100;
+    run(4000);
+    $display("%s: tenant %0d sent %0d writes during the stream", Name, tenant,
+             tenant_writes[tenant] - start_writes);
+    check(tenant_writes[tenant] >= start_writes + 50, $sformatf(
+          "tenant %0d sent only %0d writes during the stream", tenant,
+          tenant_writes[tenant] - start_writes));
+
+    stream_on = 1'b0;
+    fixed_tenant = -1;
+    alloc_percent = 70;
+    cfg[tenant].wb_quota = saved_quota;
+    supersede_percent = saved_supersede;
+    da_poison_percent = saved_poison;
+    b_error_percent = saved_b_error;
+    drain(5000);
+  endtask
+
   // A flushed row updated and evicted again: the newer entry matches, the
   // older one writes first
   task automatic case_stale_pair();
@@ -1430,6 +1523,7 @@ module tb_wbuf #(
     drain(10000);
 
     case_stale_pair();
+    case_probe_stream();
     case_slow_copy();
     case_failing_tenant();
     case_clear_after_mark();
