@@ -218,6 +218,8 @@ module tb_axim;
   int latency_high;
   int mem_max_reads;
   int fill_tenants;
+  int write_percent = 30;
+  bit [NumTenants-1:0] write_tenants = '1;
 
   // -------------------------------------------------------------------------
   // Scoreboard state
@@ -565,7 +567,7 @@ module tb_axim;
     // Write request, held until taken
     if (!(write_req.valid && !write_ready)) begin
       write_req <= '0;
-      if (traffic_on && writes_on && ($urandom_range(99, 0) < 30)) begin
+      if (traffic_on && writes_on && ($urandom_range(99, 0) < write_percent)) begin
         candidates.delete();
         for (int trk = 0; trk < NumTrackers; trk++) begin
           if (write_state[trk] == ID_FREE) candidates.push_back(trk);
@@ -574,7 +576,8 @@ module tb_axim;
           int trk = candidates[$urandom_range(candidates.size()-1, 0)];
           write_req_t request;
           write_state[trk]  = ID_ASKED;
-          write_tenant[trk] = $urandom_range(NumTenants - 1, 0);
+          do write_tenant[trk] = $urandom_range(NumTenants - 1, 0);
+          while (!write_tenants[write_tenant[trk]]);
           write_addr[trk]   = {$urandom_range(255, 0), $urandom, 8'h00};
           for (int beat = 0; beat < BeatsPerRow; beat++) write_data[trk][beat] = random_data();
           write_beats_given[trk] = 0;
@@ -656,6 +659,110 @@ module tb_axim;
           ) ? AXI_SLVERR : AXI_DECERR) : AXI_OKAY;
         end
       end
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // AR picks of other tenants while a tenant waits
+  // -------------------------------------------------------------------------
+
+  // A pick shows as a new AR in the next cycle. Each tenant's window opens
+  // in the cycle after its queue turns non-empty or after its own pick, and
+  // counts the picks of other tenants until its next pick.
+  int fills_queued [NumTenants];
+  int window_start [NumTenants];
+  int others_picked[NumTenants];
+  int most_picked  [NumTenants];
+  int ar_weights   [NumTenants];
+  bit gap_measuring = 1'b0;
+  bit ar_valid_prev = 1'b0;
+  bit ar_ready_prev = 1'b0;
+  int gap_cycle = 0;
+
+  function automatic int ar_term(int tenant);
+    int sum;
+    sum = NumTenants - 1;
+    for (int other = 0; other < NumTenants; other++) begin
+      if (other != tenant) sum += (ar_weights[other] == 0) ? 1 : ar_weights[other];
+    end
+    return sum;
+  endfunction
+
+  function automatic void clear_gaps();
+    foreach (fills_queued[tenant]) begin
+      fills_queued[tenant]  = 0;
+      window_start[tenant]  = 0;
+      others_picked[tenant] = 0;
+    end
+    ar_valid_prev = 1'b0;
+    ar_ready_prev = 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_gaps();
+    end else begin
+      gap_cycle++;
+
+      // Count a pick made in the previous cycle
+      if (arvalid && (!ar_valid_prev || ar_ready_prev)) begin
+        automatic int picked = id_tenant(int'(arid));
+        automatic int pick_cycle = gap_cycle - 1;
+        for (int tenant = 0; tenant < NumTenants; tenant++) begin
+          if ((tenant != picked) && (fills_queued[tenant] > 0) &&
+              (pick_cycle >= window_start[tenant])) begin
+            others_picked[tenant]++;
+            if (gap_measuring && (others_picked[tenant] > most_picked[tenant])) begin
+              most_picked[tenant] = others_picked[tenant];
+            end
+          end
+        end
+        fills_queued[picked]--;
+        others_picked[picked] = 0;
+        window_start[picked] = pick_cycle + 1;
+      end
+
+      // Open a window when a queue turns non-empty
+      if (fill_req.valid && fill_ready) begin
+        automatic int tenant = id_tenant(int'(fill_req.mshr_id));
+        if (fills_queued[tenant] == 0) begin
+          others_picked[tenant] = 0;
+          window_start[tenant]  = gap_cycle + 1;
+        end
+        fills_queued[tenant]++;
+      end
+
+      ar_valid_prev = arvalid;
+      ar_ready_prev = arready;
+    end
+  end
+
+  // Read shares of the measured phase against the weights
+  task automatic check_shares(string phase, int w0, int w1, int w2, int w3);
+    int total;
+    int weights[NumTenants];
+    int weight_sum;
+    total = 0;
+    weights = '{w0, w1, w2, w3};
+    weight_sum = w0 + w1 + w2 + w3;
+    foreach (measure_ar[tenant]) total += measure_ar[tenant];
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      automatic real share = real'(measure_ar[tenant]) / real'(total);
+      automatic real target = real'(weights[tenant]) / real'(weight_sum);
+      automatic real deviation = (share - target) / target;
+      $display(
+          "MEASURE axim_drr_share%s tenant=%0d weight=%0d read_bytes=%0d share=%.4f target=%.4f deviation=%.2f%% backlog=%.1f%%",
+          phase, tenant, weights[tenant], measure_ar[tenant] * 256, share, target,
+          deviation * 100.0, 100.0 * backlog_cycles[tenant] / measure_cycles);
+      if ((deviation > ShareTolerance) || (deviation < -ShareTolerance)) begin
+        $error("tenant %0d share %.4f outside 5%% of %.4f", tenant, share, target);
+        errors++;
+      end
+      checks++;
+    end
+    if (total < 4000) begin
+      $error("only %0d reads measured", total);
+      errors++;
     end
   endtask
 
@@ -835,29 +942,53 @@ module tb_axim;
     run_cycles("share", ShareCycles);
     measuring = 1'b0;
     drain("share");
-    begin
-      automatic int total = 0;
-      automatic int weights[NumTenants] = '{4, 2, 1, 1};
-      foreach (measure_ar[tenant]) total += measure_ar[tenant];
-      for (int tenant = 0; tenant < NumTenants; tenant++) begin
-        automatic real share = real'(measure_ar[tenant]) / real'(total);
-        automatic real target = real'(weights[tenant]) / 8.0;
-        automatic real deviation = (share - target) / target;
-        $display(
-            "MEASURE axim_drr_share tenant=%0d weight=%0d read_bytes=%0d share=%.4f target=%.4f deviation=%.2f%% backlog=%.1f%%",
-            tenant, weights[tenant], measure_ar[tenant] * 256, share, target, deviation * 100.0,
-            100.0 * backlog_cycles[tenant] / measure_cycles);
-        if ((deviation > ShareTolerance) || (deviation < -ShareTolerance)) begin
-          $error("tenant %0d share %.4f outside 5%% of %.4f", tenant, share, target);
-          errors++;
-        end
-        checks++;
-      end
-      if (total < 4000) begin
-        $error("only %0d reads measured", total);
+    check_shares("", 4, 2, 1, 1);
+
+    // The same shares while tenants 0 and 3 keep writes waiting on a slow AW,
+    // and the AR picks of other tenants while each tenant waits
+    foreach (measure_ar[tenant]) begin
+      measure_ar[tenant] = 0;
+      backlog_cycles[tenant] = 0;
+      ar_count[tenant] = 0;
+      aw_count[tenant] = 0;
+      wb_pulses[tenant] = 0;
+      most_picked[tenant] = 0;
+    end
+    measure_cycles = 0;
+    ar_weights = '{4, 2, 1, 1};
+    writes_on = 1'b1;
+    write_tenants = 4'b1001;
+    write_percent = 100;
+    aw_ready_percent = 25;
+    w_ready_percent = 100;
+    w_valid_percent = 100;
+    b_valid_percent = 100;
+    apply_reset(2);
+    run_cycles("writes warm-up", 2000);
+    measuring = 1'b1;
+    gap_measuring = 1'b1;
+    run_cycles("share with writes", ShareCycles);
+    measuring = 1'b0;
+    gap_measuring = 1'b0;
+    drain("share with writes");
+    check_shares("_writes", 4, 2, 1, 1);
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      $display("MEASURE axim_ar_term tenant=%0d writes=%0b most_other_picks=%0d term=%0d", tenant,
+               write_tenants[tenant], most_picked[tenant], ar_term(tenant));
+      if (most_picked[tenant] > ar_term(tenant)) begin
+        $error("tenant %0d waited for %0d picks of other tenants, AR term %0d", tenant,
+               most_picked[tenant], ar_term(tenant));
         errors++;
       end
+      checks++;
     end
+    $display("tb_axim: %0d writes of tenants 0 and 3 during the shares", aw_count[0] + aw_count[3]);
+    if ((aw_count[0] + aw_count[3] < 1000) || (aw_count[1] + aw_count[2] != 0)) begin
+      $error("writes of tenants 0 and 3: %0d, of tenants 1 and 2: %0d", aw_count[0] + aw_count[3],
+             aw_count[1] + aw_count[2]);
+      errors++;
+    end
+    checks++;
 
     $display("tb_axim: %0d checks, %0d fills (%0d beats with errors), %0d writes (%0d B errors)",
              checks, fills_done, fill_errors, writes_done, write_errors);
