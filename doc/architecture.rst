@@ -318,6 +318,15 @@ flush copies a dirty row into an entry and clears dirty while the row stays
 resident. The entry matches the key, but a tag hit is decided first, so the
 entry serves only after the row has left its way.
 
+An entry also stops matching once its last W beat has been taken, or, with an
+uncorrectable word, once its suppression is due. A request to its key then
+misses and its MSHR waits for the write's B through the tracker, as it does
+once the entry is freed. Because the hold is taken only on a match, a probe of
+the key in every slot (hits on a flushed row that is still resident, requests
+to a poisoned key, or wrong-owner requests, which are probed before their
+check) cannot keep a sent entry. Holds taken before it drained end within
+three cycles, and the entry is then freed at one entry a cycle.
+
 Each write-back entry takes an outstanding-write tracker entry at allocation
 and keeps its id until B, so the id names the write from copy-in to B and is
 the AXI write ID. The holds that keep a read or a second write of a key
@@ -356,8 +365,9 @@ Memory port
 
 axim keeps one queue per tenant of pending fills and writes and serves them
 by deficit round robin, with the rules given in the interface specification
-(section Memory port). The AR and AW pickers are independent and share only
-the per-tenant deficits. A write enters the W order when its AW is picked,
+(section Memory port). The AR and AW pickers are independent, and each keeps
+its own deficit per tenant, so a write round never refills a read deficit in
+the middle of a read round. A write enters the W order when its AW is picked,
 and axim publishes the tracker whose beats it takes next on
 ``write_next_o``, so W beats may go out before their AW handshake. It also
 names the write after that one, and wbuf reads that write's beats once it

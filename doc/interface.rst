@@ -465,12 +465,7 @@ These terms hold only while the other tenants have no operation in a data
 array bank when U's request issues and none arrives in U's bank before U's.
 Each bank queue serves all tenants in order, and no request issues while any
 bank lacks room for a slot (section Issue), so operations of other tenants in
-the banks add a delay that this list does not bound. The AR term holds only
-while no other tenant has a write waiting. Such a tenant has its deficit
-refilled at the end of every write round, also in the middle of a read round,
-so it can take more reads ahead of U than its weight. If U has weight 1 and
-its read and write took its last row in one cycle, its deficit is left at -1
-and needs two refills, so the AR term counts twice.
+the banks add a delay that this list does not bound.
 
 A miss latency in this bound is counted from the cycle in which the request
 is presented to its first response beat, less the time the memory takes from
@@ -593,15 +588,16 @@ Memory port
 -----------
 
 Fills and write-backs of all tenants share the AXI port by deficit round robin
-on the tenant weights. Each tenant has one deficit, counted in rows and shared
-by its reads and its writes. The AR channel and the AW channel each have their
-own round-robin picker over the tenants that have a transaction waiting and a
-deficit above zero, and every pick spends one row. A picker's round ends when
-none of its waiting tenants has deficit left. It then adds each of those
-tenants' weight to its deficit, a weight of 0 counting as 1. Both pickers can
-take a tenant's last row in the same cycle, which leaves that deficit at -1
-until the next refill. A stalled AW channel never holds up reads, and a
-stalled AR channel never holds up writes.
+on the tenant weights. The AR channel and the AW channel each have their own
+picker, and each tenant has a read deficit and a write deficit, counted in
+rows. A picker chooses by round robin among the tenants that have a
+transaction of its channel waiting and a deficit of that channel above zero,
+and every pick spends one row of that deficit. A picker's round ends when none
+of its waiting tenants has deficit left. It then adds each of those tenants'
+weight to their deficit of its channel, a weight of 0 counting as 1. Reads
+are thus shared by weight among the reads of all tenants, and write-backs by
+weight among the write-backs, whatever the other channel carries. A stalled AW
+channel never holds up reads, and a stalled AR channel never holds up writes.
 
 A write-back is charged to the tenant whose miss caused it, or, for a
 maintenance write-back, to the owner of its table. ``WB_BYTES`` of that

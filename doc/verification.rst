@@ -485,13 +485,6 @@ to them while they measure:
   MSHRs. Traffic in which another tenant hits is
   measured with no bound (the stream of both running tenants in
   ``tb_iso_stall``).
-* No other tenant has a write waiting. The exception is ``tb_iso_wbfull``,
-  whose filler holds its writes while AW is held off. It has no read
-  waiting, and the AR picker picks only tenants with a transaction waiting
-  (section Memory port), so it takes no AR pick and the term still bounds
-  it.
-* The quiet tenant sends only lookups while it is measured, so its deficit
-  is never left at -1 and the AR term counts once.
 
 The quiet tenant of ``tb_iso_wbfull`` has a write-back minimum of 0, so it
 cannot be below it. The specification (section Tenant registers) says that
@@ -1400,9 +1393,12 @@ harnesses add only in the bound jobs:
   beats have all been sent in the next cycle, and no two request slots in a
   row probing the same key.
 
-The last assumption is needed because a request that probes an entry holds it
-for four cycles, so a request to the same key in every slot keeps a written
-entry from being freed for as long as the stream lasts (see Limits).
+The last assumption was needed while a request that probed a sent entry
+renewed its four-cycle hold, so that a request to the same key in every slot
+kept the entry for as long as the stream lasted. A sent entry no longer
+matches, and the ``wbuf`` unit test checks that an entry probed in every slot
+is freed within 12 cycles of its last W beat. The bound has not been rerun
+without the assumption.
 
 No retirement bound is established. The first MSHR can be allocated in cycle
 5 and the first write-back entry in cycle 4, and an entry's age counts from
@@ -1527,13 +1523,14 @@ The isolation tests leave these out:
   banks, for example its hits, or while the quiet tenant sends updates. No
   latency is measured during a maintenance walk, at other tenants' weights
   above 1, or while another tenant has both reads and writes waiting, so the
-  walk term and the extra refills of the AR term are not exercised.
+  walk term is not exercised. The AR term with writes waiting is checked in
+  picks, not in latency, by the ``axim`` unit test (four tenants at 4:2:1:1,
+  writes waiting for tenants 0 and 3).
 * The quiet tenant's MSHR minimum is checked from its reads outstanding. The
   MSHR that a hit reserves in case it misses is not seen at the ports.
 
 The formal results are bounded, and no retirement bound is established for
-MSHRs or write-back entries (section Formal checks). A write-back entry
-whose key is probed by a request in every slot, for example a flushed row that
-stays resident and is hit at the full issue rate, is held by the probes and is
-not freed until the stream stops. Its write is still sent. The retirement
-bound of wbuf assumes that no two request slots in a row probe the same key.
+MSHRs or write-back entries (section Formal checks). The retirement bound of
+wbuf still assumes that no two request slots in a row probe the same key, and
+it has not been rerun without that assumption since a sent entry stopped
+matching.
