@@ -275,6 +275,7 @@ module tb_axim;
   bit           measuring;
   int           measure_ar             [ NumTenants];
   int           backlog_cycles         [ NumTenants];
+  int           write_backlog_cycles   [ NumTenants];
   int           measure_cycles;
   int           fill_rr = 0;
   bit           traffic_on = 1'b0;
@@ -521,6 +522,13 @@ module tb_axim;
           for (int id = tenant * IdsPerTenant; id < (tenant + 1) * IdsPerTenant; id++) begin
             if (read_state[id] == ID_QUEUED) begin
               backlog_cycles[tenant]++;
+              break;
+            end
+          end
+          for (int trk = 0; trk < NumTrackers; trk++) begin
+            if ((write_state[trk] == ID_QUEUED) && !write_has_aw[trk] &&
+                (write_tenant[trk] == tenant)) begin
+              write_backlog_cycles[tenant]++;
               break;
             end
           end
@@ -953,13 +961,14 @@ module tb_axim;
       aw_count[tenant] = 0;
       wb_pulses[tenant] = 0;
       most_picked[tenant] = 0;
+      write_backlog_cycles[tenant] = 0;
     end
     measure_cycles = 0;
     ar_weights = '{4, 2, 1, 1};
     writes_on = 1'b1;
     write_tenants = 4'b1001;
     write_percent = 100;
-    aw_ready_percent = 25;
+    aw_ready_percent = 5;
     w_ready_percent = 100;
     w_valid_percent = 100;
     b_valid_percent = 100;
@@ -973,8 +982,10 @@ module tb_axim;
     drain("share with writes");
     check_shares("_writes", 4, 2, 1, 1);
     for (int tenant = 0; tenant < NumTenants; tenant++) begin
-      $display("MEASURE axim_ar_term tenant=%0d writes=%0b most_other_picks=%0d term=%0d", tenant,
-               write_tenants[tenant], most_picked[tenant], ar_term(tenant));
+      $display(
+          "MEASURE axim_ar_term tenant=%0d write_backlog=%.1f%% most_other_picks=%0d term=%0d",
+          tenant, 100.0 * write_backlog_cycles[tenant] / measure_cycles, most_picked[tenant],
+          ar_term(tenant));
       if (most_picked[tenant] > ar_term(tenant)) begin
         $error("tenant %0d waited for %0d picks of other tenants, AR term %0d", tenant,
                most_picked[tenant], ar_term(tenant));
@@ -983,8 +994,11 @@ module tb_axim;
       checks++;
     end
     $display("tb_axim: %0d writes of tenants 0 and 3 during the shares", aw_count[0] + aw_count[3]);
-    if ((aw_count[0] + aw_count[3] < 1000) || (aw_count[1] + aw_count[2] != 0)) begin
-      $error("writes of tenants 0 and 3: %0d, of tenants 1 and 2: %0d", aw_count[0] + aw_count[3],
+    if ((write_backlog_cycles[0] < measure_cycles / 2) ||
+        (write_backlog_cycles[3] < measure_cycles / 2) || (aw_count[0] + aw_count[3] < 1000) ||
+        (aw_count[1] + aw_count[2] != 0)) begin
+      $error("writes of tenants 0 and 3: %0d (waiting %0d and %0d cycles), of tenants 1 and 2: %0d",
+             aw_count[0] + aw_count[3], write_backlog_cycles[0], write_backlog_cycles[3],
              aw_count[1] + aw_count[2]);
       errors++;
     end
