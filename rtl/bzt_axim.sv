@@ -179,7 +179,7 @@ module bzt_axim
   // Charge one row per grant and refill by the quantum
   always_comb begin
     for (int tenant = 0; tenant < NumTenants; tenant++) begin
-      read_deficit_d[tenant] = read_deficit_q[tenant] - deficit_t'(read_grant[tenant]);
+      read_deficit_d[tenant]  = read_deficit_q[tenant] - deficit_t'(read_grant[tenant]);
       write_deficit_d[tenant] = write_deficit_q[tenant] - deficit_t'(write_grant[tenant]);
       if (read_refill[tenant]) read_deficit_d[tenant] = read_deficit_q[tenant] + quantum[tenant];
       if (write_refill[tenant]) write_deficit_d[tenant] = write_deficit_q[tenant] + quantum[tenant];
@@ -193,7 +193,7 @@ module bzt_axim
       read_last_q <= '0;
       write_last_q <= '0;
     end else begin
-      read_deficit_q <= read_deficit_d;
+      read_deficit_q  <= read_deficit_d;
       write_deficit_q <= write_deficit_d;
       if (read_pick) read_last_q <= read_tenant;
       if (write_pick) write_last_q <= write_tenant;

@@ -306,7 +306,7 @@ module tb_axim;
       write_w_beats[trk] = 0;
     end
     reads_in_memory = 0;
-    next_expected = -1;
+    next_expected   = -1;
     aw_order.delete();
     w_seen_data.delete();
     w_seen_last.delete();
@@ -583,10 +583,11 @@ module tb_axim;
         if (candidates.size() > 0) begin
           int trk = candidates[$urandom_range(candidates.size()-1, 0)];
           write_req_t request;
-          write_state[trk]  = ID_ASKED;
-          do write_tenant[trk] = $urandom_range(NumTenants - 1, 0);
+          write_state[trk] = ID_ASKED;
+          do
+          write_tenant[trk] = $urandom_range(NumTenants - 1, 0);
           while (!write_tenants[write_tenant[trk]]);
-          write_addr[trk]   = {$urandom_range(255, 0), $urandom, 8'h00};
+          write_addr[trk] = {$urandom_range(255, 0), $urandom, 8'h00};
           for (int beat = 0; beat < BeatsPerRow; beat++) write_data[trk][beat] = random_data();
           write_beats_given[trk] = 0;
           request.valid = 1'b1;
@@ -727,7 +728,7 @@ module tb_axim;
         end
         fills_queued[picked]--;
         others_picked[picked] = 0;
-        window_start[picked] = pick_cycle + 1;
+        window_start[picked]  = pick_cycle + 1;
       end
 
       // Open a window when a queue turns non-empty
@@ -982,10 +983,9 @@ module tb_axim;
     drain("share with writes");
     check_shares("_writes", 4, 2, 1, 1);
     for (int tenant = 0; tenant < NumTenants; tenant++) begin
-      $display(
-          "MEASURE axim_ar_term tenant=%0d write_backlog=%.1f%% most_other_picks=%0d term=%0d",
-          tenant, 100.0 * write_backlog_cycles[tenant] / measure_cycles, most_picked[tenant],
-          ar_term(tenant));
+      $display("MEASURE axim_ar_term tenant=%0d write_backlog=%.1f%% most_other_picks=%0d term=%0d",
+               tenant, 100.0 * write_backlog_cycles[tenant] / measure_cycles, most_picked[tenant],
+               ar_term(tenant));
       if (most_picked[tenant] > ar_term(tenant)) begin
         $error("tenant %0d waited for %0d picks of other tenants, AR term %0d", tenant,
                most_picked[tenant], ar_term(tenant));
