@@ -961,7 +961,7 @@ The measured figures below come from ``make test`` (tests ``perf_hit``,
    * - AXI read bandwidth, misses half lookups and half updates with dirty
        victims, 150-cycle memory
      - at least 0.90
-     - 0.994 (0.992 on seed 2), write bandwidth 0.988
+     - 0.994 (0.994 on seed 2), write bandwidth 0.997 (0.999 on seed 2)
    * - eight waiters per miss, half updates: cycles between responses of one
        row, last R beat to last response, responses per cycle
      - none set. The replay issues one beat a cycle (Microarchitecture, Mshr)
