@@ -200,7 +200,9 @@ after the head of the W order early (section Memory port). The plan was
 reviewed before the RTL by working cases through it. Rows U1 to U5 come from that review, and rows U6 to U10 were found
 while the RTL was written, by the assertions and tests named. Rows U11 to U14
 come from a later review of the RTL change that worked cases through the
-design documents. Row U15 was found by the stress test. Every test named here was run on the final RTL and passed.
+design documents. Row U15 was found by the stress test. Rows U16 and U17 come
+from a review of the replay against a memory that pauses or interleaves a
+burst, made before the RTL change that fixes U13. Every test named here was run on the final RTL and passed.
 
 .. list-table:: Update-miss path findings
    :header-rows: 1
@@ -265,7 +267,7 @@ design documents. Row U15 was found by the stress test. Every test named here wa
      - Tenant V has ten lookups of one row waiting on MSHR MV, and tenant U has two lookups of another row on MU. Both fills complete in the same cycle with the round robin at MV. The issue stage stayed on MV for eight waiters, so U's merged lookup issued 32 cycles later than with U alone, against 4 cycles in the isolation bound.
      - isolation broken
      - The issue stage stays on one MSHR only while no MSHR of another tenant has a complete fill with waiters ready, and otherwise moves round robin after each waiter. A merge-heavy single tenant keeps the stay (``perf_merge_miss`` 6.86 cycles per waiter and 0.246 responses per cycle, as before), and ``perf_update_miss`` (0.926) and ``perf_mixed_miss`` (0.994 and 0.992 on seeds 1 and 2) are unchanged.
-     - an assertion that the stay ends at a pop while another tenant has waiters ready, in every test. No directed test of two tenants' waiter lists at the replay has been written, so the bound is not measured for this case. By reading the issue stage, up to two waiters of another tenant that were popped before U's fill completed (one issuing, one in the hand-off register) also go ahead of U's waiter, about 8 cycles that the specification term does not name. The stay does not add to it, and it is listed as a known issue.
+     - an assertion that the stay ends at a pop while another tenant has waiters ready, in every test. The two waiters of another tenant already popped when U's fill completes (one issuing, one in the hand-off register) go ahead of U's waiter as well, which row U17 adds to the bound. The stay does not add to them. ``mshr_replay`` measures the case.
    * - U12
      - Allocating lookup L of MSHR M is dropped at beat 2 and replays the row from the buffer. M's waiter list is then empty, M retires as dropped, and M is reused by a write-back match while L's buffer reads are still queued.
      - none, not a fault
@@ -274,8 +276,8 @@ design documents. Row U15 was found by the stress test. Every test named here wa
    * - U13
      - Tenant V's allocating lookup takes beats 0 to 2, then the memory pauses V's burst or interleaves other IDs into it. The held beat 0 stops the queue head, so tenant U's entries behind it wait, U's R beats find the queue full and are dropped or written raw, and U's replays cost issue cycles and buffer reads that the budget counts as zero.
      - isolation broken, budget missed with an interleaving memory
-     - Not fixed. Removing the hold (writing each lookup beat into the response row as it arrives and completing after beat 3, with zero data for the beats not written on a failed fill) changes egress and the R-error rule and was not done in this change. Until then the isolation bound does not hold against a memory that pauses or interleaves a burst that another tenant's allocating lookup is taking.
-     - none. Every test memory returns a burst's beats back to back, so no test reaches the case.
+     - Not fixed in this change. The hold is removed as row U16 describes.
+     - see row U16
    * - U14
      - L is the only waiter of MSHR M. In the cycle its beat 3 is taken and L is unlinked, a merge appends waiter W to M. If the unlink took the new head from L's link, W would be lost.
      - none, not a fault
@@ -286,3 +288,13 @@ design documents. Row U15 was found by the stress test. Every test named here wa
      - response order (data correct)
      - An MSHR allocated while a closed MSHR of its key is still valid holds its AR, and the POISON answers of a failed fill, until that MSHR is freed. The slot's key compare, shared with the match, names the newest closed entry of the key, registered until the command. A held entry freed before its own leader (one copied from a write-back entry) passes its followers on to that leader.
      - ``top_stress_order``, and the assertion that no R beat arrives for an MSHR while another valid, closed MSHR holds its key, in every test. On the commit where ``top_stress_order`` failed, the assertion alone fires at the closed MSHR before the order error, and with the fix the test passes.
+   * - U16
+     - As U13. The hold exists only so that egress receives a lookup's beats all at once. Egress already answers a POISON lookup whose row is incomplete with zero data, so a lookup beat taken from R can go to egress as soon as it reaches the queue head.
+     - isolation broken, budget missed with an interleaving memory
+     - A lookup beat taken on the way in is no longer held. It is written into the response row when it reaches the queue head, and the lookup completes with its beat 3. A beat that is not taken (queue full, R error) ends the taking for that fill, and the beats already written stay. Once the fill is complete the lookup replays only the beats it did not take, in beat order, or it fails with the fill and egress answers it with zero data. Egress checks that a lookup completing OKAY has all four beats and one completing POISON has any. The queue head then waits only for egress or gradacc, never for an R beat.
+     - ``mshr_replay`` (a lookup of tenant V whose burst pauses for 64 cycles after beat 2 while tenant U's fills arrive, with U's lookups taking every beat on the way in and completing within 8 cycles of their last R beat, and a fill with an R error after two taken beats), the ``mshr`` unit test (lookups of failed fills that took beats first), ``top_fill_error``
+   * - U17
+     - Tenant V has ten lookups merged on MSHR MV and its replay is under way. Tenant U's fill on MU completes while one of V's waiters is issuing and the next is in the hand-off register. Those two, and one more of MV taken by the round robin, go ahead of U's first waiter, where the isolation bound counts one for each MSHR of another tenant.
+     - isolation bound incomplete (about 8 cycles)
+     - The bound of the Interface specification now also counts the two waiters of other tenants already taken from their lists when U's fill completes. The RTL is not changed. Returning a popped waiter to its list needs its link rewritten and a second write into the heads, and a hand-off register filled only after the issuing waiter's last beat leaves a gap after every waiter, which costs the merge-heavy replay rate.
+     - ``mshr_replay`` (V's ten waiters and U's two on two MSHRs whose fills complete in the same cycle and 1 to 12 cycles apart, with U's first completion at most 3 waiters, 12 issue cycles plus the pipeline, after U's fill completes)
