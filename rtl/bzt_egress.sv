@@ -546,11 +546,12 @@ module bzt_egress
     `BZT_ASSERT(DoneOnHeldRow,
                 done_in[source].valid |-> !free_q[order_push_row[source]] &&
                                           !done_q[order_push_row[source]])
+    // A failed fill can leave a lookup with part of its row, which goes out
+    // as zeros, but a good lookup always has all four beats
     `BZT_ASSERT(LookupDoneWholeRow,
-                (done_in[source].valid &&
+                (done_in[source].valid && (done_in[source].status == ST_OKAY) &&
                  (row_opcode_q[order_push_row[source]] == OP_LOOKUP)) |->
-                    ((stored_d[order_push_row[source]] == '0) ||
-                     (stored_d[order_push_row[source]] == '1)))
+                    (stored_d[order_push_row[source]] == '1))
     for (genvar other = source + 1; other < NumDoneSources; other++) begin : g_pairs
       `BZT_ASSERT(DoneRowsDistinct,
                   (done_in[source].valid && done_in[other].valid) |->

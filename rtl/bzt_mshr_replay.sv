@@ -101,7 +101,6 @@ module bzt_mshr_replay
   logic [NumBanks-1:0] take_below;
   logic                take_update;
   logic                take_last;
-  logic                take_break;
   logic                unlink;
   logic                unlink_last;
   logic                select_queued;
@@ -172,7 +171,6 @@ module bzt_mshr_replay
     end
 
     if (take) applied_d[take_entry][fill_beat_i.beat] = 1'b1;
-    if (take_break) applied_d[take_entry] = '0;
 
     // Unlink an allocating lookup as its last beat is taken, because it
     // then completes from the queue and its response row may be reused
@@ -286,8 +284,6 @@ module bzt_mshr_replay
   logic     [FifoDepth-1:0] fifo_grad_ok_q;
   logic     [FifoDepth-1:0] fifo_need_pay_q;
   logic     [FifoDepth-1:0] fifo_last_q;
-  logic     [FifoDepth-1:0] fifo_hold_q;
-  logic     [FifoDepth-1:0] fifo_drop_q;
   logic     [FifoDepth-1:0] fifo_forward_q;
   rid_t     [FifoDepth-1:0] fifo_source_q;
   data_t                    fifo_row_q      [FifoDepth];
@@ -315,8 +311,8 @@ module bzt_mshr_replay
 
   // Take an R beat of the allocating request into the queue. An update is
   // applied before the beat is first written, so the raw write is dropped. A
-  // lookup takes its beats in order only, because egress needs beat order,
-  // and the raw write still goes to the buffer for later waiters.
+  // lookup takes its beats in order only and stops at the first beat it
+  // misses, and the raw write still goes to the buffer for later waiters.
   always_comb begin
     for (int beat = 0; beat < NumBanks; beat++) take_below[beat] = beat < int'(fill_beat_i.beat);
   end
@@ -328,11 +324,9 @@ module bzt_mshr_replay
   assign take_last = !take_update && (fill_beat_i.beat == beat_t'(NumBanks - 1));
   assign fill_take_o = take && take_update;
 
-  // A lookup's taken beats wait in the queue until its last beat is taken.
-  // A beat of it that is not taken (queue full, or an R error) drops them,
-  // and the lookup replays the whole row or fails.
-  assign take_break = fill_beat_i.valid && !take && lead_q[take_entry] &&
-                      !lead_update_q[take_entry] && (applied_q[take_entry] != '0);
+  // A lookup's taken beats go on to egress as they reach the queue head, so
+  // a paused burst never stops the head. After a missed beat the lookup
+  // replays the beats it did not take, or fails with zero data from egress.
   assign unlink = take && take_last;
   assign unlink_last = head_q[take_entry] == tail_q[take_entry];
 
@@ -511,15 +505,13 @@ module bzt_mshr_replay
   logic                  head_lookup;
   logic                  head_update;
   logic                  head_last;
-  logic                  head_drop;
   logic [AccLatency-1:0] acc_sent_q;
   logic [AccLatency-1:0] acc_last_q;
   logic                  acc_pool_ok;
   logic [ InflightW-1:0] acc_inflight;
 
   assign head = fifo_read_q;
-  assign head_lookup = (fifo_count_q != '0) && !fifo_update_q[head] && fifo_row_ok_q[head] &&
-                       !fifo_hold_q[head] && !fifo_drop_q[head];
+  assign head_lookup = (fifo_count_q != '0) && !fifo_update_q[head] && fifo_row_ok_q[head];
   assign head_update = acc_pool_ok && Training && (fifo_count_q != '0) && fifo_update_q[head] &&
                        fifo_row_ok_q[head] && fifo_grad_ok_q[head];
   assign head_last = fifo_last_q[head];
@@ -537,8 +529,7 @@ module bzt_mshr_replay
 
   assign acc_pool_ok = (InflightW + 1)'(pool_free_i) > (InflightW + 1)'(acc_inflight) + 2;
 
-  assign head_drop = (fifo_count_q != '0) && fifo_drop_q[head];
-  assign fifo_pop = (head_lookup && rsp_beat_ready_i) || (head_update && acc_ready_i) || head_drop;
+  assign fifo_pop = (head_lookup && rsp_beat_ready_i) || (head_update && acc_ready_i);
 
   // Mark the entries with beats in the queue. An entry stays busy until its
   // beats have left, so its row is not copied into a way, and hit by a later
@@ -573,8 +564,6 @@ module bzt_mshr_replay
       fifo_grad_ok_q     <= '0;
       fifo_need_pay_q    <= '0;
       fifo_last_q        <= '0;
-      fifo_hold_q        <= '0;
-      fifo_drop_q        <= '0;
       fifo_forward_q     <= '0;
       fifo_source_q      <= '0;
       fifo_read_q        <= '0;
@@ -589,13 +578,6 @@ module bzt_mshr_replay
     end else begin
       for (int slot = 0; slot < FifoDepth; slot++) begin
         if (fifo_catch[slot]) fifo_row_ok_q[slot] <= 1'b1;
-        if (fifo_hold_q[slot] && (IdW'(fifo_entry_q[slot]) == take_entry)) begin
-          if (take && take_last) fifo_hold_q[slot] <= 1'b0;
-          if (take_break) begin
-            fifo_hold_q[slot] <= 1'b0;
-            fifo_drop_q[slot] <= 1'b1;
-          end
-        end
       end
 
       if (push) begin
@@ -604,8 +586,6 @@ module bzt_mshr_replay
         fifo_rid_q[fifo_write_q]      <= push_rid;
         fifo_beat_q[fifo_write_q]     <= push_beat;
         fifo_last_q[fifo_write_q]     <= push_last;
-        fifo_hold_q[fifo_write_q]     <= take && !take_update && !take_last;
-        fifo_drop_q[fifo_write_q]     <= 1'b0;
         fifo_row_ok_q[fifo_write_q]   <= take;
         fifo_grad_ok_q[fifo_write_q]  <= !push_update;
         fifo_need_pay_q[fifo_write_q] <= push_pay && !(pay_free && !backlog_valid);

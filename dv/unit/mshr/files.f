@@ -11,3 +11,4 @@ dv/checkers/bzt_mshr_rules.sv
 dv/checkers/bzt_mshr_bind.sv
 dv/unit/mshr/tb_mshr.sv
 dv/unit/mshr/tb_mshr_infer.sv
+dv/unit/mshr/tb_mshr_replay.sv

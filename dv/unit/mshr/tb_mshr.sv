@@ -251,6 +251,7 @@ module tb_mshr #(
   int                          n_lookup_ok = 0;
   int                          n_update_ok = 0;
   int                          n_poison = 0;
+  int                          n_poison_beats = 0;
   int                          n_r_err = 0;
   int                          n_b_err = 0;
   int                          n_b_early = 0;
@@ -308,7 +309,7 @@ module tb_mshr #(
     return s_kind[serial] != FILL_OK;
   endfunction
 
-  // The allocating update of an R fill that fails after the given beat
+  // The allocating request of an R fill that fails after the given beat
   function automatic bit lead_before_error(int rid, int beat);
     int serial = w_serial[rid];
     int entry = s_id[serial];
@@ -978,13 +979,13 @@ module tb_mshr #(
     int entry;
     int beat;
 
-    // Lookup beats into the response rows
+    // Lookup beats into the response rows. The allocating lookup of a fill
+    // that fails on a later R beat may already have sent the beats before it.
     if (rsp_beat.valid && rsp_beat_ready) begin
       rid  = int'(rsp_beat.rid);
       beat = int'(rsp_beat.beat);
-      if (!w_busy[rid] || !w_in_mshr[rid] || w_op[rid] != OP_LOOKUP || w_done[rid] || serial_failed(
-              w_serial[rid]
-          ) || w_beats[rid][beat]) begin
+      if (!w_busy[rid] || !w_in_mshr[rid] || w_op[rid] != OP_LOOKUP || w_done[rid] ||
+          (serial_failed(w_serial[rid]) && !lead_before_error(rid, beat)) || w_beats[rid][beat]) begin
         fail($sformatf("unexpected response beat rid %0d beat %0d", rid, beat));
       end else begin
         check(rsp_beat.data == w_expect[rid][beat], $sformatf(
@@ -1054,9 +1055,10 @@ module tb_mshr #(
         s_next_done[serial]++;
         if (serial_failed(serial)) begin
           check(done.status == ST_POISON, $sformatf("rid %0d of a failed fill not POISON", rid));
-          check(w_beats[rid] == '0 && (w_acc_issued[rid] == '0 || lead_before_error(rid, 0)),
+          check((w_beats[rid] == '0 && w_acc_issued[rid] == '0) || lead_before_error(rid, 0),
                 $sformatf("rid %0d of a failed fill replayed data", rid));
           n_poison++;
+          if (w_beats[rid] != '0) n_poison_beats++;
         end else begin
           check(done.status == ST_OKAY, $sformatf("rid %0d status %0d", rid, done.status));
           if (w_op[rid] == OP_LOOKUP) begin
@@ -1391,8 +1393,8 @@ module tb_mshr #(
 
     $display("%s: %0d allocs, %0d merges (%0d after the fill), %0d releases, %0d refusals", Name,
              n_alloc, n_merge, n_straggler, n_release, n_refused);
-    $display("%s: %0d lookups, %0d updates, %0d poisoned completions", Name, n_lookup_ok,
-             n_update_ok, n_poison);
+    $display("%s: %0d lookups, %0d updates, %0d poisoned completions (%0d lookups after beats)",
+             Name, n_lookup_ok, n_update_ok, n_poison, n_poison_beats);
     $display(
         "%s: fill errors R %0d, B %0d (%0d waits on an early B), forward poison %0d, with merged updates %0d",
         Name, n_r_err, n_b_err, n_b_early, n_fwd_poison, n_err_merged_update);
