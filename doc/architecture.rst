@@ -757,7 +757,8 @@ from one of three places:
        replayed, the fill has not failed and the queue has room. For an update
        the beat is not written raw, and the result is its first write. For a
        lookup the beat is also written raw, and the lookup takes beats in beat
-       order only. Such a beat takes no chain. Beats forwarded from a
+       order only, up to the first beat it misses. Such a beat takes no
+       chain. Beats forwarded from a
        write-back entry are always written raw, so a poisoned forward fails the
        fill before any result of it is written
    * - an earlier result of the same MSHR and beat
@@ -802,14 +803,18 @@ skipping the beats applied on the way in. An update whose beats were all
 applied completes when it is taken from the waiter list, after every result
 has landed.
 
-A lookup's beats taken on the way in are held in the queue until its last
-beat is taken, because egress takes a lookup's completion only with all four
-beats. The lookup is then unlinked from the waiter list in that cycle and
-completes with its last beat from the queue, since its response row may be
-reused as soon as the response has left. If one of its beats cannot be taken
-(the queue is full, or the beat carries an R error), the held beats are
-dropped at the queue head and the lookup replays the whole row, or fails with
-the fill.
+A lookup's beats taken on the way in go to egress as they reach the queue
+head, whether or not its later beats have arrived. A memory that pauses the
+burst or interleaves other IDs into it therefore never stops the queue head,
+and other MSHRs' beats keep flowing behind it. When the last beat is taken
+the lookup is unlinked from the waiter list in that cycle and completes with
+that beat from the queue, since its response row may be reused as soon as
+the response has left. If one of its beats cannot be taken (the queue is
+full, or the beat carries an R error), it takes no later beat of that fill.
+The beats already in its response row stay there, and once the fill is
+complete the lookup replays only the beats it missed, in beat order, or it
+fails with the fill. Egress sends a POISON lookup whose row is not complete
+as zeros.
 
 An R error fails the fill as before. Results already in flight for it still
 land, dropped lookup beats leave the queue, and only then are the waiters
@@ -822,9 +827,12 @@ whether the waiter before is a lookup or an update. It stays only while no
 MSHR of another tenant has a complete fill with waiters ready. Otherwise it
 moves round robin after each waiter, so once a tenant's fill is complete, at
 most one more waiter of each MSHR of the other tenants is popped ahead of its
-waiters, which is the replay term of section Isolation between tenants of the
-interface specification. Note that up to two waiters already popped, one
-issuing and one in the hand-off register, also go ahead.
+waiters. The two waiters already popped when the fill completes, one issuing
+and one in the hand-off register, also go ahead. Both are counted in the
+replay term of section Isolation between tenants of the interface
+specification. Taking them back would need a second write into the list
+heads, and filling the hand-off register only after the last beat of the
+issuing waiter would leave a gap after every waiter.
 The limit of eight keeps one MSHR with a long merge list from holding the
 replay for more than 32 cycles at a time while one tenant alone has waiters
 ready. Gradacc taking dataarr beats first, a lookup beat refused by egress

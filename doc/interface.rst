@@ -457,7 +457,9 @@ compared with U alone, by at most the sum of:
 * one AR pick for each other tenant's weight, plus one less than their
   number, at one pick a cycle while ``m_axi_arready_i`` is high,
 * 4 cycles for each waiter of another tenant's fill that is replayed ahead of
-  U's, which is at most one for each MSHR the other tenants hold,
+  U's, which is at most one for each MSHR the other tenants hold, plus two
+  that were already taken from their lists for replay when U's fill
+  completed,
 * 4 cycles for each other tenant at the response port, and 3 for a response
   already under way.
 

@@ -456,8 +456,9 @@ add to each request of the quiet tenant is at most the sum B of these terms:
      - 4 (W + N - 1) + 3
    * - AR picks of the other tenants
      - W + N - 1
-   * - replayed waiters of the other tenants' fills, one per MSHR held
-     - 4 M
+   * - replayed waiters of the other tenants' fills, one per MSHR held and
+       two already taken for replay, when M is not zero
+     - 4 (M + 2)
    * - other tenants at the response port, and one response under way
      - 4 N + 3
 
@@ -515,8 +516,8 @@ is the outcome the test checks, and the bound is applied to that miss.
        ``REJECTS`` and nothing to ``ADMITS``. Memory image after the flush
    * - ``tb_iso_quota``
      - With W = 1 and N = 1, every quiet miss is at most its largest alone
-       plus B. B is 111 (39) against the flood at its cap (M = 24 (6)), 143
-       (55) at the pool (M = 32 (10)) and 111 (39) without credits. The
+       plus B. B is 119 (47) against the flood at its cap (M = 24 (6)), 151
+       (63) at the pool (M = 32 (10)) and 119 (47) without credits. The
        quiet tenant holds at most 8 (2) reads and 4 (2) response rows. The
        flood's reads outstanding reach exactly 24 (6) at its cap and 32 (10)
        at the pool, and its response rows exactly 16 (4) without credits.
@@ -528,7 +529,7 @@ is the outcome the test checks, and the bound is applied to that miss.
        most its cycles alone plus B, and every hit and miss of it is at most
        its largest alone plus B. Without credits M is the stalled tenant's
        response cap of 16 (4), because each of its lookups holds a response
-       row until it is answered, so B is 79 (31). With the payload held
+       row until it is answered, so B is 87 (39). With the payload held
        nothing of the stalled tenant has issued, so M = 0 and B is 15. The
        first tenant holds at most 4 (2) reads and 16 (4) response rows, its
        own minimums, the second raised from the reset value for this test.
@@ -538,7 +539,7 @@ is the outcome the test checks, and the bound is applied to that miss.
        ``RREADY`` never low. Memory image after the flush
    * - ``tb_iso_wbfull``
      - With W = 1, N = 1 and M = 24 (16), the MSHRs that the filler's 24
-       misses can hold, B is 111 (79), and both misses with the buffer full
+       misses can hold, B is 119 (87), and both misses with the buffer full
        are at most the miss alone plus B. Each adds one to ``MISSES`` and
        ``ADMITS`` and nothing to ``REJECTS`` or ``WB_BYTES``. No AW
        handshake while AW is held off. After the drain the filler's

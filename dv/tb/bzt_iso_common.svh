@@ -91,7 +91,7 @@
     slots = longint'(other_weights + other_tenants - 1);
     issue = 4 * slots + 3 + (walking ? 4 * (slots + 1) : 0);
     picks = slots;
-    replay = 4 * longint'(other_mshrs);
+    replay = (other_mshrs > 0) ? 4 * (longint'(other_mshrs) + 2) : 0;
     port = 4 * longint'(other_tenants) + 3;
     $display("%s: isolation bound %0d = issue %0d + AR picks %0d + replay %0d + port %0d", tb.test_name,
              issue + picks + replay + port, issue, picks, replay, port);
