@@ -60,6 +60,17 @@ module bzt_axi_mem
   int w_ready_percent = 80;
   bit interleave = 1'b1;
 
+  // Read behaviour that AXI4 allows and the settings above do not give, off unless a plusarg sets it.
+  // A pause holds RVALID low after a beat that is not the last of its burst. A step-aside sets a burst
+  // aside after such a beat, so that other IDs' beats go first while it waits. A deferral adds latency
+  // to a burst at its AR, and bursts are then sent whole, so that later bursts overtake it.
+  int r_pause_percent = 0;
+  int r_pause_max = 32;
+  int r_step_percent = 0;
+  int r_step_max = 64;
+  int r_defer_percent = 0;
+  int r_defer_max = 200;
+
   // Statistics
   longint unsigned read_bursts;
   longint unsigned read_beats;
@@ -67,6 +78,10 @@ module bzt_axi_mem
   longint unsigned w_beats_ahead;
   longint unsigned first_ar_cycle;
   longint unsigned last_r_cycle;
+  longint unsigned r_pause_cycles;
+  longint unsigned r_step_asides;
+  longint unsigned r_deferred;
+  longint unsigned r_overtaken;
 
   // The sparse image of 64-byte lines is mem_image of the testbench package
 
@@ -75,6 +90,7 @@ module bzt_axi_mem
     logic [AddrW-1:0]  addr;
     longint unsigned   due;
     int                beat;
+    longint unsigned   order;
     logic [1:0]        resp[4];
     logic [DataW-1:0]  data[4];
   } read_t;
@@ -118,6 +134,8 @@ module bzt_axi_mem
   logic [AddrW-1:0] write_error_once_addr;
   longint unsigned now;
   int           r_outstanding_ids[64];
+  longint unsigned read_order;
+  int           pause_left;
 
   // Read and write the image
   function automatic logic [DataW-1:0] peek_line(input longint unsigned line);
@@ -218,6 +236,13 @@ module bzt_axi_mem
     read.addr = m_axi_araddr_o;
     read.due = now + longint'(latency(1'b0));
     read.beat = 0;
+    read.order = read_order++;
+
+    // Defer some bursts so that later ones overtake them
+    if (r_defer_percent > 0 && $urandom_range(1, 100) <= r_defer_percent) begin
+      read.due += longint'($urandom_range(1, r_defer_max));
+      r_deferred++;
+    end
     for (int beat = 0; beat < 4; beat++) begin
       read.data[beat] = peek_line((m_axi_araddr_o >> 6) + beat);
       read.resp[beat] = AXI_OKAY;
@@ -310,7 +335,7 @@ module bzt_axi_mem
   function automatic int pick_read();
     int chosen;
     int seen;
-    if (!interleave && current_read >= 0) return current_read;
+    if ((!interleave || r_defer_percent > 0) && current_read >= 0) return current_read;
     chosen = -1;
     seen = 0;
     foreach (reads[index]) begin
@@ -362,6 +387,7 @@ module bzt_axi_mem
       current_read = -1;
       r_index = -1;
       b_index = -1;
+      pause_left = 0;
     end else begin
       now++;
 
@@ -373,6 +399,16 @@ module bzt_axi_mem
       if (m_axi_rvalid_i && m_axi_rready_o) begin
         read_beats++;
         last_r_cycle = now;
+
+        // Count a burst that starts ahead of an older one
+        if (reads[r_index].beat == 0) begin
+          foreach (reads[index]) begin
+            if (reads[index].order < reads[r_index].order && reads[index].beat == 0) begin
+              r_overtaken++;
+              break;
+            end
+          end
+        end
         reads[r_index].beat++;
         if (reads[r_index].beat == 4) begin
           longint unsigned row;
@@ -383,6 +419,16 @@ module bzt_axi_mem
           current_read = -1;
         end else begin
           current_read = r_index;
+
+          // Set the burst aside, or pause the channel, before its next beat
+          if (r_step_percent > 0 && $urandom_range(1, 100) <= r_step_percent) begin
+            reads[r_index].due = now + longint'($urandom_range(1, r_step_max));
+            current_read = -1;
+            r_step_asides++;
+          end
+          if (r_pause_percent > 0 && $urandom_range(1, 100) <= r_pause_percent) begin
+            pause_left = $urandom_range(1, r_pause_max);
+          end
         end
         r_index = -1;
       end
@@ -402,7 +448,13 @@ module bzt_axi_mem
 
       // Hold an R beat that was not taken, else choose the next one
       if (!(m_axi_rvalid_i && !m_axi_rready_o)) begin
-        r_index = pick_read();
+        r_index = -1;
+        if (pause_left > 0) begin
+          pause_left--;
+          r_pause_cycles++;
+        end else begin
+          r_index = pick_read();
+        end
         if (r_index >= 0) begin
           m_axi_rvalid_i <= 1'b1;
           m_axi_rid_i <= reads[r_index].id;
@@ -457,6 +509,28 @@ module bzt_axi_mem
     a_w_hold: assert property (p_hold(m_axi_wvalid_o, m_axi_wready_i,
                                       {m_axi_wlast_o, m_axi_wdata_o[62:0]}))
       else fail("axi_mem: W dropped or changed before WREADY");
+  end
+
+  // Read the read behaviour from plusargs. This process stays last in the module, so that the
+  // random streams of the processes above, and every seed run before, are unchanged.
+  initial begin
+    void'($value$plusargs("axi_r_pause=%d", r_pause_percent));
+    void'($value$plusargs("axi_r_pause_max=%d", r_pause_max));
+    void'($value$plusargs("axi_r_step=%d", r_step_percent));
+    void'($value$plusargs("axi_r_step_max=%d", r_step_max));
+    void'($value$plusargs("axi_r_defer=%d", r_defer_percent));
+    void'($value$plusargs("axi_r_defer_max=%d", r_defer_max));
+    if (r_pause_percent > 0) begin
+      $display("axi_mem: R pauses after %0d%% of inner beats, 1 to %0d cycles", r_pause_percent, r_pause_max);
+    end
+    if (r_step_percent > 0) begin
+      $display("axi_mem: R bursts step aside after %0d%% of inner beats, 1 to %0d cycles", r_step_percent,
+               r_step_max);
+    end
+    if (r_defer_percent > 0) begin
+      $display("axi_mem: %0d%% of R bursts deferred by 1 to %0d cycles, bursts sent whole", r_defer_percent,
+               r_defer_max);
+    end
   end
 
 endmodule

@@ -84,6 +84,11 @@ module tb_axi_mem_self;
   int        issued;
   bit        stop_issue;
 
+  // Read order as the master sees it
+  longint unsigned ar_order_of_id[64];
+  longint unsigned ar_order;
+  int        mid_burst_idle, nested, overtaken;
+
   function automatic int free_id(input bit write);
     int start;
     start = $urandom_range(0, 63);
@@ -115,6 +120,16 @@ module tb_axi_mem_self;
       write_beat = 0;
     end else begin
 
+      // Count idle R cycles in the middle of a burst
+      if (!rvalid) begin
+        foreach (read_id_busy[id]) begin
+          if (read_id_busy[id] && read_beat_of_id[id] != 0) begin
+            mid_burst_idle++;
+            break;
+          end
+        end
+      end
+
       // Read data
       if (rvalid && rready) begin
         int row;
@@ -122,6 +137,24 @@ module tb_axi_mem_self;
         if (!read_id_busy[rid]) fail($sformatf("self: R for idle id %0d", rid));
         if (rvalid && rid != last_rid && read_beat_of_id[last_rid] != 0 && read_id_busy[last_rid]) interleaved++;
         last_rid = rid;
+
+        // A whole burst inside another, and a burst that starts ahead of an older one
+        if (rlast && read_beat_of_id[rid] == 3) begin
+          foreach (read_id_busy[id]) begin
+            if (id != rid && read_id_busy[id] && read_beat_of_id[id] != 0) begin
+              nested++;
+              break;
+            end
+          end
+        end
+        if (read_beat_of_id[rid] == 0) begin
+          foreach (read_id_busy[id]) begin
+            if (id != rid && read_id_busy[id] && read_beat_of_id[id] == 0 && ar_order_of_id[id] < ar_order_of_id[rid]) begin
+              overtaken++;
+              break;
+            end
+          end
+        end
         if (rresp != AXI_OKAY) read_error_of_id[rid] = 1'b1;
         else if (rdata !== shadow[row][read_beat_of_id[rid]*DataW+:DataW])
           fail($sformatf("self: read data of row %0d beat %0d", row, read_beat_of_id[rid]));
@@ -165,6 +198,7 @@ module tb_axi_mem_self;
           read_row_of_id[id] = row;
           read_beat_of_id[id] = 0;
           read_error_of_id[id] = 1'b0;
+          ar_order_of_id[id] = ar_order++;
           row_busy[row] = 1'b1;
           arvalid <= 1'b1;
           arid <= AxiIdW'(id);
@@ -208,7 +242,47 @@ module tb_axi_mem_self;
     end
   end
 
+  // Issue a number of bursts and wait until every one has completed
+  task automatic run_bursts(input string what, input int bursts);
+    int target;
+    longint unsigned limit;
+    target = issued + bursts;
+    limit = cycle + 200000;
+    interleaved = 0;
+    mid_burst_idle = 0;
+    nested = 0;
+    overtaken = 0;
+    read_errors_seen = 0;
+    stop_issue = 1'b0;
+    $display("tb_axi_mem_self: %s, %0d bursts", what, bursts);
+    while (issued < target && cycle < limit) begin
+      @(posedge clk);
+      if (cycle % 5000 == 0) $display("tb_axi_mem_self: cycle %0d, %0d reads and %0d writes done",
+                                      cycle, reads_done, writes_done);
+    end
+    stop_issue = 1'b1;
+    while (reads_done + writes_done < issued && cycle < limit + 20000) @(posedge clk);
+    repeat (5) @(posedge clk);
+    if (reads_done + writes_done != issued) fail($sformatf("self: %s, watchdog, bursts left outstanding", what));
+    if (read_errors_seen == 0) fail($sformatf("self: %s, no read error seen", what));
+    foreach (shadow[row]) begin
+      if (u_mem.peek_row(Base + AddrW'(row) * 256) !== shadow[row]) fail($sformatf("self: %s, image row %0d", what, row));
+    end
+    $display("tb_axi_mem_self: %s, %0d interleaved beats, %0d idle cycles inside bursts, %0d bursts inside others, %0d bursts ahead of older ones",
+             what, interleaved, mid_burst_idle, nested, overtaken);
+  endtask
+
+  // Turn every read behaviour off
+  task automatic modes_off();
+    u_mem.r_pause_percent = 0;
+    u_mem.r_step_percent = 0;
+    u_mem.r_defer_percent = 0;
+    u_mem.interleave = 1'b1;
+  endtask
+
   initial begin
+    longint unsigned earlier;
+
     rst_n = 1'b0;
     foreach (shadow[row]) shadow[row] = u_mem.peek_row(Base + AddrW'(row) * 256);
     u_mem.add_error_range(Base + ErrorRow * 256, Base + ErrorRow * 256 + 255, AXI_SLVERR, 1'b0);
@@ -217,32 +291,47 @@ module tb_axi_mem_self;
     u_mem.read_latency_max = 120;
     u_mem.write_latency_min = 10;
     u_mem.write_latency_max = 200;
+    modes_off();
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    $display("tb_axi_mem_self: %0d bursts, random latency, backpressure and errors", Bursts);
 
-    while (issued < Bursts && cycle < 200000) begin
-      @(posedge clk);
-      if (cycle % 5000 == 0) $display("tb_axi_mem_self: cycle %0d, %0d reads and %0d writes done",
-                                      cycle, reads_done, writes_done);
-    end
-    stop_issue = 1'b1;
-    while (reads_done + writes_done < issued && cycle < 220000) @(posedge clk);
-    repeat (5) @(posedge clk);
-
-    // Outcome
-    if (reads_done + writes_done != issued) fail("self: watchdog, bursts left outstanding");
+    // Default behaviour
+    run_bursts("random latency, backpressure and errors", Bursts);
     if (interleaved == 0) fail("self: no interleaved read data seen");
+    if (mid_burst_idle != 0) fail($sformatf("self: %0d idle R cycles inside bursts with pauses off", mid_burst_idle));
     if (reordered_b == 0) fail("self: no out-of-order B seen");
     if (u_mem.w_beats_ahead == 0) fail("self: no W beat taken ahead of its AW");
-    if (read_errors_seen == 0) fail("self: no read error seen");
     if (write_errors_seen != 1) fail($sformatf("self: %0d write errors, expected one", write_errors_seen));
-    foreach (shadow[row]) begin
-      if (u_mem.peek_row(Base + AddrW'(row) * 256) !== shadow[row]) fail($sformatf("self: image row %0d", row));
-    end
-    $display("tb_axi_mem_self: %0d reads, %0d writes, %0d interleaved beats, %0d reordered B, %0d read errors, %0d W beats ahead of AW",
-             reads_done, writes_done, interleaved, reordered_b, read_errors_seen, u_mem.w_beats_ahead);
+    $display("tb_axi_mem_self: %0d reads, %0d writes, %0d reordered B, %0d W beats ahead of AW",
+             reads_done, writes_done, reordered_b, u_mem.w_beats_ahead);
+
+    // Pauses inside bursts, one burst at a time
+    modes_off();
+    u_mem.interleave = 1'b0;
+    u_mem.r_pause_percent = 30;
+    earlier = u_mem.r_pause_cycles;
+    run_bursts("pauses inside bursts", Bursts / 2);
+    if (u_mem.r_pause_cycles == earlier || mid_burst_idle == 0) fail("self: no pause inside a burst seen");
+    if (interleaved != 0) fail($sformatf("self: %0d interleaved beats with interleaving off", interleaved));
+
+    // Bursts set aside for other IDs
+    modes_off();
+    u_mem.interleave = 1'b0;
+    u_mem.r_step_percent = 30;
+    earlier = u_mem.r_step_asides;
+    run_bursts("bursts set aside", Bursts / 2);
+    if (u_mem.r_step_asides == earlier) fail("self: no burst set aside");
+    if (interleaved == 0 || nested == 0) fail("self: no burst seen inside another");
+
+    // Deferred whole bursts
+    modes_off();
+    u_mem.r_defer_percent = 30;
+    earlier = u_mem.r_deferred;
+    run_bursts("deferred whole bursts", Bursts / 2);
+    if (u_mem.r_deferred == earlier || overtaken == 0) fail("self: no burst overtaken");
+    if (interleaved != 0 || mid_burst_idle != 0) fail("self: a deferred-burst phase did not send whole bursts");
+
     if (error_count == 0) $display("tb_axi_mem_self: PASS");
     $finish;
   end
