@@ -981,6 +981,11 @@ queued at completion. If the port stalls in the middle of a cut-through
 response, the remaining beats come from the banks. A credit is spent when
 egress starts a response.
 
+Mshr beats of a lookup can arrive well before its completion, and a lookup
+whose fill fails can complete with POISON while only some of its beats are
+stored. A lookup that completes with any beat missing is sent as four zero
+beats. One that completes OKAY always has all four.
+
 Wbuf
 ~~~~
 
