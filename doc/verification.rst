@@ -644,6 +644,11 @@ the Interface specification allows only for tenants that send no updates).
 ``+caps_above_pool`` draws some caps above the pool size, which the 8-bit cap
 fields allow and which bind nothing. Of the entries in ``dv/tests.txt`` only
 ``top_stress_caps`` and ``top_stress_caps_layout`` use one, that last.
+``iso_quota_r_pause`` and ``iso_quota_r_step`` run ``tb_iso_quota`` against
+a memory that, after 20 percent of the inner beats of a burst, pauses R
+(``+axi_r_pause=20``) or sets the burst aside for other IDs
+(``+axi_r_step=20``), so that a quiet tenant's fills arrive while a flooding
+tenant's lookup has taken only part of its row.
 
 The hosts follow the credit rules of the Interface specification: a response
 credit granted in the cycle in which a response starts counts for it, and
@@ -657,6 +662,21 @@ completed by that counter or by another, and reads every counter of the region f
 finished. Each must hold its exact halved value plus the later increment, and
 the test fails unless some cases drop a sweep write because the increment
 wrote the word first.
+
+The unit test ``tb_mshr_replay`` (``dv/unit/mshr``) drives the replay of
+mshr alone with lookups and a fill buffer that answers every read. Tenant 1's
+allocating lookup takes beats 0 to 2 and its burst then pauses for 64 cycles,
+while four fills of tenant 0 arrive back to back or interleaved beat by beat.
+Each of tenant 0's lookups must complete within 8 cycles of its last R beat
+with no fill-buffer read. Egress then refuses beats while three fills arrive,
+and each lookup must read from the buffer exactly the beats it missed. A fill
+with an R error after two taken beats must answer both its waiters POISON.
+Last, tenant 1 has ten lookups on one MSHR and tenant 0 two on another, with
+tenant 0's fill completing 0 to 12 cycles after tenant 1's, on two pairs of
+MSHR ids. Tenant 0's merged lookup may wait at most 12 cycles longer than
+alone, for the three waiters of tenant 1 that the isolation bound allows.
+Every beat is checked against the fill data, and every completion against
+merge order.
 
 The corner cases of the requirements are tested as follows.
 
@@ -965,11 +985,14 @@ The measured figures below come from ``make test`` (tests ``perf_hit``,
      - 0.500, 0.250, 0.125, 0.125
    * - AXI read bandwidth, update misses with dirty victims, 150-cycle memory
      - at least 0.90
-     - 0.926 (0.927 on seed 2, run by hand), write bandwidth 0.928
+     - 0.925 (0.927 on seed 2, run by hand before the replay change),
+       write bandwidth 0.927
    * - AXI read bandwidth, misses half lookups and half updates with dirty
        victims, 150-cycle memory
      - at least 0.90
-     - 0.994 (0.992 on seed 2), write bandwidth 0.988
+     - 0.991 (0.990 on seed 2), write bandwidth 0.981. It was 0.994 and
+       0.992 while the replay queue held a lookup's beats until its last R
+       beat, and 0.9857 against 0.9875 on seed 3, run by hand
    * - eight waiters per miss, half updates: cycles between responses of one
        row, last R beat to last response, responses per cycle
      - none set. The replay issues one beat a cycle (Microarchitecture, Mshr)
