@@ -608,8 +608,8 @@ stalled AR channel never holds up writes.
 The weights divide the port only while tenants have reads waiting for it.
 When the tenants' MSHRs rather than the port limit their reads, as with 16
 MSHRs against a memory slower than about 150 cycles, each tenant's read bytes
-follow the MSHRs it holds and its issue share, and the shares move toward
-equal.
+follow the MSHRs it holds and its issue share, and need not match the
+weights.
 
 A write-back is charged to the tenant whose miss caused it, or, for a
 maintenance write-back, to the owner of its table. ``WB_BYTES`` of that
