@@ -828,9 +828,8 @@ MSHR of another tenant has a complete fill with waiters ready. Otherwise it
 moves round robin after each waiter, so once a tenant's fill is complete, at
 most one more waiter of each MSHR of the other tenants is popped ahead of its
 waiters. The two waiters already popped when the fill completes, one issuing
-and one in the hand-off register, also go ahead. Both are counted in the
-replay term of section Isolation between tenants of the interface
-specification. Taking them back would need a second write into the list
+and one in the hand-off register, also go ahead. The replay term of section
+Isolation between tenants of the interface specification counts both kinds. Taking them back would need a second write into the list
 heads, and filling the hand-off register only after the last beat of the
 issuing waiter would leave a gap after every waiter.
 The limit of eight keeps one MSHR with a long merge list from holding the
