@@ -422,18 +422,10 @@ module tb_data_errors;
     tb.u_mem.ar_ready_percent = 80;
   endtask
 
-  // The write error and the table poisoning of one B may be logged as two events, so the log
-  // holds POISON_FULL, or WRITE with the overflow set and a count of two
+  // The write error and the table poisoning of one B are two events of one cycle. The log keeps
+  // WRITE, and POISON_FULL sets the overflow, so the count is exactly two.
   task automatic expect_share_full(input row_t row);
-    logic [31:0] status, count;
-    tb.u_apb.read(RegErrStatus, status);
-    tb.u_apb.read(RegErrCount, count);
-    if (status[7:4] == ERR_WRITE) begin
-      $display("tb_data_errors: share full logged as WRITE with %0d events", count);
-      expect_log("share full", ERR_WRITE, 2, 2, row, 2, 2, 1);
-    end else begin
-      expect_log("share full", ERR_POISON_FULL, 2, 2, row, 1, 2, -1);
-    end
+    expect_log("share full", ERR_WRITE, 2, 2, row, 2, 2, 1);
   endtask
 
   // One tenant's failing writes fill its poison share and poison its table, while another
