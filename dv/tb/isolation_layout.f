@@ -8,3 +8,4 @@ dv/tb/tb_iso_stall.sv
 dv/tb/tb_iso_wbfull.sv
 dv/tb/tb_iso_counters.sv
 dv/tb/tb_iso_reprogram.sv
+dv/tb/tb_iso_hit_miss.sv
