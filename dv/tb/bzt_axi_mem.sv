@@ -533,4 +533,12 @@ module bzt_axi_mem
     end
   end
 
+  // Report what the read behaviours did
+  final begin
+    if (r_pause_percent > 0 || r_step_percent > 0 || r_defer_percent > 0) begin
+      $display("axi_mem: %0d R bursts, %0d pause cycles, %0d bursts set aside, %0d deferred, %0d started ahead of an older one",
+               read_bursts, r_pause_cycles, r_step_asides, r_deferred, r_overtaken);
+    end
+  end
+
 endmodule
