@@ -15,6 +15,7 @@ module tb_iso_quota;
   localparam int MemoryLatency = 400;
 
   bit   flooding;
+  int   quiet_gap = QuietGap;
   row_t flood_next = 0;
   row_t quiet_next = 0;
 
@@ -29,7 +30,7 @@ module tb_iso_quota;
   // Quiet tenant's lookups of fresh rows at a low rate
   task automatic quiet_lookups(input string what);
     for (int index = 0; index < QuietLookups; index++) begin
-      tb.lookup(Quiet, Quiet, quiet_next, QuietGap);
+      tb.lookup(Quiet, Quiet, quiet_next, quiet_gap);
       quiet_next++;
     end
     wait_tenant(Quiet, 200000, what);
@@ -55,6 +56,9 @@ module tb_iso_quota;
     tb.u_mem.read_latency_min = MemoryLatency;
     tb.u_mem.read_latency_max = MemoryLatency;
     tb.u_mem.ar_ready_percent = 100;
+
+    // Space the quiet lookups out by the memory's deferral too, so that they stay within the minimums
+    if (tb.u_mem.r_defer_percent > 0) quiet_gap = QuietGap + tb.u_mem.r_defer_max;
     mshrs = tb.NumMshrs;
     rows = tb.NumRespRows;
     default_min = mshrs / (2 * Tenants);
@@ -67,7 +71,7 @@ module tb_iso_quota;
     $display("tb_iso_quota: flooding tenant MSHRs minimum %0d cap %0d, quiet tenant minimum %0d cap %0d",
              flood_min, flood_cap, quiet_min, quiet_cap);
 
-    $display("tb_iso_quota: quiet tenant alone, %0d lookups %0d cycles apart", QuietLookups, QuietGap);
+    $display("tb_iso_quota: quiet tenant alone, %0d lookups %0d cycles apart", QuietLookups, quiet_gap);
     monitor.clear_samples();
     quiet_lookups("quiet tenant alone");
     monitor.miss_figures(Quiet, alone_largest, alone_mean, count);

@@ -24,6 +24,7 @@ module tb_iso_stall;
 `endif
 
   row_t            fresh_next = row_t'(1 << 16);
+  int              miss_gap = MissGap;
   longint unsigned alone_cycles, alone_hit, alone_miss, pair_alone_cycles;
   int              rsp_cap;
 
@@ -64,7 +65,7 @@ module tb_iso_stall;
   task automatic miss_stream(input string what);
     monitor.clear_samples();
     for (int index = 0; index < MissLookups; index++) begin
-      tb.lookup(First, First, fresh_next, MissGap);
+      tb.lookup(First, First, fresh_next, miss_gap);
       fresh_next++;
     end
     wait_tenant(First, 100000, what);
@@ -117,6 +118,9 @@ module tb_iso_stall;
     tb.u_mem.read_latency_min = 200;
     tb.u_mem.read_latency_max = 200;
     tb.u_mem.ar_ready_percent = 100;
+
+    // Space the misses out by the memory's deferral too, so that they stay within the minimums
+    if (tb.u_mem.r_defer_percent > 0) miss_gap = MissGap + tb.u_mem.r_defer_max;
     rsp_cap = tb.NumRespRows / 4;
     set_quota(Stalled, RegTenantRspQuota, tb.NumRespRows / 16, rsp_cap);
     set_quota(First, RegTenantRspQuota, RowMinimum, tb.NumRespRows);
