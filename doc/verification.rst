@@ -33,6 +33,8 @@ with the harness tasks. The inference top is chosen by the define
        checks the burst fields, ID reuse, WLAST and strobes, that RREADY and
        BREADY are never low out of reset, that no AR overlaps a write awaiting
        B, and that no AW overlaps a read in flight or a write awaiting B.
+       Three further read behaviours are off unless a plusarg sets them
+       (see Read data pauses and interleaving).
    * - ``dv/tb/bzt_host.sv``, ``dv/tb/bzt_host_port.sv``
      - hosts and port
      - One host per tenant holds 16 request and 8 payload credits, sends
@@ -413,6 +415,17 @@ Tests
        that only wait for a slot or lose the round robin. Reads under traffic
        never decrease. A cleared counter ends between the events accepted
        after the clear and the events not answered before it
+   * - ``tb_iso_hit_miss``
+     - One tenant, each step drained before the next: 24 misses into free
+       ways of 24 sets, two lookups of each, a lookup miss followed by two
+       lookups and an update miss followed by a lookup and an update (all
+       merged), 8 update hits and 8 requests answered DECERR. Then, on one
+       way, a row looked up 16 times against a newcomer looked up twice, and
+       a dirty row evicted with AW held off for 2,000 cycles and then looked
+       up. A flush of the table ends it
+     - ``HITS``, ``MISSES``, ``ADMITS``, ``REJECTS``, ``WB_BYTES`` and
+       ``DECERRS`` change by exactly the counts of each step, and the sketch
+       predictor agrees with each intended admission decision
    * - ``tb_iso_reprogram``
      - Four tenants missing continuously at a 150-cycle memory. Weights are
        written as 4:2:1:1 and then 1:1:4:2, each followed by 300 cycles to
@@ -553,6 +566,16 @@ is the outcome the test checks, and the bound is applied to that miss.
        decreases. Each counter cleared under traffic ends between the events
        accepted after its clear and the events not answered before it.
        Memory image after the flush
+   * - ``tb_iso_hit_miss``
+     - Changes of (``HITS``, ``MISSES``, ``ADMITS``, ``REJECTS``): 24 misses
+       (0, 24, 24, 0), the hits (48, 0, 0, 0), the merges (0, 2, 2, 0), the
+       update hits (8, 0, 0, 0), the newcomer (15, 3, 1, 2), the dirty row's
+       update miss (0, 1, 1, 0), the newcomer over it and the lookup of the
+       dirty row (0, 2, 1, 1). ``DECERRS`` rises by 8 in the decode error step
+       only. ``WB_BYTES`` rises by 256 for the evicted row and by 2,304 for the
+       flush of 9 dirty rows. ``MEASURE hit_miss_buffer_lookup_held_to_b``
+       tells whether the lookup of the evicted row waited for the row's B.
+       Memory image after the flush
    * - ``tb_iso_reprogram``
      - Each tenant's read share over 100,000 cycles, from 300 cycles after
        the weights are written, is within 5 percent of its weight share, at
@@ -677,8 +700,100 @@ The corner cases of the requirements are tested as follows.
 
 The self-tests ``tb_axi_mem_self`` (the memory model against a simple
 manager with its own shadow image) and ``tb_ref_fp_self`` (the C rounding
-against the generated vectors) run without the block. The harness self-tests
-run ``tb_rows`` and ``tb_trace`` against the uncached stand-in.
+against the generated vectors) run without the block. ``tb_axi_mem_self``
+runs the default memory and then each of the three read behaviours of the
+next section, checking the data of every beat and the image in each phase.
+The harness self-tests run ``tb_rows`` and ``tb_trace`` against the uncached
+stand-in.
+
+Read data pauses and interleaving
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+By default the memory model sends a burst's beats back to back unless
+another read is due at the same time, when it picks among the due reads beat
+by beat. AXI4 also lets a memory pause inside a burst and hold one burst open
+while other IDs go ahead. These behaviours are selected by plusargs, and each
+is off when its plusarg is absent, so every other run draws the same random
+stream as before.
+
+.. list-table:: Read behaviours of the memory model
+   :header-rows: 1
+
+   * - Plusarg
+     - Behaviour
+   * - ``+axi_r_pause=P``
+     - after P percent of the beats that are not the last of their burst,
+       ``m_axi_rvalid_i`` stays low for 1 to ``+axi_r_pause_max`` cycles
+       (default 32)
+   * - ``+axi_r_step=P``
+     - after P percent of such beats the burst is set aside for 1 to
+       ``+axi_r_step_max`` cycles (default 64), and beats of other IDs that
+       are due go first
+   * - ``+axi_r_defer=P``
+     - P percent of the bursts get 1 to ``+axi_r_defer_max`` cycles (default
+       200) more latency at their AR, and every burst is sent whole, so
+       later bursts overtake the deferred ones
+
+The memory prints at the end of the run how many pause cycles, bursts set
+aside and deferred bursts it made. The runs ``axi_r_*`` of ``dv/tests.txt``
+repeat ``tb_stress`` (full size seeds 1 and 2, layout size and inference top
+seed 1) and the isolation tests ``tb_iso_quota``, ``tb_iso_stall``,
+``tb_iso_wbfull`` and ``tb_iso_reprogram``, and ``tb_shares``, with each
+behaviour at 20 percent (stress) or 30 percent. They check every response and
+the memory image, and each isolation test checks its bound against its own
+figures alone under the same memory, with the memory time of each miss held
+out as the Interface specification (section Isolation between tenants) says.
+Where the memory adds deferral, ``tb_iso_quota`` and ``tb_iso_stall`` space
+the quiet tenant's misses out by the largest deferral, so that the quiet
+tenant stays within its minimums.
+
+.. list-table:: Isolation figures against the read behaviours, ``make test`` (``axi_r_iso_quota_*``), largest over the seeds run
+   :header-rows: 1
+
+   * - Memory
+     - Quiet miss at the flood's cap (limit)
+     - At the pool (limit)
+     - Without credits (limit)
+   * - default, seed 1
+     - 23 (130)
+     - 22 (162)
+     - 22 (130)
+   * - pauses, seeds 1 to 3
+     - 273 (130)
+     - 381 (162)
+     - 143 (130)
+   * - bursts set aside, seeds 1 to 3
+     - 193 (130)
+     - 224 (162)
+     - 152 (130)
+   * - deferred whole bursts, seeds 1 to 3
+     - 22 (130)
+     - 22 (162)
+     - 22 (130)
+   * - pauses, layout size, seeds 1 and 2
+     - 64 (58)
+     - 92 (74)
+     - 30 (58)
+   * - bursts set aside, layout size, seeds 1 and 2
+     - 84 (58)
+     - 105 (74)
+     - 115 (58)
+
+The miss latencies are counted less the memory time, and each quiet tenant
+alone measured 19 cycles under every behaviour. A run by hand with pauses and
+whole bursts (``+axi_r_pause=30 +axi_r_defer=1 +axi_r_defer_max=1``, seed 1)
+stayed within the bound (largest 22), so the bound is exceeded when the quiet
+tenant's burst ends while a burst of the flooding tenant is still open. These
+runs are listed in ``dv/known_failures.txt``.
+
+At layout size ``tb_iso_reprogram`` leaves the 5 percent band with bursts set
+aside (weight 4 gets 0.4632, weights 1 get 0.1366 and 0.1377 on seed 1) and
+also with deferred whole bursts (0.4532, 0.1387 and 0.1397), which add
+latency and no pause. The default memory stays within the band at layout
+size, and every behaviour does at full size, where each share stayed within
+1.8 percent of its target (0.1272 against 0.125 with pauses, seed 2). These two runs are listed in
+``dv/known_failures.txt`` too. Every stress run, and the runs of
+``tb_iso_stall``, ``tb_iso_wbfull`` and ``tb_shares``, passed.
 
 Cover points
 ------------
@@ -1485,10 +1600,10 @@ Data errors are injected through the backdoor into the flop model of the data
 RAMs. A build with RAM macros is not reached, and no other RAM (tags, fill
 buffers, write-back data) is corrupted. On the inference top the test runs
 its lookup cases only. When a write fails on B and finds its tenant's poison
-share full, the block logs two events, and the first holds ``WRITE`` with
-the overflow bit, not ``POISON_FULL``, as the Interface specification
-(section Errors) states. ``tb_data_errors`` accepts either order, so the order
-is not checked, and it checks the table poisoning by the responses.
+share full, the block logs two events. ``tb_data_errors`` expects the log to
+hold ``WRITE`` with the overflow bit set and ``ERR_COUNT`` at exactly two, as
+the Interface specification (section Errors) states, and it checks the table
+poisoning by the responses.
 
 Several review cases are passed through by sweeps with steps of two to eight
 cycles, or reached by chance, rather than hit at an exact cycle: findings 17
@@ -1499,13 +1614,20 @@ in response credits under an all-hit stream (C8) is not tested.
 ``tb_stress`` only accepts POISON for a table that can be poisoned whole and
 checks the values of its rows. It checks ``HITS`` and ``MISSES`` only against
 the bounds the Interface specification gives, and ``WB_BYTES`` only as a sum
-over the tenants. The set of a row is the set hash given in the Interface
+over the tenants. ``tb_iso_hit_miss`` and ``tb_iso_admission`` check them
+exactly on directed sequences. The set of a row is the set hash given in the Interface
 specification (section Admission and replacement).
 
 The isolation tests leave these out:
 
-* No counter is taken to its wrap. A counter can only be cleared, so a wrap
-  needs 2\ :sup:`32` events, far beyond a simulation.
+* No counter is taken to its wrap. The Interface specification (section
+  Counters) lets software clear a counter but not preset it, so a wrap needs
+  2\ :sup:`32` events. The soonest is ``WB_BYTES``, after 2\ :sup:`24`
+  write-backs. At the flush rate of ``perf_writeback`` (one row every five
+  cycles) that is about 84 million cycles, and the full-size tests simulate
+  about 6,000 cycles a second, so it would take about four hours and is not
+  run. ``STALLS`` needs 2\ :sup:`32` cycles and the other counters
+  2\ :sup:`32` requests.
 * The write-back entries a tenant holds cannot be seen at the ports. They are
   bounded from the reads the tenant makes while AW is held off, and the two
   entries that may drain their W beats ahead of AW leave that bound loose by
@@ -1521,7 +1643,9 @@ The isolation tests leave these out:
 * ``STALLS`` is checked exactly only for a held payload and for heads that are
   always eligible, not for response-row or MSHR caps.
 * The latency limits hold the memory time out, so the memory's own ordering
-  of R beats is not judged.
+  of R beats is not judged. The ``axi_r_*`` runs measure the bound against
+  pauses, bursts set aside and deferred bursts (section Read data pauses and
+  interleaving), not against a memory that holds every burst open.
 * The isolation bound is checked only where the specification states it. No
   latency is bounded while another tenant has an operation in the data array
   banks, for example its hits, or while the quiet tenant sends updates. No
