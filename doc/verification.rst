@@ -1118,8 +1118,9 @@ equivalence checker proved the synthesized netlist of the new csr equal to
 the RTL before the rewrite, at full and at layout size, in runs made by
 hand.
 
-Every measured target is met, and no test is listed in
-``dv/known_failures.txt``. The update-miss bandwidth was 0.75 before each
+Every measured target is met with the default memory. The runs listed in
+``dv/known_failures.txt`` are those of the memory's read behaviours (section
+Read data pauses and interleaving). The update-miss bandwidth was 0.75 before each
 miss's allocating request was served from its R beats on the way into the
 fill buffer and W carried a beat every cycle across back-to-back writes
 (Microarchitecture, sections Miss stream budget and Memory port). The new
