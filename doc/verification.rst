@@ -1629,6 +1629,13 @@ The isolation tests leave these out:
   about 6,000 cycles a second, so it would take about four hours and is not
   run. ``STALLS`` needs 2\ :sup:`32` cycles and the other counters
   2\ :sup:`32` requests.
+* In ``tb_iso_hit_miss`` the lookup of a row evicted into the write-back
+  buffer while AW is held off, whose W beats have already left ahead of AW,
+  is held until the row's B and then read again from HBM (seeds 1 and 2,
+  both sizes). The Interface specification (section Where requests meet)
+  holds a request to a row whose write awaits B, so the test accepts this and
+  only reports it. A lookup answered from the buffer before its write has
+  started is not reached.
 * The write-back entries a tenant holds cannot be seen at the ports. They are
   bounded from the reads the tenant makes while AW is held off, and the two
   entries that may drain their W beats ahead of AW leave that bound loose by
