@@ -667,11 +667,6 @@ the Interface specification allows only for tenants that send no updates).
 ``+caps_above_pool`` draws some caps above the pool size, which the 8-bit cap
 fields allow and which bind nothing. Of the entries in ``dv/tests.txt`` only
 ``top_stress_caps`` and ``top_stress_caps_layout`` use one, that last.
-``iso_quota_r_pause`` and ``iso_quota_r_step`` run ``tb_iso_quota`` against
-a memory that, after 20 percent of the inner beats of a burst, pauses R
-(``+axi_r_pause=20``) or sets the burst aside for other IDs
-(``+axi_r_step=20``), so that a quiet tenant's fills arrive while a flooding
-tenant's lookup has taken only part of its row.
 
 The hosts follow the credit rules of the Interface specification: a response
 credit granted in the cycle in which a response starts counts for it, and
