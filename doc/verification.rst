@@ -1120,6 +1120,14 @@ The measured figures below come from ``make test`` (tests ``perf_hit``,
      - none stated
      - 0.80
 
+The mixed-miss bandwidth fell by 0.002 to 0.003 on seeds 1 to 3 when the
+replay queue stopped holding a lookup's beats. A counter bound by hand to the
+replay on seed 1 found 4 replayed beats and 27 cycles of a lookup beat waiting
+for egress in the whole run, against 0 and 3 before, so the replay is not the
+limit. A lookup miss now completes 3 cycles sooner after its last R beat,
+which moves the timing of the rest of the block, and the cause of the dip was
+not traced further.
+
 Two windows of the Zipf tenant alone gave 0.5679 and 0.5670, so the
 measurement repeats to about 0.001. A copy of ``tb_perf_isolation`` with both
 way masks set to all ways, run by hand, measured a change of -0.0345, so the
