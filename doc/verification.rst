@@ -1112,7 +1112,7 @@ The measured figures below come from ``make test`` (tests ``perf_hit``,
      - 0.500, 0.250, 0.125, 0.125
    * - Zipf tenant hit rate change when a scan on disjoint ways starts
      - at most 0.01
-     - +0.0009 (0.5666 alone, 0.5674 with the scan)
+     - +0.0010 (0.5675 alone, 0.5685 with the scan)
    * - W use, 16 queued write-backs (``perf_writeback``)
      - none stated
      - 1.00 (0.81 before axim named the write after the head)
