@@ -292,7 +292,7 @@ burst, made before the RTL change that fixes U13. Every test named here was run 
      - As U13. The hold exists only so that egress receives a lookup's beats all at once. Egress already answers a POISON lookup whose row is incomplete with zero data, so a lookup beat taken from R can go to egress as soon as it reaches the queue head.
      - isolation broken, budget missed with an interleaving memory
      - A lookup beat taken on the way in is no longer held. It is written into the response row when it reaches the queue head, and the lookup completes with its beat 3. A beat that is not taken (queue full, R error) ends the taking for that fill, and the beats already written stay. Once the fill is complete the lookup replays only the beats it did not take, in beat order, or it fails with the fill and egress answers it with zero data. Egress now checks only that a lookup completing OKAY has all four beats. The queue head then waits only for egress or gradacc, never for an R beat.
-     - ``mshr_replay``: a lookup of tenant V whose burst pauses for 64 cycles after beat 2 while four fills of tenant U arrive back to back or interleaved. U's lookups complete 2 cycles after their last R beat with no buffer read (limit 8), where the RTL before the change took 65 to 70 cycles and replayed them. Also a full queue with partial replays and an R error after two taken beats. ``axi_r_iso_quota_pause`` and ``axi_r_iso_quota_step`` (a memory that pauses 30 percent of bursts or sets them aside, seeds 1 to 3): the quiet tenant's largest miss is 23 cycles at the flood's cap, 22 at the pool and 21 without credits against limits of 135, 167 and 135, and at most 22 at the layout size against 63 and 79. Before the change the same runs reached 273 and 381. The ``axi_r_stress_*`` runs, the ``mshr`` unit test, whose random phases answer 37 to 46 (training) and 122 to 163 (inference) lookups POISON after some beats were sent, ``top_fill_error`` and ``top_data_errors``
+     - ``mshr_replay``: a lookup of tenant V whose burst pauses for 64 cycles after beat 2 while four fills of tenant U arrive back to back or interleaved. U's lookups complete 2 cycles after their last R beat with no buffer read (limit 8), where the RTL before the change took 65 to 70 cycles and replayed most of them from the buffer. Also a full queue with partial replays and an R error after two taken beats. ``axi_r_iso_quota_pause`` and ``axi_r_iso_quota_step`` (a memory that pauses 30 percent of bursts or sets them aside, seeds 1 to 3): the quiet tenant's largest miss is 23 cycles at the flood's cap, 22 at the pool and 21 without credits against limits of 135, 167 and 135, and at most 22 at the layout size against 63 and 79. Before the change the same runs reached 273 and 381. The ``axi_r_stress_*`` runs, the ``mshr`` unit test, whose random phases answer 37 to 46 (training) and 122 to 163 (inference) lookups POISON after some beats were sent, ``top_fill_error`` and ``top_data_errors``
    * - U17
      - Tenant V has ten lookups merged on MSHR MV and its replay is under way. Tenant U's fill on MU completes while one of V's waiters is issuing and the next is in the hand-off register. Those two, and one more of MV taken by the round robin, go ahead of U's first waiter, where the isolation bound counts one for each MSHR of another tenant.
      - isolation bound incomplete (about 8 cycles)
