@@ -457,7 +457,9 @@ compared with U alone, by at most the sum of:
 * one AR pick for each other tenant's weight, plus one less than their
   number, at one pick a cycle while ``m_axi_arready_i`` is high,
 * 4 cycles for each waiter of another tenant's fill that is replayed ahead of
-  U's, which is at most one for each MSHR the other tenants hold,
+  U's, which is at most one for each MSHR the other tenants hold, plus two
+  that were already taken from their lists for replay when U's fill
+  completed,
 * 4 cycles for each other tenant at the response port, and 3 for a response
   already under way.
 
@@ -598,6 +600,12 @@ weight to their deficit of its channel, a weight of 0 counting as 1. Reads
 are thus shared by weight among the reads of all tenants, and write-backs by
 weight among the write-backs, whatever the other channel carries. A stalled AW
 channel never holds up reads, and a stalled AR channel never holds up writes.
+
+The weights divide the port only while tenants have reads waiting for it.
+When the tenants' MSHRs rather than the port limit their reads, as with 16
+MSHRs against a memory slower than about 150 cycles, each tenant's read bytes
+follow the MSHRs it holds and its issue share, and need not match the
+weights.
 
 A write-back is charged to the tenant whose miss caused it, or, for a
 maintenance write-back, to the owner of its table. ``WB_BYTES`` of that
