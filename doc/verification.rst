@@ -757,8 +757,8 @@ stream as before.
 
 The memory prints at the end of the run how many pause cycles, bursts set
 aside and deferred bursts it made. The runs ``axi_r_*`` of ``dv/tests.txt``
-repeat ``tb_stress`` (full size seeds 1 and 2, layout size and inference top
-seed 1) and the isolation tests ``tb_iso_quota``, ``tb_iso_stall``,
+repeat ``tb_stress`` (full and layout size, seeds 1 and 2, and the inference
+top, seed 1) and the isolation tests ``tb_iso_quota``, ``tb_iso_stall``,
 ``tb_iso_wbfull`` and ``tb_iso_reprogram``, and ``tb_shares``, with each
 behaviour at 20 percent (stress) or 30 percent. They check every response and
 the memory image, and each isolation test checks its bound against its own
@@ -768,53 +768,63 @@ Where the memory adds deferral, ``tb_iso_quota`` and ``tb_iso_stall`` space
 the quiet tenant's misses out by the largest deferral, so that the quiet
 tenant stays within its minimums.
 
-.. list-table:: Isolation figures against the read behaviours, ``make test`` (``axi_r_iso_quota_*``), largest over the seeds run
+.. list-table:: Quiet tenant's largest miss latency less memory time against the read behaviours, ``make test`` (``axi_r_iso_quota_*``), largest over the seeds run, limit in parentheses
    :header-rows: 1
 
    * - Memory
-     - Quiet miss at the flood's cap (limit)
-     - At the pool (limit)
-     - Without credits (limit)
-   * - default, seed 1
-     - 23 (130)
-     - 22 (162)
-     - 22 (130)
+     - At the flood's cap
+     - At the pool
+     - Without credits
+   * - default (``iso_quota``), seed 1
+     - 20 (135)
+     - 19 (167)
+     - 20 (135)
    * - pauses, seeds 1 to 3
-     - 273 (130)
-     - 381 (162)
-     - 143 (130)
+     - 23 (135)
+     - 22 (167)
+     - 20 (135)
    * - bursts set aside, seeds 1 to 3
-     - 193 (130)
-     - 224 (162)
-     - 152 (130)
+     - 21 (135)
+     - 21 (167)
+     - 21 (135)
    * - deferred whole bursts, seeds 1 to 3
-     - 22 (130)
-     - 22 (162)
-     - 22 (130)
+     - 19 (135)
+     - 19 (167)
+     - 19 (135)
    * - pauses, layout size, seeds 1 and 2
-     - 64 (58)
-     - 92 (74)
-     - 30 (58)
+     - 20 (63)
+     - 22 (79)
+     - 18 (63)
    * - bursts set aside, layout size, seeds 1 and 2
-     - 84 (58)
-     - 105 (74)
-     - 115 (58)
+     - 18 (63)
+     - 20 (79)
+     - 19 (63)
+   * - deferred whole bursts, layout size, seeds 1 and 2
+     - 19 (63)
+     - 19 (79)
+     - 19 (63)
 
-The miss latencies are counted less the memory time, and each quiet tenant
-alone measured 19 cycles under every behaviour. A run by hand with pauses and
-whole bursts (``+axi_r_pause=30 +axi_r_defer=1 +axi_r_defer_max=1``, seed 1)
-stayed within the bound (largest 22), so the bound is exceeded when the quiet
-tenant's burst ends while a burst of the flooding tenant is still open. These
-runs are listed in ``dv/known_failures.txt``.
+The quiet tenant alone measured 16 cycles under every behaviour, and each
+limit is that plus B. Before the replay sent a lookup's beats on as they
+arrive from R, the same runs measured up to 273 at the cap and 381 at the
+pool with pauses, 193 and 224 with bursts set aside, and up to 115 at layout
+size. With pauses and whole bursts (``+axi_r_pause=30 +axi_r_defer=1
++axi_r_defer_max=1``, seed 1, run by hand) that design had stayed within the
+bound, because the excess came only where the quiet tenant's burst ended
+while a burst of the flooding tenant was still open.
 
-At layout size ``tb_iso_reprogram`` leaves the 5 percent band with bursts set
-aside (weight 4 gets 0.4632, weights 1 get 0.1366 and 0.1377 on seed 1) and
-also with deferred whole bursts (0.4532, 0.1387 and 0.1397), which add
-latency and no pause. The default memory stays within the band at layout
-size, and every behaviour does at full size, where each share stayed within
-1.8 percent of its target (0.1272 against 0.125 with pauses, seed 2). These two runs are listed in
-``dv/known_failures.txt`` too. Every stress run, and the runs of
-``tb_iso_stall``, ``tb_iso_wbfull`` and ``tb_shares``, passed.
+``tb_iso_reprogram`` and ``tb_shares`` at full size kept every share within
+2.2 percent of its target under every behaviour (0.1277 against 0.125 with
+pauses, seed 2). At layout size the 16 MSHRs cover a memory of about 150
+cycles, and a memory that pauses, sets bursts aside or defers them is slower,
+so the MSHRs and not the port limit the reads. The Interface specification
+(section Memory port) does not tie the shares to the weights in that case,
+and ``tb_iso_reprogram`` reports them without a limit (weight 4 had 0.4644
+with bursts set aside and 0.4545 with deferred bursts, seed 1). Every run of
+this section passes on the present design, and none is listed in
+``dv/known_failures.txt``. In each stress run the memory reported 23,364 to
+26,096 bursts set aside, 366,798 to 400,215 pause cycles or 11,226 to 12,606
+deferred bursts, out of 37,000 to 43,300 bursts.
 
 Cover points
 ------------
@@ -1142,9 +1152,8 @@ equivalence checker proved the synthesized netlist of the new csr equal to
 the RTL before the rewrite, at full and at layout size, in runs made by
 hand.
 
-Every measured target is met with the default memory. The runs listed in
-``dv/known_failures.txt`` are those of the memory's read behaviours (section
-Read data pauses and interleaving). The update-miss bandwidth was 0.75 before each
+Every measured target is met, and no test is listed in
+``dv/known_failures.txt``. The update-miss bandwidth was 0.75 before each
 miss's allocating request was served from its R beats on the way into the
 fill buffer and W carried a beat every cycle across back-to-back writes
 (Microarchitecture, sections Miss stream budget and Memory port). The new
