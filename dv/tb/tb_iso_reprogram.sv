@@ -18,7 +18,7 @@ module tb_iso_reprogram;
 
   bit   flooding;
   row_t flood_next[Missing] = '{default: 0};
-  longint unsigned ar_waiting_cycles, r_beat_cycles;
+  longint unsigned ar_valid_cycles, r_beat_cycles;
   bit   weights_bound = 1'b1;
 
   // Keep every missing tenant's queue full of rows it has never used
@@ -44,14 +44,14 @@ module tb_iso_reprogram;
     end
     repeat (2 * MemoryLatency) @(posedge tb.clk);
     monitor.clear_bytes();
-    ar_waiting_cycles = 0;
+    ar_valid_cycles = 0;
     r_beat_cycles = 0;
     monitor.counting = 1'b1;
     repeat (Window) @(posedge tb.clk);
     monitor.counting = 1'b0;
     total = 0;
     for (int tenant = 0; tenant < Missing; tenant++) total += monitor.read_bytes[tenant];
-    $display("MEASURE reprogram_%s_ar_waiting=%0.4f r_use=%0.4f", what, real'(ar_waiting_cycles) / real'(Window),
+    $display("MEASURE reprogram_%s_ar_valid=%0.4f r_use=%0.4f", what, real'(ar_valid_cycles) / real'(Window),
              real'(r_beat_cycles) / real'(Window));
     for (int tenant = 0; tenant < Missing; tenant++) begin
       real share, target;
@@ -178,10 +178,10 @@ module tb_iso_reprogram;
     tb.finish();
   end
 
-  // Count the cycles with a read waiting at AR and with an R beat, while the shares are measured. This
+  // Count the cycles with ARVALID high and with an R beat, while the shares are measured. This
   // process stays last in the module, so that the random streams of the processes above are unchanged.
   always @(posedge tb.clk) begin
-    if (monitor.counting && tb.arvalid) ar_waiting_cycles++;
+    if (monitor.counting && tb.arvalid) ar_valid_cycles++;
     if (monitor.counting && tb.rvalid && tb.rready) r_beat_cycles++;
   end
 
