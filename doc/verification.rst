@@ -422,7 +422,9 @@ Tests
        merged), 8 update hits and 8 requests answered DECERR. Then, on one
        way, a row looked up 16 times against a newcomer looked up twice, and
        a dirty row evicted with AW held off for 2,000 cycles and then looked
-       up. A flush of the table ends it
+       up. A flush of the table follows. Last, with an MSHR cap of 1, a dirty
+       row is evicted the same way and its write fails on B while an update
+       and a lookup of it wait, and then a fresh row is looked up
      - ``HITS``, ``MISSES``, ``ADMITS``, ``REJECTS``, ``WB_BYTES`` and
        ``DECERRS`` change by exactly the counts of each step, and the sketch
        predictor agrees with each intended admission decision
@@ -576,7 +578,12 @@ is the outcome the test checks, and the bound is applied to that miss.
        only. ``WB_BYTES`` rises by 256 for the evicted row and by 2,304 for the
        flush of 9 dirty rows. ``MEASURE hit_miss_buffer_lookup_held_to_b``
        tells whether the lookup of the evicted row waited for the row's B.
-       Memory image after the flush
+       The update and lookup held by the failed write are answered POISON,
+       the log holds one ``WRITE`` event for the row with no overflow, the
+       fresh row at the cap of 1 is answered within 5,000 cycles, so the
+       MSHR was freed, and ``MISSES`` rises by 3 with ``ADMITS`` and
+       ``REJECTS`` adding up to it. After ``POISON_CLEAR`` the row reads its
+       value in HBM. Memory image after the flush
    * - ``tb_iso_reprogram``
      - Each tenant's read share over 100,000 cycles, from 300 cycles after
        the weights are written, is within 5 percent of its weight share, at

@@ -15,6 +15,8 @@ module tb_iso_hit_miss;
   localparam int MergeSet = 24;
   localparam int RejectSet = 26;
   localparam int BufferSet = 27;
+  localparam int FailSet = 28;
+  localparam int ProbeSet = 29;
 
   localparam int AwHoldCycles = 2000;
 
@@ -89,7 +91,7 @@ module tb_iso_hit_miss;
 
   initial begin
     row_t rows[FreshRows];
-    row_t merged_lookup, merged_update, resident, rejected, dirty, newcomer;
+    row_t merged_lookup, merged_update, resident, rejected, dirty, newcomer, failing, probe;
 
     tb.start("tb_iso_hit_miss", 2_000_000);
     tb.hosts_default();
@@ -183,6 +185,70 @@ module tb_iso_hit_miss;
     $display("tb_iso_hit_miss: flush of the table, %0d dirty rows", UpdatedRows + 1);
     tb.u_apb.maintain(MAINT_FLUSH, SCOPE_TABLE, Tenant, Tenant, 100000);
     step_done("flush", 0, 0, 0, 0, 256 * (UpdatedRows + 1), 0);
+
+    // The same eviction with a write that fails on B. The held requests get POISON, and with an MSHR cap of 1
+    // a further miss of the tenant completes only if their MSHR was freed.
+    $display("tb_iso_hit_miss: one way, MSHR cap 1, a dirty row evicted with AW held off whose write fails on B");
+    set_quota(Tenant, RegTenantMshrQuota, 1, 1);
+    tb.u_apb.set_way_mask(Tenant, 16'h0001);
+    tb.u_apb.write(RegErrClear, 32'h1);
+    tb.u_apb.write(RegIrqStatus, 32'h3);
+    failing = fresh_in_set(FailSet);
+    newcomer = fresh_in_set(FailSet);
+    update(failing);
+    step_done("update miss of the failing row", 0, 1, 1, 0, 0, 0);
+    tb.u_mem.inject_write_error_once(ref_model.row_addr(Tenant, failing), AXI_SLVERR);
+    tb.u_mem.aw_ready_percent = 0;
+    lookup(newcomer);
+    expect_estimates("newcomer over the failing row", newcomer, failing, 1'b1);
+    settle("newcomer over the failing row");
+    ref_model.poison_key(key_of(Tenant, failing), 1'b1);
+    update(failing);
+    lookup(failing);
+    repeat (AwHoldCycles) @(posedge tb.clk);
+    tb.u_mem.aw_ready_percent = 80;
+    settle("requests held by the failing write");
+    begin
+      logic [31:0] status, logged_row, count;
+      tb.u_apb.read(RegErrStatus, status);
+      tb.u_apb.read(RegErrKey, logged_row);
+      tb.u_apb.read(RegErrCount, count);
+      $display("tb_iso_hit_miss: after the failed write ERR_STATUS %h ERR_ROW %0d ERR_COUNT %0d", status, logged_row,
+               count);
+      if (status[7:4] != ERR_WRITE || status[10:8] != Tenant || status[21:16] != Tenant || status[1] ||
+          logged_row[27:0] != failing || count != 1) begin
+        fail($sformatf("tb_iso_hit_miss: failed write logged as ERR_STATUS %h row %0d count %0d, expected one WRITE of row %0d",
+                       status, logged_row[27:0], count, failing));
+      end
+    end
+    probe = fresh_in_set(ProbeSet);
+    lookup(probe);
+    wait_tenant(Tenant, 5000, "miss after the failed write at an MSHR cap of 1");
+    begin
+      counters_t later;
+      repeat (300) @(posedge tb.clk);
+      read_counters(Tenant, later);
+      $display("tb_iso_hit_miss: failed write step, HITS +%0d MISSES +%0d ADMITS +%0d REJECTS +%0d WB_BYTES +%0d",
+               later[0] - earlier[0], later[1] - earlier[1], later[2] - earlier[2], later[3] - earlier[3],
+               later[4] - earlier[4]);
+      check_counters("failed write", Tenant, earlier, later, '{0, 3, -1, -1, 256, -1, 0});
+      if (later[2] - earlier[2] + later[3] - earlier[3] != 3) begin
+        fail("tb_iso_hit_miss: failed write, ADMITS and REJECTS do not add up to MISSES");
+      end
+      earlier = later;
+    end
+
+    // Clear the poison, after which the row reads its value in HBM, without the update the failed write carried
+    tb.u_apb.poison_clear(Tenant, 1'b0, 200000);
+    ref_model.poison_key(key_of(Tenant, failing), 1'b0);
+    ref_model.forget_row(ref_model.row_addr(Tenant, failing));
+    tb.u_apb.write(RegErrClear, 32'h1);
+    tb.u_apb.write(RegIrqStatus, 32'h3);
+    lookup(failing);
+    settle("lookup after the poison clear");
+    set_quota(Tenant, RegTenantMshrQuota, tb.NumMshrs / (2 * Tenants), tb.NumMshrs);
+    tb.u_apb.set_way_mask(Tenant, 16'hFFFF);
+    read_counters(Tenant, earlier);
 
     tb.flush_and_check(MAINT_FLUSH, "flush after the counter steps");
     tb.finish();
