@@ -1110,9 +1110,7 @@ The measured figures below come from ``make test`` (tests ``perf_hit``,
    * - AXI read bandwidth, misses half lookups and half updates with dirty
        victims, 150-cycle memory
      - at least 0.90
-     - 0.991 (0.990 on seed 2), write bandwidth 0.981. It was 0.994 and
-       0.992 while the replay queue held a lookup's beats until its last R
-       beat, and 0.9857 against 0.9875 on seed 3, run by hand
+     - 0.994 (0.994 on seed 2), write bandwidth 0.988 (0.989 on seed 2)
    * - eight waiters per miss, half updates: cycles between responses of one
        row, last R beat to last response, responses per cycle
      - none set. The replay issues one beat a cycle (Microarchitecture, Mshr)
@@ -1130,13 +1128,10 @@ The measured figures below come from ``make test`` (tests ``perf_hit``,
      - none stated
      - 0.80
 
-The mixed-miss bandwidth fell by 0.002 to 0.003 on seeds 1 to 3 when the
-replay queue stopped holding a lookup's beats. A counter bound by hand to the
-replay on seed 1 found 4 replayed beats and 27 cycles of a lookup beat waiting
-for egress in the whole run, against 0 and 3 before, so the replay is not the
-limit. A lookup miss now completes 3 cycles sooner after its last R beat,
-which moves the timing of the rest of the block, and the cause of the dip was
-not traced further.
+The mixed-miss read bandwidth fell by 0.002 to 0.003 on seeds 1 to 3 when the
+replay queue stopped holding a lookup's beats, with one deficit for reads and
+writes. With separate read and write deficits at the memory port it is back at
+0.994 on seeds 1 and 2.
 
 Two windows of the Zipf tenant alone gave 0.5679 and 0.5670, so the
 measurement repeats to about 0.001. A copy of ``tb_perf_isolation`` with both
