@@ -82,16 +82,22 @@ measured on where it is older than the present RTL.
 | Unloaded hit latency, request to first response beat | at most 12 cycles | 9 cycles | `make test` (perf_hit) |
 | All-hit response port use, 20,000 lookups | at least 95% | 100% | `make test` (perf_hit) |
 | All-miss read bandwidth, lookups, fixed 150-cycle memory | at least 90% | 99.4% | `make test` (perf_miss) |
-| All-miss read bandwidth, updates with dirty victims, 150-cycle memory | at least 90% | 92.6% | `make test` (perf_update_miss) |
+| All-miss read bandwidth, updates with dirty victims, 150-cycle memory | at least 90% | 92.5% | `make test` (perf_update_miss) |
 | All-miss read bandwidth, half lookups and half updates with dirty victims, 150-cycle memory | at least 90% | 99.4% | `make test` (perf_mixed_miss) |
 | Read shares at weights 4:2:1:1, four tenants missing | within 5% | 0.500, 0.250, 0.125, 0.125 | `make test` (perf_shares) |
 | Read shares after the weights are rewritten under traffic (4:2:1:1, then 1:1:4:2) | within 5% | 0.500, 0.250, 0.125, 0.125, then 0.125, 0.125, 0.500, 0.250 | `make test` (iso_reprogram) |
-| Zipf tenant's hit rate when a scanning tenant with a disjoint mask starts | moves by at most 1 point | +0.09 point (0.5666 to 0.5674) | `make test` (perf_isolation) |
-| Quiet tenant's largest miss latency against a tenant flooding at its MSHR cap, at the pool, without credits | alone (19) plus the isolation bound (130, 162, 130 cycles) | 23, 22, 22 cycles | `make test` (iso_quota) |
+| Zipf tenant's hit rate when a scanning tenant with a disjoint mask starts | moves by at most 1 point | +0.10 point (0.5675 to 0.5685) | `make test` (perf_isolation) |
+| Quiet tenant's largest miss latency against a tenant flooding at its MSHR cap, at the pool, without credits | alone (16) plus the isolation bound (135, 167, 135 cycles) | 20, 19, 20 cycles | `make test` (iso_quota) |
+| The same against a memory that pauses R bursts, sets bursts aside for other IDs or defers whole bursts | alone (16) plus the isolation bound (135, 167, 135 cycles; 63, 79, 63 at the layout size) | pauses 23, 22, 20; set aside 21, 21, 21; deferred 19, 19, 19; at most 22 at the layout size | `make test` (axi_r_iso_quota_*) |
 | Hot rows' hit rate with a one-touch scan in their ways | every hot lookup hits | 1.0000 | `make test` (iso_admission) |
 | Replay of eight waiters per miss, half updates | none set | 6.86 cycles between responses of a row, 0.246 responses a cycle (slot limit 0.25) | `make test` (perf_merge_miss) |
 | W use, 16 queued write-backs | none set | 100% | `make test` (perf_writeback) |
+| Read shares at weights 4:2:1:1 while two tenants also have writes waiting, memory port alone | within 5% | 0.500, 0.250, 0.125, 0.125 | `make test` (axim) |
+| AR picks of other tenants while a tenant waits, writes waiting | at most the AR term (7, 9, 10, 10) | 3, 3, 7, 7 | `make test` (axim) |
+| Sent write-back entry whose key is probed in every slot, last W beat to the entry's release | none set (test limit 12 cycles) | 2 to 5 cycles | `make test` (wbuf, wbuf_full) |
+| HITS, MISSES, ADMITS, REJECTS, WB_BYTES and DECERRS over a directed sequence | exact | exact, full and layout size | `make test` (iso_hit_miss*) |
 | All features under random traffic, 50,000 requests a seed | every response and image correct | pass on full size seeds 1 to 4, layout size, inference top and caps above the pool | `make test` (top_stress*) |
+| All features under random traffic against a memory that pauses R bursts, sets them aside or defers them | every response and image correct | pass on full and layout size seeds 1 and 2, inference top seed 1 | `make test` (axi_r_stress_*) |
 | Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +48.8 ps, 564,900 cells, 243 macros | `make synth` |
 | Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +17.8 ps, 329,592 cells, 227 macros (commit 174feea) | `make synth SYNTH_TOP=bzt_infer_top SYNTH_FILES=rtl/bzt_infer.f` |
 | Inference top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +103.1 and +752.9 ps, hold +42.6 and +12.4 ps, 0 router violations, 0 unrouted nets (commit 174feea) | `make pnr-layout-infer pnr-check-infer` |
@@ -104,17 +110,14 @@ measured on where it is older than the present RTL.
 
 | Item | Reason |
 |---|---|
-| Held lookup beats block the replay queue during a paused or interleaved R burst | the queue head waits for the held lookup's last R beat, so the isolation bound and the miss budget do not hold against a memory that pauses or interleaves another tenant's burst; no test memory does that |
-| The replay's fair stay lets up to two waiters already in its pipeline go ahead of another tenant | about 8 cycles that the isolation bound of the Interface specification does not name |
 | Line and branch coverage not measured in full | `make coverage` has not completed on a quiet machine; a partial run without the training top-level tests gave 92.5% of lines and 87.9% of branches, and it is not part of CI |
 | Formal checks are bounded, and no retirement bound is established | abc pdr did not decide the rules in 20 minutes; bounded model checks find MSHRs held 22 cycles and write-back entries 18 cycles under a fair environment, past the bounds tried |
 | Training top layout not finished, and no layout of the present RTL | runs were stopped by memory exhaustion on a loaded machine; the best training figure is -716 ps after placement, before timing repair, on an older RTL |
 | Routed netlists not proved equal to the RTL | the equivalence checker gave no answer within 2,400 s on a loaded machine; gate-level tests ran on synthesized netlists only, without delays |
 | Layout ports timed against an ideal clock | inputs carry 250 to 450 ps of clock-tree delay as hold padding and outputs lose it from setup |
 | Data errors are injected through the flop model of the data RAMs only | builds with RAM macros and the tag, fill-buffer and write-back RAMs are not reached by the backdoor |
-| A write-back entry whose key is probed in every slot is not freed while that stream lasts | found by reasoning during the formal work; its write is still sent |
 | Write-pool room of the fill buffer rests on an assertion | the two entries kept for R and forwarded beats are checked by the pool-overflow assertion, not by argument |
-| Counter wrap and the write-back entries held per tenant are not checked directly | a wrap needs 2^32 events; entries held are bounded from reads made while AW is held off |
-| `HITS` and `MISSES` are checked against bounds in the stress test | the specification does not let the model tell a hit from a miss under random traffic |
+| Counter wrap is not tested | software can only clear a counter, and the soonest wrap (`WB_BYTES`) needs 2^24 write-backs, about four hours of simulation |
+| Read shares at the layout size follow the weights only with the default memory | with R pauses, bursts set aside or deferred, the 16 MSHRs limit the reads (weight 4 gets 0.45 to 0.46), and the Interface specification ties shares to weights only while reads wait at the port; the 5% check stays on the full size under every memory |
 | Update-miss read bandwidth at the layout size is 35% | no target is set for the layout size, which has 16 MSHRs |
 | W use in a flush of every row is 80% | a copy-in of the walk takes the beat banks ahead of W reads |
