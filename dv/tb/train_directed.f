@@ -6,3 +6,4 @@ dv/tb/tb_corner_way_mask.sv
 dv/tb/tb_corner_fill_merge.sv
 dv/tb/tb_corner_flush_updates.sv
 dv/tb/tb_review_impl.sv
+dv/tb/tb_review_wbfwd_error.sv

@@ -1,0 +1,193 @@
+// Copy from a write-back entry whose write then fails on B
+
+module tb_review_wbfwd_error;
+
+  import bzt_pkg::*;
+  import bzt_tb_pkg::*;
+  import bzt_ref_pkg::*;
+
+  tb_top tb ();
+
+  // Watch B handshakes of the memory port
+  longint unsigned b_seen;
+  longint unsigned b_error_seen;
+
+  always @(posedge tb.clk) begin
+    if (tb.rst_n && tb.u_mem.m_axi_bvalid_i && tb.u_mem.m_axi_bready_o) begin
+      b_seen++;
+      if (tb.u_mem.m_axi_bresp_i != AXI_OKAY) b_error_seen++;
+    end
+  end
+
+  // Count AW handshakes per row address
+  int aw_of_row[longint unsigned];
+
+  always @(posedge tb.clk) begin
+    if (tb.rst_n && tb.awvalid && tb.awready) begin
+      longint unsigned index;
+      index = tb.awaddr >> 8;
+      aw_of_row[index] = aw_of_row.exists(index) ? aw_of_row[index] + 1 : 1;
+    end
+  end
+
+  function automatic int writes_to(input row_t row);
+    longint unsigned index;
+    index = ref_model.row_addr(0, row) >> 8;
+    return aw_of_row.exists(index) ? aw_of_row[index] : 0;
+  endfunction
+
+  function automatic key_t key_of(input int table_id, input row_t row);
+    key_t key;
+    key.table_id = table_t'(table_id);
+    key.row = row;
+    return key;
+  endfunction
+
+  function automatic int unsigned total(input int unsigned counts[2][3]);
+    int unsigned sum;
+    sum = 0;
+    foreach (counts[opcode, status]) sum += counts[opcode][status];
+    return sum;
+  endfunction
+
+  // Check that exactly one write error was logged for the row, then clear the log
+  task automatic expect_write_logged(input row_t row, input int count_max);
+    logic [31:0] status, logged_row, count;
+    tb.u_apb.read(RegErrStatus, status);
+    tb.u_apb.read(RegErrKey, logged_row);
+    tb.u_apb.read(RegErrCount, count);
+    if (!status[0] || status[7:4] != ERR_WRITE || status[10:8] != 0 || status[21:16] != 0 ||
+        logged_row[27:0] != row) begin
+      fail($sformatf("tb_review_wbfwd_error: log %h row %0d, expected a WRITE error of tenant 0 table 0 row %0d",
+                     status, logged_row[27:0], row));
+    end
+    if (count < 1 || int'(count) > count_max) begin
+      fail($sformatf("tb_review_wbfwd_error: ERR_COUNT %0d, expected 1 to %0d", count, count_max));
+    end
+    tb.u_apb.write(RegErrClear, 32'h1);
+    tb.u_apb.write(RegIrqStatus, 32'h1);
+  endtask
+
+  initial begin
+    int round;
+    tb.start("tb_review_wbfwd_error", 4_000_000);
+    tb.hosts_default();
+    tb.default_tables(1 << 20);
+
+    // Tenant 0 allocates into way 0 only and holds one MSHR at most
+    tb.u_apb.set_way_mask(0, 16'h0001);
+    tb.u_apb.write(tb.u_apb.tenant_reg(0, RegTenantMshrQuota), 32'h0000_0101);
+    tb.u_mem.read_latency_min = 60;
+    tb.u_mem.read_latency_max = 60;
+    tb.u_mem.aw_ready_percent = 100;
+    tb.u_mem.w_ready_percent = 100;
+
+    // Sweep the release of W across the copy, retirement and freeing of the MSHR
+    round = 0;
+    for (int b_latency = 1; b_latency <= 21; b_latency += 20) begin
+      for (int release_delay = 8; release_delay <= 56; release_delay += 2) begin
+        for (int shape = 0; shape < 3; shape++) begin
+          row_t row, other, fresh;
+          int set;
+          int writes_before;
+          int unsigned accepted_before;
+          longint unsigned errors_before;
+          row = row_t'(7000 + 16 * round);
+          set = tb.set_of(0, row);
+          other = tb.row_in_set(0, set, row_t'(400000 + 1000 * round));
+          fresh = row_t'(600000 + round);
+          if (shape == 0 && release_delay % 16 == 8) begin
+            $display("tb_review_wbfwd_error: round %0d, W released %0d cycles after the request, B latency %0d",
+                     round, release_delay, b_latency);
+          end
+
+          // Start from an empty table and raise the other row's estimate above the row's
+          tb.u_mem.write_latency_min = 80;
+          tb.u_mem.write_latency_max = 80;
+          tb.u_apb.maintain(MAINT_INVALIDATE, SCOPE_TABLE, 0, 0, 100000);
+          tb.u_apb.set_way_mask(0, 16'h0000);
+          repeat (3) tb.lookup(0, 0, other);
+          tb.wait_idle(20000, "estimate of the other row");
+          tb.u_apb.set_way_mask(0, 16'h0001);
+
+          // Make the row dirty in the invalid way
+          tb.update(0, 0, row, random_payload(1'b0));
+          tb.wait_idle(20000, "dirty row");
+
+          // Hold W, then evict the row into a write-back entry that keeps matching
+          tb.u_mem.w_ready_percent = 0;
+          tb.u_mem.inject_write_error_once(ref_model.row_addr(0, row), AXI_SLVERR);
+          tb.u_mem.write_latency_min = b_latency;
+          tb.u_mem.write_latency_max = b_latency;
+          repeat (4) @(posedge tb.clk);
+          writes_before = writes_to(row);
+          errors_before = b_error_seen;
+          tb.lookup(0, 0, other);
+          tb.wait_idle(20000, "evicting lookup");
+          for (int wait_cycles = 0; wait_cycles < 2000 && writes_to(row) == writes_before; wait_cycles++) begin
+            @(posedge tb.clk);
+          end
+          if (writes_to(row) == writes_before) fail($sformatf("tb_review_wbfwd_error: row %0d was not evicted", row));
+
+          // Copy the row from the entry: an update, a lookup, or an update with a merged lookup
+          accepted_before = total(ref_model.accepted);
+          case (shape)
+            0: tb.update(0, 0, row, random_payload(1'b0));
+            1: tb.lookup(0, 0, row);
+            default: begin
+              tb.update(0, 0, row, random_payload(1'b0));
+              tb.lookup(0, 0, row);
+            end
+          endcase
+
+          // Let the write go a set time after the first request was accepted
+          for (int wait_cycles = 0; wait_cycles < 2000 && total(ref_model.accepted) == accepted_before;
+               wait_cycles++) begin
+            @(posedge tb.clk);
+          end
+          repeat (release_delay) @(posedge tb.clk);
+          tb.u_mem.w_ready_percent = 100;
+          tb.wait_idle(20000, "requests copied from the entry");
+          for (int wait_cycles = 0; wait_cycles < 2000 && b_error_seen == errors_before; wait_cycles++) begin
+            @(posedge tb.clk);
+          end
+          if (b_error_seen == errors_before) fail($sformatf("tb_review_wbfwd_error: no B error for row %0d", row));
+          ref_model.poison_key(key_of(0, row), 1'b1);
+          repeat (300) @(posedge tb.clk);
+          expect_write_logged(row, 2);
+
+          // The key answers POISON, and the tenant's single MSHR is free again
+          tb.lookup(0, 0, row);
+          tb.update(0, 0, row, random_payload(1'b0));
+          tb.wait_idle(20000, "requests to the poisoned key");
+          tb.lookup(0, 0, fresh);
+          tb.wait_idle(20000, "fresh miss at an MSHR cap of 1");
+
+          // Clear the poison and read the row from memory again
+          tb.u_apb.poison_clear(0, 1'b0, 200000);
+          ref_model.poison_key(key_of(0, row), 1'b0);
+          ref_model.forget_row(ref_model.row_addr(0, row));
+          tb.u_apb.write(RegIrqStatus, 32'h3);
+          tb.lookup(0, 0, row);
+          tb.update(0, 0, row, random_payload(1'b0));
+          tb.lookup(0, 0, row);
+          tb.wait_idle(20000, "key after the clear");
+          round++;
+
+          // Stop at the first failing round, because a leaked MSHR stalls every later one
+          if (error_count + ref_model.errors > 0) begin
+            $display("tb_review_wbfwd_error: stopped after round %0d", round - 1);
+            tb.finish();
+          end
+        end
+      end
+    end
+
+    $display("tb_review_wbfwd_error: %0d rounds, %0d B responses, %0d with an error", round, b_seen, b_error_seen);
+    tb.u_mem.write_latency_min = 80;
+    tb.u_mem.write_latency_max = 80;
+    tb.flush_and_check(MAINT_FLUSH, "after flush");
+    tb.finish();
+  end
+
+endmodule
