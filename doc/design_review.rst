@@ -326,3 +326,26 @@ run by hand on the RTL before the fix, where it failed as stated.
      - isolation broken (AR term narrowed)
      - The AR and AW pickers each keep their own deficit per tenant, spent only by their own picks and refilled only at the end of their own rounds. Reads are shared by weight among reads and write-backs by weight among write-backs. A deficit never goes below zero, and the plain AR term holds with writes waiting.
      - The ``axim`` phase with four tenants at 4:2:1:1 missing continuously over 100,000 cycles, in which tenants 0 and 3 have writes waiting in 72% and 87% of the cycles. On seeds 1 to 3 the read shares are 0.500, 0.250, 0.125 and 0.125 (within 0.05% of each), and the most AR picks of other tenants while a tenant waits are 3, 3, 7 and 7 against AR terms of 7, 9, 10 and 10. Before the fix the shares were 0.377, 0.304, 0.152 and 0.167, and tenants 2 and 3 waited 15 and 44 picks. ``perf_shares`` and ``perf_update_shares`` (0.500, 0.250, 0.125, 0.125), ``iso_reprogram``, ``perf_writeback`` (W use 1.00) and ``perf_update_miss`` (0.926) are unchanged. Assertions check that every deficit stays between 0 and 15 and that a grant has deficit left.
+
+Write errors behind a copy from the write-back buffer
+-----------------------------------------------------
+
+The fault below was found by the bounded proof of the MSHR rules once its
+environment was allowed to answer writes with an error, and was then
+reproduced at the top level. The fix was planned in this table before the
+RTL was changed.
+
+.. list-table:: Write errors behind a copy from the write-back buffer
+   :header-rows: 1
+   :widths: 4 30 10 32 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - M1
+     - Dirty row K is evicted into entry E and its W beats are held by the memory, so E keeps matching. An update of K allocates MSHR M from E, and M records the wait for E's own write, as every allocation of a key with a write pending does. The four beats are copied, the update is answered and M's retirement is offered without a fill error. The W beats then go, and B returns SLVERR after M's retirement was registered but before M was freed. M takes the write's error, so its row is no longer final, the copy that its outcome (allocate or write-back) needs never starts, and M is never freed. Later requests to K are held behind M, and a tenant at an MSHR cap of 1 stops.
+     - hang (MSHR leaked), isolation broken
+     - An MSHR allocated from a write-back entry records no write to wait for and takes no write error, because its data is the entry's own and the entry's write cannot change it. Its requests are answered from the entry as before. The B error poisons K in the poison store, so requests decided after it get POISON until a clear, which drops the copy placed by M. Assertions check that no MSHR copied from an entry waits for a write, that a retirement taken carries the entry's current fill-error state, and that an MSHR gains no error once its retirement is taken.
+     - ``top_review_wbfwd_error`` and ``top_review_wbfwd_error_layout``: an update, a lookup, or an update with a merged lookup copied from E, W released 8 to 56 cycles after the request at B latencies of 1 and 21, then the error log, POISON for the key, a fresh miss at an MSHR cap of 1, and the key after a poison clear. Before the fix, seeds 1 and 2 stop in the first round, the update's MSHR is never freed and the next requests to K and the fresh miss are not answered in 20,000 cycles.
