@@ -120,6 +120,12 @@ module bzt_mshr
   logic    [HistoryDepth-1:0] history_error_q;
   logic                       early_done;
   logic                       early_error;
+  logic                       waits_for_write;
+
+  // Let an entry copied from a write-back entry wait for no write, because
+  // its data is that entry's own. An error of that write taken after the
+  // retirement was offered would leave the entry neither final nor failed.
+  assign waits_for_write = cmd_i.wait_write && !cmd_i.from_wb;
 
   always_comb begin
     early_done  = write_done_i.valid && (write_done_i.trk_id == cmd_i.wait_trk);
@@ -130,8 +136,8 @@ module bzt_mshr
         early_error = early_error || history_error_q[age];
       end
     end
-    early_done  = early_done && cmd_i.wait_write;
-    early_error = early_error && cmd_i.wait_write;
+    early_done  = early_done && waits_for_write;
+    early_error = early_error && waits_for_write;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -580,7 +586,7 @@ module bzt_mshr
     if (alloc) begin
       valid_d[free_id_q]              = 1'b1;
       open_d[free_id_q]               = 1'b1;
-      wait_d[free_id_q]               = cmd_i.wait_write && !early_done;
+      wait_d[free_id_q]               = waits_for_write && !early_done;
       hold_d[free_id_q]               = hold_new;
       led_d[free_id_q]                = 1'b0;
       hold_id_d[free_id_q]            = hold_target;
@@ -932,6 +938,12 @@ module bzt_mshr
   `BZT_ASSERT(
       FillReadAllocated,
       fill_rd_i.valid |-> retired_q[IdW'(fill_rd_i.mshr_id)] && (outcome_q[IdW'(fill_rd_i.mshr_id)] == RET_ALLOCATE))
+  `BZT_ASSERT(CopyWaitsForNoWrite, (wait_q & from_wb_q) == '0)
+  `BZT_ASSERT(TakenErrorCurrent, taken |-> (retire_q.fill_error == error_q[taken_id]))
+  for (genvar entry = 0; entry < NumMshrs; entry++) begin : g_error_checks
+    `BZT_ASSERT(NoErrorAfterTaken,
+                valid_q[entry] && !open_q[entry] && !error_q[entry] |=> !error_q[entry])
+  end
   `BZT_ASSERT(FreeAfterCopy, free_now |-> !busy[free_pick])
   `BZT_ASSERT(BusyOnlyWhileValid, (busy & ~valid_q) == '0)
   `BZT_ASSERT(FillReqStable, fill_req_o.valid && !fill_ready_i |=> $stable(fill_req_o))

@@ -135,6 +135,9 @@ module tb_review_wbfwd_error;
             0: tb.update(0, 0, row, random_payload(1'b0));
             1: tb.lookup(0, 0, row);
             default: begin
+              // Let the lookup answer POISON, because it can reach the slot after the entry has sent
+              // its W beats and then waits for the failing B
+              ref_model.maybe_poison_key(key_of(0, row), 1'b1);
               tb.update(0, 0, row, random_payload(1'b0));
               tb.lookup(0, 0, row);
             end
@@ -148,6 +151,7 @@ module tb_review_wbfwd_error;
           repeat (release_delay) @(posedge tb.clk);
           tb.u_mem.w_ready_percent = 100;
           tb.wait_idle(20000, "requests copied from the entry");
+          ref_model.maybe_poison_key(key_of(0, row), 1'b0);
           for (int wait_cycles = 0; wait_cycles < 2000 && b_error_seen == errors_before; wait_cycles++) begin
             @(posedge tb.clk);
           end
