@@ -333,7 +333,10 @@ the AXI write ID. The holds that keep a read or a second write of a key
 behind an outstanding write are kept in mshr and wbuf, not in axim. At the
 decision, wbuf's match reports the newest write of the key that has not had
 its B, and the MSHR records it (``wait_write``, ``wait_trk``). mshr sends the
-fill request only after that write is done. wbuf sends the AW of a key only
+fill request only after that write is done. An MSHR allocated from a
+write-back entry sends no fill request and waits for no write, because the
+write it would wait for is that entry's own and cannot change the data copied
+from it. wbuf sends the AW of a key only
 after the B of the older write of that key, so the writes of one key reach
 HBM in entry order. An MSHR buffer is reused only after its row has been
 copied out.
@@ -346,7 +349,10 @@ whole table instead. A miss whose key has a write pending waits for the newest s
 error on any write of the key is passed on to the completions of every newer
 write of that key, so the waiting MSHR sees it, cancels its AR and completes
 as a fill error. It reports no fill error event, because the write's error
-was logged and no fill was sent. An MSHR that copies from
+was logged and no fill was sent. An error on the write of an entry that an
+MSHR copied from does not reach that MSHR. Its waiters are answered with the
+copied row, the row is placed as for any fill, and requests decided after the
+B get POISON from the poison store until a clear drops the copy. An MSHR that copies from
 a write-back entry holding an uncorrectable word completes as a fill error,
 and the entry's own write is suppressed.
 
@@ -719,7 +725,8 @@ Mshr
      - a beat copied from a write-back entry, always taken
    * - ``write_done_i``
      - from wbuf: ``write_done_t``
-     - a write's B, with its error, releases fills waiting on it
+     - a write's B, with its error, releases fills waiting on it. An MSHR
+       copied from a write-back entry never waits on it
    * - ``admit_i``
      - from sketch: ``admit_t``
      - the admission result of an MSHR

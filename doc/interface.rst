@@ -417,6 +417,10 @@ Where requests meet
    * - A request to a row whose write to HBM awaits B
      - the read is held until B. If B carries an error the request gets
        POISON
+   * - A request to a row whose write-back has not yet sent its last W beat
+     - the row is taken from the write-back buffer and the request is
+       answered with it, also when that write later fails on B. Such a B
+       poisons the key as any write error does
    * - A request to a poisoned key
      - POISON until software clears the key
    * - A write of a table that fails while a poison clear of the table runs
