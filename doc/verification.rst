@@ -182,6 +182,15 @@ Tests
        buffer, dropped, and looked up again while its write awaits a B held
        300 to 400 cycles
      - no AR overlaps the write, image after flush
+   * - ``tb_review_wbfwd_error``
+     - A dirty row evicted by a one-way mask with WREADY low, then an update,
+       a lookup, or an update and a lookup of it copied from the write-back
+       entry. W is released 8 to 56 cycles after the request, and B returns
+       SLVERR 1 or 21 cycles after the last W beat. Tenant 0 has an MSHR cap
+       of 1
+     - the copied update answered OKAY, one ``WRITE`` error logged for the
+       row, POISON for the key until a poison clear, a fresh miss of the
+       tenant answered, the row after the clear, image after flush
    * - ``tb_review_fillbuf``
      - 600 update misses, each followed by an update, a lookup and an update
        of the same row back to back, over four tenants with interleaved R
