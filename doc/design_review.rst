@@ -348,4 +348,4 @@ RTL was changed.
      - Dirty row K is evicted into entry E and its W beats are held by the memory, so E keeps matching. An update of K allocates MSHR M from E, and M records the wait for E's own write, as every allocation of a key with a write pending does. The four beats are copied, the update is answered and M's retirement is offered without a fill error. The W beats then go, and B returns SLVERR after M's retirement was registered but before M was freed. M takes the write's error, so its row is no longer final, the copy that its outcome (allocate or write-back) needs never starts, and M is never freed. Later requests to K are held behind M, and a tenant at an MSHR cap of 1 stops.
      - hang (MSHR leaked), isolation broken
      - An MSHR allocated from a write-back entry records no write to wait for and takes no write error, because its data is the entry's own and the entry's write cannot change it. Its requests are answered from the entry as before. The B error poisons K in the poison store, so requests decided after it get POISON until a clear, which drops the copy placed by M. Assertions check that no MSHR copied from an entry waits for a write, that a retirement taken carries the entry's current fill-error state, and that an MSHR gains no error once its retirement is taken.
-     - ``top_review_wbfwd_error`` and ``top_review_wbfwd_error_layout``: an update, a lookup, or an update with a merged lookup copied from E, W released 8 to 56 cycles after the request at B latencies of 1 and 21, then the error log, POISON for the key, a fresh miss at an MSHR cap of 1, and the key after a poison clear. Before the fix, seeds 1 and 2 stop in the first round, the update's MSHR is never freed and the next requests to K and the fresh miss are not answered in 20,000 cycles.
+     - ``top_review_wbfwd_error`` and ``top_review_wbfwd_error_layout``: an update, a lookup, or an update with a merged lookup copied from E, W released 8 to 56 cycles after the request at B latencies of 1 and 21, then the error log, POISON for the key, a fresh miss at an MSHR cap of 1, and the key after a poison clear. Before the fix, seeds 1 and 2 stop in the first round (an update, W released 8 cycles after it, B latency 1): the update's MSHR is never freed, and the next requests to K and the fresh miss are not answered in 20,000 cycles. With the new assertions and the old logic, ``NoErrorAfterTaken`` fires in that round. After the fix both seeds and the layout run pass all 150 rounds. The ``mshr``, ``mshr_infer``, ``mshr_replay``, ``wbuf`` and ``wbuf_full`` unit tests pass unchanged.
