@@ -188,9 +188,10 @@ Tests
        entry. W is released 8 to 56 cycles after the request, and B returns
        SLVERR 1 or 21 cycles after the last W beat. Tenant 0 has an MSHR cap
        of 1
-     - the copied update answered OKAY, one ``WRITE`` error logged for the
-       row, POISON for the key until a poison clear, a fresh miss of the
-       tenant answered, the row after the clear, image after flush
+     - the copied requests answered with the row (the merged lookup may
+       also get POISON), a ``WRITE`` error logged for the row, POISON for the
+       key until a poison clear, a fresh miss of the tenant's table answered
+       with data, the row after the clear, image after flush
    * - ``tb_review_fillbuf``
      - 600 update misses, each followed by an update, a lookup and an update
        of the same row back to back, over four tenants with interleaved R

@@ -50,7 +50,8 @@ module tb_review_wbfwd_error;
     return sum;
   endfunction
 
-  // Check that exactly one write error was logged for the row, then clear the log
+  // Check that the log holds the row's write error, then clear it. A write-back of the row copied
+  // from the entry fails with the first write, so the count can be two.
   task automatic expect_write_logged(input row_t row, input int count_max);
     logic [31:0] status, logged_row, count;
     tb.u_apb.read(RegErrStatus, status);
@@ -160,7 +161,8 @@ module tb_review_wbfwd_error;
           repeat (300) @(posedge tb.clk);
           expect_write_logged(row, 2);
 
-          // The key answers POISON, and the tenant's single MSHR is free again
+          // The key answers POISON, and the tenant's single MSHR is free again. The fresh row is of the
+          // same table, so an answer with data also shows that the table was not poisoned.
           tb.lookup(0, 0, row);
           tb.update(0, 0, row, random_payload(1'b0));
           tb.wait_idle(20000, "requests to the poisoned key");
