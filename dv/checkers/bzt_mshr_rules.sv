@@ -6,7 +6,11 @@ module bzt_mshr_rules
     parameter int unsigned NumTenants = MaxTenants,
     parameter int unsigned NumMshrs = MaxMshrs,
     parameter int unsigned NumTrackers = MaxTrackers,
-    parameter int unsigned HeldLimit = 50000
+    parameter int unsigned NumRespRows = MaxRespRows,
+    parameter int unsigned HeldLimit = 50000,
+    parameter int unsigned EnvLatency = 0,
+    parameter int unsigned EnvStall = 0,
+    parameter int unsigned RetireBound = 0
 ) (
     input logic                             clk_i,
     input logic                             rst_ni,
@@ -168,33 +172,38 @@ module bzt_mshr_rules
   // Cycles each entry has been held
   // ---------------------------------------------------------------------------
 
-  // The proofs bound the hold under a fair environment. The simulator checks
-  // a loose limit that any test of the block stays far below.
-  localparam int unsigned HeldW = $clog2(HeldLimit + 2);
+  // Bound the hold by the environment's latency L and stall K when L is
+  // given, by RetireBound if it is set and otherwise by the derived terms.
+  localparam int unsigned ReplayTime = NumRespRows * (4 * (EnvStall + 1) + 3);
+  localparam int unsigned RetireTime = NumMshrs * (4 + EnvStall) + 3;
+  localparam int unsigned CopyTime = 4 * (EnvStall + 1) * NumMshrs;
+  localparam int unsigned WriteWait = EnvLatency + EnvStall;
+  localparam int unsigned ClosedWait = ReplayTime + CopyTime;
+  localparam int unsigned PlanBound = ((WriteWait > ClosedWait) ? WriteWait : ClosedWait) +
+                                      EnvStall + 1 + EnvLatency +
+                                      ((ReplayTime > RetireTime) ? ReplayTime : RetireTime) +
+                                      CopyTime + 2;
+  localparam int unsigned Limit = (EnvLatency == 0) ? HeldLimit :
+                                  (RetireBound != 0) ? RetireBound : PlanBound;
 
-  logic [NumMshrs-1:0][HeldW-1:0] held_for_q;
-  logic                           held_in_limit;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_for_q <= '0;
-    end else begin
-      for (int entry = 0; entry < NumMshrs; entry++) begin
-        if (!valid_q[entry]) begin
-          held_for_q[entry] <= '0;
-        end else if (held_for_q[entry] <= HeldW'(HeldLimit)) begin
-          held_for_q[entry] <= held_for_q[entry] + 1'b1;
-        end
-      end
-    end
-  end
+  logic [NumMshrs-1:0] alloc_onehot;
+  logic                held_in_limit;
 
   always_comb begin
-    held_in_limit = 1'b1;
-    for (int entry = 0; entry < NumMshrs; entry++) begin
-      if (held_for_q[entry] > HeldW'(HeldLimit)) held_in_limit = 1'b0;
-    end
+    alloc_onehot = '0;
+    if (alloc) alloc_onehot[cmd_id] = 1'b1;
   end
+
+  bzt_held_limit #(
+      .Entries(NumMshrs),
+      .Limit  (Limit)
+  ) u_held (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (alloc_onehot),
+      .held_i    (valid_q),
+      .in_limit_o(held_in_limit)
+  );
 
   // ---------------------------------------------------------------------------
   // Rule terms

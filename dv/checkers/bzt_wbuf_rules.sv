@@ -5,7 +5,10 @@ module bzt_wbuf_rules
 #(
     parameter int unsigned NumTrackers = MaxTrackers,
     parameter int unsigned Entries = NumWbEntries,
-    parameter int unsigned HeldLimit = 50000
+    parameter int unsigned HeldLimit = 50000,
+    parameter int unsigned EnvLatency = 0,
+    parameter int unsigned EnvStall = 0,
+    parameter int unsigned RetireBound = 0
 ) (
     input logic                       clk_i,
     input logic                       rst_ni,
@@ -131,33 +134,33 @@ module bzt_wbuf_rules
   // Cycles each entry has been held
   // ---------------------------------------------------------------------------
 
-  // The proofs bound the hold under a fair environment. The simulator checks
-  // a loose limit that any test of the block stays far below.
-  localparam int unsigned HeldW = $clog2(HeldLimit + 2);
+  // Bound the hold by the environment's latency L and stall K when L is
+  // given, by RetireBound if it is set and otherwise by the derived terms.
+  localparam int unsigned WriteTime = 5 * (EnvStall + 1);
+  localparam int unsigned OlderTime = (Entries - 1) * (WriteTime + EnvLatency);
+  localparam int unsigned OwnTime = (EnvStall + 1) * (4 * Entries + 1);
+  localparam int unsigned PlanBound = EnvLatency + OlderTime + OwnTime + 12;
+  localparam int unsigned Limit = (EnvLatency == 0) ? HeldLimit :
+                                  (RetireBound != 0) ? RetireBound : PlanBound;
 
-  logic [Entries-1:0][HeldW-1:0] held_for_q;
-  logic                          held_in_limit;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_for_q <= '0;
-    end else begin
-      for (int entry = 0; entry < Entries; entry++) begin
-        if (!valid_q[entry]) begin
-          held_for_q[entry] <= '0;
-        end else if (held_for_q[entry] <= HeldW'(HeldLimit)) begin
-          held_for_q[entry] <= held_for_q[entry] + 1'b1;
-        end
-      end
-    end
-  end
+  logic [Entries-1:0] alloc_onehot;
+  logic               held_in_limit;
 
   always_comb begin
-    held_in_limit = 1'b1;
-    for (int entry = 0; entry < Entries; entry++) begin
-      if (held_for_q[entry] > HeldW'(HeldLimit)) held_in_limit = 1'b0;
-    end
+    alloc_onehot = '0;
+    if (alloc_i.valid) alloc_onehot[alloc_entry] = 1'b1;
   end
+
+  bzt_held_limit #(
+      .Entries(Entries),
+      .Limit  (Limit)
+  ) u_held (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (alloc_onehot),
+      .held_i    (valid_q),
+      .in_limit_o(held_in_limit)
+  );
 
   // ---------------------------------------------------------------------------
   // Rule terms
