@@ -63,11 +63,15 @@ elab:
 	done
 	@echo "elab: clean"
 
-# SymbiYosys proofs of the MSHR, write-back and tag rules, jobs in parallel
-FORMAL_JOBS ?= tagpipe:check mshr:check wbuf:check tagpipe:cover mshr:cover wbuf:cover
+# SymbiYosys proofs of the MSHR, write-back and tag rules and the retirement
+# bounds, jobs in parallel
+FORMAL_JOBS ?= mshr:bound wbuf:bound tagpipe:check mshr:check wbuf:check \
+	tagpipe:cover mshr:cover wbuf:cover
+FORMAL_PARALLEL ?= 8
 
 formal:
-	@TMPDIR=/tmp python3 scripts/formal.py --build $(BUILD)/formal --jobs 8 $(FORMAL_JOBS)
+	@TMPDIR=/tmp python3 scripts/formal.py --build $(BUILD)/formal --jobs $(FORMAL_PARALLEL) \
+	  --timeout 900 $(FORMAL_JOBS)
 
 # Murphi models of the row-state protocol and the slot pipeline, outside CI
 model:

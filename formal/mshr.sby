@@ -1,37 +1,35 @@
 [tasks]
-check
-prove
-cover
-bound
-boundcover
+check rules
+cover rules
+bound boundenv
+boundcover boundenv
+prove rules
 
 [options]
 check: mode bmc
 check: depth 24
-prove: mode prove
 cover: mode cover
 cover: depth 24
-bound: mode bmc
-bound: depth 32
-boundcover: mode cover
-boundcover: depth 32
 cover: vcd off
+bound: mode bmc
+bound: depth 58
+boundcover: mode cover
+boundcover: depth 58
 boundcover: vcd off
+prove: mode prove
 
 [engines]
 check: abc bmc3
-prove: abc pdr
 cover: smtbmc bitwuzla
-bound: abc bmc3
-boundcover: smtbmc bitwuzla
+bound: smtbmc yices
+boundcover: smtbmc yices
+prove: abc pdr
 
 [script]
-check: read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=24 -I rtl -I checkers --top bzt_mshr_formal rtl/bzt_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_quota.sv rtl/bzt_mshr_rr.sv rtl/bzt_mshr_buffer.sv rtl/bzt_mshr_replay.sv rtl/bzt_mshr.sv checkers/bzt_mshr_rules.sv mshr.sv
-prove: read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=24 -I rtl -I checkers --top bzt_mshr_formal rtl/bzt_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_quota.sv rtl/bzt_mshr_rr.sv rtl/bzt_mshr_buffer.sv rtl/bzt_mshr_replay.sv rtl/bzt_mshr.sv checkers/bzt_mshr_rules.sv mshr.sv
-cover: read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=24 -I rtl -I checkers --top bzt_mshr_formal rtl/bzt_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_quota.sv rtl/bzt_mshr_rr.sv rtl/bzt_mshr_buffer.sv rtl/bzt_mshr_replay.sv rtl/bzt_mshr.sv checkers/bzt_mshr_rules.sv mshr.sv
-bound: read_slang -D SYNTHESIS -D FORMAL -D BOUND -D MSHR_BOUND=20 -D COVER_DEPTH=32 -I rtl -I checkers --top bzt_mshr_formal rtl/bzt_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_quota.sv rtl/bzt_mshr_rr.sv rtl/bzt_mshr_buffer.sv rtl/bzt_mshr_replay.sv rtl/bzt_mshr.sv checkers/bzt_mshr_rules.sv mshr.sv
-boundcover: read_slang -D SYNTHESIS -D FORMAL -D BOUND -D MSHR_BOUND=20 -D COVER_DEPTH=32 -I rtl -I checkers --top bzt_mshr_formal rtl/bzt_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_quota.sv rtl/bzt_mshr_rr.sv rtl/bzt_mshr_buffer.sv rtl/bzt_mshr_replay.sv rtl/bzt_mshr.sv checkers/bzt_mshr_rules.sv mshr.sv
+rules: read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=24 -I rtl -I checkers --top bzt_mshr_formal rtl/bzt_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_quota.sv rtl/bzt_mshr_rr.sv rtl/bzt_mshr_buffer.sv rtl/bzt_mshr_replay.sv rtl/bzt_mshr.sv checkers/bzt_held_limit.sv checkers/bzt_mshr_rules.sv mshr.sv
+boundenv: read_slang -D SYNTHESIS -D FORMAL -D BOUND -D MSHR_BOUND=48 -D ENV_LATENCY=6 -D ENV_STALL=0 -D COVER_DEPTH=58 -I rtl -I checkers --top bzt_mshr_formal rtl/bzt_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_quota.sv rtl/bzt_mshr_rr.sv rtl/bzt_mshr_buffer.sv rtl/bzt_mshr_replay.sv rtl/bzt_mshr.sv checkers/bzt_held_limit.sv checkers/bzt_mshr_rules.sv mshr.sv
 prep -top bzt_mshr_formal
+bound: chformal -assert -remove bzt_mshr_formal/u_mshr.u_rules.Mshr* bzt_mshr_formal/u_mshr.u_rules.MshrHeldInLimit %d
 
 [files]
 rtl ../rtl

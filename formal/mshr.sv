@@ -370,24 +370,33 @@ module bzt_mshr_formal
   );
 
   // ---------------------------------------------------------------------------
-  // Retirement bound under a fair environment
+  // Retirement bound environment
   // ---------------------------------------------------------------------------
 
 `ifdef BOUND
-  // Check that every entry is freed within MshrBound cycles of its allocation
-  // when the environment answers as follows: a slot every four cycles, AR
-  // always ready, R beats for the lowest-numbered entry whose AR has gone
-  // (and forwarded beats likewise) one a cycle, the awaited write done in the
-  // cycle after the entry waits for it, every replay port ready, a write-back
-  // entry always free, and the data array reading a final row one beat a
-  // cycle.
-  localparam int unsigned MshrBound = `MSHR_BOUND;
+  // Answer within the latency L and stall no input more than K cycles in a
+  // row. A free write-back entry is taken only by a slot, so its offer falls
+  // only in the cycle after one, and no fill, forward or write fails, because
+  // the error paths end an MSHR by other routes.
+  localparam int unsigned EnvLatency = `ENV_LATENCY;
+  localparam int unsigned EnvStall = `ENV_STALL;
 
-  logic [NumMshrs-1:0][7:0] age_q;
+  logic [NumMshrs-1:0][7:0] alloc_age_q;
+  logic [NumMshrs-1:0][7:0] ar_age_q;
   logic [NumMshrs-1:0] beat_due;
   logic [NumMshrs-1:0] fwd_due;
   logic [NumMshrs-1:0] read_due;
   logic [NumMshrs-1:0] waiting;
+  logic [NumMshrs-1:0] older_read;
+  logic [3:0] ar_stall_q;
+  logic [3:0] rsp_stall_q;
+  logic [3:0] pay_stall_q;
+  logic [3:0] acc_stall_q;
+  logic [3:0] read_stall_q;
+  logic [3:0] slot_stall_q;
+  logic [NumTenants-1:0][3:0] wb_stall_q;
+  logic [NumTenants-1:0] wb_free_q;
+  logic slot_q;
 
   always_comb begin
     for (int entry = 0; entry < NumMshrs; entry++) begin
@@ -396,42 +405,77 @@ module bzt_mshr_formal
       read_due[entry] = placed_q[entry] && fill_final[entry] && (read_count_q[entry] < 3'd4);
       waiting[entry]  = u_mshr.valid_q[entry] && u_mshr.wait_q[entry];
     end
-    assume (slot.valid == ((gap_q >= 3'd4) && !init_q));
-    assume (fill_ready_any && rsp_ready_any && pay_ready_any && acc_ready_any);
-    assume (wb_free_any == '1);
-    assume (beat_any == (beat_due != '0));
-    assume (fwd_any == (fwd_due != '0));
-    assume (read_any == (read_due != '0));
-    for (int entry = NumMshrs - 1; entry >= 0; entry--) begin
-      if (beat_due[entry] && (beat_due & ((4'd1 << entry) - 1'b1)) == '0) assume (beat_id_any == 2'(entry));
-      if (fwd_due[entry] && (fwd_due & ((4'd1 << entry) - 1'b1)) == '0) assume (fwd_id_any == 2'(entry));
-      if (read_due[entry] && (read_due & ((4'd1 << entry) - 1'b1)) == '0) assume (read_id_any == 2'(entry));
-      if (waiting[entry] && (waiting & ((4'd1 << entry) - 1'b1)) == '0) begin
-        assume (write_done_any.valid && (write_done_any.trk_id == u_mshr.trk_q[entry]));
+
+    assume (!beat_error_any && !fwd_poison_any && !write_done_any.error);
+
+    // Meet the deadlines of each entry
+    for (int entry = 0; entry < NumMshrs; entry++) begin
+      assume (!(beat_due[entry] && (ar_age_q[entry] >= 8'(EnvLatency))));
+      assume (!(fwd_due[entry] && (alloc_age_q[entry] >= 8'(EnvLatency))));
+      assume (!(waiting[entry] && (alloc_age_q[entry] >= 8'(EnvLatency))));
+    end
+
+    // Serve copy reads oldest first
+    for (int entry = 0; entry < NumMshrs; entry++) begin
+      older_read[entry] = 1'b0;
+      for (int other = 0; other < NumMshrs; other++) begin
+        if (read_due[other] && (alloc_age_q[other] > alloc_age_q[entry])) older_read[entry] = 1'b1;
       end
+    end
+    if (read_any) assume (!older_read[read_id_any]);
+
+    // Limit stalls to K cycles in a row
+    if (fill_req.valid && (ar_stall_q >= 4'(EnvStall))) assume (fill_ready_any);
+    if (rsp_stall_q >= 4'(EnvStall)) assume (rsp_ready_any);
+    if (pay_stall_q >= 4'(EnvStall)) assume (pay_ready_any);
+    if (acc_stall_q >= 4'(EnvStall)) assume (acc_ready_any);
+    if ((read_due != '0) && (read_stall_q >= 4'(EnvStall))) assume (read_any);
+    if ((gap_q >= 3'd4) && (slot_stall_q >= 4'(EnvStall)) && !init_q) assume (slot.valid);
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      if (wb_stall_q[tenant] >= 4'(EnvStall)) assume (wb_free_any[tenant]);
+      if (wb_free_q[tenant] && !slot_q && !init_q) assume (wb_free_any[tenant]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      age_q <= '0;
+      alloc_age_q  <= '0;
+      ar_age_q     <= '0;
+      ar_stall_q   <= '0;
+      rsp_stall_q  <= '0;
+      pay_stall_q  <= '0;
+      acc_stall_q  <= '0;
+      read_stall_q <= '0;
+      slot_stall_q <= '0;
+      wb_stall_q   <= '0;
+      wb_free_q    <= '0;
+      slot_q       <= 1'b0;
     end else begin
+      wb_free_q    <= wb_free_any;
+      slot_q       <= slot.valid;
       for (int entry = 0; entry < NumMshrs; entry++) begin
-        if (u_mshr.valid_q[entry] && (age_q[entry] != '1)) age_q[entry] <= age_q[entry] + 1'b1;
+        if (alloc_age_q[entry] != '1) alloc_age_q[entry] <= alloc_age_q[entry] + 1'b1;
+        if (ar_age_q[entry] != '1) ar_age_q[entry] <= ar_age_q[entry] + 1'b1;
       end
-      if (alloc) age_q[id_t'(free_id)] <= '0;
+      if (fill_req.valid && fill_ready_any) ar_age_q[id_t'(fill_req.mshr_id)] <= '0;
+      if (alloc) alloc_age_q[id_t'(free_id)] <= '0;
+      ar_stall_q   <= (fill_req.valid && !fill_ready_any) ? ar_stall_q + 1'b1 : '0;
+      rsp_stall_q  <= rsp_ready_any ? '0 : rsp_stall_q + 1'b1;
+      pay_stall_q  <= pay_ready_any ? '0 : pay_stall_q + 1'b1;
+      acc_stall_q  <= acc_ready_any ? '0 : acc_stall_q + 1'b1;
+      read_stall_q <= ((read_due != '0) && !read_any) ? read_stall_q + 1'b1 : '0;
+      slot_stall_q <= ((gap_q >= 3'd4) && !slot.valid) ? slot_stall_q + 1'b1 : '0;
+      for (int tenant = 0; tenant < NumTenants; tenant++) begin
+        wb_stall_q[tenant] <= wb_free_any[tenant] ? '0 : wb_stall_q[tenant] + 1'b1;
+      end
     end
   end
 
+  // Show an entry freed after a hold close to the bound
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      cover (u_mshr.free_now && (age_q[u_mshr.free_pick] >= 8'(MshrBound - 8)));
+      cover (u_mshr.free_now && (u_mshr.u_rules.u_held.count_q[u_mshr.free_pick] >= (`MSHR_BOUND - 8)));
     end
-  end
-
-  for (genvar entry = 0; entry < NumMshrs; entry++) begin : g_bound
-    MshrRetireBound: assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                      !u_mshr.valid_q[entry] || (age_q[entry] <= 8'(MshrBound)));
   end
 `endif
 
@@ -453,10 +497,24 @@ module bzt_mshr_formal
 
 endmodule
 
+`ifndef MSHR_BOUND
+`define MSHR_BOUND 0
+`endif
+`ifndef ENV_LATENCY
+`define ENV_LATENCY 0
+`endif
+`ifndef ENV_STALL
+`define ENV_STALL 0
+`endif
+
 bind bzt_mshr bzt_mshr_rules #(
     .NumTenants (NumTenants),
     .NumMshrs   (NumMshrs),
-    .NumTrackers(4)
+    .NumTrackers(4),
+    .NumRespRows(4),
+    .EnvLatency (`ENV_LATENCY),
+    .EnvStall   (`ENV_STALL),
+    .RetireBound(`MSHR_BOUND)
 ) u_rules (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),

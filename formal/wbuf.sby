@@ -1,37 +1,35 @@
 [tasks]
-check
-prove
-cover
-bound
-boundcover
+check rules
+cover rules
+bound boundenv
+boundcover boundenv
+prove rules
 
 [options]
 check: mode bmc
 check: depth 24
-prove: mode prove
 cover: mode cover
 cover: depth 24
-bound: mode bmc
-bound: depth 24
-boundcover: mode cover
-boundcover: depth 24
 cover: vcd off
+bound: mode bmc
+bound: depth 50
+boundcover: mode cover
+boundcover: depth 50
 boundcover: vcd off
+prove: mode prove
 
 [engines]
 check: smtbmc bitwuzla
-prove: abc pdr
 cover: smtbmc bitwuzla
-bound: abc bmc3
-boundcover: smtbmc bitwuzla
+bound: smtbmc yices
+boundcover: smtbmc yices
+prove: abc pdr
 
 [script]
-check: read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=24 -I rtl -I checkers --top bzt_wbuf_formal rtl/bzt_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_quota.sv rtl/bzt_wbuf_track.sv rtl/bzt_wbuf_poison.sv rtl/bzt_wbuf.sv checkers/bzt_wbuf_rules.sv wbuf.sv
-prove: read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=24 -I rtl -I checkers --top bzt_wbuf_formal rtl/bzt_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_quota.sv rtl/bzt_wbuf_track.sv rtl/bzt_wbuf_poison.sv rtl/bzt_wbuf.sv checkers/bzt_wbuf_rules.sv wbuf.sv
-cover: read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=24 -I rtl -I checkers --top bzt_wbuf_formal rtl/bzt_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_quota.sv rtl/bzt_wbuf_track.sv rtl/bzt_wbuf_poison.sv rtl/bzt_wbuf.sv checkers/bzt_wbuf_rules.sv wbuf.sv
-bound: read_slang -D SYNTHESIS -D FORMAL -D BOUND -D WBUF_BOUND=16 -D COVER_DEPTH=24 -I rtl -I checkers --top bzt_wbuf_formal rtl/bzt_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_quota.sv rtl/bzt_wbuf_track.sv rtl/bzt_wbuf_poison.sv rtl/bzt_wbuf.sv checkers/bzt_wbuf_rules.sv wbuf.sv
-boundcover: read_slang -D SYNTHESIS -D FORMAL -D BOUND -D WBUF_BOUND=16 -D COVER_DEPTH=24 -I rtl -I checkers --top bzt_wbuf_formal rtl/bzt_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_quota.sv rtl/bzt_wbuf_track.sv rtl/bzt_wbuf_poison.sv rtl/bzt_wbuf.sv checkers/bzt_wbuf_rules.sv wbuf.sv
+rules: read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=24 -I rtl -I checkers --top bzt_wbuf_formal rtl/bzt_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_quota.sv rtl/bzt_wbuf_track.sv rtl/bzt_wbuf_poison.sv rtl/bzt_wbuf.sv checkers/bzt_held_limit.sv checkers/bzt_wbuf_rules.sv wbuf.sv
+boundenv: read_slang -D SYNTHESIS -D FORMAL -D BOUND -D WBUF_BOUND=40 -D ENV_LATENCY=6 -D ENV_STALL=0 -D COVER_DEPTH=50 -I rtl -I checkers --top bzt_wbuf_formal rtl/bzt_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_quota.sv rtl/bzt_wbuf_track.sv rtl/bzt_wbuf_poison.sv rtl/bzt_wbuf.sv checkers/bzt_held_limit.sv checkers/bzt_wbuf_rules.sv wbuf.sv
 prep -top bzt_wbuf_formal
+bound: chformal -assert -remove bzt_wbuf_formal/u_wbuf.u_rules.Wbuf* bzt_wbuf_formal/u_wbuf.u_rules.WbufHeldInLimit %d
 
 [files]
 rtl ../rtl

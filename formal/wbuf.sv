@@ -285,80 +285,72 @@ module bzt_wbuf_formal
   );
 
   // ---------------------------------------------------------------------------
-  // Retirement bound under a fair environment
+  // Retirement bound environment
   // ---------------------------------------------------------------------------
 
 `ifdef BOUND
-  // Check that every entry is freed within WbufBound cycles of its allocation
-  // when the environment answers as follows: copy-in beats for the
-  // lowest-numbered entry still filling from each source one a cycle, AW and
-  // W always ready, B for the lowest-numbered write whose W beats are sent in
-  // the next cycle, and no two request slots in a row probing the same key. A
-  // request probing an entry holds it for four cycles, so probes of one key
-  // in every slot would hold it for as long as they last.
-  localparam int unsigned WbufBound = `WBUF_BOUND;
+  // Answer within the latency L and stall AW and W no more than K cycles in a
+  // row. No two request slots in a row probe the same key, because a probe
+  // holds an unsent entry for four cycles. No beat or B carries an error, so
+  // the poison store and the descriptors it reads stay idle.
+  localparam int unsigned EnvLatency = `ENV_LATENCY;
+  localparam int unsigned EnvStall = `ENV_STALL;
 
-  logic [Entries-1:0][6:0] age_q;
-  logic [Entries-1:0] da_due;
+  logic [Entries-1:0][7:0] alloc_age_q;
+  logic [NumTrackers-1:0][7:0] b_age_q;
   logic [Entries-1:0] copy_due;
-  logic [Entries-1:0] lower;
-  logic [NumTrackers-1:0] b_lower;
+  logic [3:0] aw_stall_q;
+  logic [3:0] w_stall_q;
   key_t last_key_q;
   logic last_req_q;
 
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
-      da_due[entry]   = entry_open_q[entry] && entry_da_q[entry] && (entry_beats_q[entry] < 3'd4) &&
+      copy_due[entry] = entry_open_q[entry] && (entry_beats_q[entry] < 3'd4) &&
                         u_wbuf.valid_q[entry];
-      copy_due[entry] = entry_open_q[entry] && !entry_da_q[entry] &&
-                        (entry_beats_q[entry] < 3'd4) && u_wbuf.valid_q[entry];
-    end
-    assume (write_ready_any && beat_ready_any);
-    assume (da_beat_any == (da_due != '0));
-    assume (copy_any == (copy_due != '0));
-    assume (resp_any == (b_due_q != '0));
-    for (int entry = 0; entry < Entries; entry++) begin
-      lower[entry] = 1'b0;
-      for (int other = 0; other < entry; other++) lower[entry] = lower[entry] | da_due[other];
-      if (da_due[entry] && !lower[entry]) assume (da_entry_any == EntryIdxW'(entry));
-      lower[entry] = 1'b0;
-      for (int other = 0; other < entry; other++) lower[entry] = lower[entry] | copy_due[other];
-      if (copy_due[entry] && !lower[entry]) assume (copy_entry_any == EntryIdxW'(entry));
+      assume (!(copy_due[entry] && (alloc_age_q[entry] >= 8'(EnvLatency))));
     end
     for (int trk = 0; trk < NumTrackers; trk++) begin
-      b_lower[trk] = 1'b0;
-      for (int other = 0; other < trk; other++) b_lower[trk] = b_lower[trk] | b_due_q[other];
-      if (b_due_q[trk] && !b_lower[trk]) assume (resp_trk_any == 2'(trk));
+      assume (!(b_due_q[trk] && (b_age_q[trk] >= 8'(EnvLatency))));
     end
+    assume (!da_poison_any && !resp_error_any);
+    assume ((poison_probe_any == '0) && (poison_clear_any == '0) && (desc_any == '0));
+    if (write_req.valid && (aw_stall_q >= 4'(EnvStall))) assume (write_ready_any);
+    if (write_beat.valid && (w_stall_q >= 4'(EnvStall))) assume (beat_ready_any);
     if (slot.req_valid && last_req_q) assume (key_any != last_key_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      age_q      <= '0;
-      last_key_q <= '0;
-      last_req_q <= 1'b0;
+      alloc_age_q <= '0;
+      b_age_q     <= '0;
+      aw_stall_q  <= '0;
+      w_stall_q   <= '0;
+      last_key_q  <= '0;
+      last_req_q  <= 1'b0;
     end else begin
       if (slot.valid) begin
         last_req_q <= slot.req_valid;
         last_key_q <= key_any;
       end
       for (int entry = 0; entry < Entries; entry++) begin
-        if (u_wbuf.valid_q[entry] && (age_q[entry] != '1)) age_q[entry] <= age_q[entry] + 1'b1;
+        if (alloc_age_q[entry] != '1) alloc_age_q[entry] <= alloc_age_q[entry] + 1'b1;
       end
-      if (alloc.valid) age_q[alloc.wb_id[EntryIdxW-1:0]] <= '0;
+      if (alloc.valid) alloc_age_q[alloc.wb_id[EntryIdxW-1:0]] <= '0;
+      for (int trk = 0; trk < NumTrackers; trk++) begin
+        if (b_age_q[trk] != '1) b_age_q[trk] <= b_age_q[trk] + 1'b1;
+      end
+      if (w_last) b_age_q[order_q[0]] <= '0;
+      aw_stall_q <= (write_req.valid && !write_ready_any) ? aw_stall_q + 1'b1 : '0;
+      w_stall_q  <= (write_beat.valid && !beat_ready_any) ? w_stall_q + 1'b1 : '0;
     end
   end
 
+  // Show an entry freed after a hold close to the bound
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      cover (u_wbuf.free_fire && (age_q[u_wbuf.free_pick] >= 7'(WbufBound - 6)));
+      cover (u_wbuf.free_fire && (u_wbuf.u_rules.u_held.count_q[u_wbuf.free_pick] >= (`WBUF_BOUND - 6)));
     end
-  end
-
-  for (genvar entry = 0; entry < Entries; entry++) begin : g_bound
-    WbufRetireBound: assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                      !u_wbuf.valid_q[entry] || (age_q[entry] <= 7'(WbufBound)));
   end
 `endif
 
@@ -379,9 +371,22 @@ module bzt_wbuf_formal
 
 endmodule
 
+`ifndef WBUF_BOUND
+`define WBUF_BOUND 0
+`endif
+`ifndef ENV_LATENCY
+`define ENV_LATENCY 0
+`endif
+`ifndef ENV_STALL
+`define ENV_STALL 0
+`endif
+
 bind bzt_wbuf bzt_wbuf_rules #(
     .NumTrackers(NumTrackers),
-    .Entries    (NumEntries)
+    .Entries    (NumEntries),
+    .EnvLatency (`ENV_LATENCY),
+    .EnvStall   (`ENV_STALL),
+    .RetireBound(`WBUF_BOUND)
 ) u_rules (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),

@@ -3,6 +3,7 @@
 import argparse
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -16,6 +17,26 @@ def report(line):
     """Print one whole line, so that lines of parallel jobs do not mix."""
     sys.stdout.write(line + "\n")
     sys.stdout.flush()
+
+
+def task_options(unit, task):
+    """Return the mode and depth that the .sby file gives a task."""
+    options = {}
+    section = None
+    with open(os.path.join(FORMAL, f"{unit}.sby")) as sby:
+        for line in sby:
+            line = line.strip()
+            if line.startswith("["):
+                section = line
+                continue
+            if section != "[options]" or not line:
+                continue
+            tags, _, setting = line.rpartition(":")
+            if tags and task not in tags.split():
+                continue
+            key, _, value = setting.strip().partition(" ")
+            options[key] = value.strip()
+    return options.get("mode", "?"), options.get("depth", "-")
 
 
 def run_job(job, build, timeout):
@@ -35,14 +56,18 @@ def judge_job(job, build, timeout):
     log_path = os.path.join(build, f"{unit}_{task}.log")
     report(f"formal: {job} started")
     start = time.time()
-    try:
-        with open(log_path, "w") as log:
-            proc = subprocess.run(["sby", "-f", "--prefix", prefix, f"{unit}.sby", task],
-                                  cwd=FORMAL, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=timeout)
-        code = proc.returncode
-    except subprocess.TimeoutExpired:
-        return job, "TIMEOUT", time.time() - start, f"no result after {timeout} s"
+    # Start each job in its own process group, so that a time-out stops its
+    # solvers too
+    with open(log_path, "w") as log:
+        proc = subprocess.Popen(["sby", "-f", "--prefix", prefix, f"{unit}.sby", task],
+                                cwd=FORMAL, stdout=log, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        try:
+            code = proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGTERM)
+            proc.wait()
+            return job, "TIMEOUT", time.time() - start, f"no result after {timeout} s"
     seconds = time.time() - start
     text = open(log_path).read()
     done = re.findall(r"DONE \((\w+), rc=(\d+)\)", text)
@@ -73,9 +98,10 @@ def main():
 
     # Print the table, then the verdict
     passed = 0
-    print(f"{'job':<18} {'result':<8} {'seconds':>8}  detail")
+    print(f"{'job':<18} {'mode':<6} {'depth':>5} {'result':<8} {'seconds':>8}  detail")
     for job, verdict, seconds, detail in results:
-        print(f"{job:<18} {verdict:<8} {seconds:8.0f}  {detail}")
+        mode, depth = task_options(*job.split(":"))
+        print(f"{job:<18} {mode:<6} {depth:>5} {verdict:<8} {seconds:8.0f}  {detail}")
         passed += verdict == "PASS"
     print(f"formal: {passed} passed, {len(results) - passed} failed")
     return 0 if passed == len(results) else 1
