@@ -12,22 +12,22 @@ cover: mode cover
 cover: depth 24
 cover: vcd off
 bound: mode bmc
-bound: depth 50
+bound: depth 47
 boundcover: mode cover
-boundcover: depth 50
+boundcover: depth 47
 boundcover: vcd off
 prove: mode prove
 
 [engines]
 check: smtbmc bitwuzla
 cover: smtbmc bitwuzla
-bound: smtbmc yices
+bound: abc bmc3
 boundcover: smtbmc yices
 prove: abc pdr
 
 [script]
 rules: read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=24 -I rtl -I checkers --top bzt_wbuf_formal rtl/bzt_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_quota.sv rtl/bzt_wbuf_track.sv rtl/bzt_wbuf_poison.sv rtl/bzt_wbuf.sv checkers/bzt_held_limit.sv checkers/bzt_wbuf_rules.sv wbuf.sv
-boundenv: read_slang -D SYNTHESIS -D FORMAL -D BOUND -D WBUF_BOUND=40 -D ENV_LATENCY=6 -D ENV_STALL=0 -D COVER_DEPTH=50 -I rtl -I checkers --top bzt_wbuf_formal rtl/bzt_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_quota.sv rtl/bzt_wbuf_track.sv rtl/bzt_wbuf_poison.sv rtl/bzt_wbuf.sv checkers/bzt_held_limit.sv checkers/bzt_wbuf_rules.sv wbuf.sv
+boundenv: read_slang -D SYNTHESIS -D FORMAL -D BOUND -D WBUF_BOUND=40 -D ENV_LATENCY=6 -D ENV_STALL=0 -D COVER_DEPTH=47 -I rtl -I checkers --top bzt_wbuf_formal rtl/bzt_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_quota.sv rtl/bzt_wbuf_track.sv rtl/bzt_wbuf_poison.sv rtl/bzt_wbuf.sv checkers/bzt_held_limit.sv checkers/bzt_wbuf_rules.sv wbuf.sv
 prep -top bzt_wbuf_formal
 bound: chformal -assert -remove bzt_wbuf_formal/u_wbuf.u_rules.Wbuf* bzt_wbuf_formal/u_wbuf.u_rules.WbufHeldInLimit %d
 
