@@ -65,13 +65,13 @@ elab:
 
 # SymbiYosys proofs of the MSHR, write-back and tag rules and the retirement
 # bounds, jobs in parallel
-FORMAL_JOBS ?= mshr:bound tagpipe:check mshr:check wbuf:check \
+FORMAL_JOBS ?= wbuf:bound mshr:bound tagpipe:check mshr:check wbuf:check \
 	tagpipe:cover mshr:cover wbuf:cover
 FORMAL_PARALLEL ?= 8
 
 formal:
 	@TMPDIR=/tmp python3 scripts/formal.py --build $(BUILD)/formal --jobs $(FORMAL_PARALLEL) \
-	  --timeout 900 $(FORMAL_JOBS)
+	  --timeout 1200 $(FORMAL_JOBS)
 
 # Murphi models of the row-state protocol and the slot pipeline, outside CI
 model:
