@@ -1165,15 +1165,16 @@ Formal checks
 
 SymbiYosys checks the MSHR, write-back-buffer and tag rules on tagpipe, mshr
 and wbuf, each unit alone, at two tenants, four sets, four ways, four MSHRs,
-four write trackers and four write-back entries. The rules are written once,
-as checker modules in ``dv/checkers/`` that are bound to every instance of
-their unit. The same checkers therefore run in the simulator in the unit
-tests (``tb_tagpipe``, ``tb_mshr``, ``tb_wbuf`` and their variants) and in
-every top-level test, where the other units drive the unit's inputs. Each
-rule is one clocked expression (``assert property`` with ``disable iff`` on
-the reset and no implication or sequence), because Yosys, which reads the
-design for SymbiYosys through ``read_slang``, takes nothing more. The units'
-own assertions are left out of the proofs for the same reason.
+four response rows, four write trackers and four write-back entries. The rules
+are written once, as checker modules in ``dv/checkers/`` that are bound to
+every instance of their unit. The same checkers therefore run in the simulator
+in the unit tests (``tb_tagpipe``, ``tb_mshr``, ``tb_wbuf`` and their
+variants) and in every top-level test, where the other units drive the unit's
+inputs. Each rule is one clocked expression (``assert property`` with
+``disable iff`` on the reset and no implication or sequence), because Yosys,
+which reads the design for SymbiYosys through ``read_slang``, takes nothing
+more. The units' own assertions are left out of the proofs for the same
+reason.
 
 Each unit has a harness in ``formal/`` with its ``.sby`` file. The harness
 instantiates the unit, drives every input from a free value, and constrains
@@ -1182,12 +1183,14 @@ Microarchitecture page. Run the checks with::
 
     make formal
 
-It runs the jobs below in parallel, one per core up to eight, writes each
-job's folder and log under ``build/formal``, and ends with a count of passed
-and failed jobs. A job passes only when SymbiYosys reports PASS. A check that
-finds a counterexample, a cover point that is not reached, a proof that is not
-decided, a time-out and a job that cannot start all fail. To run one job, name
-it, for example ``make formal FORMAL_JOBS=mshr:check``.
+It runs the default jobs below in parallel, eight at a time unless you set
+``FORMAL_PARALLEL``, writes each job's folder and log under ``build/formal``, and ends with a table of each
+job's mode, depth, result and run time and a count of passed and failed jobs.
+A job passes only when SymbiYosys reports PASS. A check that finds a
+counterexample, a cover point that is not reached, a proof that is not
+decided, a job that runs past its time-out of 1,200 s and a job that cannot
+start all fail. To run one job, name it, for example ``make formal
+FORMAL_JOBS=mshr:check``.
 
 .. list-table:: Formal jobs
    :header-rows: 1
@@ -1200,10 +1203,12 @@ it, for example ``make formal FORMAL_JOBS=mshr:check``.
      - cover points that show the rules' triggers are reached, and that
        the assumptions allow a trace of the full depth
    * - ``mshr:bound``, ``wbuf:bound``
-     - the retirement bounds under a fair environment, as BMC. Not in the
-       default jobs, because no bound is established (see below)
+     - the retirement bound as BMC from reset, in the bounded environment of
+       section Retirement bounds
    * - ``mshr:boundcover``, ``wbuf:boundcover``
-     - the cover points under the fair environment of the bound jobs
+     - the cover points in the bounded environment, among them an entry freed
+       after a hold close to the bound. Not in the default jobs, and not run
+       for the results below
    * - ``tagpipe:prove``, ``mshr:prove``, ``wbuf:prove``
      - the rules by property-directed reachability (``abc pdr``). Not in the
        default jobs, see below
@@ -1220,259 +1225,316 @@ apart, so a depth of 24 covers five slots.
    * - Rule
      - Unit
      - SVA name
+     - Kind
      - Engine
-     - Result
-     - Run time
    * - A key is resident in at most one way
      - tagpipe
      - ``TagKeyInOneWay``
+     - bounded, depth 18
      - smtbmc bitwuzla
-     - BMC depth 18, no counterexample
-     - 915, from the depth-20 run
    * - A key with an open MSHR is not also resident
      - tagpipe
      - ``TagPendingNotResident``
+     - bounded, depth 18
      - smtbmc bitwuzla
-     - BMC depth 18, no counterexample
-     - 915, from the depth-20 run
    * - The decision compares the keys that retirements placed
      - tagpipe
      - ``TagReadAgrees``
+     - bounded, depth 18
      - smtbmc bitwuzla
-     - BMC depth 18, no counterexample
-     - 915, from the depth-20 run
    * - No MSHR is allocated for a key that has an open one
      - tagpipe
      - ``TagAllocOneOpenPerKey``
+     - bounded, depth 18
      - smtbmc bitwuzla
-     - BMC depth 18, no counterexample
-     - 915, from the depth-20 run
    * - A merge goes into the open MSHR of its key
      - tagpipe
      - ``TagMergeIntoOpen``
+     - bounded, depth 18
      - smtbmc bitwuzla
-     - BMC depth 18, no counterexample
-     - 915, from the depth-20 run
    * - Allocation only inside the tenant's way mask
      - tagpipe
      - ``TagAllocInMask``
+     - bounded, depth 18
      - smtbmc bitwuzla
-     - BMC depth 18, no counterexample
-     - 915, from the depth-20 run
    * - A victim never has an open MSHR, so never merged waiters
      - tagpipe
      - ``TagVictimNotPending``
+     - bounded, depth 18
      - smtbmc bitwuzla
-     - BMC depth 18, no counterexample
-     - 915, from the depth-20 run
    * - A victim way is not reserved by another MSHR
      - tagpipe
      - ``TagVictimNotReserved``
+     - bounded, depth 18
      - smtbmc bitwuzla
-     - BMC depth 18, no counterexample
-     - 915, from the depth-20 run
    * - At most one open MSHR per key
      - mshr
      - ``MshrOneOpenPerKey``
+     - bounded, depth 24
      - abc bmc3
-     - BMC depth 24, no counterexample
-     - 784
    * - The key match names the open MSHR of the key, or none
      - mshr
      - ``MshrMatchTruthful``
+     - bounded, depth 24
      - abc bmc3
-     - BMC depth 24, no counterexample
-     - 784
    * - No allocation for a key that has an open MSHR
      - mshr
      - ``MshrAllocNoOpenOfKey``
+     - bounded, depth 24
      - abc bmc3
-     - BMC depth 24, no counterexample
-     - 784
    * - A merge goes into an open MSHR of its key
      - mshr
      - ``MshrMergeIntoOpen``
+     - bounded, depth 24
      - abc bmc3
-     - BMC depth 24, no counterexample
-     - 784
    * - No tenant reserves an MSHR at or above its cap, unless below its minimum
      - mshr
      - ``MshrReserveWithinCap``
+     - bounded, depth 24
      - abc bmc3
-     - BMC depth 24, no counterexample
-     - 784
    * - No AR of a key before the awaited write of the key has its B, nor after that B failed
      - mshr
      - ``MshrNoReadBeforeWriteDone``
+     - bounded, depth 24
      - abc bmc3
-     - BMC depth 24, no counterexample
-     - 784
-   * - Every MSHR is freed within 20 cycles of its allocation (fair environment)
+   * - An MSHR allocated by cycle 7 is held at most 48 cycles (bounded environment)
      - mshr
-     - ``MshrRetireBound`` (harness only)
-     - abc bmc3
-     - fails at step 31 of depth 32 (held 22 cycles), so no bound is
-       established. Not in the default jobs
-     - 346, run alone
-   * - No MSHR held beyond 50,000 cycles
-     - mshr
-     - ``MshrHeldInLimit`` (simulation)
-     - simulator only
-     - holds in every test run
-     - not run by ``make formal``
+     - ``MshrHeldInLimit``
+     - bounded, depth 58
+     - smtbmc yices
    * - One live write-back entry per key
      - wbuf
      - ``WbufOneLivePerKey``
+     - bounded, depth 24
      - smtbmc bitwuzla
-     - BMC depth 24, no counterexample
-     - 743
    * - Of two entries of one key the older is superseded
      - wbuf
      - ``WbufOlderSuperseded``
+     - bounded, depth 24
      - smtbmc bitwuzla
-     - BMC depth 24, no counterexample
-     - 743
    * - The key probe reports the newest write of the key still awaiting B
      - wbuf
      - ``WbufProbeShowsWrite``
+     - bounded, depth 24
      - smtbmc bitwuzla
-     - BMC depth 24, no counterexample
-     - 743
    * - At most one write of a key between AW and B
      - wbuf
      - ``WbufOneWriteOfKeyInFlight``
+     - bounded, depth 24
      - smtbmc bitwuzla
-     - BMC depth 24, no counterexample
-     - 743
    * - Writes of one key complete in allocation order
      - wbuf
      - ``WbufWritesOfKeyInOrder``
+     - bounded, depth 24
      - smtbmc bitwuzla
-     - BMC depth 24, no counterexample
-     - 743
    * - A completion only for a write that is pending
      - wbuf
      - ``WbufDoneForPendingWrite``
+     - bounded, depth 24
      - smtbmc bitwuzla
-     - BMC depth 24, no counterexample
-     - 743
-   * - Every entry is freed within 16 cycles of its allocation (fair environment)
+   * - A write-back entry allocated by cycle 4 is held at most 40 cycles (bounded environment)
      - wbuf
-     - ``WbufRetireBound`` (harness only)
+     - ``WbufHeldInLimit``
+     - bounded, depth 47
      - abc bmc3
-     - fails at step 23 of depth 24 (held 18 cycles), so no bound is
-       established. Not in the default jobs
-     - 1,142
-   * - No write-back entry held beyond 50,000 cycles
-     - wbuf
-     - ``WbufHeldInLimit`` (simulation)
-     - simulator only
-     - holds in every test run
-     - not run by ``make formal``
 
-A job checks all the rules of its unit at once, so the run time is that of
-the job, in wall-clock seconds. The times come from one ``make formal`` run, on eight cores that other work loaded to an average
-of about 75 runnable processes, so they are far above what the jobs take on
-an idle machine. In that run the cover jobs took 282 s (tagpipe), 355 s (mshr)
-and 838 s (wbuf), and ``tagpipe:check``, then at depth 20, did not finish
-within the 1,500 s time-out of a job. It had checked every step up to 18
-without a counterexample, and the steps of depth 18 had taken 915 s of its
-solver time, so its depth is now 18. A run of ``tagpipe:check`` at depth 18
-alone was started but had not finished when this page was written.
+In ``make formal`` no check found a counterexample and every cover point was
+reached. A job checks all the rules of its unit at once, except that the bound
+jobs check only the hold rule. The run times of one run of ``make formal
+FORMAL_PARALLEL=2`` are listed below, in wall-clock seconds. It ran two jobs
+at a time on the eight-core machine while other work kept its load average
+between 20 and 30, and took about five minutes without ``wbuf:bound``. That
+job was run alone afterwards at a load average of about 15 and is listed with
+that time. It used 506 s of processor time, nearly all on step 46, so ``make
+formal`` with eight jobs at a time should take about nine minutes on an idle
+machine. That figure is estimated from the processor time, not measured.
 
-The retirement bounds are checked under these fairness assumptions, which the
-harnesses add only in the bound jobs:
-
-* mshr: a slot every four cycles, AR always ready, the R beats of the
-  lowest-numbered MSHR whose AR has gone one a cycle (forwarded beats
-  likewise), the completion of the awaited write in the cycle after an MSHR
-  starts to wait for it, every replay port ready, a write-back entry always
-  free, and the data array reading a final row one beat a cycle.
-* wbuf: copy-in beats of the lowest-numbered filling entry of each source one
-  a cycle, AW and W always ready, B for the lowest-numbered write whose W
-  beats have all been sent in the next cycle, and no two request slots in a
-  row probing the same key.
-
-The last assumption was needed while a request that probed a sent entry
-renewed its four-cycle hold, so that a request to the same key in every slot
-kept the entry for as long as the stream lasted. A sent entry no longer
-matches, and the ``wbuf`` unit test checks that an entry probed in every slot
-is freed within 12 cycles of its last W beat. The bound has not been rerun
-without the assumption.
-
-No retirement bound is established. The first MSHR can be allocated in cycle
-5 and the first write-back entry in cycle 4, and an entry's age counts from
-the cycle after, so a bound of B is checked only at a depth above B + 8 (mshr)
-or B + 7 (wbuf), and then only for the entries allocated first. Both bound
-jobs find longer holds than the bounds first tried:
-
-* ``mshr:bound`` with a bound of 20 at depth 32 finds an MSHR held 22 cycles.
-  It was allocated in cycle 9 with merged waiters, its replay waited behind
-  those of two other MSHRs, and its changed row was then copied to a
-  write-back entry. A bound of 16 fails the same way.
-* ``wbuf:bound`` with a bound of 16 at depth 24 finds an entry held 18
-  cycles. The entry was allocated in cycle 4 and sent its W beats by cycle
-  16, but a request probing its key held it, an MSHR was then allocated from
-  it, and its forward waited for the forward of another entry. A bound of 12
-  fails the same way.
-
-These holds follow from the design as specified, not from a fault. A bound
-that covers four MSHRs of four waiters each, or four entries each forwarding,
-needs a depth that the run time of ``make formal`` does not allow, so the
-bound jobs are not in the default jobs.
-
-Assumptions and cuts
-~~~~~~~~~~~~~~~~~~~~
-
-The harnesses constrain their units as follows, and leave out what is
-listed.
-
-.. list-table:: Harness environments
+.. list-table:: Run times (``make formal``)
    :header-rows: 1
 
-   * - Harness
-     - Environment
-     - Left out
-   * - ``formal/tagpipe.sv``
-     - Slots four cycles apart, requests of two tenants on keys of tables 0
-       and 1 with rows 0 to 15, the set of a key from the set hash. An MSHR
-       model that allocates on the decision, answers the key match one cycle
-       after the slot without the MSHR retired in that slot, and offers the
-       retirement of any allocated MSHR with its recorded set, way and victim,
-       and a free admission, change and fill error. Free write-back matches,
-       decode results, walk steps, way masks (which may change in any cycle)
-       and write-back entry offers
-     - tables 2 to 63, rows above 15, the data array, and the order of
-       retirements, which the model offers in any order
-   * - ``formal/mshr.sv``
-     - A reservation one cycle before each request slot, only while the
-       tenant may take one, with quotas fixed after reset (caps up to 7,
-       minimums summing to at most four). Keys of tables 0 and 1 with rows 0
-       to 3, response rows not reused before their completion. Decisions three
-       cycles after the slot that merge on a match and otherwise allocate or
-       release. R beats only for MSHRs whose AR has gone, forwarded beats only
-       for MSHRs allocated from a write-back entry, admission two or four
-       cycles after the allocation, gradacc results three cycles after each
-       accepted beat, retirement outcomes that agree with the retirement, and
-       data array reads only of final rows placed in a way
-     - key values beyond those, the data contents of the fill buffers (the
-       rules read none), and the order of write completions, which are free
-   * - ``formal/wbuf.sv``
-     - Slots four cycles apart, allocations of the offered entry at the
-       decision with a free tenant and source, a supersede only of the entry
-       that the slot matched or that the same decision allocates for the
-       request's key. Copy-in beats in order from the entry's source, W beats
-       taken in AW order, and B only after the last W beat of a write.
-       Quotas fixed after reset, keys of tables 0 and 1 with rows 0 to 3
-     - the poison store's clear and probe, which are free, and the data
-       contents of the entries
+   * - Job
+     - Depth
+     - Seconds
+   * - ``wbuf:bound``
+     - 47
+     - 517
+   * - ``mshr:bound``
+     - 58
+     - 209
+   * - ``tagpipe:check``
+     - 18
+     - 86
+   * - ``mshr:check``
+     - 24
+     - 75
+   * - ``wbuf:check``
+     - 24
+     - 53
+   * - ``tagpipe:cover``
+     - 24
+     - 18
+   * - ``mshr:cover``
+     - 24
+     - 33
+   * - ``wbuf:cover``
+     - 24
+     - 59
 
-Twelve of the 16 write-back entries are left out (``NumEntries`` of
-``bzt_wbuf`` is 4 in the harness), which at four trackers changes nothing,
-because an entry always holds a tracker. The ``prove`` jobs with ``abc pdr``
-were run by hand on the shared machine. Neither the tagpipe nor the mshr proof
-had decided all of its rules after 20 minutes, so they are not in ``make
-formal``, and no rule is claimed as proved. The wbuf proof was not run.
+The write-back cap of a tenant is not a formal rule.
+
+Retirement bounds
+~~~~~~~~~~~~~~~~~
+
+The hold of an entry is the number of cycles in which it is valid, from the
+cycle after its allocation to the cycle it is freed. The hold depends on
+how fast the rest of the block answers, so the bound is stated for an
+environment limited by two figures: the latency L and the stall K. In
+the proofs L is 6 and K is 0.
+
+.. list-table:: Environment of the bound jobs
+   :header-rows: 1
+
+   * - Unit
+     - Assumption
+   * - mshr
+     - the four R beats of a fill arrive within L cycles of its AR handshake
+   * - mshr
+     - the four forwarded beats of an MSHR allocated from a write-back entry
+       arrive within L cycles of the allocation
+   * - mshr
+     - the write an MSHR waits for is done within L cycles of the allocation
+   * - mshr
+     - AR ready, the replay's response, payload and gradacc ready and the
+       tenant's write-back entry offer are never low for more than K cycles
+       in a row. The offer falls only in the cycle after a slot
+   * - mshr
+     - the data array reads a final row placed in a way oldest first, and its
+       read port idles at most K cycles while a row waits
+   * - mshr
+     - a slot starts at most K cycles after the slot timer allows it
+   * - wbuf
+     - the four copy-in beats of an entry arrive within L cycles of its
+       allocation
+   * - wbuf
+     - the B of a write arrives within L cycles of its last W beat
+   * - wbuf
+     - AW and W ready are never low for more than K cycles in a row
+   * - wbuf
+     - no two request slots in a row probe the same key
+   * - both
+     - no fill, forward or write fails, no copy-in beat is poisoned, and the
+       poison store of wbuf is neither probed nor cleared
+
+The error paths are left out because a failure ends the fill or the write by
+another route, and one of them does not end (see Limits). The probe
+assumption of wbuf was needed while a probe of a sent entry renewed its
+four-cycle hold. A sent entry no longer matches, and the ``wbuf`` unit test
+checks that an entry probed in every slot is freed within 12 cycles of its
+last W beat, but the bound has not been run without the assumption.
+
+The bound is derived from the stage rules of the Microarchitecture page, with
+N\ :sub:`m` MSHRs, N\ :sub:`r` response rows and N\ :sub:`e` write-back
+entries. For an MSHR:
+
+.. list-table:: MSHR hold terms
+   :header-rows: 1
+
+   * - Term
+     - Value
+     - Reason
+   * - wait before the fill
+     - max(L + K, R + C)
+     - the awaited write, or a closed MSHR of the key, which is freed only
+       after its replay and copy
+   * - AR and fill
+     - K + 1 + L
+     - AR handshake, then the last R beat
+   * - replay or retirement, R or T
+     - max(R, T)
+     - R = N\ :sub:`r` (4 (K + 1) + 3): every outstanding waiter's four
+       beats, and gradacc's three cycles for a waiter behind an update.
+       T = N\ :sub:`m` (4 + K) + 3: one retirement per slot
+   * - copy, C
+     - 4 (K + 1) N\ :sub:`m`
+     - four reads of each final row, oldest first
+   * - hand-offs
+     - 2
+     - final flag and free
+
+B\ :sub:`mshr` = max(L + K, R + C) + K + 1 + L + max(R, T) + C + 2. For a
+write-back entry, B\ :sub:`wbuf` = L + (N\ :sub:`e` - 1) (5 (K + 1) + L) +
+(K + 1) (4 N\ :sub:`e` + 1) + 12: the copy-in, the AW, W and B of every older
+write of the key, its own AW and W behind those of all other entries, and 12
+cycles for a forward to an MSHR allocated from it and a probe's hold. At the
+proof size (N\ :sub:`m` = N\ :sub:`r` = N\ :sub:`e` = 4, L = 6, K = 0)
+these give 97 and 68 cycles.
+
+The proofs check tighter figures, 48 cycles for an MSHR and 40 for a
+write-back entry, which imply the derived bounds at that size for the entries
+that the depth reaches. Only the figures at the proof size are checked, and
+the derivation at other sizes is not.
+
+.. list-table:: Retirement bound results
+   :header-rows: 1
+
+   * - Unit
+     - Bound checked
+     - Depth
+     - Entries checked
+     - Result
+   * - mshr
+     - 48 cycles
+     - 58
+     - allocated by cycle 7, so only the first MSHR (cycle 5)
+     - no counterexample. At depth 64 the MSHR allocated in cycle 8 was not
+       decided after 10 minutes
+   * - wbuf
+     - 40 cycles
+     - 47
+     - allocated by cycle 4, so only the first entry
+     - no counterexample. Step 46 alone takes about 8 minutes of processor
+       time. At depth 50 steps 47 to 49 were not decided, and smtbmc with
+       yices, bitwuzla or boolector was slower than abc bmc3
+
+A bound job is a BMC from reset. The first MSHR can be allocated in cycle 5
+and the first write-back entry in cycle 4, and a rule is checked up to step
+N - 2, so the bound is checked for every entry allocated up to cycle N - B - 3
+(the column Entries checked). A hold above the bound from an entry allocated
+later is not seen. The solver checks before each step that the assumptions can
+still be met, so a pass also shows that the bounded environment allows a trace
+of the full depth. The longest holds found came from entries allocated in the
+first two slots, when other entries were allocated in the following slots.
+
+To show that the bound jobs can fail, copies of the ``.sby`` files with
+smaller bounds were run once, and each fails:
+
+* ``mshr`` with a bound of 40 at depth 56 fails at step 50. The MSHR
+  allocated in cycle 8 is held 41 cycles: its four waiters replay from cycle
+  21 to 47, because a waiter behind an update of the same beat waits for the
+  update's result from gradacc, and its copy to the way follows. A bound of 32
+  at depth 48 fails at step 42 in the same way.
+* ``wbuf`` with a bound of 32 at depth 40 fails at step 38 after three
+  minutes. The entry allocated in cycle 4 is held 33 cycles and is freed
+  after two entries allocated after it, while the W beats of all three and
+  the copy-in of a fourth share the cycles from 16 to 37. A bound of 24 fails
+  at step 30 in an earlier run.
+
+``abc pdr`` was tried on each bound alone in the bounded environment for five
+minutes, and earlier on each bound together with its unit's rules for six
+minutes (mshr) and two minutes (wbuf). None decided, so no bound is proved
+unbounded.
+
+In the simulator the checkers take the same bound from parameters
+``EnvLatency`` (L), ``EnvStall`` (K) and ``RetireBound``. With L given and
+``RetireBound`` zero they compute B\ :sub:`mshr` or B\ :sub:`wbuf` from L, K
+and their sizes. The bind files leave L at zero, which selects the loose
+limit ``HeldLimit`` of 50,000 cycles, because no simulation environment
+meets the assumptions: the ``mshr`` and ``wbuf`` unit tests drop ready at
+random with no limit on the run and send errors, the ``mshr`` test answers R
+beats out of order 3 to 40 cycles apart, and the top-level memory takes 80 to
+400 cycles. The
+bound is therefore checked only by the proofs. The harnesses bind the same
+checkers with L, K and the bound of the job.
 
 Limits
 ------
@@ -1529,8 +1591,11 @@ The isolation tests leave these out:
 * The quiet tenant's MSHR minimum is checked from its reads outstanding. The
   MSHR that a hit reserves in case it misses is not seen at the ports.
 
-The formal results are bounded, and no retirement bound is established for
-MSHRs or write-back entries (section Formal checks). The retirement bound of
-wbuf still assumes that no two request slots in a row probe the same key, and
-it has not been rerun without that assumption since a sent entry stopped
-matching.
+The formal results are bounded (section Formal checks). The retirement bounds
+are checked only for the first MSHR and the first write-back entry, without
+errors, at L = 6 and K = 0. With errors allowed, the MSHR harness finds an
+MSHR filled from a write-back entry whose awaited write then fails on B. It is
+retired with a way and its update is answered, but its row never becomes
+final, and it stays valid with no further activity from cycle 31 to the end
+of the 47-cycle trace. Whether the block can reach this, and whether the MSHR
+is freed later, is open.
