@@ -1341,15 +1341,14 @@ apart, so a depth of 24 covers five slots.
 In ``make formal`` no check found a counterexample and every cover point was
 reached. A job checks all the rules of its unit at once, except that the bound
 jobs check only the hold rule. The run times of one run of ``make formal
-FORMAL_PARALLEL=2`` are listed below, in wall-clock seconds. It ran two jobs
-at a time on the eight-core machine while other work kept its load average
-between 20 and 30, and took about five minutes without ``wbuf:bound``. That
-job was run alone afterwards at a load average of about 15 and is listed with
-that time. It used 506 s of processor time, nearly all on step 46, so ``make
-formal`` with eight jobs at a time should take about nine minutes on an idle
-machine. That figure is estimated from the processor time, not measured.
+FORMAL_PARALLEL=3`` are listed below, in wall-clock seconds. It ran three jobs
+at a time on the eight-core machine while other work kept its load average at
+about 15, and took ten minutes. ``wbuf:bound`` used about 500 s of processor
+time, nearly all on step 46, so ``make formal`` with eight jobs at a time
+should take about nine minutes on an idle machine. That figure is estimated
+from the processor time, not measured.
 
-.. list-table:: Run times (``make formal``)
+.. list-table:: Run times (``make formal FORMAL_PARALLEL=3``)
    :header-rows: 1
 
    * - Job
@@ -1357,28 +1356,28 @@ machine. That figure is estimated from the processor time, not measured.
      - Seconds
    * - ``wbuf:bound``
      - 47
-     - 517
+     - 599
    * - ``mshr:bound``
      - 58
-     - 209
+     - 205
    * - ``tagpipe:check``
      - 18
-     - 86
+     - 72
    * - ``mshr:check``
      - 24
-     - 75
+     - 74
    * - ``wbuf:check``
      - 24
-     - 53
+     - 52
    * - ``tagpipe:cover``
      - 24
-     - 18
+     - 19
    * - ``mshr:cover``
      - 24
      - 33
    * - ``wbuf:cover``
      - 24
-     - 59
+     - 69
 
 The write-back cap of a tenant is not a formal rule.
 
