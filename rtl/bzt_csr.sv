@@ -710,15 +710,26 @@ module bzt_csr
     end
   end
 
+  // Decode a counter write in the setup cycle. The access cycle's clear then
+  // waits on psel and penable only, because the inputs carry the hold padding
+  // of the clock tree and the counters are the widest write fan-out.
+  logic [NumTenants-1:0][NumCounters-1:0] counter_write_d, counter_write_q;
+  logic                                   counter_clear;
+
+  assign counter_write_d = (sample && pwrite_i) ? counter_onehot : '0;
+  assign counter_clear = access_q && psel_i && penable_i && !pslverr_o;
+
   // Count events; a write clears and the same cycle's event still counts
   always_comb begin
     for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
       for (int counter = 0; counter < int'(NumCounters); counter++) begin
-        counter_d[tenant][counter] = counter_q[tenant][counter];
-        if (write_fire && counter_onehot[tenant][counter]) counter_d[tenant][counter] = '0;
+        logic [CounterW-1:0] increment;
+        increment = '0;
         if (ctr_inc_i[counter][tenant]) begin
-          counter_d[tenant][counter] += (counter == int'(CTR_WB_ROW)) ? WbRowBytes : CounterW'(1);
+          increment = (counter == int'(CTR_WB_ROW)) ? WbRowBytes : CounterW'(1);
         end
+        counter_d[tenant][counter] = (counter_clear && counter_write_q[tenant][counter]) ?
+            increment : counter_q[tenant][counter] + increment;
       end
     end
   end
@@ -843,6 +854,7 @@ module bzt_csr
         tenant_q[tenant] <= tenant_reset(tenant);
       end
       counter_q <= '0;
+      counter_write_q <= '0;
       irq_status_q <= '0;
       irq_enable_q <= '0;
       maint_done_q <= '0;
@@ -867,6 +879,7 @@ module bzt_csr
       desc_q <= desc_d;
       tenant_q <= tenant_d;
       counter_q <= counter_d;
+      counter_write_q <= counter_write_d;
       irq_status_q <= irq_status_d;
       irq_enable_q <= irq_enable_d;
       maint_done_q <= maint_done_d;
@@ -910,6 +923,10 @@ module bzt_csr
   `BZT_ASSERT(ApbReadyInAccess, pready_o |-> psel_i && penable_i)
   `BZT_ASSERT(ApbErrorWithReady, pslverr_o |-> pready_o)
   `BZT_ASSERT(ApbReadDataIdle, !pready_o |-> prdata_o == '0)
+
+  // Keep the counter write decoded in the setup cycle equal to the access's own
+  `BZT_ASSERT(CounterWriteDecode,
+              counter_clear |-> counter_write_q == (pwrite_i ? counter_onehot : '0))
   `BZT_ASSERT(MaintCmdPulse, maint_cmd_o.valid |=> !maint_cmd_o.valid)
   `BZT_ASSERT(
       MaintCmdLegal,
