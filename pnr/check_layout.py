@@ -25,29 +25,45 @@ def read(path):
 def split_sections(text, path):
     sections = {}
     name = None
-    for line in text.splitlines():
+    for number, line in enumerate(text.splitlines(), 1):
         match = re.match(r"^=== (.+)$", line)
         if match:
             name = match.group(1)
+            if name not in SECTIONS:
+                fail(f"unknown section '{name}' at line {number} of {path}")
+            if name in sections:
+                fail(f"section '{name}' given twice in {path}")
             sections[name] = []
-        elif name is not None:
-            sections[name].append(line)
+        elif name is None:
+            fail(f"line {number} of {path} lies outside any section: {line!r}")
+        else:
+            sections[name].append((number, line))
     for name in SECTIONS:
         if name not in sections:
             fail(f"section '{name}' missing from {path}")
+    if sections["end"]:
+        fail(f"lines after the end marker of {path}")
     return sections
 
 
-def worst_slack(lines, name):
-    # Take the lowest slack of the end-point tables, one row per path group
-    slacks = []
-    for line in lines:
-        match = re.match(r"^\S+ \(\S+\)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \((MET|VIOLATED)\)", line)
-        if match:
-            slacks.append(float(match.group(3)))
-    if not slacks:
-        fail(f"no timed endpoint in section '{name}'")
-    return min(slacks)
+def parse_lines(lines, pattern, path):
+    # Every line of a section must match its pattern
+    matches = []
+    for number, line in lines:
+        match = re.fullmatch(pattern, line.strip())
+        if not match:
+            fail(f"unparsed line {number} of {path}: {line!r}")
+        matches.append(match)
+    return matches
+
+
+def worst_slack(lines, name, path):
+    matches = parse_lines(lines, r"worst_slack (-?\d+\.\d+|none)", path)
+    if len(matches) != 1:
+        fail(f"section '{name}' of {path} holds {len(matches)} slack lines, not one")
+    if matches[0].group(1) == "none":
+        fail(f"no timed path in section '{name}' of {path}")
+    return float(matches[0].group(1))
 
 
 def main():
@@ -64,17 +80,23 @@ def main():
     # Timing of each corner, port constraints and routing
     corner_path = reports / "6_corners.rpt"
     sections = split_sections(read(corner_path), corner_path)
-    slacks = {name: worst_slack(sections[name], name) for name in CORNER_SECTIONS}
-    constraint_lines = [line for line in sections["constraints"] if line.strip()]
-    match = re.match(r"^unrouted nets (\d+)$", sections["routing"][0] if sections["routing"] else "")
-    if not match:
+    slacks = {name: worst_slack(sections[name], name, corner_path) for name in CORNER_SECTIONS}
+    constraint_lines = [match.group(1) for match in
+                        parse_lines(sections["constraints"], r"unconstrained (.+)", corner_path)]
+    routing = parse_lines(sections["routing"], r"unrouted_nets (\d+)|unrouted_net (.+)", corner_path)
+    if not routing or routing[0].group(1) is None:
         fail(f"no count of unrouted nets in {corner_path}")
-    unrouted = int(match.group(1))
+    unrouted = int(routing[0].group(1))
+    if any(match.group(1) is not None for match in routing[1:]):
+        fail(f"two counts of unrouted nets in {corner_path}")
 
     # Router violations, one block per violation in the report, which is empty
     # when clean, and the count the router leaves in its metrics
     drc_path = reports / "5_route_drc.rpt"
-    drc_count = len(re.findall(r"^\s*violation type:", read(drc_path), re.MULTILINE))
+    drc_text = read(drc_path)
+    drc_count = len(re.findall(r"^\s*violation type:", drc_text, re.MULTILINE))
+    if drc_text.strip() and not drc_count:
+        fail(f"{drc_path} is not empty but names no violation")
     route_path = logs / "5_2_route.json"
     try:
         route_metrics = json.loads(read(route_path))

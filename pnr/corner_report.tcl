@@ -1,30 +1,56 @@
-# Slack of each corner and the port constraint check, after routing
+# Layout sign-off figures
 
-set report_file $::env(REPORTS_DIR)/6_corners.rpt
-set handle [open $report_file w]
+set summary_file $::env(REPORTS_DIR)/6_corners.rpt
+set paths_file $::env(REPORTS_DIR)/6_corner_paths.rpt
+set summary {}
+
+# Start the path report afresh
+set handle [open $paths_file w]
 close $handle
 
-# Report the worst setup and hold endpoint of each corner
+# Take the worst setup and hold slack of each corner
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set handle [open $report_file a]
+    set slack [worst_slack -$delay -corner $corner]
+    lappend summary "=== $check $corner"
+    if {[string is double -strict $slack] && abs($slack) < 1e6} {
+      lappend summary [format "worst_slack %.1f" $slack]
+    } else {
+      lappend summary "worst_slack none"
+    }
+
+    set handle [open $paths_file a]
     puts $handle "=== $check $corner"
     close $handle
-    report_checks -path_delay $delay -corner $corner -format end -group_path_count 1 \
-      -digits 1 >> $report_file
+    report_checks -path_delay $delay -corner $corner -format end -group_path_count 5 \
+      -digits 1 >> $paths_file
     report_checks -path_delay $delay -corner $corner -fields {slew cap fanout} \
-      -digits 1 >> $report_file
+      -digits 1 >> $paths_file
   }
 }
 
-# List ports without delays and endpoints without a check
-set handle [open $report_file a]
-puts $handle "=== constraints"
+# Keep the latency of each clock for the reader
+set handle [open $paths_file a]
+puts $handle "=== clock latency"
 close $handle
-check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock \
-  >> $report_file
+report_clock_latency -digits 1 >> $paths_file
 
-# List signal nets of two or more pins that have no wire
+# List ports without delays and endpoints without a check
+set constraints_file $::env(REPORTS_DIR)/6_constraints.tmp
+check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock \
+  > $constraints_file
+set handle [open $constraints_file r]
+set constraint_lines [split [string trim [read $handle]] "\n"]
+close $handle
+file delete $constraints_file
+lappend summary "=== constraints"
+foreach line $constraint_lines {
+  if {[string trim $line] ne ""} {
+    lappend summary "unconstrained $line"
+  }
+}
+
+# Count signal nets of two or more pins that have no wire
 set unrouted {}
 foreach net [[ord::get_db_block] getNets] {
   if {[$net getSigType] in {POWER GROUND}} {
@@ -35,11 +61,14 @@ foreach net [[ord::get_db_block] getNets] {
     lappend unrouted [$net getName]
   }
 }
-set handle [open $report_file a]
-puts $handle "=== routing"
-puts $handle "unrouted nets [llength $unrouted]"
+lappend summary "=== routing"
+lappend summary "unrouted_nets [llength $unrouted]"
 foreach name [lrange $unrouted 0 19] {
-  puts $handle "  $name"
+  lappend summary "unrouted_net $name"
 }
-puts $handle "=== end"
+
+# Write the summary last, so that a partial run leaves no end marker
+lappend summary "=== end"
+set handle [open $summary_file w]
+puts $handle [join $summary "\n"]
 close $handle
