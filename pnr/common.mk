@@ -28,7 +28,9 @@ export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY ?= 0.60
+# Spread the cells over the rows, because at a density of 0.60 the training
+# top overflowed in global routing, with 81,000 hold buffers at its inputs
+export PLACE_DENSITY ?= 0.40
 
 # Report the slack of each corner after routing
 export POST_FINAL_REPORT_TCL = $(BZT_ROOT)/pnr/corner_report.tcl
