@@ -17,6 +17,9 @@ module tb_top
 `ifndef BZT_TRAIN_DUT
   `define BZT_TRAIN_DUT bzt_train_top
 `endif
+`ifndef BZT_INFER_DUT
+  `define BZT_INFER_DUT bzt_infer_top
+`endif
 
 `ifdef BZT_INFER
   localparam bit Training = 1'b0;
@@ -75,11 +78,12 @@ module tb_top
   logic [2:0]          pprot;
 
 `ifdef BZT_INFER
-  bzt_infer_top #(
+  `BZT_INFER_DUT #(
     .NumTenants (NumTenants),
     .NumSets    (NumSets),
     .NumMshrs   (NumMshrs),
-    .NumRespRows(NumRespRows)
+    .NumRespRows(NumRespRows),
+    .NumTrackers(NumTrackers)
   ) u_dut (
     .clk_i          (clk),
     .rst_ni         (rst_n),
