@@ -44,6 +44,7 @@ pnr-layout-%: pnr-netlist-%
 # Equivalence of the routed netlist to the RTL, with the synthesis stages as
 # hints. The checker refuses inputs in its working folder, so they lie in in/.
 PNR_EQUIV_WALL ?= 3600
+PNR_EQUIV_RSS ?= 6
 
 pnr-equiv-%:
 	@echo "pnr: equivalence of the routed bzt_$*_top to its RTL"
@@ -69,10 +70,13 @@ pnr-equiv-%:
 	  echo "hints: ['in/stages']"; \
 	  echo "threads: $(PNR_THREADS)"; \
 	  echo "budget_wall_s: $(PNR_EQUIV_WALL)"; \
+	  echo "budget_rss_gb: $(PNR_EQUIV_RSS)"; \
 	  echo "report_json: 'report.json'"; \
 	  echo "log_file: 'equiv.log'"; } > $$dir/job.yaml; \
-	cd $$dir && $(EQUIV_CMD) --config job.yaml > equiv.out 2>&1; status=$$?; \
+	start=$$(date +%s); \
+	cd $$dir && nice $(EQUIV_CMD) --config job.yaml > equiv.out 2>&1; status=$$?; \
 	tail -n 5 equiv.out; \
+	echo "pnr: equivalence of bzt_$*_top took $$(( $$(date +%s) - start )) s, exit $$status"; \
 	if [ $$status -ne 0 ]; then echo "pnr: bzt_$*_top is not proved equal to its RTL (exit $$status)"; exit 1; fi; \
 	echo "pnr: bzt_$*_top equal to its RTL"
 
@@ -81,13 +85,13 @@ pnr-check-%:
 	@python3 pnr/check_layout.py $(PNR_ROOT)/$* bzt_$*_top
 
 # Gate-level tests of the synthesized netlist with the kit's cell models: a
-# reset from an unknown state, and for the training top a top-level test
+# reset from an unknown state, and a top-level test of each top
 PNR_CELL_MODELS = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
   asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
   asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
   asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 PNR_GATE_TESTS_train = tb_gate_reset tb_rows
-PNR_GATE_TESTS_infer = tb_gate_reset
+PNR_GATE_TESTS_infer = tb_gate_reset tb_infer_lookup
 PNR_GATE_SEED ?= 1
 
 pnr-gate-%:
