@@ -28,8 +28,8 @@ export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-# Spread the cells over the rows, because at a density of 0.60 the training
-# top overflowed in global routing, with 81,000 hold buffers at its inputs
+# Spread the cells over the rows, to leave room near the inputs for their
+# hold buffers and for the wires around the RAM macros
 export PLACE_DENSITY ?= 0.40
 
 # Report the slack of each corner after routing
