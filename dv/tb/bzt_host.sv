@@ -101,8 +101,12 @@ module bzt_host
       // Take credits returned by the block
       if (req_credit_i) request_credits++;
       if (pay_credit_i) payload_credits++;
-      if (request_credits > ReqQueueDepth) fail($sformatf("host %0d: request credit over %0d", Tenant, ReqQueueDepth));
-      if (payload_credits > PayloadRows) fail($sformatf("host %0d: payload credit over %0d", Tenant, PayloadRows));
+      if (!host_direct[Tenant] && request_credits > ReqQueueDepth) begin
+        fail($sformatf("host %0d: request credit over %0d", Tenant, ReqQueueDepth));
+      end
+      if (!host_direct[Tenant] && payload_credits > PayloadRows) begin
+        fail($sformatf("host %0d: payload credit over %0d", Tenant, PayloadRows));
+      end
 
       // Request accepted
       if (req_grant_i) begin

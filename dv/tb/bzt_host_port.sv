@@ -45,6 +45,15 @@ module bzt_host_port
   longint unsigned last_beat_cycle;
   longint unsigned responses;
 
+  // Direct drive of the request and payload ports by a test, for requests and beats that
+  // the host models would not send
+  bit      direct_req_valid;
+  req_t    direct_req;
+  bit      direct_pay_valid;
+  tenant_t direct_pay_tid;
+  data_t   direct_pay_data;
+  bit      direct_pay_last;
+
   logic [NumTenants-1:0] req_offer, req_grant, pay_offer, pay_grant;
   logic [NumTenants-1:0] rsp_first_valid, rsp_first_taken, host_credit;
   req_t                  req_of[NumTenants];
@@ -116,6 +125,22 @@ module bzt_host_port
         pay_tlast_i = pay_last_of[tenant];
       end
     end
+
+    // Take the direct inputs over the host models
+    if (direct_req_valid) begin
+      req_valid_i = 1'b1;
+      req_tenant_i = direct_req.tenant;
+      req_table_i = direct_req.table_id;
+      req_row_i = direct_req.row;
+      req_tag_i = direct_req.tag;
+      req_opcode_i = direct_req.opcode;
+    end
+    if (Training && direct_pay_valid) begin
+      pay_tvalid_i = 1'b1;
+      pay_tdata_i = direct_pay_data;
+      pay_tid_i = direct_pay_tid;
+      pay_tlast_i = direct_pay_last;
+    end
   end
 
   // Response capture
@@ -148,6 +173,9 @@ module bzt_host_port
       pay_start = 0;
     end else begin
       if (Training && cycles_out_of_reset > 0 && !pay_tready_o) fail("port: pay_tready_o low after the first cycle out of reset");
+      if ((direct_req_valid && req_grant != '0) || (direct_pay_valid && pay_grant != '0)) begin
+        fail("port: a host model and the direct inputs drive the port in one cycle");
+      end
       cycles_out_of_reset++;
       if (rsp_tvalid_o && response_beats == 0 && !first_pending) begin
         response_first_cycle = cycle;

@@ -69,6 +69,9 @@ package bzt_tb_pkg;
   // beat, and with host_payload_early an update's payload may start before its request
   int unsigned host_payload_delay[MaxTenants];
   bit host_payload_early[MaxTenants];
+  // A tenant driven by the test through the port's direct inputs. Its host model leaves the
+  // request and payload credits to the test and only grants response credits.
+  bit host_direct[MaxTenants];
 
   longint unsigned host_requests[MaxTenants];
   bit host_busy[MaxTenants];
