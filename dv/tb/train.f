@@ -35,3 +35,4 @@ dv/tb/tb_perf_update_shares.sv
 dv/tb/tb_poison_window.sv
 dv/tb/tb_perf_writeback.sv
 dv/tb/tb_stress.sv
+dv/tb/tb_credit_errors.sv

@@ -34,3 +34,4 @@ dv/tb/tb_perf_mixed_miss.sv
 dv/tb/tb_perf_merge_miss.sv
 dv/tb/tb_perf_update_shares.sv
 dv/tb/tb_stress.sv
+dv/tb/tb_credit_errors.sv
