@@ -47,6 +47,7 @@ module bzt_cover
   input logic                pslverr_i,
   input logic [ApbAddrW-1:0] paddr_i,
   input logic [31:0]         pwdata_i,
+  input logic [3:0]          pstrb_i,
 
   // Inside the block
   input descriptor_t [NumTables-1:0]  desc_i,
@@ -272,6 +273,10 @@ module bzt_cover
   bit first_cycle;
   logic [NumTenants-1:0] epoch_q;
 
+  // Register address without the ignored byte bits
+  logic [ApbAddrW-1:0] word_addr;
+  assign word_addr = {paddr_i[ApbAddrW-1:2], 2'b00};
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reads_in_flight <= 0;
@@ -346,11 +351,11 @@ module bzt_cover
         retire_inst.sample();
       end
 
-      // Maintenance commands at the access cycle
-      if (psel_i && penable_i && pready_i && pwrite_i &&
-          (paddr_i == RegMaintCmd || paddr_i == RegPoisonClear)) begin
+      // Maintenance commands at the access cycle. A write with partial strobes is not a command.
+      if (psel_i && penable_i && pready_i && pwrite_i && pstrb_i == 4'hF &&
+          (word_addr == RegMaintCmd || word_addr == RegPoisonClear)) begin
         if (pslverr_i) kind = 10;
-        else if (paddr_i == RegPoisonClear) kind = pwdata_i[8] ? 9 : 8;
+        else if (word_addr == RegPoisonClear) kind = pwdata_i[8] ? 9 : 8;
         else kind = (pwdata_i[1:0] == 2'd2 ? 4 : 0) + int'(pwdata_i[3:2]);
         maint_inst.sample();
         if (!pslverr_i && bzt_ref_pkg::ref_model != null && bzt_ref_pkg::ref_model.outstanding_all() > 0) begin
@@ -476,6 +481,7 @@ bind tb_top bzt_cover #(
   .pslverr_i            (pslverr),
   .paddr_i              (paddr),
   .pwdata_i             (pwdata),
+  .pstrb_i              (pstrb),
   .desc_i               (`BZT_CORE.u_csr.desc_o),
   .key_info_i           (`BZT_CORE.u_keyhash.key_info_o),
   .mshr_cmd_i           (`BZT_CORE.u_tagpipe.mshr_cmd_o),
