@@ -220,6 +220,18 @@ Tests
        after it
      - outputs low in reset, the first request answered with DECERR because
        the descriptors are reset, image after flush
+   * - ``tb_credit_errors``
+     - One tenant driven directly at the ports. A ninth payload while eight
+       are held, then the updates that take the held ones. A lookup while
+       the queue holds 16 updates without payloads. A request and the first
+       beat of a payload in one cycle while both are full (response cap 2,
+       no response credits). At the layout size, a request and a payload of
+       tenant 4. Then 300 response credits granted to an idle tenant and 300
+       lookups sent without more
+     - ``ERR_STATUS``, ``ERR_ROW``, ``ERR_COUNT`` and ``irq_o`` for each
+       case, ``NO_CREDIT`` logged over ``NO_PAY_CREDIT`` with overflow, one
+       credit pulse per request and per payload, the dropped payload applied
+       to no row, exactly 255 responses started, image after flush
    * - ``tb_trace``
      - The Zipf trace on tenant 0 and the scan trace on tenant 1, with
        disjoint way masks and random backpressure
@@ -725,8 +737,9 @@ of per-row order checks made.
    * - ``maint_cg``
      - flush and invalidate of a table, a tenant and all, poison clear of a
        table and of all, a refused command, a command under traffic
-     - APB writes of ``MAINT_CMD`` and ``POISON_CLEAR``
-     - ``tb_maint``, ``tb_fill_error``, ``tb_model_cases``, stress test
+     - APB writes of ``MAINT_CMD`` and ``POISON_CLEAR`` with all strobes set
+     - ``tb_maint``, ``tb_fill_error``, ``tb_model_cases``, ``tb_decerr``,
+       stress test
    * - ``error_cg``
      - SLVERR and DECERR on R and on B
      - memory port
@@ -734,7 +747,8 @@ of per-row order checks made.
    * - ``error_log_cg``
      - every error code
      - error events into csr
-     - ``tb_fill_error``, ``tb_reset``, backdoor and quota tests
+     - ``tb_fill_error``, ``tb_data_errors``, ``tb_credit_errors``, stress
+       test
    * - ``uncorrectable_cg``
      - uncorrectable word read by a lookup hit, an update hit and a
        write-back
@@ -744,7 +758,7 @@ of per-row order checks made.
      - a tenant holding exactly its cap of response rows, MSHRs and
        write-back entries
      - quota counters of egress, mshr and wbuf
-     - quota tests at their caps
+     - ``tb_iso_quota``, ``tb_iso_stall``, ``tb_credit_errors``
    * - ``aging_cg``
      - end of an aging window, start of a sweep, a lookup of the tenant
        whose region is being swept
