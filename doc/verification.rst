@@ -220,6 +220,15 @@ Tests
        after it
      - outputs low in reset, the first request answered with DECERR because
        the descriptors are reset, image after flush
+   * - ``tb_reset_writes``
+     - Dirty rows of every tenant, then a flush of everything written
+       without waiting and misses of every tenant behind it, with B latency
+       300 to 400 cycles. Reset once at least four writes, one read and one
+       response are outstanding, with a request presented through reset.
+       Two rounds
+     - ``MAINT_STATUS``, ``MAINT_DONE`` and ``IRQ_STATUS`` zero after reset,
+       the first request answered with DECERR, rows read back from HBM,
+       image after flush
    * - ``tb_credit_errors``
      - One tenant driven directly at the ports. A ninth payload while eight
        are held, then the updates that take the held ones. A lookup while
@@ -768,7 +777,7 @@ of per-row order checks made.
      - reset with reads, writes or responses outstanding, and a request in
        the first cycle after reset
      - reset, memory port and reference model
-     - ``tb_reset``, stress test
+     - ``tb_reset``, ``tb_reset_writes``, stress test
 
 Coverage
 --------

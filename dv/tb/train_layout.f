@@ -35,3 +35,4 @@ dv/tb/tb_perf_merge_miss.sv
 dv/tb/tb_perf_update_shares.sv
 dv/tb/tb_stress.sv
 dv/tb/tb_credit_errors.sv
+dv/tb/tb_reset_writes.sv
