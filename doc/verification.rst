@@ -229,6 +229,13 @@ Tests
      - ``MAINT_STATUS``, ``MAINT_DONE`` and ``IRQ_STATUS`` zero after reset,
        the first request answered with DECERR, rows read back from HBM,
        image after flush
+   * - ``tb_quota_caps``
+     - One tenant with an MSHR cap of 2 missing beside another tenant, then
+       with a write-back cap of 1 and a one-way mask, clean misses evicting
+       its dirty rows in six sets, three rounds. Read latency 200 to 300
+       cycles, B latency 300 to 400
+     - at most 2 reads of the tenant's table outstanding, and 2 reached, at
+       least one write of its rows, image after flush
    * - ``tb_credit_errors``
      - One tenant driven directly at the ports. A ninth payload while eight
        are held, then the updates that take the held ones. A lookup while
@@ -767,7 +774,8 @@ of per-row order checks made.
      - a tenant holding exactly its cap of response rows, MSHRs and
        write-back entries
      - quota counters of egress, mshr and wbuf
-     - ``tb_iso_quota``, ``tb_iso_stall``, ``tb_credit_errors``
+     - ``tb_iso_quota``, ``tb_iso_stall``, ``tb_quota_caps``,
+       ``tb_credit_errors``
    * - ``aging_cg``
      - end of an aging window, start of a sweep, a lookup of the tenant
        whose region is being swept

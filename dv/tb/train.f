@@ -37,3 +37,4 @@ dv/tb/tb_perf_writeback.sv
 dv/tb/tb_stress.sv
 dv/tb/tb_credit_errors.sv
 dv/tb/tb_reset_writes.sv
+dv/tb/tb_quota_caps.sv
