@@ -270,6 +270,7 @@ module bzt_cover
   // Work in flight at the ports
   int reads_in_flight;
   int writes_in_flight;
+  int responses_owed;
   bit first_cycle;
   logic [NumTenants-1:0] epoch_q;
 
@@ -281,15 +282,18 @@ module bzt_cover
     if (!rst_ni) begin
       reads_in_flight <= 0;
       writes_in_flight <= 0;
+      responses_owed <= 0;
       first_cycle <= 1'b1;
     end else begin
       reads_in_flight <= reads_in_flight + int'(arvalid_i && arready_i) - int'(rvalid_i && rready_i && rlast_i);
       writes_in_flight <= writes_in_flight + int'(awvalid_i && awready_i) - int'(bvalid_i && bready_i);
+      responses_owed <= bzt_ref_pkg::ref_model != null ? int'(bzt_ref_pkg::ref_model.outstanding_all()) : 0;
       first_cycle <= 1'b0;
     end
   end
 
-  // Sample the reset events as reset asserts
+  // Sample the reset events as reset asserts. Tests clear the model's requests just before they
+  // assert reset, so the responses owed are taken as counted at the last clock edge.
   always @(negedge rst_ni) begin
     if (built) begin
       if (reads_in_flight > 0) begin
@@ -300,7 +304,7 @@ module bzt_cover
         kind = 1;
         reset_inst.sample();
       end
-      if (bzt_ref_pkg::ref_model != null && bzt_ref_pkg::ref_model.outstanding_all() > 0) begin
+      if (responses_owed > 0) begin
         kind = 2;
         reset_inst.sample();
       end
