@@ -83,6 +83,7 @@ module tb_sketch;
 
   // Last key, for back-to-back repeats
   int      last_tenant = 0;
+  int      traffic_tenants = NumTenants;
   int      last_index          [      Rows];
 
   int      ctr_admit_seen      [NumTenants];
@@ -308,7 +309,7 @@ module tb_sketch;
     key = '0;
     request = '0;
     victim = '0;
-    tenant = $urandom_range(NumTenants - 1, 0);
+    tenant = $urandom_range(traffic_tenants - 1, 0);
     key.valid = 1'b1;
     key.slot.valid = 1'b1;
     key.slot.req_valid = ($urandom_range(99, 0) < 95);
@@ -338,7 +339,7 @@ module tb_sketch;
       request.free_way = ($urandom_range(99, 0) < 20);
       request.has_victim = ($urandom_range(99, 0) < 90);
       if (request.has_victim || ($urandom_range(99, 0) < 10)) begin
-        int owner = $urandom_range(NumTenants - 1, 0);
+        int owner = $urandom_range(traffic_tenants - 1, 0);
         victim.valid   = 1'b1;
         victim.mshr_id = request.mshr_id;
         victim.owner   = tenant_t'(owner);
@@ -380,6 +381,20 @@ module tb_sketch;
                1 << log2_words, cfg[tenant].aging_window);
       next_base += (1 << log2_words) + $urandom_range(8, 0);
     end
+  endtask
+
+  // Give tenant 0 a region size field above the sketch, which acts as the whole sketch, and keep
+  // the other tenants without traffic or aging, since their regions overlap it
+  task automatic configure_wide(int window_low, int window_high);
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      cfg[tenant] = '0;
+      cfg[tenant].weight = 4'd1;
+      cfg[tenant].sketch_base = sketch_word_idx_t'($urandom_range(SketchWords - 1, 0));
+    end
+    cfg[0].sketch_log2_words = SketchLog2W'($urandom_range((1 << SketchLog2W) - 1, SketchWordIdxW + 1));
+    cfg[0].aging_window = AgingWindowW'($urandom_range(window_high, window_low));
+    $display("tb_sketch: tenant 0 region %0d, log2 size field %0d, window %0d", cfg[0].sketch_base,
+             cfg[0].sketch_log2_words, cfg[0].aging_window);
   endtask
 
   task automatic apply_reset(int cycles);
@@ -426,7 +441,7 @@ module tb_sketch;
     end
     repeat (2) @(posedge clk);
     foreach (owner[word]) owner[word] = -1;
-    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+    for (int tenant = 0; tenant < traffic_tenants; tenant++) begin
       for (int word = 0; word < region_words(tenant); word++) begin
         owner[(int'(cfg[tenant].sketch_base)+word)%SketchWords] = tenant;
       end
@@ -484,6 +499,7 @@ module tb_sketch;
   endtask
 
   initial begin
+    int wide_flips;
     $display("tb_sketch: start");
     cfg = '0;
     key_info = '0;
@@ -521,6 +537,17 @@ module tb_sketch;
     apply_reset(2);
     run_phase("same key", 3000, 4, 90, 40);
     check_counters("same key");
+
+    // A region size field above the sketch, swept as the whole sketch
+    configure_wide(200, 600);
+    traffic_tenants = 1;
+    apply_reset(2);
+    wide_flips = flips;
+    run_phase("wide region", 6000, 6, 30, 50);
+    check_counters("wide region");
+    $display("tb_sketch: wide region aged %0d times", flips - wide_flips);
+    if (flips - wide_flips < 2) $fatal(1, "tb_sketch: the wide region was not aged twice");
+    traffic_tenants = NumTenants;
 
     $display("tb_sketch: %0d checks, %0d lookups, %0d updates, %0d admissions, %0d victim compares",
              checks, lookups, updates, admissions, victim_compares);
