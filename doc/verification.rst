@@ -710,9 +710,11 @@ the ports of the block and, where a point is internal, the unit interfaces
 named in the Microarchitecture page and a few registers of the sketch unit.
 Each group is built at the first clock edge of the harness that runs, and
 its bins are read from the coverage data by the report of ``make coverage``
-(Verilator's ``get_coverage()`` returns 0). The model also prints, at the
-end of every test, the requests answered by opcode and status and the number
-of per-row order checks made.
+(Verilator's ``get_coverage()`` returns 0). The bins of ``reset_cg`` take
+the reads, writes and responses outstanding at the last clock edge before
+reset asserts, because a test clears the model's requests just before it
+asserts reset. The model also prints, at the end of every test, the requests
+answered by opcode and status and the number of per-row order checks made.
 
 .. list-table:: Covergroups and the tests expected to reach them
    :header-rows: 1
