@@ -710,7 +710,11 @@ the ports of the block and, where a point is internal, the unit interfaces
 named in the Microarchitecture page and a few registers of the sketch unit.
 Each group is built at the first clock edge of the harness that runs, and
 its bins are read from the coverage data by the report of ``make coverage``
-(Verilator's ``get_coverage()`` returns 0). The bins of ``reset_cg`` take
+(Verilator's ``get_coverage()`` returns 0). The groups are members of a
+class that each bound instance builds, because Verilator samples a group
+declared in a module with several instances from the variables of one
+instance only, and a shared build holds one instance per test. In the data
+a bin is named ``__vlAnonCG_<group>.<point>.<bin>``. The bins of ``reset_cg`` take
 the reads, writes and responses outstanding at the last clock edge before
 reset asserts, because a test clears the model's requests just before it
 asserts reset. The model also prints, at the end of every test, the requests

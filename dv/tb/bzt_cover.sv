@@ -1,7 +1,187 @@
 // Test plan cover points
 
+// The groups sit in a class, because the simulator samples a group declared in a module with
+// several instances from the variables of one instance only.
+package bzt_cover_pkg;
+
+  import bzt_pkg::*;
+
+  class bzt_cover_groups;
+
+    // Sample values, set before each sample() call
+    opcode_e opcode;
+    status_e status;
+    format_e format;
+    kh_check_e check;
+    mshr_cmd_e command;
+    int kind;
+
+    // Responses by opcode, status and table format
+    covergroup response_cg;
+      opcode_cp: coverpoint opcode {
+        bins lookup = {OP_LOOKUP};
+        bins update = {OP_UPDATE};
+      }
+      status_cp: coverpoint status {
+        bins okay = {ST_OKAY};
+        bins poison = {ST_POISON};
+        bins decerr = {ST_DECERR};
+      }
+      format_cp: coverpoint format {
+        bins fp32 = {FMT_FP32};
+        bins bf16 = {FMT_BF16};
+      }
+      status_x: cross opcode_cp, status_cp, format_cp;
+    endgroup
+
+    // Decode errors by cause
+    covergroup decerr_cg;
+      opcode_cp: coverpoint opcode {
+        bins lookup = {OP_LOOKUP};
+        bins update = {OP_UPDATE};
+      }
+      cause_cp: coverpoint check {
+        bins disabled = {KH_DISABLED};
+        bins wrong_owner = {KH_WRONG_OWNER};
+        bins row_range = {KH_ROW_RANGE};
+      }
+      cause_x: cross opcode_cp, cause_cp;
+    endgroup
+
+    // MSHR allocations and merges, and where an allocation takes its row from
+    covergroup miss_cg;
+      opcode_cp: coverpoint opcode {
+        bins lookup = {OP_LOOKUP};
+        bins update = {OP_UPDATE};
+      }
+      command_cp: coverpoint command {
+        bins allocate = {MSHR_CMD_ALLOC};
+        bins merge = {MSHR_CMD_MERGE};
+      }
+      command_x: cross opcode_cp, command_cp;
+    endgroup
+
+    covergroup forward_cg;
+      opcode_cp: coverpoint opcode {
+        bins lookup = {OP_LOOKUP};
+        bins update = {OP_UPDATE};
+      }
+      source_cp: coverpoint kind {
+        bins write_back_entry = {1};
+        bins held_for_write = {2};
+      }
+      source_x: cross opcode_cp, source_cp;
+    endgroup
+
+    // Retirement outcomes, with the no-allocate fallback of an admitted clean row
+    covergroup retire_cg;
+      outcome_cp: coverpoint kind {
+        bins placed_clean = {0};
+        bins placed_changed = {1};
+        bins rejected_clean_dropped = {2};
+        bins rejected_changed_written = {3};
+        bins admitted_clean_not_placed = {4};
+        bins fill_error = {5};
+      }
+    endgroup
+
+    // Maintenance commands and poison clears written over APB
+    covergroup maint_cg;
+      command_cp: coverpoint kind {
+        bins flush_table = {0};
+        bins flush_tenant = {1};
+        bins flush_all = {2};
+        bins invalidate_table = {4};
+        bins invalidate_tenant = {5};
+        bins invalidate_all = {6};
+        bins poison_clear_table = {8};
+        bins poison_clear_all = {9};
+        bins refused = {10};
+        bins under_traffic = {11};
+      }
+    endgroup
+
+    // Memory errors and logged error events
+    covergroup error_cg;
+      memory_cp: coverpoint kind {
+        bins fill_slverr = {0};
+        bins fill_decerr = {1};
+        bins write_slverr = {2};
+        bins write_decerr = {3};
+      }
+    endgroup
+
+    covergroup error_log_cg;
+      code_cp: coverpoint kind {
+        bins ecc_uncorrectable = {ERR_ECC_UNCORR};
+        bins fill = {ERR_FILL};
+        bins write = {ERR_WRITE};
+        bins write_suppressed = {ERR_WRITE_SUPPR};
+        bins no_credit = {ERR_NO_CREDIT};
+        bins no_pay_credit = {ERR_NO_PAY_CREDIT};
+        bins poison_full = {ERR_POISON_FULL};
+      }
+    endgroup
+
+    // Uncorrectable words by the operation that read them
+    covergroup uncorrectable_cg;
+      reader_cp: coverpoint kind {
+        bins lookup_hit = {0};
+        bins update_hit = {1};
+        bins write_back = {2};
+      }
+    endgroup
+
+    // A tenant holding exactly its cap of a pool
+    covergroup quota_cg;
+      pool_cp: coverpoint kind {
+        bins response_rows = {0};
+        bins mshrs = {1};
+        bins write_back_entries = {2};
+      }
+    endgroup
+
+    // Aging windows and sweeps
+    covergroup aging_cg;
+      event_cp: coverpoint kind {
+        bins window_end = {0};
+        bins sweep_start = {1};
+        bins lookup_during_own_sweep = {2};
+      }
+    endgroup
+
+    // Reset while work is in flight, and a request in the first cycle after it
+    covergroup reset_cg;
+      event_cp: coverpoint kind {
+        bins with_reads = {0};
+        bins with_writes = {1};
+        bins with_responses = {2};
+        bins request_first_cycle = {3};
+      }
+    endgroup
+
+    function new();
+      response_cg = new();
+      decerr_cg = new();
+      miss_cg = new();
+      forward_cg = new();
+      retire_cg = new();
+      maint_cg = new();
+      error_cg = new();
+      error_log_cg = new();
+      uncorrectable_cg = new();
+      quota_cg = new();
+      aging_cg = new();
+      reset_cg = new();
+    endfunction
+
+  endclass
+
+endpackage
+
 module bzt_cover
   import bzt_pkg::*;
+  import bzt_cover_pkg::*;
 #(
   parameter int unsigned NumTenants = MaxTenants,
   parameter int unsigned NumMshrs = MaxMshrs,
@@ -74,190 +254,15 @@ module bzt_cover
   input logic [TenantIdxW-1:0]        sketch_key_tenant_i
 );
 
-  // Sample values, set before each sample() call
-  opcode_e opcode;
-  status_e status;
-  format_e format;
-  kh_check_e check;
-  mshr_cmd_e command;
-  int kind;
-
-  // Responses by opcode, status and table format
-  covergroup response_cg;
-    opcode_cp: coverpoint opcode {
-      bins lookup = {OP_LOOKUP};
-      bins update = {OP_UPDATE};
-    }
-    status_cp: coverpoint status {
-      bins okay = {ST_OKAY};
-      bins poison = {ST_POISON};
-      bins decerr = {ST_DECERR};
-    }
-    format_cp: coverpoint format {
-      bins fp32 = {FMT_FP32};
-      bins bf16 = {FMT_BF16};
-    }
-    status_x: cross opcode_cp, status_cp, format_cp;
-  endgroup
-
-  // Decode errors by cause
-  covergroup decerr_cg;
-    opcode_cp: coverpoint opcode {
-      bins lookup = {OP_LOOKUP};
-      bins update = {OP_UPDATE};
-    }
-    cause_cp: coverpoint check {
-      bins disabled = {KH_DISABLED};
-      bins wrong_owner = {KH_WRONG_OWNER};
-      bins row_range = {KH_ROW_RANGE};
-    }
-    cause_x: cross opcode_cp, cause_cp;
-  endgroup
-
-  // MSHR allocations and merges, and where an allocation takes its row from
-  covergroup miss_cg;
-    opcode_cp: coverpoint opcode {
-      bins lookup = {OP_LOOKUP};
-      bins update = {OP_UPDATE};
-    }
-    command_cp: coverpoint command {
-      bins allocate = {MSHR_CMD_ALLOC};
-      bins merge = {MSHR_CMD_MERGE};
-    }
-    command_x: cross opcode_cp, command_cp;
-  endgroup
-
-  covergroup forward_cg;
-    opcode_cp: coverpoint opcode {
-      bins lookup = {OP_LOOKUP};
-      bins update = {OP_UPDATE};
-    }
-    source_cp: coverpoint kind {
-      bins write_back_entry = {1};
-      bins held_for_write = {2};
-    }
-    source_x: cross opcode_cp, source_cp;
-  endgroup
-
-  // Retirement outcomes, with the no-allocate fallback of an admitted clean row
-  covergroup retire_cg;
-    outcome_cp: coverpoint kind {
-      bins placed_clean = {0};
-      bins placed_changed = {1};
-      bins rejected_clean_dropped = {2};
-      bins rejected_changed_written = {3};
-      bins admitted_clean_not_placed = {4};
-      bins fill_error = {5};
-    }
-  endgroup
-
-  // Maintenance commands and poison clears written over APB
-  covergroup maint_cg;
-    command_cp: coverpoint kind {
-      bins flush_table = {0};
-      bins flush_tenant = {1};
-      bins flush_all = {2};
-      bins invalidate_table = {4};
-      bins invalidate_tenant = {5};
-      bins invalidate_all = {6};
-      bins poison_clear_table = {8};
-      bins poison_clear_all = {9};
-      bins refused = {10};
-      bins under_traffic = {11};
-    }
-  endgroup
-
-  // Memory errors and logged error events
-  covergroup error_cg;
-    memory_cp: coverpoint kind {
-      bins fill_slverr = {0};
-      bins fill_decerr = {1};
-      bins write_slverr = {2};
-      bins write_decerr = {3};
-    }
-  endgroup
-
-  covergroup error_log_cg;
-    code_cp: coverpoint kind {
-      bins ecc_uncorrectable = {ERR_ECC_UNCORR};
-      bins fill = {ERR_FILL};
-      bins write = {ERR_WRITE};
-      bins write_suppressed = {ERR_WRITE_SUPPR};
-      bins no_credit = {ERR_NO_CREDIT};
-      bins no_pay_credit = {ERR_NO_PAY_CREDIT};
-      bins poison_full = {ERR_POISON_FULL};
-    }
-  endgroup
-
-  // Uncorrectable words by the operation that read them
-  covergroup uncorrectable_cg;
-    reader_cp: coverpoint kind {
-      bins lookup_hit = {0};
-      bins update_hit = {1};
-      bins write_back = {2};
-    }
-  endgroup
-
-  // A tenant holding exactly its cap of a pool
-  covergroup quota_cg;
-    pool_cp: coverpoint kind {
-      bins response_rows = {0};
-      bins mshrs = {1};
-      bins write_back_entries = {2};
-    }
-  endgroup
-
-  // Aging windows and sweeps
-  covergroup aging_cg;
-    event_cp: coverpoint kind {
-      bins window_end = {0};
-      bins sweep_start = {1};
-      bins lookup_during_own_sweep = {2};
-    }
-  endgroup
-
-  // Reset while work is in flight, and a request in the first cycle after it
-  covergroup reset_cg;
-    event_cp: coverpoint kind {
-      bins with_reads = {0};
-      bins with_writes = {1};
-      bins with_responses = {2};
-      bins request_first_cycle = {3};
-    }
-  endgroup
-
-  response_cg      response_inst;
-  decerr_cg        decerr_inst;
-  miss_cg          miss_inst;
-  forward_cg       forward_inst;
-  retire_cg        retire_inst;
-  maint_cg         maint_inst;
-  error_cg         error_inst;
-  error_log_cg     error_log_inst;
-  uncorrectable_cg uncorrectable_inst;
-  quota_cg         quota_inst;
-  aging_cg         aging_inst;
-  reset_cg         reset_inst;
-
   // Build the groups at the first clock edge. Several harnesses share one
   // build and only the running one has a clock, and the coverage file keeps
   // one copy of a group's bins, so idle harnesses must not build theirs.
+  bzt_cover_groups groups;
   bit built;
 
   initial begin
     @(posedge clk_i);
-    response_inst = new();
-    decerr_inst = new();
-    miss_inst = new();
-    forward_inst = new();
-    retire_inst = new();
-    maint_inst = new();
-    error_inst = new();
-    error_log_inst = new();
-    uncorrectable_inst = new();
-    quota_inst = new();
-    aging_inst = new();
-    reset_inst = new();
+    groups = new();
     built = 1'b1;
   end
 
@@ -297,16 +302,16 @@ module bzt_cover
   always @(negedge rst_ni) begin
     if (built) begin
       if (reads_in_flight > 0) begin
-        kind = 0;
-        reset_inst.sample();
+        groups.kind = 0;
+        groups.reset_cg.sample();
       end
       if (writes_in_flight > 0) begin
-        kind = 1;
-        reset_inst.sample();
+        groups.kind = 1;
+        groups.reset_cg.sample();
       end
       if (responses_owed > 0) begin
-        kind = 2;
-        reset_inst.sample();
+        groups.kind = 2;
+        groups.reset_cg.sample();
       end
     end
   end
@@ -316,27 +321,27 @@ module bzt_cover
       // Responses
       if (req_valid_i) request_format[req_tenant_i][req_tag_i] = desc_i[req_table_i].format;
       if (rsp_tvalid_i && rsp_tready_i && rsp_tlast_i) begin
-        opcode = rsp_tuser_i.opcode;
-        status = rsp_tuser_i.status;
-        format = request_format[rsp_tid_i][rsp_tuser_i.tag];
-        response_inst.sample();
+        groups.opcode = rsp_tuser_i.opcode;
+        groups.status = rsp_tuser_i.status;
+        groups.format = request_format[rsp_tid_i][rsp_tuser_i.tag];
+        groups.response_cg.sample();
       end
 
       // Decode errors
       if (key_info_i.valid && key_info_i.slot.req_valid && key_info_i.check != KH_OK) begin
-        opcode = key_info_i.slot.issue.opcode;
-        check = key_info_i.check;
-        decerr_inst.sample();
+        groups.opcode = key_info_i.slot.issue.opcode;
+        groups.check = key_info_i.check;
+        groups.decerr_cg.sample();
       end
 
       // Allocations, merges and forwarding
       if (mshr_cmd_i.valid && mshr_cmd_i.cmd != MSHR_CMD_RELEASE) begin
-        opcode = mshr_cmd_i.opcode;
-        command = mshr_cmd_i.cmd;
-        miss_inst.sample();
+        groups.opcode = mshr_cmd_i.opcode;
+        groups.command = mshr_cmd_i.cmd;
+        groups.miss_cg.sample();
         if (mshr_cmd_i.cmd == MSHR_CMD_ALLOC && (mshr_cmd_i.from_wb || mshr_cmd_i.wait_write)) begin
-          kind = mshr_cmd_i.from_wb ? 1 : 2;
-          forward_inst.sample();
+          groups.kind = mshr_cmd_i.from_wb ? 1 : 2;
+          groups.forward_cg.sample();
         end
       end
 
@@ -347,45 +352,45 @@ module bzt_cover
       end
       if (retire_ack_i.valid) begin
         case (retire_ack_i.outcome)
-          RET_ALLOCATE: kind = retire_changed[retire_ack_i.mshr_id] ? 1 : 0;
-          RET_DROP: kind = retire_admit[retire_ack_i.mshr_id] ? 4 : 2;
-          RET_WRITE: kind = 3;
-          default: kind = 5;
+          RET_ALLOCATE: groups.kind = retire_changed[retire_ack_i.mshr_id] ? 1 : 0;
+          RET_DROP: groups.kind = retire_admit[retire_ack_i.mshr_id] ? 4 : 2;
+          RET_WRITE: groups.kind = 3;
+          default: groups.kind = 5;
         endcase
-        retire_inst.sample();
+        groups.retire_cg.sample();
       end
 
       // Maintenance commands at the access cycle. A write with partial strobes is not a command.
       if (psel_i && penable_i && pready_i && pwrite_i && pstrb_i == 4'hF &&
           (word_addr == RegMaintCmd || word_addr == RegPoisonClear)) begin
-        if (pslverr_i) kind = 10;
-        else if (word_addr == RegPoisonClear) kind = pwdata_i[8] ? 9 : 8;
-        else kind = (pwdata_i[1:0] == 2'd2 ? 4 : 0) + int'(pwdata_i[3:2]);
-        maint_inst.sample();
+        if (pslverr_i) groups.kind = 10;
+        else if (word_addr == RegPoisonClear) groups.kind = pwdata_i[8] ? 9 : 8;
+        else groups.kind = (pwdata_i[1:0] == 2'd2 ? 4 : 0) + int'(pwdata_i[3:2]);
+        groups.maint_cg.sample();
         if (!pslverr_i && bzt_ref_pkg::ref_model != null && bzt_ref_pkg::ref_model.outstanding_all() > 0) begin
-          kind = 11;
-          maint_inst.sample();
+          groups.kind = 11;
+          groups.maint_cg.sample();
         end
       end
 
       // Memory errors
       if (rvalid_i && rready_i && rresp_i[1]) begin
-        kind = rresp_i[0] ? 1 : 0;
-        error_inst.sample();
+        groups.kind = rresp_i[0] ? 1 : 0;
+        groups.error_cg.sample();
       end
       if (bvalid_i && bready_i && bresp_i[1]) begin
-        kind = bresp_i[0] ? 3 : 2;
-        error_inst.sample();
+        groups.kind = bresp_i[0] ? 3 : 2;
+        groups.error_cg.sample();
       end
 
       // Logged error events
       foreach (err_i[source]) begin
         if (err_i[source].valid) begin
-          kind = int'(err_i[source].code);
-          error_log_inst.sample();
+          groups.kind = int'(err_i[source].code);
+          groups.error_log_cg.sample();
           if (err_i[source].code == ERR_WRITE_SUPPR) begin
-            kind = 2;
-            uncorrectable_inst.sample();
+            groups.kind = 2;
+            groups.uncorrectable_cg.sample();
           end
         end
       end
@@ -393,46 +398,46 @@ module bzt_cover
       // Uncorrectable words read by a hit
       if (rsp_take_i.valid) row_opcode[rsp_free_rid_i] = rsp_take_i.opcode;
       if (da_done_i.valid && da_done_i.status == ST_POISON) begin
-        kind = row_opcode[da_done_i.rid] == OP_UPDATE ? 1 : 0;
-        uncorrectable_inst.sample();
+        groups.kind = row_opcode[da_done_i.rid] == OP_UPDATE ? 1 : 0;
+        groups.uncorrectable_cg.sample();
       end
 
       // Quotas at their caps
       for (int tenant = 0; tenant < NumTenants; tenant++) begin
         if (rsp_quota_count_i[tenant] != 0 && 32'(rsp_quota_count_i[tenant]) == 32'(rsp_quota_cfg_i[tenant].cap)) begin
-          kind = 0;
-          quota_inst.sample();
+          groups.kind = 0;
+          groups.quota_cg.sample();
         end
         if (mshr_quota_count_i[tenant] != 0 && 32'(mshr_quota_count_i[tenant]) == 32'(mshr_quota_cfg_i[tenant].cap)) begin
-          kind = 1;
-          quota_inst.sample();
+          groups.kind = 1;
+          groups.quota_cg.sample();
         end
         if (Training && wb_quota_count_i[tenant] != 0 &&
             32'(wb_quota_count_i[tenant]) == 32'(wb_quota_cfg_i[tenant].cap)) begin
-          kind = 2;
-          quota_inst.sample();
+          groups.kind = 2;
+          groups.quota_cg.sample();
         end
       end
 
       // Aging
       if (sketch_epoch_i != epoch_q) begin
-        kind = 0;
-        aging_inst.sample();
+        groups.kind = 0;
+        groups.aging_cg.sample();
       end
       if (sketch_sweep_start_i) begin
-        kind = 1;
-        aging_inst.sample();
+        groups.kind = 1;
+        groups.aging_cg.sample();
       end
       if (sketch_sweep_active_i && sketch_key_valid_i && sketch_key_lookup_i &&
           sketch_key_tenant_i == sketch_sweep_tenant_i) begin
-        kind = 2;
-        aging_inst.sample();
+        groups.kind = 2;
+        groups.aging_cg.sample();
       end
 
       // Request in the first cycle after reset
       if (first_cycle && req_valid_i) begin
-        kind = 3;
-        reset_inst.sample();
+        groups.kind = 3;
+        groups.reset_cg.sample();
       end
     end
     epoch_q <= sketch_epoch_i;
