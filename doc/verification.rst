@@ -748,7 +748,7 @@ answered by opcode and status and the number of per-row order checks made.
      - placed clean or changed, rejected and dropped, rejected and written,
        admitted clean row not placed (the no-allocate fallback), fill error
      - tagpipe retirement and its outcome
-     - ``tb_perf_update_miss``, ``tb_fill_error``
+     - ``tb_perf_update_miss``, ``tb_fill_error``, ``tb_quota_caps``
    * - ``maint_cg``
      - flush and invalidate of a table, a tenant and all, poison clear of a
        table and of all, a refused command, a command under traffic
