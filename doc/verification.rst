@@ -232,6 +232,34 @@ Tests
        after it
      - outputs low in reset, the first request answered with DECERR because
        the descriptors are reset, image after flush
+   * - ``tb_reset_writes``
+     - Dirty rows of every tenant, then a flush of everything written
+       without waiting and misses of every tenant behind it, with B latency
+       300 to 400 cycles. Reset once at least four writes, one read and one
+       response are outstanding, with a request presented through reset.
+       Two rounds
+     - ``MAINT_STATUS``, ``MAINT_DONE`` and ``IRQ_STATUS`` zero after reset,
+       the first request answered with DECERR, rows read back from HBM,
+       image after flush
+   * - ``tb_quota_caps``
+     - One tenant with an MSHR cap of 2 missing beside another tenant, then
+       with a write-back cap of 1 and a one-way mask, clean misses evicting
+       its dirty rows in six sets, three rounds. Read latency 200 to 300
+       cycles, B latency 300 to 400
+     - at most 2 reads of the tenant's table outstanding, and 2 reached, at
+       least one write of its rows, image after flush
+   * - ``tb_credit_errors``
+     - One tenant driven directly at the ports. A ninth payload while eight
+       are held, then the updates that take the held ones. A lookup while
+       the queue holds 16 updates without payloads. A request and the first
+       beat of a payload in one cycle while both are full (response cap 2,
+       no response credits). At the layout size, a request and a payload of
+       tenant 4. Then 300 response credits granted to an idle tenant and 300
+       lookups sent without more
+     - ``ERR_STATUS``, ``ERR_ROW``, ``ERR_COUNT`` and ``irq_o`` for each
+       case, ``NO_CREDIT`` logged over ``NO_PAY_CREDIT`` with overflow, one
+       credit pulse per request and per payload, the dropped payload applied
+       to no row, exactly 255 responses started, image after flush
    * - ``tb_trace``
      - The Zipf trace on tenant 0 and the scan trace on tenant 1, with
        disjoint way masks and random backpressure
@@ -840,9 +868,15 @@ the ports of the block and, where a point is internal, the unit interfaces
 named in the Microarchitecture page and a few registers of the sketch unit.
 Each group is built at the first clock edge of the harness that runs, and
 its bins are read from the coverage data by the report of ``make coverage``
-(Verilator's ``get_coverage()`` returns 0). The model also prints, at the
-end of every test, the requests answered by opcode and status and the number
-of per-row order checks made.
+(Verilator's ``get_coverage()`` returns 0). The groups are members of a
+class that each bound instance builds, because Verilator samples a group
+declared in a module with several instances from the variables of one
+instance only, and a shared build holds one instance per test. In the data
+a bin is named ``__vlAnonCG_<group>.<point>.<bin>``. The bins of ``reset_cg`` take
+the reads, writes and responses outstanding at the last clock edge before
+reset asserts, because a test clears the model's requests just before it
+asserts reset. The model also prints, at the end of every test, the requests
+answered by opcode and status and the number of per-row order checks made.
 
 .. list-table:: Covergroups and the tests expected to reach them
    :header-rows: 1
@@ -872,12 +906,13 @@ of per-row order checks made.
      - placed clean or changed, rejected and dropped, rejected and written,
        admitted clean row not placed (the no-allocate fallback), fill error
      - tagpipe retirement and its outcome
-     - ``tb_perf_update_miss``, ``tb_fill_error``
+     - ``tb_perf_update_miss``, ``tb_fill_error``, ``tb_quota_caps``
    * - ``maint_cg``
      - flush and invalidate of a table, a tenant and all, poison clear of a
        table and of all, a refused command, a command under traffic
-     - APB writes of ``MAINT_CMD`` and ``POISON_CLEAR``
-     - ``tb_maint``, ``tb_fill_error``, ``tb_model_cases``, stress test
+     - APB writes of ``MAINT_CMD`` and ``POISON_CLEAR`` with all strobes set
+     - ``tb_maint``, ``tb_fill_error``, ``tb_model_cases``, ``tb_decerr``,
+       stress test
    * - ``error_cg``
      - SLVERR and DECERR on R and on B
      - memory port
@@ -885,7 +920,8 @@ of per-row order checks made.
    * - ``error_log_cg``
      - every error code
      - error events into csr
-     - ``tb_fill_error``, ``tb_reset``, backdoor and quota tests
+     - ``tb_fill_error``, ``tb_data_errors``, ``tb_credit_errors``, stress
+       test
    * - ``uncorrectable_cg``
      - uncorrectable word read by a lookup hit, an update hit and a
        write-back
@@ -895,7 +931,8 @@ of per-row order checks made.
      - a tenant holding exactly its cap of response rows, MSHRs and
        write-back entries
      - quota counters of egress, mshr and wbuf
-     - quota tests at their caps
+     - ``tb_iso_quota``, ``tb_iso_stall``, ``tb_quota_caps``,
+       ``tb_credit_errors``
    * - ``aging_cg``
      - end of an aging window, start of a sweep, a lookup of the tenant
        whose region is being swept
@@ -905,7 +942,7 @@ of per-row order checks made.
      - reset with reads, writes or responses outstanding, and a request in
        the first cycle after reset
      - reset, memory port and reference model
-     - ``tb_reset``, stress test
+     - ``tb_reset``, ``tb_reset_writes``, stress test
 
 Coverage
 --------
