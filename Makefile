@@ -101,8 +101,13 @@ VERILATE_JOBS ?= 4
 verilate:
 	@python3 dv/run_tests.py --verilator --jobs $(VERILATE_JOBS) --build $(BUILD)/verilate $(TESTS)
 
-# Line, branch and cover-point coverage of every test under Verilator
-COVERAGE_JOBS ?= 4
+# Line, branch and cover-point coverage of every test under Verilator. At
+# most two builds of four compiler processes run at a time, to stay within
+# the memory of a 24 GiB machine.
+COVERAGE_JOBS ?= 2
+COVERAGE_THREADS ?= 4
+COVERAGE_RUNS ?= 2
 
 coverage:
-	@python3 dv/coverage.py --jobs $(COVERAGE_JOBS) --build $(BUILD)/coverage $(TESTS)
+	@python3 dv/coverage.py --jobs $(COVERAGE_JOBS) --threads $(COVERAGE_THREADS) --runs $(COVERAGE_RUNS) \
+	  --build $(BUILD)/coverage $(TESTS)

@@ -2,10 +2,10 @@
 """Run the tests of dv/tests.txt under Verilator with coverage and report it."""
 import argparse
 import fnmatch
-import glob
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -13,11 +13,18 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import ROOT, read_list, run_capped  # noqa: E402
+from run_tests import ROOT, block_under_test, read_filelist, read_list, run_capped  # noqa: E402
 
 TARGET = 90.0
 CHECKER = "dv/tb/bzt_cover.sv"
+CONTROL = "dv/coverage.vlt"
 WAIVERS = "dv/coverage_waivers.txt"
+
+# Compile the models at -O1 with their functions split small. The C++ of a
+# full-size harness build takes about 40 percent of the time that -O1 needs
+# on the unsplit functions, and it runs at nearly the speed of -Os.
+CFLAGS = os.environ.get("COVERAGE_CFLAGS", "-O1")
+SPLIT = os.environ.get("COVERAGE_SPLIT", "200")
 
 # Units and the RTL files that make them up
 UNITS = [
@@ -38,38 +45,37 @@ UNITS = [
 ]
 
 
-def shared_harness(filelist):
-    """A file list of the top-level harness builds every test it names into one binary."""
-    with open(os.path.join(ROOT, filelist)) as handle:
-        text = handle.read()
-    return "dv/tb/tb_top.sv" in text, "-f rtl/bzt_" in text
-
-
 def plan_builds(tests):
+    """One build for each test module of a file list, shared by the tests and seeds that run it."""
     builds = {}
     for test in tests:
-        shared, with_rtl = shared_harness(test["filelist"])
-        key = (test["filelist"], tuple(test["extra"])) if shared else (test["filelist"], test["top"],
-                                                                       tuple(test["extra"]))
-        name = re.sub(r"[^A-Za-z0-9]+", "_", test["filelist"] if shared else test["name"])
-        build = builds.setdefault(key, {"name": name, "filelist": test["filelist"], "extra": test["extra"],
-                                        "top": None if shared else test["top"], "checker": shared and with_rtl,
-                                        "tests": []})
+        sources = tuple(word for word in test["extra"] if not word.startswith("+"))
+        key = (test["filelist"], test["top"], sources)
+        build = builds.setdefault(key, {"name": test["name"], "filelist": test["filelist"], "top": test["top"],
+                                        "sources": list(sources), "tests": []})
         build["tests"].append(test)
     return list(builds.values())
 
 
 def verilate(build, folder, threads, timeout):
     os.makedirs(folder, exist_ok=True)
+    # Bind the cover points into every build of the block's harness
+    checker = [CHECKER] if block_under_test(build["filelist"]) else []
+    # Instrument the RTL only; the control file turns coverage off in dv/
     cmd = (shlex.split(os.environ.get("VERILATOR", "verilator"))
            + ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
-              "-Wno-fatal", "-Wno-ENUMVALUE", "-Irtl", "-f", build["filelist"]]
-           + build["extra"] + ([CHECKER] if build["checker"] else [])
-           + (["--top-module", build["top"]] if build["top"] else [])
-           + ["-j", str(threads), "--Mdir", folder, "-o", "Vsim"])
+              "-Wno-fatal", "-Wno-ENUMVALUE", "-Irtl", CONTROL, "-f", build["filelist"]]
+           + build["sources"] + checker
+           + ["--top-module", build["top"], "--output-split-cfuncs", SPLIT, "-CFLAGS", CFLAGS,
+              "-j", str(threads), "--Mdir", folder, "-o", "Vsim"])
+    # Compile the runtime library once for all builds where ccache is installed
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        cmd += ["-MAKEFLAGS", "OBJCACHE=ccache"]
+        env.setdefault("CCACHE_DIR", os.path.join(os.path.dirname(os.path.dirname(folder)), "ccache"))
     start = time.time()
     # Stop the whole build at the time limit, the compiler processes included
-    proc = subprocess.Popen(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+    proc = subprocess.Popen(cmd, cwd=ROOT, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                             start_new_session=True)
     try:
         output, _ = proc.communicate(timeout=timeout)
@@ -82,19 +88,22 @@ def verilate(build, folder, threads, timeout):
         log.write(" ".join(shlex.quote(part) for part in cmd) + "\n" + output)
     binary = os.path.join(folder, "Vsim")
     ok = code == 0 and os.path.exists(binary)
-    print(f"  build {build['name']}: {'done' if ok else 'FAILED'} ({time.time() - start:.0f} s)", flush=True)
+    print(f"  build {build['name']}: {'done' if ok else 'FAILED, see ' + os.path.relpath(log.name, ROOT)} "
+          f"({time.time() - start:.0f} s)", flush=True)
     return binary if ok else None
 
 
-def run_one(binary, test, seed, shared, out, timeout):
+def run_one(binary, test, seed, out, timeout):
     data = os.path.join(out, "data", f"{test['name']}.seed{seed}.dat")
     log_path = os.path.join(out, "logs", f"{test['name']}.seed{seed}.log")
     if os.path.exists(data):
         os.remove(data)
     if binary is None:
+        with open(log_path, "w") as log:
+            log.write(f"coverage: not run, because the build of {test['name']} failed\n")
         return test["name"], seed, False, log_path
-    cmd = [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
-           f"+verilator+coverage+file+{data}"] + ([f"+test={test['top']}"] if shared else [])
+    cmd = ([binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+verilator+coverage+file+{data}"]
+           + [word for word in test["extra"] if word.startswith("+")])
     start = time.time()
     output, code = run_capped(cmd, log_path, timeout)
     passed = code == 0 and f"{test['top']}: PASS" in output
@@ -106,7 +115,7 @@ def run_one(binary, test, seed, shared, out, timeout):
 def build_and_queue(build, out, threads, args, runs):
     """Build once, then queue every seed of every test of the build."""
     binary = verilate(build, os.path.join(out, "obj", build["name"]), threads, args.build_timeout)
-    return [runs.submit(run_one, binary, test, seed, build["top"] is None, out, args.timeout)
+    return [runs.submit(run_one, binary, test, seed, out, args.timeout)
             for test in build["tests"] for seed in test["seeds"]]
 
 
@@ -115,15 +124,18 @@ def read_points(path):
     points = []
     with open(path) as handle:
         for line in handle:
+            if line.startswith("#"):
+                continue
             match = re.match(r"C '(.*)' (\d+)$", line.strip())
-            if match:
-                fields = dict(re.findall(r"\x01([^\x02]*)\x02([^\x01]*)", match.group(1)))
-                points.append((fields, int(match.group(2))))
+            if not match:
+                raise SystemExit(f"coverage: unreadable line in {path}: {line.strip()[:80]}")
+            fields = dict(re.findall(r"\x01([^\x02]*)\x02([^\x01]*)", match.group(1)))
+            points.append((fields, int(match.group(2))))
     return points
 
 
 def read_waivers():
-    """Waived points as (file, line pattern, reason); a point is waived when its source line matches."""
+    """Waived points as (file pattern, line pattern, reason); a point is waived when its source line matches."""
     waivers = []
     for entry in read_list(os.path.join(ROOT, WAIVERS)):
         if len(entry) < 3:
@@ -132,31 +144,35 @@ def read_waivers():
     return waivers
 
 
-def report(merged, waivers):
+def percent(pair):
+    return 100.0 * pair[0] / pair[1] if pair[1] else 0.0
+
+
+def report(merged, waivers, gaps_path):
     """Print line and branch figures per unit and every cover bin; return the list of failures."""
     failures = []
     sources = {}
     units = {name: {"line": [0, 0], "branch": [0, 0]} for name, _ in UNITS}
     waived = {}
     bins = {}
-    # A source point counts as hit when any instance in any build hit it
+    gaps = []
+
+    # Count a source point as hit when any instance of any build hit it
     points = {}
     for fields, count in read_points(merged):
         if fields.get("t") == "covergroup":
             bins[fields["h"]] = bins.get(fields["h"], 0) + count
             continue
-        key = tuple(sorted((name, value) for name, value in fields.items() if name != "h"))
-        points[key] = points.get(key, 0) + count
-    for key, count in points.items():
-        fields = dict(key)
-        kind = fields.get("t")
-        path = os.path.relpath(os.path.join(ROOT, fields.get("f", "")), ROOT)
-        if kind not in ("line", "branch") or not path.startswith("rtl/"):
+        if fields.get("t") not in ("line", "branch") or not fields.get("f", "").startswith("rtl/"):
             continue
+        key = (fields["f"], int(fields["l"]), int(fields.get("n", 0)), fields["t"], fields.get("o", ""))
+        points[key] = points.get(key, 0) + count
+
+    for (path, line, _, kind, comment), count in sorted(points.items()):
         if path not in sources:
             with open(os.path.join(ROOT, path)) as handle:
                 sources[path] = handle.read().splitlines()
-        text = sources[path][int(fields["l"]) - 1]
+        text = sources[path][line - 1]
         waiver = next((w for w in waivers if fnmatch.fnmatch(path, w[0]) and w[1].search(text)), None)
         if waiver:
             waived.setdefault(waiver, [0, 0])[count > 0] += 1
@@ -167,9 +183,8 @@ def report(merged, waivers):
             continue
         units[unit][kind][0] += count > 0
         units[unit][kind][1] += 1
-
-    def percent(pair):
-        return 100.0 * pair[0] / pair[1] if pair[1] else 0.0
+        if not count:
+            gaps.append(f"{unit:8} {path}:{line} {kind} {comment}: {text.strip()[:90]}")
 
     print("\nLine and branch coverage of rtl/ (points hit / points)")
     print(f"  {'unit':10} {'line':>18} {'branch':>18}")
@@ -187,7 +202,7 @@ def report(merged, waivers):
         if percent(total[kind]) < TARGET:
             failures.append(f"{kind} coverage {percent(total[kind]):.1f}% is below {TARGET:.0f}%")
 
-    print("\nWaived points (hit / waived), from " + WAIVERS)
+    print(f"\nWaived points (hit / waived), from {WAIVERS}")
     for (pattern, _, reason), counts in waived.items():
         print(f"  {pattern:28} {counts[1]:4}/{counts[0] + counts[1]:<4} {reason}")
 
@@ -198,16 +213,21 @@ def report(merged, waivers):
         print(f"  {name:64} {bins[name]:8}{'' if bins[name] else '  NOT HIT'}")
         if not bins[name]:
             failures.append(f"cover bin {name} not hit")
+            gaps.append(f"bin      {name}")
+
+    # List every point and bin not hit, for closing the gaps
+    with open(gaps_path, "w") as handle:
+        handle.write("\n".join(gaps) + "\n")
+    print(f"\ncoverage: {len(gaps)} points and bins not hit, listed in {os.path.relpath(gaps_path, ROOT)}")
     return failures
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/coverage")
-    parser.add_argument("--jobs", type=int, default=4, help="builds at a time")
-    parser.add_argument("--threads", type=int, default=os.cpu_count() or 2,
-                        help="Verilator and compiler threads of each build")
-    parser.add_argument("--runs", type=int, default=os.cpu_count() or 2, help="test runs at a time")
+    parser.add_argument("--jobs", type=int, default=2, help="builds at a time")
+    parser.add_argument("--threads", type=int, default=4, help="Verilator and compiler processes of each build")
+    parser.add_argument("--runs", type=int, default=2, help="test runs at a time")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--report-only", action="store_true", help="report on the data of an earlier run")
@@ -221,17 +241,26 @@ def main():
     for entry in read_list(os.path.join(ROOT, "dv", "tests.txt")):
         if args.patterns and not any(fnmatch.fnmatch(entry[0], p) for p in args.patterns):
             continue
+        # Skip the self-tests of the models, which hold no RTL to measure
+        defines, sources = {}, []
+        read_filelist(entry[2], defines, sources)
+        if not any(source.startswith("rtl/") for source in sources):
+            print(f"coverage: {entry[0]} skipped, its file list holds no RTL")
+            continue
         tests.append({"name": entry[0], "top": entry[1], "filelist": entry[2], "seeds": entry[3].split(","),
                       "extra": entry[4:]})
+    if not tests:
+        print("coverage: no test matches")
+        return 2
     builds = plan_builds(tests)
     failures = []
     if not args.report_only:
         for folder in ("data", "logs"):
             os.makedirs(os.path.join(out, folder), exist_ok=True)
-        # Start the largest builds first, since they set the wall time
-        builds.sort(key=lambda b: (b["top"] is not None, -len(b["tests"])))
-        print(f"coverage: {len(tests)} tests in {len(builds)} builds, {args.jobs} builds and "
-              f"{args.runs} runs at a time", flush=True)
+        # Start the builds with the most runs first, since they set the wall time
+        builds.sort(key=lambda b: -sum(len(test["seeds"]) for test in b["tests"]))
+        print(f"coverage: {len(tests)} tests in {len(builds)} builds, {args.jobs} builds of "
+              f"{args.threads} processes and {args.runs} runs at a time", flush=True)
         with ThreadPoolExecutor(max_workers=args.jobs) as builders, \
                 ThreadPoolExecutor(max_workers=args.runs) as runs:
             queued = [builders.submit(build_and_queue, build, out, args.threads, args, runs)
@@ -261,13 +290,15 @@ def main():
     if not data_files:
         failures.append("no coverage data at all")
     else:
-        subprocess.run(["verilator_coverage", "--write", merged] + data_files, check=True,
-                       stdout=subprocess.DEVNULL)
-        subprocess.run(["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", merged],
-                       check=True, stdout=subprocess.DEVNULL)
-        failures += report(merged, read_waivers())
-        print(f"\ncoverage: merged data in {os.path.relpath(merged, ROOT)}, annotated sources in "
-              f"{os.path.relpath(annotated, ROOT)}")
+        for cmd in (["verilator_coverage", "--write", merged] + data_files,
+                    ["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", merged]):
+            if subprocess.run(cmd, cwd=ROOT, stdout=subprocess.DEVNULL).returncode != 0:
+                failures.append(f"{cmd[0]} {cmd[1]} failed")
+                break
+        else:
+            failures += report(merged, read_waivers(), os.path.join(out, "gaps.txt"))
+            print(f"coverage: merged data in {os.path.relpath(merged, ROOT)}, annotated sources in "
+                  f"{os.path.relpath(annotated, ROOT)}")
 
     print(f"coverage: {time.time() - start:.0f} s wall time")
     for failure in failures:
