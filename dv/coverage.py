@@ -135,13 +135,40 @@ def read_points(path):
 
 
 def read_waivers():
-    """Waived points as (file pattern, line pattern, reason); a point is waived when its source line matches."""
+    """Waived points as (file pattern, line pattern, reason).
+
+    A point is waived when its source line matches the pattern, or, for a
+    pattern function:NAME, when it lies in the function NAME.
+    """
     waivers = []
     for entry in read_list(os.path.join(ROOT, WAIVERS)):
         if len(entry) < 3:
             raise SystemExit(f"coverage: waiver without a reason: {' '.join(entry)}")
-        waivers.append((entry[0], re.compile(entry[1].replace("\\s", r"\s")), " ".join(entry[2:])))
+        waivers.append((entry[0], entry[1], " ".join(entry[2:])))
     return waivers
+
+
+def functions_of(lines):
+    """Name of the function that holds each line of a source file, or None."""
+    names, current = [], None
+    for text in lines:
+        match = re.search(r"\bfunction\b.*?(\w+)\s*\(", text)
+        current = match.group(1) if match else current
+        names.append(current)
+        current = None if re.search(r"\bendfunction\b", text) else current
+    return names
+
+
+def waived_by(waivers, path, line, lines, functions):
+    for waiver in waivers:
+        pattern = waiver[1]
+        if not fnmatch.fnmatch(path, waiver[0]):
+            continue
+        if pattern.startswith("function:") and functions[line - 1] == pattern[len("function:"):]:
+            return waiver
+        if not pattern.startswith("function:") and re.search(pattern, lines[line - 1]):
+            return waiver
+    return None
 
 
 def percent(pair):
@@ -171,9 +198,10 @@ def report(merged, waivers, gaps_path):
     for (path, line, _, kind, comment), count in sorted(points.items()):
         if path not in sources:
             with open(os.path.join(ROOT, path)) as handle:
-                sources[path] = handle.read().splitlines()
-        text = sources[path][line - 1]
-        waiver = next((w for w in waivers if fnmatch.fnmatch(path, w[0]) and w[1].search(text)), None)
+                lines = handle.read().splitlines()
+            sources[path] = (lines, functions_of(lines))
+        text = sources[path][0][line - 1]
+        waiver = waived_by(waivers, path, line, *sources[path])
         if waiver:
             waived.setdefault(waiver, [0, 0])[count > 0] += 1
             continue
