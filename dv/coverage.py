@@ -20,10 +20,12 @@ CHECKER = "dv/tb/bzt_cover.sv"
 CONTROL = "dv/coverage.vlt"
 WAIVERS = "dv/coverage_waivers.txt"
 
-# Compile the models at -O1 with their functions split small. The C++ of a
-# full-size harness build takes about 40 percent of the time that -O1 needs
-# on the unsplit functions, and it runs at nearly the speed of -Os.
+# Compile the harness builds at -O1 with their functions split small. The
+# C++ of a full-size harness build then takes about 40 percent of the time
+# that -O1 needs on the unsplit functions, and it runs at nearly the speed of
+# -Os. Unit tests run for seconds, so their builds are compiled at -O0.
 CFLAGS = os.environ.get("COVERAGE_CFLAGS", "-O1")
+UNIT_CFLAGS = os.environ.get("COVERAGE_UNIT_CFLAGS", "-O0")
 SPLIT = os.environ.get("COVERAGE_SPLIT", "200")
 
 # Units and the RTL files that make them up
@@ -60,13 +62,15 @@ def plan_builds(tests):
 def verilate(build, folder, threads, timeout):
     os.makedirs(folder, exist_ok=True)
     # Bind the cover points into every build of the block's harness
-    checker = [CHECKER] if block_under_test(build["filelist"]) else []
+    harness = block_under_test(build["filelist"]) is not None
+    checker = [CHECKER] if harness else []
     # Instrument the RTL only; the control file turns coverage off in dv/
     cmd = (shlex.split(os.environ.get("VERILATOR", "verilator"))
            + ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
               "-Wno-fatal", "-Wno-ENUMVALUE", "-Irtl", CONTROL, "-f", build["filelist"]]
            + build["sources"] + checker
-           + ["--top-module", build["top"], "--output-split-cfuncs", SPLIT, "-CFLAGS", CFLAGS,
+           + ["--top-module", build["top"], "--output-split-cfuncs", SPLIT,
+              "-CFLAGS", CFLAGS if harness else UNIT_CFLAGS,
               "-j", str(threads), "--Mdir", folder, "-o", "Vsim"])
     # Compile the runtime library once for all builds where ccache is installed
     env = dict(os.environ)
