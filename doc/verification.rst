@@ -841,10 +841,10 @@ builds of two compiler processes and one test run at a time, on an 8-core
 machine shared with other work (load average 10 to 28). The run started at
 commit 6774eb5, and its data was reported with the waivers of commit
 4882e94.
-When this section was written, 59 of the 79 builds had finished, and 22
+When this section was written, 65 of the 79 builds had finished, and 19
 tests had no data yet: the layout-size isolation, directed and maintenance
-tests, ``tb_infer_lookup`` at layout size, ``tb_sketch_sweep``, and the
-perf tests other than ``tb_perf_hit`` and ``tb_perf_mixed_miss``. These are
+tests, ``tb_sketch_sweep``, and the perf tests of isolation, update shares,
+update misses, write-back and merged misses. These are
 therefore not the figures of a complete run. On the data so far the target
 fails only on three bins not hit: ``error_log_cg`` no_credit and
 no_pay_credit, and ``reset_cg`` with_responses.
@@ -855,7 +855,7 @@ and 5.5 to 15 minutes of wall time for the largest unit builds (``tb_wbuf``,
 a harness build. The unit builds are now compiled at ``-O0``. On the loaded
 machine that took the ``tb_mshr`` build from 9 minutes at the default
 ``-Os`` to 2 minutes, and its run from 1.7 to 13 CPU seconds. No full run
-has been made with that change. The 59 builds took 76 minutes of wall time
+has been made with that change. The 65 builds took 82 minutes of wall time
 on that machine. The wall time of a complete run on an idle machine has not
 been measured.
 
