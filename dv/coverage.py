@@ -23,7 +23,10 @@ WAIVERS = "dv/coverage_waivers.txt"
 # Compile the harness builds at -O1 with their functions split small. The
 # C++ of a full-size harness build then takes about 40 percent of the time
 # that -O1 needs on the unsplit functions, and it runs at nearly the speed of
-# -Os. Unit tests run for seconds, so their builds are compiled at -O0.
+# -Os. Unit tests run for seconds, so their builds are compiled at -O0 and
+# not split. Split functions lost part of a task's local stimulus struct in the
+# tagpipe unit test, which then failed only in this build, so the split is
+# kept to the harness builds, whose tests check every response.
 CFLAGS = os.environ.get("COVERAGE_CFLAGS", "-O1")
 UNIT_CFLAGS = os.environ.get("COVERAGE_UNIT_CFLAGS", "-O0")
 SPLIT = os.environ.get("COVERAGE_SPLIT", "200")
@@ -69,9 +72,9 @@ def verilate(build, folder, threads, timeout):
            + ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
               "-Wno-fatal", "-Wno-ENUMVALUE", "-Irtl", CONTROL, "-f", build["filelist"]]
            + build["sources"] + checker
-           + ["--top-module", build["top"], "--output-split-cfuncs", SPLIT,
-              "-CFLAGS", CFLAGS if harness else UNIT_CFLAGS,
-              "-j", str(threads), "--Mdir", folder, "-o", "Vsim"])
+           + ["--top-module", build["top"]]
+           + (["--output-split-cfuncs", SPLIT, "-CFLAGS", CFLAGS] if harness else ["-CFLAGS", UNIT_CFLAGS])
+           + ["-j", str(threads), "--Mdir", folder, "-o", "Vsim"])
     # Compile the runtime library once for all builds where ccache is installed
     env = dict(os.environ)
     if shutil.which("ccache"):
