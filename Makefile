@@ -105,13 +105,15 @@ VERILATE_JOBS ?= 4
 verilate:
 	@python3 dv/run_tests.py --verilator --jobs $(VERILATE_JOBS) --build $(BUILD)/verilate $(TESTS)
 
-# Line, branch and cover-point coverage of every test under Verilator. At
-# most two builds of four compiler processes run at a time, to stay within
-# the memory of a 24 GiB machine.
-COVERAGE_JOBS ?= 2
-COVERAGE_THREADS ?= 4
-COVERAGE_RUNS ?= 2
+# Line, branch and cover-point coverage under Verilator: every test on its
+# first seed, at full size where a test runs at both sizes (COVERAGE_ARGS=--all
+# runs every entry and seed). At most three builds of three compiler processes
+# run at a time, to stay within the memory of a 24 GiB machine.
+COVERAGE_JOBS ?= 3
+COVERAGE_THREADS ?= 3
+COVERAGE_RUNS ?= 3
+COVERAGE_ARGS ?=
 
 coverage:
 	@python3 dv/coverage.py --jobs $(COVERAGE_JOBS) --threads $(COVERAGE_THREADS) --runs $(COVERAGE_RUNS) \
-	  --build $(BUILD)/coverage $(TESTS)
+	  $(COVERAGE_ARGS) --build $(BUILD)/coverage $(TESTS)

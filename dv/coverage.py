@@ -260,21 +260,31 @@ def report(merged, waivers, gaps_path):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/coverage")
-    parser.add_argument("--jobs", type=int, default=2, help="builds at a time")
-    parser.add_argument("--threads", type=int, default=4, help="Verilator and compiler processes of each build")
-    parser.add_argument("--runs", type=int, default=2, help="test runs at a time")
+    parser.add_argument("--jobs", type=int, default=3, help="builds at a time")
+    parser.add_argument("--threads", type=int, default=3, help="Verilator and compiler processes of each build")
+    parser.add_argument("--runs", type=int, default=3, help="test runs at a time")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--report-only", action="store_true", help="report on the data of an earlier run")
+    parser.add_argument("--all", action="store_true",
+                        help="every entry on every seed; by default each entry runs its first seed, and the "
+                             "layout-size entries of a test that also runs at full size are left out")
     parser.add_argument("patterns", nargs="*")
     args = parser.parse_args()
     out = os.path.join(ROOT, args.build)
     start = time.time()
 
     known = {entry[0] for entry in read_list(os.path.join(ROOT, "dv", "known_failures.txt"))}
+    entries = read_list(os.path.join(ROOT, "dv", "tests.txt"))
+    full_size = {entry[1] for entry in entries if "_layout" not in entry[2]}
     tests = []
-    for entry in read_list(os.path.join(ROOT, "dv", "tests.txt")):
+    left_out = []
+    for entry in entries:
         if args.patterns and not any(fnmatch.fnmatch(entry[0], p) for p in args.patterns):
+            continue
+        # Leave out a test's layout-size runs where it also runs at full size
+        if not args.all and "_layout" in entry[2] and entry[1] in full_size:
+            left_out.append(entry[0])
             continue
         # Skip the self-tests of the models, which hold no RTL to measure
         defines, sources = {}, []
@@ -282,8 +292,12 @@ def main():
         if not any(source.startswith("rtl/") for source in sources):
             print(f"coverage: {entry[0]} skipped, its file list holds no RTL")
             continue
-        tests.append({"name": entry[0], "top": entry[1], "filelist": entry[2], "seeds": entry[3].split(","),
-                      "extra": entry[4:]})
+        seeds = entry[3].split(",")
+        tests.append({"name": entry[0], "top": entry[1], "filelist": entry[2],
+                      "seeds": seeds if args.all else seeds[:1], "extra": entry[4:]})
+    if left_out:
+        print(f"coverage: {len(left_out)} layout-size entries left out, whose tests also run at full size "
+              f"(--all runs them)")
     if not tests:
         print("coverage: no test matches")
         return 2
