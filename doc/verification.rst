@@ -947,8 +947,8 @@ answered by opcode and status and the number of per-row order checks made.
 Coverage
 --------
 
-``make coverage`` runs every test of ``dv/tests.txt`` on its seeds under
-Verilator with line, branch and covergroup coverage, merges the data with
+``make coverage`` runs the tests of ``dv/tests.txt`` under Verilator with
+line, branch and covergroup coverage, merges the data with
 ``verilator_coverage``, and prints the line and branch figures of each unit
 of ``rtl/`` and the hits of every cover bin. Only the RTL is instrumented for
 lines and branches: ``dv/coverage.vlt`` turns that coverage off for the
@@ -971,8 +971,14 @@ data is left in ``build/coverage/merged.dat``, the annotated sources in
 ``build/coverage/annotated`` (``%000000`` marks a point never hit), and every
 point and bin not hit in ``build/coverage/gaps.txt``.
 
-The self-test of the rounding routine (``ref_fp_self``) is skipped, because
-its file list holds no RTL. Every other test runs on all its seeds.
+By default, which is what CI runs, every entry runs on its first seed, and
+the layout-size entries of a test module that also runs at full size are
+left out (23 entries), because each further build of a harness test costs
+about four CPU minutes and the whole list on every seed takes well over an
+hour of an 8-core machine. The layout-size runs exercise the same source
+lines with smaller parameters. ``make coverage COVERAGE_ARGS=--all`` runs
+every entry on every seed. The self-test of the rounding routine
+(``ref_fp_self``) is skipped, because its file list holds no RTL.
 
 Builds
 ~~~~~~
@@ -990,15 +996,20 @@ The C++ of a harness build is compiled at ``-O1`` with functions split at
 ``tb_rows`` then takes 161 CPU seconds, against 377 unsplit at ``-O1``, and
 runs as fast. At ``-O0`` the same build took 115 CPU seconds, but its test
 ran five times slower, which costs more than it saves on the stress tests.
-Unit tests run for seconds, so their builds are compiled at ``-O0``. Set
+Unit tests run for seconds, so their builds are compiled at ``-O0`` and are
+not split. With split functions the tagpipe unit test lost part of the
+stimulus struct local to one of its tasks and failed in that build alone,
+while it passes unsplit and in the simulator of ``make test``. The harness
+tests compare every response with the reference model, so a lost stimulus
+there shows as a failure. Set
 ``COVERAGE_CFLAGS``, ``COVERAGE_UNIT_CFLAGS`` and ``COVERAGE_SPLIT`` to
 change these. Where ccache is
 installed, the builds share one compile of Verilator's runtime library
 (cache in ``build/coverage/ccache``).
 
-At most ``COVERAGE_JOBS`` builds (2) run at a time, each with at most
-``COVERAGE_THREADS`` compiler processes (4), so that no more than eight
-compilers run at once. ``COVERAGE_RUNS`` test runs (2) go on beside them. The
+At most ``COVERAGE_JOBS`` builds (3) run at a time, each with at most
+``COVERAGE_THREADS`` compiler processes (3), so that no more than nine
+compilers run at once. ``COVERAGE_RUNS`` test runs (3) go on beside them. The
 builds that feed the most runs start first.
 
 Waivers
