@@ -376,8 +376,7 @@ module bzt_mshr_formal
 `ifdef BOUND
   // Answer within the latency L and stall no input more than K cycles in a
   // row. A free write-back entry is taken only by a slot, so its offer falls
-  // only in the cycle after one, and no fill, forward or write fails, because
-  // the error paths end an MSHR by other routes.
+  // only in the cycle after one.
   localparam int unsigned EnvLatency = `ENV_LATENCY;
   localparam int unsigned EnvStall = `ENV_STALL;
 
@@ -405,8 +404,6 @@ module bzt_mshr_formal
       read_due[entry] = placed_q[entry] && fill_final[entry] && (read_count_q[entry] < 3'd4);
       waiting[entry]  = u_mshr.valid_q[entry] && u_mshr.wait_q[entry];
     end
-
-    assume (!beat_error_any && !fwd_poison_any && !write_done_any.error);
 
     // Meet the deadlines of each entry
     for (int entry = 0; entry < NumMshrs; entry++) begin
@@ -478,6 +475,57 @@ module bzt_mshr_formal
     end
   end
 `endif
+
+  // ---------------------------------------------------------------------------
+  // Error paths
+  // ---------------------------------------------------------------------------
+
+  logic [NumMshrs-1:0] taken_clean_q;
+  logic [NumMshrs-1:0] beat_failed_q;
+  logic [NumMshrs-1:0] write_failed_q;
+  logic [NumMshrs-1:0] copy_write_failed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_clean_q       <= '0;
+      beat_failed_q       <= '0;
+      write_failed_q      <= '0;
+      copy_write_failed_q <= '0;
+    end else begin
+      taken_clean_q <= u_mshr.valid_q & ~u_mshr.open_q & ~u_mshr.error_q;
+      if (beat_any && beat_error_any) beat_failed_q[beat_id_any] <= 1'b1;
+      if (write_done_any.valid && write_done_any.error) begin
+        write_failed_q      <= write_failed_q | (u_mshr.valid_q & u_mshr.wait_q);
+        copy_write_failed_q <= copy_write_failed_q | (u_mshr.valid_q & from_wb_q);
+      end
+      if (alloc) begin
+        beat_failed_q[id_t'(free_id)]       <= 1'b0;
+        write_failed_q[id_t'(free_id)]      <= 1'b0;
+        copy_write_failed_q[id_t'(free_id)] <= 1'b0;
+      end
+    end
+  end
+
+  // Restate the unit's error assertions as single expressions
+  always_comb begin
+    if (rst_ni) begin
+      assert ((u_mshr.wait_q & u_mshr.from_wb_q) == '0);
+      if (u_mshr.taken) assert (u_mshr.retire_q.fill_error == u_mshr.error_q[u_mshr.taken_id]);
+      for (int entry = 0; entry < NumMshrs; entry++) begin
+        if (taken_clean_q[entry]) assert (!u_mshr.error_q[entry]);
+      end
+    end
+  end
+
+  // Show errored fills and writes ending in a free
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      cover (u_mshr.free_now && beat_failed_q[u_mshr.free_pick]);
+      cover (u_mshr.free_now && write_failed_q[u_mshr.free_pick]);
+      cover (u_mshr.free_now && copy_write_failed_q[u_mshr.free_pick]);
+      cover (retire_ack.valid && (retire_ack.outcome == RET_ERROR));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Reachability of the rule triggers
