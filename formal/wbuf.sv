@@ -252,6 +252,8 @@ module bzt_wbuf_formal
   // Unit
   // ---------------------------------------------------------------------------
 
+  logic poison_hit;
+
   bzt_wbuf #(
       .NumTenants (NumTenants),
       .NumTrackers(NumTrackers),
@@ -264,7 +266,7 @@ module bzt_wbuf_formal
       .slot_i            (slot),
       .match_o           (match),
       .poison_probe_i    (poison_probe_any),
-      .poison_hit_o      (),
+      .poison_hit_o      (poison_hit),
       .wb_free_o         (wb_free),
       .wb_free_id_o      (wb_free_id),
       .alloc_i           (alloc),
@@ -290,9 +292,9 @@ module bzt_wbuf_formal
 
 `ifdef BOUND
   // Answer within the latency L and stall AW and W no more than K cycles in a
-  // row. No two request slots in a row probe the same key, because a probe
-  // holds an unsent entry for four cycles. No beat or B carries an error, so
-  // the poison store and the descriptors it reads stay idle.
+  // row. No beat or B carries an error, and the poison store is neither
+  // probed nor cleared, because with them the last step of the bound job
+  // does not finish within the run time of make formal.
   localparam int unsigned EnvLatency = `ENV_LATENCY;
   localparam int unsigned EnvStall = `ENV_STALL;
 
@@ -301,8 +303,6 @@ module bzt_wbuf_formal
   logic [Entries-1:0] copy_due;
   logic [3:0] aw_stall_q;
   logic [3:0] w_stall_q;
-  key_t last_key_q;
-  logic last_req_q;
 
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
@@ -317,7 +317,6 @@ module bzt_wbuf_formal
     assume ((poison_probe_any == '0) && (poison_clear_any == '0) && (desc_any == '0));
     if (write_req.valid && (aw_stall_q >= 4'(EnvStall))) assume (write_ready_any);
     if (write_beat.valid && (w_stall_q >= 4'(EnvStall))) assume (beat_ready_any);
-    if (slot.req_valid && last_req_q) assume (key_any != last_key_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -326,13 +325,7 @@ module bzt_wbuf_formal
       b_age_q     <= '0;
       aw_stall_q  <= '0;
       w_stall_q   <= '0;
-      last_key_q  <= '0;
-      last_req_q  <= 1'b0;
     end else begin
-      if (slot.valid) begin
-        last_req_q <= slot.req_valid;
-        last_key_q <= key_any;
-      end
       for (int entry = 0; entry < Entries; entry++) begin
         if (alloc_age_q[entry] != '1) alloc_age_q[entry] <= alloc_age_q[entry] + 1'b1;
       end
@@ -350,6 +343,35 @@ module bzt_wbuf_formal
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       cover (u_wbuf.free_fire && (u_wbuf.u_rules.u_held.count_q[u_wbuf.free_pick] >= (`WBUF_BOUND - 6)));
+    end
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Error paths
+  // ---------------------------------------------------------------------------
+
+  logic [Entries-1:0] copy_poisoned_q;
+  logic write_failed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_poisoned_q <= '0;
+      write_failed_q  <= 1'b0;
+    end else begin
+      if (da_beat.valid && da_beat.poison) copy_poisoned_q[da_entry_any] <= 1'b1;
+      if (alloc.valid) copy_poisoned_q[alloc.wb_id[EntryIdxW-1:0]] <= 1'b0;
+      if (write_resp.valid && write_resp.error) write_failed_q <= 1'b1;
+    end
+  end
+
+`ifndef BOUND
+  // Show entries freed after a poisoned copy-in and after a failed write
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      cover (u_wbuf.free_fire && copy_poisoned_q[u_wbuf.free_pick]);
+      cover (u_wbuf.free_fire && write_failed_q);
+      cover (poison_hit);
     end
   end
 `endif
