@@ -1338,7 +1338,9 @@ inputs. Each rule is one clocked expression (``assert property`` with
 ``disable iff`` on the reset and no implication or sequence), because Yosys,
 which reads the design for SymbiYosys through ``read_slang``, takes nothing
 more. The units' own assertions are left out of the proofs for the same
-reason.
+reason, except the three error assertions of ``bzt_mshr`` below. The MSHR
+harness restates them as immediate assertions, and ``NoErrorAfterTaken``,
+which compares two cycles, takes its antecedent from a register.
 
 Each unit has a harness in ``formal/`` with its ``.sby`` file. The harness
 instantiates the unit, drives every input from a free value, and constrains
@@ -1364,8 +1366,8 @@ FORMAL_JOBS=mshr:check``.
    * - ``tagpipe:check``, ``mshr:check``, ``wbuf:check``
      - the unit's rules as bounded model checks (BMC) from reset
    * - ``tagpipe:cover``, ``mshr:cover``, ``wbuf:cover``
-     - cover points that show the rules' triggers are reached, and that
-       the assumptions allow a trace of the full depth
+     - cover points that show the rules' triggers and the error paths are
+       reached, and that the assumptions allow a trace of the full depth
    * - ``mshr:bound``, ``wbuf:bound``
      - the retirement bound as BMC from reset, in the bounded environment of
        section Retirement bounds
@@ -1461,6 +1463,21 @@ apart, so a depth of 24 covers five slots.
      - ``MshrNoReadBeforeWriteDone``
      - bounded, depth 24
      - abc bmc3
+   * - An MSHR allocated from a write-back entry waits for no write
+     - mshr
+     - ``CopyWaitsForNoWrite``
+     - bounded, depth 24
+     - abc bmc3
+   * - A retirement taken carries the MSHR's current fill error
+     - mshr
+     - ``TakenErrorCurrent``
+     - bounded, depth 24
+     - abc bmc3
+   * - An MSHR gains no error once its retirement is taken
+     - mshr
+     - ``NoErrorAfterTaken``
+     - bounded, depth 24
+     - abc bmc3
    * - An MSHR allocated by cycle 7 is held at most 48 cycles (bounded environment)
      - mshr
      - ``MshrHeldInLimit``
@@ -1504,13 +1521,17 @@ apart, so a depth of 24 covers five slots.
 
 In ``make formal`` no check found a counterexample and every cover point was
 reached. A job checks all the rules of its unit at once, except that the bound
-jobs check only the hold rule. The run times of one run of ``make formal
-FORMAL_PARALLEL=3`` are listed below, in wall-clock seconds. It ran three jobs
-at a time on the eight-core machine while other work kept its load average at
-about 15, and took ten minutes. ``wbuf:bound`` used about 500 s of processor
-time, nearly all on step 46, so ``make formal`` with eight jobs at a time
-should take about nine minutes on an idle machine. That figure is estimated
-from the processor time, not measured.
+jobs check only the hold rule. The three error assertions of ``bzt_mshr`` are
+checked in ``mshr:check`` and left out of ``mshr:bound``, because with them
+steps 28 and 29 of the bound job alone took over two minutes. The run times of one
+run of ``make formal FORMAL_PARALLEL=3`` are listed below, in wall-clock
+seconds. It ran three jobs at a time on the eight-core machine while other
+work kept its load average between 15 and 21, and took eight and a half
+minutes. ``wbuf:bound`` spent 389 s of its 402 s on step 46, and
+``mshr:check`` spent most of its time on steps 21 to 23, which the error
+assertions lengthen (74 s without them). With eight jobs at a time,
+``make formal`` should take about seven minutes on an idle machine, the
+time of ``mshr:check``. That figure is estimated, not measured.
 
 .. list-table:: Run times (``make formal FORMAL_PARALLEL=3``)
    :header-rows: 1
@@ -1520,28 +1541,28 @@ from the processor time, not measured.
      - Seconds
    * - ``wbuf:bound``
      - 47
-     - 599
+     - 402
    * - ``mshr:bound``
      - 58
-     - 205
+     - 161
    * - ``tagpipe:check``
      - 18
-     - 72
+     - 78
    * - ``mshr:check``
      - 24
-     - 74
+     - 426
    * - ``wbuf:check``
      - 24
-     - 52
+     - 36
    * - ``tagpipe:cover``
      - 24
-     - 19
+     - 11
    * - ``mshr:cover``
      - 24
-     - 33
+     - 27
    * - ``wbuf:cover``
      - 24
-     - 69
+     - 65
 
 The write-back cap of a tenant is not a formal rule.
 
@@ -1583,17 +1604,29 @@ the proofs L is 6 and K is 0.
    * - wbuf
      - AW and W ready are never low for more than K cycles in a row
    * - wbuf
-     - no two request slots in a row probe the same key
-   * - both
-     - no fill, forward or write fails, no copy-in beat is poisoned, and the
-       poison store of wbuf is neither probed nor cleared
+     - no copy-in beat is poisoned, no B carries an error, and the poison
+       store is neither probed nor cleared
 
-The error paths are left out because a failure ends the fill or the write by
-another route, and one of them does not end (see Limits). The probe
-assumption of wbuf was needed while a probe of a sent entry renewed its
-four-cycle hold. A sent entry no longer matches, and the ``wbuf`` unit test
-checks that an entry probed in every slot is freed within 12 cycles of its
-last W beat, but the bound has not been run without the assumption.
+The MSHR bound is checked with errors. R beats may fail, forwarded beats may
+be poisoned and every write completion may carry an error, in any cycle the
+interface allows. An MSHR allocated from a write-back entry waits for no
+write, so it retires by its outcome and must be freed even when the write of
+that entry later fails on B. The ``mshr:cover`` job shows three MSHRs freed
+within 24 steps: one whose fill had a failed R beat, one whose awaited write
+failed, and one allocated from a write-back entry whose write failed.
+
+The write-back bound is checked with probes of any key in every slot,
+including the key of the previous slot. A write-back entry stops matching
+probes once its last W beat has left, so a run of probes no longer extends
+its hold, and the bound of 40 cycles holds at depth 47 without the former
+assumption. The error paths of wbuf are still left out of the bound job.
+With poisoned copy-in beats, B errors and free probes and clears of the
+poison store allowed, step 46 of ``wbuf:bound`` was not decided after 18
+minutes, while the whole job without them took 634 s in the same run, so
+the job would not finish within the run time of ``make formal``.
+The ``wbuf:check`` and ``wbuf:cover`` jobs do drive errors and the poison
+store, and ``wbuf:cover`` shows an entry freed after a poisoned copy-in, an
+entry freed after a failed write, and a probe that hits a poisoned key.
 
 The bound is derived from the stage rules of the Microarchitecture page, with
 N\ :sub:`m` MSHRs, N\ :sub:`r` response rows and N\ :sub:`e` write-back
@@ -1649,15 +1682,17 @@ the derivation at other sizes is not.
      - 48 cycles
      - 58
      - allocated by cycle 7, so only the first MSHR (cycle 5)
-     - no counterexample. At depth 64 the MSHR allocated in cycle 8 was not
+     - no counterexample, with errors. At depth 64, in the former
+       environment without errors, the MSHR allocated in cycle 8 was not
        decided after 10 minutes
    * - wbuf
      - 40 cycles
      - 47
      - allocated by cycle 4, so only the first entry
-     - no counterexample. Step 46 alone takes about 8 minutes of processor
-       time. At depth 50 steps 47 to 49 were not decided, and smtbmc with
-       yices, bitwuzla or boolector was slower than abc bmc3
+     - no counterexample, with probes of any key in every slot. Step 46
+       alone takes 389 s. At depth 50, in the former environment, steps 47
+       to 49 were not decided, and smtbmc with yices, bitwuzla or boolector
+       was slower than abc bmc3
 
 A bound job is a BMC from reset. The first MSHR can be allocated in cycle 5
 and the first write-back entry in cycle 4, and a rule is checked up to step
@@ -1669,7 +1704,10 @@ of the full depth. The longest holds found came from entries allocated in the
 first two slots, when other entries were allocated in the following slots.
 
 To show that the bound jobs can fail, copies of the ``.sby`` files with
-smaller bounds were run once, and each fails:
+smaller bounds were run once, and each fails. These runs used the former
+environment, without errors in ``mshr`` and with no two request slots in a
+row probing one key in ``wbuf``, and were not repeated. The present
+environment only drops assumptions, so it still allows the traces they found:
 
 * ``mshr`` with a bound of 40 at depth 56 fails at step 50. The MSHR
   allocated in cycle 8 is held 41 cycles: its four waiters replay from cycle
@@ -1771,10 +1809,9 @@ The isolation tests leave these out:
   MSHR that a hit reserves in case it misses is not seen at the ports.
 
 The formal results are bounded (section Formal checks). The retirement bounds
-are checked only for the first MSHR and the first write-back entry, without
-errors, at L = 6 and K = 0. With errors allowed, the MSHR harness finds an
-MSHR filled from a write-back entry whose awaited write then fails on B. It is
-retired with a way and its update is answered, but its row never becomes
-final, and it stays valid with no further activity from cycle 31 to the end
-of the 47-cycle trace. Whether the block can reach this, and whether the MSHR
-is freed later, is open.
+are checked only at L = 6 and K = 0, and only for the first MSHR (allocated
+in cycle 5) and the first write-back entry (allocated in cycle 4), because a
+later allocation plus the bound lies beyond the depth. The MSHR bound
+includes failed fills, poisoned forwards and failed writes. The write-back
+bound does not include poisoned copy-in beats, B errors or the poison store,
+so the hold of an entry whose write fails is not bounded by a proof.
