@@ -1373,8 +1373,11 @@ FORMAL_JOBS=mshr:check``.
        section Retirement bounds
    * - ``mshr:boundcover``, ``wbuf:boundcover``
      - the cover points in the bounded environment, among them an entry freed
-       after a hold close to the bound. Not in the default jobs, and not run
-       for the results below
+       after a hold close to the bound. Not in the default jobs. One run of
+       ``mshr:boundcover`` with a time-out of 660 s reached the four error
+       cover points by step 22 and stopped at step 50 without reaching the
+       hold close to the bound or the full depth, so it failed.
+       ``wbuf:boundcover`` was not run
    * - ``tagpipe:prove``, ``mshr:prove``, ``wbuf:prove``
      - the rules by property-directed reachability (``abc pdr``). Not in the
        default jobs, see below
