@@ -98,11 +98,12 @@ measured on where it is older than the present RTL.
 | HITS, MISSES, ADMITS, REJECTS, WB_BYTES and DECERRS over a directed sequence | exact | exact, full and layout size | `make test` (iso_hit_miss*) |
 | All features under random traffic, 50,000 requests a seed | every response and image correct | pass on full size seeds 1 to 4, layout size, inference top and caps above the pool | `make test` (top_stress*) |
 | All features under random traffic against a memory that pauses R bursts, sets them aside or defers them | every response and image correct | pass on full and layout size seeds 1 and 2, inference top seed 1 | `make test` (axi_r_stress_*) |
-| Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +48.8 ps, 564,900 cells, 243 macros | `make synth` |
-| Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +17.8 ps, 329,592 cells, 227 macros (commit 174feea) | `make synth SYNTH_TOP=bzt_infer_top SYNTH_FILES=rtl/bzt_infer.f` |
+| Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +46.6 ps, 566,747 cells, 243 macros (commit e3cdfe3) | `make synth` |
+| Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +37.8 ps, 349,818 cells, 227 macros (commit e3cdfe3) | `make synth SYNTH_TOP=bzt_infer_top SYNTH_FILES=rtl/bzt_infer.f` |
 | Inference top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +103.1 and +752.9 ps, hold +42.6 and +12.4 ps, 0 router violations, 0 unrouted nets (commit 174feea) | `make pnr-layout-infer pnr-check-infer` |
-| Gate-level test of the synthesized layout-size netlists | passes | training: tb_rows and the reset test pass; inference: the reset test passes | `make pnr-gate-train pnr-gate-infer` |
-| Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | bounded only: no counterexample to depth 24 (mshr, wbuf) and 18 (tagpipe), every cover reached | `make formal` |
+| Gate-level test of the synthesized layout-size netlists | passes | training: the reset test and tb_rows pass; inference: the reset test and tb_infer_lookup pass (commit 992d6a0) | `make pnr-gate-train pnr-gate-infer` |
+| Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | bounded only: no counterexample to depth 24 (mshr with R, forward and write errors, wbuf with any probe stream) and 18 (tagpipe), every cover reached | `make formal` |
+| Retirement of an allocated MSHR and write-back entry, environment with memory latency 6 and no stall | within the stated bound (97 and 68 cycles at this size) | first MSHR held at most 48 cycles (depth 58, errors allowed); first write-back entry at most 40 cycles (depth 47) | `make formal` (mshr:bound, wbuf:bound) |
 | Deliberate one-line faults caught by their unit's test | 30 | 29 caught, 1 proved equivalent | `make mutants` |
 | Protocol models | no error | both pass | `make model` |
 
@@ -111,7 +112,8 @@ measured on where it is older than the present RTL.
 | Item | Reason |
 |---|---|
 | Line and branch coverage not measured in full | `make coverage` has not completed on a quiet machine; a partial run without the training top-level tests gave 92.5% of lines and 87.9% of branches, and it is not part of CI |
-| Formal checks are bounded, and no retirement bound is established | abc pdr did not decide the rules in 20 minutes; bounded model checks find MSHRs held 22 cycles and write-back entries 18 cycles under a fair environment, past the bounds tried |
+| Formal checks are bounded, and the retirement bounds reach only the first MSHR and the first write-back entry | a later allocation plus the bound lies beyond the depth that decides within the time budget, and abc pdr decided neither the rules nor a bound |
+| The write-back retirement bound leaves out errors and the poison store | with them the bound job's last step was undecided after 18 minutes |
 | Training top layout not finished, and no layout of the present RTL | runs were stopped by memory exhaustion on a loaded machine; the best training figure is -716 ps after placement, before timing repair, on an older RTL |
 | Routed netlists not proved equal to the RTL | the equivalence checker gave no answer within 2,400 s on a loaded machine; gate-level tests ran on synthesized netlists only, without delays |
 | Layout ports timed against an ideal clock | inputs carry 250 to 450 ps of clock-tree delay as hold padding and outputs lose it from setup |
