@@ -40,7 +40,7 @@ inference top (`bzt_infer_top`).
 
 The checks run by CI are
 
-    make lint test elab cases mutants formal
+    make lint test elab cases mutants formal coverage
 
 `make lint` runs Verilator with `-Wall` and slang over each shipped build,
 with every waiver and its reason in `rtl/lint.vlt`. `make test` runs the
@@ -56,11 +56,14 @@ each deliberate one-line fault of `dv/mutants.tsv` to a copy of the tree and
 runs it against its unit's test. These faults are test bugs made on purpose
 and never touch the product. `make formal` runs the SymbiYosys checks of the
 tag, MSHR and write-back rules in `formal/` at two tenants, four sets, four
-ways and four MSHRs.
+ways and four MSHRs, with the retirement bounds, and fails on any job that
+is not decided. `make coverage` builds the tests under Verilator with line,
+branch and covergroup coverage, reports each unit's figures and every cover
+bin of the test plan, and fails below 90% of lines or branches or on a bin
+not hit. In CI it runs each test on its first seed, at full size where a test
+also runs at the layout size (Verification, section Coverage).
 
-These targets are outside CI. `make coverage` builds the tests under
-Verilator with line, branch and covergroup coverage and reports each unit's
-figures (Verification, section Coverage). `make verilate` runs the
+These targets are outside CI. `make verilate` runs the
 tests under Verilator without coverage. `make synth` synthesizes and times a
 top or a unit, and `make pnr` takes both tops at the layout size through
 layout, equivalence and gate-level tests (Synthesis). `make model` runs
