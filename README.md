@@ -103,6 +103,8 @@ measured on where it is older than the present RTL.
 | All features under random traffic against a memory that pauses R bursts, sets them aside or defers them | every response and image correct | pass on full and layout size seeds 1 and 2, inference top seed 1 | `make test` (axi_r_stress_*) |
 | Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +46.6 ps, 566,747 cells, 243 macros (commit e3cdfe3) | `make synth` |
 | Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +37.8 ps, 349,818 cells, 227 macros (commit e3cdfe3) | `make synth SYNTH_TOP=bzt_infer_top SYNTH_FILES=rtl/bzt_infer.f` |
+| Training top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup -13.5 and +705.5 ps, hold +46.5 and +14.5 ps, 0 router violations, 0 unrouted nets (commit 992d6a0) | `make pnr-layout-train pnr-check-train` |
+| Routed training netlist equal to its RTL | proved | proved in 918 s, 21,240 compare points (commit 992d6a0) | `make pnr-equiv-train` |
 | Inference top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +103.1 and +752.9 ps, hold +42.6 and +12.4 ps, 0 router violations, 0 unrouted nets (commit 174feea) | `make pnr-layout-infer pnr-check-infer` |
 | Gate-level test of the synthesized layout-size netlists | passes | training: the reset test and tb_rows pass; inference: the reset test and tb_infer_lookup pass (commit 992d6a0) | `make pnr-gate-train pnr-gate-infer` |
 | Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | bounded only: no counterexample to depth 24 (mshr with R, forward and write errors, wbuf with any probe stream) and 18 (tagpipe), every cover reached | `make formal` |
@@ -117,9 +119,10 @@ measured on where it is older than the present RTL.
 | Line and branch coverage not measured in full | `make coverage` has not completed on a quiet machine; a partial run without the training top-level tests gave 92.5% of lines and 87.9% of branches, and it is not part of CI |
 | Formal checks are bounded, and the retirement bounds reach only the first MSHR and the first write-back entry | a later allocation plus the bound lies beyond the depth that decides within the time budget, and abc pdr decided neither the rules nor a bound |
 | The write-back retirement bound leaves out errors and the poison store | with them the bound job's last step was undecided after 18 minutes |
-| Training top layout not finished, and no layout of the present RTL | runs were stopped by memory exhaustion on a loaded machine; the best training figure is -716 ps after placement, before timing repair, on an older RTL |
-| Routed netlists not proved equal to the RTL | the equivalence checker gave no answer within 2,400 s on a loaded machine; gate-level tests ran on synthesized netlists only, without delays |
-| Layout ports timed against an ideal clock | inputs carry 250 to 450 ps of clock-tree delay as hold padding and outputs lose it from setup |
+| Training top layout misses setup at the slow corner by 13.5 ps (commit 992d6a0) | the path from `pwrite_i` to the counter clear of csr carried 24 hold buffers that the ideal port clock asks for; csr now decodes a counter write in the setup cycle, and a layout of that RTL was started but had not finished |
+| Inference layout and routed equivalence not run on the present RTL | the last inference layout (commit 174feea) met timing; the training runs took the time left |
+| Gate-level tests run on synthesized netlists only, without delays | the routed netlists are compared with the RTL by the equivalence checker instead |
+| Layout ports timed against an ideal clock | inputs carry the clock-tree delay as hold padding and outputs lose it from setup; the layout tool's aligned port clock takes one latency over both corners and failed fast-corner hold by 273 ps in a trial |
 | Data errors are injected through the flop model of the data RAMs only | builds with RAM macros and the tag, fill-buffer and write-back RAMs are not reached by the backdoor |
 | Write-pool room of the fill buffer rests on an assertion | the two entries kept for R and forwarded beats are checked by the pool-overflow assertion, not by argument |
 | Counter wrap is not tested | software can only clear a counter, and the soonest wrap (`WB_BYTES`) needs 2^24 write-backs, about four hours of simulation |
