@@ -95,6 +95,13 @@ def verilate(build, folder, threads, timeout):
         log.write(" ".join(shlex.quote(part) for part in cmd) + "\n" + output)
     binary = os.path.join(folder, "Vsim")
     ok = code == 0 and os.path.exists(binary)
+    # Keep only the binary and the log, because the C++ and objects of every
+    # build together take over 20 GB
+    if ok:
+        for item in os.listdir(folder):
+            if item not in ("Vsim", "build.log"):
+                path = os.path.join(folder, item)
+                shutil.rmtree(path) if os.path.isdir(path) else os.remove(path)
     print(f"  build {build['name']}: {'done' if ok else 'FAILED, see ' + os.path.relpath(log.name, ROOT)} "
           f"({time.time() - start:.0f} s)", flush=True)
     return binary if ok else None
