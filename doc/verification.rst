@@ -1034,81 +1034,54 @@ were hit.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``dv/coverage.py``, the script of
-``make coverage``, with every build at ``-O1`` and split functions, two
-builds of two compiler processes and one test run at a time, on an 8-core
-machine shared with other work (load average 10 to 28). The run started at
-commit 6774eb5, and its data was reported with the waivers of commit
-4882e94.
-When this section was written, 65 of the 79 builds had finished, and 19
-tests had no data yet: the layout-size isolation, directed and maintenance
-tests, ``tb_sketch_sweep``, and the perf tests of isolation, update shares,
-update misses, write-back and merged misses. These are
-therefore not the figures of a complete run. On the data so far the target
-fails only on three bins not hit: ``error_log_cg`` no_credit and
-no_pay_credit, and ``reset_cg`` with_responses.
+The figures below are those of ``make coverage`` as CI runs it (each entry
+on its first seed, 37 layout-size entries left out), on commit 6b8dde0,
+whose RTL and tests are those of the present tree. The run shared the
+8-core machine with a layout run. Fifty-one of its 67 builds finished in
+about 35 minutes before the disk filled and stopped the rest; the other 16
+were built and run into the same folder with the same script, and the
+report was made over the data of all 89 tests. Every test passed, every
+cover bin of the test plan was hit, and 646 of 646 line points and 1,200 of
+1,204 branch points were hit after the three waived points.
 
-Measured on that run: peak memory 7.5 GB of all its processes together,
-and 5.5 to 15 minutes of wall time for the largest unit builds (``tb_wbuf``,
-``tb_wbuf_full``, ``tb_tagpipe``, ``tb_mshr``) against 1.5 to 4 minutes for
-a harness build. The unit builds are now compiled at ``-O0``. On the loaded
-machine that took the ``tb_mshr`` build from 9 minutes at the default
-``-Os`` to 2 minutes, and its run from 1.7 to 13 CPU seconds. No full run
-has been made with that change. The 65 builds took 82 minutes of wall time
-on that machine. The wall time of a complete run on an idle machine has not
-been measured.
+The four branch points not hit are the two early-return arms of
+``port_of`` in ``bzt_dataarr_bank`` (Verilator 5.052 does not count the
+taken arm of an ``if`` whose body is a ``return``; fills and write-back
+reads take both), the copy into a write-back entry that waits until its age
+reaches ``CopyWaitLimit`` in ``bzt_mshr``, and the saturation of the
+simulation-only counter that checks how long a draining write-back entry is
+held in ``bzt_wbuf``.
 
-.. list-table:: Line and branch points hit, by unit
+Line and branch points hit, by unit:
+
+.. list-table::
    :header-rows: 1
 
    * - Unit
      - Line
      - Branch
-   * - top
-     - 100.0 percent (1 of 1)
-     - no branch points
    * - csr
-     - 100.0 percent (44 of 44)
-     - 100.0 percent (122 of 122)
-   * - ingress
-     - 100.0 percent (23 of 23)
-     - 100.0 percent (68 of 68)
-   * - keyhash
-     - 100.0 percent (18 of 18)
-     - 100.0 percent (8 of 8)
-   * - tagpipe
-     - 100.0 percent (62 of 62)
-     - 100.0 percent (100 of 100)
-   * - sketch
-     - 100.0 percent (51 of 51)
-     - 100.0 percent (88 of 88)
+     - 44 of 44
+     - 126 of 126
+   * - ingress, keyhash, tagpipe, sketch
+     - every point
+     - every point
    * - mshr
-     - 100.0 percent (118 of 118)
-     - 99.6 percent (239 of 240)
+     - 118 of 118
+     - 231 of 232
    * - dataarr
-     - 100.0 percent (108 of 108)
-     - 98.5 percent (130 of 132)
-   * - gradacc
-     - 100.0 percent (27 of 27)
-     - 100.0 percent (72 of 72)
+     - 108 of 108
+     - 130 of 132
+   * - gradacc, axim, maint, egress, shared, top
+     - every point
+     - every point
    * - wbuf
-     - 100.0 percent (77 of 77)
-     - 100.0 percent (162 of 162)
-   * - axim
-     - 100.0 percent (36 of 36)
-     - 100.0 percent (88 of 88)
-   * - maint
-     - 100.0 percent (40 of 40)
-     - 100.0 percent (48 of 48)
-   * - egress
-     - 100.0 percent (29 of 29)
-     - 100.0 percent (62 of 62)
-   * - shared
-     - 100.0 percent (9 of 9)
-     - 100.0 percent (12 of 12)
+     - 80 of 80
+     - 165 of 166
    * - total
-     - 100.0 percent (643 of 643)
-     - 99.8 percent (1,199 of 1,202)
+     - 646 of 646 (100.0 percent)
+     - 1,200 of 1,204 (99.7 percent)
+
 
 Known limits of these figures:
 
@@ -1118,16 +1091,11 @@ Known limits of these figures:
   read takes them. They are not waived, because they are reachable.
 - A module that no build instantiates has no points, so it does not lower
   the figures. Only a unit without any points fails the target.
-- Some runs fail under Verilator and pass under ``make test``. The
-  directed case of ``tb_tagpipe`` and ``tb_tagpipe_infer`` at the lookup in
-  the evicting slot fails at the same time on every seed, which points to an
-  evaluation-order difference. ``tb_wbuf_full`` seed 2 finds a poison clear
-  that does not lift an older poisoned key, on stimulus that only Verilator
-  draws, because its random values for a seed differ from those of the
-  simulator of ``make test``. These runs are listed in
-  ``dv/known_failures.txt`` as ``name@seed``, a form that only
-  ``make coverage`` matches, so the target does not fail on them. The
-  figures lack their data.
+- Every test that passes under ``make test`` also passes in its coverage
+  build. The tagpipe unit test failed there only while its build used split
+  functions (see Builds), and ``tb_wbuf_full`` seed 2 only on a testbench
+  whose clear case could poison the whole table by chance, which has been
+  fixed.
 
 The directed and stress tests also reach the cases below, which are checked by
 the tests themselves and printed in their logs rather than sampled by a

@@ -110,16 +110,19 @@ measured on where it is older than the present RTL.
 | Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | bounded only: no counterexample to depth 24 (mshr with R, forward and write errors, wbuf with any probe stream) and 18 (tagpipe), every cover reached | `make formal` |
 | Retirement of an allocated MSHR and write-back entry, environment with memory latency 6 and no stall | within the stated bound (97 and 68 cycles at this size) | first MSHR held at most 48 cycles (depth 58, errors allowed); first write-back entry at most 40 cycles (depth 47) | `make formal` (mshr:bound, wbuf:bound) |
 | Deliberate one-line faults caught by their unit's test | 30 | 29 caught, 1 proved equivalent | `make mutants` |
+| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 100.0% of lines (646), 99.7% of branches (1,200 of 1,204), every bin hit, 3 waived points | `make coverage` |
 | Protocol models | no error | both pass | `make model` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Line and branch coverage not measured in full | `make coverage` has not completed on a quiet machine; a partial run without the training top-level tests gave 92.5% of lines and 87.9% of branches, and it is not part of CI |
+| CI takes about an hour against the half-hour aim | the coverage check builds each harness test on its own (about four CPU minutes each); the whole check ran about 45 minutes on the shared machine |
+| Coverage in CI runs each test once, at full size where it also runs at the layout size | every entry on every seed (`COVERAGE_ARGS=--all`) takes well over an hour; it was not run in full |
+| Four branch points not hit | two early-return arms of `port_of` in the data array bank, which Verilator does not count although fills and write-back reads take them; the copy into a write-back entry that waits until its age limit (`bzt_mshr`); the saturation of the checking counter of a draining write-back entry's hold (`bzt_wbuf`, simulation only) |
 | Formal checks are bounded, and the retirement bounds reach only the first MSHR and the first write-back entry | a later allocation plus the bound lies beyond the depth that decides within the time budget, and abc pdr decided neither the rules nor a bound |
 | The write-back retirement bound leaves out errors and the poison store | with them the bound job's last step was undecided after 18 minutes |
-| Training top layout misses setup at the slow corner by 13.5 ps (commit 992d6a0) | the path from `pwrite_i` to the counter clear of csr carried 24 hold buffers that the ideal port clock asks for; csr now decodes a counter write in the setup cycle, and a layout of that RTL was started but had not finished |
+| Training top layout misses setup at the slow corner: best -13.5 ps (commit 992d6a0), second attempt -17.6 ps (commit 98d641b) | inputs carry the hold buffers that the ideal port clock asks for; the first miss was `pwrite_i` to the csr counters, which now decode a counter write in the setup cycle, and the second is the csr descriptor writes and the payload RAM write data of ingress. `make pnr` therefore fails |
 | Inference layout and routed equivalence not run on the present RTL | the last inference layout (commit 174feea) met timing; the training runs took the time left |
 | Gate-level tests run on synthesized netlists only, without delays | the routed netlists are compared with the RTL by the equivalence checker instead |
 | Layout ports timed against an ideal clock | inputs carry the clock-tree delay as hold padding and outputs lose it from setup; the layout tool's aligned port clock takes one latency over both corners and failed fast-corner hold by 273 ps in a trial |
