@@ -80,6 +80,11 @@ changes and a reset in mid-traffic. The figures below were measured by the
 make target named. Synthesis and layout figures name the commit they were
 measured on where it is older than the present RTL.
 
+No release has been made. Every feature is in and tested at the top level,
+and no data corruption or hang is known, but `make pnr` does not pass: the
+training layout misses setup at the slow corner, and the inference layout has
+not been run on the present RTL (Known issues).
+
 | Result | Target | Measured | Make target |
 |---|---|---|---|
 | Unloaded hit latency, request to first response beat | at most 12 cycles | 9 cycles | `make test` (perf_hit) |
