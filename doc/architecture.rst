@@ -1153,13 +1153,14 @@ Csr
      - descriptors and tenant configuration
    * - ``maint_cmd_o``
      - to maint: ``maint_cmd_t``
-     - an accepted command or poison clear, after its access cycle
+     - an accepted command or poison clear, in the cycle after its last
+       access cycle
    * - ``maint_busy_i``, ``maint_walk_i``, ``maint_done_i``
      - from maint: per place, bit, per place
      - place busy, walk running, place done
    * - ``poison_mark_o``
      - to wbuf: ``poison_clear_t``
-     - a poison clear, in the cycle after its access cycle
+     - a poison clear, in the cycle after its last access cycle
    * - ``poison_clear_o``
      - to wbuf: ``poison_clear_t``
      - a poison clear whose invalidate is done
@@ -1173,11 +1174,14 @@ Csr
      - from dataarr
      - corrected words this cycle
 
-Csr holds the register map of the interface specification. Every APB output
-is a register set in the setup cycle and presented in the access cycle. A
-place counts as busy for two cycles after its command has left, until maint
-shows it on ``maint_busy_i``, so a second command cannot slip in behind the
-first.
+Csr holds the register map of the interface specification. It takes the
+address, direction, write data and strobes of a transfer into registers in
+the setup cycle, so no APB input reaches its state. In the first access
+cycle it computes the read data, ``PSLVERR`` and any refusal from those
+registers into the output flops, and in the second it raises ``pready_o``
+and makes the write. A place counts as busy for two cycles after its command
+has left, until maint shows it on ``maint_busy_i``, so a second command
+cannot slip in behind the first.
 
 A write to ``POISON_CLEAR`` is checked like a command and sent as an
 invalidate, table scope in the owner's place or scope all. csr marks the

@@ -255,8 +255,8 @@ Registers (APB4)
    * - ``pready_o``, ``prdata_o``, ``pslverr_o``
      - out
      - 1, 32, 1
-     - ``pready_o`` is high in the access phase, so every access takes two
-       cycles
+     - ``pready_o`` is low in the first cycle of the access phase and high
+       in the second, so every access takes three cycles
    * - ``irq_o``
      - out
      - 1
@@ -424,8 +424,8 @@ Where requests meet
    * - A request to a poisoned key
      - POISON until software clears the key
    * - A write of a table that fails while a poison clear of the table runs
-     - the key stays poisoned after the clear, unless the B came before the
-       setup cycle of the write to ``POISON_CLEAR`` (section Errors)
+     - the key stays poisoned after the clear, unless the B came in or before
+       the setup cycle of the write to ``POISON_CLEAR`` (section Errors)
    * - A request while a maintenance command of its scope runs
      - if accepted before the command was written, it takes effect before the
        walk. If accepted after, it may land on either side
@@ -684,9 +684,9 @@ can be read back during the walk. A ``MAINT_CMD`` that completes in the same
 place lifts nothing.
 
 A clear lifts only the poisonings recorded before it was written. A key or
-table poisoned by a B that came before the setup cycle of the write to
-``POISON_CLEAR`` is lifted. A B with an error in the setup cycle or later
-keeps its key poisoned until a later clear, and keeps the key's table
+table poisoned by a B that came in or before the setup cycle of the write to
+``POISON_CLEAR`` is lifted. A B with an error in the first access cycle or
+later keeps its key poisoned until a later clear, and keeps the key's table
 poisoned where the table is poisoned or the share is full, also when the key
 or table was poisoned before. This covers the writes of the clear's own walk
 and the writes of the table sent after the walk, because HBM did not take
@@ -815,10 +815,12 @@ strobes gets ``PSLVERR`` but is not counted as refused.
 Register map
 ------------
 
-Every register is 32 bits. An access takes a setup cycle and an access
-cycle, in which ``pready_o`` is high. Read data, ``PSLVERR`` and the refusal
-of a maintenance command are decided in the setup cycle from the state in
-that cycle. A write takes effect at the end of the access cycle.
+Every register is 32 bits. Every access, read or write, takes three cycles:
+the setup cycle and two access cycles, with ``pready_o`` low in the first
+access cycle and high in the second. Read data, ``PSLVERR`` and the refusal
+of a maintenance command are decided in the first access cycle from the
+state in that cycle. A write takes effect at the end of the second access
+cycle.
 
 A write gets ``PSLVERR`` and has no effect in these cases:
 

@@ -209,19 +209,34 @@ module bzt_csr
   endfunction
 
   // ---------------------------------------------------------------------------
-  // APB phases
+  // APB front end
   // ---------------------------------------------------------------------------
 
-  // Decide in the setup cycle and answer in the next, so every output is a
-  // register. A setup seen while in reset still completes one cycle late.
-  logic                access_q;
+  // Take the transfer into registers in the setup cycle, check it in the
+  // first access cycle and answer in the second. The manager holds the bus
+  // until pready_o, so the copies equal the bus. A transfer starts on psel_i
+  // alone, so that one whose setup fell in reset still completes.
+  logic                check_q;
+  logic                check_d;
+  logic                ready_q;
+  logic                ready_d;
   logic                sample;
-  logic                write_fire;
-  logic [ApbAddrW-1:0] addr;
+  logic                write_q;
+  logic                write_d;
+  logic [ApbAddrW-1:0] addr_q;
+  logic [ApbAddrW-1:0] addr_d;
+  logic [ApbDataW-1:0] wdata_q;
+  logic [ApbDataW-1:0] wdata_d;
+  logic [ApbStrbW-1:0] strb_q;
+  logic [ApbStrbW-1:0] strb_d;
 
-  assign sample = psel_i && !access_q;
-  assign write_fire = access_q && psel_i && penable_i && pwrite_i && !pslverr_o;
-  assign addr = {paddr_i[ApbAddrW-1:2], 2'b00};
+  assign sample  = psel_i && !check_q && !ready_q;
+  assign check_d = sample;
+  assign ready_d = check_q;
+  assign write_d = sample ? pwrite_i : write_q;
+  assign addr_d  = sample ? {paddr_i[ApbAddrW-1:2], 2'b00} : addr_q;
+  assign wdata_d = sample ? pwdata_i : wdata_q;
+  assign strb_d  = sample ? pstrb_i : strb_q;
 
   // Protection is not checked
   logic unused_prot;
@@ -247,15 +262,16 @@ module bzt_csr
   logic                   tenant_hit;
   logic                   counter_hit;
 
-  assign tenant_rel = addr - RegTenantBase;
-  assign counter_rel = addr - RegCounterBase;
-  assign table_rel = addr - RegTableBase;
+  assign tenant_rel = addr_q - RegTenantBase;
+  assign counter_rel = addr_q - RegCounterBase;
+  assign table_rel = addr_q - RegTableBase;
 
-  assign in_global = addr < RegTenantBase;
-  assign in_tenant = (addr >= RegTenantBase) && (tenant_rel < ApbAddrW'(MaxTenants * TenantStride));
-  assign in_counter = (addr >= RegCounterBase) &&
+  assign in_global = addr_q < RegTenantBase;
+  assign in_tenant = (addr_q >= RegTenantBase) &&
+      (tenant_rel < ApbAddrW'(MaxTenants * TenantStride));
+  assign in_counter = (addr_q >= RegCounterBase) &&
       (counter_rel < ApbAddrW'(MaxTenants * CounterStride));
-  assign in_table = (addr >= RegTableBase) && (table_rel < ApbAddrW'(NumTables * TableStride));
+  assign in_table = (addr_q >= RegTableBase) && (table_rel < ApbAddrW'(NumTables * TableStride));
 
   assign tenant_sel = tenant_rel[TenantRegW+:TenantW];
   assign counter_tenant_sel = counter_rel[TenantRegW+:TenantW];
@@ -268,8 +284,8 @@ module bzt_csr
   assign counter_hit = in_counter && (32'(counter_tenant_sel) < NumTenants) &&
       (counter_reg < ApbAddrW'(NumCounters * 4));
 
-  // Select one register. Reads in the setup cycle and writes in the access
-  // cycle both use these, since the address is held across the two.
+  // Select one register, for the read in the check cycle and the write in
+  // the answer cycle
   typedef struct packed {
     logic id;
     logic block_config;
@@ -311,19 +327,19 @@ module bzt_csr
   logic          [NumTenants-1:0][NumCounters-1:0] counter_onehot;
 
   always_comb begin
-    global_sel.id            = in_global && (addr == RegId);
-    global_sel.block_config  = in_global && (addr == RegConfig);
-    global_sel.irq_status    = in_global && (addr == RegIrqStatus);
-    global_sel.irq_enable    = in_global && (addr == RegIrqEnable);
-    global_sel.maint_cmd     = in_global && (addr == RegMaintCmd);
-    global_sel.maint_status  = in_global && (addr == RegMaintStatus);
-    global_sel.maint_done    = in_global && (addr == RegMaintDone);
-    global_sel.err_status    = in_global && (addr == RegErrStatus);
-    global_sel.err_row       = in_global && (addr == RegErrKey);
-    global_sel.err_count     = in_global && (addr == RegErrCount);
-    global_sel.err_clear     = in_global && (addr == RegErrClear);
-    global_sel.poison_clear  = in_global && (addr == RegPoisonClear);
-    global_sel.ecc_corrected = in_global && (addr == RegEccCorrected);
+    global_sel.id            = in_global && (addr_q == RegId);
+    global_sel.block_config  = in_global && (addr_q == RegConfig);
+    global_sel.irq_status    = in_global && (addr_q == RegIrqStatus);
+    global_sel.irq_enable    = in_global && (addr_q == RegIrqEnable);
+    global_sel.maint_cmd     = in_global && (addr_q == RegMaintCmd);
+    global_sel.maint_status  = in_global && (addr_q == RegMaintStatus);
+    global_sel.maint_done    = in_global && (addr_q == RegMaintDone);
+    global_sel.err_status    = in_global && (addr_q == RegErrStatus);
+    global_sel.err_row       = in_global && (addr_q == RegErrKey);
+    global_sel.err_count     = in_global && (addr_q == RegErrCount);
+    global_sel.err_clear     = in_global && (addr_q == RegErrClear);
+    global_sel.poison_clear  = in_global && (addr_q == RegPoisonClear);
+    global_sel.ecc_corrected = in_global && (addr_q == RegEccCorrected);
 
     tenant_field.way_mask    = tenant_reg == RegTenantWayMask;
     tenant_field.weight      = tenant_reg == RegTenantWeight;
@@ -386,7 +402,6 @@ module bzt_csr
   logic           [   CounterW-1:0]                                ecc_count_d;
   logic                                                            irq_q;
   logic                                                            irq_d;
-  logic                                                            access_d;
   logic           [   ApbDataW-1:0]                                rdata_q;
   logic           [   ApbDataW-1:0]                                rdata_d;
   logic                                                            slverr_q;
@@ -411,7 +426,7 @@ module bzt_csr
   logic           [MaintPlaces-1:0]                                place_busy;
   logic                                                            cmd_refused;
 
-  assign cmd_reg = maint_cmd_reg_t'(pwdata_i);
+  assign cmd_reg = maint_cmd_reg_t'(wdata_q);
 
   // Find the place: the table's current owner, the tenant, or all
   always_comb begin
@@ -452,7 +467,7 @@ module bzt_csr
   logic              [MaintPlaces-1:0] lift_ready;
   logic              [MaintPlaces-1:0] lift_pick;
 
-  assign poison_reg = poison_clear_reg_t'(pwdata_i);
+  assign poison_reg = poison_clear_reg_t'(wdata_q);
 
   // Find the place: the table's current owner, or all
   always_comb begin
@@ -484,7 +499,7 @@ module bzt_csr
   assign lift_d = lift_ready & ~lift_pick;
 
   // ---------------------------------------------------------------------------
-  // Setup cycle: read data and errors
+  // Check cycle: read data and errors
   // ---------------------------------------------------------------------------
 
   logic                             write_to_ro;
@@ -611,24 +626,24 @@ module bzt_csr
   // Refuse writes to read-only registers, partial strobes and busy places
   assign write_to_ro = global_sel.id || global_sel.block_config || global_sel.maint_status ||
       global_sel.err_status || global_sel.err_row || global_sel.err_count;
-  assign bad_strobe = pstrb_i != '1;
+  assign bad_strobe = strb_q != '1;
   assign maint_write = global_sel.maint_cmd;
   assign clear_write = global_sel.poison_clear;
 
-  assign access_d = sample;
-  assign rdata_d = (sample && !pwrite_i) ? read_data : '0;
-  assign refuse_d = sample && pwrite_i && !bad_strobe &&
+  assign rdata_d = (check_q && !write_q) ? read_data : '0;
+  assign refuse_d = check_q && write_q && !bad_strobe &&
       ((maint_write && cmd_refused) || (clear_write && clear_refused));
-  assign slverr_d = (sample && pwrite_i && (bad_strobe || write_to_ro)) || refuse_d;
+  assign slverr_d = (check_q && write_q && (bad_strobe || write_to_ro)) || refuse_d;
 
-  assign pready_o = access_q;
+  assign pready_o = ready_q;
   assign prdata_o = rdata_q;
   assign pslverr_o = slverr_q;
 
   // ---------------------------------------------------------------------------
-  // Access cycle: writes and hardware updates
+  // Answer cycle: writes and hardware updates
   // ---------------------------------------------------------------------------
 
+  logic                               write_fire;
   logic                               err_clear;
   logic               [          1:0] irq_set;
   logic               [ErrCountW-1:0] err_events;
@@ -645,20 +660,21 @@ module bzt_csr
   table_rows_reg_t                    write_table_rows;
   maint_done_reg_t                    write_maint_done;
 
+  assign write_fire = ready_q && write_q && !slverr_q;
   assign err_clear = write_fire && global_sel.err_clear;
 
   // View the write data in each layout
-  assign write_way_mask = pwdata_i;
-  assign write_weight = pwdata_i;
-  assign write_quota = pwdata_i;
+  assign write_way_mask = wdata_q;
+  assign write_weight = wdata_q;
+  assign write_quota = wdata_q;
   assign write_quota_cfg = '{min: write_quota.min, cap: write_quota.cap};
-  assign write_sketch = pwdata_i;
-  assign write_aging = pwdata_i;
-  assign write_table_ctrl = pwdata_i;
-  assign write_table_base_lo = pwdata_i;
-  assign write_table_base_hi = pwdata_i;
-  assign write_table_rows = pwdata_i;
-  assign write_maint_done = pwdata_i;
+  assign write_sketch = wdata_q;
+  assign write_aging = wdata_q;
+  assign write_table_ctrl = wdata_q;
+  assign write_table_base_lo = wdata_q;
+  assign write_table_base_hi = wdata_q;
+  assign write_table_rows = wdata_q;
+  assign write_maint_done = wdata_q;
 
   // Reserved bits of written values are dropped
   logic unused_reserved;
@@ -668,7 +684,7 @@ module bzt_csr
       write_sketch.reserved0, write_aging.reserved, write_table_ctrl.reserved1,
       write_table_ctrl.reserved0, write_table_base_lo.reserved, write_table_base_hi.reserved,
       write_table_rows.reserved, write_maint_done.reserved};
-  assign irq_reg = irq_reg_t'(pwdata_i);
+  assign irq_reg = irq_reg_t'(wdata_q);
 
   // Write tenant registers
   always_comb begin
@@ -710,14 +726,9 @@ module bzt_csr
     end
   end
 
-  // Decode a counter write in the setup cycle. The access cycle's clear then
-  // waits on psel and penable only, because the inputs carry the hold padding
-  // of the clock tree and the counters are the widest write fan-out.
-  logic [NumTenants-1:0][NumCounters-1:0] counter_write_d, counter_write_q;
-  logic                                   counter_clear;
+  logic [NumTenants-1:0][NumCounters-1:0] counter_clear;
 
-  assign counter_write_d = (sample && pwrite_i) ? counter_onehot : '0;
-  assign counter_clear = access_q && psel_i && penable_i && !pslverr_o;
+  assign counter_clear = write_fire ? counter_onehot : '0;
 
   // Count events; a write clears and the same cycle's event still counts
   always_comb begin
@@ -728,7 +739,7 @@ module bzt_csr
         if (ctr_inc_i[counter][tenant]) begin
           increment = (counter == int'(CTR_WB_ROW)) ? WbRowBytes : CounterW'(1);
         end
-        counter_d[tenant][counter] = (counter_clear && counter_write_q[tenant][counter]) ?
+        counter_d[tenant][counter] = counter_clear[tenant][counter] ?
             increment : counter_q[tenant][counter] + increment;
       end
     end
@@ -796,7 +807,7 @@ module bzt_csr
       maint_cmd_d.tenant = cmd_tenant;
       claim_d[0] = cmd_place;
     end
-    if (access_q && psel_i && penable_i && refuse_q && (refused_q != '1)) begin
+    if (ready_q && refuse_q && (refused_q != '1)) begin
       refused_d = refused_q + RefusedW'(1);
     end
 
@@ -843,7 +854,12 @@ module bzt_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      access_q <= 1'b0;
+      check_q  <= 1'b0;
+      ready_q  <= 1'b0;
+      write_q  <= 1'b0;
+      addr_q   <= '0;
+      wdata_q  <= '0;
+      strb_q   <= '0;
       rdata_q  <= '0;
       slverr_q <= 1'b0;
       refuse_q <= 1'b0;
@@ -854,7 +870,6 @@ module bzt_csr
         tenant_q[tenant] <= tenant_reset(tenant);
       end
       counter_q <= '0;
-      counter_write_q <= '0;
       irq_status_q <= '0;
       irq_enable_q <= '0;
       maint_done_q <= '0;
@@ -872,14 +887,18 @@ module bzt_csr
       ecc_count_q <= '0;
       irq_q <= 1'b0;
     end else begin
-      access_q <= access_d;
+      check_q <= check_d;
+      ready_q <= ready_d;
+      write_q <= write_d;
+      addr_q <= addr_d;
+      wdata_q <= wdata_d;
+      strb_q <= strb_d;
       rdata_q <= rdata_d;
       slverr_q <= slverr_d;
       refuse_q <= refuse_d;
       desc_q <= desc_d;
       tenant_q <= tenant_d;
       counter_q <= counter_d;
-      counter_write_q <= counter_write_d;
       irq_status_q <= irq_status_d;
       irq_enable_q <= irq_enable_d;
       maint_done_q <= maint_done_d;
@@ -916,17 +935,21 @@ module bzt_csr
 
   // Check the manager's side of the handshake
   `BZT_ASSERT(ApbSetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i)
-  `BZT_ASSERT(ApbStableInAccess, psel_i && !penable_i |=> $stable(paddr_i) && $stable(pwrite_i)
-                                 && $stable(pwdata_i) && $stable(pstrb_i))
+  `BZT_ASSERT(ApbHeldUntilReady, psel_i && penable_i && !pready_o |=> psel_i && penable_i)
+  `BZT_ASSERT(ApbStableInTransfer, psel_i && !(penable_i && pready_o) |=> $stable(paddr_i)
+                                   && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i))
 
   // Check the slave's side
+  `BZT_ASSERT(ApbOneWaitState, psel_i && !penable_i |=> !pready_o ##1 pready_o)
   `BZT_ASSERT(ApbReadyInAccess, pready_o |-> psel_i && penable_i)
   `BZT_ASSERT(ApbErrorWithReady, pslverr_o |-> pready_o)
   `BZT_ASSERT(ApbReadDataIdle, !pready_o |-> prdata_o == '0)
 
-  // Keep the counter write decoded in the setup cycle equal to the access's own
-  `BZT_ASSERT(CounterWriteDecode,
-              counter_clear |-> counter_write_q == (pwrite_i ? counter_onehot : '0))
+  // Keep the registered transfer equal to the bus while it runs
+  `BZT_ASSERT(ApbAddressHeld, check_q || ready_q |-> addr_q[ApbAddrW-1:2] == paddr_i[ApbAddrW-1:2])
+  `BZT_ASSERT(ApbWriteHeld, check_q || ready_q |-> write_q == pwrite_i)
+  `BZT_ASSERT(ApbDataHeld, check_q || ready_q |-> (wdata_q == pwdata_i) && (strb_q == pstrb_i))
+
   `BZT_ASSERT(MaintCmdPulse, maint_cmd_o.valid |=> !maint_cmd_o.valid)
   `BZT_ASSERT(
       MaintCmdLegal,

@@ -286,7 +286,11 @@ module tb_csr #(
   err_evt_t                   m_err_evt;
   bit            [      31:0] m_err_count;
   bit            [      31:0] m_ecc_count;
-  bit                         m_access;
+  bit                         m_check;
+  bit                         m_ready;
+  bit            [      11:0] m_addr;
+  bit            [      31:0] m_wdata;
+  bit            [       3:0] m_strb;
   bit            [      31:0] m_exp_rdata;
   bit                         m_exp_err;
   bit                         m_exp_refuse;
@@ -335,7 +339,11 @@ module tb_csr #(
     m_err_evt = '0;
     m_err_count = '0;
     m_ecc_count = '0;
-    m_access = 1'b0;
+    m_check = 1'b0;
+    m_ready = 1'b0;
+    m_addr = '0;
+    m_wdata = '0;
+    m_strb = '0;
     m_exp_rdata = '0;
     m_exp_err = 1'b0;
     m_exp_refuse = 1'b0;
@@ -508,7 +516,7 @@ module tb_csr #(
     bit [Places-1:0] lift_ready;
     int              lift_place;
 
-    // A setup sees the claims of the two cycles before this edge
+    // A check sees the claims of the two cycles before this edge
     claimed = m_claim0 | m_claim1;
     m_claim1 = m_claim0;
     m_claim0 = '0;
@@ -531,22 +539,22 @@ module tb_csr #(
     end
     if (m_lift != '0) stat_lifts_waited++;
 
-    // Setup cycle: snapshot read data and the write decision
-    setup = psel && !m_access;
-    fire  = m_access && psel && penable && pwrite && !m_exp_err;
-    if (m_access && psel && penable && m_exp_refuse && m_refused != 8'hFF) m_refused++;
-    if (fire) model_write(paddr, pwdata);
-    if (setup) begin
-      address = paddr;
+    // Answer cycle: the write or refusal decided in the check cycle
+    fire = m_ready && m_exp_write && !m_exp_err;
+    if (m_ready && m_exp_refuse && m_refused != 8'hFF) m_refused++;
+    if (fire) model_write(m_addr, m_wdata);
+
+    // Check cycle: read data and the write decision from the held transfer
+    if (m_check) begin
+      address = m_addr;
       address[1:0] = 2'b00;
-      m_exp_rdata = pwrite ? '0 : model_read(paddr);
+      m_exp_rdata = m_exp_write ? '0 : model_read(m_addr);
       m_exp_refuse = 1'b0;
       m_exp_err = 1'b0;
-      m_exp_write = pwrite;
-      if (pwrite) begin
-        if (pstrb != 4'hF || is_read_only(paddr)) m_exp_err = 1'b1;
+      if (m_exp_write) begin
+        if (m_strb != 4'hF || is_read_only(m_addr)) m_exp_err = 1'b1;
         else if (address == 12'h010 || address == 12'h030) begin
-          place = (address == 12'h010) ? command_place(pwdata) : clear_place(pwdata);
+          place = (address == 12'h010) ? command_place(m_wdata) : clear_place(m_wdata);
           busy  = (maint_busy | claimed | m_lift) & place_mask();
           if (place < 0 || busy[place]) begin
             m_exp_refuse = 1'b1;
@@ -557,7 +565,17 @@ module tb_csr #(
         end
       end
     end
-    m_access = setup;
+
+    // Setup cycle: take the transfer
+    setup = psel && !m_check && !m_ready;
+    if (setup) begin
+      m_addr = paddr;
+      m_wdata = pwdata;
+      m_strb = pstrb;
+      m_exp_write = pwrite;
+    end
+    m_ready = m_check;
+    m_check = setup;
 
     // Hardware events, after any clear in the same cycle
     for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
@@ -638,10 +656,10 @@ module tb_csr #(
       check_equal("poison_mark valid in reset", poison_mark.valid, 0);
       check_equal("poison_clear valid in reset", poison_clear.valid, 0);
     end else begin
-      check_equal("pready", pready, m_access);
-      if (m_access) begin
+      check_equal("pready", pready, m_ready);
+      if (m_ready) begin
         check_equal("pslverr", pslverr, m_exp_err);
-        if (!m_exp_write) check_equal($sformatf("prdata at 0x%03h", paddr), prdata, m_exp_rdata);
+        if (!m_exp_write) check_equal($sformatf("prdata at 0x%03h", m_addr), prdata, m_exp_rdata);
       end
       check_equal("irq", irq, |(m_irq_status & m_irq_enable));
       if (irq && !irq_last) stat_irq_rises++;
@@ -674,9 +692,13 @@ module tb_csr #(
   // APB manager
   // ---------------------------------------------------------------------------
 
-  // One transfer: setup, then access, with pready checked by the monitor
+  // Set to run the next transfer straight after this one, with no idle cycle
+  bit apb_chain = 1'b0;
+
+  // One transfer: setup, then access until pready, with pready checked by the monitor
   task automatic apb(bit write, bit [11:0] address, bit [31:0] data, bit [3:0] strobe,
                      output bit [31:0] read_data, output bit slave_error);
+    int wait_cycles;
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
@@ -687,12 +709,18 @@ module tb_csr #(
     pprot = 3'($urandom);
     @(negedge clk);
     penable = 1'b1;
-    @(posedge clk);
+    wait_cycles = 0;
+    do begin
+      @(posedge clk);
+      wait_cycles++;
+    end while (!pready && wait_cycles < 8);
+    if (!pready) fail($sformatf("no pready at 0x%03h", address));
     read_data   = prdata;
     slave_error = pslverr;
     if (write) stat_writes++;
     else stat_reads++;
     if (pslverr) stat_slverr++;
+    if (apb_chain) return;
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
@@ -1357,8 +1385,7 @@ module tb_csr #(
     fork
       apb_write(12'(hdr("BZT_ERR_CLEAR")), 0, slave_error);
       begin
-        @(negedge clk);
-        @(negedge clk);
+        repeat (3) @(negedge clk);
         err[3].valid = 1'b1;
         err[3].code = ERR_POISON_FULL;
         err[3].tenant = 3'd6;
@@ -1479,7 +1506,9 @@ module tb_csr #(
     maint_model_on = 1'b1;
     for (int trial = 0; trial < 12; trial++) begin
       apb_idle(80);
+      apb_chain = 1'b1;
       maint_command(1, 1, 0, trial % NumTenants, 1'b0);
+      apb_chain = 1'b0;
       maint_command(2, 1, 0, trial % NumTenants, 1'b1);
       maint_command(2, 0, trial % NumTenants, 0, 1'b1);
     end
@@ -1662,7 +1691,9 @@ module tb_csr #(
 
     // Refuse a second clear to the place before maint shows it busy, then
     // a clear or a command while it is busy
+    apb_chain = 1'b1;
     poison_clear_write(2, 1'b0, 1'b0);
+    apb_chain = 1'b0;
     poison_clear_write(2 + NumTenants, 1'b0, 1'b1);
     @(negedge clk);
     maint_busy = Places'(1) << 2;
@@ -1766,8 +1797,7 @@ module tb_csr #(
     fork
       write_expect(12'(hdr("BZT_IRQ_STATUS")), '1, 1'b0);
       begin
-        @(negedge clk);
-        @(negedge clk);
+        repeat (3) @(negedge clk);
         err[0].valid = 1'b1;
         @(negedge clk);
         err = '0;
@@ -1840,8 +1870,9 @@ module tb_csr #(
         if ($urandom_range(9) != 0) write_data[3:2] = 2'($urandom_range(2));
         if ($urandom_range(9) != 0) write_data[18:16] = 3'($urandom_range(NumTenants - 1));
       end
+      apb_chain = (access + 1 < accesses) && ($urandom_range(3) == 0);
       apb(write, address, write_data, strobe, data, slave_error);
-      if ($urandom_range(3) == 0) apb_idle($urandom_range(3));
+      if (!apb_chain && $urandom_range(3) == 0) apb_idle($urandom_range(3));
       if (access % 5000 == 4999) $display("%s: %0d accesses, %0d checks", Name, access + 1, checks);
     end
     quiet();
@@ -1876,8 +1907,9 @@ module tb_csr #(
       end else begin
         address = 12'(hdr("BZT_MAINT_STATUS"));
       end
+      apb_chain = (access + 1 < accesses) && ($urandom_range(3) == 0);
       apb(pick < 85, address, write_data, 4'hF, data, slave_error);
-      if ($urandom_range(1) == 0) apb_idle($urandom_range(6));
+      if (!apb_chain && $urandom_range(1) == 0) apb_idle($urandom_range(6));
     end
     quiet();
     maint_model_on = 1'b0;

@@ -127,7 +127,7 @@ not been run on the present RTL (Known issues).
 | Four branch points not hit | two early-return arms of `port_of` in the data array bank, which Verilator does not count although fills and write-back reads take them; the copy into a write-back entry that waits until its age limit (`bzt_mshr`); the saturation of the checking counter of a draining write-back entry's hold (`bzt_wbuf`, simulation only) |
 | Formal checks are bounded, and the retirement bounds reach only the first MSHR and the first write-back entry | a later allocation plus the bound lies beyond the depth that decides within the time budget, and abc pdr decided neither the rules nor a bound |
 | The write-back retirement bound leaves out errors and the poison store | with them the bound job's last step was undecided after 18 minutes |
-| Training top layout misses setup at the slow corner: best -13.5 ps (commit 992d6a0), second attempt -17.6 ps (commit 98d641b) | inputs carry the hold buffers that the ideal port clock asks for; the first miss was `pwrite_i` to the csr counters, which now decode a counter write in the setup cycle, and the second is the csr descriptor writes and the payload RAM write data of ingress. `make pnr` therefore fails |
+| Training top layout misses setup at the slow corner: best -13.5 ps (commit 992d6a0), second attempt -17.6 ps (commit 98d641b) | inputs carry the hold buffers that the ideal port clock asks for; the first miss was `pwrite_i` to the csr counters, and the second the csr descriptor writes and the payload RAM write data of ingress, so `make pnr` failed. Csr has since taken its APB inputs into registers in the setup cycle, and the layout has not been run again |
 | Inference layout and routed equivalence not run on the present RTL | the last inference layout (commit 174feea) met timing; the training runs took the time left |
 | Gate-level tests run on synthesized netlists only, without delays | the routed netlists are compared with the RTL by the equivalence checker instead |
 | Layout ports timed against an ideal clock | inputs carry the clock-tree delay as hold padding and outputs lose it from setup; the layout tool's aligned port clock takes one latency over both corners and failed fast-corner hold by 273 ps in a trial |
