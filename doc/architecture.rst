@@ -1183,6 +1183,13 @@ and makes the write. A place counts as busy for two cycles after its command
 has left, until maint shows it on ``maint_busy_i``, so a second command
 cannot slip in behind the first.
 
+The tenant configuration registers sit in ``bzt_csr_tenants``, and the
+counters, the error log, ``ECC_CORRECTED``, ``IRQ_STATUS``, ``IRQ_ENABLE``
+and ``MAINT_DONE`` sit in ``bzt_csr_events``. Each takes the registered
+address, the write data and the write of the second access cycle from csr,
+and returns read data that is zero outside its own registers, which csr
+merges with its own.
+
 A write to ``POISON_CLEAR`` is checked like a command and sent as an
 invalidate, table scope in the owner's place or scope all. csr marks the
 place as holding a clear, keeps the table and sends the clear on

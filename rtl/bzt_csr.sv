@@ -47,13 +47,8 @@ module bzt_csr
 
   `include "bzt_assert.svh"
 
-  localparam int unsigned CounterW = 32;
   localparam int unsigned RefusedW = 8;
-  localparam int unsigned TenantRegW = $clog2(TenantStride);
   localparam int unsigned TableRegW = $clog2(TableStride);
-  localparam int unsigned RegionWords = SketchWords / NumTenants;
-  localparam logic [CounterW-1:0] WbRowBytes = CounterW'(BeatsPerRow * DataW / 8);
-  localparam int unsigned ErrCountW = $clog2(NumErrSources + 1);
 
   // Register layouts
   typedef struct packed {
@@ -64,12 +59,6 @@ module bzt_csr
     logic [2:0] reserved;
     logic       training;
   } config_reg_t;
-
-  typedef struct packed {
-    logic [29:0] reserved;
-    logic        maint_done;
-    logic        error;
-  } irq_reg_t;
 
   typedef struct packed {
     logic [12:0]  reserved2;
@@ -90,60 +79,11 @@ module bzt_csr
   } maint_status_reg_t;
 
   typedef struct packed {
-    logic [22:0]            reserved;
-    logic [MaintPlaces-1:0] done;
-  } maint_done_reg_t;
-
-  typedef struct packed {
-    logic [9:0] reserved2;
-    table_t     table_id;
-    logic [4:0] reserved1;
-    tenant_t    tenant;
-    err_code_e  code;
-    logic [1:0] reserved0;
-    logic       overflow;
-    logic       valid;
-  } err_status_reg_t;
-
-  typedef struct packed {
-    logic [3:0] reserved;
-    row_t       row;
-  } err_row_reg_t;
-
-  typedef struct packed {
     logic [22:0] reserved1;
     logic        all;
     logic [1:0]  reserved0;
     table_t      table_id;
   } poison_clear_reg_t;
-
-  typedef struct packed {
-    logic [15:0] reserved;
-    way_mask_t   way_mask;
-  } way_mask_reg_t;
-
-  typedef struct packed {
-    logic [27:0] reserved;
-    weight_t     weight;
-  } weight_reg_t;
-
-  typedef struct packed {
-    logic [15:0] reserved;
-    quota_t      cap;
-    quota_t      min;
-  } quota_reg_t;
-
-  typedef struct packed {
-    logic [11:0]            reserved1;
-    logic [SketchLog2W-1:0] log2_words;
-    logic [5:0]             reserved0;
-    sketch_word_idx_t       base;
-  } sketch_reg_t;
-
-  typedef struct packed {
-    logic [7:0]              reserved;
-    logic [AgingWindowW-1:0] window;
-  } aging_reg_t;
 
   typedef struct packed {
     logic [24:0] reserved1;
@@ -180,33 +120,6 @@ module bzt_csr
   endfunction
 
   localparam logic [MaintPlaces-1:0] PlaceMask = place_mask();
-
-  function automatic tenant_cfg_t tenant_reset(int unsigned tenant);
-    tenant_cfg_t cfg;
-    cfg.way_mask = '1;
-    cfg.weight = weight_t'(1);
-    cfg.mshr_quota.min = quota_t'(NumMshrs / (2 * NumTenants));
-    cfg.mshr_quota.cap = quota_t'(NumMshrs);
-    cfg.rsp_quota.min = quota_t'(NumRespRows / (2 * NumTenants));
-    cfg.rsp_quota.cap = quota_t'(NumRespRows);
-    cfg.wb_quota.min = quota_t'(1);
-    cfg.wb_quota.cap = quota_t'(NumWbEntries);
-    cfg.sketch_base = sketch_word_idx_t'(tenant * RegionWords);
-    cfg.sketch_log2_words = SketchLog2W'($clog2(RegionWords));
-    cfg.aging_window = '0;
-    return cfg;
-  endfunction
-
-  function automatic quota_reg_t quota_view(quota_cfg_t quota);
-    return quota_reg_t'{reserved: '0, cap: quota.cap, min: quota.min};
-  endfunction
-
-  function automatic logic [CounterW-1:0] saturating_add(logic [CounterW-1:0] value,
-                                                         logic [CounterW-1:0] increment);
-    logic [CounterW:0] sum;
-    sum = {1'b0, value} + {1'b0, increment};
-    return sum[CounterW] ? '1 : sum[CounterW-1:0];
-  endfunction
 
   // ---------------------------------------------------------------------------
   // APB front end
@@ -246,71 +159,32 @@ module bzt_csr
   // Address decode
   // ---------------------------------------------------------------------------
 
-  logic                   in_global;
-  logic                   in_tenant;
-  logic                   in_counter;
-  logic                   in_table;
-  logic    [ApbAddrW-1:0] tenant_rel;
-  logic    [ApbAddrW-1:0] counter_rel;
-  logic    [ApbAddrW-1:0] table_rel;
-  tenant_t                tenant_sel;
-  tenant_t                counter_tenant_sel;
-  table_t                 table_sel;
-  logic    [ApbAddrW-1:0] tenant_reg;
-  logic    [ApbAddrW-1:0] counter_reg;
-  logic    [ApbAddrW-1:0] table_reg;
-  logic                   tenant_hit;
-  logic                   counter_hit;
+  logic                  in_global;
+  logic                  in_table;
+  logic   [ApbAddrW-1:0] table_rel;
+  table_t                table_sel;
+  logic   [ApbAddrW-1:0] table_reg;
 
-  assign tenant_rel = addr_q - RegTenantBase;
-  assign counter_rel = addr_q - RegCounterBase;
   assign table_rel = addr_q - RegTableBase;
 
   assign in_global = addr_q < RegTenantBase;
-  assign in_tenant = (addr_q >= RegTenantBase) &&
-      (tenant_rel < ApbAddrW'(MaxTenants * TenantStride));
-  assign in_counter = (addr_q >= RegCounterBase) &&
-      (counter_rel < ApbAddrW'(MaxTenants * CounterStride));
-  assign in_table = (addr_q >= RegTableBase) && (table_rel < ApbAddrW'(NumTables * TableStride));
+  assign in_table  = (addr_q >= RegTableBase) && (table_rel < ApbAddrW'(NumTables * TableStride));
 
-  assign tenant_sel = tenant_rel[TenantRegW+:TenantW];
-  assign counter_tenant_sel = counter_rel[TenantRegW+:TenantW];
   assign table_sel = table_rel[TableRegW+:TableW];
-  assign tenant_reg = ApbAddrW'(tenant_rel[TenantRegW-1:0]);
-  assign counter_reg = ApbAddrW'(counter_rel[TenantRegW-1:0]);
   assign table_reg = ApbAddrW'(table_rel[TableRegW-1:0]);
-
-  assign tenant_hit = in_tenant && (32'(tenant_sel) < NumTenants);
-  assign counter_hit = in_counter && (32'(counter_tenant_sel) < NumTenants) &&
-      (counter_reg < ApbAddrW'(NumCounters * 4));
 
   // Select one register, for the read in the check cycle and the write in
   // the answer cycle
   typedef struct packed {
     logic id;
     logic block_config;
-    logic irq_status;
-    logic irq_enable;
     logic maint_cmd;
     logic maint_status;
-    logic maint_done;
     logic err_status;
     logic err_row;
     logic err_count;
-    logic err_clear;
     logic poison_clear;
-    logic ecc_corrected;
   } global_sel_t;
-
-  typedef struct packed {
-    logic way_mask;
-    logic weight;
-    logic mshr_quota;
-    logic rsp_quota;
-    logic wb_quota;
-    logic sketch;
-    logic aging;
-  } tenant_field_t;
 
   typedef struct packed {
     logic ctrl;
@@ -319,48 +193,25 @@ module bzt_csr
     logic rows;
   } table_field_t;
 
-  global_sel_t                                     global_sel;
-  tenant_field_t                                   tenant_field;
-  table_field_t                                    table_field;
-  logic          [NumTenants-1:0]                  tenant_onehot;
-  logic          [ NumTables-1:0]                  table_onehot;
-  logic          [NumTenants-1:0][NumCounters-1:0] counter_onehot;
+  global_sel_t                  global_sel;
+  table_field_t                 table_field;
+  logic         [NumTables-1:0] table_onehot;
 
   always_comb begin
-    global_sel.id            = in_global && (addr_q == RegId);
-    global_sel.block_config  = in_global && (addr_q == RegConfig);
-    global_sel.irq_status    = in_global && (addr_q == RegIrqStatus);
-    global_sel.irq_enable    = in_global && (addr_q == RegIrqEnable);
-    global_sel.maint_cmd     = in_global && (addr_q == RegMaintCmd);
-    global_sel.maint_status  = in_global && (addr_q == RegMaintStatus);
-    global_sel.maint_done    = in_global && (addr_q == RegMaintDone);
-    global_sel.err_status    = in_global && (addr_q == RegErrStatus);
-    global_sel.err_row       = in_global && (addr_q == RegErrKey);
-    global_sel.err_count     = in_global && (addr_q == RegErrCount);
-    global_sel.err_clear     = in_global && (addr_q == RegErrClear);
-    global_sel.poison_clear  = in_global && (addr_q == RegPoisonClear);
-    global_sel.ecc_corrected = in_global && (addr_q == RegEccCorrected);
+    global_sel.id           = in_global && (addr_q == RegId);
+    global_sel.block_config = in_global && (addr_q == RegConfig);
+    global_sel.maint_cmd    = in_global && (addr_q == RegMaintCmd);
+    global_sel.maint_status = in_global && (addr_q == RegMaintStatus);
+    global_sel.err_status   = in_global && (addr_q == RegErrStatus);
+    global_sel.err_row      = in_global && (addr_q == RegErrKey);
+    global_sel.err_count    = in_global && (addr_q == RegErrCount);
+    global_sel.poison_clear = in_global && (addr_q == RegPoisonClear);
 
-    tenant_field.way_mask    = tenant_reg == RegTenantWayMask;
-    tenant_field.weight      = tenant_reg == RegTenantWeight;
-    tenant_field.mshr_quota  = tenant_reg == RegTenantMshrQuota;
-    tenant_field.rsp_quota   = tenant_reg == RegTenantRspQuota;
-    tenant_field.wb_quota    = tenant_reg == RegTenantWbQuota;
-    tenant_field.sketch      = tenant_reg == RegTenantSketch;
-    tenant_field.aging       = tenant_reg == RegTenantAging;
+    table_field.ctrl        = table_reg == RegTableCtrl;
+    table_field.base_lo     = table_reg == RegTableBaseLo;
+    table_field.base_hi     = table_reg == RegTableBaseHi;
+    table_field.rows        = table_reg == RegTableRows;
 
-    table_field.ctrl         = table_reg == RegTableCtrl;
-    table_field.base_lo      = table_reg == RegTableBaseLo;
-    table_field.base_hi      = table_reg == RegTableBaseHi;
-    table_field.rows         = table_reg == RegTableRows;
-
-    for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
-      tenant_onehot[tenant] = tenant_hit && (tenant_sel == tenant_t'(tenant));
-      for (int counter = 0; counter < int'(NumCounters); counter++) begin
-        counter_onehot[tenant][counter] = counter_hit &&
-            (counter_tenant_sel == tenant_t'(tenant)) && (counter_reg == ApbAddrW'(counter * 4));
-      end
-    end
     for (int table_index = 0; table_index < int'(NumTables); table_index++) begin
       table_onehot[table_index] = in_table && (table_sel == table_t'(table_index));
     end
@@ -370,61 +221,41 @@ module bzt_csr
   // State
   // ---------------------------------------------------------------------------
 
-  descriptor_t    [  NumTables-1:0]                                desc_q;
-  descriptor_t    [  NumTables-1:0]                                desc_d;
-  tenant_cfg_t    [ NumTenants-1:0]                                tenant_q;
-  tenant_cfg_t    [ NumTenants-1:0]                                tenant_d;
-  logic           [ NumTenants-1:0][NumCounters-1:0][CounterW-1:0] counter_q;
-  logic           [ NumTenants-1:0][NumCounters-1:0][CounterW-1:0] counter_d;
-  logic           [            1:0]                                irq_status_q;
-  logic           [            1:0]                                irq_status_d;
-  logic           [            1:0]                                irq_enable_q;
-  logic           [            1:0]                                irq_enable_d;
-  logic           [MaintPlaces-1:0]                                maint_done_q;
-  logic           [MaintPlaces-1:0]                                maint_done_d;
-  logic           [   RefusedW-1:0]                                refused_q;
-  logic           [   RefusedW-1:0]                                refused_d;
-  logic           [            1:0][MaintPlaces-1:0]               claim_q;
-  logic           [            1:0][MaintPlaces-1:0]               claim_d;
-  maint_cmd_t                                                      maint_cmd_q;
-  maint_cmd_t                                                      maint_cmd_d;
-  poison_clear_t                                                   poison_mark_q;
-  poison_clear_t                                                   poison_mark_d;
-  poison_clear_t                                                   poison_clear_q;
-  poison_clear_t                                                   poison_clear_d;
-  err_evt_t                                                        err_log_q;
-  err_evt_t                                                        err_log_d;
-  logic                                                            err_overflow_q;
-  logic                                                            err_overflow_d;
-  logic           [   CounterW-1:0]                                err_count_q;
-  logic           [   CounterW-1:0]                                err_count_d;
-  logic           [   CounterW-1:0]                                ecc_count_q;
-  logic           [   CounterW-1:0]                                ecc_count_d;
-  logic                                                            irq_q;
-  logic                                                            irq_d;
-  logic           [   ApbDataW-1:0]                                rdata_q;
-  logic           [   ApbDataW-1:0]                                rdata_d;
-  logic                                                            slverr_q;
-  logic                                                            slverr_d;
-  logic                                                            refuse_q;
-  logic                                                            refuse_d;
-  logic           [MaintPlaces-1:0]                                clear_pending_q;
-  logic           [MaintPlaces-1:0]                                clear_pending_d;
-  table_t         [ MaxTenants-1:0]                                clear_table_q;
-  table_t         [ MaxTenants-1:0]                                clear_table_d;
-  logic           [MaintPlaces-1:0]                                lift_q;
-  logic           [MaintPlaces-1:0]                                lift_d;
+  descriptor_t    [  NumTables-1:0]                  desc_q;
+  descriptor_t    [  NumTables-1:0]                  desc_d;
+  logic           [   RefusedW-1:0]                  refused_q;
+  logic           [   RefusedW-1:0]                  refused_d;
+  logic           [            1:0][MaintPlaces-1:0] claim_q;
+  logic           [            1:0][MaintPlaces-1:0] claim_d;
+  maint_cmd_t                                        maint_cmd_q;
+  maint_cmd_t                                        maint_cmd_d;
+  poison_clear_t                                     poison_mark_q;
+  poison_clear_t                                     poison_mark_d;
+  poison_clear_t                                     poison_clear_q;
+  poison_clear_t                                     poison_clear_d;
+  logic           [   ApbDataW-1:0]                  rdata_q;
+  logic           [   ApbDataW-1:0]                  rdata_d;
+  logic                                              slverr_q;
+  logic                                              slverr_d;
+  logic                                              refuse_q;
+  logic                                              refuse_d;
+  logic           [MaintPlaces-1:0]                  clear_pending_q;
+  logic           [MaintPlaces-1:0]                  clear_pending_d;
+  table_t         [ MaxTenants-1:0]                  clear_table_q;
+  table_t         [ MaxTenants-1:0]                  clear_table_d;
+  logic           [MaintPlaces-1:0]                  lift_q;
+  logic           [MaintPlaces-1:0]                  lift_d;
 
   // ---------------------------------------------------------------------------
   // Maintenance command check
   // ---------------------------------------------------------------------------
 
-  maint_cmd_reg_t                                                  cmd_reg;
-  logic                                                            cmd_legal;
-  logic           [MaintPlaces-1:0]                                cmd_place;
-  tenant_t                                                         cmd_tenant;
-  logic           [MaintPlaces-1:0]                                place_busy;
-  logic                                                            cmd_refused;
+  maint_cmd_reg_t                                    cmd_reg;
+  logic                                              cmd_legal;
+  logic           [MaintPlaces-1:0]                  cmd_place;
+  tenant_t                                           cmd_tenant;
+  logic           [MaintPlaces-1:0]                  place_busy;
+  logic                                              cmd_refused;
 
   assign cmd_reg = maint_cmd_reg_t'(wdata_q);
 
@@ -507,15 +338,13 @@ module bzt_csr
   logic                             maint_write;
   logic                             clear_write;
   logic              [ApbDataW-1:0] read_global;
-  logic              [ApbDataW-1:0] read_tenant;
   logic              [ApbDataW-1:0] read_table;
   logic              [ApbDataW-1:0] read_data;
-  tenant_cfg_t                      tenant_view;
+  logic              [ApbDataW-1:0] tenants_rdata;
+  logic              [ApbDataW-1:0] events_rdata;
   descriptor_t                      desc_view;
   config_reg_t                      config_value;
   maint_status_reg_t                maint_status_value;
-  err_status_reg_t                  err_status_value;
-  err_row_reg_t                     err_row_value;
 
   always_comb begin
     config_value = '0;
@@ -529,16 +358,6 @@ module bzt_csr
     maint_status_value.busy = maint_busy_i & PlaceMask;
     maint_status_value.walk = maint_walk_i;
     maint_status_value.refused = refused_q;
-
-    err_status_value = '0;
-    err_status_value.valid = err_log_q.valid;
-    err_status_value.overflow = err_overflow_q;
-    err_status_value.code = err_log_q.code;
-    err_status_value.tenant = err_log_q.tenant;
-    err_status_value.table_id = err_log_q.key.table_id;
-
-    err_row_value = '0;
-    err_row_value.row = err_log_q.key.row;
   end
 
   // Read global registers
@@ -546,43 +365,7 @@ module bzt_csr
     read_global = '0;
     if (global_sel.id) read_global = BlockIdValue;
     if (global_sel.block_config) read_global = config_value;
-    if (global_sel.irq_status) read_global = ApbDataW'(irq_status_q);
-    if (global_sel.irq_enable) read_global = ApbDataW'(irq_enable_q);
     if (global_sel.maint_status) read_global = maint_status_value;
-    if (global_sel.maint_done) read_global = ApbDataW'(maint_done_q);
-    if (global_sel.err_status) read_global = err_status_value;
-    if (global_sel.err_row) read_global = err_row_value;
-    if (global_sel.err_count) read_global = err_count_q;
-    if (global_sel.ecc_corrected) read_global = ecc_count_q;
-  end
-
-  // Read tenant registers
-  always_comb begin
-    tenant_view = '0;
-    for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
-      if (tenant_onehot[tenant]) tenant_view = tenant_q[tenant];
-    end
-    read_tenant = '0;
-    if (tenant_field.way_mask) begin
-      read_tenant = way_mask_reg_t'{reserved: '0, way_mask: tenant_view.way_mask};
-    end
-    if (tenant_field.weight) begin
-      read_tenant = weight_reg_t'{reserved: '0, weight: tenant_view.weight};
-    end
-    if (tenant_field.mshr_quota) read_tenant = quota_view(tenant_view.mshr_quota);
-    if (tenant_field.rsp_quota) read_tenant = quota_view(tenant_view.rsp_quota);
-    if (tenant_field.wb_quota) read_tenant = quota_view(tenant_view.wb_quota);
-    if (tenant_field.sketch) begin
-      read_tenant = sketch_reg_t'{
-          reserved1: '0,
-          log2_words: tenant_view.sketch_log2_words,
-          reserved0: '0,
-          base: tenant_view.sketch_base
-      };
-    end
-    if (tenant_field.aging) begin
-      read_tenant = aging_reg_t'{reserved: '0, window: tenant_view.aging_window};
-    end
   end
 
   // Read table descriptors
@@ -609,18 +392,12 @@ module bzt_csr
     end
   end
 
-  // Select the region
+  // Select the region, merged with the tenant and event registers, which read
+  // zero elsewhere
   always_comb begin
-    read_data = '0;
-    if (in_global) read_data = read_global;
-    else if (tenant_hit) read_data = read_tenant;
-    else if (counter_hit) begin
-      for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
-        for (int counter = 0; counter < int'(NumCounters); counter++) begin
-          if (counter_onehot[tenant][counter]) read_data = counter_q[tenant][counter];
-        end
-      end
-    end else if (in_table) read_data = read_table;
+    read_data = tenants_rdata | events_rdata;
+    if (in_global) read_data |= read_global;
+    else if (in_table) read_data |= read_table;
   end
 
   // Refuse writes to read-only registers, partial strobes and busy places
@@ -643,71 +420,59 @@ module bzt_csr
   // Answer cycle: writes and hardware updates
   // ---------------------------------------------------------------------------
 
-  logic                               write_fire;
-  logic                               err_clear;
-  logic               [          1:0] irq_set;
-  logic               [ErrCountW-1:0] err_events;
-  irq_reg_t                           irq_reg;
-  way_mask_reg_t                      write_way_mask;
-  weight_reg_t                        write_weight;
-  quota_reg_t                         write_quota;
-  quota_cfg_t                         write_quota_cfg;
-  sketch_reg_t                        write_sketch;
-  aging_reg_t                         write_aging;
-  table_ctrl_reg_t                    write_table_ctrl;
-  table_base_lo_reg_t                 write_table_base_lo;
-  table_base_hi_reg_t                 write_table_base_hi;
-  table_rows_reg_t                    write_table_rows;
-  maint_done_reg_t                    write_maint_done;
+  logic               write_fire;
+  table_ctrl_reg_t    write_table_ctrl;
+  table_base_lo_reg_t write_table_base_lo;
+  table_base_hi_reg_t write_table_base_hi;
+  table_rows_reg_t    write_table_rows;
 
   assign write_fire = ready_q && write_q && !slverr_q;
-  assign err_clear = write_fire && global_sel.err_clear;
 
   // View the write data in each layout
-  assign write_way_mask = wdata_q;
-  assign write_weight = wdata_q;
-  assign write_quota = wdata_q;
-  assign write_quota_cfg = '{min: write_quota.min, cap: write_quota.cap};
-  assign write_sketch = wdata_q;
-  assign write_aging = wdata_q;
   assign write_table_ctrl = wdata_q;
   assign write_table_base_lo = wdata_q;
   assign write_table_base_hi = wdata_q;
   assign write_table_rows = wdata_q;
-  assign write_maint_done = wdata_q;
 
   // Reserved bits of written values are dropped
   logic unused_reserved;
   assign unused_reserved = ^{cmd_reg.reserved2, cmd_reg.reserved1, cmd_reg.reserved0,
-      poison_reg.reserved1, poison_reg.reserved0, irq_reg.reserved, write_way_mask.reserved,
-      write_weight.reserved, write_quota.reserved, write_sketch.reserved1,
-      write_sketch.reserved0, write_aging.reserved, write_table_ctrl.reserved1,
+      poison_reg.reserved1, poison_reg.reserved0, write_table_ctrl.reserved1,
       write_table_ctrl.reserved0, write_table_base_lo.reserved, write_table_base_hi.reserved,
-      write_table_rows.reserved, write_maint_done.reserved};
-  assign irq_reg = irq_reg_t'(wdata_q);
+      write_table_rows.reserved};
 
-  // Write tenant registers
-  always_comb begin
-    tenant_d = tenant_q;
-    for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
-      if (write_fire && tenant_onehot[tenant]) begin
-        if (tenant_field.way_mask) tenant_d[tenant].way_mask = write_way_mask.way_mask;
-        if (tenant_field.weight) begin
-          // Store weight 0 as 1, so issue and DRR never see a zero quantum
-          tenant_d[tenant].weight = write_weight.weight;
-          if (tenant_d[tenant].weight == '0) tenant_d[tenant].weight = weight_t'(1);
-        end
-        if (tenant_field.mshr_quota) tenant_d[tenant].mshr_quota = write_quota_cfg;
-        if (tenant_field.rsp_quota) tenant_d[tenant].rsp_quota = write_quota_cfg;
-        if (tenant_field.wb_quota) tenant_d[tenant].wb_quota = write_quota_cfg;
-        if (tenant_field.sketch) begin
-          tenant_d[tenant].sketch_base = write_sketch.base;
-          tenant_d[tenant].sketch_log2_words = write_sketch.log2_words;
-        end
-        if (tenant_field.aging) tenant_d[tenant].aging_window = write_aging.window;
-      end
-    end
-  end
+  // Tenant configuration
+  bzt_csr_tenants #(
+      .NumTenants (NumTenants),
+      .NumMshrs   (NumMshrs),
+      .NumRespRows(NumRespRows)
+  ) u_tenants (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .addr_i      (addr_q),
+      .write_i     (write_fire),
+      .wdata_i     (wdata_q),
+      .rdata_o     (tenants_rdata),
+      .tenant_cfg_o(tenant_cfg_o)
+  );
+
+  // Counters, error log and interrupt
+  bzt_csr_events #(
+      .NumTenants   (NumTenants),
+      .NumErrSources(NumErrSources)
+  ) u_events (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .addr_i         (addr_q),
+      .write_i        (write_fire),
+      .wdata_i        (wdata_q),
+      .rdata_o        (events_rdata),
+      .ctr_inc_i      (ctr_inc_i),
+      .err_i          (err_i),
+      .ecc_corrected_i(ecc_corrected_i),
+      .maint_done_i   (maint_done_i & PlaceMask),
+      .irq_o          (irq_o)
+  );
 
   // Write table descriptors
   always_comb begin
@@ -724,74 +489,6 @@ module bzt_csr
         if (table_field.rows) desc_d[table_index].row_count = write_table_rows.row_count;
       end
     end
-  end
-
-  logic [NumTenants-1:0][NumCounters-1:0] counter_clear;
-
-  assign counter_clear = write_fire ? counter_onehot : '0;
-
-  // Count events; a write clears and the same cycle's event still counts
-  always_comb begin
-    for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
-      for (int counter = 0; counter < int'(NumCounters); counter++) begin
-        logic [CounterW-1:0] increment;
-        increment = '0;
-        if (ctr_inc_i[counter][tenant]) begin
-          increment = (counter == int'(CTR_WB_ROW)) ? WbRowBytes : CounterW'(1);
-        end
-        counter_d[tenant][counter] = counter_clear[tenant][counter] ?
-            increment : counter_q[tenant][counter] + increment;
-      end
-    end
-  end
-
-  // Log the first error after a clear, lowest source first
-  always_comb begin
-    err_log_d = err_log_q;
-    err_overflow_d = err_overflow_q;
-    err_count_d = err_count_q;
-    err_events = '0;
-    if (err_clear) begin
-      err_log_d = '0;
-      err_overflow_d = 1'b0;
-      err_count_d = '0;
-    end
-    for (int source = 0; source < int'(NumErrSources); source++) begin
-      if (err_i[source].valid) begin
-        err_events += ErrCountW'(1);
-        if (err_log_d.valid) err_overflow_d = 1'b1;
-        else err_log_d = err_i[source];
-      end
-    end
-    err_count_d = saturating_add(err_count_d, CounterW'(err_events));
-  end
-
-  // Count corrected words
-  always_comb begin
-    ecc_count_d = ecc_count_q;
-    if (write_fire && global_sel.ecc_corrected) ecc_count_d = '0;
-    ecc_count_d = saturating_add(ecc_count_d, CounterW'(ecc_corrected_i));
-  end
-
-  // Update interrupt and maintenance status
-  always_comb begin
-    irq_set = '0;
-    irq_set[1] = |(maint_done_i & PlaceMask);
-    for (int source = 0; source < int'(NumErrSources); source++) begin
-      irq_set[0] |= err_i[source].valid;
-    end
-  end
-
-  always_comb begin
-    irq_enable_d = irq_enable_q;
-    irq_status_d = irq_status_q;
-    maint_done_d = maint_done_q;
-    if (write_fire && global_sel.irq_enable) irq_enable_d = {irq_reg.maint_done, irq_reg.error};
-    if (write_fire && global_sel.irq_status) irq_status_d &= ~{irq_reg.maint_done, irq_reg.error};
-    if (write_fire && global_sel.maint_done) maint_done_d &= ~write_maint_done.done;
-    irq_status_d |= irq_set;
-    maint_done_d |= maint_done_i & PlaceMask;
-    irq_d = |(irq_status_d & irq_enable_d);
   end
 
   // Issue maintenance and poison clear commands
@@ -866,13 +563,6 @@ module bzt_csr
       for (int table_index = 0; table_index < int'(NumTables); table_index++) begin
         desc_q[table_index] <= '0;
       end
-      for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
-        tenant_q[tenant] <= tenant_reset(tenant);
-      end
-      counter_q <= '0;
-      irq_status_q <= '0;
-      irq_enable_q <= '0;
-      maint_done_q <= '0;
       refused_q <= '0;
       claim_q <= '0;
       maint_cmd_q <= '0;
@@ -881,11 +571,6 @@ module bzt_csr
       clear_pending_q <= '0;
       clear_table_q <= '0;
       lift_q <= '0;
-      err_log_q <= '0;
-      err_overflow_q <= 1'b0;
-      err_count_q <= '0;
-      ecc_count_q <= '0;
-      irq_q <= 1'b0;
     end else begin
       check_q <= check_d;
       ready_q <= ready_d;
@@ -897,11 +582,6 @@ module bzt_csr
       slverr_q <= slverr_d;
       refuse_q <= refuse_d;
       desc_q <= desc_d;
-      tenant_q <= tenant_d;
-      counter_q <= counter_d;
-      irq_status_q <= irq_status_d;
-      irq_enable_q <= irq_enable_d;
-      maint_done_q <= maint_done_d;
       refused_q <= refused_d;
       claim_q <= claim_d;
       maint_cmd_q <= maint_cmd_d;
@@ -910,20 +590,13 @@ module bzt_csr
       clear_pending_q <= clear_pending_d;
       clear_table_q <= clear_table_d;
       lift_q <= lift_d;
-      err_log_q <= err_log_d;
-      err_overflow_q <= err_overflow_d;
-      err_count_q <= err_count_d;
-      ecc_count_q <= ecc_count_d;
-      irq_q <= irq_d;
     end
   end
 
   assign desc_o = desc_q;
-  assign tenant_cfg_o = tenant_q;
   assign maint_cmd_o = maint_cmd_q;
   assign poison_mark_o = poison_mark_q;
   assign poison_clear_o = poison_clear_q;
-  assign irq_o = irq_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -950,6 +623,10 @@ module bzt_csr
   `BZT_ASSERT(ApbWriteHeld, check_q || ready_q |-> write_q == pwrite_i)
   `BZT_ASSERT(ApbDataHeld, check_q || ready_q |-> (wdata_q == pwdata_i) && (strb_q == pstrb_i))
 
+  // Let one register bank drive the read data at a time
+  `BZT_ASSERT_ONEHOT0(OneReadSource, {|tenants_rdata, |events_rdata, in_global && |read_global,
+                                      in_table && |read_table})
+
   `BZT_ASSERT(MaintCmdPulse, maint_cmd_o.valid |=> !maint_cmd_o.valid)
   `BZT_ASSERT(
       MaintCmdLegal,
@@ -957,9 +634,6 @@ module bzt_csr
   `BZT_ASSERT(PoisonClearAtDone, poison_clear_o.valid |-> $past(lift_ready != '0))
   `BZT_ASSERT(PoisonMarkPulse, poison_mark_o.valid |=> !poison_mark_o.valid)
   `BZT_ASSERT_ONEHOT0(OneLift, lift_pick)
-  for (genvar tenant = 0; tenant < NumTenants; tenant++) begin : g_weight_check
-    `BZT_ASSERT(WeightNotZero, tenant_q[tenant].weight != '0)
-  end
   `BZT_ASSERT_KNOWN(KnownReady, pready_o)
   `BZT_ASSERT_KNOWN(KnownIrq, irq_o)
   `BZT_ASSERT_KNOWN(KnownMaintCmd, maint_cmd_o.valid)

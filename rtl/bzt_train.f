@@ -4,6 +4,8 @@ rtl/bzt_ram_sp.sv
 rtl/bzt_quota.sv
 rtl/bzt_gradacc_add.sv
 rtl/bzt_gradacc.sv
+rtl/bzt_csr_tenants.sv
+rtl/bzt_csr_events.sv
 rtl/bzt_csr.sv
 rtl/bzt_keyhash.sv
 rtl/bzt_axim_queue.sv

@@ -1289,8 +1289,8 @@ module tb_csr #(
       end
     end
     @(negedge clk);
-    force u_dut.counter_q = preset;
-    release u_dut.counter_q;
+    force u_dut.u_events.counter_q = preset;
+    release u_dut.u_events.counter_q;
     for (int pulse = 0; pulse < 3; pulse++) begin
       @(negedge clk);
       ctr_inc = '1;
@@ -1401,10 +1401,10 @@ module tb_csr #(
 
     // Saturate ERR_COUNT and ECC_CORRECTED
     @(negedge clk);
-    force u_dut.err_count_q = 32'hFFFF_FFFD;
-    release u_dut.err_count_q;
-    force u_dut.ecc_count_q = 32'hFFFF_FFE0;
-    release u_dut.ecc_count_q;
+    force u_dut.u_events.err_count_q = 32'hFFFF_FFFD;
+    release u_dut.u_events.err_count_q;
+    force u_dut.u_events.ecc_count_q = 32'hFFFF_FFE0;
+    release u_dut.u_events.ecc_count_q;
     m_err_count = 32'hFFFF_FFFD;
     m_ecc_count = 32'hFFFF_FFE0;
     inject_errors(6'b111111, ERR_FILL);
