@@ -1463,9 +1463,11 @@ inputs. Each rule is one clocked expression (``assert property`` with
 ``disable iff`` on the reset and no implication or sequence), because Yosys,
 which reads the design for SymbiYosys through ``read_slang``, takes nothing
 more. The units' own assertions are left out of the proofs for the same
-reason, except the three error assertions of ``bzt_mshr`` below. The MSHR
-harness restates them as immediate assertions, and ``NoErrorAfterTaken``,
-which compares two cycles, takes its antecedent from a register.
+reason, except the three error assertions of the MSHR below
+(``CopyWaitsForNoWrite`` in ``bzt_mshr_fill``, ``TakenErrorCurrent`` and
+``NoErrorAfterTaken`` in ``bzt_mshr``). The MSHR harness restates them as
+immediate assertions, and ``NoErrorAfterTaken``, which compares two cycles,
+takes its antecedent from a register.
 
 Each unit has a harness in ``formal/`` with its ``.sby`` file. The harness
 instantiates the unit, drives every input from a free value, and constrains
@@ -1649,7 +1651,7 @@ apart, so a depth of 24 covers five slots.
 
 In ``make formal`` no check found a counterexample and every cover point was
 reached. A job checks all the rules of its unit at once, except that the bound
-jobs check only the hold rule. The three error assertions of ``bzt_mshr`` are
+jobs check only the hold rule. The three error assertions of the MSHR are
 checked in ``mshr:check`` and left out of ``mshr:bound``, because with them
 steps 28 and 29 of the bound job alone took over two minutes. The run times of one
 run of ``make formal FORMAL_PARALLEL=3`` are listed below, in wall-clock

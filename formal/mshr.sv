@@ -402,7 +402,7 @@ module bzt_mshr_formal
       beat_due[entry] = u_mshr.valid_q[entry] && ar_sent_q[entry] && (beat_count_q[entry] < 3'd4);
       fwd_due[entry]  = u_mshr.valid_q[entry] && from_wb_q[entry] && (beat_count_q[entry] < 3'd4);
       read_due[entry] = placed_q[entry] && fill_final[entry] && (read_count_q[entry] < 3'd4);
-      waiting[entry]  = u_mshr.valid_q[entry] && u_mshr.wait_q[entry];
+      waiting[entry]  = u_mshr.valid_q[entry] && u_mshr.u_fill.wait_q[entry];
     end
 
     // Meet the deadlines of each entry
@@ -492,10 +492,10 @@ module bzt_mshr_formal
       write_failed_q      <= '0;
       copy_write_failed_q <= '0;
     end else begin
-      taken_clean_q <= u_mshr.valid_q & ~u_mshr.open_q & ~u_mshr.error_q;
+      taken_clean_q <= u_mshr.valid_q & ~u_mshr.open_q & ~u_mshr.u_fill.error_q;
       if (beat_any && beat_error_any) beat_failed_q[beat_id_any] <= 1'b1;
       if (write_done_any.valid && write_done_any.error) begin
-        write_failed_q      <= write_failed_q | (u_mshr.valid_q & u_mshr.wait_q);
+        write_failed_q      <= write_failed_q | (u_mshr.valid_q & u_mshr.u_fill.wait_q);
         copy_write_failed_q <= copy_write_failed_q | (u_mshr.valid_q & from_wb_q);
       end
       if (alloc) begin
@@ -509,10 +509,10 @@ module bzt_mshr_formal
   // Restate the unit's error assertions as single expressions
   always_comb begin
     if (rst_ni) begin
-      assert ((u_mshr.wait_q & u_mshr.from_wb_q) == '0);
-      if (u_mshr.taken) assert (u_mshr.retire_q.fill_error == u_mshr.error_q[u_mshr.taken_id]);
+      assert ((u_mshr.u_fill.wait_q & u_mshr.u_fill.from_wb_q) == '0);
+      if (u_mshr.taken) assert (u_mshr.retire_q.fill_error == u_mshr.u_fill.error_q[u_mshr.taken_id]);
       for (int entry = 0; entry < NumMshrs; entry++) begin
-        if (taken_clean_q[entry]) assert (!u_mshr.error_q[entry]);
+        if (taken_clean_q[entry]) assert (!u_mshr.u_fill.error_q[entry]);
       end
     end
   end
@@ -536,7 +536,7 @@ module bzt_mshr_formal
       cover (cycle_q == 8'(`COVER_DEPTH - 2));
       cover (cmd.valid && (cmd.cmd == MSHR_CMD_MERGE));
       cover (alloc && cmd_any.wait_write);
-      cover (fill_req.valid && fill_ready_any && u_mshr.trk_q[id_t'(fill_req.mshr_id)] != '0);
+      cover (fill_req.valid && fill_ready_any && u_mshr.u_fill.trk_q[id_t'(fill_req.mshr_id)] != '0);
       cover (retire_ack.valid && (retire_ack.outcome == RET_ALLOCATE));
       cover (u_mshr.free_now);
       cover (!can_take[0] && (quota_any[0].cap != '0) && (u_mshr.valid_q != '1));

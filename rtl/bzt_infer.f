@@ -24,6 +24,7 @@ rtl/bzt_tagpipe.sv
 rtl/bzt_mshr_rr.sv
 rtl/bzt_mshr_buffer.sv
 rtl/bzt_mshr_replay.sv
+rtl/bzt_mshr_fill.sv
 rtl/bzt_mshr.sv
 rtl/bzt_maint.sv
 rtl/bzt_core.sv

@@ -50,9 +50,6 @@ module bzt_mshr
   localparam int unsigned TenantIdxW = (NumTenants > 1) ? $clog2(NumTenants) : 1;
   localparam int unsigned RowIdxW = (NumRespRows > 1) ? $clog2(NumRespRows) : 1;
   localparam int unsigned CountW = RidW + 1;
-  localparam int unsigned HistoryDepth = 3;
-  localparam int unsigned PoolSlots = 8;
-  localparam int unsigned PoolCountW = $clog2(PoolSlots + 1);
 
   // ---------------------------------------------------------------------------
   // Entry table
@@ -69,21 +66,14 @@ module bzt_mshr
   way_t    [NumMshrs-1:0] way_q;
   logic    [NumMshrs-1:0] victim_valid_q;
   key_t    [NumMshrs-1:0] victim_key_q;
-  logic    [NumMshrs-1:0] from_wb_q;
-  trk_id_t [NumMshrs-1:0] trk_q;
-  logic [NumMshrs-1:0] wait_q, wait_d;
   logic [NumMshrs-1:0] hold_q, hold_d;
   logic [NumMshrs-1:0][IdW-1:0] hold_id_q, hold_id_d;
   logic [NumMshrs-1:0] led_q, led_d;
-  logic [NumMshrs-1:0] ar_q, ar_d;
-  logic [NumMshrs-1:0] error_q, error_d;
-  logic [NumMshrs-1:0][NumBanks-1:0] settled_q, settled_d;
   logic [NumMshrs-1:0] admit_seen_q, admit_seen_d;
   logic [NumMshrs-1:0] admit_q, admit_d;
   logic [NumMshrs-1:0] window_q, window_d;
   logic [NumMshrs-1:0] changed_q, changed_d;
   logic [NumMshrs-1:0][1:0][CountW-1:0] count_q, count_d;
-  logic [NumMshrs-1:0] err_pending_q, err_pending_d;
   logic [NumMshrs-1:0] retired_q, retired_d;
   retire_e [NumMshrs-1:0] outcome_q, outcome_d;
   wb_id_t [NumMshrs-1:0] wb_dest_q, wb_dest_d;
@@ -92,6 +82,8 @@ module bzt_mshr
   logic [NumMshrs-1:0] copy_done_q, copy_done_d;
 
   logic [NumMshrs-1:0] fill_done;
+  logic [NumMshrs-1:0] fill_error;
+  logic [NumMshrs-1:0] err_pending;
   logic [NumMshrs-1:0] busy;
   logic [NumMshrs-1:0] final_row;
 
@@ -112,45 +104,6 @@ module bzt_mshr
   assign release_cmd = cmd_i.valid && (cmd_i.cmd == MSHR_CMD_RELEASE);
   assign merge_id    = IdW'(cmd_i.mshr_id);
   assign cmd_update  = Training && (cmd_i.opcode == OP_UPDATE);
-
-  // Write completions from the slot cycle on may precede the allocation
-  // that waits for them, so keep the last three
-  logic    [HistoryDepth-1:0] history_valid_q;
-  trk_id_t [HistoryDepth-1:0] history_trk_q;
-  logic    [HistoryDepth-1:0] history_error_q;
-  logic                       early_done;
-  logic                       early_error;
-  logic                       waits_for_write;
-
-  // Let an entry copied from a write-back entry wait for no write, because
-  // its data is that entry's own. An error of that write taken after the
-  // retirement was offered would leave the entry neither final nor failed.
-  assign waits_for_write = cmd_i.wait_write && !cmd_i.from_wb;
-
-  always_comb begin
-    early_done  = write_done_i.valid && (write_done_i.trk_id == cmd_i.wait_trk);
-    early_error = early_done && write_done_i.error;
-    for (int age = 0; age < HistoryDepth; age++) begin
-      if (history_valid_q[age] && (history_trk_q[age] == cmd_i.wait_trk)) begin
-        early_done  = 1'b1;
-        early_error = early_error || history_error_q[age];
-      end
-    end
-    early_done  = early_done && waits_for_write;
-    early_error = early_error && waits_for_write;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      history_valid_q <= '0;
-      history_trk_q   <= '0;
-      history_error_q <= '0;
-    end else begin
-      history_valid_q <= {history_valid_q[HistoryDepth-2:0], write_done_i.valid};
-      history_trk_q   <= {history_trk_q[HistoryDepth-2:0], write_done_i.trk_id};
-      history_error_q <= {history_error_q[HistoryDepth-2:0], write_done_i.error};
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Key match at the slot, closed to the entry retired in the same slot
@@ -209,44 +162,6 @@ module bzt_mshr
   assign match_o = match_q;
 
   // ---------------------------------------------------------------------------
-  // Fill requests to axim
-  // ---------------------------------------------------------------------------
-
-  fill_req_t           fill_req_q;
-  logic      [IdW-1:0] fill_start_q;
-  logic                fill_load;
-  logic                fill_pick_valid;
-  logic      [IdW-1:0] fill_pick;
-
-  assign fill_load = !fill_req_q.valid || fill_ready_i;
-
-  bzt_mshr_rr #(
-      .Width(NumMshrs)
-  ) u_fill_rr (
-      .req_i  (valid_q & ar_q & ~wait_q & ~hold_q & ~error_q),
-      .start_i(fill_start_q),
-      .valid_o(fill_pick_valid),
-      .index_o(fill_pick)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_req_q   <= '0;
-      fill_start_q <= '0;
-    end else if (fill_load) begin
-      fill_req_q <= '{
-          valid: fill_pick_valid,
-          mshr_id: mshr_id_t'(fill_pick),
-          tenant: tenant_q[fill_pick],
-          addr: addr_q[fill_pick]
-      };
-      if (fill_pick_valid) fill_start_q <= fill_pick + 1'b1;
-    end
-  end
-
-  assign fill_req_o = fill_req_q;
-
-  // ---------------------------------------------------------------------------
   // Admission window: no entry retires without its result or frees before
   // the window ends, so a late result can never reach a later occupant
   // ---------------------------------------------------------------------------
@@ -279,7 +194,7 @@ module bzt_mshr
       changed_now[entry] = changed_q[entry] || (merge && cmd_update && (merge_id == IdW'(entry)));
       retire_ready[entry] = valid_q[entry] && open_q[entry] && fill_done[entry] &&
                             (admit_seen_q[entry] || window_q[entry]) &&
-                            (!changed_now[entry] || error_q[entry] ||
+                            (!changed_now[entry] || fill_error[entry] ||
                              wb_free_i[TenantIdxW'(tenant_q[entry])]) &&
                             !(taken && (taken_id == IdW'(entry)));
     end
@@ -311,8 +226,8 @@ module bzt_mshr
           victim_valid: victim_valid_q[retire_pick],
           victim_key: victim_key_q[retire_pick],
           admit: admit_q[retire_pick],
-          changed: changed_now[retire_pick] && !error_q[retire_pick],
-          fill_error: error_q[retire_pick]
+          changed: changed_now[retire_pick] && !fill_error[retire_pick],
+          fill_error: fill_error[retire_pick]
       };
       if (taken) retire_start_q <= taken_id + 1'b1;
     end
@@ -354,38 +269,6 @@ module bzt_mshr
   end
 
   assign effect_o = effect_q;
-
-  // ---------------------------------------------------------------------------
-  // Fill error events, one a cycle
-  // ---------------------------------------------------------------------------
-
-  err_evt_t           err_q;
-  logic               err_pick_valid;
-  logic     [IdW-1:0] err_pick;
-
-  bzt_mshr_rr #(
-      .Width(NumMshrs)
-  ) u_err_pick (
-      .req_i  (err_pending_q),
-      .start_i('0),
-      .valid_o(err_pick_valid),
-      .index_o(err_pick)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q <= '0;
-    end else begin
-      err_q <= '{
-          valid: err_pick_valid,
-          code: ERR_FILL,
-          tenant: tenant_q[err_pick],
-          key: key_q[err_pick]
-      };
-    end
-  end
-
-  assign err_o = err_q;
 
   // ---------------------------------------------------------------------------
   // Copy-out and freeing
@@ -435,10 +318,9 @@ module bzt_mshr
 
   always_comb begin
     for (int entry = 0; entry < NumMshrs; entry++) begin
-      fill_done[entry] = settled_q[entry] == '1;
-      final_row[entry] = valid_q[entry] && fill_done[entry] && !error_q[entry] && !busy[entry];
+      final_row[entry] = valid_q[entry] && fill_done[entry] && !fill_error[entry] && !busy[entry];
       free_ready[entry] = valid_q[entry] && retired_q[entry] && !busy[entry] &&
-                          !err_pending_q[entry] && window_q[entry] &&
+                          !err_pending[entry] && window_q[entry] &&
                           ((outcome_q[entry] == RET_ALLOCATE) ? (read_mask_q[entry] == '1) :
                            (outcome_q[entry] == RET_WRITE) ? copy_done_q[entry] : 1'b1);
     end
@@ -450,12 +332,10 @@ module bzt_mshr
   // Entry next state
   // ---------------------------------------------------------------------------
 
-  logic     [NumBanks-1:0] wrote;
-  mshr_id_t [NumBanks-1:0] wrote_id;
-  logic                    freed_q;
-  logic     [     IdW-1:0] freed_id_q;
-  logic                    hold_new;
-  logic     [     IdW-1:0] hold_target;
+  logic           freed_q;
+  logic [IdW-1:0] freed_id_q;
+  logic           hold_new;
+  logic [IdW-1:0] hold_target;
 
   // An entry freed in a cycle is not offered again before the next, so the
   // registered free still names it
@@ -476,42 +356,22 @@ module bzt_mshr
                        (valid_q[older_id_q] || (hold_q[older_id_q] && valid_q[hold_target]));
 
   always_comb begin
-    valid_d       = valid_q;
-    open_d        = open_q;
-    wait_d        = wait_q;
-    hold_d        = hold_q;
-    hold_id_d     = hold_id_q;
-    led_d         = led_q;
-    ar_d          = ar_q;
-    error_d       = error_q;
-    settled_d     = settled_q;
-    admit_seen_d  = admit_seen_q;
-    admit_d       = admit_q;
-    window_d      = window_q;
-    changed_d     = changed_q;
-    count_d       = count_q;
-    err_pending_d = err_pending_q;
-    retired_d     = retired_q;
-    outcome_d     = outcome_q;
-    wb_dest_d     = wb_dest_q;
-    read_mask_d   = read_mask_q;
-    copy_wait_d   = copy_wait_q;
-    copy_done_d   = copy_done_q;
-
-    // Release fills held behind a write, or fail them on its error. The
-    // write's own event logs the error, since the fill is never sent.
-    if (write_done_i.valid) begin
-      for (int entry = 0; entry < NumMshrs; entry++) begin
-        if (valid_q[entry] && wait_q[entry] && (trk_q[entry] == write_done_i.trk_id)) begin
-          wait_d[entry] = 1'b0;
-          if (write_done_i.error) begin
-            ar_d[entry]      = 1'b0;
-            error_d[entry]   = 1'b1;
-            settled_d[entry] = '1;
-          end
-        end
-      end
-    end
+    valid_d      = valid_q;
+    open_d       = open_q;
+    hold_d       = hold_q;
+    hold_id_d    = hold_id_q;
+    led_d        = led_q;
+    admit_seen_d = admit_seen_q;
+    admit_d      = admit_q;
+    window_d     = window_q;
+    changed_d    = changed_q;
+    count_d      = count_q;
+    retired_d    = retired_q;
+    outcome_d    = outcome_q;
+    wb_dest_d    = wb_dest_q;
+    read_mask_d  = read_mask_q;
+    copy_wait_d  = copy_wait_q;
+    copy_done_d  = copy_done_q;
 
     // Release entries held behind the entry freed last cycle, or pass them
     // to the entry it was itself held behind
@@ -528,27 +388,6 @@ module bzt_mshr
     // entry of the key
     if (freed_q && hold_q[freed_id_q] && !led_q[freed_id_q]) begin
       led_d[hold_id_q[freed_id_q]] = 1'b0;
-    end
-
-    // Take the AR
-    if (fill_load && fill_pick_valid) ar_d[fill_pick] = 1'b0;
-
-    // R beats: an error beat settles without a write
-    if (fill_beat_i.valid && fill_beat_i.error) begin
-      settled_d[IdW'(fill_beat_i.mshr_id)][fill_beat_i.beat] = 1'b1;
-      error_d[IdW'(fill_beat_i.mshr_id)] = 1'b1;
-      if (!error_q[IdW'(fill_beat_i.mshr_id)]) err_pending_d[IdW'(fill_beat_i.mshr_id)] = 1'b1;
-    end
-    if (fwd_beat_i.valid && fwd_beat_i.poison) begin
-      settled_d[IdW'(fwd_beat_i.mshr_id)][fwd_beat_i.beat] = 1'b1;
-      error_d[IdW'(fwd_beat_i.mshr_id)] = 1'b1;
-      if (!error_q[IdW'(fwd_beat_i.mshr_id)] &&
-          !(fill_beat_i.valid && fill_beat_i.error && (fill_beat_i.mshr_id == fwd_beat_i.mshr_id))) begin
-        err_pending_d[IdW'(fwd_beat_i.mshr_id)] = 1'b1;
-      end
-    end
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      if (wrote[bank]) settled_d[IdW'(wrote_id[bank])][bank] = 1'b1;
     end
 
     // Admission
@@ -577,7 +416,6 @@ module bzt_mshr
     if (fill_rd_i.valid) read_mask_d[IdW'(fill_rd_i.mshr_id)][fill_rd_i.beat] = 1'b1;
     if (copy_start) copy_wait_d[copy_pick] = 1'b0;
     if (copy_done) copy_done_d[IdW'(copy_done_id)] = 1'b1;
-    if (err_pick_valid) err_pending_d[err_pick] = 1'b0;
 
     // Free one entry a cycle
     if (free_now) valid_d[free_pick] = 1'b0;
@@ -586,14 +424,9 @@ module bzt_mshr
     if (alloc) begin
       valid_d[free_id_q]              = 1'b1;
       open_d[free_id_q]               = 1'b1;
-      wait_d[free_id_q]               = waits_for_write && !early_done;
       hold_d[free_id_q]               = hold_new;
       led_d[free_id_q]                = 1'b0;
       hold_id_d[free_id_q]            = hold_target;
-      ar_d[free_id_q]                 = !cmd_i.from_wb && !early_error;
-      error_d[free_id_q]              = early_error;
-      settled_d[free_id_q]            = early_error ? '1 : '0;
-      err_pending_d[free_id_q]        = 1'b0;
       admit_seen_d[free_id_q]         = 1'b0;
       admit_d[free_id_q]              = 1'b0;
       window_d[free_id_q]             = 1'b0;
@@ -610,49 +443,39 @@ module bzt_mshr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q       <= '0;
-      open_q        <= '0;
-      wait_q        <= '0;
-      hold_q        <= '0;
-      led_q         <= '0;
-      hold_id_q     <= '0;
-      ar_q          <= '0;
-      error_q       <= '0;
-      settled_q     <= '0;
-      admit_seen_q  <= '0;
-      admit_q       <= '0;
-      window_q      <= '0;
-      changed_q     <= '0;
-      count_q       <= '0;
-      err_pending_q <= '0;
-      retired_q     <= '0;
-      outcome_q     <= '0;
-      wb_dest_q     <= '0;
-      read_mask_q   <= '0;
-      copy_wait_q   <= '0;
-      copy_done_q   <= '0;
+      valid_q      <= '0;
+      open_q       <= '0;
+      hold_q       <= '0;
+      led_q        <= '0;
+      hold_id_q    <= '0;
+      admit_seen_q <= '0;
+      admit_q      <= '0;
+      window_q     <= '0;
+      changed_q    <= '0;
+      count_q      <= '0;
+      retired_q    <= '0;
+      outcome_q    <= '0;
+      wb_dest_q    <= '0;
+      read_mask_q  <= '0;
+      copy_wait_q  <= '0;
+      copy_done_q  <= '0;
     end else begin
-      valid_q       <= valid_d;
-      open_q        <= open_d;
-      wait_q        <= wait_d;
-      hold_q        <= hold_d;
-      led_q         <= led_d;
-      hold_id_q     <= hold_id_d;
-      ar_q          <= ar_d;
-      error_q       <= error_d;
-      settled_q     <= settled_d;
-      admit_seen_q  <= admit_seen_d;
-      admit_q       <= admit_d;
-      window_q      <= window_d;
-      changed_q     <= changed_d;
-      count_q       <= count_d;
-      err_pending_q <= err_pending_d;
-      retired_q     <= retired_d;
-      outcome_q     <= outcome_d;
-      wb_dest_q     <= wb_dest_d;
-      read_mask_q   <= read_mask_d;
-      copy_wait_q   <= copy_wait_d;
-      copy_done_q   <= copy_done_d;
+      valid_q      <= valid_d;
+      open_q       <= open_d;
+      hold_q       <= hold_d;
+      led_q        <= led_d;
+      hold_id_q    <= hold_id_d;
+      admit_seen_q <= admit_seen_d;
+      admit_q      <= admit_d;
+      window_q     <= window_d;
+      changed_q    <= changed_d;
+      count_q      <= count_d;
+      retired_q    <= retired_d;
+      outcome_q    <= outcome_d;
+      wb_dest_q    <= wb_dest_d;
+      read_mask_q  <= read_mask_d;
+      copy_wait_q  <= copy_wait_d;
+      copy_done_q  <= copy_done_d;
     end
   end
 
@@ -668,8 +491,6 @@ module bzt_mshr
       way_q          <= '0;
       victim_valid_q <= '0;
       victim_key_q   <= '0;
-      from_wb_q      <= '0;
-      trk_q          <= '0;
     end else if (alloc) begin
       key_q[free_id_q]          <= cmd_i.key;
       tenant_q[free_id_q]       <= cmd_i.tenant;
@@ -680,8 +501,6 @@ module bzt_mshr
       way_q[free_id_q]          <= cmd_i.way;
       victim_valid_q[free_id_q] <= cmd_i.victim_valid;
       victim_key_q[free_id_q]   <= cmd_i.victim_key;
-      from_wb_q[free_id_q]      <= cmd_i.from_wb;
-      trk_q[free_id_q]          <= cmd_i.wait_trk;
     end
   end
 
@@ -751,100 +570,66 @@ module bzt_mshr
   );
 
   // ---------------------------------------------------------------------------
-  // Fill buffer and replay
+  // Fill path, fill buffer and replay
   // ---------------------------------------------------------------------------
 
-  fill_beat_t [           2:0] buffer_write;
-  fill_beat_t                  replay_result;
-  logic                        fill_take;
-  fill_rd_t                    replay_rd;
-  logic                        replay_grant;
-  logic       [  NumBanks-1:0] replay_free;
-  data_t                       replay_data;
-  logic       [PoolCountW-1:0] pool_free;
-
-  always_comb begin
-    buffer_write[0] = fill_beat_i;
-    buffer_write[0].valid = fill_beat_i.valid && !fill_beat_i.error && !fill_take;
-    buffer_write[1] = '{
-        valid: fwd_beat_i.valid && !fwd_beat_i.poison,
-        mshr_id: fwd_beat_i.mshr_id,
-        beat: fwd_beat_i.beat,
-        data: fwd_beat_i.data,
-        error: 1'b0
-    };
-    buffer_write[2] = replay_result;
-  end
-
-  bzt_mshr_buffer #(
-      .NumMshrs (NumMshrs),
-      .PoolSlots(PoolSlots)
-  ) u_buffer (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .write_i       (buffer_write),
-      .wrote_o       (wrote),
-      .wrote_id_o    (wrote_id),
-      .pool_free_o   (pool_free),
-      .fill_rd_i     (fill_rd_i),
-      .fill_data_o   (fill_data_o),
-      .replay_rd_i   (replay_rd),
-      .replay_grant_o(replay_grant),
-      .replay_free_o (replay_free),
-      .replay_data_o (replay_data),
-      .copy_start_i  (copy_start),
-      .copy_id_i     (mshr_id_t'(copy_pick)),
-      .copy_wb_id_i  (wb_dest_q[copy_pick]),
-      .copy_idle_o   (copy_idle),
-      .copy_done_o   (copy_done),
-      .copy_done_id_o(copy_done_id),
-      .wb_copy_o     (wb_copy_o)
-  );
-
-  bzt_mshr_replay #(
+  bzt_mshr_fill #(
       .NumMshrs   (NumMshrs),
       .NumRespRows(NumRespRows),
-      .Training   (Training),
-      .PoolSlots  (PoolSlots)
-  ) u_replay (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .append_i        (alloc || merge),
-      .append_new_i    (alloc),
-      .append_id_i     (alloc ? mshr_id_t'(free_id_q) : cmd_i.mshr_id),
-      .append_rid_i    (cmd_i.rid),
-      .append_opcode_i (cmd_i.opcode),
-      .ready_i         (valid_q & fill_done & ~error_q),
-      .failed_i        (valid_q & error_q & ~hold_q),
-      .format_i        (format_q),
-      .tenant_i        (tenant_q),
-      .busy_o          (busy),
-      .fill_beat_i     (fill_beat_i),
-      .fill_take_o     (fill_take),
-      .rd_o            (replay_rd),
-      .rd_grant_i      (replay_grant),
-      .rd_free_i       (replay_free),
-      .rd_data_i       (replay_data),
-      .result_o        (replay_result),
-      .wrote_i         (wrote),
-      .wrote_id_i      (wrote_id),
-      .pool_free_i     (pool_free),
-      .rsp_beat_o      (rsp_beat_o),
-      .rsp_beat_ready_i(rsp_beat_ready_i),
-      .pay_rd_o        (pay_rd_o),
-      .pay_rd_ready_i  (pay_rd_ready_i),
-      .pay_data_i      (pay_data_i),
-      .acc_o           (acc_o),
-      .acc_ready_i     (acc_ready_i),
-      .acc_i           (acc_i),
-      .done_o          (done_o)
+      .Training   (Training)
+  ) u_fill (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .alloc_i           (alloc),
+      .alloc_id_i        (free_id_q),
+      .alloc_wait_write_i(cmd_i.wait_write),
+      .alloc_from_wb_i   (cmd_i.from_wb),
+      .alloc_trk_i       (cmd_i.wait_trk),
+      .append_i          (alloc || merge),
+      .append_id_i       (alloc ? mshr_id_t'(free_id_q) : cmd_i.mshr_id),
+      .append_rid_i      (cmd_i.rid),
+      .append_opcode_i   (cmd_i.opcode),
+      .valid_i           (valid_q),
+      .hold_i            (hold_q),
+      .tenant_i          (tenant_q),
+      .addr_i            (addr_q),
+      .key_i             (key_q),
+      .format_i          (format_q),
+      .fill_done_o       (fill_done),
+      .error_o           (fill_error),
+      .err_pending_o     (err_pending),
+      .busy_o            (busy),
+      .write_done_i      (write_done_i),
+      .fill_req_o        (fill_req_o),
+      .fill_ready_i      (fill_ready_i),
+      .fill_beat_i       (fill_beat_i),
+      .fwd_beat_i        (fwd_beat_i),
+      .err_o             (err_o),
+      .fill_rd_i         (fill_rd_i),
+      .fill_data_o       (fill_data_o),
+      .copy_start_i      (copy_start),
+      .copy_id_i         (mshr_id_t'(copy_pick)),
+      .copy_wb_id_i      (wb_dest_q[copy_pick]),
+      .copy_idle_o       (copy_idle),
+      .copy_done_o       (copy_done),
+      .copy_done_id_o    (copy_done_id),
+      .wb_copy_o         (wb_copy_o),
+      .rsp_beat_o        (rsp_beat_o),
+      .rsp_beat_ready_i  (rsp_beat_ready_i),
+      .pay_rd_o          (pay_rd_o),
+      .pay_rd_ready_i    (pay_rd_ready_i),
+      .pay_data_i        (pay_data_i),
+      .acc_o             (acc_o),
+      .acc_ready_i       (acc_ready_i),
+      .acc_i             (acc_i),
+      .done_o            (done_o)
   );
 
   // Unused fields
   logic unused_fields;
   assign unused_fields = ^{slot_i.maint_valid, slot_i.issue.tenant, slot_i.issue.tag,
                            slot_i.issue.opcode, slot_i.issue.rid, slot_i.issue.epoch,
-                           cmd_i.wb_id, quota_free, from_wb_q, copy_done_id};
+                           cmd_i.wb_id, quota_free, copy_done_id};
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -920,14 +705,6 @@ module bzt_mshr
   `BZT_ASSERT(MergeOpen, merge |-> valid_q[merge_id] && open_q[merge_id])
   `BZT_ASSERT(ReserveAllowed, reserve_i.valid |-> can_take_o[TenantIdxW'(reserve_i.tenant)])
   `BZT_ASSERT(NoCmdAtSlot, cmd_i.valid |-> !slot_i.valid)
-  `BZT_ASSERT(
-      BeatForFillSent,
-      fill_beat_i.valid |-> valid_q[IdW'(fill_beat_i.mshr_id)] && !from_wb_q[IdW'(fill_beat_i.mshr_id)] && !ar_q[IdW'(fill_beat_i.mshr_id)] && !wait_q[IdW'(fill_beat_i.mshr_id)])
-  `BZT_ASSERT(BeatOnce,
-              fill_beat_i.valid |-> !settled_q[IdW'(fill_beat_i.mshr_id)][fill_beat_i.beat])
-  `BZT_ASSERT(
-      ForwardForCopy,
-      fwd_beat_i.valid |-> valid_q[IdW'(fwd_beat_i.mshr_id)] && from_wb_q[IdW'(fwd_beat_i.mshr_id)] && !settled_q[IdW'(fwd_beat_i.mshr_id)][fwd_beat_i.beat])
   `BZT_ASSERT(AdmitForEntry, admit_i.valid |-> valid_q[IdW'(admit_i.mshr_id)])
   `BZT_ASSERT(
       AdmitInWindow,
@@ -938,14 +715,12 @@ module bzt_mshr
   `BZT_ASSERT(
       FillReadAllocated,
       fill_rd_i.valid |-> retired_q[IdW'(fill_rd_i.mshr_id)] && (outcome_q[IdW'(fill_rd_i.mshr_id)] == RET_ALLOCATE))
-  `BZT_ASSERT(CopyWaitsForNoWrite, (wait_q & from_wb_q) == '0)
-  `BZT_ASSERT(TakenErrorCurrent, taken |-> (retire_q.fill_error == error_q[taken_id]))
+  `BZT_ASSERT(TakenErrorCurrent, taken |-> (retire_q.fill_error == fill_error[taken_id]))
   for (genvar entry = 0; entry < NumMshrs; entry++) begin : g_error_checks
     `BZT_ASSERT(NoErrorAfterTaken,
-                valid_q[entry] && !open_q[entry] && !error_q[entry] |=> !error_q[entry])
+                valid_q[entry] && !open_q[entry] && !fill_error[entry] |=> !fill_error[entry])
   end
   `BZT_ASSERT(FreeAfterCopy, free_now |-> !busy[free_pick])
   `BZT_ASSERT(BusyOnlyWhileValid, (busy & ~valid_q) == '0)
-  `BZT_ASSERT(FillReqStable, fill_req_o.valid && !fill_ready_i |=> $stable(fill_req_o))
 
 endmodule

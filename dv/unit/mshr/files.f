@@ -6,6 +6,7 @@ rtl/bzt_quota.sv
 rtl/bzt_mshr_rr.sv
 rtl/bzt_mshr_buffer.sv
 rtl/bzt_mshr_replay.sv
+rtl/bzt_mshr_fill.sv
 rtl/bzt_mshr.sv
 dv/checkers/bzt_held_limit.sv
 dv/checkers/bzt_mshr_rules.sv
