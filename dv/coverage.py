@@ -34,6 +34,7 @@ SPLIT = os.environ.get("COVERAGE_SPLIT", "200")
 # Units and the RTL files that make them up
 UNITS = [
     ("top", r"bzt_(train_top|infer_top|core)\.sv"),
+    ("ports", r"bzt_(boundary|reg_slice)\.sv"),
     ("csr", r"bzt_csr\.sv"),
     ("ingress", r"bzt_ingress.*\.sv"),
     ("keyhash", r"bzt_keyhash\.sv"),

@@ -1,6 +1,7 @@
 -Irtl
 rtl/bzt_pkg.sv
 rtl/bzt_ram_sp.sv
+rtl/bzt_reg_slice.sv
 rtl/bzt_quota.sv
 rtl/bzt_csr.sv
 rtl/bzt_keyhash.sv

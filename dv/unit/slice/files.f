@@ -1,0 +1,3 @@
+-Irtl
+rtl/bzt_reg_slice.sv
+dv/unit/slice/tb_reg_slice.sv
