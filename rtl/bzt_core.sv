@@ -202,6 +202,167 @@ module bzt_core
   write_done_t                                         write_resp;
   logic            [  NumTrackers-1:0]                 trk_busy;
 
+  // Unit side of the port boundary
+  logic                                                b_req_valid;
+  tenant_t                                             b_req_tenant;
+  table_t                                              b_req_table;
+  row_t                                                b_req_row;
+  tag_t                                                b_req_tag;
+  logic                                                b_req_opcode;
+  logic                                                b_pay_tvalid;
+  data_t                                               b_pay_tdata;
+  tenant_t                                             b_pay_tid;
+  logic                                                b_pay_tlast;
+  logic            [   NumTenants-1:0]                 b_rsp_credit;
+  logic                                                b_rsp_tvalid;
+  logic                                                b_rsp_tready;
+  data_t                                               b_rsp_tdata;
+  tenant_t                                             b_rsp_tid;
+  logic                                                b_rsp_tlast;
+  rsp_user_t                                           b_rsp_tuser;
+  logic                                                b_arvalid;
+  logic                                                b_arready;
+  axi_id_t                                             b_arid;
+  addr_t                                               b_araddr;
+  logic            [              7:0]                 b_arlen;
+  logic            [              2:0]                 b_arsize;
+  logic            [              1:0]                 b_arburst;
+  logic            [              3:0]                 b_arcache;
+  logic            [              2:0]                 b_arprot;
+  logic                                                b_rvalid;
+  axi_id_t                                             b_rid;
+  data_t                                               b_rdata;
+  logic            [              1:0]                 b_rresp;
+  logic                                                b_rlast;
+  logic                                                b_awvalid;
+  logic                                                b_awready;
+  axi_id_t                                             b_awid;
+  addr_t                                               b_awaddr;
+  logic            [              7:0]                 b_awlen;
+  logic            [              2:0]                 b_awsize;
+  logic            [              1:0]                 b_awburst;
+  logic            [              3:0]                 b_awcache;
+  logic            [              2:0]                 b_awprot;
+  logic                                                b_wvalid;
+  logic                                                b_wready;
+  data_t                                               b_wdata;
+  logic            [      DataW/8-1:0]                 b_wstrb;
+  logic                                                b_wlast;
+  logic                                                b_bvalid;
+  axi_id_t                                             b_bid;
+  logic            [              1:0]                 b_bresp;
+
+  // ---------------------------------------------------------------------------
+  // Port boundary
+  // ---------------------------------------------------------------------------
+
+  bzt_boundary #(
+      .Training  (Training),
+      .NumTenants(NumTenants)
+  ) u_boundary (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .req_valid_i      (req_valid_i),
+      .req_tenant_i     (tenant_t'(req_tenant_i)),
+      .req_table_i      (table_t'(req_table_i)),
+      .req_row_i        (row_t'(req_row_i)),
+      .req_tag_i        (tag_t'(req_tag_i)),
+      .req_opcode_i     (req_opcode_i),
+      .unit_req_valid_o (b_req_valid),
+      .unit_req_tenant_o(b_req_tenant),
+      .unit_req_table_o (b_req_table),
+      .unit_req_row_o   (b_req_row),
+      .unit_req_tag_o   (b_req_tag),
+      .unit_req_opcode_o(b_req_opcode),
+      .pay_tvalid_i     (pay_tvalid_i),
+      .pay_tready_i     (pay_tready_o),
+      .pay_tdata_i      (pay_tdata_i),
+      .pay_tid_i        (tenant_t'(pay_tid_i)),
+      .pay_tlast_i      (pay_tlast_i),
+      .unit_pay_tvalid_o(b_pay_tvalid),
+      .unit_pay_tdata_o (b_pay_tdata),
+      .unit_pay_tid_o   (b_pay_tid),
+      .unit_pay_tlast_o (b_pay_tlast),
+      .rsp_credit_i     (rsp_credit_i),
+      .unit_rsp_credit_o(b_rsp_credit),
+      .unit_rsp_tvalid_i(b_rsp_tvalid),
+      .unit_rsp_tready_o(b_rsp_tready),
+      .unit_rsp_tdata_i (b_rsp_tdata),
+      .unit_rsp_tid_i   (b_rsp_tid),
+      .unit_rsp_tlast_i (b_rsp_tlast),
+      .unit_rsp_tuser_i (b_rsp_tuser),
+      .rsp_tvalid_o     (rsp_tvalid_o),
+      .rsp_tready_i     (rsp_tready_i),
+      .rsp_tdata_o      (rsp_tdata_o),
+      .rsp_tid_o        (rsp_tid_o),
+      .rsp_tlast_o      (rsp_tlast_o),
+      .rsp_tuser_o      (rsp_tuser_o),
+      .unit_arvalid_i   (b_arvalid),
+      .unit_arready_o   (b_arready),
+      .unit_arid_i      (b_arid),
+      .unit_araddr_i    (b_araddr),
+      .unit_arlen_i     (b_arlen),
+      .unit_arsize_i    (b_arsize),
+      .unit_arburst_i   (b_arburst),
+      .unit_arcache_i   (b_arcache),
+      .unit_arprot_i    (b_arprot),
+      .m_axi_arvalid_o  (m_axi_arvalid_o),
+      .m_axi_arready_i  (m_axi_arready_i),
+      .m_axi_arid_o     (m_axi_arid_o),
+      .m_axi_araddr_o   (m_axi_araddr_o),
+      .m_axi_arlen_o    (m_axi_arlen_o),
+      .m_axi_arsize_o   (m_axi_arsize_o),
+      .m_axi_arburst_o  (m_axi_arburst_o),
+      .m_axi_arcache_o  (m_axi_arcache_o),
+      .m_axi_arprot_o   (m_axi_arprot_o),
+      .m_axi_rvalid_i   (m_axi_rvalid_i),
+      .m_axi_rready_o   (m_axi_rready_o),
+      .m_axi_rid_i      (m_axi_rid_i),
+      .m_axi_rdata_i    (m_axi_rdata_i),
+      .m_axi_rresp_i    (m_axi_rresp_i),
+      .m_axi_rlast_i    (m_axi_rlast_i),
+      .unit_rvalid_o    (b_rvalid),
+      .unit_rid_o       (b_rid),
+      .unit_rdata_o     (b_rdata),
+      .unit_rresp_o     (b_rresp),
+      .unit_rlast_o     (b_rlast),
+      .unit_awvalid_i   (b_awvalid),
+      .unit_awready_o   (b_awready),
+      .unit_awid_i      (b_awid),
+      .unit_awaddr_i    (b_awaddr),
+      .unit_awlen_i     (b_awlen),
+      .unit_awsize_i    (b_awsize),
+      .unit_awburst_i   (b_awburst),
+      .unit_awcache_i   (b_awcache),
+      .unit_awprot_i    (b_awprot),
+      .m_axi_awvalid_o  (m_axi_awvalid_o),
+      .m_axi_awready_i  (m_axi_awready_i),
+      .m_axi_awid_o     (m_axi_awid_o),
+      .m_axi_awaddr_o   (m_axi_awaddr_o),
+      .m_axi_awlen_o    (m_axi_awlen_o),
+      .m_axi_awsize_o   (m_axi_awsize_o),
+      .m_axi_awburst_o  (m_axi_awburst_o),
+      .m_axi_awcache_o  (m_axi_awcache_o),
+      .m_axi_awprot_o   (m_axi_awprot_o),
+      .unit_wvalid_i    (b_wvalid),
+      .unit_wready_o    (b_wready),
+      .unit_wdata_i     (b_wdata),
+      .unit_wstrb_i     (b_wstrb),
+      .unit_wlast_i     (b_wlast),
+      .m_axi_wvalid_o   (m_axi_wvalid_o),
+      .m_axi_wready_i   (m_axi_wready_i),
+      .m_axi_wdata_o    (m_axi_wdata_o),
+      .m_axi_wstrb_o    (m_axi_wstrb_o),
+      .m_axi_wlast_o    (m_axi_wlast_o),
+      .m_axi_bvalid_i   (m_axi_bvalid_i),
+      .m_axi_bready_o   (m_axi_bready_o),
+      .m_axi_bid_i      (m_axi_bid_i),
+      .m_axi_bresp_i    (m_axi_bresp_i),
+      .unit_bvalid_o    (b_bvalid),
+      .unit_bid_o       (b_bid),
+      .unit_bresp_o     (b_bresp)
+  );
+
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
@@ -263,19 +424,19 @@ module bzt_core
   ) u_ingress (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .req_valid_i     (req_valid_i),
-      .req_tenant_i    (tenant_t'(req_tenant_i)),
-      .req_table_i     (table_t'(req_table_i)),
-      .req_row_i       (row_t'(req_row_i)),
-      .req_tag_i       (tag_t'(req_tag_i)),
-      .req_opcode_i    (opcode_e'(req_opcode_i)),
+      .req_valid_i     (b_req_valid),
+      .req_tenant_i    (b_req_tenant),
+      .req_table_i     (b_req_table),
+      .req_row_i       (b_req_row),
+      .req_tag_i       (b_req_tag),
+      .req_opcode_i    (opcode_e'(b_req_opcode)),
       .req_credit_o    (req_credit_o),
       .err_o           (err[0]),
-      .pay_tvalid_i    (pay_tvalid_i),
+      .pay_tvalid_i    (b_pay_tvalid),
       .pay_tready_o    (pay_tready_o),
-      .pay_tdata_i     (pay_tdata_i),
-      .pay_tid_i       (tenant_t'(pay_tid_i)),
-      .pay_tlast_i     (pay_tlast_i),
+      .pay_tdata_i     (b_pay_tdata),
+      .pay_tid_i       (b_pay_tid),
+      .pay_tlast_i     (b_pay_tlast),
       .pay_credit_o    (pay_credit_o),
       .pay_err_o       (err[1]),
       .tenant_cfg_i    (tenant_cfg),
@@ -503,13 +664,13 @@ module bzt_core
       .tp_done_i          (tp_done),
       .da_done_i          (da_done),
       .mshr_done_i        (mshr_done),
-      .rsp_tvalid_o       (rsp_tvalid_o),
-      .rsp_tready_i       (rsp_tready_i),
-      .rsp_tdata_o        (rsp_tdata_o),
-      .rsp_tid_o          (rsp_tid_o),
-      .rsp_tlast_o        (rsp_tlast_o),
-      .rsp_tuser_o        (rsp_tuser_o),
-      .rsp_credit_i       (rsp_credit_i)
+      .rsp_tvalid_o       (b_rsp_tvalid),
+      .rsp_tready_i       (b_rsp_tready),
+      .rsp_tdata_o        (b_rsp_tdata),
+      .rsp_tid_o          (b_rsp_tid),
+      .rsp_tlast_o        (b_rsp_tlast),
+      .rsp_tuser_o        (b_rsp_tuser),
+      .rsp_credit_i       (b_rsp_credit)
   );
 
   // ---------------------------------------------------------------------------
@@ -583,39 +744,39 @@ module bzt_core
       .write_beat_ready_o(write_beat_ready),
       .write_resp_o      (write_resp),
       .ctr_wb_row_o      (ctr_wb_row),
-      .m_axi_arvalid_o   (m_axi_arvalid_o),
-      .m_axi_arready_i   (m_axi_arready_i),
-      .m_axi_arid_o      (m_axi_arid_o),
-      .m_axi_araddr_o    (m_axi_araddr_o),
-      .m_axi_arlen_o     (m_axi_arlen_o),
-      .m_axi_arsize_o    (m_axi_arsize_o),
-      .m_axi_arburst_o   (m_axi_arburst_o),
-      .m_axi_arcache_o   (m_axi_arcache_o),
-      .m_axi_arprot_o    (m_axi_arprot_o),
-      .m_axi_rvalid_i    (m_axi_rvalid_i),
-      .m_axi_rready_o    (m_axi_rready_o),
-      .m_axi_rid_i       (m_axi_rid_i),
-      .m_axi_rdata_i     (m_axi_rdata_i),
-      .m_axi_rresp_i     (m_axi_rresp_i),
-      .m_axi_rlast_i     (m_axi_rlast_i),
-      .m_axi_awvalid_o   (m_axi_awvalid_o),
-      .m_axi_awready_i   (m_axi_awready_i),
-      .m_axi_awid_o      (m_axi_awid_o),
-      .m_axi_awaddr_o    (m_axi_awaddr_o),
-      .m_axi_awlen_o     (m_axi_awlen_o),
-      .m_axi_awsize_o    (m_axi_awsize_o),
-      .m_axi_awburst_o   (m_axi_awburst_o),
-      .m_axi_awcache_o   (m_axi_awcache_o),
-      .m_axi_awprot_o    (m_axi_awprot_o),
-      .m_axi_wvalid_o    (m_axi_wvalid_o),
-      .m_axi_wready_i    (m_axi_wready_i),
-      .m_axi_wdata_o     (m_axi_wdata_o),
-      .m_axi_wstrb_o     (m_axi_wstrb_o),
-      .m_axi_wlast_o     (m_axi_wlast_o),
-      .m_axi_bvalid_i    (m_axi_bvalid_i),
-      .m_axi_bready_o    (m_axi_bready_o),
-      .m_axi_bid_i       (m_axi_bid_i),
-      .m_axi_bresp_i     (m_axi_bresp_i)
+      .m_axi_arvalid_o   (b_arvalid),
+      .m_axi_arready_i   (b_arready),
+      .m_axi_arid_o      (b_arid),
+      .m_axi_araddr_o    (b_araddr),
+      .m_axi_arlen_o     (b_arlen),
+      .m_axi_arsize_o    (b_arsize),
+      .m_axi_arburst_o   (b_arburst),
+      .m_axi_arcache_o   (b_arcache),
+      .m_axi_arprot_o    (b_arprot),
+      .m_axi_rvalid_i    (b_rvalid),
+      .m_axi_rready_o    (),
+      .m_axi_rid_i       (b_rid),
+      .m_axi_rdata_i     (b_rdata),
+      .m_axi_rresp_i     (b_rresp),
+      .m_axi_rlast_i     (b_rlast),
+      .m_axi_awvalid_o   (b_awvalid),
+      .m_axi_awready_i   (b_awready),
+      .m_axi_awid_o      (b_awid),
+      .m_axi_awaddr_o    (b_awaddr),
+      .m_axi_awlen_o     (b_awlen),
+      .m_axi_awsize_o    (b_awsize),
+      .m_axi_awburst_o   (b_awburst),
+      .m_axi_awcache_o   (b_awcache),
+      .m_axi_awprot_o    (b_awprot),
+      .m_axi_wvalid_o    (b_wvalid),
+      .m_axi_wready_i    (b_wready),
+      .m_axi_wdata_o     (b_wdata),
+      .m_axi_wstrb_o     (b_wstrb),
+      .m_axi_wlast_o     (b_wlast),
+      .m_axi_bvalid_i    (b_bvalid),
+      .m_axi_bready_o    (),
+      .m_axi_bid_i       (b_bid),
+      .m_axi_bresp_i     (b_bresp)
   );
 
   // ---------------------------------------------------------------------------

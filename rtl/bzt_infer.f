@@ -27,5 +27,6 @@ rtl/bzt_mshr_buffer.sv
 rtl/bzt_mshr_replay.sv
 rtl/bzt_mshr.sv
 rtl/bzt_maint.sv
+rtl/bzt_boundary.sv
 rtl/bzt_core.sv
 rtl/bzt_infer_top.sv

@@ -32,5 +32,6 @@ rtl/bzt_wbuf_track.sv
 rtl/bzt_wbuf_poison.sv
 rtl/bzt_wbuf.sv
 rtl/bzt_maint.sv
+rtl/bzt_boundary.sv
 rtl/bzt_core.sv
 rtl/bzt_train_top.sv
