@@ -36,7 +36,7 @@ wait, they alternate: a request slot taken while maint waits gives maint the
 next turn, and a walk slot clears the turn.
 
 Cycles are counted from the slot cycle S, in which ``slot_o`` is valid. S is
-cycle 2 of the hit path budget in the interface specification.
+cycle 3 of the hit path budget in the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -388,6 +388,36 @@ and B are always accepted, because every fill has a buffer and every write an
 entry. An R beat never waits for the fill buffer. It is written in its
 cycle, taken into the replay queue, or held in the write pool (section Mshr).
 
+Port boundary
+-------------
+
+``bzt_boundary``, instantiated by the core, registers every port but the
+clock, the reset and APB, so no port path reaches the logic of a unit. It
+holds no state of its own beyond its registers. The interface specification
+(section Port registers) gives the cycles that each register adds.
+
+* Request, payload, response-credit, R and B inputs pass one register
+  stage. Requests and payloads are credit-based, and R and B are always
+  taken, so the stages need no ready. A payload beat is taken only while
+  ingress's ``pay_tready_o`` is high, an R or B beat only while the
+  boundary's own ``m_axi_rready_o`` or ``m_axi_bready_o`` register is high.
+  axim's ``m_axi_rready_o`` and ``m_axi_bready_o`` are left open.
+* The response stream, AR, AW and W pass one register slice each
+  (``bzt_reg_slice``), a two-entry skid buffer. Its valid and data outputs
+  and its upstream ready come from registers, and the port's ready only
+  enables loads and moves the slice's occupancy. With the ready high the
+  slice passes one transfer a cycle, so egress and axim see a ready that is
+  high whenever the slice has room and no longer depends on the port.
+* ``req_credit_o``, ``pay_credit_o`` and ``pay_tready_o`` are registers of
+  ingress that drive their ports directly, and ``irq_o`` and the APB outputs
+  belong to csr.
+
+axim counts a written row for ``WB_BYTES`` at its own AW handshake, which is
+now with the AW slice, one cycle or more before the AW handshake on the
+port. Its W queue and the W slice together hold up to four beats, and its AW
+register and the AW slice up to three writes whose beats may go ahead of
+their AW handshake.
+
 Data protection and errors
 --------------------------
 
@@ -542,8 +572,8 @@ Unit interfaces
 Every link below is a registered output of its producer unless it says
 otherwise. A struct with a ``valid`` field is a one-cycle event, and the
 consumer must take it in that cycle. Links with a ready signal say so. The
-top-level ports of a unit are those of the interface specification and are
-not repeated.
+top-level ports of a unit are those of the interface specification, reached
+through the port boundary (section Port boundary), and are not repeated.
 
 Ingress
 ~~~~~~~
@@ -1085,7 +1115,7 @@ Axim
      - B, with ``error`` set for SLVERR or DECERR
    * - ``ctr_wb_row_o``
      - to csr: per-tenant bit
-     - one written row at its AW handshake
+     - one written row at its AW handshake with the AW register slice
    * - ``tenant_cfg_i``
      - from csr
      - the tenant weights

@@ -207,8 +207,8 @@ Memory (AXI4 manager)
    * - R
      - ``m_axi_rvalid_i``, ``m_axi_rready_o``, ``m_axi_rid_i[5:0]``,
        ``m_axi_rdata_i[511:0]``, ``m_axi_rresp_i[1:0]``, ``m_axi_rlast_i``
-     - ``m_axi_rready_o`` is low during reset and high whenever reset is
-       released
+     - ``m_axi_rready_o`` comes from a register. It is low during reset and
+       in the first cycle after it, and high from then on
    * - AW
      - ``m_axi_awvalid_o``, ``m_axi_awready_i``, ``m_axi_awid_o[5:0]``,
        ``m_axi_awaddr_o[39:0]``, ``m_axi_awlen_o[7:0]``, ``m_axi_awsize_o[2:0]``,
@@ -262,6 +262,66 @@ Registers (APB4)
      - 1
      - level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` not zero
 
+Port registers
+~~~~~~~~~~~~~~
+
+Every port but the clock, the reset and the register port starts or ends at
+a register of the block, so no port path meets the block's internal logic.
+Inputs are registered before any use, and outputs come straight from
+registers. Where a ready meets a valid, a two-entry register slice keeps one
+transfer a cycle. The table gives the cycles that these registers add
+between a port and the block's logic. Every timing rule on this page counts
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Register
+     - Cycles added
+   * - ``req_valid_i``, ``req_tenant_i``, ``req_table_i``, ``req_row_i``,
+       ``req_tag_i``, ``req_opcode_i``
+     - input register
+     - 1
+   * - ``req_credit_o``, ``pay_credit_o``, ``pay_tready_o``
+     - output register of the credit return and of the payload ready
+     - 0
+   * - ``pay_tvalid_i``, ``pay_tdata_i``, ``pay_tid_i``, ``pay_tlast_i``
+     - input register, which takes a beat only while ``pay_tready_o`` is high
+     - 1
+   * - ``rsp_tvalid_o``, ``rsp_tready_i``, ``rsp_tdata_o``, ``rsp_tid_o``,
+       ``rsp_tlast_o``, ``rsp_tuser_o``
+     - register slice
+     - 1
+   * - ``rsp_credit_i``
+     - input register
+     - 1
+   * - AR
+     - register slice
+     - 1
+   * - R
+     - input register, and ``m_axi_rready_o`` from a register
+     - 1
+   * - AW, W
+     - one register slice each (training only)
+     - 1 each
+   * - B
+     - input register, and ``m_axi_bready_o`` from a register (training only)
+     - 1
+   * - APB and ``irq_o``
+     - not part of the port registers. Their timing is that of the register
+       file (section Register map)
+     - none
+
+A register slice holds up to two transfers. With its ready input high it
+passes one transfer a cycle, one cycle after the block offers it. While the
+ready input is low it holds the transfer on the port stable and takes one
+more from the block. The credit pulses leave from registers, and the issue
+that they report follows the request register, so the earliest request
+credit comes three cycles after its request (section Request and credits).
+A payload, R or B beat is taken only in a cycle in which the port's ready is
+high.
+
 Request and credits
 -------------------
 
@@ -271,13 +331,14 @@ tenant's queue holds requests and as many payload credits as the tenant has
 payload rows. It may present a request for a tenant only while it holds one
 of that tenant's request credits, and it spends one with the request. The
 block returns the credit with a one-cycle pulse on ``req_credit_o`` when the
-request issues. The pulse comes at the earliest two cycles after the cycle in
-which the request was presented. Several tenants' bits may pulse in one
+request issues. The pulse comes at the earliest three cycles after the cycle
+in which the request was presented. Several tenants' bits may pulse in one
 cycle, and each pulse returns exactly one credit.
 
-A request presented for a tenant whose queue is full is not accepted. It gets
-no response and is logged as ``NO_CREDIT``. The same holds for a tenant number
-at or above ``NumTenants``.
+The block accepts a request into its tenant's queue in the cycle after the
+request was presented. A request presented for a tenant whose queue is full
+is not accepted. It gets no response and is logged as ``NO_CREDIT``. The same
+holds for a tenant number at or above ``NumTenants``.
 
 An update must be followed by its payload: four beats on the payload port with
 ``pay_tid_i`` set to its tenant and ``pay_tlast_i`` on the fourth. Each tenant's
@@ -297,17 +358,18 @@ dropped whole, all four beats, and logged once, at its first beat, as
 dropped and logged.
 
 An update does not issue until its whole payload has arrived, which the block
-sees 1 to 3 cycles after the last beat. An update whose payload never arrives
+sees 2 to 4 cycles after the last beat. An update whose payload never arrives
 stalls only its own tenant.
 
 Response credits start at zero for every tenant after reset. A pulse on
-``rsp_credit_i[t]`` grants tenant t one response credit, and the count
-saturates at 255. A response of tenant t starts only while t holds a credit.
-The credit is spent when the block starts the response, which is in or before
-the cycle in which its first beat appears on the port. A grant in the cycle in
-which a response starts is counted after the spend, so it leaves the count
-unchanged, also at 255, and cannot pay for that start. Because the start can
-come some cycles before the first beat, a host that keeps more than 255 credits
+``rsp_credit_i[t]`` grants tenant t one response credit. The block counts the
+grant in the cycle after the pulse, and the count saturates at 255. A response
+of tenant t starts only while t holds a counted credit. The credit is spent
+when the block starts the response, at least two cycles before its first beat
+appears on the port. A grant pulsed in the cycle before a response starts is
+counted in the cycle of the start and after the spend, so it leaves the count
+unchanged, also at 255, and cannot pay for that start. Because the start comes
+some cycles before the first beat, a host that keeps more than 255 credits
 outstanding cannot tell which of its grants were counted.
 
 Issue
@@ -420,15 +482,20 @@ Where requests meet
    * - A request to a row whose write-back has not yet sent its last W beat
      - the row is taken from the write-back buffer and the request is
        answered with it, also when that write later fails on B. Such a B
-       poisons the key as any write error does
+       poisons the key as any write error does. A beat counts as sent once it
+       has left the write-back buffer for the W channel. The W queue and the
+       W register slice between them hold four beats, a whole row, so a row
+       can be sent in this sense while ``m_axi_wready_i`` holds its W beats
    * - A request to a poisoned key
      - POISON until software clears the key
    * - A write of a table that fails while a poison clear of the table runs
-     - the key stays poisoned after the clear, unless the B came before the
-       setup cycle of the write to ``POISON_CLEAR`` (section Errors)
+     - the key stays poisoned after the clear, unless the B came two or more
+       cycles before the setup cycle of the write to ``POISON_CLEAR``
+       (section Errors)
    * - A request while a maintenance command of its scope runs
-     - if accepted before the command was written, it takes effect before the
-       walk. If accepted after, it may land on either side
+     - if presented in or before the access cycle of the command's write, it
+       is accepted before the command takes effect and takes effect before
+       the walk. If presented later, it may land on either side
    * - A descriptor write under traffic
      - requests issued after the APB write completes see the new value.
        Requests accepted but not yet issued may see either. Change the base
@@ -459,7 +526,10 @@ compared with U alone, by at most the sum of:
   maintenance walk runs, a walk slot can follow each of those slots and one
   can come just before U's,
 * one AR pick for each other tenant's weight, plus one less than their
-  number, at one pick a cycle while ``m_axi_arready_i`` is high,
+  number, at one pick a cycle while ``m_axi_arready_i`` is high, and one more
+  cycle with ``m_axi_arready_i`` high when the AR register slice holds two
+  reads of other tenants as U's read becomes ready. The slice fills only
+  while ``m_axi_arready_i`` is low,
 * 4 cycles for each waiter of another tenant's fill that is replayed ahead of
   U's, which is at most one for each MSHR the other tenants hold, plus two
   that were already taken from their lists for replay when U's fill
@@ -475,7 +545,9 @@ the banks add a delay that this list does not bound.
 
 A miss latency in this bound is counted from the cycle in which the request
 is presented to its first response beat, less the time the memory takes from
-its AR handshake to its last R beat, which the block does not control. A
+its AR handshake to its last R beat, which the block does not control. The
+port registers (section Port registers) add the same cycles to every request
+of U, alone or not, so they add to no term above but the AR slice's. A
 tenant whose queue head is not eligible takes no issue slot, AR pick or port
 cycle, so once its issued requests have drained it delays no other tenant.
 
@@ -502,24 +574,28 @@ cycles after the cycle in which ``req_valid_i`` was high, with
    * - Cycle
      - Step
    * - 0
-     - request captured in its tenant queue
+     - request captured in the port register
    * - 1
-     - weighted issue
+     - request captured in its tenant queue
    * - 2
-     - H3 hashes, descriptor read
+     - weighted issue
    * - 3
-     - tag RAM read, checks, address add, sketch region add
+     - H3 hashes, descriptor read
    * - 4
-     - way compare, MSHR and write-back match, decision
+     - tag RAM read, checks, address add, sketch region add
    * - 5
-     - bank queue grant
+     - way compare, MSHR and write-back match, decision
    * - 6
-     - data RAM read
+     - bank queue grant
    * - 7
-     - SECDED correction
+     - data RAM read
    * - 8
-     - response buffer write and output selection
+     - SECDED correction
    * - 9
+     - response buffer write and output selection
+   * - 10
+     - beat taken into the response register slice
+   * - 11
      - first beat on the response port
 
 A stream of lookup hits with the response port always ready uses every cycle
@@ -613,11 +689,16 @@ weights.
 
 A write-back is charged to the tenant whose miss caused it, or, for a
 maintenance write-back, to the owner of its table. ``WB_BYTES`` of that
-tenant adds 256 at the AW handshake.
+tenant adds 256 when the write's AW is taken into the block's AW register
+slice, which is one cycle before the AW can first be on the port, so the
+count leads the AW handshake by one cycle or more (by more while
+``m_axi_awready_i`` holds back the AWs in the slice).
 
 A read ID is not reused before the last R beat of its burst, and a write ID
-not before its B. R and B are always accepted. W beats follow AW order, and
-the W beats of a write may be sent before its AW handshake, as AXI permits.
+not before its B. R and B are accepted in every cycle from the second cycle
+after reset on, and reach the block one cycle after their handshake. W beats
+follow AW order, and the W beats of a write may be sent before its AW
+handshake, as AXI permits.
 
 The block never has a read and a write of one row outstanding at the same
 time, nor two writes of one row. A read of a row is not issued while a write
@@ -683,12 +764,14 @@ then every request to a poisoned key or table returns POISON, so no copy of it
 can be read back during the walk. A ``MAINT_CMD`` that completes in the same
 place lifts nothing.
 
-A clear lifts only the poisonings recorded before it was written. A key or
-table poisoned by a B that came before the setup cycle of the write to
-``POISON_CLEAR`` is lifted. A B with an error in the setup cycle or later
-keeps its key poisoned until a later clear, and keeps the key's table
-poisoned where the table is poisoned or the share is full, also when the key
-or table was poisoned before. This covers the writes of the clear's own walk
+A clear lifts only the poisonings recorded before it was written. A B reaches
+the block in the cycle after its handshake on the port (section Port
+registers). A key or table poisoned by a B that came two or more cycles
+before the setup cycle of the write to ``POISON_CLEAR`` is lifted. A B with
+an error in the cycle before the setup cycle or later keeps its key poisoned
+until a later clear, and keeps the key's table poisoned where the table is
+poisoned or the share is full, also when the key or table was poisoned
+before. This covers the writes of the clear's own walk
 and the writes of the table sent after the walk, because HBM did not take
 their data. A write suppressed for an uncorrectable word counts from the
 cycle in which it is suppressed.
@@ -753,7 +836,9 @@ Reset
 -----
 
 While ``rst_ni`` is low every ready, valid and credit output is low and
-``irq_o`` is low. After reset:
+``irq_o`` is low. ``pay_tready_o``, ``m_axi_rready_o`` and ``m_axi_bready_o``
+stay low in the first cycle after reset and are high from the second on.
+After reset:
 
 * every tenant's request and payload credits are all held by the host, and
   response credits are zero;
@@ -1003,8 +1088,8 @@ cleared by a write of any value.
      - misses that the admission rule refused
    * - 0x10
      - ``WB_BYTES``
-     - bytes of write-backs charged to the tenant, 256 a row, counted at the
-       AW handshake
+     - bytes of write-backs charged to the tenant, 256 a row, counted as the
+       AW enters the AW register slice (section Memory port)
    * - 0x14
      - ``STALLS``
      - cycles in which the tenant's queue head was valid but not eligible to

@@ -87,18 +87,18 @@ not been run on the present RTL (Known issues).
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Unloaded hit latency, request to first response beat | at most 12 cycles | 9 cycles | `make test` (perf_hit) |
+| Unloaded hit latency, request to first response beat | at most 12 cycles | 11 cycles | `make test` (perf_hit) |
 | All-hit response port use, 20,000 lookups | at least 95% | 100% | `make test` (perf_hit) |
 | All-miss read bandwidth, lookups, fixed 150-cycle memory | at least 90% | 99.4% | `make test` (perf_miss) |
 | All-miss read bandwidth, updates with dirty victims, 150-cycle memory | at least 90% | 92.5% | `make test` (perf_update_miss) |
-| All-miss read bandwidth, half lookups and half updates with dirty victims, 150-cycle memory | at least 90% | 99.4% | `make test` (perf_mixed_miss) |
+| All-miss read bandwidth, half lookups and half updates with dirty victims, 150-cycle memory | at least 90% | 99.3% | `make test` (perf_mixed_miss) |
 | Read shares at weights 4:2:1:1, four tenants missing | within 5% | 0.500, 0.250, 0.125, 0.125 | `make test` (perf_shares) |
 | Read shares after the weights are rewritten under traffic (4:2:1:1, then 1:1:4:2) | within 5% | 0.500, 0.250, 0.125, 0.125, then 0.125, 0.125, 0.500, 0.250 | `make test` (iso_reprogram) |
-| Zipf tenant's hit rate when a scanning tenant with a disjoint mask starts | moves by at most 1 point | +0.10 point (0.5675 to 0.5685) | `make test` (perf_isolation) |
-| Quiet tenant's largest miss latency against a tenant flooding at its MSHR cap, at the pool, without credits | alone (16) plus the isolation bound (135, 167, 135 cycles) | 20, 19, 20 cycles | `make test` (iso_quota) |
-| The same against a memory that pauses R bursts, sets bursts aside for other IDs or defers whole bursts | alone (16) plus the isolation bound (135, 167, 135 cycles; 63, 79, 63 at the layout size) | pauses 23, 22, 20; set aside 21, 21, 21; deferred 19, 19, 19; at most 22 at the layout size | `make test` (axi_r_iso_quota_*) |
+| Zipf tenant's hit rate when a scanning tenant with a disjoint mask starts | moves by at most 1 point | +0.13 point (0.5662 to 0.5675) | `make test` (perf_isolation) |
+| Quiet tenant's largest miss latency against a tenant flooding at its MSHR cap, at the pool, without credits | alone (20) plus the isolation bound (139, 171, 139 cycles) | 27, 23, 27 cycles | `make test` (iso_quota) |
+| The same against a memory that pauses R bursts, sets bursts aside for other IDs or defers whole bursts | alone (20, or 22 on two seeds with deferred bursts) plus the isolation bound (139, 171, 139 cycles, or 141, 173, 141; 67, 83, 67 at the layout size) | pauses 26, 29, 26; set aside 26, 25, 24; deferred 23, 24, 23; at most 25 at the layout size | `make test` (axi_r_iso_quota_*) |
 | Hot rows' hit rate with a one-touch scan in their ways | every hot lookup hits | 1.0000 | `make test` (iso_admission) |
-| Replay of eight waiters per miss, half updates | none set | 6.86 cycles between responses of a row, 0.246 responses a cycle (slot limit 0.25) | `make test` (perf_merge_miss) |
+| Replay of eight waiters per miss, half updates | none set | 8.40 cycles between responses of a row, 0.246 responses a cycle (slot limit 0.25) | `make test` (perf_merge_miss) |
 | W use, 16 queued write-backs | none set | 100% | `make test` (perf_writeback) |
 | Read shares at weights 4:2:1:1 while two tenants also have writes waiting, memory port alone | within 5% | 0.500, 0.250, 0.125, 0.125 | `make test` (axim) |
 | AR picks of other tenants while a tenant waits, writes waiting | at most the AR term (7, 9, 10, 10) | 3, 3, 7, 7 | `make test` (axim) |
@@ -115,7 +115,7 @@ not been run on the present RTL (Known issues).
 | Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | bounded only: no counterexample to depth 24 (mshr with R, forward and write errors, wbuf with any probe stream) and 18 (tagpipe), every cover reached | `make formal` |
 | Retirement of an allocated MSHR and write-back entry, environment with memory latency 6 and no stall | within the stated bound (97 and 68 cycles at this size) | first MSHR held at most 48 cycles (depth 58, errors allowed); first write-back entry at most 40 cycles (depth 47) | `make formal` (mshr:bound, wbuf:bound) |
 | Deliberate one-line faults caught by their unit's test | 30 | 29 caught, 1 proved equivalent | `make mutants` |
-| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 100.0% of lines (646), 99.7% of branches (1,200 of 1,204), every bin hit, 3 waived points | `make coverage` |
+| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 100.0% of lines (646), 99.7% of branches (1,200 of 1,204), every bin hit, 3 waived points (commit 81f1e50, before the port boundary) | `make coverage` |
 | Protocol models | no error | both pass | `make model` |
 
 ## Known issues
@@ -127,7 +127,8 @@ not been run on the present RTL (Known issues).
 | Four branch points not hit | two early-return arms of `port_of` in the data array bank, which Verilator does not count although fills and write-back reads take them; the copy into a write-back entry that waits until its age limit (`bzt_mshr`); the saturation of the checking counter of a draining write-back entry's hold (`bzt_wbuf`, simulation only) |
 | Formal checks are bounded, and the retirement bounds reach only the first MSHR and the first write-back entry | a later allocation plus the bound lies beyond the depth that decides within the time budget, and abc pdr decided neither the rules nor a bound |
 | The write-back retirement bound leaves out errors and the poison store | with them the bound job's last step was undecided after 18 minutes |
-| Training top layout misses setup at the slow corner: best -13.5 ps (commit 992d6a0), second attempt -17.6 ps (commit 98d641b) | inputs carry the hold buffers that the ideal port clock asks for; the first miss was `pwrite_i` to the csr counters, which now decode a counter write in the setup cycle, and the second is the csr descriptor writes and the payload RAM write data of ingress. `make pnr` therefore fails |
+| Training top layout misses setup at the slow corner: best -13.5 ps (commit 992d6a0), second attempt -17.6 ps (commit 98d641b) | inputs carry the hold buffers that the ideal port clock asks for; the first miss was `pwrite_i` to the csr counters, which now decode a counter write in the setup cycle, and the second is the csr descriptor writes and the payload RAM write data of ingress. `make pnr` therefore fails. Every port but APB now starts or ends at a register of `bzt_boundary`, the payload port included, and the layout has not been run since |
+| `top_review_wbfwd_error` fails on seeds 1 and 2 and at the layout size | the test holds WREADY low to keep a dirty row's W beats in its write-back entry, so that an update of the row is copied from the entry. The W queue of axim and the W register slice of the port boundary hold four beats, a whole row, so the entry sends its beats while WREADY is low, and the update waits for the write's failing B and gets POISON (expected OKAY, round 0). The test needs a write ahead of the row's that fills the four beats |
 | Inference layout and routed equivalence not run on the present RTL | the last inference layout (commit 174feea) met timing; the training runs took the time left |
 | Gate-level tests run on synthesized netlists only, without delays | the routed netlists are compared with the RTL by the equivalence checker instead |
 | Layout ports timed against an ideal clock | inputs carry the clock-tree delay as hold padding and outputs lose it from setup; the layout tool's aligned port clock takes one latency over both corners and failed fast-corner hold by 273 ps in a trial |
