@@ -31,7 +31,7 @@ with the harness tasks. The inference top is chosen by the define
        order, up to 64 reads and 64 writes outstanding, random AR, AW and W
        ready. SLVERR or DECERR by address range or once at an address. It
        checks the burst fields, ID reuse, WLAST and strobes, that RREADY and
-       BREADY are never low out of reset, that no AR overlaps a write awaiting
+       BREADY are high from the second cycle out of reset on, that no AR overlaps a write awaiting
        B, and that no AW overlaps a read in flight or a write awaiting B.
        Three further read behaviours are off unless a plusarg sets them
        (see Read data pauses and interleaving).
@@ -412,8 +412,8 @@ Tests
        reach exactly the MSHRs not owed to other minimums. Its response rows
        reach their cap and no more. Each quiet miss stays within the
        isolation bound over its largest miss alone. With AW held off the flood makes at most its MSHR cap plus its
-       write-back cap plus two reads (two entries can drain their W beats
-       ahead of AW), and the quiet tenant's two changed rows retire into its
+       write-back cap plus four reads (four entries can drain their W beats
+       ahead of AW, two of them with their AW in the AW register slice), and the quiet tenant's two changed rows retire into its
        reserved entries, so its lookups of them count as misses and do not
        merge. ``RREADY`` never low, image after flush
    * - ``tb_iso_stall``
@@ -809,36 +809,38 @@ tenant stays within its minimums.
      - At the pool
      - Without credits
    * - default (``iso_quota``), seed 1
-     - 20 (135)
-     - 19 (167)
-     - 20 (135)
+     - 27 (139)
+     - 23 (171)
+     - 27 (139)
    * - pauses, seeds 1 to 3
-     - 23 (135)
-     - 22 (167)
-     - 20 (135)
+     - 26 (139)
+     - 29 (171)
+     - 26 (139)
    * - bursts set aside, seeds 1 to 3
-     - 21 (135)
-     - 21 (167)
-     - 21 (135)
+     - 26 (139)
+     - 25 (171)
+     - 24 (139)
    * - deferred whole bursts, seeds 1 to 3
-     - 19 (135)
-     - 19 (167)
-     - 19 (135)
+     - 23 (141)
+     - 24 (173)
+     - 23 (141)
    * - pauses, layout size, seeds 1 and 2
-     - 20 (63)
-     - 22 (79)
-     - 18 (63)
+     - 23 (67)
+     - 25 (83)
+     - 23 (67)
    * - bursts set aside, layout size, seeds 1 and 2
-     - 18 (63)
-     - 20 (79)
-     - 19 (63)
+     - 21 (67)
+     - 24 (83)
+     - 23 (67)
    * - deferred whole bursts, layout size, seeds 1 and 2
-     - 19 (63)
-     - 19 (79)
-     - 19 (63)
+     - 23 (67)
+     - 23 (83)
+     - 22 (67)
 
-The quiet tenant alone measured 16 cycles under every behaviour, and each
-limit is that plus B. Before the replay sent a lookup's beats on as they
+The quiet tenant alone measured 20 cycles under every behaviour, but 22 on
+seeds 2 and 3 of deferred whole bursts, and each limit is that plus B. The
+port registers add four cycles to a miss alone (request, AR, R and response),
+which measured 16 before them. Before the replay sent a lookup's beats on as they
 arrive from R, the same runs measured up to 273 at the cap and 381 at the
 pool with pauses, 193 and 224 with bursts set aside, and up to 115 at layout
 size. With pauses and whole bursts (``+axi_r_pause=30 +axi_r_defer=1
@@ -1214,7 +1216,12 @@ Results
 
 Every top-level test and self-test in ``dv/tests.txt`` passed on its listed
 seeds, started from a random register state, except the runs listed in
-``dv/known_failures.txt``.
+``dv/known_failures.txt`` and ``top_review_wbfwd_error`` and its layout run.
+That test holds WREADY low to keep a dirty row's W beats in its write-back
+entry. Since the port registers, the W queue and the W register slice take
+all four beats of the row, so the entry has sent them, the update of the row
+waits for the failing B and is answered POISON instead of being copied from
+the entry (README, Known issues).
 The measured figures below come from ``make test`` (tests ``perf_hit``,
 ``perf_miss``, ``perf_shares``, ``perf_update_shares``, ``perf_isolation``,
 ``perf_writeback``, ``perf_update_miss``, ``perf_mixed_miss`` and
@@ -1228,7 +1235,7 @@ The measured figures below come from ``make test`` (tests ``perf_hit``,
      - Measured
    * - hit latency, cycles
      - at most 12
-     - 9
+     - 11
    * - response port utilisation, all hits
      - at least 0.95
      - 1.00
@@ -1245,17 +1252,18 @@ The measured figures below come from ``make test`` (tests ``perf_hit``,
    * - AXI read bandwidth, misses half lookups and half updates with dirty
        victims, 150-cycle memory
      - at least 0.90
-     - 0.994 (0.994 on seed 2), write bandwidth 0.988 (0.989 on seed 2)
+     - 0.993 (0.994 on seed 2), write bandwidth 0.987 (0.980 on seed 2)
    * - eight waiters per miss, half updates: cycles between responses of one
        row, last R beat to last response, responses per cycle
      - none set. The replay issues one beat a cycle (Microarchitecture, Mshr)
-     - 6.86 cycles, 67.4 cycles, 0.246
+     - 8.40 cycles, 85.2 cycles, 0.246 (6.86, 67.4 and 0.246 before the
+       port registers)
    * - read shares at weights 4:2:1:1, update misses with dirty victims
      - within 5 percent of 0.5, 0.25, 0.125, 0.125
      - 0.500, 0.250, 0.125, 0.125
    * - Zipf tenant hit rate change when a scan on disjoint ways starts
      - at most 0.01
-     - +0.0010 (0.5675 alone, 0.5685 with the scan)
+     - +0.0013 (0.5662 alone, 0.5675 with the scan)
    * - W use, 16 queued write-backs (``perf_writeback``)
      - none stated
      - 1.00 (0.81 before axim named the write after the head)
@@ -1317,26 +1325,26 @@ request to the first response beat, less the memory time of a miss.
      - at most the cap, and reached
      - 16 (4)
    * - flooding tenant's reads with AW held off
-     - MSHR cap plus write-back cap plus 2, 30 (12)
-     - 29 (11)
+     - MSHR cap plus write-back cap plus 4, 32 (14)
+     - 31 (13)
    * - quiet tenant's largest miss latency alone, then against the flood at
        its cap, at the pool and without credits
-     - alone plus 111, 143 and 111 (39, 55 and 39)
-     - 24, then 28, 27 and 27 (24, then 28, 26 and 27)
+     - alone plus 119, 151 and 119 (47, 63 and 47)
+     - 20, then 27, 23 and 27 (20, then 27, 27 and 27)
    * - first tenant's 2,000-hit stream alone, with a tenant without
        credits, with a tenant holding its payload
-     - alone plus 79 (31), then alone plus 15
-     - 8,010, 8,010 and 8,010 cycles
+     - alone plus 87 (39), then alone plus 15
+     - 8,012, 8,012 and 8,012 cycles
    * - first tenant's largest hit latency in that stream, and largest miss
        latency, in the same three cases
-     - alone plus 79 (31), then alone plus 15
-     - hits 70, 70 and 70, misses 24, 24 and 24
+     - alone plus 87 (39), then alone plus 15
+     - hits 71, 71 and 71, misses 20, 20 and 20
    * - both running tenants' 2,000-hit stream in the same three cases
      - none, another tenant hits in the data array
-     - 8,010, 8,010 and 8,010 cycles
+     - 8,012, 8,012 and 8,012 cycles
    * - miss latency whose dirty victim meets a full write-back buffer
-     - alone plus 111 (79)
-     - 24, as alone
+     - alone plus 119 (87)
+     - 20, as alone
    * - hot rows' hit rate alone and with a one-touch scan in their ways
      - every hot lookup hits
      - 1.0000 and 1.0000

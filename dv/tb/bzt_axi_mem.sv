@@ -480,9 +480,9 @@ module bzt_axi_mem
     end
   end
 
-  // Ready outputs of the manager stay high out of reset
+  // Ready outputs of the manager are high from the second cycle out of reset on
   property p_ready_high(logic ready);
-    @(posedge clk_i) disable iff (!rst_ni) ready;
+    @(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> ready;
   endproperty
 
   a_rready_high: assert property (p_ready_high(m_axi_rready_o))

@@ -205,14 +205,14 @@ module tb_iso_quota;
     reads_during = monitor.ar_count[Flood] - reads_before;
     $display("tb_iso_quota: with AW held off the flood made %0d reads, the quiet tenant's lookups %0d misses %0d hits",
              reads_during, misses_after - misses_before, hits_after - hits_before);
-    $display("MEASURE quota_wb_flood_reads=%0d limit=%0d", reads_during, flood_cap + flood_wb_cap + 2);
+    $display("MEASURE quota_wb_flood_reads=%0d limit=%0d", reads_during, flood_cap + flood_wb_cap + 4);
     if (misses_after - misses_before != quiet_wb_min || hits_after - hits_before != 0) begin
       fail($sformatf("tb_iso_quota: quiet tenant's changed rows did not retire into its %0d reserved entries",
                      quiet_wb_min));
     end
-    if (reads_during < flood_cap || reads_during > flood_cap + flood_wb_cap + 2) begin
+    if (reads_during < flood_cap || reads_during > flood_cap + flood_wb_cap + 4) begin
       fail($sformatf("tb_iso_quota: flood made %0d reads with AW held off, expected %0d to %0d", reads_during,
-                     flood_cap, flood_cap + flood_wb_cap + 2));
+                     flood_cap, flood_cap + flood_wb_cap + 4));
     end
     tb.u_mem.aw_ready_percent = 100;
     tb.wait_idle(400000, "drain after AW");
