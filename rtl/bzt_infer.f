@@ -1,6 +1,7 @@
 -Irtl
 rtl/bzt_pkg.sv
 rtl/bzt_ram_sp.sv
+rtl/bzt_reg_slice.sv
 rtl/bzt_quota.sv
 rtl/bzt_csr_tenants.sv
 rtl/bzt_csr_events.sv
@@ -29,5 +30,6 @@ rtl/bzt_mshr_replay.sv
 rtl/bzt_mshr_fill.sv
 rtl/bzt_mshr.sv
 rtl/bzt_maint.sv
+rtl/bzt_boundary.sv
 rtl/bzt_core.sv
 rtl/bzt_infer_top.sv

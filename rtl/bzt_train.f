@@ -1,6 +1,7 @@
 -Irtl
 rtl/bzt_pkg.sv
 rtl/bzt_ram_sp.sv
+rtl/bzt_reg_slice.sv
 rtl/bzt_quota.sv
 rtl/bzt_gradacc_add.sv
 rtl/bzt_gradacc.sv
@@ -34,5 +35,6 @@ rtl/bzt_wbuf_track.sv
 rtl/bzt_wbuf_poison.sv
 rtl/bzt_wbuf.sv
 rtl/bzt_maint.sv
+rtl/bzt_boundary.sv
 rtl/bzt_core.sv
 rtl/bzt_train_top.sv
