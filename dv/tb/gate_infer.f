@@ -1,7 +1,8 @@
 -Irtl
+-Idv/tb
 +define+BZT_LAYOUT
 +define+BZT_INFER
-+define+BZT_INFER_DUT=bzt_infer_netlist
++define+BZT_NETLIST
 rtl/bzt_pkg.sv
 rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeram7_64x256.sv
@@ -11,7 +12,6 @@ dv/tb/bzt_axi_mem.sv
 dv/tb/bzt_host.sv
 dv/tb/bzt_host_port.sv
 dv/tb/bzt_apb.sv
-dv/tb/bzt_infer_netlist.sv
 dv/tb/tb_top.sv
 dv/tb/tb_infer_lookup.sv
 dv/tb/tb_gate_reset.sv

@@ -2,6 +2,7 @@
 +define+BZT_LAYOUT
 +define+BZT_INFER
 -Idv/checkers
+-Idv/tb
 dv/checkers/bzt_tagpipe_rules.sv
 dv/checkers/bzt_tagpipe_bind.sv
 dv/checkers/bzt_held_limit.sv

@@ -1,5 +1,6 @@
 +define+BZT_TRAIN_DUT=bzt_stub_train
 -Irtl
+-Idv/tb
 rtl/bzt_pkg.sv
 dv/model/bzt_ref_pkg.sv
 dv/tb/bzt_tb_pkg.sv

@@ -10,50 +10,7 @@ module tb_corner_fill_merge;
 
 `include "bzt_data_backdoor.svh"
 
-  // Count AW handshakes per row address
-  int aw_of_row[longint unsigned];
-
-  always @(posedge tb.clk) begin
-    if (tb.rst_n && tb.awvalid && tb.awready) begin
-      longint unsigned index;
-      index = tb.awaddr >> 8;
-      aw_of_row[index] = aw_of_row.exists(index) ? aw_of_row[index] + 1 : 1;
-    end
-  end
-
-  function automatic int writes_to(input int table_id, input row_t row);
-    longint unsigned index;
-    index = ref_model.row_addr(table_id, row) >> 8;
-    return aw_of_row.exists(index) ? aw_of_row[index] : 0;
-  endfunction
-
-  function automatic key_t key_of(input int table_id, input row_t row);
-    key_t key;
-    key.table_id = table_t'(table_id);
-    key.row = row;
-    return key;
-  endfunction
-
-  task automatic read_counter(input int tenant, input counter_e counter, output int value);
-    logic [31:0] word;
-    tb.u_apb.read_counter(tenant, counter, word);
-    value = int'(word);
-  endtask
-
-  task automatic expect_delta(input string what, input int tenant, input counter_e counter,
-                              input int start_value, input int expected);
-    int now;
-    read_counter(tenant, counter, now);
-    if (now - start_value != expected) begin
-      fail($sformatf("tb_corner_fill_merge: %s: counter %s of tenant %0d moved by %0d, expected %0d", what,
-                     counter.name(), tenant, now - start_value, expected));
-    end
-  endtask
-
-  task automatic drain(input string what);
-    tb.wait_idle(100000, what);
-    repeat (300) @(posedge tb.clk);
-  endtask
+`include "bzt_aw_count.svh"
 
   task automatic expect_fill_log(input string what, input int tenant, input int table_id, input row_t row);
     logic [31:0] status, logged_row, count, irq_status;
@@ -82,9 +39,7 @@ module tb_corner_fill_merge;
 
   initial begin
     int misses, hits, poisoned;
-    tb.start("tb_corner_fill_merge", 2_000_000);
-    tb.hosts_default();
-    tb.default_tables(1 << 20);
+    tb.setup("tb_corner_fill_merge", 2_000_000, 1 << 20);
     tb.u_apb.write(RegErrClear, 32'h1);
     tb.u_apb.write(RegIrqEnable, 32'h1);
     tb.u_mem.read_latency_min = 120;
@@ -97,23 +52,23 @@ module tb_corner_fill_merge;
       $display("tb_corner_fill_merge: %s merged into a fill with %s", patterns[index],
                index % 2 ? "DECERR" : "SLVERR");
       tb.u_mem.inject_read_error_once(ref_model.row_addr(2, row), index % 2 ? AXI_DECERR : AXI_SLVERR);
-      ref_model.poison_key(key_of(2, row), 1'b1);
-      read_counter(2, CTR_MISS, misses);
-      read_counter(2, CTR_HIT, hits);
+      ref_model.poison_key(tb.key_of(2, row), 1'b1);
+      tb.read_counter(2, CTR_MISS, misses);
+      tb.read_counter(2, CTR_HIT, hits);
       send_group(2, row, patterns[index]);
-      drain("merged group");
+      tb.drain("merged group");
       expect_fill_log(patterns[index], 2, 2, row);
-      expect_delta(patterns[index], 2, CTR_MISS, misses, 1);
-      expect_delta(patterns[index], 2, CTR_HIT, hits, 0);
+      tb.expect_delta(patterns[index], 2, CTR_MISS, misses, 1);
+      tb.expect_delta(patterns[index], 2, CTR_HIT, hits, 0);
       if (data_ram_way(2, row) >= 0) fail($sformatf("tb_corner_fill_merge: row %0d placed after its failed fill", row));
       if (writes_to(2, row) != 0) fail($sformatf("tb_corner_fill_merge: row %0d written after its failed fill", row));
 
       // The next request misses again and sees memory without the dropped updates
-      ref_model.poison_key(key_of(2, row), 1'b0);
-      read_counter(2, CTR_MISS, misses);
+      ref_model.poison_key(tb.key_of(2, row), 1'b0);
+      tb.read_counter(2, CTR_MISS, misses);
       send_group(2, row, patterns[patterns.size() - 1 - index]);
-      drain("group after the failed fill");
-      expect_delta("group after the failed fill", 2, CTR_MISS, misses, 1);
+      tb.drain("group after the failed fill");
+      tb.expect_delta("group after the failed fill", 2, CTR_MISS, misses, 1);
     end
 
     // A failed fill over a dirty victim leaves the victim resident and dirty
@@ -127,24 +82,24 @@ module tb_corner_fill_merge;
       tb.u_apb.set_way_mask(3, 16'h0000);
       repeat (3) begin
         tb.lookup(3, 3, row);
-        drain("estimate of the missing row");
+        tb.drain("estimate of the missing row");
       end
       tb.u_apb.set_way_mask(3, 16'h0001);
       tb.update(3, 3, victim, random_payload(1'b0));
-      drain("dirty victim");
+      tb.drain("dirty victim");
       tb.u_mem.inject_read_error_once(ref_model.row_addr(3, row), AXI_SLVERR);
-      ref_model.poison_key(key_of(3, row), 1'b1);
+      ref_model.poison_key(tb.key_of(3, row), 1'b1);
       send_group(3, row, round % 2 ? "LUL" : "ULU");
-      drain("failed fill over a dirty victim");
+      tb.drain("failed fill over a dirty victim");
       expect_fill_log("failed fill over a dirty victim", 3, 3, row);
       if (data_ram_way(3, victim) != 0) fail($sformatf("tb_corner_fill_merge: victim %0d left way 0", victim));
       if (writes_to(3, victim) != 0) fail($sformatf("tb_corner_fill_merge: victim %0d written back", victim));
-      ref_model.poison_key(key_of(3, row), 1'b0);
-      read_counter(3, CTR_HIT, hits);
+      ref_model.poison_key(tb.key_of(3, row), 1'b0);
+      tb.read_counter(3, CTR_HIT, hits);
       tb.lookup(3, 3, victim);
       tb.update(3, 3, victim, random_payload(1'b0));
-      drain("victim after the failed fill");
-      expect_delta("victim after the failed fill", 3, CTR_HIT, hits, 2);
+      tb.drain("victim after the failed fill");
+      tb.expect_delta("victim after the failed fill", 3, CTR_HIT, hits, 2);
     end
     tb.u_apb.set_way_mask(3, 16'hFFFF);
 
@@ -157,16 +112,16 @@ module tb_corner_fill_merge;
       row_t row;
       row = row_t'(1200 + delay);
       tb.u_mem.inject_read_error_once(ref_model.row_addr(0, row), AXI_SLVERR);
-      ref_model.poison_key(key_of(0, row), 1'b1);
+      ref_model.poison_key(tb.key_of(0, row), 1'b1);
       tb.lookup(0, 0, row);
       repeat (2) @(posedge tb.clk);
-      ref_model.poison_key(key_of(0, row), 1'b0);
-      ref_model.maybe_poison_key(key_of(0, row), 1'b1);
+      ref_model.poison_key(tb.key_of(0, row), 1'b0);
+      ref_model.maybe_poison_key(tb.key_of(0, row), 1'b1);
       tb.lookup(0, 0, row, delay);
-      drain("swept lookup");
+      tb.drain("swept lookup");
       if (ref_model.answered[OP_LOOKUP][ST_POISON] > poisoned + 1) $display("tb_corner_fill_merge: lookup %0d cycles later merged", delay);
       poisoned = ref_model.answered[OP_LOOKUP][ST_POISON];
-      ref_model.maybe_poison_key(key_of(0, row), 1'b0);
+      ref_model.maybe_poison_key(tb.key_of(0, row), 1'b0);
       tb.u_apb.write(RegErrClear, 32'h1);
     end
 

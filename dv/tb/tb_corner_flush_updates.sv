@@ -46,9 +46,7 @@ module tb_corner_flush_updates;
   endtask
 
   initial begin
-    tb.start("tb_corner_flush_updates", 3_000_000);
-    tb.hosts_default();
-    tb.default_tables(1 << 20);
+    tb.setup("tb_corner_flush_updates", 3_000_000, 1 << 20);
 
     // Six rows in each of four sets, two ways allowed, so rows are evicted during the walks
     for (int index = 0; index < Rows; index++) begin

@@ -13,43 +13,7 @@ module tb_corner_way_mask;
   localparam logic [15:0] NarrowMask = 16'h000F;
   localparam logic [15:0] OtherMask = 16'hFFF0;
 
-  // Count AW handshakes per row address
-  int aw_of_row[longint unsigned];
-
-  always @(posedge tb.clk) begin
-    if (tb.rst_n && tb.awvalid && tb.awready) begin
-      longint unsigned index;
-      index = tb.awaddr >> 8;
-      aw_of_row[index] = aw_of_row.exists(index) ? aw_of_row[index] + 1 : 1;
-    end
-  end
-
-  function automatic int writes_to(input int table_id, input row_t row);
-    longint unsigned index;
-    index = ref_model.row_addr(table_id, row) >> 8;
-    return aw_of_row.exists(index) ? aw_of_row[index] : 0;
-  endfunction
-
-  task automatic read_counter(input int tenant, input counter_e counter, output int value);
-    logic [31:0] word;
-    tb.u_apb.read_counter(tenant, counter, word);
-    value = int'(word);
-  endtask
-
-  task automatic expect_delta(input string what, input int tenant, input counter_e counter,
-                              input int start_value, input int expected);
-    int now;
-    read_counter(tenant, counter, now);
-    if (now - start_value != expected) begin
-      fail($sformatf("tb_corner_way_mask: %s: counter %s of tenant %0d moved by %0d, expected %0d", what,
-                     counter.name(), tenant, now - start_value, expected));
-    end
-  endtask
-
-  task automatic drain(input string what);
-    tb.wait_idle(100000, what);
-    repeat (300) @(posedge tb.clk);
-  endtask
+`include "bzt_aw_count.svh"
 
   // Way of a row that must be resident, found by its value in the data array
   function automatic int way_of(input int table_id, input row_t row, input string what);
@@ -64,9 +28,7 @@ module tb_corner_way_mask;
     row_t fresh[$];
     row_t other_rows[$];
     int set, hits, misses, wb_bytes, count;
-    tb.start("tb_corner_way_mask", 2_000_000);
-    tb.hosts_default();
-    tb.default_tables(1 << 20);
+    tb.setup("tb_corner_way_mask", 2_000_000, 1 << 20);
     tb.u_apb.maintain(MAINT_INVALIDATE, SCOPE_ALL, 0, 0, 200000);
 
     // Fill one set of tenant 0 with sixteen dirty rows, one a way
@@ -75,7 +37,7 @@ module tb_corner_way_mask;
     for (int way = 1; way < 16; way++) dirty[way] = tb.row_in_set(0, set, dirty[way-1] + 1);
     $display("tb_corner_way_mask: sixteen dirty rows in set %0d", set);
     foreach (dirty[way]) tb.update(0, 0, dirty[way], random_payload(1'b0));
-    drain("dirty rows");
+    tb.drain("dirty rows");
     foreach (dirty[way]) begin
       if (way_of(0, dirty[way], "fill") != way) begin
         fail($sformatf("tb_corner_way_mask: row %0d in way %0d, expected the lowest free way %0d", dirty[way],
@@ -86,15 +48,15 @@ module tb_corner_way_mask;
     // Shrink the mask to ways 3:0. Rows in the removed ways still hit with their updates
     $display("tb_corner_way_mask: mask shrunk to %h", NarrowMask);
     tb.u_apb.set_way_mask(0, NarrowMask);
-    read_counter(0, CTR_HIT, hits);
-    read_counter(0, CTR_MISS, misses);
+    tb.read_counter(0, CTR_HIT, hits);
+    tb.read_counter(0, CTR_MISS, misses);
     for (int way = 4; way < 16; way++) begin
       tb.lookup(0, 0, dirty[way]);
       tb.update(0, 0, dirty[way], random_payload(1'b0));
     end
-    drain("hits in removed ways");
-    expect_delta("hits in removed ways", 0, CTR_HIT, hits, 24);
-    expect_delta("hits in removed ways", 0, CTR_MISS, misses, 0);
+    tb.drain("hits in removed ways");
+    tb.expect_delta("hits in removed ways", 0, CTR_HIT, hits, 24);
+    tb.expect_delta("hits in removed ways", 0, CTR_MISS, misses, 0);
 
     // New rows allocate only in ways 3:0 and evict only the rows there
     $display("tb_corner_way_mask: new rows of tenant 0 in the set");
@@ -104,7 +66,7 @@ module tb_corner_way_mask;
       tb.lookup(0, 0, fresh[index]);
       tb.lookup(0, 0, fresh[index]);
       tb.update(0, 0, fresh[index], random_payload(1'b0));
-      drain("new row");
+      tb.drain("new row");
       count = data_ram_way(0, fresh[index]);
       if (count >= 4) fail($sformatf("tb_corner_way_mask: new row %0d allocated in way %0d outside mask %h",
                                      fresh[index], count, NarrowMask));
@@ -113,21 +75,21 @@ module tb_corner_way_mask;
       if (writes_to(0, dirty[way]) == 0) fail($sformatf("tb_corner_way_mask: dirty row %0d in way %0d was not written back on eviction",
                                                           dirty[way], way));
     end
-    read_counter(0, CTR_HIT, hits);
-    read_counter(0, CTR_MISS, misses);
+    tb.read_counter(0, CTR_HIT, hits);
+    tb.read_counter(0, CTR_MISS, misses);
     for (int way = 4; way < 16; way++) begin
       if (way_of(0, dirty[way], "after new rows") != way) fail("tb_corner_way_mask: a row in a removed way moved");
       if (writes_to(0, dirty[way]) != 0) fail($sformatf("tb_corner_way_mask: row %0d in removed way %0d written before any flush",
                                                           dirty[way], way));
       tb.lookup(0, 0, dirty[way]);
     end
-    drain("rows in removed ways after new rows");
-    expect_delta("rows in removed ways after new rows", 0, CTR_HIT, hits, 12);
-    expect_delta("rows in removed ways after new rows", 0, CTR_MISS, misses, 0);
+    tb.drain("rows in removed ways after new rows");
+    tb.expect_delta("rows in removed ways after new rows", 0, CTR_HIT, hits, 12);
+    tb.expect_delta("rows in removed ways after new rows", 0, CTR_MISS, misses, 0);
 
     // A flush writes the rows of the removed ways back and leaves them resident
     $display("tb_corner_way_mask: flush of table 0");
-    read_counter(0, CTR_WB_ROW, wb_bytes);
+    tb.read_counter(0, CTR_WB_ROW, wb_bytes);
     tb.u_apb.maintain(MAINT_FLUSH, SCOPE_TABLE, 0, 0, 100000);
     for (int way = 4; way < 16; way++) begin
       if (writes_to(0, dirty[way]) != 1) fail($sformatf("tb_corner_way_mask: row %0d written %0d times by the flush",
@@ -136,10 +98,10 @@ module tb_corner_way_mask;
         fail($sformatf("tb_corner_way_mask: row %0d differs in memory after the flush", dirty[way]));
       end
     end
-    read_counter(0, CTR_HIT, hits);
+    tb.read_counter(0, CTR_HIT, hits);
     for (int way = 4; way < 16; way++) tb.update(0, 0, dirty[way], random_payload(1'b0));
-    drain("updates after the flush");
-    expect_delta("updates after the flush", 0, CTR_HIT, hits, 12);
+    tb.drain("updates after the flush");
+    tb.expect_delta("updates after the flush", 0, CTR_HIT, hits, 12);
 
     // Tenant 1, allowed ways 15:4, evicts the dirty rows of the removed ways
     $display("tb_corner_way_mask: tenant 1 on ways %h evicts the rows of the removed ways", OtherMask);
@@ -150,7 +112,7 @@ module tb_corner_way_mask;
       // Each lookup that is not admitted still raises the row's estimate
       for (int attempt = 0; attempt < 6; attempt++) begin
         tb.lookup(1, 1, other_rows[index]);
-        drain("row of tenant 1");
+        tb.drain("row of tenant 1");
         if (data_ram_way(1, other_rows[index]) >= 0) break;
       end
       count = data_ram_way(1, other_rows[index]);
@@ -170,7 +132,7 @@ module tb_corner_way_mask;
     // Every row reads back with its updates
     foreach (dirty[way]) tb.lookup(0, 0, dirty[way]);
     foreach (fresh[index]) tb.lookup(0, 0, fresh[index]);
-    drain("read back");
+    tb.drain("read back");
 
     tb.flush_and_check(MAINT_FLUSH, "after flush");
     tb.finish();

@@ -8,28 +8,11 @@ module tb_corner_wb_update;
 
   tb_top tb ();
 
-  // Count AW handshakes per row address
-  int aw_of_row[longint unsigned];
-
-  always @(posedge tb.clk) begin
-    if (tb.rst_n && tb.awvalid && tb.awready) begin
-      longint unsigned index;
-      index = tb.awaddr >> 8;
-      aw_of_row[index] = aw_of_row.exists(index) ? aw_of_row[index] + 1 : 1;
-    end
-  end
-
-  function automatic int writes_to(input row_t row);
-    longint unsigned index;
-    index = ref_model.row_addr(0, row) >> 8;
-    return aw_of_row.exists(index) ? aw_of_row[index] : 0;
-  endfunction
+`include "bzt_aw_count.svh"
 
   initial begin
     int round;
-    tb.start("tb_corner_wb_update", 4_000_000);
-    tb.hosts_default();
-    tb.default_tables(1 << 20);
+    tb.setup("tb_corner_wb_update", 4_000_000, 1 << 20);
 
     // Tenant 0 allocates into way 0 only, reads take 100 cycles and B comes back late
     tb.u_apb.set_way_mask(0, 16'h0001);
@@ -70,7 +53,7 @@ module tb_corner_wb_update;
       tb.lookup(0, 0, row, $urandom_range(0, 300));
       tb.wait_idle(50000, "update across the write-back");
       repeat (200) @(posedge tb.clk);
-      if (writes_to(row) == 0) fail($sformatf("tb_corner_wb_update: row %0d was never written back", row));
+      if (writes_to(0, row) == 0) fail($sformatf("tb_corner_wb_update: row %0d was never written back", row));
       round++;
     end
 

@@ -18,55 +18,7 @@ module tb_data_errors;
 
   localparam int PoisonShare = `BZT_POISON_SHARE;
 
-  // Count AW handshakes per row address
-  int aw_of_row[longint unsigned];
-
-  always @(posedge tb.clk) begin
-    if (tb.rst_n && tb.awvalid && tb.awready) begin
-      longint unsigned index;
-      index = tb.awaddr >> 8;
-      aw_of_row[index] = aw_of_row.exists(index) ? aw_of_row[index] + 1 : 1;
-    end
-  end
-
-  function automatic int writes_to(input int table_id, input row_t row);
-    longint unsigned index;
-    index = ref_model.row_addr(table_id, row) >> 8;
-    return aw_of_row.exists(index) ? aw_of_row[index] : 0;
-  endfunction
-
-  function automatic key_t key_of(input int table_id, input row_t row);
-    key_t key;
-    key.table_id = table_t'(table_id);
-    key.row = row;
-    return key;
-  endfunction
-
-  // Let retirements and writes that follow the last response land
-  task automatic settle();
-    repeat (300) @(posedge tb.clk);
-  endtask
-
-  task automatic drain(input string what);
-    tb.wait_idle(100000, what);
-    settle();
-  endtask
-
-  task automatic read_counter(input int tenant, input counter_e counter, output int value);
-    logic [31:0] word;
-    tb.u_apb.read_counter(tenant, counter, word);
-    value = int'(word);
-  endtask
-
-  task automatic expect_delta(input string what, input int tenant, input counter_e counter,
-                              input int start_value, input int expected);
-    int now;
-    read_counter(tenant, counter, now);
-    if (now - start_value != expected) begin
-      fail($sformatf("tb_data_errors: %s: counter %s of tenant %0d moved by %0d, expected %0d", what,
-                     counter.name(), tenant, now - start_value, expected));
-    end
-  endtask
+`include "bzt_aw_count.svh"
 
   // Check the error log, its count and the interrupt, then clear them. An overflow of -1 is not
   // checked.
@@ -144,7 +96,7 @@ module tb_data_errors;
   task automatic clear_poison(input int table_id, input row_t rows[$]);
     tb.u_apb.poison_clear(table_id, 1'b0, 200000);
     foreach (rows[index]) begin
-      ref_model.poison_key(key_of(table_id, rows[index]), 1'b0);
+      ref_model.poison_key(tb.key_of(table_id, rows[index]), 1'b0);
       ref_model.forget_row(ref_model.row_addr(table_id, rows[index]));
     end
     tb.u_apb.write(RegIrqStatus, 32'h3);
@@ -159,23 +111,23 @@ module tb_data_errors;
       row_t row;
       row = row_t'(10 + beat);
       tb.lookup(0, 0, row);
-      drain("single-bit placement");
+      tb.drain("single-bit placement");
       expect_corrected("before the flip", 0, 0);
       flip(0, row, beat, (2 * beat + 1) % 8, '{(13 * beat + 3) % 64}, ways);
-      read_counter(0, CTR_HIT, hits);
+      tb.read_counter(0, CTR_HIT, hits);
       tb.lookup(0, 0, row);
-      drain("single-bit lookup");
+      tb.drain("single-bit lookup");
       expect_corrected($sformatf("lookup, beat %0d", beat), 1, 1);
-      expect_delta("single-bit lookup", 0, CTR_HIT, hits, 1);
+      tb.expect_delta("single-bit lookup", 0, CTR_HIT, hits, 1);
       expect_no_error("single-bit lookup");
     end
 
     // A flipped check bit
     tb.lookup(0, 0, 20);
-    drain("check bit placement");
+    tb.drain("check bit placement");
     flip(0, 20, 1, 7, '{66}, ways);
     tb.lookup(0, 0, 20);
-    drain("check bit lookup");
+    tb.drain("check bit lookup");
     expect_corrected("check bit", 1, 1);
     expect_no_error("check bit");
     tb.u_apb.write(RegIrqStatus, 32'h3);
@@ -188,7 +140,7 @@ module tb_data_errors;
 
     // A dirty row flushed with a single-bit error reaches memory corrected
     tb.update(0, 0, 21, random_payload(1'b0));
-    drain("dirty row");
+    tb.drain("dirty row");
     expect_corrected("before the flush", 0, 0);
     flip(0, 21, 2, 0, '{5}, ways);
     tb.u_apb.maintain(MAINT_FLUSH, SCOPE_TABLE, 0, 0, 100000);
@@ -200,11 +152,11 @@ module tb_data_errors;
 
     // An update hit on a corrected word accumulates on the corrected value
     tb.lookup(0, 0, 22);
-    drain("update placement");
+    tb.drain("update placement");
     flip(0, 22, 3, 4, '{40}, ways);
     tb.update(0, 0, 22, random_payload(1'b0));
     tb.lookup(0, 0, 22);
-    drain("single-bit update");
+    tb.drain("single-bit update");
     expect_corrected("update hit", 1, 2);
     expect_no_error("single-bit update");
     tb.u_apb.write(RegIrqStatus, 32'h3);
@@ -221,25 +173,25 @@ module tb_data_errors;
         row_t row;
         row = row_t'(100 + 4 * pass + beat);
         tb.lookup(1, 1, row);
-        drain("lookup placement");
+        tb.drain("lookup placement");
         flip(1, row, beat, (beat + 3) % 8, '{beat, beat + 20}, ways);
-        ref_model.poison_key(key_of(1, row), 1'b1);
-        read_counter(1, CTR_HIT, hits);
+        ref_model.poison_key(tb.key_of(1, row), 1'b1);
+        tb.read_counter(1, CTR_HIT, hits);
         tb.lookup(1, 1, row);
-        drain("lookup of the bad word");
+        tb.drain("lookup of the bad word");
         expect_log($sformatf("lookup hit, beat %0d", beat), ERR_ECC_UNCORR, 1, 1, row, 1, 1, 0);
-        expect_delta("lookup hit", 1, CTR_HIT, hits, 1);
+        tb.expect_delta("lookup hit", 1, CTR_HIT, hits, 1);
 
         // The row stays and keeps answering POISON until it leaves the cache
         tb.lookup(1, 1, row);
-        drain("second lookup of the bad word");
+        tb.drain("second lookup of the bad word");
         expect_log("second lookup", ERR_ECC_UNCORR, 1, 1, row, 1, 1, 0);
         tb.u_apb.maintain(MAINT_INVALIDATE, SCOPE_TABLE, 1, 1, 100000);
-        ref_model.poison_key(key_of(1, row), 1'b0);
-        read_counter(1, CTR_MISS, misses);
+        ref_model.poison_key(tb.key_of(1, row), 1'b0);
+        tb.read_counter(1, CTR_MISS, misses);
         tb.lookup(1, 1, row);
-        drain("lookup after the invalidate");
-        expect_delta("lookup after the invalidate", 1, CTR_MISS, misses, 1);
+        tb.drain("lookup after the invalidate");
+        tb.expect_delta("lookup after the invalidate", 1, CTR_MISS, misses, 1);
         expect_no_error("lookup after the invalidate");
         expect_no_write("clean row with a bad word", 1, row);
       end
@@ -257,20 +209,20 @@ module tb_data_errors;
       row = row_t'(200 + beat);
       if (beat % 2 == 0) tb.lookup(2, 2, row);
       else tb.update(2, 2, row, random_payload(1'b0));
-      drain("update placement");
+      tb.drain("update placement");
       flip(2, row, beat, (beat + 5) % 8, '{beat + 1, 60}, ways);
-      ref_model.poison_key(key_of(2, row), 1'b1);
+      ref_model.poison_key(tb.key_of(2, row), 1'b1);
       tb.update(2, 2, row, random_payload(1'b0));
-      drain("update of the bad word");
+      tb.drain("update of the bad word");
       expect_log($sformatf("update hit, beat %0d", beat), ERR_ECC_UNCORR, 2, 2, row, 1, 1, 0);
 
       // Repair the word: the row must be as before the dropped update
       data_ram_unflip(2, row, ways, beat, (beat + 5) % 8, '{beat + 1, 60});
-      ref_model.poison_key(key_of(2, row), 1'b0);
+      ref_model.poison_key(tb.key_of(2, row), 1'b0);
       tb.lookup(2, 2, row);
       tb.update(2, 2, row, random_payload(1'b0));
       tb.lookup(2, 2, row);
-      drain("repaired row");
+      tb.drain("repaired row");
       expect_no_error("repaired row");
     end
 
@@ -279,19 +231,19 @@ module tb_data_errors;
       row_t row;
       row = row_t'(210 + beat);
       tb.update(2, 2, row, random_payload(1'b0));
-      drain("chain placement");
+      tb.drain("chain placement");
       flip(2, row, beat, 7 - beat, '{0, 63}, ways);
-      ref_model.poison_key(key_of(2, row), 1'b1);
+      ref_model.poison_key(tb.key_of(2, row), 1'b1);
       for (int link = 0; link < 3; link++) tb.update(2, 2, row, random_payload(1'b0));
       tb.lookup(2, 2, row);
-      drain("chain of updates");
+      tb.drain("chain of updates");
       expect_log($sformatf("update chain, beat %0d", beat), ERR_ECC_UNCORR, 2, 2, row, 1, 4, -1);
       data_ram_unflip(2, row, ways, beat, 7 - beat, '{0, 63});
-      ref_model.poison_key(key_of(2, row), 1'b0);
+      ref_model.poison_key(tb.key_of(2, row), 1'b0);
       tb.lookup(2, 2, row);
       tb.update(2, 2, row, random_payload(1'b0));
       tb.lookup(2, 2, row);
-      drain("row after the chain");
+      tb.drain("row after the chain");
       expect_no_error("row after the chain");
     end
     tb.u_apb.write(RegIrqStatus, 32'h3);
@@ -314,17 +266,17 @@ module tb_data_errors;
       other = tb.row_in_set(3, set, row_t'(100000 + 1000 * beat));
       tb.u_apb.maintain(MAINT_INVALIDATE, SCOPE_TABLE, 3, 3, 100000);
       tb.update(3, 3, row, random_payload(1'b0));
-      drain("dirty victim placement");
+      tb.drain("dirty victim placement");
       flip(3, row, beat, beat, '{10, 11}, ways);
-      ref_model.poison_key(key_of(3, row), 1'b1);
+      ref_model.poison_key(tb.key_of(3, row), 1'b1);
 
       // Look the other row up until it is admitted over the dirty one
-      read_counter(3, CTR_ADMIT, admits);
+      tb.read_counter(3, CTR_ADMIT, admits);
       for (int attempt = 0; attempt < 4; attempt++) begin
         int now;
         tb.lookup(3, 3, other);
-        drain("evicting lookup");
-        read_counter(3, CTR_ADMIT, now);
+        tb.drain("evicting lookup");
+        tb.read_counter(3, CTR_ADMIT, now);
         if (now != admits) break;
       end
       expect_log($sformatf("dirty victim, beat %0d", beat), ERR_ECC_UNCORR, 3, 3, row, 2, 2, 1);
@@ -334,11 +286,11 @@ module tb_data_errors;
       tb.lookup(3, 3, row);
       tb.update(3, 3, row, random_payload(1'b0));
       tb.lookup(3, 3, row);
-      drain("poisoned key");
+      tb.drain("poisoned key");
       expect_no_error("poisoned key");
       clear_poison(3, '{row});
       tb.lookup(3, 3, row);
-      drain("cleared key");
+      tb.drain("cleared key");
       expect_no_write("cleared key", 3, row);
       expect_no_error("cleared key");
     end
@@ -356,9 +308,9 @@ module tb_data_errors;
       row = row_t'(400 + beat);
       tb.update(0, 0, row, random_payload(1'b0));
       tb.update(0, 0, row_t'(410 + beat), random_payload(1'b0));
-      drain("flush placement");
+      tb.drain("flush placement");
       flip(0, row, beat, 3, '{30, 31}, ways);
-      ref_model.poison_key(key_of(0, row), 1'b1);
+      ref_model.poison_key(tb.key_of(0, row), 1'b1);
       tb.u_apb.maintain(MAINT_FLUSH, SCOPE_TABLE, 0, 0, 100000);
       expect_log($sformatf("flush read, beat %0d", beat), ERR_ECC_UNCORR, 0, 0, row, 2, 2, 1);
       expect_no_write("flush read", 0, row);
@@ -367,13 +319,13 @@ module tb_data_errors;
       end
       tb.lookup(0, 0, row);
       tb.update(0, 0, row, random_payload(1'b0));
-      drain("poisoned key after flush");
+      tb.drain("poisoned key after flush");
       expect_no_error("poisoned key after flush");
       clear_poison(0, '{row});
       tb.lookup(0, 0, row);
       tb.update(0, 0, row, random_payload(1'b0));
       tb.lookup(0, 0, row);
-      drain("cleared key after flush");
+      tb.drain("cleared key after flush");
       expect_no_error("cleared key after flush");
     end
     tb.u_mem.aw_ready_percent = 80;
@@ -399,20 +351,20 @@ module tb_data_errors;
       other = tb.row_in_set(1, set, row_t'(100000 + 1000 * iteration));
       tb.u_apb.maintain(MAINT_INVALIDATE, SCOPE_TABLE, 1, 1, 100000);
       tb.update(1, 1, row, random_payload(1'b0));
-      drain("copy placement");
+      tb.drain("copy placement");
       flip(1, row, iteration % BeatsPerRow, iteration % 8, '{iteration % 64, 64 + iteration % 8}, ways);
-      ref_model.poison_key(key_of(1, row), 1'b1);
-      read_counter(1, CTR_ADMIT, admits);
+      ref_model.poison_key(tb.key_of(1, row), 1'b1);
+      tb.read_counter(1, CTR_ADMIT, admits);
       tb.lookup(1, 1, other);
       if (iteration % 2 == 0) tb.lookup(1, 1, row, delay);
       else tb.update(1, 1, row, random_payload(1'b0), delay);
-      drain("request across the eviction");
-      expect_delta($sformatf("admission over the dirty victim, delay %0d", delay), 1, CTR_ADMIT, admits, 1);
+      tb.drain("request across the eviction");
+      tb.expect_delta($sformatf("admission over the dirty victim, delay %0d", delay), 1, CTR_ADMIT, admits, 1);
       expect_log($sformatf("copy sweep, delay %0d", delay), ERR_ECC_UNCORR, 1, 1, row, 2, 3, 1);
       expect_no_write("copy sweep", 1, row);
       clear_poison(1, '{row});
       tb.lookup(1, 1, row);
-      drain("cleared key after the sweep");
+      tb.drain("cleared key after the sweep");
       expect_no_error("cleared key after the sweep");
       iteration++;
     end
@@ -441,20 +393,20 @@ module tb_data_errors;
     for (int index = 0; index < PoisonShare; index++) begin
       tb.update(2, 2, failing[index], random_payload(1'b0));
       for (int other = 0; other < 40; other++) tb.update(3, 3, row_t'(700 + other % 16), random_payload(1'b0));
-      drain("failing write");
+      tb.drain("failing write");
       tb.u_apb.maintain(MAINT_FLUSH, SCOPE_TABLE, 2, 2, 100000);
-      ref_model.poison_key(key_of(2, failing[index]), 1'b1);
+      ref_model.poison_key(tb.key_of(2, failing[index]), 1'b1);
       expect_log($sformatf("write error %0d", index), ERR_WRITE, 2, 2, failing[index], 1, 1, 0);
     end
 
     // The next failing write finds the share full and poisons the table
     tb.update(2, 2, failing[PoisonShare], random_payload(1'b0));
-    drain("write past the share");
+    tb.drain("write past the share");
     tb.u_apb.maintain(MAINT_FLUSH, SCOPE_TABLE, 2, 2, 100000);
     expect_share_full(failing[PoisonShare]);
     poisoned_rows = failing;
     for (int row = 620; row < 628; row++) poisoned_rows.push_back(row_t'(row));
-    foreach (poisoned_rows[index]) ref_model.poison_key(key_of(2, poisoned_rows[index]), 1'b1);
+    foreach (poisoned_rows[index]) ref_model.poison_key(tb.key_of(2, poisoned_rows[index]), 1'b1);
     foreach (poisoned_rows[index]) begin
       tb.lookup(2, 2, poisoned_rows[index]);
       tb.update(2, 2, poisoned_rows[index], random_payload(1'b0));
@@ -465,7 +417,7 @@ module tb_data_errors;
       if (other % 3 == 0) tb.lookup(3, 3, row_t'(700 + other % 24));
       else tb.update(3, 3, row_t'(700 + other % 24), random_payload(1'b0));
     end
-    drain("traffic beside the poisoned table");
+    tb.drain("traffic beside the poisoned table");
     expect_no_error("traffic beside the poisoned table");
     tb.u_apb.maintain(MAINT_FLUSH, SCOPE_TABLE, 3, 3, 100000);
     for (int row = 700; row < 724; row++) begin
@@ -475,15 +427,15 @@ module tb_data_errors;
     end
     tb.u_mem.inject_write_error_once(ref_model.row_addr(3, 740), AXI_SLVERR);
     tb.update(3, 3, 740, random_payload(1'b0));
-    drain("tenant 3 failing write");
+    tb.drain("tenant 3 failing write");
     tb.u_apb.maintain(MAINT_FLUSH, SCOPE_TABLE, 3, 3, 100000);
     expect_log("tenant 3 write error", ERR_WRITE, 3, 3, 740, 1, 1, 0);
-    ref_model.poison_key(key_of(3, 740), 1'b1);
+    ref_model.poison_key(tb.key_of(3, 740), 1'b1);
     tb.lookup(3, 3, 740);
     tb.lookup(3, 3, 741);
     tb.update(3, 3, 741, random_payload(1'b0));
     tb.lookup(3, 3, 741);
-    drain("tenant 3 after its write error");
+    tb.drain("tenant 3 after its write error");
     expect_no_error("tenant 3 after its write error");
 
     // Clear both tables
@@ -492,14 +444,12 @@ module tb_data_errors;
     clear_poison(3, '{740});
     foreach (poisoned_rows[index]) tb.lookup(2, 2, poisoned_rows[index]);
     tb.lookup(3, 3, 740);
-    drain("after the clears");
+    tb.drain("after the clears");
     expect_no_error("after the clears");
   endtask
 
   initial begin
-    tb.start("tb_data_errors", 4_000_000);
-    tb.hosts_default();
-    tb.default_tables(1 << 20);
+    tb.setup("tb_data_errors", 4_000_000, 1 << 20);
     tb.u_apb.write(RegErrClear, 32'h1);
     tb.u_apb.write(RegIrqEnable, 32'h1);
 

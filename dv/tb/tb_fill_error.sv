@@ -8,13 +8,6 @@ module tb_fill_error;
 
   tb_top tb ();
 
-  function automatic key_t key_of(input int table_id, input row_t row);
-    key_t key;
-    key.table_id = table_t'(table_id);
-    key.row = row;
-    return key;
-  endfunction
-
   task automatic expect_log(input err_code_e code, input int tenant, input int table_id, input row_t row);
     logic [31:0] status, logged_row;
     tb.u_apb.read(RegErrStatus, status);
@@ -28,15 +21,13 @@ module tb_fill_error;
   endtask
 
   initial begin
-    tb.start("tb_fill_error", 2_000_000);
-    tb.hosts_default();
-    tb.default_tables();
+    tb.setup("tb_fill_error", 2_000_000);
     tb.u_apb.write(RegErrClear, 32'h1);
 
     // Every fill of a range of rows fails
     $display("tb_fill_error: SLVERR on every fill of rows 300 to 309 of table 0");
     tb.u_mem.add_error_range(tb.table_base(0) + 300 * 256, tb.table_base(0) + 310 * 256 - 1, AXI_SLVERR, 1'b0);
-    for (int row = 300; row < 310; row++) ref_model.poison_key(key_of(0, row_t'(row)), 1'b1);
+    for (int row = 300; row < 310; row++) ref_model.poison_key(tb.key_of(0, row_t'(row)), 1'b1);
     for (int index = 0; index < 200; index++) begin
       row_t row;
       row = row_t'($urandom_range(295, 314));
@@ -45,7 +36,7 @@ module tb_fill_error;
     end
     tb.wait_idle(200000, "range errors");
     tb.u_mem.clear_errors();
-    for (int row = 300; row < 310; row++) ref_model.poison_key(key_of(0, row_t'(row)), 1'b0);
+    for (int row = 300; row < 310; row++) ref_model.poison_key(tb.key_of(0, row_t'(row)), 1'b0);
     for (int row = 300; row < 310; row++) tb.lookup(0, 0, row_t'(row));
     tb.wait_idle(20000, "rows after the errors");
     tb.u_apb.write(RegErrClear, 32'h1);
@@ -56,14 +47,14 @@ module tb_fill_error;
       row_t row;
       row = row_t'(400 + round);
       tb.u_mem.inject_read_error_once(tb.table_base(1) + (AddrW'(row) << 8), round % 2 ? AXI_DECERR : AXI_SLVERR);
-      ref_model.poison_key(key_of(1, row), 1'b1);
+      ref_model.poison_key(tb.key_of(1, row), 1'b1);
       tb.lookup(1, 1, row);
       tb.update(1, 1, row, random_payload(1'b0));
       tb.update(1, 1, row, random_payload(1'b0));
       tb.lookup(1, 1, row);
       tb.wait_idle(20000, "merged waiters");
       if (round == 0) expect_log(ERR_FILL, 1, 1, row);
-      ref_model.poison_key(key_of(1, row), 1'b0);
+      ref_model.poison_key(tb.key_of(1, row), 1'b0);
       tb.lookup(1, 1, row);
       tb.update(1, 1, row, random_payload(1'b0));
       tb.lookup(1, 1, row);
@@ -80,7 +71,7 @@ module tb_fill_error;
       tb.u_apb.write(RegErrClear, 32'h1);
       tb.u_mem.inject_write_error_once(tb.table_base(2) + (AddrW'(row) << 8), AXI_SLVERR);
       tb.u_apb.maintain(MAINT_FLUSH, SCOPE_TABLE, 2, 2, 100000);
-      ref_model.poison_key(key_of(2, row), 1'b1);
+      ref_model.poison_key(tb.key_of(2, row), 1'b1);
       tb.lookup(2, 2, row);
       tb.update(2, 2, row, random_payload(1'b0));
       tb.lookup(2, 2, row);
@@ -89,7 +80,7 @@ module tb_fill_error;
 
       // Clear the key: the row comes back from memory as it was before the update
       tb.u_apb.poison_clear(2, 1'b0, 200000);
-      ref_model.poison_key(key_of(2, row), 1'b0);
+      ref_model.poison_key(tb.key_of(2, row), 1'b0);
       ref_model.forget_row(tb.table_base(2) + (AddrW'(row) << 8));
       tb.lookup(2, 2, row);
       tb.update(2, 2, row, random_payload(1'b0));

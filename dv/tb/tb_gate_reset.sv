@@ -1,5 +1,7 @@
 // Reset of the layout netlist from an unknown state
 
+`include "bzt_tb_ports.svh"
+
 module tb_gate_reset;
 
   import bzt_pkg::*;
@@ -59,49 +61,7 @@ module tb_gate_reset;
 `ifdef BZT_INFER
   localparam string Name = "bzt_infer_top";
 
-  bzt_infer_top u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .req_valid_i    (req_valid),
-      .req_tenant_i   (req_tenant),
-      .req_table_i    (req_table),
-      .req_row_i      (req_row),
-      .req_tag_i      (req_tag),
-      .req_credit_o   (req_credit),
-      .rsp_tvalid_o   (rsp_tvalid),
-      .rsp_tready_i   (rsp_tready),
-      .rsp_tdata_o    (rsp_tdata),
-      .rsp_tid_o      (rsp_tid),
-      .rsp_tlast_o    (rsp_tlast),
-      .rsp_tuser_o    (rsp_tuser),
-      .rsp_credit_i   (rsp_credit),
-      .m_axi_arvalid_o(arvalid),
-      .m_axi_arready_i(arready),
-      .m_axi_arid_o   (arid),
-      .m_axi_araddr_o (araddr),
-      .m_axi_arlen_o  (arlen),
-      .m_axi_arsize_o (arsize),
-      .m_axi_arburst_o(arburst),
-      .m_axi_arcache_o(arcache),
-      .m_axi_arprot_o (arprot),
-      .m_axi_rvalid_i (rvalid),
-      .m_axi_rready_o (rready),
-      .m_axi_rid_i    (rid),
-      .m_axi_rdata_i  (rdata),
-      .m_axi_rresp_i  (rresp),
-      .m_axi_rlast_i  (rlast),
-      .psel_i         (psel),
-      .penable_i      (penable),
-      .pwrite_i       (pwrite),
-      .paddr_i        (paddr),
-      .pwdata_i       (pwdata),
-      .pstrb_i        (pstrb),
-      .pprot_i        (pprot),
-      .pready_o       (pready),
-      .prdata_o       (prdata),
-      .pslverr_o      (pslverr),
-      .irq_o          (irq)
-  );
+  bzt_infer_top u_dut (`BZT_PORTS_INFER_TOP);
 
   // Handshake and interrupt outputs, and those low in reset
   wire [NumTenants+5:0] control = {req_credit, rsp_tvalid, arvalid, rready, pready, pslverr, irq};
@@ -135,74 +95,7 @@ module tb_gate_reset;
   logic                  wlast;
   logic                  bready;
 
-  bzt_train_top u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .req_valid_i    (req_valid),
-      .req_tenant_i   (req_tenant),
-      .req_table_i    (req_table),
-      .req_row_i      (req_row),
-      .req_tag_i      (req_tag),
-      .req_opcode_i   (req_opcode),
-      .req_credit_o   (req_credit),
-      .pay_tvalid_i   (pay_tvalid),
-      .pay_tready_o   (pay_tready),
-      .pay_tdata_i    (pay_tdata),
-      .pay_tid_i      (pay_tid),
-      .pay_tlast_i    (pay_tlast),
-      .pay_credit_o   (pay_credit),
-      .rsp_tvalid_o   (rsp_tvalid),
-      .rsp_tready_i   (rsp_tready),
-      .rsp_tdata_o    (rsp_tdata),
-      .rsp_tid_o      (rsp_tid),
-      .rsp_tlast_o    (rsp_tlast),
-      .rsp_tuser_o    (rsp_tuser),
-      .rsp_credit_i   (rsp_credit),
-      .m_axi_arvalid_o(arvalid),
-      .m_axi_arready_i(arready),
-      .m_axi_arid_o   (arid),
-      .m_axi_araddr_o (araddr),
-      .m_axi_arlen_o  (arlen),
-      .m_axi_arsize_o (arsize),
-      .m_axi_arburst_o(arburst),
-      .m_axi_arcache_o(arcache),
-      .m_axi_arprot_o (arprot),
-      .m_axi_rvalid_i (rvalid),
-      .m_axi_rready_o (rready),
-      .m_axi_rid_i    (rid),
-      .m_axi_rdata_i  (rdata),
-      .m_axi_rresp_i  (rresp),
-      .m_axi_rlast_i  (rlast),
-      .m_axi_awvalid_o(awvalid),
-      .m_axi_awready_i(awready),
-      .m_axi_awid_o   (awid),
-      .m_axi_awaddr_o (awaddr),
-      .m_axi_awlen_o  (awlen),
-      .m_axi_awsize_o (awsize),
-      .m_axi_awburst_o(awburst),
-      .m_axi_awcache_o(awcache),
-      .m_axi_awprot_o (awprot),
-      .m_axi_wvalid_o (wvalid),
-      .m_axi_wready_i (wready),
-      .m_axi_wdata_o  (wdata),
-      .m_axi_wstrb_o  (wstrb),
-      .m_axi_wlast_o  (wlast),
-      .m_axi_bvalid_i (bvalid),
-      .m_axi_bready_o (bready),
-      .m_axi_bid_i    (bid),
-      .m_axi_bresp_i  (bresp),
-      .psel_i         (psel),
-      .penable_i      (penable),
-      .pwrite_i       (pwrite),
-      .paddr_i        (paddr),
-      .pwdata_i       (pwdata),
-      .pstrb_i        (pstrb),
-      .pprot_i        (pprot),
-      .pready_o       (pready),
-      .prdata_o       (prdata),
-      .pslverr_o      (pslverr),
-      .irq_o          (irq)
-  );
+  bzt_train_top u_dut (`BZT_PORTS_TRAIN_TOP);
 
   // Write-side inputs, held idle
   initial begin

@@ -16,9 +16,7 @@ module tb_perf_hit;
   real utilisation;
 
   initial begin
-    tb.start("tb_perf_hit", 400_000);
-    tb.hosts_default();
-    tb.default_tables();
+    tb.setup("tb_perf_hit", 400_000);
     tb.u_mem.read_latency_min = 150;
     tb.u_mem.read_latency_max = 150;
 

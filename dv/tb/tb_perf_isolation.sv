@@ -135,10 +135,8 @@ module tb_perf_isolation;
     logic [31:0] scan_hits, scan_misses;
     real first_rate, before_rate, after_rate, difference;
 
-    tb.start("tb_perf_isolation", 3_000_000);
+    tb.setup("tb_perf_isolation", 3_000_000, 1 << 20);
     build_cdf();
-    tb.hosts_default();
-    tb.default_tables(1 << 20);
 
     // Disjoint ways and sketch regions, aging on for both tenants
     tb.u_apb.set_way_mask(ZipfTenant, 16'h00FF);

@@ -69,13 +69,8 @@ module tb_perf_merge_miss;
     real waiter_cycles, replay_cycles, response_rate;
     int  counted;
 
-    tb.start("tb_perf_merge_miss", 400_000);
-    tb.hosts_default();
-    tb.default_tables(1 << 20);
-    tb.u_mem.read_latency_min = 150;
-    tb.u_mem.read_latency_max = 150;
-    tb.u_mem.ar_ready_percent = 100;
-    tb.u_mem.interleave = 1'b0;
+    tb.setup("tb_perf_merge_miss", 400_000, 1 << 20);
+    tb.fixed_memory(150, 1'b0, 1'b0);
     for (int index = 0; index < Tenants * Groups; index++) groups[index] = '{0, 0, 0, 0};
 
     // Give the idle tenants no reserved response rows, so that the rows do not limit the stream

@@ -13,13 +13,8 @@ module tb_perf_miss;
   real bandwidth;
 
   initial begin
-    tb.start("tb_perf_miss", 400_000);
-    tb.hosts_default();
-    tb.default_tables(1 << 20);
-    tb.u_mem.read_latency_min = 150;
-    tb.u_mem.read_latency_max = 150;
-    tb.u_mem.ar_ready_percent = 100;
-    tb.u_mem.interleave = 1'b0;
+    tb.setup("tb_perf_miss", 400_000, 1 << 20);
+    tb.fixed_memory(150, 1'b0, 1'b0);
 
     // Distinct rows from every tenant, none seen twice
     for (int index = 0; index < Misses; index++) begin

@@ -9,7 +9,6 @@ module tb_perf_update_shares;
   localparam int Window = 100000;
   localparam int Tenants = 4;
   localparam int Weights[Tenants] = '{4, 2, 1, 1};
-  localparam int Ways = 16;
   localparam int FirstMissRow = 1 << 16;
   localparam int PayloadPool = 16;
 
@@ -18,7 +17,7 @@ module tb_perf_update_shares;
   int              tenant_of_id[64];
   longint unsigned bytes[Tenants];
   bit              counting;
-  row_data_t       payloads[PayloadPool];
+  row_data_t       payloads[$];
 
   // Read bytes per tenant, by the table each AR addresses
   always @(posedge tb.clk) begin
@@ -35,43 +34,17 @@ module tb_perf_update_shares;
   endtask
 
   initial begin
-    int              per_set[];
-    int              placed, candidate;
+    int              placed;
     longint unsigned total, wb_total, wb_before[Tenants], wb_after[Tenants];
     int              queued[Tenants];
 
-    tb.start("tb_perf_update_shares", 800_000);
-    tb.hosts_default();
-    tb.default_tables(1 << 20);
+    tb.setup("tb_perf_update_shares", 800_000, 1 << 20);
     for (int tenant = 0; tenant < Tenants; tenant++) tb.u_apb.set_weight(tenant, Weights[tenant]);
-    tb.u_mem.read_latency_min = 150;
-    tb.u_mem.read_latency_max = 150;
-    tb.u_mem.write_latency_min = 150;
-    tb.u_mem.write_latency_max = 150;
-    tb.u_mem.ar_ready_percent = 100;
-    tb.u_mem.aw_ready_percent = 100;
-    tb.u_mem.w_ready_percent = 100;
-    foreach (payloads[index]) payloads[index] = random_payload(1'b0);
+    tb.fixed_memory(150, 1'b1, 1'b1);
+    repeat (PayloadPool) payloads.push_back(random_payload(1'b0));
 
     // Fill every way of every set with a dirty row of one of the four tenants
-    per_set = new[tb.NumSets];
-    placed = 0;
-    candidate = 0;
-    while (placed < tb.NumSets * Ways) begin
-      int tenant, set;
-      row_t row;
-      tenant = candidate % Tenants;
-      row = row_t'(candidate / Tenants);
-      set = tb.set_of(tenant, row);
-      if (per_set[set] < Ways) begin
-        tb.update(tenant, tenant, row, payloads[candidate % PayloadPool]);
-        per_set[set]++;
-        placed++;
-      end
-      candidate++;
-    end
-    $display("tb_perf_update_shares: filling %0d ways with dirty rows", placed);
-    tb.wait_idle(200000, "dirty fill");
+    tb.fill_every_way(Tenants, placed, payloads);
 
     // Keep every queue full of updates of distinct rows, more than the weights can use
     for (int tenant = 0; tenant < Tenants; tenant++) begin

@@ -6,7 +6,6 @@ module tb_perf_writeback;
   import bzt_tb_pkg::*;
   import bzt_ref_pkg::*;
 
-  localparam int Ways = 16;
   localparam int BacklogRows = 16;
   localparam int BacklogCycles = 3000;
 
@@ -63,19 +62,10 @@ module tb_perf_writeback;
   endtask
 
   initial begin
-    int per_set[];
-    int placed, candidate;
+    int placed;
 
-    tb.start("tb_perf_writeback", 600_000);
-    tb.hosts_default();
-    tb.default_tables(1 << 20);
-    tb.u_mem.read_latency_min = 150;
-    tb.u_mem.read_latency_max = 150;
-    tb.u_mem.write_latency_min = 150;
-    tb.u_mem.write_latency_max = 150;
-    tb.u_mem.ar_ready_percent = 100;
-    tb.u_mem.aw_ready_percent = 100;
-    tb.u_mem.w_ready_percent = 100;
+    tb.setup("tb_perf_writeback", 600_000, 1 << 20);
+    tb.fixed_memory(150, 1'b1, 1'b1);
 
     // As many dirty rows as the write-back buffer holds, spread over the tenants so that every
     // tenant stays within its share of the buffer
@@ -90,24 +80,7 @@ module tb_perf_writeback;
     end
 
     // Every way of every set dirty, then a flush of everything
-    per_set = new[tb.NumSets];
-    placed = 0;
-    candidate = 0;
-    while (placed < tb.NumSets * Ways) begin
-      int tenant, set;
-      row_t row;
-      tenant = candidate % tb.NumTenants;
-      row = row_t'(candidate / tb.NumTenants);
-      set = tb.set_of(tenant, row);
-      if (per_set[set] < Ways) begin
-        tb.update(tenant, tenant, row, random_payload(1'b0));
-        per_set[set]++;
-        placed++;
-      end
-      candidate++;
-    end
-    $display("tb_perf_writeback: filling %0d ways with dirty rows", placed);
-    tb.wait_idle(200000, "dirty fill");
+    tb.fill_every_way(tb.NumTenants, placed);
     measure_flush(SCOPE_ALL, 0, MaintPlaceAll, placed, "flush");
 
     void'(ref_model.check_image("after flush"));

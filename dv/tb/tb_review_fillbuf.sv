@@ -9,9 +9,7 @@ module tb_review_fillbuf;
   tb_top tb ();
 
   initial begin
-    tb.start("tb_review_fillbuf", 3_000_000);
-    tb.hosts_default();
-    tb.default_tables();
+    tb.setup("tb_review_fillbuf", 3_000_000);
     tb.u_mem.read_latency_min = 80;
     tb.u_mem.read_latency_max = 400;
     tb.u_mem.interleave = 1'b1;

@@ -6,37 +6,27 @@ module tb_review_impl;
   import bzt_tb_pkg::*;
   import bzt_ref_pkg::*;
 
-  tb_top tb ();
+  localparam longint unsigned DrainTimeout = 200_000;
 
-  function automatic key_t key_of(input int table_id, input row_t row);
-    key_t key;
-    key.table_id = table_t'(table_id);
-    key.row = row;
-    return key;
-  endfunction
+  tb_top tb ();
 
   // Cycle of the last B handshake of each write ID
   longint unsigned b_cycle_of[64];
 
   always @(posedge tb.clk) if (tb.rst_n && tb.bvalid && tb.bready) b_cycle_of[tb.bid] = cycle;
 
-  task automatic drain(input string what);
-    tb.wait_idle(200000, what);
-    repeat (300) @(posedge tb.clk);
-  endtask
-
   // Repeated hits on flushed rows, then evictions that need every write-back entry
   task automatic flushed_hits();
     $display("tb_review_impl: hits on flushed rows, then dirty evictions");
     for (int row = 0; row < 32; row++) tb.update(0, 0, row_t'(row), random_payload(1'b0));
-    drain("dirty rows");
+    tb.drain("dirty rows", DrainTimeout);
     tb.u_apb.maintain(MAINT_FLUSH, SCOPE_TABLE, 0, 0, 100000);
     for (int round = 0; round < 3; round++) begin
       for (int row = 0; row < 32; row++) begin
         tb.lookup(0, 0, row_t'(row));
         if (round > 0) tb.update(0, 0, row_t'(row), random_payload(1'b0));
       end
-      drain("hits on flushed rows");
+      tb.drain("hits on flushed rows", DrainTimeout);
       tb.u_apb.maintain(MAINT_FLUSH, SCOPE_TABLE, 0, 0, 100000);
     end
 
@@ -47,7 +37,7 @@ module tb_review_impl;
       tb.update(0, 0, row_t'($urandom_range(0, 2047)), random_payload(1'b0));
       tb.lookup(0, 0, row_t'($urandom_range(0, 31)));
     end
-    drain("evictions after the flushed hits");
+    tb.drain("evictions after the flushed hits", DrainTimeout);
     tb.u_apb.set_way_mask(0, 16'hFFFF);
   endtask
 
@@ -68,10 +58,10 @@ module tb_review_impl;
       // Give the other row an estimate that the row never beats
       tb.u_apb.set_way_mask(1, 16'h0000);
       repeat (8) tb.lookup(1, 1, other);
-      drain("estimate of the other row");
+      tb.drain("estimate of the other row", DrainTimeout);
       tb.u_apb.set_way_mask(1, 16'h0001);
       tb.update(1, 1, row, random_payload(1'b0));
-      drain("dirty row");
+      tb.drain("dirty row", DrainTimeout);
 
       // The flush sends the first write, which will fail on B
       tb.u_mem.inject_write_error_once(ref_model.row_addr(1, row), AXI_SLVERR);
@@ -89,11 +79,11 @@ module tb_review_impl;
 
       // The first lookup takes the row from the waiting entry and is not admitted. The second
       // misses after it and must wait for the second write, which fails with the first
-      ref_model.maybe_poison_key(key_of(1, row), 1'b1);
+      ref_model.maybe_poison_key(tb.key_of(1, row), 1'b1);
       tb.lookup(1, 1, row, 30);
       tb.wait_idle(20000, "first lookup");
-      ref_model.maybe_poison_key(key_of(1, row), 1'b0);
-      ref_model.poison_key(key_of(1, row), 1'b1);
+      ref_model.maybe_poison_key(tb.key_of(1, row), 1'b0);
+      ref_model.poison_key(tb.key_of(1, row), 1'b1);
       tb.lookup(1, 1, row, 20 + 10 * round);
       tb.wait_idle(200000, "lookups behind the writes");
       tb.u_apb.wait_done(1, 200000, "flush with the failing write");
@@ -101,12 +91,12 @@ module tb_review_impl;
       // The key answers POISON until cleared
       tb.lookup(1, 1, row);
       tb.update(1, 1, row, random_payload(1'b0));
-      drain("poisoned key");
+      tb.drain("poisoned key", DrainTimeout);
       tb.u_apb.poison_clear(1, 1'b0, 200000);
-      ref_model.poison_key(key_of(1, row), 1'b0);
+      ref_model.poison_key(tb.key_of(1, row), 1'b0);
       ref_model.forget_row(ref_model.row_addr(1, row));
       tb.lookup(1, 1, row);
-      drain("cleared key");
+      tb.drain("cleared key", DrainTimeout);
       tb.u_mem.clear_errors();
       tb.u_apb.write(RegErrClear, 32'h1);
     end
@@ -141,10 +131,10 @@ module tb_review_impl;
       tb.u_apb.maintain(MAINT_INVALIDATE, SCOPE_ALL, 0, 0, 200000);
       tb.u_apb.set_way_mask(1, 16'h0000);
       repeat (4) tb.lookup(1, 1, other);
-      drain("estimate of the other row");
+      tb.drain("estimate of the other row", DrainTimeout);
       tb.u_apb.set_way_mask(1, 16'h0001);
       tb.update(1, 1, row, random_payload(1'b0));
-      drain("dirty row");
+      tb.drain("dirty row", DrainTimeout);
 
       // Evict the row and time its write
       tb.u_mem.inject_write_error_once(ref_model.row_addr(1, row), AXI_SLVERR);
@@ -164,10 +154,10 @@ module tb_review_impl;
       end else begin
         while (longint'(cycle) < longint'(aw_cycle) + longint'(b_delay) + longint'(offset)) @(posedge tb.clk);
       end
-      ref_model.poison_key(key_of(1, row), 1'b1);
+      ref_model.poison_key(tb.key_of(1, row), 1'b1);
       tb.lookup(1, 1, row);
       start_cycle = cycle;
-      drain("lookup around the B");
+      tb.drain("lookup around the B", DrainTimeout);
       if (offset > -16) begin
         longint relative;
         relative = longint'(start_cycle) - longint'(b_cycle_of[write_id]);
@@ -175,10 +165,10 @@ module tb_review_impl;
         if (relative > latest) latest = relative;
       end
       tb.u_apb.poison_clear(1, 1'b0, 200000);
-      ref_model.poison_key(key_of(1, row), 1'b0);
+      ref_model.poison_key(tb.key_of(1, row), 1'b0);
       ref_model.forget_row(ref_model.row_addr(1, row));
       tb.lookup(1, 1, row);
-      drain("cleared key");
+      tb.drain("cleared key", DrainTimeout);
       tb.u_mem.clear_errors();
       tb.u_apb.write(RegErrClear, 32'h1);
     end
@@ -201,7 +191,7 @@ module tb_review_impl;
     tb.u_mem.w_ready_percent = 100;
     tb.u_apb.set_way_mask(2, 16'h0001);
     for (int row = 0; row < 64; row++) tb.update(2, 2, row_t'(row), random_payload(1'b0));
-    drain("dirty rows of tenant 2");
+    tb.drain("dirty rows of tenant 2", DrainTimeout);
     for (int round = 0; round < 4; round++) begin
       tb.u_mem.aw_ready_percent = 0;
       for (int row = 0; row < 64; row++) begin
@@ -210,7 +200,7 @@ module tb_review_impl;
       for (int count = 0; count < 20000 && tb.awvalid !== 1'b1; count++) @(posedge tb.clk);
       repeat (100) @(posedge tb.clk);
       tb.u_mem.aw_ready_percent = 100;
-      drain("evictions with AWREADY held low");
+      tb.drain("evictions with AWREADY held low", DrainTimeout);
     end
     $display("tb_review_impl: %0d W beats came before their AW", tb.u_mem.w_beats_ahead - ahead);
     if (tb.u_mem.w_beats_ahead == ahead) fail("tb_review_impl: no W beat came before its AW");
@@ -246,9 +236,7 @@ module tb_review_impl;
   endtask
 
   initial begin
-    tb.start("tb_review_impl", 4_000_000);
-    tb.hosts_default();
-    tb.default_tables(1 << 20);
+    tb.setup("tb_review_impl", 4_000_000, 1 << 20);
     tb.u_apb.maintain(MAINT_INVALIDATE, SCOPE_ALL, 0, 0, 200000);
 
     flushed_hits();

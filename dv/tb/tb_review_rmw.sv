@@ -9,9 +9,7 @@ module tb_review_rmw;
   tb_top tb ();
 
   initial begin
-    tb.start("tb_review_rmw", 3_000_000);
-    tb.hosts_default();
-    tb.default_tables(1 << 24);
+    tb.setup("tb_review_rmw", 3_000_000, 1 << 24);
 
     // Update then lookup of a resident row in consecutive slots
     $display("tb_review_rmw: update then lookup in consecutive slots");

@@ -9,9 +9,7 @@ module tb_review_victim;
   tb_top tb ();
 
   initial begin
-    tb.start("tb_review_victim", 1_000_000);
-    tb.hosts_default();
-    tb.default_tables(1 << 24);
+    tb.setup("tb_review_victim", 1_000_000, 1 << 24);
 
     // Update of a reserved victim around its MSHR's retirement. Tenant 2 allocates
     // into way 0 only, so a second lookup of B evicts A, which then takes an update.

@@ -19,29 +19,7 @@ module tb_review_wbfwd_error;
     end
   end
 
-  // Count AW handshakes per row address
-  int aw_of_row[longint unsigned];
-
-  always @(posedge tb.clk) begin
-    if (tb.rst_n && tb.awvalid && tb.awready) begin
-      longint unsigned index;
-      index = tb.awaddr >> 8;
-      aw_of_row[index] = aw_of_row.exists(index) ? aw_of_row[index] + 1 : 1;
-    end
-  end
-
-  function automatic int writes_to(input row_t row);
-    longint unsigned index;
-    index = ref_model.row_addr(0, row) >> 8;
-    return aw_of_row.exists(index) ? aw_of_row[index] : 0;
-  endfunction
-
-  function automatic key_t key_of(input int table_id, input row_t row);
-    key_t key;
-    key.table_id = table_t'(table_id);
-    key.row = row;
-    return key;
-  endfunction
+`include "bzt_aw_count.svh"
 
   function automatic int unsigned total(input int unsigned counts[2][3]);
     int unsigned sum;
@@ -71,9 +49,7 @@ module tb_review_wbfwd_error;
 
   initial begin
     int round;
-    tb.start("tb_review_wbfwd_error", 4_000_000);
-    tb.hosts_default();
-    tb.default_tables(1 << 20);
+    tb.setup("tb_review_wbfwd_error", 4_000_000, 1 << 20);
 
     // Tenant 0 allocates into way 0 only and holds one MSHR at most
     tb.u_apb.set_way_mask(0, 16'h0001);
@@ -121,14 +97,14 @@ module tb_review_wbfwd_error;
           tb.u_mem.write_latency_min = b_latency;
           tb.u_mem.write_latency_max = b_latency;
           repeat (4) @(posedge tb.clk);
-          writes_before = writes_to(row);
+          writes_before = writes_to(0, row);
           errors_before = b_error_seen;
           tb.lookup(0, 0, other);
           tb.wait_idle(20000, "evicting lookup");
-          for (int wait_cycles = 0; wait_cycles < 2000 && writes_to(row) == writes_before; wait_cycles++) begin
+          for (int wait_cycles = 0; wait_cycles < 2000 && writes_to(0, row) == writes_before; wait_cycles++) begin
             @(posedge tb.clk);
           end
-          if (writes_to(row) == writes_before) fail($sformatf("tb_review_wbfwd_error: row %0d was not evicted", row));
+          if (writes_to(0, row) == writes_before) fail($sformatf("tb_review_wbfwd_error: row %0d was not evicted", row));
 
           // Copy the row from the entry: an update, a lookup, or an update with a merged lookup
           accepted_before = total(ref_model.accepted);
@@ -138,7 +114,7 @@ module tb_review_wbfwd_error;
             default: begin
               // Let the lookup answer POISON, because it can reach the slot after the entry has sent
               // its W beats and then waits for the failing B
-              ref_model.maybe_poison_key(key_of(0, row), 1'b1);
+              ref_model.maybe_poison_key(tb.key_of(0, row), 1'b1);
               tb.update(0, 0, row, random_payload(1'b0));
               tb.lookup(0, 0, row);
             end
@@ -152,12 +128,12 @@ module tb_review_wbfwd_error;
           repeat (release_delay) @(posedge tb.clk);
           tb.u_mem.w_ready_percent = 100;
           tb.wait_idle(20000, "requests copied from the entry");
-          ref_model.maybe_poison_key(key_of(0, row), 1'b0);
+          ref_model.maybe_poison_key(tb.key_of(0, row), 1'b0);
           for (int wait_cycles = 0; wait_cycles < 2000 && b_error_seen == errors_before; wait_cycles++) begin
             @(posedge tb.clk);
           end
           if (b_error_seen == errors_before) fail($sformatf("tb_review_wbfwd_error: no B error for row %0d", row));
-          ref_model.poison_key(key_of(0, row), 1'b1);
+          ref_model.poison_key(tb.key_of(0, row), 1'b1);
           repeat (300) @(posedge tb.clk);
           expect_write_logged(row, 2);
 
@@ -171,7 +147,7 @@ module tb_review_wbfwd_error;
 
           // Clear the poison and read the row from memory again
           tb.u_apb.poison_clear(0, 1'b0, 200000);
-          ref_model.poison_key(key_of(0, row), 1'b0);
+          ref_model.poison_key(tb.key_of(0, row), 1'b0);
           ref_model.forget_row(ref_model.row_addr(0, row));
           tb.u_apb.write(RegIrqStatus, 32'h3);
           tb.lookup(0, 0, row);

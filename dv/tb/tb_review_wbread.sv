@@ -9,9 +9,7 @@ module tb_review_wbread;
   tb_top tb ();
 
   initial begin
-    tb.start("tb_review_wbread", 3_000_000);
-    tb.hosts_default();
-    tb.default_tables(1 << 24);
+    tb.setup("tb_review_wbread", 3_000_000, 1 << 24);
 
     // Tenant 0 allocates into way 0 only, and B comes back late
     tb.u_apb.set_way_mask(0, 16'h0001);

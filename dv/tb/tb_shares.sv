@@ -24,13 +24,9 @@ module tb_shares;
 
   initial begin
     longint unsigned total;
-    tb.start("tb_shares", 600_000);
-    tb.hosts_default();
-    tb.default_tables(1 << 24);
+    tb.setup("tb_shares", 600_000, 1 << 24);
     for (int tenant = 0; tenant < Tenants; tenant++) tb.u_apb.set_weight(tenant, Weights[tenant]);
-    tb.u_mem.read_latency_min = 150;
-    tb.u_mem.read_latency_max = 150;
-    tb.u_mem.ar_ready_percent = 100;
+    tb.fixed_memory(150, 1'b0, 1'b1);
 
     // Keep every queue full of distinct rows
     for (int index = 0; index < 25000; index++) begin

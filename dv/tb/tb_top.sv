@@ -1,5 +1,7 @@
 // Top-level testbench harness
 
+`include "bzt_tb_ports.svh"
+
 `ifdef BZT_LAYOUT
   `define BZT_LAYOUT_DEFAULT 1'b1
 `else
@@ -16,9 +18,6 @@ module tb_top
 
 `ifndef BZT_TRAIN_DUT
   `define BZT_TRAIN_DUT bzt_train_top
-`endif
-`ifndef BZT_INFER_DUT
-  `define BZT_INFER_DUT bzt_infer_top
 `endif
 
 `ifdef BZT_INFER
@@ -77,56 +76,19 @@ module tb_top
   logic [3:0]          pstrb;
   logic [2:0]          pprot;
 
+  // Give a netlist no size parameters, since it has the layout size built in
+`ifdef BZT_NETLIST
+  `define BZT_DUT_SIZE
+
+  initial if (!Layout) $fatal(1, "tb_top: the netlist is built at the layout size only");
+`else
+  `define BZT_DUT_SIZE \
+    #(.NumTenants(NumTenants), .NumSets(NumSets), .NumMshrs(NumMshrs), .NumRespRows(NumRespRows), \
+      .NumTrackers(NumTrackers))
+`endif
+
 `ifdef BZT_INFER
-  `BZT_INFER_DUT #(
-    .NumTenants (NumTenants),
-    .NumSets    (NumSets),
-    .NumMshrs   (NumMshrs),
-    .NumRespRows(NumRespRows),
-    .NumTrackers(NumTrackers)
-  ) u_dut (
-    .clk_i          (clk),
-    .rst_ni         (rst_n),
-    .req_valid_i    (req_valid),
-    .req_tenant_i   (req_tenant),
-    .req_table_i    (req_table),
-    .req_row_i      (req_row),
-    .req_tag_i      (req_tag),
-    .req_credit_o   (req_credit),
-    .rsp_tvalid_o   (rsp_tvalid),
-    .rsp_tready_i   (rsp_tready),
-    .rsp_tdata_o    (rsp_tdata),
-    .rsp_tid_o      (rsp_tid),
-    .rsp_tlast_o    (rsp_tlast),
-    .rsp_tuser_o    (rsp_tuser),
-    .rsp_credit_i   (rsp_credit),
-    .m_axi_arvalid_o(arvalid),
-    .m_axi_arready_i(arready),
-    .m_axi_arid_o   (arid),
-    .m_axi_araddr_o (araddr),
-    .m_axi_arlen_o  (arlen),
-    .m_axi_arsize_o (arsize),
-    .m_axi_arburst_o(arburst),
-    .m_axi_arcache_o(arcache),
-    .m_axi_arprot_o (arprot),
-    .m_axi_rvalid_i (rvalid),
-    .m_axi_rready_o (rready),
-    .m_axi_rid_i    (rid),
-    .m_axi_rdata_i  (rdata),
-    .m_axi_rresp_i  (rresp),
-    .m_axi_rlast_i  (rlast),
-    .psel_i         (psel),
-    .penable_i      (penable),
-    .pwrite_i       (pwrite),
-    .paddr_i        (paddr),
-    .pwdata_i       (pwdata),
-    .pstrb_i        (pstrb),
-    .pprot_i        (pprot),
-    .pready_o       (pready),
-    .prdata_o       (prdata),
-    .pslverr_o      (pslverr),
-    .irq_o          (irq)
-  );
+  bzt_infer_top `BZT_DUT_SIZE u_dut (`BZT_PORTS_INFER_TOP);
 
   assign pay_tready = 1'b0;
   assign pay_credit = '0;
@@ -144,80 +106,7 @@ module tb_top
   assign wlast = 1'b0;
   assign bready = 1'b1;
 `else
-  `BZT_TRAIN_DUT #(
-    .NumTenants (NumTenants),
-    .NumSets    (NumSets),
-    .NumMshrs   (NumMshrs),
-    .NumRespRows(NumRespRows),
-    .NumTrackers(NumTrackers)
-  ) u_dut (
-    .clk_i          (clk),
-    .rst_ni         (rst_n),
-    .req_valid_i    (req_valid),
-    .req_tenant_i   (req_tenant),
-    .req_table_i    (req_table),
-    .req_row_i      (req_row),
-    .req_tag_i      (req_tag),
-    .req_opcode_i   (req_opcode),
-    .req_credit_o   (req_credit),
-    .pay_tvalid_i   (pay_tvalid),
-    .pay_tready_o   (pay_tready),
-    .pay_tdata_i    (pay_tdata),
-    .pay_tid_i      (pay_tid),
-    .pay_tlast_i    (pay_tlast),
-    .pay_credit_o   (pay_credit),
-    .rsp_tvalid_o   (rsp_tvalid),
-    .rsp_tready_i   (rsp_tready),
-    .rsp_tdata_o    (rsp_tdata),
-    .rsp_tid_o      (rsp_tid),
-    .rsp_tlast_o    (rsp_tlast),
-    .rsp_tuser_o    (rsp_tuser),
-    .rsp_credit_i   (rsp_credit),
-    .m_axi_arvalid_o(arvalid),
-    .m_axi_arready_i(arready),
-    .m_axi_arid_o   (arid),
-    .m_axi_araddr_o (araddr),
-    .m_axi_arlen_o  (arlen),
-    .m_axi_arsize_o (arsize),
-    .m_axi_arburst_o(arburst),
-    .m_axi_arcache_o(arcache),
-    .m_axi_arprot_o (arprot),
-    .m_axi_rvalid_i (rvalid),
-    .m_axi_rready_o (rready),
-    .m_axi_rid_i    (rid),
-    .m_axi_rdata_i  (rdata),
-    .m_axi_rresp_i  (rresp),
-    .m_axi_rlast_i  (rlast),
-    .m_axi_awvalid_o(awvalid),
-    .m_axi_awready_i(awready),
-    .m_axi_awid_o   (awid),
-    .m_axi_awaddr_o (awaddr),
-    .m_axi_awlen_o  (awlen),
-    .m_axi_awsize_o (awsize),
-    .m_axi_awburst_o(awburst),
-    .m_axi_awcache_o(awcache),
-    .m_axi_awprot_o (awprot),
-    .m_axi_wvalid_o (wvalid),
-    .m_axi_wready_i (wready),
-    .m_axi_wdata_o  (wdata),
-    .m_axi_wstrb_o  (wstrb),
-    .m_axi_wlast_o  (wlast),
-    .m_axi_bvalid_i (bvalid),
-    .m_axi_bready_o (bready),
-    .m_axi_bid_i    (bid),
-    .m_axi_bresp_i  (bresp),
-    .psel_i         (psel),
-    .penable_i      (penable),
-    .pwrite_i       (pwrite),
-    .paddr_i        (paddr),
-    .pwdata_i       (pwdata),
-    .pstrb_i        (pstrb),
-    .pprot_i        (pprot),
-    .pready_o       (pready),
-    .prdata_o       (prdata),
-    .pslverr_o      (pslverr),
-    .irq_o          (irq)
-  );
+  `BZT_TRAIN_DUT `BZT_DUT_SIZE u_dut (`BZT_PORTS_TRAIN_TOP);
 `endif
 
   bzt_axi_mem #(
@@ -227,82 +116,25 @@ module tb_top
   ) u_mem (
     .clk_i          (clk),
     .rst_ni         (rst_n),
-    .m_axi_arvalid_o(arvalid),
-    .m_axi_arready_i(arready),
-    .m_axi_arid_o   (arid),
-    .m_axi_araddr_o (araddr),
-    .m_axi_arlen_o  (arlen),
-    .m_axi_arsize_o (arsize),
-    .m_axi_arburst_o(arburst),
-    .m_axi_arcache_o(arcache),
-    .m_axi_arprot_o (arprot),
-    .m_axi_rvalid_i (rvalid),
-    .m_axi_rready_o (rready),
-    .m_axi_rid_i    (rid),
-    .m_axi_rdata_i  (rdata),
-    .m_axi_rresp_i  (rresp),
-    .m_axi_rlast_i  (rlast),
-    .m_axi_awvalid_o(awvalid),
-    .m_axi_awready_i(awready),
-    .m_axi_awid_o   (awid),
-    .m_axi_awaddr_o (awaddr),
-    .m_axi_awlen_o  (awlen),
-    .m_axi_awsize_o (awsize),
-    .m_axi_awburst_o(awburst),
-    .m_axi_awcache_o(awcache),
-    .m_axi_awprot_o (awprot),
-    .m_axi_wvalid_o (wvalid),
-    .m_axi_wready_i (wready),
-    .m_axi_wdata_o  (wdata),
-    .m_axi_wstrb_o  (wstrb),
-    .m_axi_wlast_o  (wlast),
-    .m_axi_bvalid_i (bvalid),
-    .m_axi_bready_o (bready),
-    .m_axi_bid_i    (bid),
-    .m_axi_bresp_i  (bresp)
+    `BZT_PORTS_AXI_READ,
+    `BZT_PORTS_AXI_WRITE
   );
 
   bzt_host_port #(
     .NumTenants(NumTenants),
     .Training  (Training)
   ) u_port (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .req_valid_i (req_valid),
-    .req_tenant_i(req_tenant),
-    .req_table_i (req_table),
-    .req_row_i   (req_row),
-    .req_tag_i   (req_tag),
-    .req_opcode_i(req_opcode),
-    .req_credit_o(req_credit),
-    .pay_tvalid_i(pay_tvalid),
-    .pay_tready_o(pay_tready),
-    .pay_tdata_i (pay_tdata),
-    .pay_tid_i   (pay_tid),
-    .pay_tlast_i (pay_tlast),
-    .pay_credit_o(pay_credit),
-    .rsp_tvalid_o(rsp_tvalid),
-    .rsp_tready_i(rsp_tready),
-    .rsp_tdata_o (rsp_tdata),
-    .rsp_tid_o   (rsp_tid),
-    .rsp_tlast_o (rsp_tlast),
-    .rsp_tuser_o (rsp_tuser),
-    .rsp_credit_i(rsp_credit)
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    `BZT_PORTS_REQUEST,
+    `BZT_PORTS_UPDATE,
+    `BZT_PORTS_RESPONSE
   );
 
   bzt_apb u_apb (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .psel_i   (psel),
-    .penable_i(penable),
-    .pwrite_i (pwrite),
-    .paddr_i  (paddr),
-    .pwdata_i (pwdata),
-    .pstrb_i  (pstrb),
-    .pprot_i  (pprot),
-    .pready_o (pready),
-    .prdata_o (prdata),
-    .pslverr_o(pslverr)
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    `BZT_PORTS_APB
   );
 
   // Memory as the reference model sees it
@@ -375,6 +207,13 @@ module tb_top
     reset_block(8);
   endtask
 
+  // Start a test with the default hosts and one table per tenant
+  task automatic setup(input string name, input longint unsigned cycles, input longint unsigned rows = 4096);
+    start(name, cycles);
+    hosts_default();
+    default_tables(rows);
+  endtask
+
   // Requests
   task automatic send(input int tenant, input int table_id, input row_t row, input opcode_e opcode,
                       input row_data_t payload, input int gap = 0);
@@ -433,6 +272,16 @@ module tb_top
     end
   endtask
 
+  // Let retirements and writes that follow the last response land
+  task automatic settle();
+    repeat (300) @(posedge clk);
+  endtask
+
+  task automatic drain(input string what, input longint unsigned timeout = 100000);
+    wait_idle(timeout, what);
+    settle();
+  endtask
+
   // Write back everything and compare memory with the model
   task automatic flush_and_check(input maint_op_e op, input string what);
     u_apb.maintain(op, SCOPE_ALL, 0, 0, 200000);
@@ -461,13 +310,17 @@ module tb_top
     end
   endtask
 
-  // Set of a row, taken as the low bits of the package's set hash. The specification leaves the
-  // set function open, so directed set conflicts rest on this choice and every check holds without it.
-  function automatic int set_of(input int table_id, input row_t row);
+  function automatic key_t key_of(input int table_id, input row_t row);
     key_t key;
     key.table_id = table_t'(table_id);
     key.row = row;
-    return int'(h3_set(key)) % NumSets;
+    return key;
+  endfunction
+
+  // Set of a row, taken as the low bits of the package's set hash. The specification leaves the
+  // set function open, so directed set conflicts rest on this choice and every check holds without it.
+  function automatic int set_of(input int table_id, input row_t row);
+    return int'(h3_set(key_of(table_id, row))) % NumSets;
   endfunction
 
   // First row at or after start in the given set
@@ -490,6 +343,85 @@ module tb_top
         lookup(tenant, tenant, row, $urandom_range(0, max_gap));
       end
     end
+  endtask
+
+  // Counters and way masks of every tenant
+  task automatic read_counter(input int tenant, input counter_e counter, output int value);
+    logic [31:0] word;
+    u_apb.read_counter(tenant, counter, word);
+    value = int'(word);
+  endtask
+
+  task automatic expect_delta(input string what, input int tenant, input counter_e counter,
+                              input int start_value, input int expected);
+    int now;
+    read_counter(tenant, counter, now);
+    if (now - start_value != expected) begin
+      fail($sformatf("%s: %s: counter %s of tenant %0d moved by %0d, expected %0d", test_name, what,
+                     counter.name(), tenant, now - start_value, expected));
+    end
+  endtask
+
+  task automatic sum_counter(input counter_e counter, output longint unsigned total);
+    total = 0;
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      logic [31:0] value;
+      u_apb.read_counter(tenant, counter, value);
+      total += value;
+    end
+  endtask
+
+  task automatic clear_counters();
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      for (int counter = 0; counter <= int'(CTR_DECERR); counter++) begin
+        u_apb.write(u_apb.counter_reg(tenant, counter_e'(counter)), '0);
+      end
+    end
+  endtask
+
+  task automatic set_way_masks(input logic [15:0] mask);
+    for (int tenant = 0; tenant < NumTenants; tenant++) u_apb.set_way_mask(tenant, mask);
+  endtask
+
+  // Fixed memory latency for the bandwidth tests, with AR always ready, and AW and W as well for
+  // tests that write back
+  function automatic void fixed_memory(input int latency, input bit writes, input bit interleave);
+    u_mem.read_latency_min = latency;
+    u_mem.read_latency_max = latency;
+    u_mem.ar_ready_percent = 100;
+    u_mem.interleave = interleave;
+    if (writes) begin
+      u_mem.write_latency_min = latency;
+      u_mem.write_latency_max = latency;
+      u_mem.aw_ready_percent = 100;
+      u_mem.w_ready_percent = 100;
+    end
+  endfunction
+
+  // Fill every way of every set with a dirty row of one of the first tenants, with payloads taken
+  // in turn from the pool where one is given
+  task automatic fill_every_way(input int tenants, output int placed, input row_data_t pool[$] = {});
+    int per_set[];
+    int candidate;
+    per_set = new[NumSets];
+    placed = 0;
+    candidate = 0;
+    while (placed < NumSets * NumWays) begin
+      int tenant, set;
+      row_t row;
+      tenant = candidate % tenants;
+      row = row_t'(candidate / tenants);
+      set = set_of(tenant, row);
+      if (per_set[set] < NumWays) begin
+        if (pool.size() > 0) update(tenant, tenant, row, pool[candidate % pool.size()]);
+        else update(tenant, tenant, row, random_payload(1'b0));
+        per_set[set]++;
+        placed++;
+      end
+      candidate++;
+    end
+    $display("%s: filling %0d ways with dirty rows", test_name, placed);
+    wait_idle(200000, "dirty fill");
   endtask
 
   // Default hosts: always ready, credits granted freely

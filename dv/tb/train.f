@@ -1,5 +1,6 @@
 -f rtl/bzt_train.f
 -Idv/checkers
+-Idv/tb
 dv/checkers/bzt_tagpipe_rules.sv
 dv/checkers/bzt_tagpipe_bind.sv
 dv/checkers/bzt_held_limit.sv

@@ -1,6 +1,7 @@
 -f rtl/bzt_train.f
 +define+BZT_LAYOUT
 -Idv/checkers
+-Idv/tb
 dv/checkers/bzt_tagpipe_rules.sv
 dv/checkers/bzt_tagpipe_bind.sv
 dv/checkers/bzt_held_limit.sv
