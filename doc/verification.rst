@@ -98,6 +98,45 @@ while ``rst_ni`` is low, and stops a test with an error when its cycle
 watchdog expires. A test prints ``tb_<name>: PASS`` only when every check
 passed and every accepted request was answered.
 
+A test starts with the harness task ``setup``, which resets the block, sets
+the default hosts and gives each tenant one table. The steps that several
+tests share are harness tasks too, so that a change of timing is made in one
+place:
+
+.. list-table:: Shared harness tasks
+   :header-rows: 1
+
+   * - Task
+     - What it does
+   * - ``drain``
+     - waits until every request is answered, then 300 cycles (``settle``)
+       for the retirements and writes that follow the last response
+   * - ``read_counter``, ``expect_delta``
+     - read a counter of a tenant, and fail when it moved by other than the
+       expected amount since an earlier reading
+   * - ``sum_counter``, ``clear_counters``, ``set_way_masks``
+     - sum one counter over every tenant, clear every counter, and write one
+       way mask to every tenant
+   * - ``fixed_memory``
+     - gives the memory one fixed latency with AR always ready, and AW and W
+       as well where the test writes back
+   * - ``fill_every_way``
+     - places a dirty row in every way of every set and waits for the fill
+   * - ``key_of``
+     - the key of a table's row, as the reference model takes it
+
+Two includes hold the parts of a test module that are processes: the count
+of AW handshakes per row (``dv/tb/bzt_aw_count.svh``) and the counting and
+start-up of the two miss bandwidth tests with dirty victims
+(``dv/tb/bzt_miss_stream.svh``). They stand where the tests had them, because
+the random streams of a module's processes depend on their order. The port
+connections of both tops, the memory model, the host port and the APB master
+are macros in ``dv/tb/bzt_tb_ports.svh``, shared by the harness and
+``tb_gate_reset``. The gate-level file lists (``dv/tb/gate_train.f`` and
+``dv/tb/gate_infer.f``) define ``BZT_NETLIST``, which makes the harness
+instantiate the netlist without size parameters and stop unless
+``BZT_LAYOUT`` is also defined.
+
 Generated inputs
 ----------------
 
@@ -1015,10 +1054,12 @@ builds that feed the most runs start first.
 Waivers
 ~~~~~~~
 
-A point is left out of the figures only when no shipped build can reach it.
-Each such waiver stands in ``dv/coverage_waivers.txt`` with its reason, and
-the report prints how many points each waiver removed and how many of those
-were hit.
+A point is left out of the figures only when no passing run of a shipped
+build can reach it, or when Verilator cannot count it. Each such waiver
+stands in ``dv/coverage_waivers.txt`` with its reason, and the report prints
+how many points each waiver removed and how many of those were hit. A waiver
+names a source line, so the other arm of a waived branch, which may be hit,
+is left out with it.
 
 .. list-table:: Waived points
    :header-rows: 1
@@ -1030,6 +1071,20 @@ were hit.
    * - ``default`` arm of the unique case on ``decision`` in ``bzt_tagpipe``
      - every path of the block that sets ``decision`` gives one of its six
        named values
+   * - the two early-return lines of ``port_of`` in ``bzt_dataarr_bank``
+       (four branch points)
+     - Verilator 5.052 never counts the taken arm of an ``if`` whose body is
+       a ``return`` inside a function. In the coverage build of the dataarr
+       unit test the function was entered 881,504 times and the else arm of
+       the first ``if`` counted 664,459 times, so its return arm ran 217,045
+       times and shows as not hit
+   * - saturation of ``copy_age_q`` in ``bzt_mshr`` (two branch points)
+     - the counter feeds only the assertion ``CopyServedInLimit``, and it
+       reaches its limit only in a cycle where that assertion fails
+   * - saturation of ``drain_held_q`` in ``bzt_wbuf`` (two branch points)
+     - the simulation-only counter feeds only the assertion
+       ``DrainHoldEnds``, and it reaches 3 only in a cycle where that
+       assertion fails
 
 Coverage results
 ~~~~~~~~~~~~~~~~
@@ -1044,13 +1099,18 @@ report was made over the data of all 89 tests. Every test passed, every
 cover bin of the test plan was hit, and 646 of 646 line points and 1,200 of
 1,204 branch points were hit after the three waived points.
 
-The four branch points not hit are the two early-return arms of
-``port_of`` in ``bzt_dataarr_bank`` (Verilator 5.052 does not count the
-taken arm of an ``if`` whose body is a ``return``; fills and write-back
-reads take both), the copy into a write-back entry that waits until its age
-reaches ``CopyWaitLimit`` in ``bzt_mshr``, and the saturation of the
-simulation-only counter that checks how long a draining write-back entry is
-held in ``bzt_wbuf``.
+The four branch points not hit were the two early-return arms of
+``port_of`` in ``bzt_dataarr_bank``, which Verilator does not count although
+fills and write-back reads take both, the saturation of the counter that
+checks how long a copy into a write-back entry waits in ``bzt_mshr``, and the
+saturation of the simulation-only counter that checks how long a draining
+write-back entry is held in ``bzt_wbuf``. All four have been waived since
+(see Waivers), with the other arms of their lines, and the figures below
+were measured before that. The waivers were checked on the data of the
+mshr, wbuf and dataarr unit tests (``make coverage TESTS="mshr wbuf
+dataarr"``, reported again with ``dv/coverage.py --report-only``), where they
+left out exactly these lines (eight branch points, four of them hit). The
+whole check has not been run with them.
 
 Line and branch points hit, by unit:
 
@@ -1087,8 +1147,8 @@ Known limits of these figures:
 
 - Verilator 5.052 never counts the taken arm of an ``if`` whose body is a
   ``return`` inside a function. The two such arms of ``port_of`` in
-  ``bzt_dataarr_bank`` show as not hit, although every fill and write-back
-  read takes them. They are not waived, because they are reachable.
+  ``bzt_dataarr_bank`` are waived for this reason, and any new one would
+  show as not hit.
 - A module that no build instantiates has no points, so it does not lower
   the figures. Only a unit without any points fails the target.
 - Every test that passes under ``make test`` also passes in its coverage
