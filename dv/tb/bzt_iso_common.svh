@@ -6,7 +6,7 @@
   localparam int Tenants = MaxTenants;
 `endif
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   bzt_tenant_monitor #(
     .NumTenants(Tenants)

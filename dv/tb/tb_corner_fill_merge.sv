@@ -6,7 +6,7 @@ module tb_corner_fill_merge;
   import bzt_tb_pkg::*;
   import bzt_ref_pkg::*;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
 `include "bzt_data_backdoor.svh"
 

@@ -6,7 +6,7 @@ module tb_corner_flush_updates;
   import bzt_tb_pkg::*;
   import bzt_ref_pkg::*;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   localparam int Rows = 24;
   localparam int Rounds = 8;

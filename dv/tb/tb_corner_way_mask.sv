@@ -6,7 +6,7 @@ module tb_corner_way_mask;
   import bzt_tb_pkg::*;
   import bzt_ref_pkg::*;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
 `include "bzt_data_backdoor.svh"
 

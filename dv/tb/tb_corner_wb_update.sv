@@ -6,7 +6,7 @@ module tb_corner_wb_update;
   import bzt_tb_pkg::*;
   import bzt_ref_pkg::*;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   // Count AW handshakes per row address
   int aw_of_row[longint unsigned];

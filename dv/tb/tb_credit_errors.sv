@@ -6,7 +6,7 @@ module tb_credit_errors;
   import bzt_tb_pkg::*;
   import bzt_ref_pkg::*;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   // Tenant driven through the direct inputs of the port, and its table
   localparam int Direct = 1;

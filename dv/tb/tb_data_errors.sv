@@ -12,7 +12,7 @@ module tb_data_errors;
   import bzt_tb_pkg::*;
   import bzt_ref_pkg::*;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
 `include "bzt_data_backdoor.svh"
 

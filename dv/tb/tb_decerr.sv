@@ -6,7 +6,7 @@ module tb_decerr;
   import bzt_tb_pkg::*;
   import bzt_ref_pkg::*;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   initial begin
     logic [31:0] count;

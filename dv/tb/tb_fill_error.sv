@@ -6,7 +6,7 @@ module tb_fill_error;
   import bzt_tb_pkg::*;
   import bzt_ref_pkg::*;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   function automatic key_t key_of(input int table_id, input row_t row);
     key_t key;

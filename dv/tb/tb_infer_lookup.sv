@@ -6,7 +6,7 @@ module tb_infer_lookup;
   import bzt_tb_pkg::*;
   import bzt_ref_pkg::*;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   initial begin
     tb.start("tb_infer_lookup", 2_000_000);

@@ -8,7 +8,7 @@ module tb_model_cases;
 
   localparam int Tenant = 0;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   int   round;
   row_t row_k0, row_k1;

@@ -10,7 +10,7 @@ module tb_perf_hit;
   localparam int Lookups = 20000;
   localparam int HotRows = 64;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   longint unsigned worst;
   real utilisation;

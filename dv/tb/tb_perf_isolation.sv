@@ -25,7 +25,7 @@ module tb_perf_isolation;
   localparam int StreamSettle = 4;
   localparam int StreamAfter = 5;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   real             zipf_cdf[ZipfRows];
   bit              scanning;

@@ -11,7 +11,7 @@ module tb_perf_merge_miss;
   localparam int Waiters = 8;
   localparam longint unsigned FirstRow = 1 << 12;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   typedef struct {
     int              responses;

@@ -8,7 +8,7 @@ module tb_perf_miss;
 
   localparam int Misses = 6000;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   real bandwidth;
 

@@ -10,7 +10,7 @@ module tb_perf_mixed_miss;
   localparam int Ways = 16;
   localparam longint unsigned FirstMissRow = 1 << 16;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   bit              measuring;
   longint unsigned w_beats;

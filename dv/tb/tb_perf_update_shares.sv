@@ -13,7 +13,7 @@ module tb_perf_update_shares;
   localparam int FirstMissRow = 1 << 16;
   localparam int PayloadPool = 16;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   int              tenant_of_id[64];
   longint unsigned bytes[Tenants];

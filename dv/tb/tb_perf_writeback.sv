@@ -10,7 +10,7 @@ module tb_perf_writeback;
   localparam int BacklogRows = 16;
   localparam int BacklogCycles = 3000;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   bit              measuring;
   longint unsigned w_beats;

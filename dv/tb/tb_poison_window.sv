@@ -6,7 +6,7 @@ module tb_poison_window;
   import bzt_tb_pkg::*;
   import bzt_ref_pkg::*;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   localparam int Tenant = 2;
   localparam int Table = 2;

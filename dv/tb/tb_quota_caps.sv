@@ -6,7 +6,7 @@ module tb_quota_caps;
   import bzt_tb_pkg::*;
   import bzt_ref_pkg::*;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   localparam int Capped = 3;
   localparam int Other = 2;

@@ -6,7 +6,7 @@ module tb_reset_writes;
   import bzt_tb_pkg::*;
   import bzt_ref_pkg::*;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   localparam int RowsPerTenant = 32;
 

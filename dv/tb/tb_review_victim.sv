@@ -6,7 +6,7 @@ module tb_review_victim;
   import bzt_tb_pkg::*;
   import bzt_ref_pkg::*;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   initial begin
     tb.start("tb_review_victim", 1_000_000);

@@ -6,7 +6,7 @@ module tb_review_wbfwd_error;
   import bzt_tb_pkg::*;
   import bzt_ref_pkg::*;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   // Watch B handshakes of the memory port
   longint unsigned b_seen;

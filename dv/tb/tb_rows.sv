@@ -6,7 +6,7 @@ module tb_rows;
   import bzt_tb_pkg::*;
   import bzt_ref_pkg::*;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   // Directed sequence on one row: miss, hit, update hit, lookup of the result
   task automatic hit_and_miss(input int tenant, input row_t row);

@@ -10,7 +10,7 @@ module tb_shares;
   localparam int Tenants = 4;
   localparam int Weights[Tenants] = '{4, 2, 1, 1};
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   int              tenant_of_id[64];
   longint unsigned bytes[Tenants];

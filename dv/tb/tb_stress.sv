@@ -6,7 +6,7 @@ module tb_stress;
   import bzt_tb_pkg::*;
   import bzt_ref_pkg::*;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   typedef struct {
     int               table_id;
@@ -82,9 +82,11 @@ module tb_stress;
     return -1;
   endfunction
 
-  // Count fills per owner and write-backs, for the counter checks
+  // Count fills per owner and write-backs, for the counter checks. In a
+  // shared build the harness may run another test, whose addresses this test
+  // does not own.
   always @(posedge tb.clk) begin
-    if (tb.rst_n) begin
+    if (tb.rst_n && tb.test_name == "tb_stress") begin
       if (tb.arvalid && tb.arready) begin
         int owner;
         owner = owner_of(tb.araddr);
@@ -108,7 +110,7 @@ module tb_stress;
     forever begin
       longint unsigned answered;
       repeat (1000) @(posedge tb.clk);
-      if (ref_model == null) continue;
+      if (ref_model == null || tb.test_name != "tb_stress") continue;
       answered = 0;
       foreach (ref_model.answered[opcode, status]) answered += ref_model.answered[opcode][status];
       if (answered != last_answered || ref_model.outstanding_all() == 0) begin

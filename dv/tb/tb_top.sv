@@ -6,6 +6,15 @@
   `define BZT_LAYOUT_DEFAULT 1'b0
 `endif
 
+// Each test instantiates the harness as tb. A build of several tests defines
+// BZT_SHARED_HARNESS and instantiates one harness beside them instead, which
+// their names under tb reach upwards.
+`ifdef BZT_SHARED_HARNESS
+  `define BZT_HARNESS
+`else
+  `define BZT_HARNESS tb_top tb ();
+`endif
+
 module tb_top
   import bzt_pkg::*;
   import bzt_tb_pkg::*;
@@ -316,9 +325,9 @@ module tb_top
   string           test_name = "tb_top";
   longint unsigned watchdog_cycles = 1_000_000;
 
-  // Start the clock only in a running harness. Tests that share one build
+  // Start the clock only once a test has started. Tests that share one build
   // are all instantiated, and every one but the test named by +test= waits
-  // in start() with its clock stopped.
+  // in start().
   bit running;
 
   initial begin

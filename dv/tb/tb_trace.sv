@@ -10,7 +10,7 @@ module tb_trace;
   localparam int MaxImageRows = 512;
   localparam int PoolRows = 32;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   logic [63:0]     zipf_trace[0:MaxOps+1];
   logic [63:0]     scan_trace[0:MaxOps+1];
