@@ -13,7 +13,8 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import ROOT, block_under_test, read_filelist, read_list, run_capped  # noqa: E402
+from run_tests import (ROOT, block_under_test, cores, plan_builds, read_filelist, read_list,  # noqa: E402
+                       run_capped, run_plusargs, write_shared_top)
 
 TARGET = 90.0
 CHECKER = "dv/tb/bzt_cover.sv"
@@ -30,6 +31,12 @@ WAIVERS = "dv/coverage_waivers.txt"
 CFLAGS = os.environ.get("COVERAGE_CFLAGS", "-O1")
 UNIT_CFLAGS = os.environ.get("COVERAGE_UNIT_CFLAGS", "-O0")
 SPLIT = os.environ.get("COVERAGE_SPLIT", "200")
+
+# Compile a harness build in this many pieces whatever the number of
+# processes. The full-size training build holds about 200 MB of C++, and in
+# three pieces each compile took over 2 GB and twice the time per megabyte
+# of a build of one test.
+GROUPS = os.environ.get("COVERAGE_GROUPS", "12")
 
 # Units and the RTL files that make them up
 UNITS = [
@@ -50,20 +57,10 @@ UNITS = [
 ]
 
 
-def plan_builds(tests):
-    """One build for each test module of a file list, shared by the tests and seeds that run it."""
-    builds = {}
-    for test in tests:
-        sources = tuple(word for word in test["extra"] if not word.startswith("+"))
-        key = (test["filelist"], test["top"], sources)
-        build = builds.setdefault(key, {"name": test["name"], "filelist": test["filelist"], "top": test["top"],
-                                        "sources": list(sources), "tests": []})
-        build["tests"].append(test)
-    return list(builds.values())
-
-
 def verilate(build, folder, threads, timeout):
     os.makedirs(folder, exist_ok=True)
+    if build["shared"]:
+        write_shared_top(build, folder)
     # Bind the cover points into every build of the block's harness
     harness = block_under_test(build["filelist"]) is not None
     checker = [CHECKER] if harness else []
@@ -73,7 +70,8 @@ def verilate(build, folder, threads, timeout):
               "-Wno-fatal", "-Wno-ENUMVALUE", "-Irtl", CONTROL, "-f", build["filelist"]]
            + build["sources"] + checker
            + ["--top-module", build["top"]]
-           + (["--output-split-cfuncs", SPLIT, "-CFLAGS", CFLAGS] if harness else ["-CFLAGS", UNIT_CFLAGS])
+           + (["--output-split-cfuncs", SPLIT, "--output-groups", GROUPS, "-CFLAGS", CFLAGS] if harness
+              else ["-CFLAGS", UNIT_CFLAGS])
            + ["-j", str(threads), "--Mdir", folder, "-o", "Vsim"])
     # Compile the runtime library once for all builds where ccache is installed
     env = dict(os.environ)
@@ -99,7 +97,7 @@ def verilate(build, folder, threads, timeout):
     # build together take over 20 GB
     if ok:
         for item in os.listdir(folder):
-            if item not in ("Vsim", "build.log"):
+            if item not in ("Vsim", "build.log", "files.f", "tb_shared.sv"):
                 path = os.path.join(folder, item)
                 shutil.rmtree(path) if os.path.isdir(path) else os.remove(path)
     print(f"  build {build['name']}: {'done' if ok else 'FAILED, see ' + os.path.relpath(log.name, ROOT)} "
@@ -107,7 +105,7 @@ def verilate(build, folder, threads, timeout):
     return binary if ok else None
 
 
-def run_one(binary, test, seed, out, timeout):
+def run_one(binary, build, test, seed, out, timeout):
     data = os.path.join(out, "data", f"{test['name']}.seed{seed}.dat")
     log_path = os.path.join(out, "logs", f"{test['name']}.seed{seed}.log")
     if os.path.exists(data):
@@ -117,7 +115,7 @@ def run_one(binary, test, seed, out, timeout):
             log.write(f"coverage: not run, because the build of {test['name']} failed\n")
         return test["name"], seed, False, log_path
     cmd = ([binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+verilator+coverage+file+{data}"]
-           + [word for word in test["extra"] if word.startswith("+")])
+           + run_plusargs(build, test))
     start = time.time()
     output, code = run_capped(cmd, log_path, timeout)
     passed = code == 0 and f"{test['top']}: PASS" in output
@@ -129,7 +127,7 @@ def run_one(binary, test, seed, out, timeout):
 def build_and_queue(build, out, threads, args, runs):
     """Build once, then queue every seed of every test of the build."""
     binary = verilate(build, os.path.join(out, "obj", build["name"]), threads, args.build_timeout)
-    return [runs.submit(run_one, binary, test, seed, out, args.timeout)
+    return [runs.submit(run_one, binary, build, test, seed, out, args.timeout)
             for test in build["tests"] for seed in test["seeds"]]
 
 
@@ -267,9 +265,10 @@ def report(merged, waivers, gaps_path):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/coverage")
-    parser.add_argument("--jobs", type=int, default=3, help="builds at a time")
-    parser.add_argument("--threads", type=int, default=3, help="Verilator and compiler processes of each build")
-    parser.add_argument("--runs", type=int, default=3, help="test runs at a time")
+    parser.add_argument("--jobs", type=int, default=0, help="builds at a time; 0 for one per four cores")
+    parser.add_argument("--threads", type=int, default=0,
+                        help="Verilator and compiler processes of each build; 0 to share the cores")
+    parser.add_argument("--runs", type=int, default=0, help="test runs at a time; 0 for one a core")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--report-only", action="store_true", help="report on the data of an earlier run")
@@ -278,6 +277,9 @@ def main():
                              "layout-size entries of a test that also runs at full size are left out")
     parser.add_argument("patterns", nargs="*")
     args = parser.parse_args()
+    args.jobs = args.jobs or max(1, cores() // 4)
+    args.threads = args.threads or max(1, cores() // args.jobs)
+    args.runs = args.runs or cores()
     out = os.path.join(ROOT, args.build)
     start = time.time()
 

@@ -7,7 +7,7 @@ import shlex
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
@@ -22,18 +22,17 @@ def read_list(path):
     return entries
 
 
-def verilate(test, build, threads, timeout):
-    """Build one test into its own folder under Verilator; return the binary or None."""
-    name, top = test["name"], test["top"]
-    folder = os.path.join(build, name)
+def verilate(build, folder, threads, timeout):
+    """Build the tests of one build under Verilator; return the binary or None, and the log."""
     os.makedirs(folder, exist_ok=True)
+    if build["shared"]:
+        write_shared_top(build, folder)
     log_path = os.path.join(folder, "build.log")
     # Take '{default: '0} into enum members, which Verilator refuses as ENUMVALUE
     cmd = (shlex.split(os.environ.get("VERILATOR", "verilator"))
            + ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-ENUMVALUE", "-Irtl"]
-           + ["-f", test["filelist"]]
-           + [os.path.join(ROOT, source) for source in test["extra"] if not source.startswith("+")]
-           + ["--top-module", top, "-j", str(threads), "--Mdir", folder, "-o", f"V{top}"])
+           + ["-f", build["filelist"]] + [os.path.join(ROOT, source) for source in build["sources"]]
+           + ["--top-module", build["top"], "-j", str(threads), "--Mdir", folder, "-o", "Vsim"])
     start = time.time()
     try:
         proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
@@ -43,10 +42,9 @@ def verilate(test, build, threads, timeout):
         output, code = f"run_tests: build stopped: {exc}\n", -1
     with open(log_path, "w") as log:
         log.write(" ".join(shlex.quote(part) for part in cmd) + "\n" + output)
-    binary = os.path.join(folder, f"V{top}")
+    binary = os.path.join(folder, "Vsim")
     ok = code == 0 and os.path.exists(binary)
-    print(f"  {name}: Verilator build {'done' if ok else 'FAILED'} ({time.time() - start:.1f} s)",
-          flush=True)
+    print(f"  build {build['name']}: {'done' if ok else 'FAILED'} ({time.time() - start:.1f} s)", flush=True)
     return (binary if ok else None), log_path
 
 
@@ -71,6 +69,88 @@ def read_filelist(path, defines, sources):
         elif not word.startswith(("-", "+")):
             sources.append(word)
         index += 1
+
+
+def filelist_words(path):
+    """Words of a file list, with the lists that it includes expanded in place."""
+    with open(os.path.join(ROOT, path)) as handle:
+        words = handle.read().split()
+    expanded = []
+    index = 0
+    while index < len(words):
+        if words[index] in ("-f", "-F") and index + 1 < len(words):
+            expanded += filelist_words(words[index + 1])
+            index += 2
+            continue
+        expanded.append(words[index])
+        index += 1
+    return expanded
+
+
+# Top of a build that holds every harness test of one size and variant
+SHARED_TOP = "tb_shared"
+
+
+def harness_key(test):
+    """Defines and C sources of a test that runs in the harness, or None for a unit test.
+
+    Tests with the same key differ only in their test modules, so they can share
+    one build in which +test= picks the test that runs.
+    """
+    defines, sources = {}, []
+    read_filelist(test["filelist"], defines, sources)
+    if HARNESS not in sources:
+        return None
+    return tuple(sorted(defines.items())), tuple(word for word in test["extra"] if not word.startswith("+"))
+
+
+def plan_builds(tests, share=True):
+    """Builds for the tests: one per harness key, and one per unit test module and file list."""
+    builds = {}
+    for test in tests:
+        key = harness_key(test) if share else None
+        sources = tuple(word for word in test["extra"] if not word.startswith("+"))
+        if key is None:
+            key = (test["filelist"], test["top"], sources)
+        build = builds.setdefault(key, {"name": test["name"], "filelist": test["filelist"], "top": test["top"],
+                                        "sources": list(sources), "tests": [], "shared": False})
+        build["tests"].append(test)
+    for build in builds.values():
+        if len({(test["top"], test["filelist"]) for test in build["tests"]}) > 1:
+            build["shared"] = True
+            build["name"] = "harness_" + os.path.splitext(os.path.basename(build["filelist"]))[0]
+    return list(builds.values())
+
+
+def write_shared_top(build, folder):
+    """Write the merged file list and the top of a shared build into its folder.
+
+    The top holds one harness and every test module of the build, which reach
+    the harness as tb. Each test waits in tb_top.start() unless +test= names
+    it, so a run starts one test alone.
+    """
+    os.makedirs(folder, exist_ok=True)
+    words = ["+define+BZT_SHARED_HARNESS"]
+    for filelist in dict.fromkeys(test["filelist"] for test in build["tests"]):
+        words += [word for word in filelist_words(filelist) if word not in words]
+    top_path = os.path.join(folder, f"{SHARED_TOP}.sv")
+    with open(top_path, "w") as handle:
+        handle.write("// Generated by dv/run_tests.py: the tests of one shared build, chosen by +test=\n\n")
+        handle.write(f"module {SHARED_TOP};\n")
+        handle.write("  tb_top tb ();\n")
+        for top in dict.fromkeys(test["top"] for test in build["tests"]):
+            handle.write(f"  {top} {top} ();\n")
+        handle.write("endmodule\n")
+    filelist_path = os.path.join(folder, "files.f")
+    with open(filelist_path, "w") as handle:
+        handle.write("\n".join(words + [os.path.relpath(top_path, ROOT)]) + "\n")
+    build["filelist"], build["top"] = os.path.relpath(filelist_path, ROOT), SHARED_TOP
+
+
+def run_plusargs(build, test):
+    """Plusargs of one test's run: its own, and +test= where the build holds other tests."""
+    chosen = [f"+test={test['top']}"] if build["shared"] else []
+    return chosen + [word for word in test["extra"] if word.startswith("+")]
 
 
 def block_under_test(filelist):
@@ -144,30 +224,49 @@ def run_capped(cmd, log_path, timeout):
     return output, (-1 if note else proc.returncode)
 
 
-def run_one(test, build, sim, seed_opt, top_opt, timeout, verilator=None):
-    name, top, filelist, seeds = test["name"], test["top"], test["filelist"], test["seeds"]
-    results = []
-    if verilator:
-        # Build once per test, then run each seed from random initial values
-        binary, build_log = verilate(test, build, *verilator)
-        if binary is None:
-            return name, [(seed, False, 0.0, build_log, []) for seed in seeds]
-        build = os.path.dirname(binary)
-    for seed in seeds:
-        log_path = os.path.join(build, f"{name}.seed{seed}.log")
-        if verilator:
-            cmd = ([binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
-                   + [word for word in test["extra"] if word.startswith("+")])
-        else:
-            cmd = (sim + ["-f", filelist] + test["extra"] + [top_opt, top, seed_opt, seed]
-                   + random_state_options(test, seed))
-        start = time.time()
-        output, code = run_capped(cmd, log_path, timeout)
-        # A test passes only if it exits 0 and prints its own PASS line
-        passed = code == 0 and f"{top}: PASS" in output
-        measures = [line for line in output.splitlines() if line.startswith("MEASURE")]
-        results.append((seed, passed, time.time() - start, log_path, measures))
-    return name, results
+def cores():
+    """Cores this process may run on."""
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 2
+
+
+def weight(test):
+    """Rough cost of one run, so that the longest runs start first."""
+    if test["top"] == "tb_stress":
+        return 3
+    return 2 if harness_key(test) is not None else 1
+
+
+def run_one(test, seed, cmd, log_path, timeout):
+    """Run one seed of a test; return the test, seed, verdict, seconds, log and MEASURE lines."""
+    start = time.time()
+    output, code = run_capped(cmd, log_path, timeout)
+    # A test passes only if it exits 0 and prints its own PASS line
+    passed = code == 0 and f"{test['top']}: PASS" in output
+    measures = [line for line in output.splitlines() if line.startswith("MEASURE")]
+    return test, seed, passed, time.time() - start, log_path, measures
+
+
+def sim_command(test, seed, sim, seed_opt, top_opt):
+    return (sim + ["-f", test["filelist"]] + test["extra"] + [top_opt, test["top"], seed_opt, seed]
+            + random_state_options(test, seed))
+
+
+def build_and_run(build, folder, threads, args, runs):
+    """Build once under Verilator, then queue every seed of every test of the build."""
+    binary, build_log = verilate(build, os.path.join(folder, build["name"]), threads, args.build_timeout)
+    queued = []
+    for test in build["tests"]:
+        for seed in test["seeds"]:
+            if binary is None:
+                queued.append(runs.submit(lambda t=test, s=seed: (t, s, False, 0.0, build_log, [])))
+                continue
+            cmd = [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + run_plusargs(build, test)
+            log_path = os.path.join(folder, f"{test['name']}.seed{seed}.log")
+            queued.append(runs.submit(run_one, test, seed, cmd, log_path, args.timeout))
+    return queued
 
 
 def main():
@@ -175,20 +274,17 @@ def main():
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.txt"))
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) - 1))
+    parser.add_argument("--jobs", type=int, default=0, help="runs at a time; 0 for one a core")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--verilator", action="store_true",
                         help="build and run each test under Verilator instead of SIM_CMD")
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("patterns", nargs="*")
     args = parser.parse_args()
+    jobs = args.jobs or cores()
 
     sim = shlex.split(os.environ.get("SIM_CMD", ""))
-    verilator = None
-    if args.verilator:
-        # Share the cores between parallel builds
-        verilator = (max(1, (os.cpu_count() or 2) // args.jobs), args.build_timeout)
-    elif not sim:
+    if not args.verilator and not sim:
         print("run_tests: SIM_CMD is not set")
         return 2
     seed_opt = os.environ.get("SIM_SEED_OPT", "--seed")
@@ -213,28 +309,39 @@ def main():
         print("run_tests: no test matches")
         return 2
 
-    print(f"run_tests: {len(tests)} tests on {args.jobs} jobs")
+    runs = sum(len(test["seeds"]) for test in tests)
     passed = failed = known_failed = 0
     failures = []
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, t, build, sim, seed_opt, top_opt, args.timeout, verilator)
-                   for t in tests]
-        for future in futures:
-            name, results = future.result()
-            for seed, ok, seconds, log_path, measures in results:
-                for line in measures:
-                    print(f"  {name}: {line}")
-                if ok:
-                    passed += 1
-                    state = "pass" + (" (listed as a known failure)" if name in known else "")
-                elif name in known:
-                    known_failed += 1
-                    state = "known failure"
-                else:
-                    failed += 1
-                    failures.append(log_path)
-                    state = "FAIL"
-                print(f"  {name} seed {seed}: {state} ({seconds:.1f} s)", flush=True)
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        if args.verilator:
+            # One build per harness and size, shared by its tests; builds share the cores
+            builds = plan_builds(tests)
+            print(f"run_tests: {len(tests)} tests, {runs} runs in {len(builds)} builds, {jobs} at a time",
+                  flush=True)
+            with ThreadPoolExecutor(max_workers=max(1, jobs // 4)) as builders:
+                queued = [builders.submit(build_and_run, b, build, 4, args, pool) for b in builds]
+                futures = [run for future in queued for run in future.result()]
+        else:
+            print(f"run_tests: {len(tests)} tests, {runs} runs, {jobs} at a time", flush=True)
+            futures = [pool.submit(run_one, test, seed, sim_command(test, seed, sim, seed_opt, top_opt),
+                                   os.path.join(build, f"{test['name']}.seed{seed}.log"), args.timeout)
+                       for test in sorted(tests, key=weight, reverse=True) for seed in test["seeds"]]
+        for future in as_completed(futures):
+            test, seed, ok, seconds, log_path, measures = future.result()
+            name = test["name"]
+            for line in measures:
+                print(f"  {name}: {line}")
+            if ok:
+                passed += 1
+                state = "pass" + (" (listed as a known failure)" if name in known else "")
+            elif name in known:
+                known_failed += 1
+                state = "known failure"
+            else:
+                failed += 1
+                failures.append(log_path)
+                state = "FAIL"
+            print(f"  {name} seed {seed}: {state} ({seconds:.1f} s)", flush=True)
     for path in dict.fromkeys(failures):
         print(f"run_tests: see {os.path.relpath(path, ROOT)}")
     if known_failed:
