@@ -6,6 +6,8 @@ include tools/tools.mk
 
 BUILD ?= build
 TESTS ?=
+PYTHON ?= python3
+CORES := $(shell nproc)
 VARIANTS := train infer
 
 # Modules linted and elaborated on their own until the tops close over them
@@ -36,18 +38,21 @@ lint:
 	done
 	@echo "lint: clean"
 
-# Self-checking unit and top-level tests
+# Self-checking unit and top-level tests, one run a core
+TEST_JOBS ?= $(CORES)
+
 test:
 	@SIM_CMD="$(SIM_CMD)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SIM_TOP_OPT="$(SIM_TOP_OPT)" \
 	  SIM_RANDOM_STATE_OPT="$(SIM_RANDOM_STATE_OPT)" \
-	  python3 dv/run_tests.py --build $(BUILD)/test $(TESTS)
+	  $(PYTHON) dv/run_tests.py --jobs $(TEST_JOBS) --build $(BUILD)/test $(TESTS)
 
 # Deliberate one-line faults of the units listed, each against its own test
 MUTANT_UNITS ?= $(shell sed -e 's/\#.*//' dv/mutant_units.txt)
+MUTANT_JOBS ?= $(CORES)
 
 mutants:
 	@SIM_CMD="$(SIM_CMD)" ELAB_SIM_CMD="$(ELAB_SIM_CMD)" SIM_SEED_OPT="$(SIM_SEED_OPT)" \
-	  SIM_TOP_OPT="$(SIM_TOP_OPT)" python3 scripts/mutants.py run $(MUTANT_UNITS)
+	  SIM_TOP_OPT="$(SIM_TOP_OPT)" $(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) $(MUTANT_UNITS)
 
 # Elaboration of both variants with the synthesis reader
 elab:
@@ -64,13 +69,13 @@ elab:
 	@echo "elab: clean"
 
 # SymbiYosys proofs of the MSHR, write-back and tag rules and the retirement
-# bounds, jobs in parallel
+# bounds, one job a core
 FORMAL_JOBS ?= wbuf:bound mshr:bound tagpipe:check mshr:check wbuf:check \
 	tagpipe:cover mshr:cover wbuf:cover
-FORMAL_PARALLEL ?= 8
+FORMAL_PARALLEL ?= $(CORES)
 
 formal:
-	@TMPDIR=/tmp python3 scripts/formal.py --build $(BUILD)/formal --jobs $(FORMAL_PARALLEL) \
+	@TMPDIR=/tmp $(PYTHON) scripts/formal.py --build $(BUILD)/formal --jobs $(FORMAL_PARALLEL) \
 	  --timeout 1200 $(FORMAL_JOBS)
 
 # Murphi models of the row-state protocol and the slot pipeline, outside CI
@@ -87,33 +92,35 @@ model:
 
 # Regenerate the trace and rounding files into the build folder and compare
 cases:
-	@python3 dv/gen/gen_traces.py $(BUILD)/cases
+	@$(PYTHON) dv/gen/gen_traces.py $(BUILD)/cases
 	@diff -r $(BUILD)/cases dv/tests/cases
 	@echo "cases: generated files match dv/tests/cases"
 
 # Regenerate the H3 matrices
 h3:
-	python3 scripts/gen_h3.py rtl/bzt_h3.svh
+	$(PYTHON) scripts/gen_h3.py rtl/bzt_h3.svh
 
 clean:
 	rm -rf $(BUILD)
 
-# Verilator: the same tests, built and run under Verilator, one build folder each
+# Verilator: the same tests, built and run under Verilator, with one build for
+# the harness tests of each size and variant
 VERILATE_JOBS ?= 4
 
 .PHONY: verilate
 verilate:
-	@python3 dv/run_tests.py --verilator --jobs $(VERILATE_JOBS) --build $(BUILD)/verilate $(TESTS)
+	@$(PYTHON) dv/run_tests.py --verilator --jobs $(VERILATE_JOBS) --build $(BUILD)/verilate $(TESTS)
 
 # Line, branch and cover-point coverage under Verilator: every test on its
 # first seed, at full size where a test runs at both sizes (COVERAGE_ARGS=--all
-# runs every entry and seed). At most three builds of three compiler processes
-# run at a time, to stay within the memory of a 24 GiB machine.
-COVERAGE_JOBS ?= 3
-COVERAGE_THREADS ?= 3
-COVERAGE_RUNS ?= 3
+# runs every entry and seed). The harness tests of one size and variant share
+# one build. Builds, compiler processes and runs at a time follow the cores
+# unless set here.
+COVERAGE_JOBS ?= 0
+COVERAGE_THREADS ?= 0
+COVERAGE_RUNS ?= 0
 COVERAGE_ARGS ?=
 
 coverage:
-	@python3 dv/coverage.py --jobs $(COVERAGE_JOBS) --threads $(COVERAGE_THREADS) --runs $(COVERAGE_RUNS) \
+	@$(PYTHON) dv/coverage.py --jobs $(COVERAGE_JOBS) --threads $(COVERAGE_THREADS) --runs $(COVERAGE_RUNS) \
 	  $(COVERAGE_ARGS) --build $(BUILD)/coverage $(TESTS)
