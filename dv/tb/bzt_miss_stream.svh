@@ -3,7 +3,7 @@
   localparam int Misses = 6000;
   localparam longint unsigned FirstMissRow = 1 << 16;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   bit              measuring;
   longint unsigned w_beats;

@@ -6,7 +6,7 @@ module tb_fill_error;
   import bzt_tb_pkg::*;
   import bzt_ref_pkg::*;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   task automatic expect_log(input err_code_e code, input int tenant, input int table_id, input row_t row);
     logic [31:0] status, logged_row;

@@ -8,7 +8,7 @@ module tb_review_impl;
 
   localparam longint unsigned DrainTimeout = 200_000;
 
-  tb_top tb ();
+  `BZT_HARNESS
 
   // Cycle of the last B handshake of each write ID
   longint unsigned b_cycle_of[64];
