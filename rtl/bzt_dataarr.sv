@@ -396,23 +396,32 @@ module bzt_dataarr
     );
   end
 
-  // Count corrected words of both reads
-  logic [EccCountW-1:0] corrected_d;
-  logic [EccCountW-1:0] corrected_q;
+  // Register the corrected flags of both reads, then count them. The count
+  // reaches csr one cycle later, which moves no other event, and keeps the
+  // adder off the path from the RAM through the decoders.
+  logic [1:0][WordsPerBeat-1:0] corrected_flags_d;
+  logic [1:0][WordsPerBeat-1:0] corrected_flags_q;
+  logic [     EccCountW-1:0]    corrected_d;
+  logic [     EccCountW-1:0]    corrected_q;
+
+  assign corrected_flags_d[0] = eg_rd_valid ? eg_dec_corrected : '0;
+  assign corrected_flags_d[1] = wb_rd_valid ? wb_dec_corrected : '0;
 
   always_comb begin
     corrected_d = '0;
     for (int word = 0; word < WordsPerBeat; word++) begin
-      corrected_d += EccCountW'(eg_rd_valid && eg_dec_corrected[word]);
-      corrected_d += EccCountW'(wb_rd_valid && wb_dec_corrected[word]);
+      corrected_d += EccCountW'(corrected_flags_q[0][word]);
+      corrected_d += EccCountW'(corrected_flags_q[1][word]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      corrected_q <= '0;
+      corrected_flags_q <= '0;
+      corrected_q       <= '0;
     end else begin
-      corrected_q <= corrected_d;
+      corrected_flags_q <= corrected_flags_d;
+      corrected_q       <= corrected_d;
     end
   end
 
