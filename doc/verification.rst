@@ -222,15 +222,20 @@ Tests
        300 to 400 cycles
      - no AR overlaps the write, image after flush
    * - ``tb_review_wbfwd_error``
-     - A dirty row evicted by a one-way mask with WREADY low, then an update,
-       a lookup, or an update and a lookup of it copied from the write-back
-       entry. W is released 8 to 56 cycles after the request, and B returns
-       SLVERR 1 or 21 cycles after the last W beat. Tenant 0 has an MSHR cap
-       of 1
+     - Two dirty rows evicted by a one-way mask with WREADY low, first a row
+       of another set, whose four beats fill the W queue and the W register
+       slice, then the row under test, whose beats stay in its write-back
+       entry. An update, a lookup, or an update and a lookup of the row
+       follow and are copied from the entry. W is released 8 to 56 cycles
+       after the request, and B returns SLVERR for the row 1 or 21 cycles
+       after its last W beat. Tenant 0 has an MSHR cap of 1
      - the copied requests answered with the row (the merged lookup may
        also get POISON), a ``WRITE`` error logged for the row, POISON for the
        key until a poison clear, a fresh miss of the tenant's table answered
-       with data, the row after the clear, image after flush
+       with data, the row after the clear, image after flush. Every round
+       must reach the case: the first copied request is answered OKAY, the
+       row's B error comes after it was accepted, and eight W beats precede
+       that B (``MEASURE wbfwd_error_copied_rounds``)
    * - ``tb_review_fillbuf``
      - 600 update misses, each followed by an update, a lookup and an update
        of the same row back to back, over four tenants with interleaved R
@@ -1276,12 +1281,7 @@ Results
 
 Every top-level test and self-test in ``dv/tests.txt`` passed on its listed
 seeds, started from a random register state, except the runs listed in
-``dv/known_failures.txt`` and ``top_review_wbfwd_error`` and its layout run.
-That test holds WREADY low to keep a dirty row's W beats in its write-back
-entry. Since the port registers, the W queue and the W register slice take
-all four beats of the row, so the entry has sent them, the update of the row
-waits for the failing B and is answered POISON instead of being copied from
-the entry (README, Known issues).
+``dv/known_failures.txt``.
 The measured figures below come from ``make test`` (tests ``perf_hit``,
 ``perf_miss``, ``perf_shares``, ``perf_update_shares``, ``perf_isolation``,
 ``perf_writeback``, ``perf_update_miss``, ``perf_mixed_miss`` and

@@ -128,7 +128,6 @@ not been run on the present RTL (Known issues).
 | Formal checks are bounded, and the retirement bounds reach only the first MSHR and the first write-back entry | a later allocation plus the bound lies beyond the depth that decides within the time budget, and abc pdr decided neither the rules nor a bound |
 | The write-back retirement bound leaves out errors and the poison store | with them the bound job's last step was undecided after 18 minutes |
 | Training top layout misses setup at the slow corner: best -13.5 ps (commit 992d6a0), second attempt -17.6 ps (commit 98d641b) | inputs carry the hold buffers that the ideal port clock asks for; the first miss was `pwrite_i` to the csr counters, which now decode a counter write in the setup cycle, and the second is the csr descriptor writes and the payload RAM write data of ingress. `make pnr` therefore fails. Every port but APB now starts or ends at a register of `bzt_boundary`, the payload port included, and the layout has not been run since |
-| `top_review_wbfwd_error` fails on seeds 1 and 2 and at the layout size | the test holds WREADY low to keep a dirty row's W beats in its write-back entry, so that an update of the row is copied from the entry. The W queue of axim and the W register slice of the port boundary hold four beats, a whole row, so the entry sends its beats while WREADY is low, and the update waits for the write's failing B and gets POISON (expected OKAY, round 0). The test needs a write ahead of the row's that fills the four beats |
 | Inference layout and routed equivalence not run on the present RTL | the last inference layout (commit 174feea) met timing; the training runs took the time left |
 | Gate-level tests run on synthesized netlists only, without delays | the routed netlists are compared with the RTL by the equivalence checker instead |
 | Layout ports timed against an ideal clock | inputs carry the clock-tree delay as hold padding and outputs lose it from setup; the layout tool's aligned port clock takes one latency over both corners and failed fast-corner hold by 273 ps in a trial |
