@@ -123,4 +123,4 @@ COVERAGE_ARGS ?=
 
 coverage:
 	@$(PYTHON) dv/coverage.py --jobs $(COVERAGE_JOBS) --threads $(COVERAGE_THREADS) --runs $(COVERAGE_RUNS) \
-	  $(COVERAGE_ARGS) --build $(BUILD)/coverage $(TESTS)
+	  --times $(BUILD)/test/times.txt $(COVERAGE_ARGS) --build $(BUILD)/coverage $(TESTS)

@@ -124,11 +124,21 @@ def run_one(binary, build, test, seed, out, timeout):
     return test["name"], seed, passed, log_path
 
 
-def build_and_queue(build, out, threads, args, runs):
-    """Build once, then queue every seed of every test of the build."""
+def read_times(path):
+    """Seconds of each test and seed in an earlier run of make test, where there was one."""
+    times = {}
+    if path and os.path.exists(path):
+        for entry in read_list(path):
+            times[(entry[0], entry[1])] = float(entry[2])
+    return times
+
+
+def build_and_queue(build, out, threads, args, runs, times):
+    """Build once, then queue every seed of every test of the build, the longest first."""
     binary = verilate(build, os.path.join(out, "obj", build["name"]), threads, args.build_timeout)
-    return [runs.submit(run_one, binary, build, test, seed, out, args.timeout)
-            for test in build["tests"] for seed in test["seeds"]]
+    pairs = [(test, seed) for test in build["tests"] for seed in test["seeds"]]
+    pairs.sort(key=lambda pair: -times.get((pair[0]["name"], pair[1]), 0.0))
+    return [runs.submit(run_one, binary, build, test, seed, out, args.timeout) for test, seed in pairs]
 
 
 def read_points(path):
@@ -272,6 +282,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--report-only", action="store_true", help="report on the data of an earlier run")
+    parser.add_argument("--times", help="run times of make test, to start the longest runs first")
     parser.add_argument("--all", action="store_true",
                         help="every entry on every seed; by default each entry runs its first seed, and the "
                              "layout-size entries of a test that also runs at full size are left out")
@@ -321,7 +332,8 @@ def main():
               f"{args.threads} processes and {args.runs} runs at a time", flush=True)
         with ThreadPoolExecutor(max_workers=args.jobs) as builders, \
                 ThreadPoolExecutor(max_workers=args.runs) as runs:
-            queued = [builders.submit(build_and_queue, build, out, args.threads, args, runs)
+            times = read_times(args.times)
+            queued = [builders.submit(build_and_queue, build, out, args.threads, args, runs, times)
                       for build in builds]
             results = [run.result() for future in queued for run in future.result()]
         for name, seed, passed, log_path in results:

@@ -312,6 +312,7 @@ def main():
     runs = sum(len(test["seeds"]) for test in tests)
     passed = failed = known_failed = 0
     failures = []
+    times = []
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         if args.verilator:
             # One build per harness and size, shared by its tests; builds share the cores
@@ -329,6 +330,7 @@ def main():
         for future in as_completed(futures):
             test, seed, ok, seconds, log_path, measures = future.result()
             name = test["name"]
+            times.append((name, seed, seconds))
             for line in measures:
                 print(f"  {name}: {line}")
             if ok:
@@ -342,6 +344,9 @@ def main():
                 failures.append(log_path)
                 state = "FAIL"
             print(f"  {name} seed {seed}: {state} ({seconds:.1f} s)", flush=True)
+    # Keep the time of every run, by which make coverage starts its longest runs first
+    with open(os.path.join(build, "times.txt"), "w") as handle:
+        handle.writelines(f"{name} {seed} {seconds:.1f}\n" for name, seed, seconds in sorted(times))
     for path in dict.fromkeys(failures):
         print(f"run_tests: see {os.path.relpath(path, ROOT)}")
     if known_failed:
