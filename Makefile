@@ -38,13 +38,15 @@ lint:
 	done
 	@echo "lint: clean"
 
-# Self-checking unit and top-level tests, one run a core
+# Self-checking unit and top-level tests, one run a core. CI sets
+# TEST_ARGS=--leave-coverage-runs, because make coverage runs those seeds.
 TEST_JOBS ?= $(CORES)
+TEST_ARGS ?=
 
 test:
 	@SIM_CMD="$(SIM_CMD)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SIM_TOP_OPT="$(SIM_TOP_OPT)" \
 	  SIM_RANDOM_STATE_OPT="$(SIM_RANDOM_STATE_OPT)" \
-	  $(PYTHON) dv/run_tests.py --jobs $(TEST_JOBS) --build $(BUILD)/test $(TESTS)
+	  $(PYTHON) dv/run_tests.py --jobs $(TEST_JOBS) $(TEST_ARGS) --build $(BUILD)/test $(TESTS)
 
 # Deliberate one-line faults of the units listed, each against its own test
 MUTANT_UNITS ?= $(shell sed -e 's/\#.*//' dv/mutant_units.txt)

@@ -13,7 +13,7 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import (ROOT, block_under_test, cores, plan_builds, read_filelist, read_list,  # noqa: E402
+from run_tests import (ROOT, block_under_test, cores, coverage_tests, plan_builds, read_list,  # noqa: E402
                        run_capped, run_plusargs, write_shared_top)
 
 TARGET = 90.0
@@ -296,25 +296,9 @@ def main():
 
     known = {entry[0] for entry in read_list(os.path.join(ROOT, "dv", "known_failures.txt"))}
     entries = read_list(os.path.join(ROOT, "dv", "tests.txt"))
-    full_size = {entry[1] for entry in entries if "_layout" not in entry[2]}
-    tests = []
-    left_out = []
-    for entry in entries:
-        if args.patterns and not any(fnmatch.fnmatch(entry[0], p) for p in args.patterns):
-            continue
-        # Leave out a test's layout-size runs where it also runs at full size
-        if not args.all and "_layout" in entry[2] and entry[1] in full_size:
-            left_out.append(entry[0])
-            continue
-        # Skip the self-tests of the models, which hold no RTL to measure
-        defines, sources = {}, []
-        read_filelist(entry[2], defines, sources)
-        if not any(source.startswith("rtl/") for source in sources):
-            print(f"coverage: {entry[0]} skipped, its file list holds no RTL")
-            continue
-        seeds = entry[3].split(",")
-        tests.append({"name": entry[0], "top": entry[1], "filelist": entry[2],
-                      "seeds": seeds if args.all else seeds[:1], "extra": entry[4:]})
+    tests, left_out, skipped = coverage_tests(entries, args.all, args.patterns)
+    for name in skipped:
+        print(f"coverage: {name} skipped, its file list holds no RTL")
     if left_out:
         print(f"coverage: {len(left_out)} layout-size entries left out, whose tests also run at full size "
               f"(--all runs them)")

@@ -153,6 +153,32 @@ def run_plusargs(build, test):
     return chosen + [word for word in test["extra"] if word.startswith("+")]
 
 
+def coverage_tests(entries, every=False, patterns=()):
+    """Tests and seeds that make coverage runs, and the entries it leaves out.
+
+    By default each entry runs its first seed, and the layout-size entries of
+    a test module that also runs at full size are left out. Entries whose file
+    list holds no RTL are skipped.
+    """
+    full_size = {entry[1] for entry in entries if "_layout" not in entry[2]}
+    tests, left_out, skipped = [], [], []
+    for entry in entries:
+        if patterns and not any(fnmatch.fnmatch(entry[0], pattern) for pattern in patterns):
+            continue
+        if not every and "_layout" in entry[2] and entry[1] in full_size:
+            left_out.append(entry[0])
+            continue
+        defines, sources = {}, []
+        read_filelist(entry[2], defines, sources)
+        if not any(source.startswith("rtl/") for source in sources):
+            skipped.append(entry[0])
+            continue
+        seeds = entry[3].split(",")
+        tests.append({"name": entry[0], "top": entry[1], "filelist": entry[2],
+                      "seeds": seeds if every else seeds[:1], "extra": entry[4:]})
+    return tests, left_out, skipped
+
+
 def block_under_test(filelist):
     """Module name of the block that the top-level harness instantiates, or None."""
     defines, sources = {}, []
@@ -279,6 +305,8 @@ def main():
     parser.add_argument("--verilator", action="store_true",
                         help="build and run each test under Verilator instead of SIM_CMD")
     parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--leave-coverage-runs", action="store_true",
+                        help="leave out the runs that make coverage makes by default, for CI")
     parser.add_argument("patterns", nargs="*")
     args = parser.parse_args()
     jobs = args.jobs or cores()
@@ -293,8 +321,13 @@ def main():
     os.makedirs(build, exist_ok=True)
 
     known = {entry[0] for entry in read_list(args.known)} if os.path.exists(args.known) else set()
+    entries = read_list(args.list)
+    left = set()
+    if args.leave_coverage_runs:
+        left = {(test["name"], seed) for test in coverage_tests(entries)[0] for seed in test["seeds"]}
+    left_here = 0
     tests = []
-    for entry in read_list(args.list):
+    for entry in entries:
         name, top, filelist, seeds = entry[0], entry[1], entry[2], entry[3].split(",")
         if args.patterns and not any(fnmatch.fnmatch(name, p) for p in args.patterns):
             continue
@@ -303,8 +336,15 @@ def main():
         except (OSError, RuntimeError) as exc:
             print(f"run_tests: {name}: {exc}")
             return 2
+        if left:
+            left_here += sum((name, seed) in left for seed in seeds)
+            seeds = [seed for seed in seeds if (name, seed) not in left]
+            if not seeds:
+                continue
         tests.append({"name": name, "top": top, "filelist": filelist, "seeds": seeds,
                       "extra": entry[4:], "block": block})
+    if left:
+        print(f"run_tests: {left_here} runs left to make coverage, which runs them under Verilator")
     if not tests:
         print("run_tests: no test matches")
         return 2
