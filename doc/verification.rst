@@ -13,9 +13,16 @@ Testbench
 
 The harness ``tb_top`` (``dv/tb/tb_top.sv``) instantiates the block, the
 memory model, one host model per tenant and an APB master. Each test is a small
-top module (``tb_<name>``) that instantiates the harness and runs its sequence
-with the harness tasks. The inference top is chosen by the define
-``BZT_INFER`` and the layout size by ``BZT_LAYOUT``, each set by a file list.
+top module (``tb_<name>``) that instantiates the harness as ``tb`` (the macro
+``BZT_HARNESS``) and runs its sequence with the harness tasks. The inference
+top is chosen by the define ``BZT_INFER`` and the layout size by
+``BZT_LAYOUT``, each set by a file list.
+
+Several tests can also share one build. With ``BZT_SHARED_HARNESS`` defined,
+``BZT_HARNESS`` is empty, and a top beside the tests holds the one harness,
+which each test reaches upwards as ``tb``. Every test waits in
+``tb.start()`` unless the plusarg ``+test=tb_<name>`` names it, so one
+binary runs any of its tests (see Coverage, section Builds).
 
 .. list-table:: Testbench components
    :header-rows: 1
@@ -152,6 +159,14 @@ simulator's default state. The unit tests and the harness self-tests against
 the uncached stand-in run without it. Under ``make verilate`` every register
 starts random in any case. Assertions stay on in every test, because no test
 defines ``SYNTHESIS``.
+
+``make test`` starts one run a core (``TEST_JOBS``, from ``nproc``), the
+stress runs first and the unit tests last, and prints each run as it ends.
+Every run compiles its own design, which takes about three CPU seconds of
+runs of 1 to 100 CPU seconds. The simulator can share one compile among runs only when
+they load no C code, and every harness test loads the C reference model. The
+time of each run is written to ``build/test/times.txt``, and ``make
+coverage`` starts its longest runs first by it.
 
 Tests
 -----
@@ -973,44 +988,71 @@ point and bin not hit in ``build/coverage/gaps.txt``.
 
 By default, which is what CI runs, every entry runs on its first seed, and
 the layout-size entries of a test module that also runs at full size are
-left out (23 entries), because each further build of a harness test costs
-about four CPU minutes and the whole list on every seed takes well over an
-hour of an 8-core machine. The layout-size runs exercise the same source
-lines with smaller parameters. ``make coverage COVERAGE_ARGS=--all`` runs
-every entry on every seed. The self-test of the rounding routine
-(``ref_fp_self``) is skipped, because its file list holds no RTL.
+left out (37 entries), because they would need a further build of the
+harness at the layout size. The layout-size runs exercise the same source
+lines with smaller parameters, and ``make test`` runs every entry on every
+seed. ``make coverage COVERAGE_ARGS=--all`` runs every entry on every seed
+for coverage too. The self-test of the rounding routine (``ref_fp_self``) is
+skipped, because its file list holds no RTL. In CI these first seeds run
+only here: ``make test TEST_ARGS=--leave-coverage-runs`` leaves them out, and
+a run that fails here fails the check as it would fail ``make test``. They
+run under Verilator, from a random value in every register, instead of in
+the simulator of ``make test``.
 
 Builds
 ~~~~~~
 
-Each test module gets a build of its own, with the test as its only top, and
-every seed and every entry of ``dv/tests.txt`` that runs the same module from
-the same file list shares it (the stress entries, for example). Harness tests
-are not combined into one binary, because Verilator schedules the logic of
-every instance of the block on its own. A binary with six harness tests held
-six copies of the block's C++, and the front end of one with 37 tests
-passed 8 GB before it was stopped.
+The harness tests of one file list share one build. The script writes a
+top (``tb_shared``) that holds one harness and every test module of the
+list, and defines ``BZT_SHARED_HARNESS`` (see Testbench). Each run passes
+``+test=tb_<name>``, so one binary runs every test and seed of its list. The
+default run has five such builds: ``train.f`` (25 test modules),
+``isolation.f``, ``train_directed.f``, ``infer.f`` and ``stub.f``, and
+``infer_directed.f`` holds one test. A unit test keeps a build of its own,
+because its module instantiates its own unit. The file list and the top of
+each shared build are left in its folder under ``build/coverage/obj``.
+
+One harness per build matters because Verilator gives every instance of the
+block its own code. A binary with six tests that each held a harness had six
+copies of the block's C++. One with 39 such tests took over 6 GB and 10 CPU
+minutes in Verilator's front end and emitted the harness's code once per
+test, and it was stopped before it compiled. The tests that do not run still
+see the shared harness's clock, so their monitors count into their own
+variables. The stress test checks the running test's name before it checks
+the addresses or the progress of the traffic.
+
+A run in a shared build takes more CPU time than in a build of its own test,
+and more the more tests the build holds. In the profile of the larger build,
+part of the block's logic runs in Verilator's active region, which the tests'
+references into the harness and the block probably cause. ``tb_reset`` took about 2.5 CPU seconds in its own build, 3.5 in the
+``train.f`` build and 5.5 in one build of ``train.f``, ``isolation.f`` and
+``train_directed.f``, where ``tb_shares`` took 51 against 35 in the
+``train.f`` build. The file lists are therefore not merged.
 
 The C++ of a harness build is compiled at ``-O1`` with functions split at
-200 statements (``--output-split-cfuncs 200``). A full-size build of
-``tb_rows`` then takes 161 CPU seconds, against 377 unsplit at ``-O1``, and
-runs as fast. At ``-O0`` the same build took 115 CPU seconds, but its test
-ran five times slower, which costs more than it saves on the stress tests.
+200 statements (``--output-split-cfuncs 200``) in 12 pieces
+(``--output-groups 12``). A full-size build of ``tb_rows`` alone then takes
+161 CPU seconds, against 377 unsplit at ``-O1``, and runs as fast. At ``-O0``
+the same build took 115 CPU seconds, but its test ran five times slower.
+One build of the tests of ``train.f``, ``isolation.f`` and
+``train_directed.f`` holds about 200 MB of C++ and took 2,319 CPU seconds in
+12 pieces, against 2,355 in three, where each compiler took up to 3 GB. The
+``train.f`` build alone took 798 CPU seconds.
 Unit tests run for seconds, so their builds are compiled at ``-O0`` and are
 not split. With split functions the tagpipe unit test lost part of the
 stimulus struct local to one of its tasks and failed in that build alone,
 while it passes unsplit and in the simulator of ``make test``. The harness
 tests compare every response with the reference model, so a lost stimulus
-there shows as a failure. Set
-``COVERAGE_CFLAGS``, ``COVERAGE_UNIT_CFLAGS`` and ``COVERAGE_SPLIT`` to
-change these. Where ccache is
+there shows as a failure. Set ``COVERAGE_CFLAGS``, ``COVERAGE_UNIT_CFLAGS``,
+``COVERAGE_SPLIT`` and ``COVERAGE_GROUPS`` to change these. Where ccache is
 installed, the builds share one compile of Verilator's runtime library
-(cache in ``build/coverage/ccache``).
+(cache in ``build/coverage/ccache``). CI installs it.
 
-At most ``COVERAGE_JOBS`` builds (3) run at a time, each with at most
-``COVERAGE_THREADS`` compiler processes (3), so that no more than nine
-compilers run at once. ``COVERAGE_RUNS`` test runs (3) go on beside them. The
-builds that feed the most runs start first.
+``COVERAGE_JOBS`` builds run at a time (one for every four cores), each with
+``COVERAGE_THREADS`` compiler processes (the cores shared among the builds),
+and ``COVERAGE_RUNS`` test runs (one a core) go on beside them. The builds
+that feed the most runs start first, and the runs of a build start in the
+order of their times in ``build/test/times.txt``, the longest first.
 
 Waivers
 ~~~~~~~
@@ -1139,6 +1181,42 @@ covergroup.
      - ``tb_sketch_sweep``
    * - W beats ahead of their AW, refused maintenance command
      - ``tb_review_impl``
+
+Continuous integration
+----------------------
+
+CI runs ``.ci/run`` on the machine that submits the change, which has 2 or 8
+cores, and a run must end within two hours. The script installs the Debian
+packages that it misses (make, g++, ccache, the Python virtual environment
+and the like), creates a virtual environment in a temporary folder and
+installs NumPy and ml-dtypes into it, because the system Python may refuse
+installs. It runs with an empty or unwritable home folder. Every Python step
+of the Makefile runs under ``$(PYTHON)``, which the script sets to the
+environment's interpreter. The checks then run one after the other, and each
+prints its wall and CPU time::
+
+    make lint test elab cases mutants formal coverage
+
+``make test``, ``make mutants``, ``make formal`` and ``make coverage`` start
+one job a core (``nproc``), so 2 jobs at a time on 2 cores. ``make test``
+leaves to ``make coverage`` the seeds that coverage runs (see Coverage).
+
+The table gives the wall and CPU time (user and system, in minutes) of each
+check on the 8-core machine, measured while other work kept its load average
+between {LOAD}. The wall times of the old flow are those of the last CI run
+({OLDWALL}) where a check was not run alone here. {BEFORE_NOTE}
+
+.. list-table:: CI checks, 8 cores (before: commit 81f1e50, after: commit {AFTER})
+   :header-rows: 1
+
+   * - Check
+     - Wall before
+     - CPU before
+     - Wall after
+     - CPU after
+{ROWS}
+
+{AFTER_NOTE}
 
 Review and model findings
 -------------------------

@@ -33,9 +33,8 @@ UNIT_CFLAGS = os.environ.get("COVERAGE_UNIT_CFLAGS", "-O0")
 SPLIT = os.environ.get("COVERAGE_SPLIT", "200")
 
 # Compile a harness build in this many pieces whatever the number of
-# processes. The full-size training build holds about 200 MB of C++, and in
-# three pieces each compile took over 2 GB and twice the time per megabyte
-# of a build of one test.
+# processes. The full-size training build holds about 200 MB of C++, which in
+# three pieces took up to 3 GB a compiler and left further cores idle.
 GROUPS = os.environ.get("COVERAGE_GROUPS", "12")
 
 # Units and the RTL files that make them up

@@ -79,9 +79,8 @@ def harness_key(test):
     """File list and C sources of a test that runs in the harness, or None for a unit test.
 
     Harness tests with the same key differ only in their test modules, so they
-    share one build in which +test= picks the test that runs. Tests of other
-    file lists get builds of their own, because every hierarchical reference
-    of a test into the block slows the runs of all the tests in its build.
+    share one build in which +test= picks the test that runs. File lists are
+    not merged, because a build of more tests runs each of them slower.
     """
     defines, sources = {}, []
     read_filelist(test["filelist"], defines, sources)

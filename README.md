@@ -61,7 +61,10 @@ is not decided. `make coverage` builds the tests under Verilator with line,
 branch and covergroup coverage, reports each unit's figures and every cover
 bin of the test plan, and fails below 90% of lines or branches or on a bin
 not hit. In CI it runs each test on its first seed, at full size where a test
-also runs at the layout size (Verification, section Coverage).
+also runs at the layout size, and `make test` leaves those seeds to it
+(Verification, sections Coverage and Continuous integration). CI installs
+NumPy and ml-dtypes into a virtual environment of its own, and every Python
+step runs under `$(PYTHON)`.
 
 These targets are outside CI. `make verilate` runs the
 tests under Verilator without coverage. `make synth` synthesizes and times a
