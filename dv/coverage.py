@@ -327,6 +327,10 @@ def main():
             elif not passed:
                 print(f"coverage: {name} seed {seed} failed and is listed as a known failure")
         print(f"coverage: runs finished after {time.time() - start:.0f} s", flush=True)
+        run_passes = sum(1 for _, _, passed, _ in results if passed)
+        run_failures = sum(1 for name, seed, passed, _ in results
+                           if not passed and name not in known and f"{name}@{seed}" not in known)
+        runs_summary = f"coverage: {run_passes} passed, {run_failures} failed"
 
     data_files = []
     for test in tests:
@@ -354,6 +358,9 @@ def main():
                   f"{os.path.relpath(annotated, ROOT)}")
 
     print(f"coverage: {time.time() - start:.0f} s wall time")
+    if not args.report_only:
+        # The test runs' count, since in CI these runs stand for make test on their seeds
+        print(runs_summary)
     for failure in failures:
         print(f"coverage: FAIL: {failure}")
     print("coverage: " + ("FAILED" if failures else "passed"))
