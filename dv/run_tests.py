@@ -71,7 +71,7 @@ def read_filelist(path, defines, sources):
         index += 1
 
 
-# Top of a build that holds every harness test of one size and variant
+# Top of a build that holds the harness tests of one file list
 SHARED_TOP = "tb_shared"
 
 
@@ -89,11 +89,11 @@ def harness_key(test):
     return test["filelist"], tuple(word for word in test["extra"] if not word.startswith("+"))
 
 
-def plan_builds(tests, share=True):
+def plan_builds(tests):
     """Builds for the tests: one per harness file list, and one per unit test module and file list."""
     builds = {}
     for test in tests:
-        key = harness_key(test) if share else None
+        key = harness_key(test)
         sources = tuple(word for word in test["extra"] if not word.startswith("+"))
         if key is None:
             key = (test["filelist"], test["top"], sources)
