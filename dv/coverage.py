@@ -13,7 +13,7 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import (ROOT, block_under_test, cores, plan_builds, read_filelist, read_list,  # noqa: E402
+from run_tests import (ROOT, block_under_test, cores, coverage_tests, plan_builds, read_list,  # noqa: E402
                        run_capped, run_plusargs, write_shared_top)
 
 TARGET = 90.0
@@ -33,9 +33,8 @@ UNIT_CFLAGS = os.environ.get("COVERAGE_UNIT_CFLAGS", "-O0")
 SPLIT = os.environ.get("COVERAGE_SPLIT", "200")
 
 # Compile a harness build in this many pieces whatever the number of
-# processes. The full-size training build holds about 200 MB of C++, and in
-# three pieces each compile took over 2 GB and twice the time per megabyte
-# of a build of one test.
+# processes. The full-size training build holds about 200 MB of C++, which in
+# three pieces took up to 3 GB a compiler and left further cores idle.
 GROUPS = os.environ.get("COVERAGE_GROUPS", "12")
 
 # Units and the RTL files that make them up
@@ -125,11 +124,21 @@ def run_one(binary, build, test, seed, out, timeout):
     return test["name"], seed, passed, log_path
 
 
-def build_and_queue(build, out, threads, args, runs):
-    """Build once, then queue every seed of every test of the build."""
+def read_times(path):
+    """Seconds of each test and seed in an earlier run of make test, where there was one."""
+    times = {}
+    if path and os.path.exists(path):
+        for entry in read_list(path):
+            times[(entry[0], entry[1])] = float(entry[2])
+    return times
+
+
+def build_and_queue(build, out, threads, args, runs, times):
+    """Build once, then queue every seed of every test of the build, the longest first."""
     binary = verilate(build, os.path.join(out, "obj", build["name"]), threads, args.build_timeout)
-    return [runs.submit(run_one, binary, build, test, seed, out, args.timeout)
-            for test in build["tests"] for seed in test["seeds"]]
+    pairs = [(test, seed) for test in build["tests"] for seed in test["seeds"]]
+    pairs.sort(key=lambda pair: -times.get((pair[0]["name"], pair[1]), 0.0))
+    return [runs.submit(run_one, binary, build, test, seed, out, args.timeout) for test, seed in pairs]
 
 
 def read_points(path):
@@ -273,6 +282,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--report-only", action="store_true", help="report on the data of an earlier run")
+    parser.add_argument("--times", help="run times of make test, to start the longest runs first")
     parser.add_argument("--all", action="store_true",
                         help="every entry on every seed; by default each entry runs its first seed, and the "
                              "layout-size entries of a test that also runs at full size are left out")
@@ -286,25 +296,9 @@ def main():
 
     known = {entry[0] for entry in read_list(os.path.join(ROOT, "dv", "known_failures.txt"))}
     entries = read_list(os.path.join(ROOT, "dv", "tests.txt"))
-    full_size = {entry[1] for entry in entries if "_layout" not in entry[2]}
-    tests = []
-    left_out = []
-    for entry in entries:
-        if args.patterns and not any(fnmatch.fnmatch(entry[0], p) for p in args.patterns):
-            continue
-        # Leave out a test's layout-size runs where it also runs at full size
-        if not args.all and "_layout" in entry[2] and entry[1] in full_size:
-            left_out.append(entry[0])
-            continue
-        # Skip the self-tests of the models, which hold no RTL to measure
-        defines, sources = {}, []
-        read_filelist(entry[2], defines, sources)
-        if not any(source.startswith("rtl/") for source in sources):
-            print(f"coverage: {entry[0]} skipped, its file list holds no RTL")
-            continue
-        seeds = entry[3].split(",")
-        tests.append({"name": entry[0], "top": entry[1], "filelist": entry[2],
-                      "seeds": seeds if args.all else seeds[:1], "extra": entry[4:]})
+    tests, left_out, skipped = coverage_tests(entries, args.all, args.patterns)
+    for name in skipped:
+        print(f"coverage: {name} skipped, its file list holds no RTL")
     if left_out:
         print(f"coverage: {len(left_out)} layout-size entries left out, whose tests also run at full size "
               f"(--all runs them)")
@@ -322,7 +316,8 @@ def main():
               f"{args.threads} processes and {args.runs} runs at a time", flush=True)
         with ThreadPoolExecutor(max_workers=args.jobs) as builders, \
                 ThreadPoolExecutor(max_workers=args.runs) as runs:
-            queued = [builders.submit(build_and_queue, build, out, args.threads, args, runs)
+            times = read_times(args.times)
+            queued = [builders.submit(build_and_queue, build, out, args.threads, args, runs, times)
                       for build in builds]
             results = [run.result() for future in queued for run in future.result()]
         for name, seed, passed, log_path in results:
@@ -333,6 +328,10 @@ def main():
             elif not passed:
                 print(f"coverage: {name} seed {seed} failed and is listed as a known failure")
         print(f"coverage: runs finished after {time.time() - start:.0f} s", flush=True)
+        run_passes = sum(1 for _, _, passed, _ in results if passed)
+        run_failures = sum(1 for name, seed, passed, _ in results
+                           if not passed and name not in known and f"{name}@{seed}" not in known)
+        runs_summary = f"coverage: {run_passes} passed, {run_failures} failed"
 
     data_files = []
     for test in tests:
@@ -360,6 +359,9 @@ def main():
                   f"{os.path.relpath(annotated, ROOT)}")
 
     print(f"coverage: {time.time() - start:.0f} s wall time")
+    if not args.report_only:
+        # The test runs' count, since in CI these runs stand for make test on their seeds
+        print(runs_summary)
     for failure in failures:
         print(f"coverage: FAIL: {failure}")
     print("coverage: " + ("FAILED" if failures else "passed"))
