@@ -509,11 +509,11 @@ module bzt_mshr_formal
   // Restate the unit's error assertions as single expressions
   always_comb begin
     if (rst_ni) begin
-      assert ((u_mshr.wait_q & u_mshr.from_wb_q) == '0);
-      if (u_mshr.taken) assert (u_mshr.retire_q.fill_error == u_mshr.error_q[u_mshr.taken_id]);
-      for (int entry = 0; entry < NumMshrs; entry++) begin
-        if (taken_clean_q[entry]) assert (!u_mshr.error_q[entry]);
+      CopyWaitsForNoWrite: assert ((u_mshr.wait_q & u_mshr.from_wb_q) == '0);
+      if (u_mshr.taken) begin
+        TakenErrorCurrent: assert (u_mshr.retire_q.fill_error == u_mshr.error_q[u_mshr.taken_id]);
       end
+      NoErrorAfterTaken: assert ((taken_clean_q & u_mshr.error_q) == '0);
     end
   end
 
@@ -524,6 +524,40 @@ module bzt_mshr_formal
       cover (u_mshr.free_now && write_failed_q[u_mshr.free_pick]);
       cover (u_mshr.free_now && copy_write_failed_q[u_mshr.free_pick]);
       cover (retire_ack.valid && (retire_ack.outcome == RET_ERROR));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // The issue and retirement models agree with the unit
+  // ---------------------------------------------------------------------------
+
+  // Count each reservation from the slot to its command, keep one slot in the
+  // pipeline and acknowledge only a retirement taken, because an induction
+  // step starts from any state
+  logic [NumTenants-1:0][3:0] in_flight;
+
+  always_comb begin
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      in_flight[tenant] = 4'(reserve_q.valid && (reserve_q.tenant == tenant_t'(tenant)));
+      for (int stage = 0; stage < 3; stage++) begin
+        in_flight[tenant] = in_flight[tenant] +
+            4'(slot_pipe_q[stage].valid && slot_pipe_q[stage].req_valid &&
+               (slot_pipe_q[stage].issue.tenant == tenant_t'(tenant)));
+      end
+    end
+    if (rst_ni) begin
+      for (int tenant = 0; tenant < NumTenants; tenant++) begin
+        assert (4'(u_mshr.u_rules.reserved_q[tenant]) == in_flight[tenant]);
+      end
+      for (int stage = 0; stage < 3; stage++) begin
+        if (slot_pipe_q[stage].valid) assert (gap_q == 3'(stage + 1));
+        if (retire_pipe_q[stage].valid) begin
+          assert (slot_pipe_q[stage].valid);
+          assert (u_mshr.valid_q[id_t'(retire_pipe_q[stage].mshr_id)] &&
+                  !u_mshr.open_q[id_t'(retire_pipe_q[stage].mshr_id)] &&
+                  !u_mshr.retired_q[id_t'(retire_pipe_q[stage].mshr_id)]);
+        end
+      end
     end
   end
 
@@ -562,7 +596,8 @@ bind bzt_mshr bzt_mshr_rules #(
     .NumRespRows(4),
     .EnvLatency (`ENV_LATENCY),
     .EnvStall   (`ENV_STALL),
-    .RetireBound(`MSHR_BOUND)
+    .RetireBound(`MSHR_BOUND),
+    .FullCheck  (1'b1)
 ) u_rules (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -578,5 +613,9 @@ bind bzt_mshr bzt_mshr_rules #(
     .valid_q     (valid_q),
     .open_q      (open_q),
     .key_q       (key_q),
-    .tenant_q    (tenant_q)
+    .retired_q   (retired_q),
+    .free_valid_q(free_valid_q),
+    .free_id_o   (free_id_o),
+    .tenant_q    (tenant_q),
+    .quota_count (quota_count)
 );

@@ -7,13 +7,14 @@ cover
 check: mode bmc
 check: depth 18
 prove: mode prove
+prove: depth 7
 cover: mode cover
 cover: depth 24
 cover: vcd off
 
 [engines]
 check: smtbmc bitwuzla
-prove: abc pdr
+prove: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]

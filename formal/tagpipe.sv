@@ -272,6 +272,43 @@ module bzt_tagpipe_formal
   );
 
   // ---------------------------------------------------------------------------
+  // The MSHR model agrees with the rules' record of open MSHRs
+  // ---------------------------------------------------------------------------
+
+  // Hold the two copies equal, the keys in the range that slots use and
+  // one slot in the pipeline, because an induction step starts from any state
+  always_comb begin
+    if (rst_ni) begin
+      assert (slot_s1_q == u_tagpipe.slot_s1_q);
+      assert (slot_s2_q == u_tagpipe.slot_s2_q);
+      if (slot_s1_q.valid) assert (gap_q == 3'd1);
+      if (slot_s2_q.valid) assert (gap_q == 3'd2);
+      if (u_tagpipe.ret_s3_q.valid || u_tagpipe.way_wr_q || mshr_cmd.valid) begin
+        assert (gap_q == 3'd3);
+      end
+      assert (mshr_valid_q == u_tagpipe.u_rules.open_q);
+      for (int entry = 0; entry < NumMshrs; entry++) begin
+        if (mshr_valid_q[entry]) begin
+          assert (mshr_key_q[entry] == u_tagpipe.u_rules.open_key_q[entry]);
+          assert (mshr_has_way_q[entry] == u_tagpipe.u_rules.open_has_way_q[entry]);
+          assert (mshr_set_q[entry][SetIdxW-1:0] == u_tagpipe.u_rules.open_set_q[entry]);
+          assert (mshr_way_q[entry] == u_tagpipe.u_rules.open_way_q[entry]);
+          assert ((32'(mshr_key_q[entry].table_id) < KeyTables) &&
+                  (32'(mshr_key_q[entry].row) < KeyRows));
+        end
+      end
+      for (int set = 0; set < NumSets; set++) begin
+        for (int way = 0; way < NumWays; way++) begin
+          if (u_tagpipe.valid_q[set][way]) begin
+            assert ((32'(u_tagpipe.u_rules.resident_q[set][way].table_id) < KeyTables) &&
+                    (32'(u_tagpipe.u_rules.resident_q[set][way].row) < KeyRows));
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Reachability of the rule triggers
   // ---------------------------------------------------------------------------
 
@@ -292,7 +329,8 @@ bind bzt_tagpipe bzt_tagpipe_rules #(
     .NumTenants(NumTenants),
     .NumSets   (NumSets),
     .NumWays   (NumWays),
-    .NumMshrs  (4)
+    .NumMshrs  (4),
+    .FullCheck (1'b1)
 ) u_rules (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -302,6 +340,7 @@ bind bzt_tagpipe bzt_tagpipe_rules #(
     .mshr_cmd_o  (mshr_cmd_o),
     .ret_allocate(ret_allocate),
     .valid_q     (valid_q),
+    .reserved_q  (reserved_q),
     .slot_s2_q   (slot_s2_q),
     .set_s2_q    (set_s2_q),
     .valid_s2_q  (valid_s2_q),

@@ -18,5 +18,9 @@ bind bzt_mshr bzt_mshr_rules #(
     .valid_q     (valid_q),
     .open_q      (open_q),
     .key_q       (key_q),
-    .tenant_q    (tenant_q)
+    .retired_q   (retired_q),
+    .free_valid_q(free_valid_q),
+    .free_id_o   (free_id_o),
+    .tenant_q    (tenant_q),
+    .quota_count (quota_count)
 );

@@ -10,7 +10,8 @@ module bzt_mshr_rules
     parameter int unsigned HeldLimit = 50000,
     parameter int unsigned EnvLatency = 0,
     parameter int unsigned EnvStall = 0,
-    parameter int unsigned RetireBound = 0
+    parameter int unsigned RetireBound = 0,
+    parameter bit FullCheck = 1'b0
 ) (
     input logic                             clk_i,
     input logic                             rst_ni,
@@ -26,7 +27,12 @@ module bzt_mshr_rules
     input logic          [    NumMshrs-1:0] valid_q,
     input logic          [    NumMshrs-1:0] open_q,
     input key_t          [    NumMshrs-1:0] key_q,
-    input tenant_t       [    NumMshrs-1:0] tenant_q
+    input logic          [    NumMshrs-1:0] retired_q,
+    input logic                             free_valid_q,
+    input mshr_id_t                         free_id_o,
+
+    input tenant_t       [    NumMshrs-1:0] tenant_q,
+    input logic [NumTenants-1:0][$clog2(NumMshrs+1)-1:0] quota_count
 );
 
   `include "bzt_rules.svh"
@@ -227,7 +233,9 @@ module bzt_mshr_rules
   quota_cfg_t reserve_quota;
 
   // Compare keys only where they can have changed: a key is opened only by
-  // an allocation, which keeps the simulator fast
+  // an allocation, which keeps the simulator fast. The proofs set FullCheck
+  // and compare in every cycle, because an induction step starts from any
+  // state.
   always_comb begin
     one_open_per_key = 1'b1;
     alloc_key_free   = 1'b1;
@@ -236,7 +244,7 @@ module bzt_mshr_rules
         if (valid_q[entry] && open_q[entry] && (key_q[entry] == cmd_i.key)) alloc_key_free = 1'b0;
       end
     end
-    if (alloc_q) begin
+    if (FullCheck || alloc_q) begin
       for (int first = 0; first < NumMshrs; first++) begin
         for (int second = first + 1; second < NumMshrs; second++) begin
           if (valid_q[first] && open_q[first] && valid_q[second] && open_q[second] &&
@@ -262,6 +270,29 @@ module bzt_mshr_rules
     end
   end
 
+  // Check that every entry belongs to a tenant of the block, that the quota
+  // counts each tenant's entries and reservations, and that they fit the pool
+  logic tenants_in_range;
+  logic quota_agrees;
+  logic held_in_pool;
+  logic [CountW+1:0] held_sum;
+
+  always_comb begin
+    tenants_in_range = 1'b1;
+    for (int entry = 0; entry < NumMshrs; entry++) begin
+      if (valid_q[entry] && (32'(tenant_q[entry]) >= NumTenants)) tenants_in_range = 1'b0;
+    end
+    quota_agrees = 1'b1;
+    held_in_pool = 1'b1;
+    held_sum     = '0;
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      if (count_t'(quota_count[tenant]) != held[tenant]) quota_agrees = 1'b0;
+      if (32'(reserved_q[tenant]) > NumMshrs) held_in_pool = 1'b0;
+      held_sum = held_sum + (CountW+2)'(held[tenant]);
+    end
+    if (32'(held_sum) > NumMshrs) held_in_pool = 1'b0;
+  end
+
   // ---------------------------------------------------------------------------
   // Rules
   // ---------------------------------------------------------------------------
@@ -276,6 +307,14 @@ module bzt_mshr_rules
   `BZT_RULE(MshrReserveWithinCap, !reserve_i.valid || reserve_in_cap)
   `BZT_RULE(MshrHeldInLimit, held_in_limit)
   `BZT_RULE(MshrNoReadBeforeWriteDone, !(fill_req_o.valid && fill_ready_i) || read_clear)
+
+  // Invariants that make the rules inductive
+  `BZT_RULE(MshrTenantInRange, tenants_in_range)
+  `BZT_RULE(MshrQuotaCountsHeld, quota_agrees)
+  `BZT_RULE(MshrHeldInPool, held_in_pool)
+  `BZT_RULE(MshrOpenNotRetired, (valid_q & open_q & retired_q) == '0)
+  `BZT_RULE(MshrOfferUnused, !free_valid_q || !valid_q[id_t'(free_id_o)])
+  `BZT_RULE(MshrOfferWhileReserved, free_valid_q || (reserved_q == '0))
 
   // Keep the fields that no rule reads
   logic unused_inputs;

@@ -6,7 +6,9 @@ module bzt_tagpipe_rules
     parameter int unsigned NumTenants = MaxTenants,
     parameter int unsigned NumSets = MaxSets,
     parameter int unsigned NumWays = bzt_pkg::NumWays,
-    parameter int unsigned NumMshrs = MaxMshrs
+    parameter int unsigned NumMshrs = MaxMshrs,
+    parameter bit FullCheck = 1'b0,
+    parameter bit HashedSets = 1'b1
 ) (
     input logic                              clk_i,
     input logic                              rst_ni,
@@ -16,6 +18,7 @@ module bzt_tagpipe_rules
     input mshr_cmd_t                         mshr_cmd_o,
     input logic                              ret_allocate,
     input way_mask_t       [    NumSets-1:0] valid_q,
+    input way_mask_t       [    NumSets-1:0] reserved_q,
     input slot_t                             slot_s2_q,
     input set_t                              set_s2_q,
     input way_mask_t                         valid_s2_q,
@@ -94,37 +97,60 @@ module bzt_tagpipe_rules
   // ---------------------------------------------------------------------------
 
   // A key can only become resident twice in a set whose ways just changed,
-  // so only those sets are compared, which keeps the simulator fast
+  // so only those sets are compared, which keeps the simulator fast. The
+  // proofs set FullCheck and compare every set in every cycle, because an
+  // induction step starts from any state.
+  localparam int unsigned RamLag = 4;
+
   way_mask_t [NumSets-1:0] valid_prev_q;
-  logic                    placed_q;
-  set_idx_t                placed_set_q;
-  logic                    alloc_q;
+  way_mask_t [NumSets-1:0] reserved_prev_q;
+  logic     [RamLag-1:0] placed_q;
+  set_idx_t [RamLag-1:0] placed_set_q;
+  way_t     [RamLag-1:0] placed_way_q;
+  logic                  alloc_q;
+  logic                  retired_q;
   logic      [NumSets-1:0] touched;
+  logic      [NumSets-1:0] ram_touched;
+  logic                    open_changed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_prev_q <= '0;
-      placed_q     <= 1'b0;
-      placed_set_q <= '0;
-      alloc_q      <= 1'b0;
+      valid_prev_q    <= '0;
+      reserved_prev_q <= '0;
+      placed_q        <= '0;
+      placed_set_q    <= '0;
+      placed_way_q    <= '0;
+      alloc_q         <= 1'b0;
+      retired_q       <= 1'b0;
     end else begin
-      valid_prev_q <= valid_q;
-      placed_q     <= ret_allocate;
-      placed_set_q <= set_idx_t'(retire_i.set);
-      alloc_q      <= alloc;
+      valid_prev_q    <= valid_q;
+      reserved_prev_q <= reserved_q;
+      placed_q        <= {placed_q[RamLag-2:0], ret_allocate};
+      placed_set_q    <= {placed_set_q[RamLag-2:0], set_idx_t'(retire_i.set)};
+      placed_way_q    <= {placed_way_q[RamLag-2:0], retire_i.way};
+      alloc_q         <= alloc;
+      retired_q       <= retire_take;
     end
   end
 
+  // The tag RAM takes a placed key three cycles after the retirement, so a
+  // set is compared with the RAM again when that write is done
   always_comb begin
     for (int set = 0; set < NumSets; set++) begin
-      touched[set] = (valid_q[set] != valid_prev_q[set]) ||
-                     (placed_q && (placed_set_q == set_idx_t'(set)));
+      touched[set] = FullCheck || (valid_q[set] != valid_prev_q[set]) ||
+                     (placed_q[0] && (placed_set_q[0] == set_idx_t'(set)));
+      ram_touched[set] = touched[set] ||
+                         (placed_q[RamLag-1] && (placed_set_q[RamLag-1] == set_idx_t'(set)));
     end
+    open_changed = FullCheck || alloc_q || retired_q || (reserved_q != reserved_prev_q);
   end
 
   // ---------------------------------------------------------------------------
   // Rule terms
   // ---------------------------------------------------------------------------
+
+  localparam way_mask_t WaysBuilt = way_mask_t'((64'd1 << NumWays) - 1);
+  localparam int unsigned ReservedW = $clog2(NumSets * NumWays + 1);
 
   logic [NumSets-1:0] set_unique;
   logic [NumMshrs-1:0] pending_absent;
@@ -135,6 +161,15 @@ module bzt_tagpipe_rules
   logic                alloc_masked;
   logic                merge_target;
   way_mask_t           cmd_mask;
+  logic                open_keys_unique;
+  logic                open_ways_unique;
+  logic                open_ways_reserved;
+  logic [ReservedW-1:0] reserved_count;
+  logic [ReservedW-1:0] open_way_count;
+  logic [NumSets-1:0]  ram_agrees;
+  logic                ways_built;
+  logic [NumSets-1:0]  resident_hashed;
+  logic                open_hashed;
 
   // Check that a key sits in at most one way of a set. The set is a function
   // of the key, computed by keyhash, so this holds across sets too.
@@ -159,7 +194,7 @@ module bzt_tagpipe_rules
   // change of the ways
   always_comb begin
     pending_absent = '1;
-    if (alloc_q || (touched != '0)) begin
+    if (FullCheck || alloc_q || (touched != '0)) begin
       for (int entry = 0; entry < NumMshrs; entry++) begin
         for (int way = 0; way < NumWays; way++) begin
           if (open_q[entry] && valid_q[open_set_q[entry]][way] &&
@@ -179,6 +214,110 @@ module bzt_tagpipe_rules
       if (valid_s2_q[way] && (keys[way] != resident_q[set_idx_t'(set_s2_q)][way])) begin
         read_agrees = 1'b0;
       end
+    end
+  end
+
+  // Read the tag RAM's words in place, because Yosys does not pass a memory
+  // through a port
+  key_t [NumSets-1:0][NumWays-1:0] ram_keys;
+
+  always_comb begin
+    for (int set = 0; set < NumSets; set++) begin
+      ram_keys[set] = bzt_tagpipe.u_tag_ram.g_flops.mem_q[set];
+    end
+  end
+
+  // Check that the tag RAM holds the resident keys, except for a placed key
+  // not yet written
+  logic ram_pending;
+
+  always_comb begin
+    ram_agrees  = '1;
+    ram_pending = 1'b0;
+    for (int set = 0; set < NumSets; set++) begin
+      if (ram_touched[set]) begin
+        for (int way = 0; way < NumWays; way++) begin
+          ram_pending = 1'b0;
+          for (int age = 0; age < RamLag - 1; age++) begin
+            if (placed_q[age] && (placed_set_q[age] == set_idx_t'(set)) &&
+                (placed_way_q[age] == way_t'(way))) begin
+              ram_pending = 1'b1;
+            end
+          end
+          if (valid_q[set][way] && !ram_pending &&
+              (ram_keys[set][way] != resident_q[set][way])) begin
+            ram_agrees[set] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Check that every resident or pending key sits in the set its hash
+  // selects, where the block hashes keys to sets
+  always_comb begin
+    resident_hashed = '1;
+    open_hashed     = 1'b1;
+    if (HashedSets) begin
+      for (int set = 0; set < NumSets; set++) begin
+        for (int way = 0; way < NumWays; way++) begin
+          if (touched[set] && valid_q[set][way] &&
+              (set_idx_t'(h3_set(resident_q[set][way])) != set_idx_t'(set))) begin
+            resident_hashed[set] = 1'b0;
+          end
+        end
+      end
+      if (FullCheck || alloc_q) begin
+        for (int entry = 0; entry < NumMshrs; entry++) begin
+          if (open_q[entry] && (set_idx_t'(h3_set(open_key_q[entry])) != open_set_q[entry])) begin
+            open_hashed = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Check that open MSHRs have distinct keys and distinct ways, and that the
+  // reserved ways are exactly the ways of open MSHRs
+  always_comb begin
+    open_keys_unique   = 1'b1;
+    open_ways_unique   = 1'b1;
+    open_ways_reserved = 1'b1;
+    reserved_count     = '0;
+    open_way_count     = '0;
+    if (FullCheck || alloc_q) begin
+      for (int first = 0; first < NumMshrs; first++) begin
+        for (int second = first + 1; second < NumMshrs; second++) begin
+          if (open_q[first] && open_q[second]) begin
+            if (open_key_q[first] == open_key_q[second]) open_keys_unique = 1'b0;
+            if (open_has_way_q[first] && open_has_way_q[second] &&
+                (open_set_q[first] == open_set_q[second]) &&
+                (open_way_q[first] == open_way_q[second])) begin
+              open_ways_unique = 1'b0;
+            end
+          end
+        end
+      end
+    end
+    if (open_changed) begin
+      for (int entry = 0; entry < NumMshrs; entry++) begin
+        if (open_q[entry] && open_has_way_q[entry]) begin
+          open_way_count = open_way_count + 1'b1;
+          if ((32'(open_way_q[entry]) >= NumWays) ||
+              !reserved_q[open_set_q[entry]][open_way_q[entry]]) begin
+            open_ways_reserved = 1'b0;
+          end
+        end
+      end
+      for (int set = 0; set < NumSets; set++) begin
+        for (int way = 0; way < NumWays; way++) begin
+          reserved_count = reserved_count + ReservedW'(reserved_q[set][way]);
+        end
+      end
+    end
+    ways_built = 1'b1;
+    for (int set = 0; set < NumSets; set++) begin
+      if (((valid_q[set] | reserved_q[set]) & ~WaysBuilt) != '0) ways_built = 1'b0;
     end
   end
 
@@ -221,5 +360,15 @@ module bzt_tagpipe_rules
   `BZT_RULE(TagAllocInMask, !alloc || alloc_masked)
   `BZT_RULE(TagVictimNotPending, !alloc || victim_key_free)
   `BZT_RULE(TagVictimNotReserved, !alloc || victim_way_free)
+
+  // Invariants that make the rules inductive
+  `BZT_RULE(TagRamHoldsResident, &ram_agrees)
+  `BZT_RULE(TagOneOpenPerKey, open_keys_unique)
+  `BZT_RULE(TagOpenWaysDistinct, open_ways_unique)
+  `BZT_RULE(TagOpenWayReserved, open_ways_reserved)
+  `BZT_RULE(TagReservedByOpen, reserved_count == open_way_count)
+  `BZT_RULE(TagOnlyBuiltWays, ways_built)
+  `BZT_RULE(TagResidentInHashedSet, &resident_hashed)
+  `BZT_RULE(TagOpenInHashedSet, open_hashed)
 
 endmodule

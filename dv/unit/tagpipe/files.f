@@ -1,3 +1,4 @@
++define+BZT_TAGPIPE_FREE_SETS
 -Irtl
 -Idv/checkers
 rtl/bzt_pkg.sv
