@@ -377,6 +377,108 @@ module bzt_wbuf_formal
 `endif
 
   // ---------------------------------------------------------------------------
+  // The axim model agrees with the tracker
+  // ---------------------------------------------------------------------------
+
+  // Owe a B only to a write past its AW, and keep every write past its AW in
+  // the W order or owed a B, because an induction step starts from any state
+  logic [NumTrackers-1:0] in_order;
+  logic [2:0] w_flight;
+  trk_id_t [2:0] w_flight_trk;
+  logic [2:0][EntryIdxW-1:0] w_flight_entry;
+  beat_t [2:0] w_flight_beat;
+
+  always_comb begin
+    // List the W beats in flight, oldest first
+    w_flight      = 3'(u_wbuf.w_count_q) + 3'(u_wbuf.w_rd_valid_q);
+    w_flight_trk  = '0;
+    w_flight_entry = '0;
+    w_flight_beat = '0;
+    if (u_wbuf.w_count_q != '0) begin
+      w_flight_trk[0]  = u_wbuf.w_fifo_q[u_wbuf.w_head_q].trk;
+      w_flight_entry[0] = u_wbuf.w_fifo_q[u_wbuf.w_head_q].entry;
+      w_flight_beat[0] = u_wbuf.w_fifo_q[u_wbuf.w_head_q].beat;
+    end
+    if (u_wbuf.w_count_q == 2'd2) begin
+      w_flight_trk[1]  = u_wbuf.w_fifo_q[!u_wbuf.w_head_q].trk;
+      w_flight_entry[1] = u_wbuf.w_fifo_q[!u_wbuf.w_head_q].entry;
+      w_flight_beat[1] = u_wbuf.w_fifo_q[!u_wbuf.w_head_q].beat;
+    end
+    w_flight_trk[u_wbuf.w_count_q]  = u_wbuf.w_rd_trk_q;
+    w_flight_entry[u_wbuf.w_count_q] = u_wbuf.w_rd_entry_q;
+    w_flight_beat[u_wbuf.w_count_q] = u_wbuf.w_rd_stage_beat_q;
+    in_order = '0;
+    for (int index = 0; index < NumTrackers; index++) begin
+      if (3'(index) < order_count_q) in_order[order_q[index]] = 1'b1;
+    end
+    if (rst_ni) begin
+      assert (order_count_q <= 3'(NumTrackers));
+      for (int index = 0; index < NumTrackers; index++) begin
+        for (int other = index + 1; other < NumTrackers; other++) begin
+          if (3'(other) < order_count_q) assert (order_q[index] != order_q[other]);
+        end
+      end
+      // Copy-in beats written or waiting in a skid were sent. A beat can be
+      // lost where the model sends two beats for one bank of a full skid.
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (entry_open_q[entry] && !u_wbuf.valid_q[entry]) assert (entry_beats_q[entry] == 3'd4);
+        if (u_wbuf.valid_q[entry]) begin
+          assert (entry_open_q[entry] && (entry_beats_q[entry] <= 3'd4));
+          for (int beat = 0; beat < 4; beat++) begin
+            if (u_wbuf.beats_q[entry][beat]) assert (3'(beat) < entry_beats_q[entry]);
+          end
+        end
+      end
+      if (u_wbuf.da_skid_q.valid) begin
+        assert (u_wbuf.valid_q[u_wbuf.da_skid_q.entry] && entry_da_q[u_wbuf.da_skid_q.entry] &&
+                (3'(u_wbuf.da_skid_q.beat) < entry_beats_q[u_wbuf.da_skid_q.entry]));
+      end
+      if (u_wbuf.mshr_skid_q.valid) begin
+        assert (u_wbuf.valid_q[u_wbuf.mshr_skid_q.entry] && !entry_da_q[u_wbuf.mshr_skid_q.entry] &&
+                (3'(u_wbuf.mshr_skid_q.beat) < entry_beats_q[u_wbuf.mshr_skid_q.entry]));
+      end
+
+      // W beats read and not yet taken are the next beats of the head write
+      assert ((u_wbuf.w_head_q ^ u_wbuf.w_tail_q) == u_wbuf.w_count_q[0]);
+      assert (u_wbuf.w_count_q <= 2'd2);
+      if (u_wbuf.w_rd_pos_q == 2'd0) begin
+        assert (3'(u_wbuf.w_rd_beat_q) >= w_flight);
+      end else begin
+        assert ((u_wbuf.w_rd_pos_q == 2'd1) && (u_wbuf.w_rd_beat_q == '0) && (w_flight != '0));
+      end
+      for (int index = 0; index < 3; index++) begin
+        if (3'(index) < w_flight) begin
+          assert (w_flight_entry[index] == EntryIdxW'(u_wbuf.u_track.entry_q[order_q[0]]));
+          assert ((order_count_q != '0) && (trk_idx_t'(w_flight_trk[index]) == order_q[0]) &&
+                  (w_flight_beat[index] == beat_t'(u_wbuf.w_rd_beat_q - beat_t'(w_flight) +
+                                                   beat_t'(index))));
+        end
+      end
+      // A write in the W order belongs to a valid entry whose W beats have
+      // not all left, and a write owed a B to none
+      for (int trk = 0; trk < NumTrackers; trk++) begin
+        for (int entry = 0; entry < Entries; entry++) begin
+          if (b_due_q[trk] && u_wbuf.valid_q[entry] && !u_wbuf.sent_q[entry]) begin
+            assert (trk_idx_t'(u_wbuf.trk_q[entry]) != trk_idx_t'(trk));
+          end
+        end
+        if (in_order[trk]) begin
+          assert (u_wbuf.valid_q[EntryIdxW'(u_wbuf.u_track.entry_q[trk])] &&
+                  !u_wbuf.sent_q[EntryIdxW'(u_wbuf.u_track.entry_q[trk])] &&
+                  (trk_idx_t'(u_wbuf.trk_q[EntryIdxW'(u_wbuf.u_track.entry_q[trk])]) ==
+                   trk_idx_t'(trk)));
+        end
+      end
+      for (int trk = 0; trk < NumTrackers; trk++) begin
+        assert ((in_order[trk] || b_due_q[trk]) ==
+                (u_wbuf.u_track.busy_q[trk] && u_wbuf.u_track.aw_q[trk] &&
+                 !(u_wbuf.u_track.comp_q.valid && (u_wbuf.u_track.comp_q.trk == trk_idx_t'(trk)))));
+        assert (!(in_order[trk] && b_due_q[trk]));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Reachability of the rule triggers
   // ---------------------------------------------------------------------------
 
@@ -408,7 +510,8 @@ bind bzt_wbuf bzt_wbuf_rules #(
     .Entries    (NumEntries),
     .EnvLatency (`ENV_LATENCY),
     .EnvStall   (`ENV_STALL),
-    .RetireBound(`WBUF_BOUND)
+    .RetireBound(`WBUF_BOUND),
+    .FullCheck  (1'b1)
 ) u_rules (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -421,5 +524,21 @@ bind bzt_wbuf bzt_wbuf_rules #(
     .trk_alloc_id (trk_alloc_id),
     .valid_q      (valid_q),
     .superseded_q (superseded_q),
-    .key_q        (key_q)
+    .key_q        (key_q),
+    .trk_busy     (trk_busy_o),
+    .trk_newest   (u_track.newest_q),
+    .trk_wait     (trk_wait_all),
+    .trk_aw       (u_track.aw_q),
+    .trk_pred     (u_track.pred_q),
+    .trk_key      (u_track.key_q),
+    .trk_entry    (u_track.entry_q),
+    .entry_trk    (trk_q),
+    .entry_req    (req_q),
+    .entry_sent   (sent_q),
+    .entry_poison (poison_q),
+    .entry_complete(complete),
+    .pick_valid   (pick_q.valid),
+    .pick_trk     (pick_q.trk),
+    .trk_comp     (u_track.comp_q.valid),
+    .trk_comp_id  (u_track.comp_q.trk)
 );

@@ -8,7 +8,8 @@ module bzt_wbuf_rules
     parameter int unsigned HeldLimit = 50000,
     parameter int unsigned EnvLatency = 0,
     parameter int unsigned EnvStall = 0,
-    parameter int unsigned RetireBound = 0
+    parameter int unsigned RetireBound = 0,
+    parameter bit FullCheck = 1'b0
 ) (
     input logic                       clk_i,
     input logic                       rst_ni,
@@ -21,7 +22,23 @@ module bzt_wbuf_rules
     input trk_id_t                    trk_alloc_id,
     input logic       [Entries-1:0]   valid_q,
     input logic       [Entries-1:0]   superseded_q,
-    input key_t       [Entries-1:0]   key_q
+    input key_t       [Entries-1:0]   key_q,
+    input logic [NumTrackers-1:0] trk_busy,
+    input logic [NumTrackers-1:0] trk_newest,
+    input logic [NumTrackers-1:0] trk_wait,
+    input logic [NumTrackers-1:0] trk_aw,
+    input logic [NumTrackers-1:0][((NumTrackers > 1) ? $clog2(NumTrackers) : 1)-1:0] trk_pred,
+    input key_t [NumTrackers-1:0] trk_key,
+    input wb_id_t [NumTrackers-1:0] trk_entry,
+    input trk_id_t [Entries-1:0] entry_trk,
+    input logic [Entries-1:0] entry_req,
+    input logic [Entries-1:0] entry_sent,
+    input logic [Entries-1:0] entry_poison,
+    input logic [Entries-1:0] entry_complete,
+    input logic pick_valid,
+    input trk_id_t pick_trk,
+    input logic trk_comp,
+    input logic [((NumTrackers > 1) ? $clog2(NumTrackers) : 1)-1:0] trk_comp_id
 );
 
   `include "bzt_rules.svh"
@@ -197,7 +214,9 @@ module bzt_wbuf_rules
   end
 
   // Two writes of a key can only be in flight after an AW, so the trackers are
-  // compared only then, which keeps the simulator fast
+  // compared only then, which keeps the simulator fast. The proofs set
+  // FullCheck and compare in every cycle, because an induction step starts
+  // from any state.
   logic aw_fire_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -211,7 +230,7 @@ module bzt_wbuf_rules
   always_comb begin
     one_write_in_flight = 1'b1;
     done_in_order       = 1'b1;
-    if (aw_fire_q) begin
+    if (FullCheck || aw_fire_q) begin
       for (int first = 0; first < NumTrackers; first++) begin
         for (int second = first + 1; second < NumTrackers; second++) begin
           if (pending_q[first] && pending_q[second] && aw_q[first] && aw_q[second] &&
@@ -231,6 +250,134 @@ module bzt_wbuf_rules
     end
   end
 
+  // Tell whether a tracker's entry is valid, holds the tracker and has not
+  // sent its write
+  function automatic logic entry_owns(trk_idx_t trk);
+    entry_idx_t entry;
+    entry = entry_idx_t'(trk_entry[trk]);
+    return valid_q[entry] && !entry_sent[entry] && entry_req[entry] &&
+           (trk_idx_t'(entry_trk[entry]) == trk);
+  endfunction
+
+  // Check the tracker against the writes from allocation to completion: the
+  // same writes and keys, allocation order among pending writes, and each
+  // write held behind the newest older write of its key until that completes
+  logic trk_agrees;
+  logic requests_free;
+  logic entries_tracked;
+  logic order_total;
+  logic key_order;
+
+  always_comb begin
+    trk_agrees      = 1'b1;
+    requests_free   = 1'b1;
+    entries_tracked = 1'b1;
+    order_total     = 1'b1;
+    key_order       = 1'b1;
+    for (int trk = 0; trk < NumTrackers; trk++) begin
+      if (pending_q[trk] != (trk_busy[trk] ||
+                             (write_done_o.valid && (done_trk == trk_idx_t'(trk))))) begin
+        trk_agrees = 1'b0;
+      end
+      if (trk_busy[trk] && ((trk_key_q[trk] != trk_key[trk]) || (aw_q[trk] != trk_aw[trk]))) begin
+        trk_agrees = 1'b0;
+      end
+    end
+    if (trk_comp && (!trk_busy[trk_comp_id] || trk_wait[trk_comp_id])) trk_agrees = 1'b0;
+    if (((trk_aw & trk_wait) | (trk_aw & ~trk_busy)) != '0) trk_agrees = 1'b0;
+    // A picked write is one unsent entry's, its tracker busy, free and
+    // without AW, and the two request stages hold different writes
+    if (write_req_o.valid && (!trk_busy[aw_trk] || trk_wait[aw_trk] || trk_aw[aw_trk])) begin
+      requests_free = 1'b0;
+    end
+    if (pick_valid && (!trk_busy[trk_idx_t'(pick_trk)] || trk_wait[trk_idx_t'(pick_trk)] ||
+                       trk_aw[trk_idx_t'(pick_trk)] ||
+                       (write_req_o.valid && (trk_idx_t'(pick_trk) == aw_trk)))) begin
+      requests_free = 1'b0;
+    end
+    // A picked write belongs to its tracker's entry, which has not sent it
+    if (write_req_o.valid && !entry_owns(aw_trk)) requests_free = 1'b0;
+    if (pick_valid && !entry_owns(trk_idx_t'(pick_trk))) requests_free = 1'b0;
+    // A sent entry was picked, and a picked entry is complete and clean. An
+    // unsent entry holds a busy tracker of its key, with no AW before its
+    // pick, and no two unsent entries share a tracker.
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (valid_q[entry] && entry_sent[entry] && !entry_req[entry]) entries_tracked = 1'b0;
+      if (valid_q[entry] && entry_req[entry] && (entry_poison[entry] || !entry_complete[entry])) begin
+        entries_tracked = 1'b0;
+      end
+      if (valid_q[entry] && !entry_sent[entry]) begin
+        if (!trk_busy[trk_idx_t'(entry_trk[entry])] ||
+            (trk_key[trk_idx_t'(entry_trk[entry])] != key_q[entry]) ||
+            (entry_idx_t'(trk_entry[trk_idx_t'(entry_trk[entry])]) != entry_idx_t'(entry))) begin
+          entries_tracked = 1'b0;
+        end
+        // A picked write is in one request stage or past its AW
+        if (entry_req[entry] !=
+            (trk_aw[trk_idx_t'(entry_trk[entry])] ||
+             (pick_valid && (trk_idx_t'(pick_trk) == trk_idx_t'(entry_trk[entry]))) ||
+             (write_req_o.valid && (aw_trk == trk_idx_t'(entry_trk[entry]))))) begin
+          entries_tracked = 1'b0;
+        end
+        for (int other = 0; other < Entries; other++) begin
+          if ((other != entry) && valid_q[other] && !entry_sent[other] &&
+              (trk_idx_t'(entry_trk[other]) == trk_idx_t'(entry_trk[entry]))) begin
+            entries_tracked = 1'b0;
+          end
+        end
+      end
+    end
+    if (FullCheck || alloc_i.valid || write_done_o.valid || trk_comp || aw_fire) begin
+      for (int first = 0; first < NumTrackers; first++) begin
+        if (pending_q[first] && before_q[first][first]) order_total = 1'b0;
+        for (int second = 0; second < NumTrackers; second++) begin
+          if ((first != second) && pending_q[first] && pending_q[second]) begin
+            if (before_q[first][second] == before_q[second][first]) order_total = 1'b0;
+            for (int third = 0; third < NumTrackers; third++) begin
+              if (pending_q[third] && before_q[first][second] && before_q[second][third] &&
+                  !before_q[first][third]) begin
+                order_total = 1'b0;
+              end
+            end
+          end
+        end
+      end
+      for (int later = 0; later < NumTrackers; later++) begin
+        if (trk_busy[later]) begin
+          // The newest write of a key has no newer write of the key
+          logic newer;
+          newer = 1'b0;
+          for (int other = 0; other < NumTrackers; other++) begin
+            if (trk_busy[other] && before_q[later][other] &&
+                (trk_key_q[other] == trk_key_q[later])) begin
+              newer = 1'b1;
+            end
+            // An older write of the key holds this one before its AW
+            if (trk_busy[other] && before_q[other][later] &&
+                (trk_key_q[other] == trk_key_q[later]) &&
+                (!trk_wait[later] || trk_aw[later])) begin
+              key_order = 1'b0;
+            end
+          end
+          if (trk_newest[later] == newer) key_order = 1'b0;
+          // A held write names the newest older write of its key
+          if (trk_wait[later]) begin
+            if (!trk_busy[trk_pred[later]] || !before_q[trk_pred[later]][later] ||
+                (trk_key_q[trk_pred[later]] != trk_key_q[later])) begin
+              key_order = 1'b0;
+            end
+            for (int other = 0; other < NumTrackers; other++) begin
+              if (trk_busy[other] && before_q[trk_pred[later]][other] &&
+                  before_q[other][later] && (trk_key_q[other] == trk_key_q[later])) begin
+                key_order = 1'b0;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Rules
   // ---------------------------------------------------------------------------
@@ -244,5 +391,12 @@ module bzt_wbuf_rules
   `BZT_RULE(WbufWritesOfKeyInOrder, done_in_order)
   `BZT_RULE(WbufHeldInLimit, held_in_limit)
   `BZT_RULE(WbufDoneForPendingWrite, !write_done_o.valid || pending_q[done_trk])
+
+  // Invariants that make the rules inductive
+  `BZT_RULE(WbufTrackerAgrees, trk_agrees)
+  `BZT_RULE(WbufRequestsFree, requests_free)
+  `BZT_RULE(WbufEntriesTracked, entries_tracked)
+  `BZT_RULE(WbufPendingOrder, order_total)
+  `BZT_RULE(WbufKeyWritesChained, key_order)
 
 endmodule
