@@ -65,7 +65,7 @@ elab:
 
 # SymbiYosys proofs of the MSHR, write-back and tag rules and the retirement
 # bounds, jobs in parallel
-FORMAL_JOBS ?= wbuf:bound mshr:bound tagpipe:check mshr:check wbuf:check \
+FORMAL_JOBS ?= wbuf:bound mshr:bound tagpipe:prove mshr:prove wbuf:prove mshr:check \
 	tagpipe:cover mshr:cover wbuf:cover
 FORMAL_PARALLEL ?= 8
 

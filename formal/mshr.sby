@@ -31,7 +31,7 @@ rules: read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=24 -I rtl -I checkers --
 boundenv: read_slang -D SYNTHESIS -D FORMAL -D BOUND -D MSHR_BOUND=48 -D ENV_LATENCY=6 -D ENV_STALL=0 -D COVER_DEPTH=58 -I rtl -I checkers --top bzt_mshr_formal rtl/bzt_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_quota.sv rtl/bzt_mshr_rr.sv rtl/bzt_mshr_buffer.sv rtl/bzt_mshr_replay.sv rtl/bzt_mshr.sv checkers/bzt_held_limit.sv checkers/bzt_mshr_rules.sv mshr.sv
 prep -top bzt_mshr_formal
 bound: chformal -assert -remove bzt_mshr_formal/* bzt_mshr_formal/u_mshr.u_rules.MshrHeldInLimit %d
-prove: chformal -assert -remove bzt_mshr_formal/u_mshr.u_rules.MshrHeldInLimit bzt_mshr_formal/u_mshr.u_rules.MshrNoReadBeforeWriteDone bzt_mshr_formal/CopyWaitsForNoWrite bzt_mshr_formal/TakenErrorCurrent bzt_mshr_formal/NoErrorAfterTaken
+prove: chformal -assert -remove bzt_mshr_formal/u_mshr.u_rules.MshrHeldInLimit bzt_mshr_formal/u_mshr.u_rules.MshrNoReadBeforeWriteDone bzt_mshr_formal/TakenErrorCurrent bzt_mshr_formal/NoErrorAfterTaken
 
 [files]
 rtl ../rtl
