@@ -1488,8 +1488,15 @@ FORMAL_JOBS=mshr:check``.
 
    * - Job
      - What it runs
-   * - ``tagpipe:check``, ``mshr:check``, ``wbuf:check``
-     - the unit's rules as bounded model checks (BMC) from reset
+   * - ``tagpipe:prove``, ``mshr:prove``, ``wbuf:prove``
+     - the unit's rules and the invariants of section Invariants for the
+       proofs by k-induction (``smtbmc`` with ``yices``), without a bound
+   * - ``mshr:check``
+     - the MSHR rules as bounded model checks (BMC) from reset, for the rules
+       that ``mshr:prove`` leaves out
+   * - ``tagpipe:check``, ``wbuf:check``
+     - the unit's rules and invariants as BMC from reset. Not in the default
+       jobs, because the prove jobs decide the same rules without a bound
    * - ``tagpipe:cover``, ``mshr:cover``, ``wbuf:cover``
      - cover points that show the rules' triggers and the error paths are
        reached, and that the assumptions allow a trace of the full depth
@@ -1503,15 +1510,22 @@ FORMAL_JOBS=mshr:check``.
        cover points by step 22 and stopped at step 50 without reaching the
        hold close to the bound or the full depth, so it failed.
        ``wbuf:boundcover`` was not run
-   * - ``tagpipe:prove``, ``mshr:prove``, ``wbuf:prove``
-     - the rules by property-directed reachability (``abc pdr``). Not in the
-       default jobs, see below
 
-Every result below is bounded: no rule has a full proof. A BMC of depth N, as
-SymbiYosys counts it, shows that no trace from reset breaks the rule within
-that many steps. A clocked rule is checked on the values before each clock
-edge, so the last state checked is that of step N - 2. Slots are four cycles
-apart, so a depth of 24 covers five slots.
+A rule marked unbounded holds in every state reachable from reset. The prove
+job of depth k checks the rules and invariants by BMC for k steps from reset
+(the base case), and shows that k consecutive steps on which they all hold
+are always followed by a step on which they hold (the induction step). The
+induction step starts from any state, reachable or not, so the rules alone are
+not inductive. The invariants of section Invariants for the proofs rule out
+the unreachable states that break them, and are proved in the same job.
+``abc pdr``, which the prove jobs ran before, decided none of the rules
+without these invariants.
+
+A rule marked bounded is checked by BMC only. A BMC of depth N, as SymbiYosys
+counts it, shows that no trace from reset breaks the rule within that many
+steps. A clocked rule is checked on the values before each clock edge, so the
+last state checked is that of step N - 2. Slots are four cycles apart, so a
+depth of 24 covers five slots.
 
 .. list-table:: Rules and results (``make formal``)
    :header-rows: 1
@@ -1524,68 +1538,68 @@ apart, so a depth of 24 covers five slots.
    * - A key is resident in at most one way
      - tagpipe
      - ``TagKeyInOneWay``
-     - bounded, depth 18
-     - smtbmc bitwuzla
+     - unbounded, k-induction
+     - smtbmc yices
    * - A key with an open MSHR is not also resident
      - tagpipe
      - ``TagPendingNotResident``
-     - bounded, depth 18
-     - smtbmc bitwuzla
+     - unbounded, k-induction
+     - smtbmc yices
    * - The decision compares the keys that retirements placed
      - tagpipe
      - ``TagReadAgrees``
-     - bounded, depth 18
-     - smtbmc bitwuzla
+     - unbounded, k-induction
+     - smtbmc yices
    * - No MSHR is allocated for a key that has an open one
      - tagpipe
      - ``TagAllocOneOpenPerKey``
-     - bounded, depth 18
-     - smtbmc bitwuzla
+     - unbounded, k-induction
+     - smtbmc yices
    * - A merge goes into the open MSHR of its key
      - tagpipe
      - ``TagMergeIntoOpen``
-     - bounded, depth 18
-     - smtbmc bitwuzla
+     - unbounded, k-induction
+     - smtbmc yices
    * - Allocation only inside the tenant's way mask
      - tagpipe
      - ``TagAllocInMask``
-     - bounded, depth 18
-     - smtbmc bitwuzla
+     - unbounded, k-induction
+     - smtbmc yices
    * - A victim never has an open MSHR, so never merged waiters
      - tagpipe
      - ``TagVictimNotPending``
-     - bounded, depth 18
-     - smtbmc bitwuzla
+     - unbounded, k-induction
+     - smtbmc yices
    * - A victim way is not reserved by another MSHR
      - tagpipe
      - ``TagVictimNotReserved``
-     - bounded, depth 18
-     - smtbmc bitwuzla
+     - unbounded, k-induction
+     - smtbmc yices
    * - At most one open MSHR per key
      - mshr
      - ``MshrOneOpenPerKey``
-     - bounded, depth 24
-     - abc bmc3
+     - unbounded, k-induction
+     - smtbmc yices
    * - The key match names the open MSHR of the key, or none
      - mshr
      - ``MshrMatchTruthful``
-     - bounded, depth 24
-     - abc bmc3
+     - unbounded, k-induction
+     - smtbmc yices
    * - No allocation for a key that has an open MSHR
      - mshr
      - ``MshrAllocNoOpenOfKey``
-     - bounded, depth 24
-     - abc bmc3
+     - unbounded, k-induction
+     - smtbmc yices
    * - A merge goes into an open MSHR of its key
      - mshr
      - ``MshrMergeIntoOpen``
-     - bounded, depth 24
-     - abc bmc3
+     - unbounded, k-induction
+     - smtbmc yices
    * - No tenant reserves an MSHR at or above its cap, unless below its minimum
      - mshr
      - ``MshrReserveWithinCap``
-     - bounded, depth 24
-     - abc bmc3
+     - unbounded, k-induction
+     - smtbmc yices
    * - No AR of a key before the awaited write of the key has its B, nor after that B failed
      - mshr
      - ``MshrNoReadBeforeWriteDone``
@@ -1594,8 +1608,8 @@ apart, so a depth of 24 covers five slots.
    * - An MSHR allocated from a write-back entry waits for no write
      - mshr
      - ``CopyWaitsForNoWrite``
-     - bounded, depth 24
-     - abc bmc3
+     - unbounded, k-induction
+     - smtbmc yices
    * - A retirement taken carries the MSHR's current fill error
      - mshr
      - ``TakenErrorCurrent``
@@ -1614,52 +1628,58 @@ apart, so a depth of 24 covers five slots.
    * - One live write-back entry per key
      - wbuf
      - ``WbufOneLivePerKey``
-     - bounded, depth 24
-     - smtbmc bitwuzla
+     - unbounded, k-induction
+     - smtbmc yices
    * - Of two entries of one key the older is superseded
      - wbuf
      - ``WbufOlderSuperseded``
-     - bounded, depth 24
-     - smtbmc bitwuzla
+     - unbounded, k-induction
+     - smtbmc yices
    * - The key probe reports the newest write of the key still awaiting B
      - wbuf
      - ``WbufProbeShowsWrite``
-     - bounded, depth 24
-     - smtbmc bitwuzla
+     - unbounded, k-induction
+     - smtbmc yices
    * - At most one write of a key between AW and B
      - wbuf
      - ``WbufOneWriteOfKeyInFlight``
-     - bounded, depth 24
-     - smtbmc bitwuzla
+     - unbounded, k-induction
+     - smtbmc yices
    * - Writes of one key complete in allocation order
      - wbuf
      - ``WbufWritesOfKeyInOrder``
-     - bounded, depth 24
-     - smtbmc bitwuzla
+     - unbounded, k-induction
+     - smtbmc yices
    * - A completion only for a write that is pending
      - wbuf
      - ``WbufDoneForPendingWrite``
-     - bounded, depth 24
-     - smtbmc bitwuzla
+     - unbounded, k-induction
+     - smtbmc yices
    * - A write-back entry allocated by cycle 4 is held at most 40 cycles (bounded environment)
      - wbuf
      - ``WbufHeldInLimit``
      - bounded, depth 47
      - abc bmc3
 
-In ``make formal`` no check found a counterexample and every cover point was
-reached. A job checks all the rules of its unit at once, except that the bound
-jobs check only the hold rule. The three error assertions of ``bzt_mshr`` are
-checked in ``mshr:check`` and left out of ``mshr:bound``, because with them
-steps 28 and 29 of the bound job alone took over two minutes. The run times of one
-run of ``make formal FORMAL_PARALLEL=3`` are listed below, in wall-clock
-seconds. It ran three jobs at a time on the eight-core machine while other
-work kept its load average between 15 and 21, and took eight and a half
-minutes. ``wbuf:bound`` spent 389 s of its 402 s on step 46, and
-``mshr:check`` spent most of its time on steps 21 to 23, which the error
-assertions lengthen (74 s without them). With eight jobs at a time,
-``make formal`` should take about seven minutes on an idle machine, the
-time of ``mshr:check``. That figure is estimated, not measured.
+In ``make formal`` every prove job was decided (proved), no check found a
+counterexample and every cover point was reached. A job checks all the rules
+of its unit at once, except that the bound jobs check only the hold rule and
+``mshr:prove`` leaves out the rules that stay bounded. The three error
+assertions of ``bzt_mshr`` are checked in ``mshr:check`` and left out of
+``mshr:bound``, because with them steps 28 and 29 of the bound job alone
+took over two minutes.
+
+The run times of one run of the default jobs with ``make formal
+FORMAL_PARALLEL=3`` are listed below, in wall-clock seconds, with the CPU
+time that SymbiYosys reports for each job. It ran three jobs at a time on the
+eight-core machine while other work kept its 15-minute load average at
+about 43, and took 13 minutes 24 seconds and 1,991 CPU seconds in all. In
+``tagpipe:prove`` and ``wbuf:prove`` the last induction step, of length 5,
+took most of the time, and ``mshr:prove`` spent most of its 16 s reading
+the design. ``tagpipe:check`` and ``wbuf:check``, no longer in the default
+jobs, took 175 and 202 s in an earlier run under the same load. On two cores
+the default jobs need about 17 minutes, from their CPU time, with
+``wbuf:bound`` the longest job. That figure is estimated, not measured.
 
 .. list-table:: Run times (``make formal FORMAL_PARALLEL=3``)
    :header-rows: 1
@@ -1667,32 +1687,197 @@ time of ``mshr:check``. That figure is estimated, not measured.
    * - Job
      - Depth
      - Seconds
+     - CPU seconds
    * - ``wbuf:bound``
      - 47
-     - 402
+     - 683
+     - 619
    * - ``mshr:bound``
      - 58
-     - 161
-   * - ``tagpipe:check``
-     - 18
-     - 78
+     - 348
+     - 314
+   * - ``tagpipe:prove``
+     - 7
+     - 215
+     - 194
+   * - ``mshr:prove``
+     - 8
+     - 16
+     - 14
+   * - ``wbuf:prove``
+     - 8
+     - 355
+     - 323
    * - ``mshr:check``
      - 24
-     - 426
-   * - ``wbuf:check``
-     - 24
-     - 36
+     - 352
+     - 321
    * - ``tagpipe:cover``
      - 24
-     - 11
+     - 39
+     - 32
    * - ``mshr:cover``
      - 24
-     - 27
+     - 50
+     - 44
    * - ``wbuf:cover``
      - 24
-     - 65
+     - 128
+     - 118
 
 The write-back cap of a tenant is not a formal rule.
+
+Invariants for the proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The invariants below are what the prove jobs need besides the rules. Each is
+an assertion, proved with the rules, and none restricts the environment. The
+ones written as rules in ``dv/checkers/`` run in the simulator with the
+rules, in the unit tests and in every top-level test. The harness invariants
+relate the harness's own models of the neighbouring units to the unit. They
+have no counterpart in the simulator, where those units are real, and are
+proved only.
+
+The checkers compare keys only in the cycles where they can change, which
+keeps the simulator fast. The proof harnesses bind the checkers with
+``FullCheck`` set, so that ``TagKeyInOneWay``, ``TagPendingNotResident``,
+``MshrOneOpenPerKey``, ``WbufOneWriteOfKeyInFlight`` and the invariants are
+evaluated in every cycle, because an induction step starts from any state.
+
+.. list-table:: Invariants of the checkers (simulator and proofs)
+   :header-rows: 1
+
+   * - Invariant
+     - Unit
+     - SVA name
+   * - The tag RAM holds the key placed in every valid way, except a key
+       placed in the last three cycles, which the RAM takes three cycles after
+       the retirement
+     - tagpipe
+     - ``TagRamHoldsResident``
+   * - Open MSHRs have distinct keys
+     - tagpipe
+     - ``TagOneOpenPerKey``
+   * - Open MSHRs that reserved a way reserved distinct ways
+     - tagpipe
+     - ``TagOpenWaysDistinct``
+   * - The way of every open MSHR is built and reserved
+     - tagpipe
+     - ``TagOpenWayReserved``
+   * - As many ways are reserved as open MSHRs hold
+     - tagpipe
+     - ``TagReservedByOpen``
+   * - No way above the built ways is valid or reserved
+     - tagpipe
+     - ``TagOnlyBuiltWays``
+   * - A resident key sits in the set that its hash selects
+     - tagpipe
+     - ``TagResidentInHashedSet``
+   * - An open MSHR names the set that its key hashes to
+     - tagpipe
+     - ``TagOpenInHashedSet``
+   * - Every valid MSHR belongs to a tenant of the block
+     - mshr
+     - ``MshrTenantInRange``
+   * - The quota's count of each tenant is its valid MSHRs plus its
+       reservations not yet decided
+     - mshr
+     - ``MshrQuotaCountsHeld``
+   * - No tenant holds more reservations than MSHRs, and all tenants together
+       hold at most the pool
+     - mshr
+     - ``MshrHeldInPool``
+   * - An open MSHR has no retirement acknowledged
+     - mshr
+     - ``MshrOpenNotRetired``
+   * - The MSHR offered for allocation is unused
+     - mshr
+     - ``MshrOfferUnused``
+   * - An MSHR is offered while any reservation is outstanding
+     - mshr
+     - ``MshrOfferWhileReserved``
+   * - The tracker's busy writes are the pending writes, with their keys and
+       AW flags. A completion names a busy write that waits for no older one,
+       and no write past its AW waits or is idle
+     - wbuf
+     - ``WbufTrackerAgrees``
+   * - A write in the pick or request stage belongs to an unsent entry and to
+       a busy tracker with no AW that waits for nothing, and the two stages
+       hold different writes
+     - wbuf
+     - ``WbufRequestsFree``
+   * - A sent entry was picked, and a picked entry is complete and not
+       poisoned. An unsent entry holds a busy tracker of its key that names
+       it, shares it with no other unsent entry, and is picked exactly when
+       its write is in a request stage or past its AW
+     - wbuf
+     - ``WbufEntriesTracked``
+   * - The allocation order of pending writes is a strict total order
+     - wbuf
+     - ``WbufPendingOrder``
+   * - The newest write of a key has no newer write of the key pending. A
+       write with an older write of its key busy waits, before its AW, for the
+       newest of them
+     - wbuf
+     - ``WbufKeyWritesChained``
+
+.. list-table:: Harness invariants (proofs only)
+   :header-rows: 1
+
+   * - Harness
+     - Invariant
+   * - tagpipe
+     - The harness's MSHR table is the checker's record of open MSHRs, with
+       the same keys, sets and ways
+   * - tagpipe
+     - Resident and open keys lie in the key range that slots use
+   * - tagpipe
+     - The slot pipeline holds at most one slot, at the stage that the slot
+       spacing counter gives
+   * - mshr
+     - The checker's count of each tenant's reservations is the number of
+       its requests between reservation and decision
+   * - mshr
+     - The slot and retirement pipelines hold at most one slot, and a
+       retirement on its way to the acknowledgement names a valid, closed
+       MSHR with no retirement acknowledged
+   * - wbuf
+     - The writes in the AXI model's W order and those owed a B are exactly
+       the tracker's busy writes past their AW, less one completing. A write
+       in the W order belongs to a valid unsent entry, and no unsent entry
+       holds a write owed a B
+   * - wbuf
+     - The W beats read and not yet taken are the next beats of the head
+       write, and the W FIFO's pointers agree with its count
+   * - wbuf
+     - Every copy-in beat written or waiting in a skid was sent, and an
+       entry freed had all four beats sent
+
+The wbuf harness can send a copy-in beat from each source for one bank while
+that source's skid is full, which loses a beat and leaves the entry
+incomplete. The unit's own assertion ``CopySkidNoOverflow`` forbids this, but
+it is not part of the proofs. The harness is therefore looser than the unit
+interface there, which adds traces but removes none, and the copy-in
+invariant states only that the beats written were sent.
+
+The unit test ``tb_tagpipe`` places keys in sets of its own choice rather
+than by their hash, so its file list defines ``BZT_TAGPIPE_FREE_SETS`` and
+the two hashed-set invariants are off in that test only.
+
+The rules below stay bounded, at the depth of their job:
+
+* ``MshrNoReadBeforeWriteDone``, ``TakenErrorCurrent`` and
+  ``NoErrorAfterTaken`` (``mshr:check``, depth 24). An induction step finds
+  states in which the harness's count of R and forwarded beats disagrees with
+  the beats that the fill buffer has settled, so that a beat or an error
+  arrives for an MSHR whose fill is done, or in which the fill buffer settles
+  beats of an MSHR that has not sent its AR. Making them inductive needs
+  invariants that follow each beat through the fill buffer and the replay,
+  which were not written.
+* ``MshrHeldInLimit`` (``mshr:bound``, depth 58) and ``WbufHeldInLimit``
+  (``wbuf:bound``, depth 47). A hold bound counts cycles per entry in the
+  bounded environment, and an induction step starts from any count. Bounding
+  every hold counter by the state of its entry was not attempted.
 
 Retirement bounds
 ~~~~~~~~~~~~~~~~~
@@ -1936,8 +2121,9 @@ The isolation tests leave these out:
 * The quiet tenant's MSHR minimum is checked from its reads outstanding. The
   MSHR that a hit reserves in case it misses is not seen at the ports.
 
-The formal results are bounded (section Formal checks). The retirement bounds
-are checked only at L = 6 and K = 0, and only for the first MSHR (allocated
+Three MSHR rules and the retirement bounds are proved only to a bounded depth
+(section Formal checks), and the other rules without a bound. The retirement
+bounds are checked only at L = 6 and K = 0, and only for the first MSHR (allocated
 in cycle 5) and the first write-back entry (allocated in cycle 4), because a
 later allocation plus the bound lies beyond the depth. The MSHR bound
 includes failed fills, poisoned forwards and failed writes. The write-back

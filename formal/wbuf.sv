@@ -418,8 +418,9 @@ module bzt_wbuf_formal
           if (3'(other) < order_count_q) assert (order_q[index] != order_q[other]);
         end
       end
-      // Copy-in beats written or waiting in a skid were sent. A beat can be
-      // lost where the model sends two beats for one bank of a full skid.
+      // Check that the copy-in beats written or waiting in a skid were sent.
+      // A beat can be lost where the model sends two beats for one bank of a
+      // full skid.
       for (int entry = 0; entry < Entries; entry++) begin
         if (entry_open_q[entry] && !u_wbuf.valid_q[entry]) assert (entry_beats_q[entry] == 3'd4);
         if (u_wbuf.valid_q[entry]) begin
@@ -438,7 +439,8 @@ module bzt_wbuf_formal
                 (3'(u_wbuf.mshr_skid_q.beat) < entry_beats_q[u_wbuf.mshr_skid_q.entry]));
       end
 
-      // W beats read and not yet taken are the next beats of the head write
+      // Check that the W beats read and not yet taken are the next beats of
+      // the head write
       assert ((u_wbuf.w_head_q ^ u_wbuf.w_tail_q) == u_wbuf.w_count_q[0]);
       assert (u_wbuf.w_count_q <= 2'd2);
       if (u_wbuf.w_rd_pos_q == 2'd0) begin
@@ -454,8 +456,8 @@ module bzt_wbuf_formal
                                                    beat_t'(index))));
         end
       end
-      // A write in the W order belongs to a valid entry whose W beats have
-      // not all left, and a write owed a B to none
+      // Check that a write in the W order belongs to a valid entry whose W
+      // beats have not all left, and that a write owed a B belongs to none
       for (int trk = 0; trk < NumTrackers; trk++) begin
         for (int entry = 0; entry < Entries; entry++) begin
           if (b_due_q[trk] && u_wbuf.valid_q[entry] && !u_wbuf.sent_q[entry]) begin

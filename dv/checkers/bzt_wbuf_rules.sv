@@ -285,8 +285,8 @@ module bzt_wbuf_rules
     end
     if (trk_comp && (!trk_busy[trk_comp_id] || trk_wait[trk_comp_id])) trk_agrees = 1'b0;
     if (((trk_aw & trk_wait) | (trk_aw & ~trk_busy)) != '0) trk_agrees = 1'b0;
-    // A picked write is one unsent entry's, its tracker busy, free and
-    // without AW, and the two request stages hold different writes
+    // Check that a picked write has a busy tracker that waits for nothing and
+    // has no AW, and that the two request stages hold different writes
     if (write_req_o.valid && (!trk_busy[aw_trk] || trk_wait[aw_trk] || trk_aw[aw_trk])) begin
       requests_free = 1'b0;
     end
@@ -295,12 +295,12 @@ module bzt_wbuf_rules
                        (write_req_o.valid && (trk_idx_t'(pick_trk) == aw_trk)))) begin
       requests_free = 1'b0;
     end
-    // A picked write belongs to its tracker's entry, which has not sent it
+    // Check that a picked write belongs to its tracker's entry, unsent
     if (write_req_o.valid && !entry_owns(aw_trk)) requests_free = 1'b0;
     if (pick_valid && !entry_owns(trk_idx_t'(pick_trk))) requests_free = 1'b0;
-    // A sent entry was picked, and a picked entry is complete and clean. An
-    // unsent entry holds a busy tracker of its key, with no AW before its
-    // pick, and no two unsent entries share a tracker.
+    // Check that a sent entry was picked and a picked entry is complete and
+    // clean, and that an unsent entry holds a busy tracker of its key, with no
+    // AW before its pick, which no other unsent entry shares
     for (int entry = 0; entry < Entries; entry++) begin
       if (valid_q[entry] && entry_sent[entry] && !entry_req[entry]) entries_tracked = 1'b0;
       if (valid_q[entry] && entry_req[entry] && (entry_poison[entry] || !entry_complete[entry])) begin
@@ -312,7 +312,7 @@ module bzt_wbuf_rules
             (entry_idx_t'(trk_entry[trk_idx_t'(entry_trk[entry])]) != entry_idx_t'(entry))) begin
           entries_tracked = 1'b0;
         end
-        // A picked write is in one request stage or past its AW
+        // Check that a picked write is in one request stage or past its AW
         if (entry_req[entry] !=
             (trk_aw[trk_idx_t'(entry_trk[entry])] ||
              (pick_valid && (trk_idx_t'(pick_trk) == trk_idx_t'(entry_trk[entry]))) ||
@@ -344,7 +344,7 @@ module bzt_wbuf_rules
       end
       for (int later = 0; later < NumTrackers; later++) begin
         if (trk_busy[later]) begin
-          // The newest write of a key has no newer write of the key
+          // Look for a newer write of the key
           logic newer;
           newer = 1'b0;
           for (int other = 0; other < NumTrackers; other++) begin
@@ -352,7 +352,8 @@ module bzt_wbuf_rules
                 (trk_key_q[other] == trk_key_q[later])) begin
               newer = 1'b1;
             end
-            // An older write of the key holds this one before its AW
+            // Flag an older write of the key that fails to hold this one before
+            // its AW
             if (trk_busy[other] && before_q[other][later] &&
                 (trk_key_q[other] == trk_key_q[later]) &&
                 (!trk_wait[later] || trk_aw[later])) begin
@@ -360,7 +361,7 @@ module bzt_wbuf_rules
             end
           end
           if (trk_newest[later] == newer) key_order = 1'b0;
-          // A held write names the newest older write of its key
+          // Check that a held write names the newest older write of its key
           if (trk_wait[later]) begin
             if (!trk_busy[trk_pred[later]] || !before_q[trk_pred[later]][later] ||
                 (trk_key_q[trk_pred[later]] != trk_key_q[later])) begin

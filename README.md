@@ -54,10 +54,11 @@ regenerates the trace and rounding files of `dv/tests/cases` with NumPy and
 ml-dtypes and compares them with the committed ones. `make mutants` applies
 each deliberate one-line fault of `dv/mutants.tsv` to a copy of the tree and
 runs it against its unit's test. These faults are test bugs made on purpose
-and never touch the product. `make formal` runs the SymbiYosys checks of the
+and never touch the product. `make formal` runs the SymbiYosys proofs of the
 tag, MSHR and write-back rules in `formal/` at two tenants, four sets, four
-ways and four MSHRs, with the retirement bounds, and fails on any job that
-is not decided. `make coverage` builds the tests under Verilator with line,
+ways and four MSHRs, by k-induction where the rules with their invariants
+are inductive and by bounded checks otherwise, with the retirement bounds,
+and fails on any job that is not decided. `make coverage` builds the tests under Verilator with line,
 branch and covergroup coverage, reports each unit's figures and every cover
 bin of the test plan, and fails below 90% of lines or branches or on a bin
 not hit. In CI it runs each test on its first seed, at full size where a test
@@ -112,7 +113,7 @@ not been run on the present RTL (Known issues).
 | Routed training netlist equal to its RTL | proved | proved in 918 s, 21,240 compare points (commit 992d6a0) | `make pnr-equiv-train` |
 | Inference top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +103.1 and +752.9 ps, hold +42.6 and +12.4 ps, 0 router violations, 0 unrouted nets (commit 174feea) | `make pnr-layout-infer pnr-check-infer` |
 | Gate-level test of the synthesized layout-size netlists | passes | training: the reset test and tb_rows pass; inference: the reset test and tb_infer_lookup pass (commit 992d6a0) | `make pnr-gate-train pnr-gate-infer` |
-| Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | bounded only: no counterexample to depth 24 (mshr with R, forward and write errors, wbuf with any probe stream) and 18 (tagpipe), every cover reached | `make formal` |
+| Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | unbounded by k-induction: all 8 tag rules, all 6 write-back rules, and 6 of the 9 MSHR rules (one open MSHR per key, key match, no allocation beside an open MSHR, merge into it, tenant cap, no write wait for a copy); bounded to depth 24: the MSHR's AR-after-write rule and its two fill-error rules; every cover reached | `make formal` (tagpipe:prove, mshr:prove, wbuf:prove, mshr:check) |
 | Retirement of an allocated MSHR and write-back entry, environment with memory latency 6 and no stall | within the stated bound (97 and 68 cycles at this size) | first MSHR held at most 48 cycles (depth 58, errors allowed); first write-back entry at most 40 cycles (depth 47) | `make formal` (mshr:bound, wbuf:bound) |
 | Deliberate one-line faults caught by their unit's test | 30 | 29 caught, 1 proved equivalent | `make mutants` |
 | Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 100.0% of lines (646), 99.7% of branches (1,200 of 1,204), every bin hit, 3 waived points | `make coverage` |
@@ -125,7 +126,7 @@ not been run on the present RTL (Known issues).
 | CI takes about an hour against the half-hour aim | the coverage check builds each harness test on its own (about four CPU minutes each); the whole check ran about 45 minutes on the shared machine |
 | Coverage in CI runs each test once, at full size where it also runs at the layout size | every entry on every seed (`COVERAGE_ARGS=--all`) takes well over an hour; it was not run in full |
 | Four branch points not hit | two early-return arms of `port_of` in the data array bank, which Verilator does not count although fills and write-back reads take them; the copy into a write-back entry that waits until its age limit (`bzt_mshr`); the saturation of the checking counter of a draining write-back entry's hold (`bzt_wbuf`, simulation only) |
-| Formal checks are bounded, and the retirement bounds reach only the first MSHR and the first write-back entry | a later allocation plus the bound lies beyond the depth that decides within the time budget, and abc pdr decided neither the rules nor a bound |
+| Three MSHR rules are proved only to depth 24 (`MshrNoReadBeforeWriteDone`, `TakenErrorCurrent`, `NoErrorAfterTaken`), and the retirement bounds only to depths 58 and 47, for the first MSHR and the first write-back entry | the three rules need invariants that follow each beat through the fill buffer, which were not written; a later allocation plus a hold bound lies beyond the depth that decides within the time budget, and no induction of the hold counters was attempted |
 | The write-back retirement bound leaves out errors and the poison store | with them the bound job's last step was undecided after 18 minutes |
 | Training top layout misses setup at the slow corner: best -13.5 ps (commit 992d6a0), second attempt -17.6 ps (commit 98d641b) | inputs carry the hold buffers that the ideal port clock asks for; the first miss was `pwrite_i` to the csr counters, which now decode a counter write in the setup cycle, and the second is the csr descriptor writes and the payload RAM write data of ingress. `make pnr` therefore fails |
 | Inference layout and routed equivalence not run on the present RTL | the last inference layout (commit 174feea) met timing; the training runs took the time left |
