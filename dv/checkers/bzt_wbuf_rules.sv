@@ -267,6 +267,7 @@ module bzt_wbuf_rules
   logic entries_tracked;
   logic order_total;
   logic key_order;
+  logic [NumTrackers-1:0] has_newer;
 
   always_comb begin
     trk_agrees      = 1'b1;
@@ -274,6 +275,7 @@ module bzt_wbuf_rules
     entries_tracked = 1'b1;
     order_total     = 1'b1;
     key_order       = 1'b1;
+    has_newer       = '0;
     for (int trk = 0; trk < NumTrackers; trk++) begin
       if (pending_q[trk] != (trk_busy[trk] ||
                              (write_done_o.valid && (done_trk == trk_idx_t'(trk))))) begin
@@ -345,12 +347,10 @@ module bzt_wbuf_rules
       for (int later = 0; later < NumTrackers; later++) begin
         if (trk_busy[later]) begin
           // Look for a newer write of the key
-          logic newer;
-          newer = 1'b0;
           for (int other = 0; other < NumTrackers; other++) begin
             if (trk_busy[other] && before_q[later][other] &&
                 (trk_key_q[other] == trk_key_q[later])) begin
-              newer = 1'b1;
+              has_newer[later] = 1'b1;
             end
             // Flag an older write of the key that fails to hold this one before
             // its AW
@@ -360,7 +360,7 @@ module bzt_wbuf_rules
               key_order = 1'b0;
             end
           end
-          if (trk_newest[later] == newer) key_order = 1'b0;
+          if (trk_newest[later] == has_newer[later]) key_order = 1'b0;
           // Check that a held write names the newest older write of its key
           if (trk_wait[later]) begin
             if (!trk_busy[trk_pred[later]] || !before_q[trk_pred[later]][later] ||
