@@ -1077,22 +1077,24 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below are those of ``make coverage`` as CI runs it (each entry
-on its first seed, 37 layout-size entries left out), on commit 6b8dde0,
-whose RTL and tests are those of the present tree. The run shared the
-8-core machine with a layout run. Fifty-one of its 67 builds finished in
-about 35 minutes before the disk filled and stopped the rest; the other 16
-were built and run into the same folder with the same script, and the
-report was made over the data of all 89 tests. Every test passed, every
-cover bin of the test plan was hit, and 646 of 646 line points and 1,200 of
-1,204 branch points were hit after the three waived points.
+on its first seed, 37 layout-size entries left out), on commit 16833ec, with
+the shared builds of section Builds. It ran with one build of three compiler
+processes and three runs at a time, on the 8-core machine shared with other
+work. Every one of the 89 runs passed, every cover bin of the test plan was
+hit, and 646 of 646 line points and 1,199 of 1,204 branch points were hit
+after the three waived points.
 
-The four branch points not hit are the two early-return arms of
+Four of the five branch points not hit are the two early-return arms of
 ``port_of`` in ``bzt_dataarr_bank`` (Verilator 5.052 does not count the
 taken arm of an ``if`` whose body is a ``return``; fills and write-back
 reads take both), the copy into a write-back entry that waits until its age
 reaches ``CopyWaitLimit`` in ``bzt_mshr``, and the saturation of the
 simulation-only counter that checks how long a draining write-back entry is
-held in ``bzt_wbuf``.
+held in ``bzt_wbuf``. The fifth is the last arm of the choice of
+``w_rd_valid`` in ``bzt_wbuf``, taken while both writes at the head of the
+memory port's order have been read. The earlier run with one build per test
+(commit 6b8dde0) hit it, with 1,200 branch points. The first seeds in the
+shared builds do not reach it, and no test aims at it.
 
 Line and branch points hit, by unit:
 
@@ -1119,10 +1121,10 @@ Line and branch points hit, by unit:
      - every point
    * - wbuf
      - 80 of 80
-     - 165 of 166
+     - 164 of 166
    * - total
      - 646 of 646 (100.0 percent)
-     - 1,200 of 1,204 (99.7 percent)
+     - 1,199 of 1,204 (99.6 percent)
 
 
 Known limits of these figures:
@@ -1197,26 +1199,78 @@ prints its wall and CPU time::
 
     make lint test elab cases mutants formal coverage
 
-``make test``, ``make mutants``, ``make formal`` and ``make coverage`` start
-one job a core (``nproc``), so 2 jobs at a time on 2 cores. ``make test``
-leaves to ``make coverage`` the seeds that coverage runs (see Coverage).
+``make test``, ``make mutants``, ``make formal`` and ``make coverage`` take
+their parallel jobs from the number of cores (``nproc``), so a machine with 2
+cores runs 2 at a time. ``make test`` leaves to ``make coverage`` the seeds
+that coverage runs (see Coverage), so that no seed runs twice.
 
-The table gives the wall and CPU time (user and system, in minutes) of each
-check on the 8-core machine, measured while other work kept its load average
-between {LOAD}. The wall times of the old flow are those of the last CI run
-({OLDWALL}) where a check was not run alone here. {BEFORE_NOTE}
+The table gives the wall and CPU time (user and system) of each check on
+the 8-core machine. Other work loaded it throughout (load average 26 to 60),
+so each check ran with fewer jobs than CI gives it and its wall time is not
+that of CI. The old coverage check was not run in full, because it builds
+each of 44 harness tests on its own. Its CPU time is estimated from one such
+build (``top_reset``, 230 CPU seconds) and the unit builds and runs of the
+new flow. The last CI run of the old flow took 2,849 s on 8 cores.
 
-.. list-table:: CI checks, 8 cores (before: commit 81f1e50, after: commit {AFTER})
+.. list-table:: CI checks on 8 cores (before: commit 81f1e50, after: commit 16833ec)
    :header-rows: 1
 
    * - Check
-     - Wall before
-     - CPU before
-     - Wall after
-     - CPU after
-{ROWS}
+     - Before, wall
+     - Before, CPU
+     - After, wall
+     - After, CPU
+   * - ``lint``
+     - 42 s
+     - 0.7 min
+     - unchanged
+     - 0.7 min
+   * - ``test``
+     - 54.5 min (3 jobs, 233 runs)
+     - 83.4 min
+     - 25.7 min (2 jobs, 144 runs)
+     - 48.5 min
+   * - ``elab``
+     - 5 s
+     - 0.1 min
+     - unchanged
+     - 0.1 min
+   * - ``cases``
+     - 2 s
+     - under 0.1 min
+     - 19 s with the virtual environment
+     - 0.3 min
+   * - ``mutants``
+     - 65 s (3 jobs)
+     - 1.9 min
+     - unchanged
+     - 1.9 min
+   * - ``formal``
+     - 16.4 min (3 jobs)
+     - 33.6 min
+     - unchanged
+     - 33.6 min
+   * - ``coverage``
+     - not run in full
+     - about 230 min (estimated)
+     - 47.6 min (1 build of 3 processes, 3 runs)
+     - 136.8 min (builds 92, 89 runs 45)
+   * - total
+     - 2,849 s in CI
+     - about 350 min
+     -
+     - 222 min
 
-{AFTER_NOTE}
+The load inflates CPU time as well. ``make formal`` took 2,014 CPU seconds
+here against 1,206 in the run of section Formal checks, made at a load of 15
+to 21, and the build of ``top_reset`` ran its test in 2.4 to 3.8 CPU seconds
+at different times. At the CPU times of the table, a machine with 8 cores
+would need about 40 minutes for the whole run (coverage about 18, formal
+about 14, the time of ``mshr:check``, and ``make test`` about 7), and one
+with 2 cores about 115 minutes, close to the limit. At the CPU times of an
+unloaded machine, which the formal runs suggest are 40 percent lower, 8
+cores would need about 25 minutes and 2 cores about 70. None of these
+figures was measured, because ``.ci/run`` was not run here as a whole.
 
 Review and model findings
 -------------------------
@@ -1552,7 +1606,7 @@ Microarchitecture page. Run the checks with::
 
     make formal
 
-It runs the default jobs below in parallel, eight at a time unless you set
+It runs the default jobs below in parallel, one a core unless you set
 ``FORMAL_PARALLEL``, writes each job's folder and log under ``build/formal``, and ends with a table of each
 job's mode, depth, result and run time and a count of passed and failed jobs.
 A job passes only when SymbiYosys reports PASS. A check that finds a
@@ -1735,8 +1789,8 @@ seconds. It ran three jobs at a time on the eight-core machine while other
 work kept its load average between 15 and 21, and took eight and a half
 minutes. ``wbuf:bound`` spent 389 s of its 402 s on step 46, and
 ``mshr:check`` spent most of its time on steps 21 to 23, which the error
-assertions lengthen (74 s without them). With eight jobs at a time,
-``make formal`` should take about seven minutes on an idle machine, the
+assertions lengthen (74 s without them). With one job a core on eight
+cores, ``make formal`` should take about seven minutes on an idle machine, the
 time of ``mshr:check``. That figure is estimated, not measured.
 
 .. list-table:: Run times (``make formal FORMAL_PARALLEL=3``)
