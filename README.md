@@ -118,16 +118,17 @@ not been run on the present RTL (Known issues).
 | Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | bounded only: no counterexample to depth 24 (mshr with R, forward and write errors, wbuf with any probe stream) and 18 (tagpipe), every cover reached | `make formal` |
 | Retirement of an allocated MSHR and write-back entry, environment with memory latency 6 and no stall | within the stated bound (97 and 68 cycles at this size) | first MSHR held at most 48 cycles (depth 58, errors allowed); first write-back entry at most 40 cycles (depth 47) | `make formal` (mshr:bound, wbuf:bound) |
 | Deliberate one-line faults caught by their unit's test | 30 | 29 caught, 1 proved equivalent | `make mutants` |
-| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 100.0% of lines (646), 99.7% of branches (1,200 of 1,204), every bin hit, 3 waived points | `make coverage` |
+| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 100.0% of lines (646), 99.6% of branches (1,199 of 1,204), every bin hit, 3 waived points | `make coverage` |
 | Protocol models | no error | both pass | `make model` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| CI takes about an hour against the half-hour aim | the coverage check builds each harness test on its own (about four CPU minutes each); the whole check ran about 45 minutes on the shared machine |
-| Coverage in CI runs each test once, at full size where it also runs at the layout size | every entry on every seed (`COVERAGE_ARGS=--all`) takes well over an hour; it was not run in full |
-| Four branch points not hit | two early-return arms of `port_of` in the data array bank, which Verilator does not count although fills and write-back reads take them; the copy into a write-back entry that waits until its age limit (`bzt_mshr`); the saturation of the checking counter of a draining write-back entry's hold (`bzt_wbuf`, simulation only) |
+| CI is estimated at about 40 minutes on 8 cores and 115 on 2 at the CPU times measured on the loaded shared machine (about 25 and 70 unloaded), against the half-hour aim and the two-hour limit | the checks take about 222 CPU minutes, of which coverage takes 137, `make test` 49 and `make formal` 34; `.ci/run` was not run as a whole (Verification, section Continuous integration) |
+| In CI the first seed of each test runs under Verilator only | `make test` leaves the seeds that `make coverage` runs and checks to it (`TEST_ARGS=--leave-coverage-runs`), which saves about 33 CPU minutes; `make test` without the setting runs every seed in the simulator |
+| Coverage in CI runs each test once, at full size where it also runs at the layout size | the layout-size entries need four further harness builds; every entry on every seed (`COVERAGE_ARGS=--all`) was not run |
+| Five branch points not hit | two early-return arms of `port_of` in the data array bank, which Verilator does not count although fills and write-back reads take them; the copy into a write-back entry that waits until its age limit (`bzt_mshr`); the saturation of the checking counter of a draining write-back entry's hold (`bzt_wbuf`, simulation only); the last arm of the choice of `w_rd_valid` in `bzt_wbuf`, which the earlier builds of one test each reached by chance and no test aims at |
 | Formal checks are bounded, and the retirement bounds reach only the first MSHR and the first write-back entry | a later allocation plus the bound lies beyond the depth that decides within the time budget, and abc pdr decided neither the rules nor a bound |
 | The write-back retirement bound leaves out errors and the poison store | with them the bound job's last step was undecided after 18 minutes |
 | Training top layout misses setup at the slow corner: best -13.5 ps (commit 992d6a0), second attempt -17.6 ps (commit 98d641b) | inputs carry the hold buffers that the ideal port clock asks for; the first miss was `pwrite_i` to the csr counters, which now decode a counter write in the setup cycle, and the second is the csr descriptor writes and the payload RAM write data of ingress. `make pnr` therefore fails |
