@@ -106,7 +106,7 @@ clean:
 	rm -rf $(BUILD)
 
 # Verilator: the same tests, built and run under Verilator, with one build for
-# the harness tests of each size and variant
+# the harness tests of each file list
 VERILATE_JOBS ?= 4
 
 .PHONY: verilate
@@ -115,8 +115,8 @@ verilate:
 
 # Line, branch and cover-point coverage under Verilator: every test on its
 # first seed, at full size where a test runs at both sizes (COVERAGE_ARGS=--all
-# runs every entry and seed). The harness tests of one size and variant share
-# one build. Builds, compiler processes and runs at a time follow the cores
+# runs every entry and seed). The harness tests of one file list share one
+# build. Builds, compiler processes and runs at a time follow the cores
 # unless set here.
 COVERAGE_JOBS ?= 0
 COVERAGE_THREADS ?= 0
