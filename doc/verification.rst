@@ -988,8 +988,8 @@ point and bin not hit in ``build/coverage/gaps.txt``.
 
 By default, which is what CI runs, every entry runs on its first seed, and
 the layout-size entries of a test module that also runs at full size are
-left out (37 entries), because they would need a further build of the
-harness at the layout size. The layout-size runs exercise the same source
+left out (37 entries), because they would need four further harness builds
+at the layout size. The layout-size runs exercise the same source
 lines with smaller parameters, and ``make test`` runs every entry on every
 seed. ``make coverage COVERAGE_ARGS=--all`` runs every entry on every seed
 for coverage too. The self-test of the rounding routine (``ref_fp_self``) is
@@ -1024,8 +1024,8 @@ the addresses or the progress of the traffic.
 A run in a shared build takes more CPU time than in a build of its own test,
 and more the more tests the build holds. In the profile of the larger build,
 part of the block's logic runs in Verilator's active region, which the tests'
-references into the harness and the block probably cause. ``tb_reset`` took about 2.5 CPU seconds in its own build, 3.5 in the
-``train.f`` build and 5.5 in one build of ``train.f``, ``isolation.f`` and
+references into the harness and the block probably cause. ``tb_reset`` took
+about 2.5 CPU seconds in its own build, 3.5 in the ``train.f`` build and 5.5 in one build of ``train.f``, ``isolation.f`` and
 ``train_directed.f``, where ``tb_shares`` took 51 against 35 in the
 ``train.f`` build. The file lists are therefore not merged.
 
@@ -1038,6 +1038,7 @@ One build of the tests of ``train.f``, ``isolation.f`` and
 ``train_directed.f`` holds about 200 MB of C++ and took 2,319 CPU seconds in
 12 pieces, against 2,355 in three, where each compiler took up to 3 GB. The
 ``train.f`` build alone took 798 CPU seconds.
+
 Unit tests run for seconds, so their builds are compiled at ``-O0`` and are
 not split. With split functions the tagpipe unit test lost part of the
 stimulus struct local to one of its tasks and failed in that build alone,
@@ -1052,7 +1053,9 @@ installed, the builds share one compile of Verilator's runtime library
 ``COVERAGE_THREADS`` compiler processes (the cores shared among the builds),
 and ``COVERAGE_RUNS`` test runs (one a core) go on beside them. The builds
 that feed the most runs start first, and the runs of a build start in the
-order of their times in ``build/test/times.txt``, the longest first.
+order of their times in ``build/test/times.txt``, the longest first. In CI,
+where ``make test`` leaves these seeds out, a run takes the time of its
+test's longest other seed, and a test with one seed starts after those.
 
 Waivers
 ~~~~~~~

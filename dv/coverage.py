@@ -124,11 +124,17 @@ def run_one(binary, build, test, seed, out, timeout):
 
 
 def read_times(path):
-    """Seconds of each test and seed in an earlier run of make test, where there was one."""
+    """Seconds of each test and seed in an earlier run of make test, and the longest seed of each test.
+
+    In CI make test leaves out the seeds that coverage runs, so a run is
+    ordered by the test's other seeds where it has no time of its own.
+    """
     times = {}
     if path and os.path.exists(path):
         for entry in read_list(path):
-            times[(entry[0], entry[1])] = float(entry[2])
+            seconds = float(entry[2])
+            times[(entry[0], entry[1])] = seconds
+            times[entry[0]] = max(seconds, times.get(entry[0], 0.0))
     return times
 
 
@@ -136,7 +142,7 @@ def build_and_queue(build, out, threads, args, runs, times):
     """Build once, then queue every seed of every test of the build, the longest first."""
     binary = verilate(build, os.path.join(out, "obj", build["name"]), threads, args.build_timeout)
     pairs = [(test, seed) for test in build["tests"] for seed in test["seeds"]]
-    pairs.sort(key=lambda pair: -times.get((pair[0]["name"], pair[1]), 0.0))
+    pairs.sort(key=lambda pair: -times.get((pair[0]["name"], pair[1]), times.get(pair[0]["name"], 0.0)))
     return [runs.submit(run_one, binary, build, test, seed, out, args.timeout) for test, seed in pairs]
 
 
