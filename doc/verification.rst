@@ -1055,7 +1055,8 @@ and ``COVERAGE_RUNS`` test runs (one a core) go on beside them. The builds
 that feed the most runs start first, and the runs of a build start in the
 order of their times in ``build/test/times.txt``, the longest first. In CI,
 where ``make test`` leaves these seeds out, a run takes the time of its
-test's longest other seed, and a test with one seed starts after those.
+test's longest other seed, and a test with one seed, mostly a long
+measurement, starts before the others.
 
 Waivers
 ~~~~~~~

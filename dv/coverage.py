@@ -142,7 +142,8 @@ def build_and_queue(build, out, threads, args, runs, times):
     """Build once, then queue every seed of every test of the build, the longest first."""
     binary = verilate(build, os.path.join(out, "obj", build["name"]), threads, args.build_timeout)
     pairs = [(test, seed) for test in build["tests"] for seed in test["seeds"]]
-    pairs.sort(key=lambda pair: -times.get((pair[0]["name"], pair[1]), times.get(pair[0]["name"], 0.0)))
+    # Start runs of unknown time first, which in CI are the tests of one seed, mostly long measurements
+    pairs.sort(key=lambda pair: -times.get((pair[0]["name"], pair[1]), times.get(pair[0]["name"], float("inf"))))
     return [runs.submit(run_one, binary, build, test, seed, out, args.timeout) for test, seed in pairs]
 
 
