@@ -128,7 +128,7 @@ not been run on the present RTL (Known issues).
 | CI is estimated at about 40 minutes on 8 cores and 115 on 2 at the CPU times measured on the loaded shared machine (about 25 and 70 unloaded), against the half-hour aim and the two-hour limit | the checks take about 222 CPU minutes, of which coverage takes 137, `make test` 49 and `make formal` 34; `.ci/run` was not run as a whole (Verification, section Continuous integration) |
 | In CI the first seed of each test runs under Verilator only | `make test` leaves the seeds that `make coverage` runs and checks to it (`TEST_ARGS=--leave-coverage-runs`), which saves about 33 CPU minutes; `make test` without the setting runs every seed in the simulator |
 | Coverage in CI runs each test once, at full size where it also runs at the layout size | the layout-size entries need four further harness builds; every entry on every seed (`COVERAGE_ARGS=--all`) was not run |
-| Five branch points not hit | two early-return arms of `port_of` in the data array bank, which Verilator does not count although fills and write-back reads take them; the copy into a write-back entry that waits until its age limit (`bzt_mshr`); the saturation of the checking counter of a draining write-back entry's hold (`bzt_wbuf`, simulation only); the last arm of the choice of `w_rd_valid` in `bzt_wbuf`, which the earlier builds of one test each reached by chance and no test aims at |
+| Five branch points not hit | two early-return arms of `port_of` in the data array bank, which Verilator does not count although fills and write-back reads take them; the copy into a write-back entry that waits until its age limit (`bzt_mshr`); the saturation of the checking counter of a draining write-back entry's hold (`bzt_wbuf`, simulation only); the last arm of the choice of `w_rd_valid` in `bzt_wbuf`, which the earlier builds of one test each reached and the shared builds do not, and which no test aims at |
 | Formal checks are bounded, and the retirement bounds reach only the first MSHR and the first write-back entry | a later allocation plus the bound lies beyond the depth that decides within the time budget, and abc pdr decided neither the rules nor a bound |
 | The write-back retirement bound leaves out errors and the poison store | with them the bound job's last step was undecided after 18 minutes |
 | Training top layout misses setup at the slow corner: best -13.5 ps (commit 992d6a0), second attempt -17.6 ps (commit 98d641b) | inputs carry the hold buffers that the ideal port clock asks for; the first miss was `pwrite_i` to the csr counters, which now decode a counter write in the setup cycle, and the second is the csr descriptor writes and the payload RAM write data of ingress. `make pnr` therefore fails |
