@@ -1142,6 +1142,16 @@ is left out with it.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
+The run of ``make coverage`` inside ``.ci/run`` on commit 0b0f59c, with the
+port boundary, the split units and the waivers of section Waivers, passed
+all 90 runs, hit every cover bin of the test plan, 668 of 668 line points
+and 1,245 of 1,246 branch points, with 8 points waived (4 of them hit). The
+one point not hit is the last arm of the choice of ``w_rd_valid`` in
+``bzt_wbuf``, described below. Every unit reached 100 percent of its lines
+and branches except wbuf (163 of 164 branch points), and the new unit of the
+port boundary hit 11 of 11 lines and 26 of 26 branch points. The earlier run
+described next, and its table, are from before the waivers.
+
 The figures below are those of ``make coverage`` as CI runs it (each entry
 on its first seed, 37 layout-size entries left out), on commit 16833ec, with
 the shared builds of section Builds. It ran with one build of three compiler
@@ -1339,8 +1349,57 @@ would need about 40 minutes for the whole run (coverage about 18, formal
 about 14, the time of ``mshr:check``, and ``make test`` about 7), and one
 with 2 cores about 115 minutes, close to the limit. At the CPU times of an
 unloaded machine, which the formal runs suggest are 40 percent lower, 8
-cores would need about 25 minutes and 2 cores about 70. None of these
-figures was measured, because ``.ci/run`` was not run here as a whole.
+cores would need about 25 minutes and 2 cores about 70. These figures are
+estimates.
+
+``.ci/run`` was then run as a whole on commit 0b0f59c, from a clean clone
+with an empty home folder, on the 8-core machine while two layout and two
+equivalence runs shared it (load average 10 to 45). ``make test`` ended with
+145 runs passed and one failed: seed 2 of ``axi_r_stress_pause`` reached the
+900 s wall-clock limit of a run at 45,106 of its 50,000 requests, with every
+compare until then correct. Run alone on the same clone it passed. The
+script stops at the first failing check, so the remaining checks were run
+from the same clone, in the same order, with the same virtual environment,
+and all passed. The commits after 0b0f59c change documents, the order of
+the coverage runs and the synthesis, layout and CI figures, and no RTL or
+test.
+
+.. list-table:: ``.ci/run`` on 8 cores, commit 0b0f59c
+   :header-rows: 1
+
+   * - Check
+     - Wall
+     - CPU (user and system)
+   * - ``lint``
+     - 289 s
+     - 41 s
+   * - ``test``
+     - 1,786 s
+     - 3,818 s
+   * - ``elab``
+     - 4 s
+     - 3 s
+   * - ``cases``
+     - 3 s
+     - 2 s
+   * - ``mutants``
+     - 33 s
+     - 130 s
+   * - ``formal``
+     - 563 s
+     - 1,816 s
+   * - ``coverage``
+     - 1,656 s
+     - 10,629 s
+   * - total
+     - 4,334 s (72 min)
+     - 16,439 s (274 min)
+
+On 8 cores the run took 72 minutes against the half-hour aim, with the
+machine shared. Its CPU time, 274 minutes, would take about 137 minutes on
+2 cores, past the two-hour limit, even if the load inflated it as the formal
+runs suggest. Coverage is two thirds of it. Both misses are listed in the
+README.
 
 Review and model findings
 -------------------------
