@@ -85,9 +85,11 @@ make target named. Synthesis and layout figures name the commit they were
 measured on where it is older than the present RTL.
 
 No release has been made. Every feature is in and tested at the top level,
-and no data corruption or hang is known, but `make pnr` does not pass: the
-training layout misses setup at the slow corner, and the inference layout has
-not been run on the present RTL (Known issues).
+and no data corruption or hang is known. Both tops meet 480 MHz in layout at
+the layout size at the slow and fast corners with every net routed, and the
+routed training netlist is proved equal to its RTL, but the equivalence
+checker gave no answer on the routed inference netlist within its budget, so
+`make pnr` fails (Known issues).
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -113,7 +115,8 @@ not been run on the present RTL (Known issues).
 | Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +33.7 ps, 571,578 cells, 243 macros (commit 5087147) | `make synth` |
 | Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +5.2 ps, 351,582 cells, 227 macros (commit 5087147) | `make synth SYNTH_TOP=bzt_infer_top SYNTH_FILES=rtl/bzt_infer.f` |
 | Training top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +33.1 and +965.6 ps, hold +42.1 and +15.0 ps, 0 router violations, 0 unrouted nets (commit 5087147) | `make pnr-layout-train pnr-check-train` |
-| Routed training netlist equal to its RTL | proved | proved in 918 s, 21,240 compare points (commit 992d6a0) | `make pnr-equiv-train` |
+| Routed training netlist equal to its RTL | proved | proved in 1,535 s, 21,240 compare points (commit 5087147) | `make pnr-equiv-train` |
+| Routed inference netlist equal to its RTL | proved | not proved: no answer within the 3,600 s budget, 16,349 compare points, none found different (commit 5087147) | `make pnr-equiv-infer` |
 | Inference top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +177.7 and +1,040.3 ps, hold +45.4 and +22.5 ps, 0 router violations, 0 unrouted nets (commit 5087147) | `make pnr-layout-infer pnr-check-infer` |
 | Gate-level test of the synthesized layout-size netlists, from an unknown state | passes, every control output known out of reset | training: the reset test and tb_rows pass; inference: the reset test and tb_infer_lookup pass (commit 5087147) | `make pnr-gate-train pnr-gate-infer` |
 | Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | unbounded by k-induction: all 8 tag rules, all 6 write-back rules, and 6 of the 9 MSHR rules (one open MSHR per key, key match, no allocation beside an open MSHR, merge into it, tenant cap, no write wait for a copy); bounded to depth 24: the MSHR's AR-after-write rule and its two fill-error rules; every cover reached | `make formal` (tagpipe:prove, mshr:prove, wbuf:prove, mshr:check) |
@@ -127,6 +130,7 @@ not been run on the present RTL (Known issues).
 | Item | Reason |
 |---|---|
 | CI took 72 minutes on 8 cores against the half-hour aim, and its 274 CPU minutes would take about 137 minutes on 2 cores, past the two-hour limit | measured by `.ci/run` on commit 0b0f59c while layout and equivalence runs shared the machine (Verification, section Continuous integration); coverage takes two thirds of the CPU time, most of it in the Verilator builds |
+| Routed inference netlist not proved equal to its RTL, so `make pnr` fails | the checker gave no answer within its 3,600 s budget on commit 5087147 (16,349 compare points, none found different), as on the synthesized netlist of commit bfff224 within 2,400 s; a run on the routed netlist of commit 174feea ran out of memory. The routed training netlist of the same RTL is proved equal, and both layouts meet timing |
 | A stress run can reach the 900 s wall-clock limit of a run on a loaded machine | seed 2 of `axi_r_stress_pause` did so in that CI run at 45,106 of its 50,000 requests with every compare correct, and passed when run alone |
 | In CI the first seed of each test runs under Verilator only | `make test` leaves the seeds that `make coverage` runs and checks to it (`TEST_ARGS=--leave-coverage-runs`), which saves about 33 CPU minutes; `make test` without the setting runs every seed in the simulator |
 | Coverage in CI runs each test once, at full size where it also runs at the layout size | the layout-size entries need four further harness builds; every entry on every seed (`COVERAGE_ARGS=--all`) was not run |
