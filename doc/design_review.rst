@@ -349,3 +349,53 @@ RTL was changed.
      - hang (MSHR leaked), isolation broken
      - An MSHR allocated from a write-back entry records no write to wait for and takes no write error, because its data is the entry's own and the entry's write cannot change it. Its requests are answered from the entry as before. The B error poisons K in the poison store, so requests decided after it get POISON until a clear, which drops the copy placed by M. Assertions check that no MSHR copied from an entry waits for a write, that a retirement taken carries the entry's current fill-error state, and that an MSHR gains no error once its retirement is taken.
      - ``top_review_wbfwd_error`` and ``top_review_wbfwd_error_layout``: an update, a lookup, or an update with a merged lookup copied from E, W released 8 to 56 cycles after the request at B latencies of 1 and 21, then the error log, POISON for the key, a fresh miss at an MSHR cap of 1, and the key after a poison clear. Before the fix, seeds 1 and 2 stop in the first round (an update, W released 8 cycles after it, B latency 1): the update's MSHR is never freed, and the next requests to K and the fresh miss are not answered in 20,000 cycles. With the new assertions and the old logic, ``NoErrorAfterTaken`` fires in that round. After the fix both seeds and the layout run pass all 150 rounds. The ``mshr``, ``mshr_infer``, ``mshr_replay``, ``wbuf`` and ``wbuf_full`` unit tests pass unchanged.
+
+Pooling engine
+--------------
+
+The plan of the pooling engine was reviewed before any of its RTL by working
+concrete cases through it. Rows P1 to P5 are the faults found, and the fixes
+are in the Pooling engine interface specification and the Pooling engine
+microarchitecture. The review also worked through the four-cycle accumulate
+loop at 480 MHz, one write and one read per beat bank per row, 128 slots
+against a 400-cycle row latency, the response credits against the cache's
+limit of 255, a lookup after an update of one row through one tenant queue,
+and the double rounding of BF16 payloads, and found them sound. It raised the
+output latency limit from 12 to 16 cycles, because 12 left no margin once the
+boundary registers were counted. The tests in the last column are planned.
+None has been written or run, and none is yet in ``dv/tests.txt``.
+
+.. list-table:: Pooling engine review findings
+   :header-rows: 1
+   :widths: 4 30 10 32 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - P1
+     - A source sends a backward bag of 40 entries and then its gradient row. The entries wait for the row, the intake queue fills, the index port stops, and the source never reaches the gradient port.
+     - hang
+     - The gradient buffer takes up to four rows ahead of their bags. The interface specification forbids a source to make a gradient row wait for the entries of its own or a later bag, or entries wait for the row of a later bag.
+     - ``tb_pool_review_p1``, planned: gradient rows offered before, between and after their bags' entries by an independent source, random delays on both ports, bags longer than the intake queue
+   * - P2
+     - An empty backward bag sends no payload, so its gradient row is never freed, and after as many such bags as buffer rows every backward bag hangs. A forward bag whose last entry is refused leaves no slot with the last flag, so the next bag's rows are added into its sum and every later output is one bag off.
+     - hang, data corruption
+     - Every entry, empty and refused ones included, takes a slot that carries its bag's last flag and status and is complete at allocation. Every backward bag consumes exactly one gradient row and frees it after its last entry.
+     - ``tb_pool_review_p2``, planned: empty bags of both directions, bags whose last entry (or, in the inference top, only entry) is refused, and runs of them longer than the gradient buffer, each followed by a normal bag checked against the model
+   * - P3
+     - Ten requests of tenant 1 are in flight when software writes tenant 2. Their responses carry tenant 1 and are ignored, the oldest slot never completes, and tenant 1's credit returns are lost.
+     - hang
+     - A ``TENANT`` write is refused with ``PSLVERR`` and logged unless the engine holds no slot and has every request and payload credit back.
+     - ``tb_pool_review_p3``, planned: a tenant write under traffic (refused, logged, traffic unchanged), then after idle (taken, traffic of the new tenant correct)
+   * - P4
+     - A lookup with tag 0 is in flight when the engine alone is reset. The restarted engine sends a new request with tag 0 and takes the old response as its data with status OKAY. A reset between payload beats shifts the row server's beat count, so later updates carry wrong data.
+     - data corruption
+     - The engine and its row server share one reset. The interface specification says so and states what a reset of the engine alone does.
+     - ``tb_pool_review_p4``, planned: both reset in mid-traffic, forward and backward, with an access in the first cycle after, checked against the model restarted
+   * - P5
+     - A weight of +inf times a zero element gives ``0x7FC00000`` in hardware, while NumPy on x86-64 gives ``0xFFC00000``, so a bit-for-bit compare fails.
+     - minor (false test failure)
+     - The reference model maps every NaN to the canonical one after each multiply, add and cast, as the interface specification states.
+     - ``tb_pool_review_p5``, planned: infinities, zeros and NaNs in weights, rows and gradients of both formats
