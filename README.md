@@ -33,6 +33,7 @@ inference top (`bzt_infer_top`).
 | doc/models.rst | protocol models of the row states and the slot pipeline |
 | doc/verification.rst | test plan, what each test checks, and the measured figures |
 | doc/gradacc.rst | accumulation arithmetic |
+| doc/pool_interface.rst, doc/pool_architecture.rst | specification of the embedding pooling engine, whose RTL is not yet written |
 | syn/README.rst | synthesis constraints and results |
 | sw/bzt_regs.h | register header for software |
 
