@@ -198,8 +198,8 @@ port and from the cycle I in which issue takes it.
      - the scaled beats enter the payload queue
 
 Issue takes the entry at the head of ``cmd_o`` only in a cycle in which all
-of these hold. Which of them count as a stall (``ctr_stall_o``) is given by
-the ``STALLS`` register.
+of these hold. The last column says which waits ``ctr_stall_o`` counts for
+the ``STALLS`` counter.
 
 .. list-table::
    :header-rows: 1
