@@ -1,23 +1,4 @@
 // Registered port boundary
-//
-// Every port of the core except clock, reset and APB passes a register here,
-// so that no port path meets the logic of a unit:
-//
-// * request, payload, response credits, R and B: one input register stage.
-//   Requests and payloads are credit-based and R and B are always taken, so
-//   the stages need no ready. A payload beat is taken only while
-//   pay_tready_o is high, and an R or B beat only while the registered
-//   rready or bready is high.
-// * response stream, AR, AW and W: a full-throughput register slice each,
-//   whose valid and data outputs and upstream ready come from flops and
-//   whose port ready only moves the slice.
-// * m_axi_rready_o and m_axi_bready_o: flops, low in reset and high from
-//   the first clock edge after it.
-//
-// The credit pulses req_credit_o and pay_credit_o and pay_tready_o are flops
-// of ingress that drive their ports directly, and irq_o and the APB outputs
-// belong to csr; none of them passes here. The unit side of each signal is
-// named with the prefix unit_.
 
 module bzt_boundary
   import bzt_pkg::*;
@@ -297,18 +278,19 @@ module bzt_boundary
   // R: registered ready and one register stage
   // ---------------------------------------------------------------------------
 
-  logic rready_q;
+  // Raise R and B ready from one flop, low in reset
+  logic ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rready_q      <= 1'b0;
+      ready_q       <= 1'b0;
       unit_rvalid_o <= 1'b0;
       unit_rid_o    <= '0;
       unit_rresp_o  <= '0;
       unit_rlast_o  <= 1'b0;
     end else begin
-      rready_q      <= 1'b1;
-      unit_rvalid_o <= m_axi_rvalid_i && rready_q;
+      ready_q       <= 1'b1;
+      unit_rvalid_o <= m_axi_rvalid_i && ready_q;
       unit_rid_o    <= m_axi_rid_i;
       unit_rresp_o  <= m_axi_rresp_i;
       unit_rlast_o  <= m_axi_rlast_i;
@@ -319,7 +301,7 @@ module bzt_boundary
     unit_rdata_o <= m_axi_rdata_i;
   end
 
-  assign m_axi_rready_o = rready_q;
+  assign m_axi_rready_o = ready_q;
 
   // ---------------------------------------------------------------------------
   // AW, W and B (training only)
@@ -328,7 +310,6 @@ module bzt_boundary
   if (Training) begin : g_write
     addr_slice_t aw_in, aw_out;
     w_slice_t w_in, w_out;
-    logic bready_q;
 
     assign aw_in = '{
             id: unit_awid_i,
@@ -382,19 +363,17 @@ module bzt_boundary
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        bready_q      <= 1'b0;
         unit_bvalid_o <= 1'b0;
         unit_bid_o    <= '0;
         unit_bresp_o  <= '0;
       end else begin
-        bready_q      <= 1'b1;
-        unit_bvalid_o <= m_axi_bvalid_i && bready_q;
+        unit_bvalid_o <= m_axi_bvalid_i && ready_q;
         unit_bid_o    <= m_axi_bid_i;
         unit_bresp_o  <= m_axi_bresp_i;
       end
     end
 
-    assign m_axi_bready_o = bready_q;
+    assign m_axi_bready_o = ready_q;
   end else begin : g_no_write
     logic unused_write;
 

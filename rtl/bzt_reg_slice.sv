@@ -1,11 +1,4 @@
 // Full-throughput register slice
-//
-// A two-entry skid buffer between a valid/ready producer and a valid/ready
-// consumer. The output valid and data come straight from flops, and so does
-// the input ready. The output ready only enables loads and moves the
-// occupancy, so it ends at a flop. With the output ready high the slice adds
-// one cycle and passes one transfer a cycle; a stalled output is held stable
-// and a transfer taken in the stall cycle waits in the skid entry.
 
 module bzt_reg_slice #(
     parameter int unsigned Width = 1
