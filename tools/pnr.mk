@@ -43,8 +43,9 @@ pnr-layout-%: pnr-netlist-%
 
 # Equivalence of the routed netlist to the RTL, with the synthesis stages as
 # hints. The checker refuses inputs in its working folder, so they lie in in/.
+# The routed netlists took up to 6.2 GB (inference) and 7.5 GB (training).
 PNR_EQUIV_WALL ?= 3600
-PNR_EQUIV_RSS ?= 6
+PNR_EQUIV_RSS ?= 10
 
 pnr-equiv-%:
 	@echo "pnr: equivalence of the routed bzt_$*_top to its RTL"
@@ -92,13 +93,45 @@ PNR_CELL_MODELS = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
   asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 PNR_GATE_TESTS_train = tb_gate_reset tb_rows
 PNR_GATE_TESTS_infer = tb_gate_reset tb_infer_lookup
+PNR_GATE_FILES_train ?= dv/tb/gate_train.f
+PNR_GATE_FILES_infer ?= dv/tb/gate_infer.f
 PNR_GATE_SEED ?= 1
+
+# Port widths of the harness against the netlist. The simulator connects
+# ports by name and pads or cuts a port of another width without a word, so
+# its width lints are run first and a finding on a line that instantiates the
+# netlist (u_dut) fails the test. The harness's own width findings are counted
+# and left. Any other error, or a failed run without a finding, fails too.
+PNR_GATE_DUT = u_dut
+PNR_PORT_LINT_OPT = --lint-only --verilator-lints
+
+define pnr_port_check
+awk -v dut='$(PNR_GATE_DUT)' -v status=$$status ' \
+  /^[^: ]+:[0-9]+: error: .*\[WIDTH(EXPAND|TRUNC)\]$$/ { \
+    split($$0, place, ":"); line = ""; row = 0; \
+    while (row < place[2] && (getline text < place[1]) > 0) { row++; line = text } \
+    close(place[1]); \
+    if (row != place[2]) { other++; print "pnr: cannot read " place[1] ":" place[2] } \
+    else if (index(line, dut)) { ports++; print } else { own++ } \
+    next } \
+  /: error: / { other++; print } \
+  END { \
+    if (status != 0 && ports + own + other == 0) { print "pnr: the port check stopped without a finding (exit " status ")"; exit 1 } \
+    if (ports + other > 0) exit 1; \
+    print "pnr: ports of the netlist match the harness (" own + 0 " width findings inside the harness left)" }'
+endef
 
 pnr-gate-%:
 	@dir=$(PNR_ROOT)/$*/gate; mkdir -p $$dir; \
+	grep -q -w $(PNR_GATE_DUT) $$(sed -e '/^[-+]/d' $(PNR_GATE_FILES_$*)) \
+	  || { echo "pnr: no file of $(PNR_GATE_FILES_$*) instantiates $(PNR_GATE_DUT)"; exit 1; }; \
 	for test in $(PNR_GATE_TESTS_$*); do \
+	  echo "pnr: port widths of $$test against the synthesized bzt_$*_top"; \
+	  $(SIM_CMD) $(PNR_PORT_LINT_OPT) -f $(PNR_GATE_FILES_$*) $(PNR_CELL_MODELS) $(PNR_ROOT)/$*/synth/bzt_$*_top.v \
+	    dv/model/bzt_ref_fp.c -nospecify $(SIM_TOP_OPT) $$test > $$dir/$$test.ports.log 2>&1; status=$$?; \
+	  $(pnr_port_check) $$dir/$$test.ports.log || { echo "pnr: $$test does not fit the ports of bzt_$*_top"; exit 1; }; \
 	  echo "pnr: gate-level $$test on the synthesized bzt_$*_top"; \
-	  $(SIM_CMD) -f dv/tb/gate_$*.f $(PNR_CELL_MODELS) $(PNR_ROOT)/$*/synth/bzt_$*_top.v \
+	  $(SIM_CMD) -f $(PNR_GATE_FILES_$*) $(PNR_CELL_MODELS) $(PNR_ROOT)/$*/synth/bzt_$*_top.v \
 	    dv/model/bzt_ref_fp.c -nospecify --threads 2 $(SIM_TOP_OPT) $$test $(SIM_SEED_OPT) $(PNR_GATE_SEED) \
 	    > $$dir/$$test.log 2>&1 || { grep -v warning $$dir/$$test.log | tail -n 20; echo "pnr: $$test failed"; exit 1; }; \
 	  grep -E '^tb_[a-z_]+: PASS' $$dir/$$test.log || { echo "pnr: $$test did not report a pass"; exit 1; }; \
