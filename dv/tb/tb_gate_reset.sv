@@ -112,7 +112,7 @@ module tb_gate_reset;
   end
 
   // Handshake and interrupt outputs, and those low in reset
-  wire [2*NumTenants+8:0] control = {
+  wire [2*NumTenants+9:0] control = {
     req_credit, pay_credit, pay_tready, rsp_tvalid, arvalid, rready, awvalid, wvalid, bready,
     pready, pslverr, irq
   };
