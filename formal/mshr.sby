@@ -3,6 +3,7 @@ check rules
 cover rules
 bound boundenv
 boundcover boundenv
+reach boundenv
 prove rules
 
 [options]
@@ -16,20 +17,26 @@ bound: depth 58
 boundcover: mode cover
 boundcover: depth 58
 boundcover: vcd off
+reach: mode cover
+reach: depth 58
+reach: vcd off
 prove: mode prove
 prove: depth 8
 
 [engines]
 check: abc bmc3
 cover: smtbmc bitwuzla
-bound: smtbmc yices
+bound: abc bmc3
 boundcover: smtbmc yices
-prove: smtbmc yices
+reach: smtbmc yices
+prove: smtbmc bitwuzla
 
 [script]
 rules: read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=24 -I rtl -I checkers --top bzt_mshr_formal rtl/bzt_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_quota.sv rtl/bzt_mshr_rr.sv rtl/bzt_mshr_buffer.sv rtl/bzt_mshr_replay.sv rtl/bzt_mshr_fill.sv rtl/bzt_mshr.sv checkers/bzt_held_limit.sv checkers/bzt_mshr_rules.sv mshr.sv
 boundenv: read_slang -D SYNTHESIS -D FORMAL -D BOUND -D MSHR_BOUND=48 -D ENV_LATENCY=6 -D ENV_STALL=0 -D COVER_DEPTH=58 -I rtl -I checkers --top bzt_mshr_formal rtl/bzt_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_quota.sv rtl/bzt_mshr_rr.sv rtl/bzt_mshr_buffer.sv rtl/bzt_mshr_replay.sv rtl/bzt_mshr_fill.sv rtl/bzt_mshr.sv checkers/bzt_held_limit.sv checkers/bzt_mshr_rules.sv mshr.sv
 prep -top bzt_mshr_formal
+reach: chformal -assert -remove
+reach: chformal -cover -remove bzt_mshr_formal/* bzt_mshr_formal/FullDepth %d
 bound: chformal -assert -remove bzt_mshr_formal/* bzt_mshr_formal/u_mshr.u_rules.MshrHeldInLimit %d
 prove: chformal -assert -remove bzt_mshr_formal/u_mshr.u_rules.MshrHeldInLimit bzt_mshr_formal/u_mshr.u_rules.MshrNoReadBeforeWriteDone bzt_mshr_formal/TakenErrorCurrent bzt_mshr_formal/NoErrorAfterTaken
 

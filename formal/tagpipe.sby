@@ -14,7 +14,7 @@ cover: vcd off
 
 [engines]
 check: smtbmc bitwuzla
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]

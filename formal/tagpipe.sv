@@ -314,7 +314,7 @@ module bzt_tagpipe_formal
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      cover (cycle_q == 8'(`COVER_DEPTH - 2));
+      FullDepth: cover (cycle_q == 8'(`COVER_DEPTH - 2));
       cover (mshr_cmd.valid && (mshr_cmd.cmd == MSHR_CMD_MERGE));
       cover (mshr_cmd.valid && (mshr_cmd.cmd == MSHR_CMD_ALLOC) && mshr_cmd.victim_valid);
       cover (mshr_cmd.valid && (mshr_cmd.cmd == MSHR_CMD_ALLOC) && !mshr_cmd.has_way);
@@ -332,17 +332,5 @@ bind bzt_tagpipe bzt_tagpipe_rules #(
     .NumMshrs  (4),
     .FullCheck (1'b1)
 ) u_rules (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .slot_i      (slot_i),
-    .retire_i    (retire_i),
-    .tenant_cfg_i(tenant_cfg_i),
-    .mshr_cmd_o  (mshr_cmd_o),
-    .ret_allocate(ret_allocate),
-    .valid_q     (valid_q),
-    .reserved_q  (reserved_q),
-    .slot_s2_q   (slot_s2_q),
-    .set_s2_q    (set_s2_q),
-    .valid_s2_q  (valid_s2_q),
-    .keys        (keys)
+    `include "bzt_tagpipe_ports.svh"
 );

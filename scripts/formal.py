@@ -42,12 +42,13 @@ def task_options(unit, task):
 def run_job(job, build, timeout):
     """Run one unit:task pair and report its verdict."""
     result = judge_job(job, build, timeout)
-    report(f"formal: {job} {result[1]} after {result[2]:.0f} s")
+    cpu = "-" if result[3] is None else f"{result[3]:.0f}"
+    report(f"formal: {job} {result[1]} after {result[2]:.0f} s, {cpu} CPU s")
     return result
 
 
 def judge_job(job, build, timeout):
-    """Run one unit:task pair; return (job, verdict, seconds, detail)."""
+    """Run one unit:task pair; return (job, verdict, seconds, cpu, detail)."""
     unit, task = job.split(":")
     # One prefix per job, because jobs of one unit share a status database
     # under their prefix and may run at the same time
@@ -67,12 +68,12 @@ def judge_job(job, build, timeout):
         except subprocess.TimeoutExpired:
             os.killpg(proc.pid, signal.SIGTERM)
             proc.wait()
-            return job, "TIMEOUT", time.time() - start, f"no result after {timeout} s"
+            return job, "TIMEOUT", time.time() - start, None, f"no result after {timeout} s"
     seconds = time.time() - start
     text = open(log_path).read()
     done = re.findall(r"DONE \((\w+), rc=(\d+)\)", text)
     if not done:
-        return job, "ERROR", seconds, f"no verdict, see {log_path}"
+        return job, "ERROR", seconds, None, f"no verdict, see {log_path}"
     verdict = done[-1][0]
     detail = ""
     failed = re.findall(r"(?:failed assertion|unreached cover statement) (\S+)", text)
@@ -80,7 +81,10 @@ def judge_job(job, build, timeout):
         detail = ", ".join(sorted(set(failed)))
     if code != 0 and verdict == "PASS":
         verdict = "ERROR"
-    return job, verdict, seconds, detail or os.path.relpath(workdir, ROOT)
+    # Take the CPU time of the job and its solvers as SymbiYosys reports it
+    cpu = re.findall(r"Elapsed process time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", text)
+    cpu = float(cpu[-1]) if cpu else None
+    return job, verdict, seconds, cpu, detail or os.path.relpath(workdir, ROOT)
 
 
 def main():
@@ -96,13 +100,22 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda job: run_job(job, build, args.timeout), args.job))
 
-    # Print the table, then the verdict
+    # Print the table, the CPU time of the jobs that report it, then the verdict
     passed = 0
-    print(f"{'job':<18} {'mode':<6} {'depth':>5} {'result':<8} {'seconds':>8}  detail")
-    for job, verdict, seconds, detail in results:
+    total_cpu = 0.0
+    unreported = []
+    print(f"{'job':<20} {'mode':<6} {'depth':>5} {'result':<8} {'seconds':>8} {'cpu':>8}  detail")
+    for job, verdict, seconds, cpu, detail in results:
         mode, depth = task_options(*job.split(":"))
-        print(f"{job:<18} {mode:<6} {depth:>5} {verdict:<8} {seconds:8.0f}  {detail}")
+        cpu_text = "-" if cpu is None else f"{cpu:.0f}"
+        print(f"{job:<20} {mode:<6} {depth:>5} {verdict:<8} {seconds:8.0f} {cpu_text:>8}  {detail}")
         passed += verdict == "PASS"
+        if cpu is None:
+            unreported.append(job)
+        else:
+            total_cpu += cpu
+    print(f"formal: {total_cpu:.0f} CPU s in the jobs that report it" +
+          (f", none reported by {', '.join(unreported)}" if unreported else ""))
     print(f"formal: {passed} passed, {len(results) - passed} failed")
     return 0 if passed == len(results) else 1
 
