@@ -5,6 +5,11 @@ SIM_CMD ?= poppy sim
 SIM_SEED_OPT ?= --seed
 SIM_TOP_OPT ?= --top
 
+# Simulator: options of each test run. The runs fill the cores one a core, so
+# each simulates and builds on one thread, which took 16 to 20 percent less
+# CPU time than the default threads on two idle cores.
+SIM_RUN_OPT ?= --threads 1 --build-threads 1
+
 # Simulator: start the block from a random two-state register state, {seed} and {module}
 # are filled in per run by the test runner
 SIM_RANDOM_STATE_OPT ?= --two-state=random:{seed} --two-state-module {module}
