@@ -42,18 +42,18 @@ lint:
 # TEST_ARGS=--leave-coverage-runs, because make coverage runs those seeds.
 TEST_JOBS ?= $(CORES)
 TEST_ARGS ?=
+TEST_ENV = SIM_CMD="$(SIM_CMD)" SIM_RUN_OPT="$(SIM_RUN_OPT)" SIM_SEED_OPT="$(SIM_SEED_OPT)" \
+	SIM_TOP_OPT="$(SIM_TOP_OPT)" SIM_RANDOM_STATE_OPT="$(SIM_RANDOM_STATE_OPT)"
 
 test:
-	@SIM_CMD="$(SIM_CMD)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SIM_TOP_OPT="$(SIM_TOP_OPT)" \
-	  SIM_RANDOM_STATE_OPT="$(SIM_RANDOM_STATE_OPT)" \
-	  $(PYTHON) dv/run_tests.py --jobs $(TEST_JOBS) $(TEST_ARGS) --build $(BUILD)/test $(TESTS)
+	@$(TEST_ENV) $(PYTHON) dv/run_tests.py --jobs $(TEST_JOBS) $(TEST_ARGS) --build $(BUILD)/test $(TESTS)
 
 # Deliberate one-line faults of the units listed, each against its own test
 MUTANT_UNITS ?= $(shell sed -e 's/\#.*//' dv/mutant_units.txt)
 MUTANT_JOBS ?= $(CORES)
 
 mutants:
-	@SIM_CMD="$(SIM_CMD)" ELAB_SIM_CMD="$(ELAB_SIM_CMD)" SIM_SEED_OPT="$(SIM_SEED_OPT)" \
+	@SIM_CMD="$(SIM_CMD) $(SIM_RUN_OPT)" ELAB_SIM_CMD="$(ELAB_SIM_CMD)" SIM_SEED_OPT="$(SIM_SEED_OPT)" \
 	  SIM_TOP_OPT="$(SIM_TOP_OPT)" $(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) $(MUTANT_UNITS)
 
 # Elaboration of both variants with the synthesis reader
@@ -71,14 +71,16 @@ elab:
 	@echo "elab: clean"
 
 # SymbiYosys proofs of the MSHR, write-back and tag rules and the retirement
-# bounds, one job a core
-FORMAL_JOBS ?= wbuf:bound mshr:bound tagpipe:prove mshr:prove wbuf:prove mshr:check \
-	tagpipe:cover mshr:cover wbuf:cover
+# bounds, one job a core. Jobs start longest first, so that the two long
+# bounded checks do not end the run alone on a machine with few cores.
+FORMAL_JOBS ?= mshr:check wbuf:bound wbuf:reach wbuf:cover mshr:cover tagpipe:cover \
+	wbuf:prove tagpipe:prove mshr:reach mshr:prove mshr:bound
 FORMAL_PARALLEL ?= $(CORES)
+FORMAL_TIMEOUT ?= 1200
 
 formal:
 	@TMPDIR=/tmp $(PYTHON) scripts/formal.py --build $(BUILD)/formal --jobs $(FORMAL_PARALLEL) \
-	  --timeout 1200 $(FORMAL_JOBS)
+	  --timeout $(FORMAL_TIMEOUT) $(FORMAL_JOBS)
 
 # Murphi models of the row-state protocol and the slot pipeline, outside CI
 model:
@@ -111,13 +113,14 @@ VERILATE_JOBS ?= 4
 
 .PHONY: verilate
 verilate:
-	@$(PYTHON) dv/run_tests.py --verilator --jobs $(VERILATE_JOBS) --build $(BUILD)/verilate $(TESTS)
+	@$(PYTHON) dv/run_tests.py --verilator --jobs $(VERILATE_JOBS) --timeout 7200 --build $(BUILD)/verilate $(TESTS)
 
-# Line, branch and cover-point coverage under Verilator: every test on its
-# first seed, at full size where a test runs at both sizes (COVERAGE_ARGS=--all
-# runs every entry and seed). The harness tests of one file list share one
-# build. Builds, compiler processes and runs at a time follow the cores
-# unless set here.
+# Line, branch and cover-point coverage under Verilator: the runs listed in
+# dv/coverage_runs.txt. COVERAGE_ARGS=--candidates runs every test on its
+# first seed, from whose data COVERAGE_ARGS=--select writes that list again,
+# and COVERAGE_ARGS=--all runs every entry and seed. The harness tests of one
+# file list share one build. Builds, compiler processes and runs at a time
+# follow the cores unless set here.
 COVERAGE_JOBS ?= 0
 COVERAGE_THREADS ?= 0
 COVERAGE_RUNS ?= 0

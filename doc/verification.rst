@@ -199,13 +199,25 @@ the uncached stand-in run without it. Under ``make verilate`` every register
 starts random in any case. Assertions stay on in every test, because no test
 defines ``SYNTHESIS``.
 
-``make test`` starts one run a core (``TEST_JOBS``, from ``nproc``), the
-stress runs first and the unit tests last, and prints each run as it ends.
-Every run compiles its own design, which takes about three CPU seconds of
-runs of 1 to 100 CPU seconds. The simulator can share one compile among runs only when
-they load no C code, and every harness test loads the C reference model. The
-time of each run is written to ``build/test/times.txt``, and ``make
-coverage`` starts its longest runs first by it.
+``make test`` starts one run a core (``TEST_JOBS``, from ``nproc``) and
+prints each run as it ends with its wall and CPU time. Because the runs
+already fill the cores, each run simulates and builds on one thread
+(``SIM_RUN_OPT`` of the tool settings). On two otherwise idle cores this
+took ``tb_reset`` from 9.0 to 7.3 CPU seconds and ``tb_shares`` from 31.8
+to 26.6. Every run compiles its own design. The simulator can run many runs
+from one compile only when they load no C code, and every harness test loads
+the C reference model. In a trial of its batch mode on a small design with
+one imported C function, each run was compiled again. The wall and CPU time
+of each run are written to
+``build/test/times.txt``. The next run of ``make test`` starts its longest
+runs first by it, and ``make coverage`` orders its runs by it. Without the
+file, as in CI, the stress runs start first, then the other harness tests
+and the unit tests last.
+
+A run that has not ended after 1,800 s of wall-clock time (``--timeout``) is
+stopped and fails. This limit only catches a stuck process: the longest run,
+``perf_isolation``, took 97 s on an idle core, and the cycle watchdog of the
+testbench is what decides that a test hangs.
 
 Tests
 -----
@@ -1032,18 +1044,112 @@ data is left in ``build/coverage/merged.dat``, the annotated sources in
 ``build/coverage/annotated`` (``%000000`` marks a point never hit), and every
 point and bin not hit in ``build/coverage/gaps.txt``.
 
-By default, which is what CI runs, every entry runs on its first seed, and
-the layout-size entries of a test module that also runs at full size are
-left out (37 entries), because they would need four further harness builds
-at the layout size. The layout-size runs exercise the same source
-lines with smaller parameters, and ``make test`` runs every entry on every
-seed. ``make coverage COVERAGE_ARGS=--all`` runs every entry on every seed
-for coverage too. The self-test of the rounding routine (``ref_fp_self``) is
-skipped, because its file list holds no RTL. In CI these first seeds run
-only here: ``make test TEST_ARGS=--leave-coverage-runs`` leaves them out, and
-a run that fails here fails the check as it would fail ``make test``. They
-run under Verilator, from a random value in every register, instead of in
-the simulator of ``make test``.
+By default, which is what CI runs, ``make coverage`` makes the runs listed
+in ``dv/coverage_runs.txt`` (see Choosing the coverage runs). In CI these
+runs are made only here: ``make test TEST_ARGS=--leave-coverage-runs``
+leaves them out, and a run that fails here fails the check as it would fail
+``make test``. They run under Verilator, from a random value in every
+register, instead of in the simulator of ``make test``. Every other seed of
+CI runs in the simulator, which runs the same test several times faster
+(``perf_isolation`` took 94 CPU seconds there and 1,172 under coverage).
+``COVERAGE_ARGS=--candidates`` runs every entry on its first seed, without
+the 37 layout-size entries of a test module that also runs at full size,
+and ``COVERAGE_ARGS=--all`` runs every entry on every seed. The self-test
+of the rounding routine (``ref_fp_self``) is skipped, because its file list
+holds no RTL.
+
+Choosing the coverage runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The list is written by ``dv/coverage.py --select`` from the data of a
+``--candidates`` run, which keeps the data file of every run and the wall
+and CPU time of every build and run (``times.txt`` and ``builds.txt`` in
+the build folder)::
+
+    make coverage COVERAGE_ARGS=--candidates
+    make coverage COVERAGE_ARGS=--select
+
+The selection counts the line and branch points of ``rtl/`` that each run
+holds and hits, with the waived points left out, and the bins that it hits.
+It takes runs one at a time, each time the run that adds the most per CPU
+second, where a run whose build is not yet taken also pays for that build.
+It first takes runs until every bin that any candidate hit is hit, then
+until lines and branches both reach 95 percent of the points of all
+candidates. The five points above the target of 90 percent leave room for
+changes of the RTL. It then drops every run that the later runs made
+redundant, the costliest first. Because the unit builds are cheap but
+together cost more than one harness build, and most points are reached from
+the harness anyway, this keeps the harness builds whose tests alone hit a
+bin and leaves out every unit build.
+
+The list in the repository was chosen on the working tree of commit
+b894438 from 69 of the 90 candidate runs. The other 21 were left out to
+save time, since the four of them timed in the coverage of earlier CI runs
+took 8 to 20 minutes each: ``perf_isolation``,
+``top_stress_order``, ``top_stress_infer``, ``top_stress_error_count``,
+``top_stress_caps``, the three ``axi_r_stress`` entries at full size,
+``axi_r_stress_infer_step`` and the twelve ``axi_r_iso`` entries at full
+size. ``top_stress`` seed 1 was measured in a later run. The 69 runs hold
+668 line and 1,246 branch points and hit all 86 bins. The CPU times of the
+``train.f``, ``train_directed.f`` and isolation builds were measured on two
+idle cores in builds of the selected tests (447, 646 and 301 s). The other
+builds were measured only in the candidate runs, which shared the machine
+with other work at a load of 15 to 30, and for the inference, stub and
+other harness builds the figure is the build's wall time times its
+processes. The selection took these runs:
+
+.. list-table:: Runs of ``dv/coverage_runs.txt``, in the order taken
+   :header-rows: 1
+
+   * - Run
+     - Build
+     - Lines after it
+     - Branches after it
+     - Bins after it
+   * - ``top_stress`` seed 1
+     - ``train.f``
+     - 99.9%
+     - 97.2%
+     - 77 of 86
+   * - ``top_decerr`` seed 1
+     - ``train.f``
+     - 99.9%
+     - 97.3%
+     - 78
+   * - ``top_credit_errors`` seed 1
+     - ``train.f``
+     - 99.9%
+     - 97.8%
+     - 80
+   * - ``top_reset_writes`` seed 1
+     - ``train.f``
+     - 99.9%
+     - 97.8%
+     - 81
+   * - ``top_data_errors`` seed 1
+     - ``train_directed.f``
+     - 99.9%
+     - 98.7%
+     - 86
+
+``tb_data_errors`` is the only test that hits the uncorrectable word under
+an update hit and in a write-back, and the full poison store share, and it
+needs the backdoor of ``train_directed.f``. Without ``top_stress`` seed 1
+the selection took nine runs in three builds, the isolation build among
+them for three aging bins, and two bins (a write answered DECERR and an
+invalidate of a tenant) were hit by no measured candidate. One
+``top_stress`` run hits 77 of the 86 bins, those three and these two
+included.
+
+To choose again after a change of the RTL or the tests, run the candidates
+and select from their data. A test named in ``TESTS`` limits both steps to
+those tests, as was done here::
+
+    make coverage COVERAGE_ARGS=--candidates TESTS="..."
+    make coverage COVERAGE_ARGS=--select TESTS="..."
+
+The selection stops with an error when a candidate run has no data file or
+no time.
 
 Builds
 ~~~~~~
@@ -1051,12 +1157,13 @@ Builds
 The harness tests of one file list share one build. The script writes a
 top (``tb_shared``) that holds one harness and every test module of the
 list, and defines ``BZT_SHARED_HARNESS`` (see Testbench). Each run passes
-``+test=tb_<name>``, so one binary runs every test and seed of its list. The
-default run has five such builds: ``train.f`` (25 test modules),
-``isolation.f``, ``train_directed.f``, ``infer.f`` and ``stub.f``, and
-``infer_directed.f`` holds one test. A unit test keeps a build of its own,
-because its module instantiates its own unit. The file list and the top of
-each shared build are left in its folder under ``build/coverage/obj``.
+``+test=tb_<name>``, so one binary runs every test and seed of its list. A
+build holds only the tests of the run, so the default run has two builds:
+``train.f`` with ``tb_stress``, ``tb_decerr``, ``tb_credit_errors`` and
+``tb_reset_writes``, and ``tb_data_errors`` alone from ``train_directed.f``,
+which needs no shared top. A unit test keeps a build of its own, because
+its module instantiates its own unit. The file list and the top of each
+shared build are left in its folder under ``build/coverage/obj``.
 
 One harness per build matters because Verilator gives every instance of the
 block its own code. A binary with six tests that each held a harness had six
@@ -1073,7 +1180,10 @@ part of the block's logic runs in Verilator's active region, which the tests'
 references into the harness and the block probably cause. ``tb_reset`` took
 about 2.5 CPU seconds in its own build, 3.5 in the ``train.f`` build and 5.5 in one build of ``train.f``, ``isolation.f`` and
 ``train_directed.f``, where ``tb_shares`` took 51 against 35 in the
-``train.f`` build. The file lists are therefore not merged.
+``train.f`` build. The file lists are therefore not merged. In a ``train.f``
+build of eight tests, ``top_stress`` seed 1 took 85 CPU seconds, about as
+long as in the simulator (90), while the stress runs of the 34-test build
+of earlier CI runs took 460 s and more.
 
 The C++ of a harness build is compiled at ``-O1`` with functions split at
 200 statements (``--output-split-cfuncs 200``) in 12 pieces
@@ -1083,7 +1193,12 @@ the same build took 115 CPU seconds, but its test ran five times slower.
 One build of the tests of ``train.f``, ``isolation.f`` and
 ``train_directed.f`` holds about 200 MB of C++ and took 2,319 CPU seconds in
 12 pieces, against 2,355 in three, where each compiler took up to 3 GB. The
-``train.f`` build alone took 798 CPU seconds.
+``train.f`` build alone took 798 CPU seconds. These settings were not
+measured again for the two builds of the default run. By the figures of
+``tb_rows``, ``-O0`` would save about a third of each build (150 and 210 CPU
+seconds) and make its runs five times slower (about 370 and 200 CPU seconds
+more), so ``-O1`` stays. Each model runs on one thread, because the runs go
+in parallel one a core.
 
 Unit tests run for seconds, so their builds are compiled at ``-O0`` and are
 not split. With split functions the tagpipe unit test lost part of the
@@ -1141,6 +1256,22 @@ is left out with it.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
+
+``make coverage`` with the five runs of ``dv/coverage_runs.txt``, on the
+working tree of commit b894438 before these changes were committed, passed
+all five runs, hit all 86 cover bins, 667 of 668 line points (99.9 percent)
+and 1,230 of 1,246 branch points (98.7 percent), with 8 points waived. It
+ran on two cores that nothing else used, with one build of two compiler
+processes and two runs at a time. The 17 points not hit are listed in
+``build/coverage/gaps.txt``. Three of them are arms that only the inference
+variant takes (``Training`` false in ``bzt_dataarr_egress``,
+``bzt_mshr_replay`` and ``bzt_maint``), since no inference build is in the
+runs, and two are the arms for a weight of 0 in ``bzt_axim`` and
+``bzt_ingress``. The others lie in ``bzt_csr_events``, ``bzt_mshr``,
+``bzt_mshr_fill``, ``bzt_sketch``, ``bzt_tagpipe`` and ``bzt_wbuf_poison``.
+The 69 candidate runs together hit every line and branch point, so each of
+these was reached under coverage by a test that CI now runs only in the
+simulator, where no coverage is counted.
 
 The run of ``make coverage`` inside ``.ci/run`` on commit 0b0f59c, with the
 port boundary, the split units and the waivers of section Waivers, passed
@@ -1281,125 +1412,95 @@ prints its wall and CPU time::
 
 ``make test``, ``make mutants``, ``make formal`` and ``make coverage`` take
 their parallel jobs from the number of cores (``nproc``), so a machine with 2
-cores runs 2 at a time. ``make test`` leaves to ``make coverage`` the seeds
-that coverage runs (see Coverage), so that no seed runs twice.
+cores runs 2 at a time. ``make test`` leaves to ``make coverage`` the runs
+of ``dv/coverage_runs.txt`` (see Coverage), so that no seed runs twice, and
+every other seed of ``dv/tests.txt`` runs in the simulator at its full
+length.
 
-The table gives the wall and CPU time (user and system) of each check on
-the 8-core machine. Other work loaded it throughout (load average 26 to 60),
-so each check ran with fewer jobs than CI gives it and its wall time is not
-that of CI. The old coverage check was not run in full, because it builds
-each of 44 harness tests on its own. Its CPU time is estimated from one such
-build (``top_reset``, 230 CPU seconds) and the unit builds and runs of the
-new flow. The last CI run of the old flow took 2,849 s on 8 cores.
+The run of ``.ci/run`` on commit b894438, on an idle 8-core machine, passed
+in 54 minutes with 322 CPU minutes, which a 2-core machine would need over
+160 minutes for. Most of it was coverage (11,880 CPU seconds, 30 builds and
+90 runs) and ``make test`` (5,071 CPU seconds). Three changes bring the CPU
+time down:
 
-.. list-table:: CI checks on 8 cores (before: commit 81f1e50, after: commit 16833ec)
+- Each simulator run uses one thread (see Running the tests).
+- ``make coverage`` makes only the five runs chosen from the measured
+  contributions (see Choosing the coverage runs), in two builds instead of
+  30, and the other 85 runs of its former set run in the simulator.
+- Each per-run wall-clock limit is far above the longest run (1,800 s
+  against 97 s in ``make test``, 7,200 s against 85 s in ``make
+  coverage``), so a loaded machine does not fail a run that is still
+  working.
+
+No seed was moved out of CI, because CI fits its time with every seed.
+
+The table gives the checks as measured on the working tree of commit
+b894438 with these changes, before they were committed. ``make test`` and
+``make coverage`` were run on two cores that nothing else used (``taskset``
+to cores 0 and 1, so ``nproc`` gave 2), except where noted. The other
+checks were not run again, and their figures are those of the 8-core run of
+b894438, but for ``make formal``, whose CPU time is the figure planned for
+its split jobs and not a measurement.
+
+.. list-table:: CI checks before and after (CPU time is user plus system)
    :header-rows: 1
 
    * - Check
-     - Before, wall
-     - Before, CPU
-     - After, wall
+     - b894438, 8 cores, wall
+     - b894438, CPU
+     - After, 2 cores, wall
      - After, CPU
    * - ``lint``
-     - 42 s
-     - 0.7 min
-     - unchanged
-     - 0.7 min
+     - 38 s
+     - 39 s
+     - not run again
+     - 39 s
    * - ``test``
-     - 54.5 min (3 jobs, 233 runs)
-     - 83.4 min
-     - 25.7 min (2 jobs, 144 runs)
-     - 48.5 min
-   * - ``elab``
-     - 5 s
-     - 0.1 min
-     - unchanged
-     - 0.1 min
-   * - ``cases``
-     - 2 s
-     - under 0.1 min
-     - 19 s with the virtual environment
-     - 0.3 min
+     - 676 s (146 runs)
+     - 5,071 s
+     - 1,692 s (231 runs)
+     - 3,363 s
    * - ``mutants``
-     - 65 s (3 jobs)
-     - 1.9 min
-     - unchanged
-     - 1.9 min
+     - 31 s
+     - 158 s
+     - not run again
+     - 158 s
    * - ``formal``
-     - 16.4 min (3 jobs)
-     - 33.6 min
-     - unchanged
-     - 33.6 min
+     - 658 s
+     - 2,187 s
+     - not run again
+     - about 1,500 s
    * - ``coverage``
-     - not run in full
-     - about 230 min (estimated)
-     - 47.6 min (1 build of 3 processes, 3 runs)
-     - 136.8 min (builds 92, 89 runs 45)
+     - 1,803 s
+     - 11,880 s
+     - 615 s (5 runs, 2 builds)
+     - 1,135 s
    * - total
-     - 2,849 s in CI
-     - about 350 min
-     -
-     - 222 min
+     - 54 min
+     - about 322 min
+     - not run as a whole
+     - about 6,200 s (104 min)
 
-The load inflates CPU time as well. ``make formal`` took 2,014 CPU seconds
-here against 1,206 in the run of section Formal checks, made at a load of 15
-to 21, and the build of ``top_reset`` ran its test in 2.4 to 3.8 CPU seconds
-at different times. At the CPU times of the table, a machine with 8 cores
-would need about 40 minutes for the whole run (coverage about 18, formal
-about 14, the time of ``mshr:check``, and ``make test`` about 7), and one
-with 2 cores about 115 minutes, close to the limit. At the CPU times of an
-unloaded machine, which the formal runs suggest are 40 percent lower, 8
-cores would need about 25 minutes and 2 cores about 70. These figures are
-estimates.
+``elab`` and ``cases`` take under 25 CPU seconds together. On 2 cores the
+sum, about 6,200 CPU seconds, needs 52 minutes with both cores busy
+throughout. Adding the measured wall times of ``make test`` and ``make
+coverage``, ``make formal`` at half its CPU time, the other checks and one
+to two minutes of installs gives about 57 minutes, against the 75 minutes
+aimed at. On 8 cores ``make test`` needs about 450 s, since the longest run
+(``perf_isolation``, 100 s) starts among the first, coverage about 250 s with its two
+builds side by side, and ``make formal`` 658 s as on b894438, so the run
+should take about 25 minutes. These figures are estimates, because
+``.ci/run`` was not run as a whole on these changes.
 
-``.ci/run`` was then run as a whole on commit 0b0f59c, from a clean clone
-with an empty home folder, on the 8-core machine while two layout and two
-equivalence runs shared it (load average 10 to 45). ``make test`` ended with
-145 runs passed and one failed: seed 2 of ``axi_r_stress_pause`` reached the
-900 s wall-clock limit of a run at 45,106 of its 50,000 requests, with every
-compare until then correct. Run alone on the same clone it passed. The
-script stops at the first failing check, so the remaining checks were run
-from the same clone, in the same order, with the same virtual environment,
-and all passed. The commits after 0b0f59c change documents, the order of
-the coverage runs and the synthesis, layout and CI figures, and no RTL or
-test.
-
-.. list-table:: ``.ci/run`` on 8 cores, commit 0b0f59c
-   :header-rows: 1
-
-   * - Check
-     - Wall
-     - CPU (user and system)
-   * - ``lint``
-     - 289 s
-     - 41 s
-   * - ``test``
-     - 1,786 s
-     - 3,818 s
-   * - ``elab``
-     - 4 s
-     - 3 s
-   * - ``cases``
-     - 3 s
-     - 2 s
-   * - ``mutants``
-     - 33 s
-     - 130 s
-   * - ``formal``
-     - 563 s
-     - 1,816 s
-   * - ``coverage``
-     - 1,656 s
-     - 10,629 s
-   * - total
-     - 4,334 s (72 min)
-     - 16,439 s (274 min)
-
-On 8 cores the run took 72 minutes against the half-hour aim, with the
-machine shared. Its CPU time, 274 minutes, would take about 137 minutes on
-2 cores, past the two-hour limit, even if the load inflated it as the formal
-runs suggest. Coverage is two thirds of it. Both misses are listed in the
-README.
+Every one of the 231 runs of ``make test`` passed, and all five runs of
+``make coverage``, with 667 of 668 line points, 1,230 of 1,246 branch points
+and all 86 bins hit (see Coverage results). ``make test`` without
+``TEST_ARGS``, which runs every seed (236 runs), took 1,775 s and 3,405 CPU
+seconds on the same two cores, and every run passed. On cores shared with
+other work (load 15 to 30) the CPU time grew by about 6 percent: a ``make
+test`` of 215 runs, made with an earlier list of coverage runs, took 2,841
+CPU seconds against 2,681 for the same runs on the idle cores, and the same
+coverage run took 1,134.
 
 Review and model findings
 -------------------------
@@ -1739,11 +1840,15 @@ Microarchitecture page. Run the checks with::
     make formal
 
 It runs the default jobs below in parallel, one a core unless you set
-``FORMAL_PARALLEL``, writes each job's folder and log under ``build/formal``, and ends with a table of each
-job's mode, depth, result and run time and a count of passed and failed jobs.
+``FORMAL_PARALLEL``, and writes each job's folder and log under
+``build/formal``. It ends with a table of each job's mode, depth, result,
+wall-clock time and CPU time, the CPU time of all jobs, and a count of passed
+and failed jobs. The CPU time is the one that SymbiYosys reports for the job,
+which includes its solvers.
 A job passes only when SymbiYosys reports PASS. A check that finds a
 counterexample, a cover point that is not reached, a proof that is not
-decided, a job that runs past its time-out of 1,200 s and a job that cannot
+decided, a job that runs past its time-out (``FORMAL_TIMEOUT``, 1,200 s by
+default) and a job that cannot
 start all fail. To run one job, name it, for example ``make formal
 FORMAL_JOBS=mshr:check``.
 
@@ -1751,23 +1856,40 @@ FORMAL_JOBS=mshr:check``.
    :header-rows: 1
 
    * - Job
+     - Engine
      - What it runs
    * - ``tagpipe:prove``, ``mshr:prove``, ``wbuf:prove``
+     - ``smtbmc bitwuzla``
      - the unit's rules and the invariants of section Invariants for the
-       proofs by k-induction (``smtbmc`` with ``yices``), without a bound
+       proofs by k-induction, without a bound
    * - ``mshr:check``
+     - ``abc bmc3``
      - the MSHR rules as bounded model checks (BMC) from reset, for the rules
        that ``mshr:prove`` leaves out
    * - ``tagpipe:check``, ``wbuf:check``
+     - ``smtbmc bitwuzla``
      - the unit's rules and invariants as BMC from reset. Not in the default
        jobs, because the prove jobs decide the same rules without a bound
    * - ``tagpipe:cover``, ``mshr:cover``, ``wbuf:cover``
+     - ``smtbmc bitwuzla``
      - cover points that show the rules' triggers and the error paths are
        reached, and that the assumptions allow a trace of the full depth
-   * - ``mshr:bound``, ``wbuf:bound``
+   * - ``mshr:bound``
+     - ``abc bmc3``
      - the retirement bound as BMC from reset, in the bounded environment of
        section Retirement bounds
+   * - ``wbuf:bound``
+     - ``abc scorr; bmc3``
+     - the same. ABC first merges the registers and gates that signal
+       correspondence proves equal in every reachable state, then runs the BMC
+   * - ``mshr:reach``, ``wbuf:reach``
+     - ``smtbmc yices``
+     - the cover point of the full depth alone, in the bounded environment,
+       without the rules. It shows that the assumptions of the bound job allow
+       a trace of its full depth. This is needed because ``abc bmc3``, unlike
+       ``smtbmc``, does not check that the assumptions can still be met
    * - ``mshr:boundcover``, ``wbuf:boundcover``
+     - ``smtbmc yices``
      - the cover points in the bounded environment, among them an entry freed
        after a hold close to the bound. Not in the default jobs. One run of
        ``mshr:boundcover`` with a time-out of 660 s reached the four error
@@ -1803,67 +1925,67 @@ depth of 24 covers five slots.
      - tagpipe
      - ``TagKeyInOneWay``
      - unbounded, k-induction
-     - smtbmc yices
+     - smtbmc bitwuzla
    * - A key with an open MSHR is not also resident
      - tagpipe
      - ``TagPendingNotResident``
      - unbounded, k-induction
-     - smtbmc yices
+     - smtbmc bitwuzla
    * - The decision compares the keys that retirements placed
      - tagpipe
      - ``TagReadAgrees``
      - unbounded, k-induction
-     - smtbmc yices
+     - smtbmc bitwuzla
    * - No MSHR is allocated for a key that has an open one
      - tagpipe
      - ``TagAllocOneOpenPerKey``
      - unbounded, k-induction
-     - smtbmc yices
+     - smtbmc bitwuzla
    * - A merge goes into the open MSHR of its key
      - tagpipe
      - ``TagMergeIntoOpen``
      - unbounded, k-induction
-     - smtbmc yices
+     - smtbmc bitwuzla
    * - Allocation only inside the tenant's way mask
      - tagpipe
      - ``TagAllocInMask``
      - unbounded, k-induction
-     - smtbmc yices
+     - smtbmc bitwuzla
    * - A victim never has an open MSHR, so never merged waiters
      - tagpipe
      - ``TagVictimNotPending``
      - unbounded, k-induction
-     - smtbmc yices
+     - smtbmc bitwuzla
    * - A victim way is not reserved by another MSHR
      - tagpipe
      - ``TagVictimNotReserved``
      - unbounded, k-induction
-     - smtbmc yices
+     - smtbmc bitwuzla
    * - At most one open MSHR per key
      - mshr
      - ``MshrOneOpenPerKey``
      - unbounded, k-induction
-     - smtbmc yices
+     - smtbmc bitwuzla
    * - The key match names the open MSHR of the key, or none
      - mshr
      - ``MshrMatchTruthful``
      - unbounded, k-induction
-     - smtbmc yices
+     - smtbmc bitwuzla
    * - No allocation for a key that has an open MSHR
      - mshr
      - ``MshrAllocNoOpenOfKey``
      - unbounded, k-induction
-     - smtbmc yices
+     - smtbmc bitwuzla
    * - A merge goes into an open MSHR of its key
      - mshr
      - ``MshrMergeIntoOpen``
      - unbounded, k-induction
-     - smtbmc yices
+     - smtbmc bitwuzla
    * - No tenant reserves an MSHR at or above its cap, unless below its minimum
      - mshr
      - ``MshrReserveWithinCap``
      - unbounded, k-induction
-     - smtbmc yices
+     - smtbmc bitwuzla
    * - No AR of a key before the awaited write of the key has its B, nor after that B failed
      - mshr
      - ``MshrNoReadBeforeWriteDone``
@@ -1873,7 +1995,7 @@ depth of 24 covers five slots.
      - mshr
      - ``CopyWaitsForNoWrite``
      - unbounded, k-induction
-     - smtbmc yices
+     - smtbmc bitwuzla
    * - A retirement taken carries the MSHR's current fill error
      - mshr
      - ``TakenErrorCurrent``
@@ -1888,42 +2010,42 @@ depth of 24 covers five slots.
      - mshr
      - ``MshrHeldInLimit``
      - bounded, depth 58
-     - smtbmc yices
+     - abc bmc3
    * - One live write-back entry per key
      - wbuf
      - ``WbufOneLivePerKey``
      - unbounded, k-induction
-     - smtbmc yices
+     - smtbmc bitwuzla
    * - Of two entries of one key the older is superseded
      - wbuf
      - ``WbufOlderSuperseded``
      - unbounded, k-induction
-     - smtbmc yices
+     - smtbmc bitwuzla
    * - The key probe reports the newest write of the key still awaiting B
      - wbuf
      - ``WbufProbeShowsWrite``
      - unbounded, k-induction
-     - smtbmc yices
+     - smtbmc bitwuzla
    * - At most one write of a key between AW and B
      - wbuf
      - ``WbufOneWriteOfKeyInFlight``
      - unbounded, k-induction
-     - smtbmc yices
+     - smtbmc bitwuzla
    * - Writes of one key complete in allocation order
      - wbuf
      - ``WbufWritesOfKeyInOrder``
      - unbounded, k-induction
-     - smtbmc yices
+     - smtbmc bitwuzla
    * - A completion only for a write that is pending
      - wbuf
      - ``WbufDoneForPendingWrite``
      - unbounded, k-induction
-     - smtbmc yices
+     - smtbmc bitwuzla
    * - A write-back entry allocated by cycle 4 is held at most 40 cycles (bounded environment)
      - wbuf
      - ``WbufHeldInLimit``
      - bounded, depth 47
-     - abc bmc3
+     - abc scorr, then bmc3
 
 In ``make formal`` every prove job was decided (proved), no check found a
 counterexample and every cover point was reached. A job checks all the rules
@@ -1931,65 +2053,218 @@ of its unit at once, except that the bound jobs check only the hold rule and
 ``mshr:prove`` leaves out the rules that stay bounded. The three error
 assertions of ``bzt_mshr`` are checked in ``mshr:check`` and left out of
 ``mshr:bound``, because with them steps 28 and 29 of the bound job alone
-took over two minutes.
+took over two minutes under ``smtbmc yices``, its former engine.
 
-The run times of one run of the default jobs with ``make formal
-FORMAL_PARALLEL=3`` are listed below, in wall-clock seconds, with the CPU
-time that SymbiYosys reports for each job. It ran three jobs at a time on the
-eight-core machine while other work kept its 15-minute load average at
-about 43, and took 13 minutes 24 seconds and 1,991 CPU seconds in all. In
-``tagpipe:prove`` and ``wbuf:prove`` the last induction step, of length 5,
-took most of the time, and ``mshr:prove`` spent most of its 16 s reading
-the design. ``tagpipe:check`` and ``wbuf:check``, no longer in the default
-jobs, took 175 and 202 s in an earlier run under the same load. On two cores
-the default jobs need about 17 minutes, from their CPU time, with
-``wbuf:bound`` the longest job. That figure is estimated, not measured.
+The write-back cap of a tenant is not a formal rule.
 
-.. list-table:: Run times (``make formal FORMAL_PARALLEL=3``)
+Engines and run time
+~~~~~~~~~~~~~~~~~~~~
+
+The engine of each job was chosen by its CPU time. Each candidate ran as a
+job of its own from a copy of the ``.sby`` file that changed only the engine
+or the assertions kept, under ``taskset -c 2-7`` on the eight-core machine,
+while other work kept the load average between 10 and 30. The figures are the
+CPU seconds that SymbiYosys reports for the job. Wall-clock times under that
+load say little and are not compared. A candidate that had fallen far behind
+the chosen engine at the same step was stopped and is listed with the step it
+had reached. Its CPU time is that of its processes when stopped, as the
+operating system counted it. The former engines of the prove jobs and of
+``mshr:bound`` were not run again, and their figures come from the earlier
+run of ``make formal FORMAL_PARALLEL=3`` with the former default jobs, at a
+load average of about 43 (1,991 CPU seconds in all).
+
+.. list-table:: Engine trials (CPU seconds)
    :header-rows: 1
 
    * - Job
+     - Engine, and the rules kept where not all
+     - Result
+     - CPU seconds
+   * - ``tagpipe:prove``
+     - ``smtbmc yices`` (earlier run)
+     - pass
+     - 194
+   * - ``tagpipe:prove``
+     - ``smtbmc bitwuzla``
+     - pass
+     - 26
+   * - ``wbuf:prove``
+     - ``smtbmc yices`` (earlier run)
+     - pass
+     - 323
+   * - ``wbuf:prove``
+     - ``smtbmc bitwuzla``
+     - pass
+     - 29
+   * - ``mshr:bound``
+     - ``smtbmc yices`` (earlier run)
+     - pass
+     - 314
+   * - ``mshr:bound``
+     - ``abc bmc3``
+     - pass
+     - 12
+   * - ``wbuf:bound``
+     - ``abc bmc3``
+     - pass
+     - 437, and 419 in a second run beside the next
+   * - ``wbuf:bound``
+     - ``abc scorr; bmc3``
+     - pass
+     - 310, and 250 in a second run beside the former
+   * - ``wbuf:bound``
+     - ``abc scorr; bmc3 -g`` (Glucose)
+     - pass
+     - 327
+   * - ``wbuf:bound``
+     - ``abc scorr; dc2; bmc3``
+     - stopped in step 46
+     - 171
+   * - ``wbuf:bound``
+     - ``abc bmc3 -c`` (CaDiCaL)
+     - stopped in step 46. It took four times as long as plain ``abc bmc3``
+       to reach step 45
+     - 93
+   * - ``mshr:check``
+     - ``abc bmc3``
+     - pass
+     - 338
+   * - ``mshr:check``
+     - ``abc scorr; bmc3``
+     - pass
+     - 357
+   * - ``mshr:check``
+     - ``abc bmc3 -g`` (Glucose)
+     - pass
+     - 286
+   * - ``mshr:check``
+     - ``smtbmc yices``
+     - stopped in step 21, after 229 CPU s in the solver. ``abc bmc3`` had
+       passed step 21 within 176 CPU s
+     - not counted
+   * - ``mshr:check``
+     - ``abc bmc3``, ``MshrNoReadBeforeWriteDone`` only
+     - pass
+     - 22
+   * - ``mshr:check``
+     - ``abc bmc3``, ``TakenErrorCurrent`` and ``NoErrorAfterTaken`` only
+     - stopped in step 22, after 185 CPU s to step 21, where all rules
+       together had taken 92 CPU s to step 20
+     - 196
+   * - ``mshr:reach``
+     - ``smtbmc yices``
+     - pass
+     - 20
+   * - ``wbuf:reach``
+     - ``smtbmc yices``
+     - pass
+     - 209
+   * - ``wbuf:reach``
+     - ``smtbmc bitwuzla``
+     - stopped in step 26, which Yices passed in a few seconds
+     - 70
+
+Bitwuzla proves both long induction proofs in about a tenth of Yices's CPU
+time. ``abc bmc3`` takes the MSHR bound from 314 to 12 CPU seconds, where
+``smtbmc`` spent most of its time. On ``wbuf:bound`` signal correspondence
+(``scorr``) before the BMC saved 29% in separate runs and 40% in two runs
+side by side, so it is kept. One job's CPU time varies with the load. The
+former ``wbuf:bound`` took 437 and 419 CPU seconds here and 619 in the
+earlier run, and ``mshr:check`` 338 in its trial and 275 in the run below,
+so a gain of less than a quarter in one run is not taken as real. For that reason ``mshr:check`` stays on plain ``abc bmc3``,
+although Glucose took 16% less in its one run. ``mshr:cover``,
+``tagpipe:cover`` and ``wbuf:cover`` keep Bitwuzla, and ``mshr:prove``
+changed to it with the other prove jobs.
+
+No job is split. In ``mshr:check`` the rule ``MshrNoReadBeforeWriteDone``
+alone takes 22 CPU seconds, but the two error rules alone were slower than
+all the rules together, so a split by rule adds CPU time and leaves the
+longest job as long. A split by depth range does not help either, because
+each part of a BMC must still unroll from reset, and the last step of each
+bounded job (step 46 of ``wbuf:bound``, steps 22 and 23 of ``mshr:check``)
+takes most of its time. The default jobs instead start longest first, so
+that on two cores the two bounded checks run side by side from the start and
+the short jobs fill in behind them.
+
+The run below is one run of the default jobs with ``make formal
+FORMAL_PARALLEL=2 FORMAL_TIMEOUT=3000`` under ``taskset -c 2-7``, two jobs at
+a time while other work kept the load average between 13 and 18. The two
+cores kept for two-core measurements were busy, so the run stands in for a
+two-core machine. The time-out was raised because the load stretches wall
+time, and CI keeps the default of 1,200 s. The run took 486 s of wall time
+and 921 CPU seconds, against 1,991 CPU seconds for the former default jobs
+in the earlier run. Started longest first, the jobs kept both cores busy to
+within 12 s of the end. ``mshr:check`` is the longest job, at 289 of
+the 486 s, and ``wbuf:bound`` and ``wbuf:reach`` ran one after the other
+beside it.
+
+.. list-table:: Run times (``make formal FORMAL_PARALLEL=2``)
+   :header-rows: 1
+
+   * - Job
+     - Engine
      - Depth
      - Seconds
      - CPU seconds
-   * - ``wbuf:bound``
-     - 47
-     - 683
-     - 619
-   * - ``mshr:bound``
-     - 58
-     - 348
-     - 314
-   * - ``tagpipe:prove``
-     - 7
-     - 215
-     - 194
-   * - ``mshr:prove``
-     - 8
-     - 16
-     - 14
-   * - ``wbuf:prove``
-     - 8
-     - 355
-     - 323
    * - ``mshr:check``
+     - ``abc bmc3``
      - 24
-     - 352
-     - 321
-   * - ``tagpipe:cover``
-     - 24
-     - 39
-     - 32
-   * - ``mshr:cover``
-     - 24
-     - 50
-     - 44
+     - 289
+     - 275
+   * - ``wbuf:bound``
+     - ``abc scorr; bmc3``
+     - 47
+     - 247
+     - 233
+   * - ``wbuf:reach``
+     - ``smtbmc yices``
+     - 47
+     - 202
+     - 197
    * - ``wbuf:cover``
+     - ``smtbmc bitwuzla``
      - 24
-     - 128
-     - 118
+     - 74
+     - 71
+   * - ``mshr:cover``
+     - ``smtbmc bitwuzla``
+     - 24
+     - 29
+     - 27
+   * - ``tagpipe:cover``
+     - ``smtbmc bitwuzla``
+     - 24
+     - 17
+     - 16
+   * - ``wbuf:prove``
+     - ``smtbmc bitwuzla``
+     - 8
+     - 23
+     - 25
+   * - ``tagpipe:prove``
+     - ``smtbmc bitwuzla``
+     - 7
+     - 26
+     - 27
+   * - ``mshr:reach``
+     - ``smtbmc yices``
+     - 58
+     - 23
+     - 21
+   * - ``mshr:prove``
+     - ``smtbmc bitwuzla``
+     - 8
+     - 15
+     - 16
+   * - ``mshr:bound``
+     - ``abc bmc3``
+     - 58
+     - 14
+     - 13
 
-The write-back cap of a tenant is not a formal rule.
+``wbuf:reach`` is new and takes a fifth of the CPU time, because Yices needs
+most of it to find a trace through the last step. The jobs ``tagpipe:check``
+and ``wbuf:check``, outside the default jobs, were not run again.
 
 Invariants for the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2267,7 +2542,7 @@ the derivation at other sizes is not.
      - 47
      - allocated by cycle 4, so only the first entry
      - no counterexample, with probes of any key in every slot. Step 46
-       alone takes 389 s. At depth 50, in the former environment, steps 47
+       takes nearly all of the job's time. At depth 50, in the former environment, steps 47
        to 49 were not decided, and smtbmc with yices, bitwuzla or boolector
        was slower than abc bmc3
 
@@ -2275,9 +2550,11 @@ A bound job is a BMC from reset. The first MSHR can be allocated in cycle 5
 and the first write-back entry in cycle 4, and a rule is checked up to step
 N - 2, so the bound is checked for every entry allocated up to cycle N - B - 3
 (the column Entries checked). A hold above the bound from an entry allocated
-later is not seen. The solver checks before each step that the assumptions can
-still be met, so a pass also shows that the bounded environment allows a trace
-of the full depth. The longest holds found came from entries allocated in the
+later is not seen. ABC's ``bmc3`` does not check that the assumptions can
+still be met, so a bound job could pass because no trace reaches its last
+steps. The jobs ``mshr:reach`` and ``wbuf:reach`` rule this out. Each reaches
+the cover point of the full depth in the bounded environment of its unit,
+which shows that the environment allows a trace of that depth. The longest holds found came from entries allocated in the
 first two slots, when other entries were allocated in the following slots.
 
 To show that the bound jobs can fail, copies of the ``.sby`` files with
@@ -2296,6 +2573,15 @@ environment only drops assumptions, so it still allows the traces they found:
   after two entries allocated after it, while the W beats of all three and
   the copy-in of a fourth share the cycles from 16 to 37. A bound of 24 fails
   at step 30 in an earlier run.
+
+``mshr:bound`` moved from ``smtbmc yices`` to ``abc bmc3``, so the copy with
+a bound of 32 at depth 48 was run again in the present environment with
+``abc bmc3``. It fails at step 42, as before, and ``smtbmc`` replays the trace
+to the same failed assertion (431 CPU seconds). The copy with a bound of 40 at
+depth 56 passed every step up to 49 within seconds under ``abc bmc3`` and had
+not decided step 50 when it was stopped after 17 minutes. ``wbuf:bound`` kept
+``abc bmc3`` with signal correspondence added, and its copies with smaller
+bounds were not run again.
 
 ``abc pdr`` was tried on each bound alone in the bounded environment for five
 minutes, and earlier on each bound together with its unit's rules for six

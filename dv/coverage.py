@@ -6,15 +6,14 @@ import os
 import re
 import shlex
 import shutil
-import signal
 import subprocess
 import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import (ROOT, block_under_test, cores, coverage_tests, plan_builds, read_list,  # noqa: E402
-                       run_capped, run_plusargs, write_shared_top)
+from run_tests import (COVERAGE_RUNS, ROOT, block_under_test, cores, coverage_tests, plan_builds,  # noqa: E402
+                       read_list, read_times, run_capped, run_plusargs, write_shared_top)
 
 TARGET = 90.0
 CHECKER = "dv/tb/bzt_cover.sv"
@@ -79,18 +78,8 @@ def verilate(build, folder, threads, timeout):
         cmd += ["-MAKEFLAGS", "OBJCACHE=ccache"]
         env.setdefault("CCACHE_DIR", os.path.join(os.path.dirname(os.path.dirname(folder)), "ccache"))
     start = time.time()
-    # Stop the whole build at the time limit, the compiler processes included
-    proc = subprocess.Popen(cmd, cwd=ROOT, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                            start_new_session=True)
-    try:
-        output, _ = proc.communicate(timeout=timeout)
-        code = proc.returncode
-    except subprocess.TimeoutExpired:
-        os.killpg(proc.pid, signal.SIGKILL)
-        output = proc.communicate()[0] + f"\ncoverage: build stopped after {timeout} s\n"
-        code = -1
-    with open(os.path.join(folder, "build.log"), "w") as log:
-        log.write(" ".join(shlex.quote(part) for part in cmd) + "\n" + output)
+    log_path = os.path.join(folder, "build.log")
+    _, code, cpu = run_capped(cmd, log_path, timeout, env)
     binary = os.path.join(folder, "Vsim")
     ok = code == 0 and os.path.exists(binary)
     # Keep only the binary and the log, because the C++ and objects of every
@@ -100,9 +89,10 @@ def verilate(build, folder, threads, timeout):
             if item not in ("Vsim", "build.log", "files.f", "tb_shared.sv"):
                 path = os.path.join(folder, item)
                 shutil.rmtree(path) if os.path.isdir(path) else os.remove(path)
-    print(f"  build {build['name']}: {'done' if ok else 'FAILED, see ' + os.path.relpath(log.name, ROOT)} "
-          f"({time.time() - start:.0f} s)", flush=True)
-    return binary if ok else None
+    wall = time.time() - start
+    print(f"  build {build['name']}: {'done' if ok else 'FAILED, see ' + os.path.relpath(log_path, ROOT)} "
+          f"({wall:.0f} s, {cpu:.0f} s CPU)", flush=True)
+    return (binary if ok else None), wall, cpu
 
 
 def run_one(binary, build, test, seed, out, timeout):
@@ -113,37 +103,24 @@ def run_one(binary, build, test, seed, out, timeout):
     if binary is None:
         with open(log_path, "w") as log:
             log.write(f"coverage: not run, because the build of {test['name']} failed\n")
-        return test["name"], seed, False, log_path
+        return test["name"], seed, False, log_path, 0.0, 0.0
     cmd = ([binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+verilator+coverage+file+{data}"]
            + run_plusargs(build, test))
     start = time.time()
-    output, code = run_capped(cmd, log_path, timeout)
+    output, code, cpu = run_capped(cmd, log_path, timeout)
     passed = code == 0 and f"{test['top']}: PASS" in output
-    print(f"  {test['name']} seed {seed}: {'pass' if passed else 'FAIL'} ({time.time() - start:.0f} s)",
+    wall = time.time() - start
+    print(f"  {test['name']} seed {seed}: {'pass' if passed else 'FAIL'} ({wall:.0f} s, {cpu:.0f} s CPU)",
           flush=True)
-    return test["name"], seed, passed, log_path
+    return test["name"], seed, passed, log_path, wall, cpu
 
 
-def read_times(path):
-    """Seconds of each test and seed in an earlier run of make test, and the longest seed of each test.
-
-    In CI make test leaves out the seeds that coverage runs, so a run is
-    ordered by the test's other seeds where it has no time of its own.
-    """
-    times = {}
-    if path and os.path.exists(path):
-        for entry in read_list(path):
-            seconds = float(entry[2])
-            times[(entry[0], entry[1])] = seconds
-            times[entry[0]] = max(seconds, times.get(entry[0], 0.0))
-    return times
-
-
-def build_and_queue(build, out, threads, args, runs, times):
+def build_and_queue(build, out, threads, args, runs, times, spent):
     """Build once, then queue every seed of every test of the build, the longest first."""
-    binary = verilate(build, os.path.join(out, "obj", build["name"]), threads, args.build_timeout)
+    binary, wall, cpu = verilate(build, os.path.join(out, "obj", build["name"]), threads, args.build_timeout)
+    spent[build["name"]] = (wall, cpu)
     pairs = [(test, seed) for test in build["tests"] for seed in test["seeds"]]
-    # Start runs of unknown time first, which in CI are the tests of one seed, mostly long measurements
+    # Start runs of unknown time first
     pairs.sort(key=lambda pair: -times.get((pair[0]["name"], pair[1]), times.get(pair[0]["name"], float("inf"))))
     return [runs.submit(run_one, binary, build, test, seed, out, args.timeout) for test, seed in pairs]
 
@@ -279,6 +256,117 @@ def report(merged, waivers, gaps_path):
     return failures
 
 
+def run_keys(path, waivers, sources):
+    """Points of rtl/ that a run's data file holds and hits, and its cover bins and those it hits."""
+    held, hit, bins, bins_hit = set(), set(), set(), set()
+    for fields, count in read_points(path):
+        if fields.get("t") == "covergroup":
+            bins.add(fields["h"])
+            if count:
+                bins_hit.add(fields["h"])
+            continue
+        if fields.get("t") not in ("line", "branch") or not fields.get("f", "").startswith("rtl/"):
+            continue
+        source = fields["f"]
+        if source not in sources:
+            with open(os.path.join(ROOT, source)) as handle:
+                lines = handle.read().splitlines()
+            sources[source] = (lines, functions_of(lines))
+        if waived_by(waivers, source, int(fields["l"]), *sources[source]):
+            continue
+        key = (source, int(fields["l"]), int(fields.get("n", 0)), fields["t"], fields.get("o", ""))
+        held.add(key)
+        if count:
+            hit.add(key)
+    return held, hit, bins, bins_hit
+
+
+def select(tests, out, goal):
+    """Choose the coverage runs from the data and CPU times of a candidate run; return the list's lines.
+
+    Each step takes the run that adds the most per CPU second, where a run
+    whose build is not yet taken also pays for the build. Runs are taken
+    first for the bins, until every bin that a candidate hit is hit, and then
+    for the line and branch points, until both reach the goal against the
+    points of all candidates. A run adds what it hits and no run taken before
+    it hit, the points of each kind as a fraction of their total.
+    """
+    times = {(entry[0], entry[1]): float(entry[3]) for entry in read_list(os.path.join(out, "times.txt"))}
+    build_times = {entry[0]: float(entry[2]) for entry in read_list(os.path.join(out, "builds.txt"))}
+    waivers, sources = read_waivers(), {}
+    candidates = []
+    held, bins = set(), set()
+    for build in plan_builds(tests):
+        for test in build["tests"]:
+            for seed in test["seeds"]:
+                data = os.path.join(out, "data", f"{test['name']}.seed{seed}.dat")
+                if not os.path.exists(data) or (test["name"], seed) not in times:
+                    raise SystemExit(f"coverage: no data or time of {test['name']} seed {seed} in {out}")
+                if build["name"] not in build_times:
+                    raise SystemExit(f"coverage: no build time of {build['name']} in {out}")
+                run_held, run_hit, run_bins, run_bins_hit = run_keys(data, waivers, sources)
+                held |= run_held
+                bins |= run_bins
+                candidates.append({"name": test["name"], "seed": seed, "build": build["name"],
+                                   "cpu": times[(test["name"], seed)], "hit": run_hit, "bins": run_bins_hit})
+    totals = {kind: sum(1 for key in held if key[3] == kind) for kind in ("line", "branch")}
+    reachable = set().union(*(run["bins"] for run in candidates))
+    print(f"coverage: {len(candidates)} candidate runs hold {totals['line']} line and {totals['branch']} branch "
+          f"points and hit {len(reachable)} of {len(bins)} bins")
+    hit, bins_hit, built, chosen, spent = set(), set(), set(), [], 0.0
+
+    def percents():
+        return [100.0 * sum(1 for key in hit if key[3] == kind) / totals[kind] for kind in totals]
+
+    def bin_gain(run):
+        return len(run["bins"] - bins_hit)
+
+    def point_gain(run):
+        new = run["hit"] - hit
+        return sum(sum(1 for key in new if key[3] == kind) / totals[kind] for kind in totals)
+
+    # Take runs for the bins first, since every bin is required, then for the points
+    for gain, short in ((bin_gain, lambda: bins_hit != reachable), (point_gain, lambda: min(percents()) < goal)):
+        while short():
+            best, best_score = None, 0.0
+            for run in candidates:
+                cost = run["cpu"] + (0.0 if run["build"] in built else build_times[run["build"]])
+                score = gain(run) / max(cost, 1.0)
+                if run not in chosen and score > best_score:
+                    best, best_score = run, score
+            if best is None:
+                raise SystemExit("coverage: the candidates do not reach the goal")
+            spent += best["cpu"] + (0.0 if best["build"] in built else build_times[best["build"]])
+            chosen.append(best)
+            built.add(best["build"])
+            hit |= best["hit"]
+            bins_hit |= best["bins"]
+            line, branch = percents()
+            print(f"  take {best['name']} seed {best['seed']} ({best['build']}): lines {line:.1f}%, branches "
+                  f"{branch:.1f}%, bins {len(bins_hit)}/{len(reachable)}, {spent:.0f} s CPU so far", flush=True)
+
+    # Drop the runs that later runs made redundant, the costliest first
+    def cost_alone(run):
+        alone = all(other is run or other["build"] != run["build"] for other in chosen)
+        return run["cpu"] + (build_times[run["build"]] if alone else 0.0)
+
+    for run in sorted(chosen, key=cost_alone, reverse=True):
+        rest = [other for other in chosen if other is not run]
+        rest_hit = set().union(*(other["hit"] for other in rest))
+        rest_bins = set().union(*(other["bins"] for other in rest))
+        kinds = [100.0 * sum(1 for key in rest_hit if key[3] == kind) / totals[kind] for kind in totals]
+        if rest_bins == reachable and min(kinds) >= goal:
+            chosen = rest
+            print(f"  drop {run['name']} seed {run['seed']}, which later runs made redundant "
+                  f"({cost_alone(run):.0f} s CPU)")
+    hit = set().union(*(run["hit"] for run in chosen))
+    line, branch = percents()
+    cost = sum(run["cpu"] for run in chosen) + sum(build_times[name] for name in {run["build"] for run in chosen})
+    print(f"coverage: {len(chosen)} runs in {len({run['build'] for run in chosen})} builds: lines {line:.1f}%, "
+          f"branches {branch:.1f}%, bins {len(reachable)}/{len(reachable)}, {cost:.0f} s CPU")
+    return [f"{run['name']} {run['seed']}" for run in sorted(chosen, key=lambda run: (run["name"], run["seed"]))]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/coverage")
@@ -286,13 +374,19 @@ def main():
     parser.add_argument("--threads", type=int, default=0,
                         help="Verilator and compiler processes of each build; 0 to share the cores")
     parser.add_argument("--runs", type=int, default=0, help="test runs at a time; 0 for one a core")
-    parser.add_argument("--timeout", type=int, default=1800)
-    parser.add_argument("--build-timeout", type=int, default=3600)
+    parser.add_argument("--timeout", type=int, default=7200,
+                        help="wall-clock seconds after which a stuck run is stopped")
+    parser.add_argument("--build-timeout", type=int, default=7200)
     parser.add_argument("--report-only", action="store_true", help="report on the data of an earlier run")
     parser.add_argument("--times", help="run times of make test, to start the longest runs first")
-    parser.add_argument("--all", action="store_true",
-                        help="every entry on every seed; by default each entry runs its first seed, and the "
-                             "layout-size entries of a test that also runs at full size are left out")
+    parser.add_argument("--candidates", action="store_true",
+                        help="every entry on its first seed, without the layout-size entries of a test that "
+                             "also runs at full size, instead of the runs of dv/coverage_runs.txt")
+    parser.add_argument("--all", action="store_true", help="every entry on every seed")
+    parser.add_argument("--select", action="store_true",
+                        help="choose the runs of dv/coverage_runs.txt from the data of a --candidates run")
+    parser.add_argument("--goal", type=float, default=95.0,
+                        help="line and branch percent that --select reaches")
     parser.add_argument("patterns", nargs="*")
     args = parser.parse_args()
     args.jobs = args.jobs or max(1, cores() // 4)
@@ -303,15 +397,25 @@ def main():
 
     known = {entry[0] for entry in read_list(os.path.join(ROOT, "dv", "known_failures.txt"))}
     entries = read_list(os.path.join(ROOT, "dv", "tests.txt"))
-    tests, left_out, skipped = coverage_tests(entries, args.all, args.patterns)
+    mode = "all" if args.all else "candidates" if args.candidates or args.select else "listed"
+    tests, left_out, skipped = coverage_tests(entries, mode, args.patterns)
     for name in skipped:
         print(f"coverage: {name} skipped, its file list holds no RTL")
     if left_out:
-        print(f"coverage: {len(left_out)} layout-size entries left out, whose tests also run at full size "
-              f"(--all runs them)")
+        print(f"coverage: {len(left_out)} entries left out, " + (
+            f"which {os.path.relpath(COVERAGE_RUNS, ROOT)} does not list" if mode == "listed" else
+            "layout-size entries whose tests also run at full size"))
     if not tests:
         print("coverage: no test matches")
         return 2
+    if args.select:
+        lines = select(tests, out, args.goal)
+        with open(COVERAGE_RUNS, "w") as handle:
+            handle.write("# Runs of make coverage, written by dv/coverage.py --select from the data and\n"
+                         f"# CPU times of {len(tests)} candidate runs (see Coverage in the verification guide)\n")
+            handle.write("\n".join(lines) + "\n")
+        print(f"coverage: {len(lines)} runs written to {os.path.relpath(COVERAGE_RUNS, ROOT)}")
+        return 0
     builds = plan_builds(tests)
     failures = []
     if not args.report_only:
@@ -321,22 +425,32 @@ def main():
         builds.sort(key=lambda b: -sum(len(test["seeds"]) for test in b["tests"]))
         print(f"coverage: {len(tests)} tests in {len(builds)} builds, {args.jobs} builds of "
               f"{args.threads} processes and {args.runs} runs at a time", flush=True)
+        spent = {}
         with ThreadPoolExecutor(max_workers=args.jobs) as builders, \
                 ThreadPoolExecutor(max_workers=args.runs) as runs:
             times = read_times(args.times)
-            queued = [builders.submit(build_and_queue, build, out, args.threads, args, runs, times)
+            queued = [builders.submit(build_and_queue, build, out, args.threads, args, runs, times, spent)
                       for build in builds]
             results = [run.result() for future in queued for run in future.result()]
-        for name, seed, passed, log_path in results:
+        # Keep the wall and CPU seconds of every build and run, from which --select chooses
+        with open(os.path.join(out, "times.txt"), "w") as handle:
+            handle.writelines(f"{name} {seed} {wall:.1f} {cpu:.1f}\n"
+                              for name, seed, _, _, wall, cpu in sorted(results))
+        with open(os.path.join(out, "builds.txt"), "w") as handle:
+            handle.writelines(f"{name} {wall:.1f} {cpu:.1f}\n" for name, (wall, cpu) in sorted(spent.items()))
+        for name, seed, passed, log_path, _, _ in results:
             # A known failure is listed by test name, or as name@seed for one seed
             listed = name in known or f"{name}@{seed}" in known
             if not passed and not listed:
                 failures.append(f"{name} seed {seed} failed, see {os.path.relpath(log_path, ROOT)}")
             elif not passed:
                 print(f"coverage: {name} seed {seed} failed and is listed as a known failure")
-        print(f"coverage: runs finished after {time.time() - start:.0f} s", flush=True)
-        run_passes = sum(1 for _, _, passed, _ in results if passed)
-        run_failures = sum(1 for name, seed, passed, _ in results
+        build_cpu = sum(cpu for _, cpu in spent.values())
+        run_cpu = sum(result[5] for result in results)
+        print(f"coverage: runs finished after {time.time() - start:.0f} s, builds {build_cpu:.0f} s CPU, "
+              f"runs {run_cpu:.0f} s CPU", flush=True)
+        run_passes = sum(1 for result in results if result[2])
+        run_failures = sum(1 for name, seed, passed, _, _, _ in results
                            if not passed and name not in known and f"{name}@{seed}" not in known)
         runs_summary = f"coverage: {run_passes} passed, {run_failures} failed"
 

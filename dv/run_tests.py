@@ -4,6 +4,7 @@ import argparse
 import fnmatch
 import os
 import shlex
+import signal
 import subprocess
 import sys
 import time
@@ -136,19 +137,33 @@ def run_plusargs(build, test):
     return chosen + [word for word in test["extra"] if word.startswith("+")]
 
 
-def coverage_tests(entries, every=False, patterns=()):
+def coverage_tests(entries, mode="listed", patterns=()):
     """Tests and seeds that make coverage runs, and the entries it leaves out.
 
-    By default each entry runs its first seed, and the layout-size entries of
-    a test module that also runs at full size are left out. Entries whose file
-    list holds no RTL are skipped.
+    By default (listed) these are the runs of dv/coverage_runs.txt. The
+    candidates are every entry on its first seed, without the layout-size
+    entries of a test module that also runs at full size, and all is every
+    entry on every seed. Entries whose file list holds no RTL are skipped.
     """
     full_size = {entry[1] for entry in entries if "_layout" not in entry[2]}
+    listed = read_runs(COVERAGE_RUNS) if mode == "listed" else set()
+    names = {entry[0] for entry in entries}
+    for name, _ in listed:
+        if name not in names:
+            raise SystemExit(f"run_tests: {COVERAGE_RUNS}: no test {name} in dv/tests.txt")
     tests, left_out, skipped = [], [], []
     for entry in entries:
         if patterns and not any(fnmatch.fnmatch(entry[0], pattern) for pattern in patterns):
             continue
-        if not every and "_layout" in entry[2] and entry[1] in full_size:
+        seeds = entry[3].split(",")
+        if mode == "listed":
+            seeds = [seed for seed in seeds if (entry[0], seed) in listed]
+        elif mode == "candidates":
+            if "_layout" in entry[2] and entry[1] in full_size:
+                left_out.append(entry[0])
+                continue
+            seeds = seeds[:1]
+        if not seeds:
             left_out.append(entry[0])
             continue
         defines, sources = {}, []
@@ -156,9 +171,8 @@ def coverage_tests(entries, every=False, patterns=()):
         if not any(source.startswith("rtl/") for source in sources):
             skipped.append(entry[0])
             continue
-        seeds = entry[3].split(",")
         tests.append({"name": entry[0], "top": entry[1], "filelist": entry[2],
-                      "seeds": seeds if every else seeds[:1], "extra": entry[4:]})
+                      "seeds": seeds, "extra": entry[4:]})
     return tests, left_out, skipped
 
 
@@ -204,24 +218,34 @@ def tool_setting(name):
 LOG_LIMIT = 20 * 1024 * 1024
 
 
-def run_capped(cmd, log_path, timeout):
-    """Run cmd with its output in log_path, stopped at the time or size limit."""
+def run_capped(cmd, log_path, timeout, env=None):
+    """Run cmd with its output in log_path, stopped at the time or size limit.
+
+    Return the output, the exit status (-1 when stopped) and the CPU seconds
+    (user and system) of the command and the processes it waited for.
+    """
     start = time.time()
     with open(log_path, "w") as log:
         log.write(" ".join(shlex.quote(part) for part in cmd) + "\n")
         log.flush()
-        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+        proc = subprocess.Popen(cmd, cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT,
+                                start_new_session=True)
         note = ""
-        while proc.poll() is None:
+        while True:
+            # Reap with wait4, which gives the CPU time of the run and its children
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                break
             time.sleep(0.2)
             if time.time() - start > timeout:
-                note = f"run_tests: wall-clock limit of {timeout} s reached"
+                note = f"run_tests: wall-clock limit of {timeout} s reached, process stopped"
             elif os.path.getsize(log_path) > LOG_LIMIT:
                 note = f"run_tests: output over {LOG_LIMIT} bytes, run stopped"
             if note:
-                proc.kill()
-                proc.wait()
+                os.killpg(proc.pid, signal.SIGKILL)
+                pid, status, usage = os.wait4(proc.pid, 0)
                 break
+        proc.returncode = os.waitstatus_to_exitcode(status)
     if os.path.getsize(log_path) > LOG_LIMIT:
         with open(log_path, "r+") as log:
             log.truncate(LOG_LIMIT)
@@ -230,7 +254,7 @@ def run_capped(cmd, log_path, timeout):
             log.write("\n" + note + "\n")
     with open(log_path, errors="replace") as log:
         output = log.read()
-    return output, (-1 if note else proc.returncode)
+    return output, (-1 if note else proc.returncode), usage.ru_utime + usage.ru_stime
 
 
 def cores():
@@ -241,6 +265,17 @@ def cores():
         return os.cpu_count() or 2
 
 
+def read_times(path):
+    """Wall seconds of each test and seed in an earlier run, and the longest seed of each test."""
+    times = {}
+    if path and os.path.exists(path):
+        for entry in read_list(path):
+            seconds = float(entry[2])
+            times[(entry[0], entry[1])] = seconds
+            times[entry[0]] = max(seconds, times.get(entry[0], 0.0))
+    return times
+
+
 def weight(test):
     """Rough cost of one run, so that the longest runs start first."""
     if test["top"] == "tb_stress":
@@ -249,18 +284,32 @@ def weight(test):
 
 
 def run_one(test, seed, cmd, log_path, timeout):
-    """Run one seed of a test; return the test, seed, verdict, seconds, log and MEASURE lines."""
+    """Run one seed of a test; return the test, seed, verdict, wall and CPU seconds, log and MEASURE lines."""
     start = time.time()
-    output, code = run_capped(cmd, log_path, timeout)
+    output, code, cpu = run_capped(cmd, log_path, timeout)
     # A test passes only if it exits 0 and prints its own PASS line
     passed = code == 0 and f"{test['top']}: PASS" in output
     measures = [line for line in output.splitlines() if line.startswith("MEASURE")]
-    return test, seed, passed, time.time() - start, log_path, measures
+    return test, seed, passed, time.time() - start, cpu, log_path, measures
 
 
 def sim_command(test, seed, sim, seed_opt, top_opt):
     return (sim + ["-f", test["filelist"]] + test["extra"] + [top_opt, test["top"], seed_opt, seed]
             + random_state_options(test, seed))
+
+
+def read_runs(path):
+    """Pairs of test name and seed listed one a line in path."""
+    runs = set()
+    for entry in read_list(path):
+        if len(entry) != 2:
+            raise SystemExit(f"run_tests: {path}: expected a test name and a seed: {' '.join(entry)}")
+        runs.add((entry[0], entry[1]))
+    return runs
+
+
+# Runs that make coverage makes in CI, which make test then leaves out
+COVERAGE_RUNS = os.path.join(ROOT, "dv", "coverage_runs.txt")
 
 
 def build_and_run(build, folder, threads, args, runs):
@@ -270,7 +319,7 @@ def build_and_run(build, folder, threads, args, runs):
     for test in build["tests"]:
         for seed in test["seeds"]:
             if binary is None:
-                queued.append(runs.submit(lambda t=test, s=seed: (t, s, False, 0.0, build_log, [])))
+                queued.append(runs.submit(lambda t=test, s=seed: (t, s, False, 0.0, 0.0, build_log, [])))
                 continue
             cmd = [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + run_plusargs(build, test)
             log_path = os.path.join(folder, f"{test['name']}.seed{seed}.log")
@@ -284,17 +333,19 @@ def main():
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.txt"))
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))
     parser.add_argument("--jobs", type=int, default=0, help="runs at a time; 0 for one a core")
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800,
+                        help="wall-clock seconds after which a stuck run is stopped")
     parser.add_argument("--verilator", action="store_true",
                         help="build and run each test under Verilator instead of SIM_CMD")
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("--leave-coverage-runs", action="store_true",
-                        help="leave out the runs that make coverage makes by default, for CI")
+                        help="leave out the runs of dv/coverage_runs.txt, which make coverage makes, for CI")
     parser.add_argument("patterns", nargs="*")
     args = parser.parse_args()
     jobs = args.jobs or cores()
 
-    sim = shlex.split(os.environ.get("SIM_CMD", ""))
+    # One simulator thread a run, because the runs already fill the cores
+    sim = shlex.split(os.environ.get("SIM_CMD", "")) + shlex.split(os.environ.get("SIM_RUN_OPT", ""))
     if not args.verilator and not sim:
         print("run_tests: SIM_CMD is not set")
         return 2
@@ -305,13 +356,18 @@ def main():
 
     known = {entry[0] for entry in read_list(args.known)} if os.path.exists(args.known) else set()
     entries = read_list(args.list)
+    seeds_of = {entry[0]: entry[3].split(",") for entry in entries}
     left = set()
     if args.leave_coverage_runs:
-        left = {(test["name"], seed) for test in coverage_tests(entries)[0] for seed in test["seeds"]}
+        left = read_runs(COVERAGE_RUNS)
+        for name, seed in left:
+            if seed not in seeds_of.get(name, []):
+                print(f"run_tests: {os.path.relpath(COVERAGE_RUNS, ROOT)}: {name} seed {seed} is not in the list")
+                return 2
     left_here = 0
     tests = []
     for entry in entries:
-        name, top, filelist, seeds = entry[0], entry[1], entry[2], entry[3].split(",")
+        name, top, filelist, seeds = entry[0], entry[1], entry[2], seeds_of[entry[0]]
         if args.patterns and not any(fnmatch.fnmatch(name, p) for p in args.patterns):
             continue
         try:
@@ -336,6 +392,7 @@ def main():
     passed = failed = known_failed = 0
     failures = []
     times = []
+    start = time.time()
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         if args.verilator:
             # One build per harness and size, shared by its tests; builds share the cores
@@ -347,13 +404,17 @@ def main():
                 futures = [run for future in queued for run in future.result()]
         else:
             print(f"run_tests: {len(tests)} tests, {runs} runs, {jobs} at a time", flush=True)
+            # Start the longest runs first, by the times of the last run where there are any
+            last = read_times(os.path.join(build, "times.txt"))
+            order = [(test, seed) for test in sorted(tests, key=weight, reverse=True) for seed in test["seeds"]]
+            order.sort(key=lambda pair: -last.get((pair[0]["name"], pair[1]), last.get(pair[0]["name"], 0.0)))
             futures = [pool.submit(run_one, test, seed, sim_command(test, seed, sim, seed_opt, top_opt),
                                    os.path.join(build, f"{test['name']}.seed{seed}.log"), args.timeout)
-                       for test in sorted(tests, key=weight, reverse=True) for seed in test["seeds"]]
+                       for test, seed in order]
         for future in as_completed(futures):
-            test, seed, ok, seconds, log_path, measures = future.result()
+            test, seed, ok, seconds, cpu, log_path, measures = future.result()
             name = test["name"]
-            times.append((name, seed, seconds))
+            times.append((name, seed, seconds, cpu))
             for line in measures:
                 print(f"  {name}: {line}")
             if ok:
@@ -366,14 +427,15 @@ def main():
                 failed += 1
                 failures.append(log_path)
                 state = "FAIL"
-            print(f"  {name} seed {seed}: {state} ({seconds:.1f} s)", flush=True)
-    # Keep the time of every run, by which make coverage starts its longest runs first
+            print(f"  {name} seed {seed}: {state} ({seconds:.1f} s, {cpu:.1f} s CPU)", flush=True)
+    # Keep the wall and CPU time of every run, by which the next run and make coverage order their runs
     with open(os.path.join(build, "times.txt"), "w") as handle:
-        handle.writelines(f"{name} {seed} {seconds:.1f}\n" for name, seed, seconds in sorted(times))
+        handle.writelines(f"{name} {seed} {seconds:.1f} {cpu:.1f}\n" for name, seed, seconds, cpu in sorted(times))
     for path in dict.fromkeys(failures):
         print(f"run_tests: see {os.path.relpath(path, ROOT)}")
     if known_failed:
         print(f"run_tests: {known_failed} runs failed that are listed as known issues")
+    print(f"run_tests: {time.time() - start:.0f} s wall, {sum(row[3] for row in times):.0f} s CPU in the runs")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -62,9 +62,10 @@ are inductive and by bounded checks otherwise, with the retirement bounds,
 and fails on any job that is not decided. `make coverage` builds the tests under Verilator with line,
 branch and covergroup coverage, reports each unit's figures and every cover
 bin of the test plan, and fails below 90% of lines or branches or on a bin
-not hit. In CI it runs each test on its first seed, at full size where a test
-also runs at the layout size, and `make test` leaves those seeds to it
-(Verification, sections Coverage and Continuous integration). CI installs
+not hit. In CI it makes the runs listed in `dv/coverage_runs.txt`, which
+were chosen from the measured coverage and CPU time of each run, and `make
+test` leaves those runs to it (Verification, sections Coverage and
+Continuous integration). CI installs
 NumPy and ml-dtypes into a virtual environment of its own, and every Python
 step runs under `$(PYTHON)`.
 
@@ -121,21 +122,20 @@ checker gave no answer on the routed inference netlist within its budget, so
 | Inference top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +177.7 and +1,040.3 ps, hold +45.4 and +22.5 ps, 0 router violations, 0 unrouted nets (commit 5087147) | `make pnr-layout-infer pnr-check-infer` |
 | Gate-level test of the synthesized layout-size netlists, from an unknown state | passes, every control output known out of reset | training: the reset test and tb_rows pass; inference: the reset test and tb_infer_lookup pass (commit 5087147) | `make pnr-gate-train pnr-gate-infer` |
 | Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | unbounded by k-induction: all 8 tag rules, all 6 write-back rules, and 6 of the 9 MSHR rules (one open MSHR per key, key match, no allocation beside an open MSHR, merge into it, tenant cap, no write wait for a copy); bounded to depth 24: the MSHR's AR-after-write rule and its two fill-error rules; every cover reached | `make formal` (tagpipe:prove, mshr:prove, wbuf:prove, mshr:check) |
-| Retirement of an allocated MSHR and write-back entry, environment with memory latency 6 and no stall | within the stated bound (97 and 68 cycles at this size) | first MSHR held at most 48 cycles (depth 58, errors allowed); first write-back entry at most 40 cycles (depth 47) | `make formal` (mshr:bound, wbuf:bound) |
+| Retirement of an allocated MSHR and write-back entry, environment with memory latency 6 and no stall | within the stated bound (97 and 68 cycles at this size) | first MSHR held at most 48 cycles (depth 58, errors allowed); first write-back entry at most 40 cycles (depth 47); both environments reach the full depth | `make formal` (mshr:bound, wbuf:bound, mshr:reach, wbuf:reach) |
 | Deliberate one-line faults caught by their unit's test | 30 | 29 caught, 1 proved equivalent | `make mutants` |
-| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 100.0% of lines (668), 99.9% of branches (1,245 of 1,246), every bin hit, 8 waived points (commit 0b0f59c) | `make coverage` |
+| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 99.9% of lines (667 of 668), 98.7% of branches (1,230 of 1,246), every bin hit, 8 waived points, from the five runs of `dv/coverage_runs.txt` (working tree of commit b894438) | `make coverage` |
 | Protocol models | no error | both pass | `make model` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| CI took 72 minutes on 8 cores against the half-hour aim, and its 274 CPU minutes would take about 137 minutes on 2 cores, past the two-hour limit | measured by `.ci/run` on commit 0b0f59c while layout and equivalence runs shared the machine (Verification, section Continuous integration); coverage takes two thirds of the CPU time, most of it in the Verilator builds |
+| CI has not been run as a whole since its coverage runs were chosen by measurement | `make test` and `make coverage` were measured on two cores (3,363 and 1,135 CPU seconds, 1,692 s and 615 s), and with the other checks at their last figures and `make formal` at about 1,500 CPU seconds the run should take about 57 minutes on 2 cores and 25 on 8 (Verification, section Continuous integration) |
 | Routed inference netlist not proved equal to its RTL, so `make pnr` fails | the checker gave no answer within its 3,600 s budget on commit 5087147 (16,349 compare points, none found different), as on the synthesized netlist of commit bfff224 within 2,400 s; a run on the routed netlist of commit 174feea ran out of memory. The routed training netlist of the same RTL is proved equal, and both layouts meet timing |
-| A stress run can reach the 900 s wall-clock limit of a run on a loaded machine | seed 2 of `axi_r_stress_pause` did so in that CI run at 45,106 of its 50,000 requests with every compare correct, and passed when run alone |
-| In CI the first seed of each test runs under Verilator only | `make test` leaves the seeds that `make coverage` runs and checks to it (`TEST_ARGS=--leave-coverage-runs`), which saves about 33 CPU minutes; `make test` without the setting runs every seed in the simulator |
-| Coverage in CI runs each test once, at full size where it also runs at the layout size | the layout-size entries need four further harness builds; every entry on every seed (`COVERAGE_ARGS=--all`) was not run |
-| One branch point not hit, and four waived | the last arm of the choice of `w_rd_valid` in `bzt_wbuf`, which the earlier builds of one test each reached and the shared builds do not, and which no test aims at, is not hit. The two early-return arms of `port_of` in the data array bank (Verilator does not count them although fills and write-back reads take them) and the saturation of the two simulation-only hold counters that only their assertions read (`bzt_mshr`, `bzt_wbuf`) are waived |
+| In CI five runs run under Verilator only | `make test` leaves the runs of `dv/coverage_runs.txt` to `make coverage` (`TEST_ARGS=--leave-coverage-runs`); `make test` without the setting runs every seed in the simulator |
+| Coverage in CI counts five runs in two builds, so 17 points are not hit there | the other tests run only in the simulator, which counts no coverage. The 69 candidate runs that the five were chosen from hit every point, and three of the 17 are arms of the inference variant, which has no build in the CI run. The list has to be chosen again (`COVERAGE_ARGS=--candidates`, then `--select`) when the RTL or the tests change; 21 long candidate runs were not measured (Verification, section Coverage) |
+| Four points waived | the two early-return arms of `port_of` in the data array bank (Verilator does not count them although fills and write-back reads take them) and the saturation of the two simulation-only hold counters that only their assertions read (`bzt_mshr`, `bzt_wbuf`) are waived |
 | Three MSHR rules are proved only to depth 24 (`MshrNoReadBeforeWriteDone`, `TakenErrorCurrent`, `NoErrorAfterTaken`), and the retirement bounds only to depths 58 and 47, for the first MSHR and the first write-back entry | the three rules need invariants that follow each beat through the fill buffer, which were not written; a later allocation plus a hold bound lies beyond the depth that decides within the time budget, and no induction of the hold counters was attempted |
 | The write-back retirement bound leaves out errors and the poison store | with them the bound job's last step was undecided after 18 minutes |
 | Gate-level tests run on synthesized netlists only, without delays | the routed netlists are compared with the RTL by the equivalence checker instead |
