@@ -1,0 +1,2 @@
+-f rtl/bzt_pool_train.f
+-f dv/pool/tb/bench.f

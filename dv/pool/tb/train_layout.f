@@ -1,0 +1,3 @@
+-f rtl/bzt_pool_train.f
++define+BZT_LAYOUT
+-f dv/pool/tb/bench.f

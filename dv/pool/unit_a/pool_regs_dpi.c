@@ -1,0 +1,152 @@
+/* Pooling engine register header values for the csr testbench */
+
+#include <stdint.h>
+#include <string.h>
+
+#include "../../../sw/bzt_pool_regs.h"
+
+/* Keep C linkage when a simulator builds this file as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+struct header_value {
+  const char *name;
+  uint32_t value;
+};
+
+#define ENTRY(macro) {#macro, (uint32_t)(macro)}
+
+static const struct header_value header_values[] = {
+  ENTRY(BZT_POOL_ID),
+  ENTRY(BZT_POOL_CONFIG),
+  ENTRY(BZT_POOL_IRQ_STATUS),
+  ENTRY(BZT_POOL_IRQ_ENABLE),
+  ENTRY(BZT_POOL_CTRL),
+  ENTRY(BZT_POOL_TENANT),
+  ENTRY(BZT_POOL_STATUS),
+  ENTRY(BZT_POOL_FORMAT_LO),
+  ENTRY(BZT_POOL_FORMAT_HI),
+  ENTRY(BZT_POOL_ERR_STATUS),
+  ENTRY(BZT_POOL_ERR_ROW),
+  ENTRY(BZT_POOL_ERR_BAG),
+  ENTRY(BZT_POOL_ERR_COUNT),
+  ENTRY(BZT_POOL_ERR_CLEAR),
+  ENTRY(BZT_POOL_FWD_BAGS),
+  ENTRY(BZT_POOL_BWD_BAGS),
+  ENTRY(BZT_POOL_ROWS),
+  ENTRY(BZT_POOL_UPDATES),
+  ENTRY(BZT_POOL_ERR_BAGS),
+  ENTRY(BZT_POOL_STALLS),
+  ENTRY(BZT_POOL_ID_VALUE),
+  ENTRY(BZT_POOL_CONFIG_TRAINING_SHIFT),
+  ENTRY(BZT_POOL_CONFIG_TRAINING_MASK),
+  ENTRY(BZT_POOL_CONFIG_TENANTS_SHIFT),
+  ENTRY(BZT_POOL_CONFIG_TENANTS_MASK),
+  ENTRY(BZT_POOL_CONFIG_SLOTS_SHIFT),
+  ENTRY(BZT_POOL_CONFIG_SLOTS_MASK),
+  ENTRY(BZT_POOL_CONFIG_REQ_CREDITS_SHIFT),
+  ENTRY(BZT_POOL_CONFIG_REQ_CREDITS_MASK),
+  ENTRY(BZT_POOL_CONFIG_PAY_CREDITS_SHIFT),
+  ENTRY(BZT_POOL_CONFIG_PAY_CREDITS_MASK),
+  ENTRY(BZT_POOL_CONFIG_GRAD_ROWS_SHIFT),
+  ENTRY(BZT_POOL_CONFIG_GRAD_ROWS_MASK),
+  ENTRY(BZT_POOL_IRQ_ERROR_SHIFT),
+  ENTRY(BZT_POOL_IRQ_ERROR_MASK),
+  ENTRY(BZT_POOL_CTRL_ENABLE_SHIFT),
+  ENTRY(BZT_POOL_CTRL_ENABLE_MASK),
+  ENTRY(BZT_POOL_TENANT_TENANT_SHIFT),
+  ENTRY(BZT_POOL_TENANT_TENANT_MASK),
+  ENTRY(BZT_POOL_STATUS_IDLE_SHIFT),
+  ENTRY(BZT_POOL_STATUS_IDLE_MASK),
+  ENTRY(BZT_POOL_STATUS_SLOTS_SHIFT),
+  ENTRY(BZT_POOL_STATUS_SLOTS_MASK),
+  ENTRY(BZT_POOL_STATUS_REQ_CREDITS_SHIFT),
+  ENTRY(BZT_POOL_STATUS_REQ_CREDITS_MASK),
+  ENTRY(BZT_POOL_STATUS_PAY_CREDITS_SHIFT),
+  ENTRY(BZT_POOL_STATUS_PAY_CREDITS_MASK),
+  ENTRY(BZT_POOL_STATUS_GRAD_ROWS_SHIFT),
+  ENTRY(BZT_POOL_STATUS_GRAD_ROWS_MASK),
+  ENTRY(BZT_POOL_FORMAT_FP32),
+  ENTRY(BZT_POOL_FORMAT_BF16),
+  ENTRY(BZT_POOL_ERR_STATUS_VALID_SHIFT),
+  ENTRY(BZT_POOL_ERR_STATUS_VALID_MASK),
+  ENTRY(BZT_POOL_ERR_STATUS_OVERFLOW_SHIFT),
+  ENTRY(BZT_POOL_ERR_STATUS_OVERFLOW_MASK),
+  ENTRY(BZT_POOL_ERR_STATUS_CODE_SHIFT),
+  ENTRY(BZT_POOL_ERR_STATUS_CODE_MASK),
+  ENTRY(BZT_POOL_ERR_STATUS_TAG_SHIFT),
+  ENTRY(BZT_POOL_ERR_STATUS_TAG_MASK),
+  ENTRY(BZT_POOL_ERR_STATUS_TABLE_SHIFT),
+  ENTRY(BZT_POOL_ERR_STATUS_TABLE_MASK),
+  ENTRY(BZT_POOL_ERR_ROW_ROW_SHIFT),
+  ENTRY(BZT_POOL_ERR_ROW_ROW_MASK),
+  ENTRY(BZT_POOL_ERR_BAG_BAG_SHIFT),
+  ENTRY(BZT_POOL_ERR_BAG_BAG_MASK),
+  ENTRY(BZT_POOL_ERR_ROW_POISON),
+  ENTRY(BZT_POOL_ERR_ROW_DECERR),
+  ENTRY(BZT_POOL_ERR_FORMAT),
+  ENTRY(BZT_POOL_ERR_DIRECTION),
+  ENTRY(BZT_POOL_ERR_BACKWARD),
+  ENTRY(BZT_POOL_ERR_RSP_TAG),
+  ENTRY(BZT_POOL_ERR_RSP_LENGTH),
+  ENTRY(BZT_POOL_ERR_RSP_OPCODE),
+  ENTRY(BZT_POOL_ERR_TENANT),
+  ENTRY(BZT_POOL_ENTRY_WORDS),
+  ENTRY(BZT_POOL_ENTRY_ROW_MASK),
+  ENTRY(BZT_POOL_ENTRY_TABLE_MASK),
+  ENTRY(BZT_POOL_ENTRY_DIRECTION_SHIFT),
+  ENTRY(BZT_POOL_ENTRY_EMPTY_SHIFT),
+  ENTRY(BZT_POOL_ENTRY_BAG_SHIFT),
+  ENTRY(BZT_POOL_DIRECTION_FORWARD),
+  ENTRY(BZT_POOL_DIRECTION_BACKWARD),
+  ENTRY(BZT_POOL_OUT_USER_STATUS_SHIFT),
+  ENTRY(BZT_POOL_OUT_USER_STATUS_MASK),
+  ENTRY(BZT_POOL_OUT_USER_DIRECTION_SHIFT),
+  ENTRY(BZT_POOL_OUT_USER_DIRECTION_MASK),
+  ENTRY(BZT_POOL_OUT_USER_BAG_SHIFT),
+  ENTRY(BZT_POOL_OUT_USER_BAG_MASK),
+  ENTRY(BZT_POOL_BAG_OKAY),
+  ENTRY(BZT_POOL_BAG_POISON),
+  ENTRY(BZT_POOL_BAG_DECERR),
+};
+
+#define HEADER_VALUES ((int)(sizeof header_values / sizeof header_values[0]))
+
+/* Look up one value by name, returning 1 if found */
+int pool_regs_find(const char *name, unsigned int *value) {
+  for (int index = 0; index < HEADER_VALUES; index++) {
+    if (strcmp(header_values[index].name, name) == 0) {
+      *value = header_values[index].value;
+      return 1;
+    }
+  }
+  *value = 0u;
+  return 0;
+}
+
+/* Address and field macros */
+unsigned int pool_regs_format_reg(unsigned int table) { return BZT_POOL_FORMAT_REG(table); }
+
+unsigned int pool_regs_format_bit(unsigned int table) { return BZT_POOL_FORMAT_BIT(table); }
+
+unsigned int pool_regs_get_err_code(unsigned int value) {
+  return BZT_POOL_FIELD_GET(BZT_POOL_ERR_STATUS_CODE, value);
+}
+
+unsigned int pool_regs_prep_tenant(unsigned int value) {
+  return BZT_POOL_FIELD_PREP(BZT_POOL_TENANT_TENANT, value);
+}
+
+/* Entry packing, word by word */
+unsigned int pool_regs_entry_word(unsigned int word, unsigned int weight_bits, unsigned int table,
+                                  unsigned int row, unsigned int direction, unsigned int empty,
+                                  unsigned int bag_id) {
+  uint32_t words[BZT_POOL_ENTRY_WORDS];
+  bzt_pool_entry_pack(words, weight_bits, table, row, direction, empty, bag_id);
+  return word < BZT_POOL_ENTRY_WORDS ? words[word] : 0u;
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,7 @@
+-Irtl
+rtl/bzt_pkg.sv
+rtl/bzt_pool_pkg.sv
+rtl/bzt_gradacc_add.sv
+rtl/bzt_pool_mul.sv
+rtl/bzt_pool_mac.sv
+dv/pool/unit_v2/tb_pool_mac.sv
