@@ -8,7 +8,8 @@ BUILD ?= build
 TESTS ?=
 PYTHON ?= python3
 CORES := $(shell nproc)
-VARIANTS := train infer
+# Shipped builds: the cache's tops and the pooling engine's tops
+VARIANTS := train infer pool_train pool_infer
 
 # Modules linted and elaborated on their own until the tops close over them
 UNIT_TOPS := $(shell sed -e 's/\#.*//' rtl/standalone.txt)
@@ -54,9 +55,10 @@ MUTANT_JOBS ?= $(CORES)
 
 mutants:
 	@SIM_CMD="$(SIM_CMD) $(SIM_RUN_OPT)" ELAB_SIM_CMD="$(ELAB_SIM_CMD)" SIM_SEED_OPT="$(SIM_SEED_OPT)" \
-	  SIM_TOP_OPT="$(SIM_TOP_OPT)" $(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) $(MUTANT_UNITS)
+	  SIM_TOP_OPT="$(SIM_TOP_OPT)" $(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) \
+	  --build $(BUILD)/mutants $(MUTANT_UNITS)
 
-# Elaboration of both variants with the synthesis reader
+# Elaboration of every shipped build with the synthesis reader
 elab:
 	@set -e; for variant in $(VARIANTS); do \
 	  if [ -f rtl/bzt_$${variant}_top.sv ]; then \
@@ -94,9 +96,15 @@ model:
 	done
 	@echo "model: all passed"
 
-# Regenerate the trace and rounding files into the build folder and compare
+# Regenerate the trace, rounding and pooling case files into the build folder
+# and compare. Each generator takes the output folder as its argument.
+CASE_GENERATORS := dv/gen/gen_traces.py dv/pool/gen/gen_pool_cases.py dv/pool/gen/gen_pool_sys.py
+
 cases:
-	@$(PYTHON) dv/gen/gen_traces.py $(BUILD)/cases
+	@rm -rf $(BUILD)/cases
+	@set -e; for generator in $(CASE_GENERATORS); do \
+	  $(PYTHON) $$generator $(BUILD)/cases; \
+	done
 	@diff -r $(BUILD)/cases dv/tests/cases
 	@echo "cases: generated files match dv/tests/cases"
 

@@ -16,7 +16,9 @@ from run_tests import (COVERAGE_RUNS, ROOT, block_under_test, cores, coverage_te
                        read_list, read_times, run_capped, run_plusargs, write_shared_top)
 
 TARGET = 90.0
-CHECKER = "dv/tb/bzt_cover.sv"
+
+# Files that must each reach the target in lines and branches
+FILE_TARGETS = ["rtl/bzt_pool_*.sv"]
 CONTROL = "dv/coverage.vlt"
 WAIVERS = "dv/coverage_waivers.txt"
 
@@ -53,6 +55,14 @@ UNITS = [
     ("maint", r"bzt_maint\.sv"),
     ("egress", r"bzt_egress.*\.sv"),
     ("shared", r"bzt_(pkg|quota|ram_sp)\.sv"),
+    ("pool_csr", r"bzt_pool_csr\.sv"),
+    ("pool_cmd", r"bzt_pool_cmd.*\.sv"),
+    ("pool_issue", r"bzt_pool_issue\.sv"),
+    ("pool_scale", r"bzt_pool_scale\.sv"),
+    ("pool_lanes", r"bzt_pool_(mul|narrow)\.sv"),
+    ("pool_rob", r"bzt_pool_rob\.sv"),
+    ("pool_mac", r"bzt_pool_mac\.sv"),
+    ("pool_out", r"bzt_pool_out\.sv"),
 ]
 
 
@@ -60,9 +70,9 @@ def verilate(build, folder, threads, timeout):
     os.makedirs(folder, exist_ok=True)
     if build["shared"]:
         write_shared_top(build, folder)
-    # Bind the cover points into every build of the block's harness
+    # Bind the harness's cover points into every build of the block
     harness = block_under_test(build["filelist"]) is not None
-    checker = [CHECKER] if harness else []
+    checker = [build["harness"]["checker"]] if harness and build["harness"]["checker"] else []
     # Instrument the RTL only; the control file turns coverage off in dv/
     cmd = (shlex.split(os.environ.get("VERILATOR", "verilator"))
            + ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
@@ -189,6 +199,7 @@ def report(merged, waivers, gaps_path):
     waived = {}
     bins = {}
     gaps = []
+    by_file = {}
 
     # Count a source point as hit when any instance of any build hit it
     points = {}
@@ -217,6 +228,10 @@ def report(merged, waivers, gaps_path):
             continue
         units[unit][kind][0] += count > 0
         units[unit][kind][1] += 1
+        if any(fnmatch.fnmatch(path, pattern) for pattern in FILE_TARGETS):
+            files = by_file.setdefault(path, {"line": [0, 0], "branch": [0, 0]})
+            files[kind][0] += count > 0
+            files[kind][1] += 1
         if not count:
             gaps.append(f"{unit:8} {path}:{line} {kind} {comment}: {text.strip()[:90]}")
 
@@ -235,6 +250,15 @@ def report(merged, waivers, gaps_path):
     for kind in total:
         if percent(total[kind]) < TARGET:
             failures.append(f"{kind} coverage {percent(total[kind]):.1f}% is below {TARGET:.0f}%")
+
+    print(f"\nFiles held to {TARGET:.0f} percent each ({' '.join(FILE_TARGETS)})")
+    for path in sorted(by_file):
+        row = by_file[path]
+        print(f"  {os.path.basename(path):24} " + " ".join(
+            f"{percent(row[k]):6.1f}% {row[k][0]:5}/{row[k][1]:<5}" for k in total))
+        for kind in total:
+            if row[kind][1] and percent(row[kind]) < TARGET:
+                failures.append(f"{kind} coverage of {path} {percent(row[kind]):.1f}% is below {TARGET:.0f}%")
 
     print(f"\nWaived points (hit / waived), from {WAIVERS}")
     for (pattern, _, reason), counts in waived.items():
@@ -281,15 +305,17 @@ def run_keys(path, waivers, sources):
     return held, hit, bins, bins_hit
 
 
-def select(tests, out, goal):
+def select(tests, out, goal, file_goal, file_pattern):
     """Choose the coverage runs from the data and CPU times of a candidate run; return the list's lines.
 
     Each step takes the run that adds the most per CPU second, where a run
     whose build is not yet taken also pays for the build. Runs are taken
-    first for the bins, until every bin that a candidate hit is hit, and then
+    first for the bins, until every bin that a candidate hit is hit, then
     for the line and branch points, until both reach the goal against the
-    points of all candidates. A run adds what it hits and no run taken before
-    it hit, the points of each kind as a fraction of their total.
+    points of all candidates, and last for the files that match
+    file_pattern, until each reaches file_goal in lines and branches. A run
+    adds what it hits and no run taken before it hit, the points of each kind
+    as a fraction of their total (of their file's total in the last step).
     """
     times = {(entry[0], entry[1]): float(entry[3]) for entry in read_list(os.path.join(out, "times.txt"))}
     build_times = {entry[0]: float(entry[2]) for entry in read_list(os.path.join(out, "builds.txt"))}
@@ -318,6 +344,23 @@ def select(tests, out, goal):
     def percents():
         return [100.0 * sum(1 for key in hit if key[3] == kind) / totals[kind] for kind in totals]
 
+    # Points of each file and kind under the file goal
+    file_totals = {}
+    for key in held:
+        if fnmatch.fnmatch(key[0], file_pattern):
+            file_totals[(key[0], key[3])] = file_totals.get((key[0], key[3]), 0) + 1
+
+    def file_short(points):
+        counts = {}
+        for key in points:
+            if (key[0], key[3]) in file_totals:
+                counts[(key[0], key[3])] = counts.get((key[0], key[3]), 0) + 1
+        return {pair for pair, total in file_totals.items() if 100.0 * counts.get(pair, 0) / total < file_goal}
+
+    def file_gain(run):
+        short = file_short(hit)
+        return sum(1.0 / file_totals[(key[0], key[3])] for key in run["hit"] - hit if (key[0], key[3]) in short)
+
     def bin_gain(run):
         return len(run["bins"] - bins_hit)
 
@@ -326,7 +369,8 @@ def select(tests, out, goal):
         return sum(sum(1 for key in new if key[3] == kind) / totals[kind] for kind in totals)
 
     # Take runs for the bins first, since every bin is required, then for the points
-    for gain, short in ((bin_gain, lambda: bins_hit != reachable), (point_gain, lambda: min(percents()) < goal)):
+    for gain, short in ((bin_gain, lambda: bins_hit != reachable), (point_gain, lambda: min(percents()) < goal),
+                        (file_gain, lambda: bool(file_short(hit)))):
         while short():
             best, best_score = None, 0.0
             for run in candidates:
@@ -355,7 +399,7 @@ def select(tests, out, goal):
         rest_hit = set().union(*(other["hit"] for other in rest))
         rest_bins = set().union(*(other["bins"] for other in rest))
         kinds = [100.0 * sum(1 for key in rest_hit if key[3] == kind) / totals[kind] for kind in totals]
-        if rest_bins == reachable and min(kinds) >= goal:
+        if rest_bins == reachable and min(kinds) >= goal and not file_short(rest_hit):
             chosen = rest
             print(f"  drop {run['name']} seed {run['seed']}, which later runs made redundant "
                   f"({cost_alone(run):.0f} s CPU)")
@@ -364,6 +408,15 @@ def select(tests, out, goal):
     cost = sum(run["cpu"] for run in chosen) + sum(build_times[name] for name in {run["build"] for run in chosen})
     print(f"coverage: {len(chosen)} runs in {len({run['build'] for run in chosen})} builds: lines {line:.1f}%, "
           f"branches {branch:.1f}%, bins {len(reachable)}/{len(reachable)}, {cost:.0f} s CPU")
+    files = sorted({path for path, _ in file_totals})
+    for path in files:
+        figures = []
+        for kind in ("line", "branch"):
+            total = file_totals.get((path, kind), 0)
+            count = sum(1 for key in hit if key[0] == path and key[3] == kind)
+            name = {"line": "lines", "branch": "branches"}[kind]
+            figures.append(f"{name} {100.0 * count / total:.1f}% {count}/{total}" if total else f"no {name}")
+        print(f"  {path}: " + ", ".join(figures))
     return [f"{run['name']} {run['seed']}" for run in sorted(chosen, key=lambda run: (run["name"], run["seed"]))]
 
 
@@ -387,6 +440,11 @@ def main():
                         help="choose the runs of dv/coverage_runs.txt from the data of a --candidates run")
     parser.add_argument("--goal", type=float, default=95.0,
                         help="line and branch percent that --select reaches")
+    parser.add_argument("--file-goal", type=float, default=0.0,
+                        help="line and branch percent that --select reaches in each file of --file-pattern")
+    parser.add_argument("--file-pattern", default="rtl/*", help="files that --file-goal applies to")
+    parser.add_argument("--add", action="store_true",
+                        help="with --select, keep the listed runs of the tests that the patterns leave out")
     parser.add_argument("patterns", nargs="*")
     args = parser.parse_args()
     args.jobs = args.jobs or max(1, cores() // 4)
@@ -409,10 +467,20 @@ def main():
         print("coverage: no test matches")
         return 2
     if args.select:
-        lines = select(tests, out, args.goal)
+        lines = select(tests, out, args.goal, args.file_goal, args.file_pattern)
+        header = ("# Runs of make coverage, written by dv/coverage.py --select from the data and\n"
+                  f"# CPU times of {len(tests)} candidate runs (see Coverage in the verification guide)\n")
+        if args.add:
+            # Keep the other tests' runs and their header, and add a section for these
+            with open(COVERAGE_RUNS) as handle:
+                note = f"# Runs of {os.path.commonprefix(args.patterns).rstrip('*')}* added by dv/coverage.py --select --add"
+                kept = [line for line in handle
+                        if not line.startswith(note)
+                        and (line.startswith("#") or not line.strip()
+                             or not any(fnmatch.fnmatch(line.split()[0], pattern) for pattern in args.patterns))]
+            header = "".join(kept) + f"{note} from {len(tests)} candidate runs\n"
         with open(COVERAGE_RUNS, "w") as handle:
-            handle.write("# Runs of make coverage, written by dv/coverage.py --select from the data and\n"
-                         f"# CPU times of {len(tests)} candidate runs (see Coverage in the verification guide)\n")
+            handle.write(header)
             handle.write("\n".join(lines) + "\n")
         print(f"coverage: {len(lines)} runs written to {os.path.relpath(COVERAGE_RUNS, ROOT)}")
         return 0

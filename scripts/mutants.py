@@ -19,10 +19,12 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest\n"
 
-# Share of the 30 faults per unit, half of each share in control logic
+# Share of the faults per unit, 30 in the cache and 10 in the pooling engine,
+# half of each share in control logic
 SHARES = {
     "tagpipe": 3, "mshr": 3, "wbuf": 3, "dataarr": 3, "egress": 3, "ingress": 3,
     "gradacc": 2, "keyhash": 2, "csr": 2, "axim": 2, "sketch": 2, "maint": 2,
+    "pool_cmd": 2, "pool_issue": 2, "pool_rob": 2, "pool_mac": 2, "pool_csr": 1, "pool_out": 1,
 }
 
 # Fixed operator list, tried in this order on a drawn line
@@ -85,9 +87,9 @@ def candidates(unit, ops):
     return lines
 
 
-def shuf(items, count, seed):
+def shuf(items, count, seed, build):
     """Draw count items with shuf, fed by a fixed random byte stream."""
-    source = os.path.join(ROOT, "build", "mutants", f"shuf_source_{seed}")
+    source = os.path.join(build, f"shuf_source_{seed}")
     os.makedirs(os.path.dirname(source), exist_ok=True)
     with open(source, "wb") as handle:
         handle.write(random.Random(seed).randbytes(1 << 20))
@@ -112,7 +114,7 @@ def read_rows():
         return [line.rstrip("\n").split("\t") for line in handle.readlines()[1:] if line.strip()]
 
 
-def draw(unit, test):
+def draw(unit, test, build):
     rows = read_rows()
     if any(row[1] == unit for row in rows):
         print(f"mutants: {unit} already drawn, nothing added")
@@ -123,7 +125,7 @@ def draw(unit, test):
                              ("data", DATA_OPS, share // 2)):
         pool = candidates(unit, ops)
         seed = sum(ord(c) for c in unit + kind)
-        for item in shuf(pool, count, seed):
+        for item in shuf(pool, count, seed, build):
             path, number = item.rsplit(":", 1)
             with open(os.path.join(ROOT, path)) as handle:
                 text = handle.readlines()[int(number) - 1].rstrip("\n")
@@ -151,9 +153,9 @@ def test_line(name):
     return None
 
 
-def run_row(row, sim, timeout):
+def run_row(row, sim, timeout, build):
     ident, unit, path, number, _, old, new, test = row
-    work = os.path.join(ROOT, "build", "mutants", ident)
+    work = os.path.join(build, ident)
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
     target = os.path.join(work, path)
@@ -189,7 +191,7 @@ def run_row(row, sim, timeout):
     return ident, "survived", ""
 
 
-def run(units, jobs, timeout):
+def run(units, jobs, timeout, build):
     sim = {"run": shlex.split(os.environ.get("SIM_CMD", "")),
            "elab": shlex.split(os.environ.get("ELAB_SIM_CMD", "")),
            "top": os.environ.get("SIM_TOP_OPT", "--top"),
@@ -212,7 +214,7 @@ def run(units, jobs, timeout):
     print(f"mutants: running {len(rows)} deliberate test bugs on {jobs} jobs")
     killed = failed = 0
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for ident, verdict, detail in pool.map(lambda r: run_row(r, sim, timeout), rows):
+        for ident, verdict, detail in pool.map(lambda r: run_row(r, sim, timeout, build), rows):
             note = f" (waived: {waived[ident]})" if ident in waived and verdict == "survived" else ""
             print(f"  {ident}: {verdict} {detail}{note}", flush=True)
             if verdict == "killed":
@@ -234,10 +236,13 @@ def main():
     run_parser.add_argument("units", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) - 1))
     run_parser.add_argument("--timeout", type=int, default=900)
+    for sub_parser in (draw_parser, run_parser):
+        sub_parser.add_argument("--build", default="build/mutants", help="folder of the copies and draw sources")
     args = parser.parse_args()
+    build = os.path.join(ROOT, args.build)
     if args.command == "draw":
-        return draw(args.unit, args.test)
-    return run(args.units, args.jobs, args.timeout)
+        return draw(args.unit, args.test, build)
+    return run(args.units, args.jobs, args.timeout, build)
 
 
 if __name__ == "__main__":
