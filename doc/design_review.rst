@@ -362,8 +362,14 @@ against a 400-cycle row latency, the response credits against the cache's
 limit of 255, a lookup after an update of one row through one tenant queue,
 and the double rounding of BF16 payloads, and found them sound. It raised the
 output latency limit from 12 to 16 cycles, because 12 left no margin once the
-boundary registers were counted. The tests in the last column are planned.
-None has been written or run, and none is yet in ``dv/tests.txt``.
+boundary registers were counted. The tests in the last column were written
+afterwards from the two pooling documents. Except ``tb_pool_review_p5``, which
+drives the lanes, scale and mac alone, they drive the engine from its ports
+and check every request, payload beat and output beat against a reference
+model, and the tenant of every response credit. Each passed on seeds 1 and 2,
+the engine tests at full size in the training top. The engine tests also
+passed on seed 1 at the layout size and, except ``tb_pool_review_p1``, on
+seed 1 in the inference top. They are not yet listed in ``dv/tests.txt``.
 
 .. list-table:: Pooling engine review findings
    :header-rows: 1
@@ -378,24 +384,24 @@ None has been written or run, and none is yet in ``dv/tests.txt``.
      - A source sends a backward bag of 40 entries and then its gradient row. The entries wait for the row, the intake queue fills, the index port stops, and the source never reaches the gradient port.
      - hang
      - The gradient buffer takes up to four rows ahead of their bags. The interface specification forbids a source to make a gradient row wait for the entries of its own or a later bag, or entries wait for the row of a later bag.
-     - ``tb_pool_review_p1``, planned: gradient rows offered before, between and after their bags' entries by an independent source, random delays on both ports, bags longer than the intake queue
+     - ``tb_pool_review_p1``: bags of 9 to 48 entries, longer than the intake queue, with the gradient source held 3,000 cycles behind the index source (rows after their entries) and then the index source held 2,000 cycles behind (rows before), ten rounds of bags of 1 to 64 entries with both sources held for random times up to 300 cycles (rows between), and runs with random gaps on both ports, the output ready half the time and a row server at 200 to 400 cycles. Rows come between a bag's entries only where the random holds place them. A source that sends a row only after its bag's entries, which the interface specification forbids, is not run
    * - P2
      - An empty backward bag sends no payload, so its gradient row is never freed, and after as many such bags as buffer rows every backward bag hangs. A forward bag whose last entry is refused leaves no slot with the last flag, so the next bag's rows are added into its sum and every later output is one bag off.
      - hang, data corruption
      - Every entry, empty and refused ones included, takes a slot that carries its bag's last flag and status and is complete at allocation. Every backward bag consumes exactly one gradient row and frees it after its last entry.
-     - ``tb_pool_review_p2``, planned: empty bags of both directions, bags whose last entry (or, in the inference top, only entry) is refused, and runs of them longer than the gradient buffer, each followed by a normal bag checked against the model
+     - ``tb_pool_review_p2``: empty bags of one to four entries in both directions, bags whose last entry is refused for its format or direction, runs of twelve empty bags and of twelve backward bags that send nothing (an empty first entry, then refused entries), each followed by a normal bag, then 300 random bags mixing these, with the counters and the error log checked at the end. The first entry of a training bag is never refused, so bags whose only entry is refused (as ``BACKWARD``) run in the inference top only
    * - P3
      - Ten requests of tenant 1 are in flight when software writes tenant 2. Their responses carry tenant 1 and are ignored, the oldest slot never completes, and tenant 1's credit returns are lost.
      - hang
      - A ``TENANT`` write is refused with ``PSLVERR`` and logged unless the engine holds no slot and has every request and payload credit back.
-     - ``tb_pool_review_p3``, planned: a tenant write under traffic (refused, logged, traffic unchanged), then after idle (taken, traffic of the new tenant correct)
+     - ``tb_pool_review_p3``: a ``TENANT`` write with requests outstanding to a row server at 100 to 400 cycles, refused with ``PSLVERR`` and logged with the interrupt, ``TENANT`` unchanged and the traffic that follows checked. Then ``CTRL.enable`` cleared, ``STATUS.idle`` awaited, the write taken and a stream of the new tenant checked, a second refused write under it, and a return to the first tenant. Responses and credit pulses of other tenants run throughout, and at the layout size a write of a tenant above the build is refused. A stray response of the old tenant cut short by the change is not run
    * - P4
      - A lookup with tag 0 is in flight when the engine alone is reset. The restarted engine sends a new request with tag 0 and takes the old response as its data with status OKAY. A reset between payload beats shifts the row server's beat count, so later updates carry wrong data.
      - data corruption
      - The engine and its row server share one reset. The interface specification says so and states what a reset of the engine alone does.
-     - ``tb_pool_review_p4``, planned: both reset in mid-traffic, forward and backward, with an access in the first cycle after, checked against the model restarted
+     - ``tb_pool_review_p4``: engine and row server reset together under forward traffic, between two beats of a payload, with the output stopped after 64 requests, and for one cycle with gradient rows half taken. The valid, ready and credit outputs, ``pready_o`` and ``irq_o`` are checked low in reset. In the first cycle after it the index source, and the gradient source where a row is queued, present a transfer, and the readies are checked low. The traffic after each reset is checked against the model restarted. The first APB access after reset starts in the second cycle, and no credit pulse or response arrives in the first, so those rows of the first-cycle table are not exercised
    * - P5
      - A weight of +inf times a zero element gives ``0x7FC00000`` in hardware, while NumPy on x86-64 gives ``0xFFC00000``, so a bit-for-bit compare fails.
      - minor (false test failure)
      - The reference model maps every NaN to the canonical one after each multiply, add and cast, as the interface specification states.
-     - ``tb_pool_review_p5``, planned: infinities, zeros and NaNs in weights, rows and gradients of both formats
+     - ``tb_pool_review_p5``: every pair of 22 special operands (zeros of both signs, subnormals, largest finite values, infinities, quiet and signalling NaN of both signs) and 20,000 random pairs through the multiply lane, NaN payloads, overflow, ties and subnormals through the rounding lane, special weights and gradients through scale and special weights and rows through mac in both formats, each compared bit for bit with a reference that maps every NaN to the canonical one and whose host multiply is checked against an integer one, +inf times zero included. ``tb_pool_review_p5_engine``: 300 bags of both directions and formats whose rows, gradients and weights carry these values, through the whole engine. The NumPy and ml-dtypes case files are not read by either test

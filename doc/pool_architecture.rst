@@ -94,17 +94,18 @@ Parameters). The fixed sizes come from the package.
      - Meaning
    * - ``IntakeDepth``
      - 8
-     - entries in cmd's intake queue, including the room kept for entries
-       under way
+     - entries in cmd's intake queue
    * - ``GradRows``
      - 4
      - rows of the gradient buffer
    * - ``PayQueueBeats``
      - 16
-     - scaled payload beats queued in issue
+     - scaled payload beats queued in issue, 14 in a flop FIFO and two in the
+       port's register slice
    * - ``OutQueueBeats``
      - 20
-     - result beats queued in out, and the output credits rob starts with
+     - output credits rob starts with, one for each result beat held in out
+       from the rounding register to the port
    * - ``BankQueueDepth``
      - 2
      - writes waiting per beat bank, in rob and in the gradient buffer
@@ -149,20 +150,24 @@ RAM). The ring is full when ``NumSlots`` slots are held.
 Every slot returns to ``SLOT_FREE`` once its four drain cycles are over.
 
 Issue counts a slot held when it decides the allocation and releases one on
-each ``slot_free`` pulse from rob. ``alloc_o`` leaves in the same cycle as the
-request reaches the output register of the row port, so rob has marked the
-slot ``SLOT_ISSUED`` before any response to it can reach rob. Rob frees a
-slot only after its last bank read, so a reused tag cannot have its new
-response written over beats not yet read.
+each ``slot_free`` pulse from rob. The release counts from the cycle after
+the pulse, so a full ring takes its next entry in that cycle at the earliest.
+``alloc_o`` leaves in the same cycle as the request reaches the output
+register of the row port, so rob has marked the slot ``SLOT_ISSUED`` before
+any response to it can reach rob. Rob frees a slot only after its last bank
+read, so a reused tag cannot have its new response written over beats not yet
+read.
 
 The record RAM is single-port. Rob reads the record of the next head while
 the current slot drains, so the record is in a register before the slot
 completes, and it raises ``rec_block_o`` in the cycle before each read.
-When the next head has not been allocated yet, rob reads its record in the
-cycle after its ``alloc_i``. Issue
-decides no allocation in a cycle in which ``rec_block_i`` is high, so its
-record write never meets the read. This costs issue at most one cycle in
-four, which is below the rate of either row port.
+When the next head has not been allocated yet, rob makes no read. It takes
+the record straight from ``alloc_i`` into its record register in the cycle in
+which ``alloc_i`` names that slot, because a read announced on
+``rec_block_o`` could not come sooner. Issue decides no allocation in a cycle
+in which ``rec_block_i`` is high, so its record write never meets the read.
+This costs issue at most one cycle in four, which is below the rate of either
+row port.
 
 Entry and request path
 ----------------------
@@ -176,14 +181,13 @@ port and from the cycle I in which issue takes it.
    * - Cycle
      - Work
    * - X + 1
-     - cmd's input register holds the entry
-   * - X + 2
-     - the entry is written into the intake queue, or passes an empty queue
-   * - head
+     - cmd's input register holds the entry, which is written into the
+       intake queue at the end of the cycle. An empty queue is not bypassed
+   * - X + 2 or later
      - cmd frames the entry at the head of the queue: first and last flags,
        the bag's direction, format and bag id, the format bit of its table
        and the checks. The result waits in ``cmd_o``
-   * - I
+   * - I, X + 3 or later
      - issue takes ``cmd_o`` and decides the allocation, the credits and the
        request
    * - I + 1
@@ -222,29 +226,33 @@ the ``STALLS`` counter.
    * - a payload credit is held and the payload queue has four free places
      - updates
      - yes
-   * - the previous update's four gradient reads have been made
+   * - the previous update has no gradient read left after this cycle
      - updates
      - no
 
-The request output register is a two-entry slice whose room issue reads from
-a register, so ``req_ready_i`` drives only the slice. The request credit and,
-for an update, the payload credit are spent in cycle I. The response credit
-pulses in the first cycle in which the request is presented.
+The request output register is the cache's two-entry ``bzt_reg_slice``,
+whose room issue reads from a register. ``req_ready_i`` drives the slice and,
+through one gate each, the response credit flop and the ``ROWS`` and
+``UPDATES`` event flops. The request credit and, for an update, the payload
+credit are spent in cycle I. The response credit pulses in the first cycle in
+which the request is presented.
 
 Payload sequencing
 ------------------
 
-For an update taken in cycle I, issue reads beats 0 to 3 of the head row of
+For an update taken in cycle I, issue reads beats 0 to 3 of its bag's row in
 the gradient buffer in cycles I + 1 to I + 4 (``grad_rd_o``), with
 ``scale_o`` carrying the slot's weight and the bag's format in the same
 cycles. Cmd returns each beat on ``grad_data_o`` one cycle later, and scale
 returns the scaled beat on ``beat_o`` ``ScaleLatency`` cycles after its read
 request. Issue reserves four places in the payload queue at I and releases
-each when its beat leaves on the payload port. The queue's head drives the
-payload port. A payload's beat 0 leaves no earlier than the cycle after its
-request is accepted, so issue keeps a count of accepted updates whose payload
-has not started. Sixteen places cover the round trip from the reservation to
-the release at one update every four cycles.
+each in the cycle after its beat leaves on the payload port. The queue is a
+14-entry flop FIFO in front of the cache's two-entry ``bzt_reg_slice``, which
+drives the payload port, and the slice's two entries count as places. A
+payload's beat 0 leaves no earlier than the cycle after its request is
+accepted, so issue keeps a count of accepted updates whose payload has not
+started. Sixteen places cover the round trip from the reservation to the
+release at one update every four cycles.
 
 The gradient buffer
 -------------------
@@ -254,29 +262,62 @@ beat k of every row, each bank ``GradRows`` x 512 bits through
 ``bzt_ram_sp``. Cmd counts the beats of the gradient port in fours and writes
 beat k of the tail row into bank k. Issue's reads take priority. A write that
 meets a read in its bank waits in a two-entry queue for that bank and is
-written in the bank's next free cycle. A row is present once the write of its
-beat 3 has been made, and ``grad_present_o`` is the registered state of the
-head row.
+written in the bank's next free cycle. A row is complete once the write of
+its beat 3 has been made.
 
-Rows are used in order, because backward bags are issued in order and each
-uses the head row. Issue pulses ``grad_release_o`` once for every backward
-bag, in the cycle after it takes the bag's last entry if that entry is
-``KIND_NONE``, or in the cycle after its read of beat 3 if that entry is an
-update. An empty or wholly refused backward bag therefore releases its row
-too, and a bag never releases a row before all its payload beats have been
-read. ``grad_tready_o`` is high while the buffer, less the beats already under
-way, has room for two more beats.
+Rows are used in order, because backward bags leave cmd in order. Cmd keeps
+two row pointers: the head row, which is the oldest row not yet freed, and
+the row of the next backward entry, which is the head row plus the number of
+backward bags whose last entry has left cmd and whose row is not yet freed. ``grad_present_o`` is the
+registered state "the row of the next backward entry is complete, and fewer
+than ``GradRows`` bags wait for their row to be freed". After a bag's last
+entry leaves cmd, it shows the next row, so a backward bag whose row is
+already in the buffer follows the bag before it without waiting for that
+bag's release. When an update leaves cmd for issue, cmd latches the row of
+the next backward entry, and the update's four reads use that row.
+
+Issue pulses ``grad_release_o`` once for every backward bag: in the cycle
+after its read of beat 3 if the bag's last entry is an update, or in the
+cycle after it takes the bag's last entry if that entry is ``KIND_NONE``. If
+both fall in one cycle, the second pulse follows in the next cycle. Cmd
+counts the pulses and frees the head row for each, one row a cycle, but holds
+a release back while an update still has beats of the head row to read. This
+happens when a backward bag ends in a ``KIND_NONE`` entry right behind an
+update, or when a later bag's release comes before an earlier bag's last
+read. An empty or wholly refused backward bag therefore frees its row too,
+and no row is freed before all its payload beats have been read.
+
+Cmd counts the beats held, from its input register until their row is freed.
+``grad_tready_o`` is high in a cycle if, at the end of the cycle before, the
+beats held left room for one more, with a place kept for a beat taken in that
+cycle. The beat taken only selects between the two compares, so the buffer
+fills all 16 places.
 
 Response capture
 ----------------
 
 Rob's input register holds each response beat for one cycle R + 1, where R is
-the cycle of the handshake. In that cycle rob drops beats of other tenants,
-counts the beats of the response, and at its first beat checks the tag and
-opcode against the slot's status. A failed check marks the rest of the
-response to be dropped and raises ``rsp_err_o``. A lookup beat that passes is
+the cycle of the handshake. In that cycle rob drops beats of other tenants and
+follows the response beat by beat. At its first beat rob checks the tag
+against the slot's state and its own response-taken bit, and the opcode
+against the slot's kind. The tag and opcode of later beats are not read. A
+failed check raises ``rsp_err_o`` in R + 2 with the response's tag and drops
+the rest of the response up to its last beat. A lookup beat that passes is
 written into beat bank k at the slot's address. An update's one beat carries
 no data and writes no bank.
+
+Each slot has a response-taken bit, cleared at allocation and set at the last
+beat of a lookup response that passed. A lookup becomes complete only once
+its beat 3 is in its bank, which can wait in a bank queue, and in that time
+the bit makes a repeated response fail the tag check. A length error is
+seen at the beat where the response ends early or fails to end. Rob raises
+``RSP_LENGTH`` and drops the rest of the response, and the beats already
+written stay in their banks. The slot still waits, and a later response of
+the right length overwrites them.
+
+Rob compares ``tenant_i`` with its value in the cycle before. A change ends
+the response that rob follows, so the new tenant's first beat is checked as
+the first beat of a response.
 
 Rob owns four beat banks, bank k holding beat k of every slot, each
 ``NumSlots`` x 512 bits through ``bzt_ram_sp``. The drain's reads take
@@ -304,10 +345,13 @@ A drain takes four consecutive cycles D to D + 3, in which a lookup slot
 reads bank k in cycle D + k. Rob presents ``drain_o`` in D + 1 to D + 4, one
 beat a cycle, with ``data`` straight from the bank RAM and every other field
 from registers. Slots of other kinds give the same four beats without data.
-The slot is freed and ``slot_free_o`` pulses in D + 4. Rob keeps the status
-of the bag so far, the worst of its slots' statuses in drain order, and
-puts it on the beats of the bag's last slot. A slot with a row error raises
-``row_err_o`` in D + 1 with the tag, table, row and bag id from its record.
+The ``data`` field is undefined on beats without data. The slot is freed and
+``slot_free_o`` pulses in D + 4. Rob keeps the status of the bag so far, the
+worst of its slots' statuses in drain order, and puts it on the beats of
+every slot, so the beats of the bag's last slot carry the bag's status. A
+lookup or update slot with a row error raises ``row_err_o`` in D + 1 with the
+tag, table, row and bag id from its record. Empty and refused slots never
+raise it, because cmd has logged the refusals.
 
 Output credits start at ``OutQueueBeats``. Rob spends four or one when it
 starts a bag's last slot, and out returns one on ``out_free_o`` for every
@@ -331,23 +375,26 @@ Cycles are counted from the cycle E in which the drain beat is on
      - Work
    * - E
      - the multiply lanes take the weight and the elements
+   * - E + 3
+     - the other add operand, +0.0 on the first slot of a bag or accumulator
+       k otherwise, is picked into a register at the end of the cycle
    * - E + 4
-     - the products are registered. The add lanes take each product and,
-       as the other operand, +0.0 on the first slot of a bag or accumulator
-       k otherwise
+     - the products are registered. The add lanes take each product and the
+       picked operand
    * - E + 6
-     - the add lanes round, and accumulator k is written at the end of the
-       cycle
+     - the add lanes round. Accumulator k and, on the bag's last slot, the
+       result register are written at the end of the cycle
    * - E + 7
      - accumulator k holds the sum. On the bag's last slot ``result_o``
-       carries it to out in this cycle
+       carries it to out from the result register in this cycle
 
 Beat k of the next slot is on ``drain_i`` at E + 4 at the earliest, and its
-add takes accumulator k at E + 8, one cycle after the write. No forwarding is
-needed, and the loop keeps one cycle of margin. A beat without data adds
--0.0 in place of the product, which leaves any accumulator unchanged and
-makes a first slot +0.0. In an FP32 bag lanes 16 to 31 compute values that
-are never used.
+operand pick at E + 7 reads accumulator k in the first cycle after the write.
+No forwarding is needed, and the loop has no cycle to spare. An assertion
+checks that no add into accumulator k is still under way when it is picked.
+A beat without data has no product, and the multiply lane's -0.0 is added in
+its place, which leaves any accumulator unchanged and makes a first slot
++0.0. In an FP32 bag lanes 16 to 31 compute values that are never used.
 
 For a forward bag, mac presents four results, beats 0 to 3, in the cycles
 E + 7 of the last slot's beats. For a backward bag it presents one result,
@@ -360,10 +407,14 @@ Output
 
 Out registers each result through one rounding stage. For an FP32 bag it
 takes lanes 0 to 15 as they are. For a BF16 bag 32 ``bzt_pool_narrow`` lanes
-round lanes 0 to 31. A backward bag's beat is zero. The beat then enters the
-output queue, ``OutQueueBeats`` flops of data, TLAST and TUSER, whose head is
-the output register of the port. ``out_free_o`` pulses once for every beat
-that leaves, and the bag counters pulse with the last beat of each bag.
+round lanes 0 to 31. Out forces the data of a backward bag's beat to zero.
+The beat then enters the output queue, 19 flops of data, TLAST and TUSER
+behind the output register of the port, or goes straight into the output
+register when the queue is empty and the register is free or being emptied.
+Rob's output credits cover every beat from the rounding register to the
+port. ``out_free_o`` pulses once for every beat that leaves, and the bag
+counters pulse for the last beat of each bag, both in the cycle after the
+beat leaves.
 
 .. list-table:: Output latency
    :header-rows: 1
@@ -438,7 +489,8 @@ Csr
      - ``TENANT``
    * - ``tenant_hold_o``
      - to issue: ``logic``, combinational from csr's APB input registers
-     - high in the wait cycle of every write to ``TENANT``
+     - high in the wait cycle of every write to ``TENANT``, whatever its
+       strobes
    * - ``status_i``
      - from issue: ``pool_status_t``
      - idle, slots held and credits held, as at the start of the cycle
@@ -460,7 +512,9 @@ cycle: read data, ``PSLVERR`` and the tenant check come from the state in
 that cycle, and a write takes effect at its end. ``tenant_hold_o`` keeps
 issue from taking an entry in the wait cycle of a ``TENANT`` write, so
 ``status_i.idle``, which includes every allocation decided in the cycle
-before, cannot go stale while the write is decided.
+before, cannot go stale while the write is decided. Csr zeroes the fields
+that an event's code does not name before it logs the event, so a unit may
+leave them set.
 
 Cmd
 ~~~
@@ -477,16 +531,18 @@ Cmd
        and ``cmd_ready_i`` may be combinational in issue
    * - ``grad_present_o``
      - to issue: ``logic``
-     - the head row of the gradient buffer is complete
+     - the row of the next backward entry is complete (section The gradient
+       buffer)
    * - ``grad_rd_i``
      - from issue: ``pool_grad_rd_t``
-     - read a beat of the head row
+     - read a beat of the row latched for the last update taken
    * - ``grad_data_o``
      - to scale: ``data_t``, straight from the bank RAM
      - the beat, one cycle after ``grad_rd_i``
    * - ``grad_release_i``
      - from issue: ``logic``
-     - free the head row
+     - one backward bag is done. Cmd frees the head row once no update
+       still reads it
    * - ``grad_rows_o``
      - to csr
      - rows buffered, complete or not
@@ -504,9 +560,15 @@ entries use. An empty entry becomes ``KIND_NONE`` with OKAY, a refused entry
 ``KIND_NONE`` with DECERR and an event on ``err_o``, and any other entry
 ``KIND_LOOKUP`` or ``KIND_UPDATE`` by the bag's direction. The format bit is
 read when the entry leaves the intake queue, so an entry accepted on the port
-in or after the access cycle of a format write sees the new bit.
-``idx_tready_o`` is high while ``enable_i`` is set and the intake queue, less
-the entries under way, has room for two more.
+in or after the access cycle of a format write sees the new bit. A refused
+later entry's event carries the bag's id, not the entry's own field.
+
+``idx_tready_o`` is high in a cycle if ``enable_i`` was set and, at the end of
+the cycle before, the intake queue had room for one more entry, with a place
+kept for an entry taken in that cycle. The entry taken only selects between
+the two compares, so the queue fills all ``IntakeDepth`` places. With the
+framed entry waiting in ``cmd_o``, cmd holds up to ``IntakeDepth`` + 1
+entries that issue has not taken.
 
 Issue
 ~~~~~
@@ -547,9 +609,10 @@ Issue
 
 Issue selects the bits of the engine's tenant from ``req_credit_i`` and
 ``pay_credit_i`` after their input registers, and counts each from its start
-value without passing it. In the inference top it has no payload queue, no
-payload credits and no gradient links, and every non-empty entry it takes is
-a lookup.
+value without passing it. ``pay_tready_i`` drives the payload slice and,
+through one gate, the flop that returns a reserved place. In the inference
+top issue has no payload queue, no payload credits and no gradient links,
+and every non-empty entry it takes is a lookup.
 
 Scale
 ~~~~~
@@ -586,7 +649,8 @@ Rob
      - Meaning
    * - ``alloc_i``
      - from issue
-     - write the record and the slot status
+     - write the record and the slot status, and load the record register
+       when rob waits for that slot's record
    * - ``rec_block_o``, ``slot_free_o``
      - to issue
      - as above
@@ -595,12 +659,13 @@ Rob
      - responses of other tenants are dropped
    * - ``drain_o``
      - to mac: ``pool_drain_t``
-     - drain beats, ``data`` straight from the bank RAM
+     - drain beats, ``data`` straight from the bank RAM and undefined when
+       ``has_data`` is clear, ``status`` the bag's so far on every slot
    * - ``out_free_i``
      - from out: ``logic``
      - one output credit back
    * - ``rsp_err_o``
-     - to csr: ``pool_err_evt_t``
+     - to csr: ``pool_err_evt_t``, cycle R + 2
      - ``RSP_TAG``, ``RSP_OPCODE`` or ``RSP_LENGTH``, with the response's tag
    * - ``row_err_o``
      - to csr: ``pool_err_evt_t``, cycle D + 1
@@ -662,8 +727,12 @@ Leaf lanes
      - ``clk_i``, ``rst_ni``, ``valid_i``, ``a_i`` and ``b_i`` (``fp32_t``),
        ``valid_o``, ``product_o`` (``fp32_t``)
      - FP32 product rounded to nearest even, registered, ``MulLatency``
-       cycles after the operands. Subnormals kept, special products and NaN
-       as in the interface specification (section Arithmetic). Only the valid
+       cycles after the operands, in four stages: classify the operands and
+       normalise subnormal ones, four 12 x 12 partial products, sum and
+       normalise, then denormalise, round and pack. Subnormals kept, special
+       products and NaN as in the interface specification (section
+       Arithmetic). ``product_o`` is -0.0 in every cycle in which
+       ``valid_o`` is low, once the lane has been clocked. Only the valid
        pipeline is reset
    * - ``bzt_pool_narrow``
      - ``value_i`` (``fp32_t``), ``value_o`` (``bf16_t``)
@@ -714,8 +783,9 @@ the error log and every register of the map. RAM contents, queue data and
 the accumulators are not reset. None is read before it is written, and the
 accumulators are loaded from +0.0 by the first slot of the first bag.
 
-During reset every valid, ready and credit output is low. ``idx_tready_o``,
-``grad_tready_o`` and ``rsp_tready_o`` also stay low in the first cycle after
-reset, because they are registers loaded from the state of the cycle before.
+During reset every valid, ready and credit output is low, ``pready_o``
+included. ``idx_tready_o``, ``grad_tready_o`` and ``rsp_tready_o`` also stay
+low in the first cycle after reset, as the interface specification defines
+it, because they are registers loaded from the state of the cycle before.
 The engine shares its reset with the row server, and the interface
 specification (section Reset) gives why.

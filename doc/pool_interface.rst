@@ -287,7 +287,8 @@ Row response
      - in
      - 10
      - ``{tag[6:0], opcode, status[1:0]}``. Tag and opcode are read from
-       every beat, status from the last beat only
+       the first beat of a response and ignored on its later beats, status
+       from the last beat only
    * - ``rsp_credit_o``
      - out
      - ``NumTenants``
@@ -392,13 +393,15 @@ four beats in the bag's format, 16 FP32 or 32 BF16 elements a beat, element
 i of beat b being element 16b + i (FP32, bits 32i+31:32i) or 32b + i (BF16,
 bits 16i+15:16i) of the row.
 
-The engine buffers up to four gradient rows and takes rows ahead of their
-bags. Every entry of a backward bag waits until the bag's whole row is in the
-buffer, and the entries behind it wait too, so the index port can stop while
-a gradient row is missing. A row's space is freed once the last entry of its
-bag has taken its place and, if that entry is an update, its last payload
-beat has been read from the row. The gradient port can therefore stop until
-the index port has taken the entries of earlier backward bags.
+The engine buffers up to four gradient rows (16 beats) and takes rows ahead
+of their bags. Every entry of a backward bag waits until the bag's whole row
+is in the buffer, and the entries behind it wait too, so the index port can
+stop while a gradient row is missing. A row's space is freed once the last
+entry of its bag has taken its slot and the last payload beat of every update
+of the bag has been read from the row. The gradient port can therefore stop
+until the index port has taken the entries of earlier backward bags. The
+next backward bag does not wait for that release when its own row is already
+in the buffer.
 
 You must keep the two streams independent in this sense:
 
@@ -459,13 +462,22 @@ which the cache never sends, is taken as DECERR.
 
 A response is checked at its first beat. Its tag must name a slot whose
 request has been presented and has had no response taken, and its opcode
-must be that request's. A response that fails either check is dropped whole
-and logged as ``RSP_TAG`` or ``RSP_OPCODE``. Its length is checked beat by
-beat: a response that ends before its expected last beat, or does not end on
-it, is dropped and logged as ``RSP_LENGTH`` at the beat where this is seen.
-The beats after that beat, up to the next ``rsp_tlast_i``, are dropped with
-it. Responses may come in any order. The output does not depend on their
-order or timing.
+must be that request's. A response is taken at its last beat, so a second
+response to the same slot fails the tag check however soon it follows the
+first. A response that fails either check is dropped whole and logged as
+``RSP_TAG`` or ``RSP_OPCODE``. Its length is checked beat by beat: a response
+that ends before its expected last beat, or does not end on it, is dropped
+and logged as ``RSP_LENGTH`` at the beat where this is seen. The beats after
+that beat, up to the next ``rsp_tlast_i``, are dropped with it. A response
+dropped for its length is not taken, so its slot still waits, and a later
+response of the right length to that slot is taken as usual.
+
+A change of ``TENANT`` ends the response under way, and the first beat of the
+new tenant starts a new response. A response of the old tenant cut short in
+this way cannot hide the first response of the new one.
+
+Responses may come in any order. The output does not depend on their order or
+timing.
 
 Output
 ------
@@ -487,12 +499,14 @@ port, one whole bag after another.
    * - forward, with no row sent
      - four beats of zero, which is +0.0 in either format
 
-``out_tuser_o`` carries the bag id and direction of the bag's first entry and
-the bag's status on every beat. The status is the worst of its entries'
-outcomes, DECERR over POISON over OKAY. A row response brings its own status,
-a refused entry brings DECERR, and an empty entry brings OKAY. When the status
-is not OKAY the data of a forward bag is the sum of the rows that arrived,
-error responses included, and must not be used.
+``out_tuser_o`` carries the bag's id, direction and status on every beat. The
+bag id is that of the bag's first entry. The direction is that of the first
+entry in the training top, and forward in the inference top, also for a bag
+whose first entry has the backward bit set and is refused. The status is the
+worst of its entries' outcomes, DECERR over POISON over OKAY. A row response
+brings its own status, a refused entry brings DECERR, and an empty entry
+brings OKAY. When the status is not OKAY the data of a forward bag is the sum
+of the rows that arrived, error responses included, and must not be used.
 
 Arithmetic
 ----------
@@ -580,11 +594,15 @@ Registered boundary
 
 Every input port is captured in a register before any logic, and every
 output port is driven from a register. The ready inputs of the engine's own
-streams (``req_ready_i``, ``pay_tready_i``, ``out_tready_i``) drive only the
-enables of the registers that hold the presented transfer. The ready outputs
-are registers too, so ``idx_tready_o`` and ``grad_tready_o`` follow the room
-of the cycle before, and the engine keeps room for the transfer already under
-way when they fall.
+streams (``req_ready_i``, ``pay_tready_i``, ``out_tready_i``) drive only
+register enables, the place counts of the queues they drain, and single
+flops through one gate: the response credit, the counter events and the
+return of payload and output places. The ready outputs are registers too, so
+``idx_tready_o`` and ``grad_tready_o`` follow the room of the cycle before,
+and the engine keeps room for the transfer already under way when they fall.
+A transfer taken in a cycle only selects between two answers prepared for the
+next cycle, so the intake queue can fill all its 8 entries and the gradient
+buffer all its 16 beats.
 
 The boundary adds one cycle where a transfer enters the engine and one where
 a result leaves it. Every cycle count in this page includes them. An APB
@@ -623,8 +641,10 @@ Where requests meet
    * - A ``TENANT`` write while the engine is idle
      - taken at the end of the wait cycle. Requests and payloads presented
        after the access cycle carry the new tenant, and the engine then takes
-       responses and credits of the new tenant only. If it falls between the
-       entries of a bag, the rest of the bag uses the new tenant
+       responses and credits of the new tenant only. A stray response of the
+       old tenant still under way ends there (section Responses). If the write
+       falls between the entries of a bag, the rest of the bag uses the new
+       tenant
    * - A ``FORMAT_LO`` or ``FORMAT_HI`` write under traffic
      - entries accepted in or after the access cycle use the new format.
        Entries accepted earlier may use either, and an entry that holds its
@@ -667,34 +687,41 @@ Errors
    * - Gradient row late or missing
      - the entries of its bag and every later entry wait. Only this engine
        stalls
-   * - ``TENANT`` write while not idle, or with a tenant at or above
-       ``NumTenants``
+   * - ``TENANT`` write with all strobes set, while not idle or with bits
+       2:0 at or above ``NumTenants``
      - refused with ``PSLVERR``, no effect, logged as ``TENANT``
-   * - Any write with strobes other than ``4'hF``, or to a read-only
-       register
+   * - Any write with strobes other than ``4'hF``, at any address, listed or
+       not (``TENANT`` included), or a write to a read-only register
      - ``PSLVERR``, no effect, not logged
    * - More credits returned than spent
      - the count stays at its start value. Checked by an assertion in
        simulation only
 
-A dropped response leaves its slot waiting for a response. The cache never
-sends such a response, so a dropped response means the engine and the row
-server disagree, and the ring stops at that slot until both are reset. Every
-error event adds one to ``ERR_COUNT`` and sets ``IRQ_STATUS[0]``.
+A dropped response leaves the state of every slot as it was, so a slot that
+was waiting for a response still waits. The cache never sends such a
+response, so a dropped response means the engine and the row server
+disagree, and unless a correct response to the waiting slot follows, the
+ring stops at that slot until both are reset. Every error event adds one to
+``ERR_COUNT`` and sets ``IRQ_STATUS[0]``.
 
 Error log
 ~~~~~~~~~
 
 The log keeps the first error event after a clear: its code and tag in
-``ERR_STATUS``, its row in ``ERR_ROW`` and its bag id in ``ERR_BAG``. Fields
-that the table below does not name for the event read zero. An event that
-finds the log holding an error sets ``overflow``. When several events occur
-in one cycle, the one of highest priority is logged and the others set
-``overflow``. ``ERR_CLEAR`` zeroes the log and ``ERR_COUNT``.
+``ERR_STATUS``, its row in ``ERR_ROW`` and its bag id in ``ERR_BAG``. The bag
+id is that of the bag's first entry, also for a refused later entry, whose own
+bag id field is ignored. Fields that the table below does not name for the
+event read zero. An event that finds the log holding an error sets
+``overflow``. When several events occur in one cycle, the one of highest
+priority is logged and the others set ``overflow``. ``ERR_CLEAR`` zeroes the
+log and ``ERR_COUNT``.
 
 Row errors are logged when their slot is drained, in entry order, not when
 the response arrives. Refused entries are logged when they are framed,
-before they take a slot.
+before they take a slot. Response errors are logged as they are seen: an
+error shown by a beat accepted in cycle R is in the log, ``ERR_COUNT``,
+``IRQ_STATUS`` and ``irq_o`` from cycle R + 3, so a read whose wait cycle is
+R + 3 or later returns it.
 
 .. list-table::
    :header-rows: 1
@@ -765,10 +792,11 @@ supported. Reset the sources of the index and gradient streams and the
 consumer of the output with the engine, or have them restart at a bag
 boundary and discard a bag whose last output beat has not been seen.
 
-While ``rst_ni`` is low every valid, ready and credit output and ``irq_o`` are
-low, and every input is ignored. An APB access under way is dropped, and the
-APB master must start it again. A reset in mid-traffic drops every entry,
-gradient row, slot, payload and output beat held.
+While ``rst_ni`` is low every valid, ready and credit output, ``pready_o``
+included, and ``irq_o`` are low, and every input is ignored. An APB access
+under way is dropped, and the APB master must start it again. A reset in
+mid-traffic drops every entry, gradient row, slot, payload and output beat
+held.
 
 After reset:
 
@@ -777,6 +805,11 @@ After reset:
 * the ring, the intake queue, the gradient buffer and the output are empty,
   and the next entry starts a bag,
 * every register holds its reset value, so ``CTRL.enable`` is clear.
+
+The first cycle after reset is the cycle that ends at the first rising edge
+of ``clk_i`` at which ``rst_ni`` is high, and the second cycle is the one
+after it. The ready outputs are registers, so they are still low in the first
+cycle. An access in the first cycle has the outcome below.
 
 .. list-table:: Access in the first cycle after reset
    :header-rows: 1
@@ -802,9 +835,16 @@ Register map
 Every register is 32 bits. An access takes three cycles (section Registered
 boundary). Read data, ``PSLVERR`` and the refusal of a ``TENANT`` write are
 decided in the wait cycle from the state in that cycle, and a write takes
-effect at the end of the wait cycle. Reads never get ``PSLVERR``. Unlisted
-offsets read zero and ignore writes without ``PSLVERR``. Write-only registers
-read zero.
+effect at the end of the wait cycle.
+
+A write gets ``PSLVERR`` and has no effect in these cases:
+
+* its strobes are not ``4'hF``, at any address, listed or not,
+* it goes to a read-only register,
+* it is a refused ``TENANT`` write.
+
+Reads never get ``PSLVERR``. Unlisted offsets read zero and ignore writes with
+all strobes set without ``PSLVERR``. Write-only registers read zero.
 
 .. list-table::
    :header-rows: 1
@@ -846,7 +886,8 @@ read zero.
      - RW, refused unless idle
      - 0
      - [2:0] tenant of every request, payload, credit and response. Bits
-       31:3 are ignored
+       31:3 are ignored, so at full size, with eight tenants, every value
+       names a tenant, and a write of 0xFFFFFFF8 sets tenant 0
    * - 0x018
      - ``STATUS``
      - RO
@@ -936,16 +977,15 @@ follows another by four cycles, the payload port's rate.
 Targets
 -------
 
-The targets below hold at the top level at full size. The tests named will
-measure them with ``make test``. They are planned and have not yet been
-written or run.
+The targets below hold at the top level at full size. The tests named measure
+them. No result is recorded here yet.
 
 .. list-table::
    :header-rows: 1
 
    * - Measure
      - Target
-     - Planned test
+     - Test
    * - Response-port cycles that carry a beat, forward bags of 1 to 64
        entries, FP32 and BF16 mixed, row server with a fixed 20-cycle
        latency and no backpressure, 20,000 rows
@@ -962,6 +1002,7 @@ written or run.
        at the head of the ring, to the bag's first output beat
      - at most 16 cycles
      - ``pool_latency``
-   * - Bags of one entry on the output, forward and backward
+   * - Bags of one entry on the output, forward and backward, 2,000 of
+       each, timed from the last beat of the 100th bag
      - one bag every four cycles
      - ``pool_perf_bags``
