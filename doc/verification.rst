@@ -144,6 +144,30 @@ are macros in ``dv/tb/bzt_tb_ports.svh``, shared by the harness and
 instantiate the netlist without size parameters and stop unless
 ``BZT_LAYOUT`` is also defined.
 
+Pooling engine harness
+~~~~~~~~~~~~~~~~~~~~~~
+
+The pooling engine has a harness of its own, ``tb_pool_top``
+(``dv/pool/tb/tb_pool_top.sv``), built the same way. It instantiates
+``bzt_pool_train_top``, or ``bzt_pool_infer_top`` where the file list
+defines ``BZT_POOL_INFER``, with the row-server model, the stream drivers and
+an APB master, and its tests instantiate it as ``tb`` unless
+``BZT_SHARED_HARNESS`` is defined. Every test waits in ``tb.start()`` unless
+``+test=`` names it, so the engine's tests of one file list
+(``dv/pool/tb/train.f``, ``train_layout.f``, ``infer.f`` and
+``infer_layout.f``) also share one build. The review tests of the engine
+(``tb_pool_review_*``) include an environment of their own
+(``dv/pool/unit_v2/pool_review_env.svh``) that holds the engine inside each
+test module, selected by ``POOL_INFER``. They are tops of their own and
+share no build.
+
+``dv/run_tests.py`` keeps these three harnesses in one table (``HARNESSES``),
+with the block each instantiates, the define that selects the inference top,
+the defines of a stand-in block, the harness's cover point module and the
+name of its shared builds (``harness_*`` for the cache and
+``pool_harness_*`` for the engine). Test runs, coverage builds and the
+random start state all read the harness from it.
+
 Generated inputs
 ----------------
 
@@ -195,7 +219,9 @@ module (``bzt_train_top`` or ``bzt_infer_top``) filled in. The module is taken
 from the file list, and a file list that names the harness without the module
 stops the run. Set ``SIM_RANDOM_STATE_OPT`` to an empty string to run from the
 simulator's default state. The unit tests and the harness self-tests against
-the uncached stand-in run without it. Under ``make verilate`` every register
+the uncached stand-in run without it. The pooling engine's harness tests and
+its review tests start the engine the same way, with ``bzt_pool_train_top``
+or ``bzt_pool_infer_top`` as the module (see Pooling engine harness). Under ``make verilate`` every register
 starts random in any case. Assertions stay on in every test, because no test
 defines ``SYNTHESIS``.
 
@@ -560,6 +586,77 @@ The ``tb_iso_*`` tests are built from ``dv/tb/isolation.f`` and
 ``dv/tb/isolation_layout.f``, which add the tenant monitor, the sketch
 predictor and the tests to the training lists, and each runs at full and at
 layout size.
+
+Pooling engine tests
+~~~~~~~~~~~~~~~~~~~~
+
+The pooling engine's tests stand at the end of ``dv/tests.txt`` in three
+groups, and run with the cache's tests in ``make test``. To run them alone,
+give their pattern::
+
+    make test TESTS='pool_*'
+
+.. list-table:: Pooling engine groups of ``dv/tests.txt``
+   :header-rows: 1
+
+   * - Group
+     - Entries
+     - Runs
+     - Tests
+   * - unit tests
+     - 18
+     - 44
+     - csr and cmd (both variants), issue (full, layout and inference
+       size), scale, the multiply and narrowing lanes, out, the lane chain,
+       mac, and rob at full size, layout size, a ring of four and with a
+       tenant cut (``+tenant_cut``)
+   * - review findings
+     - 15
+     - 22
+     - one test for each of the review findings P1 to P5, at full size,
+       layout size and on the inference top where the finding applies
+   * - model self-test, engine tests and targets
+     - 14
+     - 20
+     - the reference model's self-test, the engine tests ``tb_pool_rows``,
+       ``tb_pool_stress`` and ``tb_pool_reset`` on both tops, and the
+       measurements of response-port use at 20 and 400 cycles, payload-port
+       use, output latency and one-entry bags
+
+``make BUILD=build/pool_ci test TESTS='pool_*' TEST_JOBS=3`` on three of the
+machine's cores (``taskset -c 2-7``, shared with other work) passed all 86
+runs in 37 s of wall time and 109 CPU seconds, and an earlier pass of the
+same runs, before the engine's tests started from a random state, took 145
+CPU seconds. The longest run, ``pool_perf_fwd_slow``, took 4.6 CPU seconds.
+Its measurements were:
+
+.. list-table:: Pooling engine measurements of ``make test``
+   :header-rows: 1
+
+   * - Measurement
+     - Target
+     - Result
+     - Test
+   * - response-port use, 20,000 rows, 20-cycle row server
+     - at least 95%
+     - 100%
+     - ``pool_perf_fwd``
+   * - response-port use, 20,000 rows, 400-cycle row server
+     - at least 95%
+     - 100%
+     - ``pool_perf_fwd_slow``
+   * - payload-port use, 20,000 updates
+     - at least 95%
+     - 100%
+     - ``pool_perf_bwd``
+   * - output latency, 24 samples
+     - at most 16 cycles
+     - 12 cycles
+     - ``pool_latency``
+   * - one-entry bags, 1,900 bags each way
+     - one bag per 4 cycles
+     - 4.0 cycles a bag forward and backward
+     - ``pool_perf_bags``
 
 Isolation bound
 ~~~~~~~~~~~~~~~
@@ -1030,12 +1127,20 @@ testbench, model and checker files, and the covergroups of
 Verilator places them (a block of statements is one line point, and each arm
 of an ``if`` or ``case`` is one branch point). A point counts as hit when any
 test hit it in any build, at any size and in either variant, unit tests
-included.
+included. The pooling engine's units are ``pool_csr``, ``pool_cmd``
+(``bzt_pool_cmd`` and ``bzt_pool_cmd_grad``), ``pool_issue``, ``pool_scale``,
+``pool_lanes`` (``bzt_pool_mul`` and ``bzt_pool_narrow``), ``pool_rob``,
+``pool_mac`` and ``pool_out``. Its two tops and ``bzt_pool_core`` only
+connect the units and hold no line or branch point, so they form no unit. A
+point that appears in them later belongs to no unit and fails the report
+until a unit is added for it.
 
 The target fails when the line or branch total is below 90 percent, when a
 cover bin is not hit, when a test fails that is not listed in
 ``dv/known_failures.txt``, when a build fails, when a data file is missing or
-cannot be read, or when a unit has no points at all. Each of these was made
+cannot be read, when a unit has no points at all, or when a file of the
+pooling engine (``rtl/bzt_pool_*.sv``) is below 90 percent of its own lines
+or branches. Each of these was made
 to happen once and failed the target: a build command that fails, a test with
 a planted ``$error`` in a copy of the tree, a data file removed before a
 report, a report of ``tb_review_rmw`` alone (88.7 percent of branches), and
@@ -1150,6 +1255,56 @@ those tests, as was done here::
 
 The selection stops with an error when a candidate run has no data file or
 no time.
+
+The pooling engine's runs were chosen the same way and added to the list
+without changing the five runs above. ``--add`` keeps the listed runs of
+every test that the patterns leave out and replaces those of the tests they
+name, under a heading of their own. ``--file-goal`` makes the selection go on
+until each file that matches ``--file-pattern`` reaches that percent of its
+lines and branches among the candidates' points, after the bins and the
+total goal::
+
+    make coverage COVERAGE_ARGS=--candidates TESTS='pool_*'
+    make coverage COVERAGE_ARGS="--select --add --file-goal 90 --file-pattern 'rtl/bzt_pool_*'" TESTS="..."
+
+where ``TESTS`` names the candidate tests that have data.
+
+The candidates were the first seeds of the 37 engine entries, without the 10
+layout-size entries whose tests also run at full size. They ran with
+``BUILD=build/pool_ci``, one build of three compiler processes and two runs
+at a time, on cores shared with other work (load 8 to 12): 27 builds took
+1,552 CPU seconds and the runs 198. Every run passed except the three
+``pool_issue`` entries, whose build stops in Verilator 5.052 with an internal
+error (``V3Premit``) on a testbench line that copies an element of an
+associative array of unpacked arrays into another associative array. They
+pass in the simulator of ``make test``, and the selection was made from the
+other 34 candidates, given by name. These hold 170 line and 416 branch
+points and hit every bin they hold (none, since the engine has no
+covergroups). The selection took ``pool_review_p5_engine_infer``,
+``pool_cmd``, ``pool_review_p3``, ``pool_csr_infer`` and ``pool_rob``, then
+dropped the first two, which the later runs made redundant. The three runs
+left, in three builds, cost 172 CPU seconds in the candidate run and hit
+99.4 percent of the candidates' lines and 98.3 percent of their branches:
+
+.. list-table:: Pooling engine runs of ``dv/coverage_runs.txt``
+   :header-rows: 1
+
+   * - Run
+     - Build
+     - Build CPU
+     - Run CPU
+   * - ``pool_review_p3`` seed 1
+     - ``dv/pool/unit_v2/review_train.f``, full-size training top
+     - 79 s
+     - 1 s
+   * - ``pool_csr_infer`` seed 1
+     - ``dv/pool/unit_a/files_csr.f``
+     - 27 s
+     - 1 s
+   * - ``pool_rob`` seed 1
+     - ``dv/pool/unit_v2/rob.f``
+     - 57 s
+     - 8 s
 
 Builds
 ~~~~~~
@@ -1273,6 +1428,51 @@ The 69 candidate runs together hit every line and branch point, so each of
 these was reached under coverage by a test that CI now runs only in the
 simulator, where no coverage is counted.
 
+``make BUILD=build/pool_ci coverage`` with the eight runs of
+``dv/coverage_runs.txt``, the five above and the pooling engine's three, on
+the working tree of commit a9d7ea1 with the engine's files, passed all eight
+runs, hit all 86 cover bins, 816 of 818 line points (99.8 percent) and 1,581
+of 1,602 branch points (98.7 percent), with the same 8 points waived. It ran
+with one build of three compiler processes and two runs at a time on cores
+shared with other work, and took 455 s of wall time and 1,159 CPU seconds
+(builds 1,014, runs 144). The engine's three builds took 7 to 12 CPU seconds
+each there, because the compiler cache held their objects from the
+candidate run. Without it they take 163 CPU seconds (see Choosing the
+coverage runs), so the engine adds about 175 CPU seconds to the check. Every
+file of the engine reached 90 percent of its lines and branches:
+
+.. list-table:: Pooling engine files in ``make coverage``
+   :header-rows: 1
+
+   * - File
+     - Line
+     - Branch
+   * - ``bzt_pool_cmd.sv``
+     - 16 of 17
+     - 23 of 24
+   * - ``bzt_pool_cmd_grad.sv``
+     - 11 of 11
+     - 40 of 40
+   * - ``bzt_pool_csr.sv``
+     - 20 of 20
+     - 61 of 62
+   * - ``bzt_pool_issue.sv``
+     - 21 of 21
+     - 51 of 54
+   * - ``bzt_pool_mac.sv``, ``bzt_pool_mul.sv``, ``bzt_pool_narrow.sv``,
+       ``bzt_pool_out.sv``, ``bzt_pool_rob.sv``, ``bzt_pool_scale.sv``
+     - every point
+     - every point
+
+Of the six engine points not hit, four are arms that only the inference top
+takes (``Training`` false in ``bzt_pool_cmd`` and three in
+``bzt_pool_issue``), since no run of the list builds the inference engine.
+The fifth is the refusal of a backward bag in ``bzt_pool_cmd``, and the
+sixth the saturation of a 32-bit counter in ``bzt_pool_csr``. The candidate
+runs together hit every engine point but that saturation, so none is
+waived. The ``pool_issue`` unit tests, which do not build in Verilator, are
+not among them.
+
 The run of ``make coverage`` inside ``.ci/run`` on commit 0b0f59c, with the
 port boundary, the split units and the waivers of section Waivers, passed
 all 90 runs, hit every cover bin of the test plan, 668 of 668 line points
@@ -1395,6 +1595,94 @@ covergroup.
    * - W beats ahead of their AW, refused maintenance command
      - ``tb_review_impl``
 
+Deliberate faults
+-----------------
+
+``make mutants`` applies each one-line fault of ``dv/mutants.tsv`` to a copy
+of the tree under ``$(BUILD)/mutants`` and runs the test that its row names
+on every seed of that test in ``dv/tests.txt``. These faults are deliberate
+test bugs and never reach the product. A fault is caught when a seed fails,
+its cycle watchdog included. A fault that does not build, or a run stopped at
+the wall-clock limit, is not a catch and fails the target, as does a
+survivor that ``dv/mutants_waived.txt`` does not settle. The units run in CI
+are those of ``dv/mutant_units.txt``.
+
+The rows are drawn once per unit by ``scripts/mutants.py draw UNIT TEST``,
+which takes the unit's share of lines with ``shuf`` from a fixed random
+stream, half of them from control logic and half from data, and applies the
+first operator of a fixed list that fits the line. Rows are only added. A row
+leaves the table only when it no longer builds or its line is gone.
+
+The pooling engine's share is 10 rows (M31 to M40), drawn for its units with
+their unit tests: two each for cmd (``pool_cmd``), issue (``pool_issue``),
+rob (``pool_rob``) and mac (``pool_mac``), and one each for csr
+(``pool_csr``) and out (``pool_out``). Six rows are in control logic and
+four in data. ``make BUILD=build/pool_ci mutants MUTANT_UNITS='pool_cmd
+pool_issue pool_rob pool_mac pool_csr pool_out' MUTANT_JOBS=1`` caught all
+10 on their first seed, in 20 s of wall time and 21 CPU seconds, and the
+whole table (``make BUILD=build/pool_ci mutants MUTANT_JOBS=3``) caught 39
+of 40, with M16 proved equivalent as before, in 25 s and 75 CPU seconds. Each engine
+fault was run again by hand on seed 1 to read the check that failed.
+
+.. list-table:: Pooling engine rows of ``dv/mutants.tsv``
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Class
+     - Fault
+     - Caught by, first failing check on seed 1
+   * - M31
+     - ``bzt_pool_cmd_grad.sv``
+     - control
+     - a queue count that is no longer decremented
+     - ``pool_cmd``, assertion ``AddrInRange`` of the RAM wrapper
+   * - M32
+     - ``bzt_pool_cmd_grad.sv``
+     - data
+     - the gradient buffer's ready term for one beat computed with ``-``
+     - ``pool_cmd``, gradient beats taken ahead of their bags
+   * - M33
+     - ``bzt_pool_issue.sv``
+     - control
+     - the read-pending term inverted against the last beat
+     - ``pool_issue``, gradient read valid
+   * - M34
+     - ``bzt_pool_issue.sv``
+     - data
+     - a payload credit returned as a decrement
+     - ``pool_issue``, payload credit count
+   * - M35
+     - ``bzt_pool_rob.sv``
+     - control
+     - the status check of a slot inverted on its kind
+     - ``pool_rob``, row error missing for a slot
+   * - M36
+     - ``bzt_pool_rob.sv``
+     - data
+     - the next head moving backwards
+     - ``pool_rob``, ring did not drain
+   * - M37
+     - ``bzt_pool_mac.sv``
+     - control
+     - the in-bag flag never cleared
+     - ``pool_mac``, assertion ``BagFramed``
+   * - M38
+     - ``bzt_pool_mac.sv``
+     - data
+     - the following-beat compare against the previous beat less one
+     - ``pool_mac``, assertion ``BeatsInRow``
+   * - M39
+     - ``bzt_pool_csr.sv``
+     - control
+     - the error count register selected on every other address
+     - ``pool_csr``, assertion ``OneRegSelected``
+   * - M40
+     - ``bzt_pool_out.sv``
+     - control
+     - the backward-bag flag set on forward bags
+     - ``pool_out``, bag counters
+
 Continuous integration
 ----------------------
 
@@ -1501,6 +1789,39 @@ other work (load 15 to 30) the CPU time grew by about 6 percent: a ``make
 test`` of 215 runs, made with an earlier list of coverage runs, took 2,841
 CPU seconds against 2,681 for the same runs on the idle cores, and the same
 coverage run took 1,134.
+
+The pooling engine's share of these checks was measured on its own, on three
+of the machine's cores shared with other work, with ``BUILD=build/pool_ci``:
+
+.. list-table:: CPU time added by the pooling engine (user plus system)
+   :header-rows: 1
+
+   * - Check
+     - What ran
+     - CPU time
+   * - ``lint``
+     - Verilator and slang on both engine tops
+     - 8 s
+   * - ``test``
+     - ``TESTS='pool_*' TEST_ARGS=--leave-coverage-runs``, 83 runs
+     - 112 s
+   * - ``elab``
+     - both engine tops
+     - under 1 s
+   * - ``cases``
+     - ``dv/pool/gen/gen_pool_cases.py``
+     - 2 s
+   * - ``mutants``
+     - the engine's 10 rows, one job
+     - 21 s
+   * - ``coverage``
+     - the engine's 3 runs and 3 builds, from the candidate run
+     - about 175 s
+   * - total
+     -
+     - about 320 s
+
+On two cores this adds about three minutes to the wall time of ``.ci/run``.
 
 Review and model findings
 -------------------------

@@ -33,9 +33,10 @@ inference top (`bzt_infer_top`).
 | doc/models.rst | protocol models of the row states and the slot pipeline |
 | doc/verification.rst | test plan, what each test checks, and the measured figures |
 | doc/gradacc.rst | accumulation arithmetic |
-| doc/pool_interface.rst, doc/pool_architecture.rst | specification of the embedding pooling engine, whose RTL is not yet written |
+| doc/pool_interface.rst | ports, registers, arithmetic, ordering and reset of the embedding pooling engine |
+| doc/pool_architecture.rst | units, slot ring and unit interfaces of the pooling engine |
 | syn/README.rst | synthesis constraints and results |
-| sw/bzt_regs.h | register header for software |
+| sw/bzt_regs.h, sw/bzt_pool_regs.h | register headers for software |
 
 ## Building and testing
 
@@ -146,3 +147,55 @@ checker gave no answer on the routed inference netlist within its budget, so
 | Read shares at the layout size follow the weights only with the default memory | with R pauses, bursts set aside or deferred, the 16 MSHRs limit the reads (weight 4 gets 0.45 to 0.46), and the Interface specification ties shares to weights only while reads wait at the port; the 5% check stays on the full size under every memory |
 | Update-miss read bandwidth at the layout size is 35% | no target is set for the layout size, which has 16 MSHRs |
 | W use in a flush of every row is 80% | a copy-in of the walk takes the beat banks ahead of W reads |
+
+## Pooling engine
+
+The repository also holds an embedding pooling engine, the cache's host,
+which is usable alone. It turns bags of weighted row indices into pooled
+rows (forward) and, in training, turns each bag's output gradient into
+scaled row updates (backward). Its row port speaks the cache's host protocol
+for one tenant, so it drives the cache directly or any row server that keeps
+that protocol. It ships as `bzt_pool_train_top` and the forward-only
+`bzt_pool_infer_top`, both with a registered boundary, and holds up to 128
+row requests in flight in its reorder ring.
+
+```
+ index ----> cmd ----------------> issue ------------------> row request, payload
+ gradient -> (intake, framing,     (slot ring, credits,
+              format check,         payload queue) <-- scale (32 multiply lanes)
+              gradient buffer)       | alloc
+                                     v
+ row response ---------------------> rob (tags, four beat banks, in-order drain)
+                                     v
+                                    mac (32 multiply and 32 FP32 add lanes)
+                                     v
+                                    out (BF16 rounding, output queue) --> output
+ APB --> csr (registers, counters, error log)
+```
+
+Every unit is in RTL. The engine is tested alone against a row-server model
+and a reference model written from its specification, unit by unit, for
+each design review finding (P1 to P5), and driven into the cache's training
+and inference tops by the system tests, which compare every pooled row and
+the memory image after a flush with NumPy and ml-dtypes. Its tests, lint,
+elaboration, coverage runs and deliberate faults are part of the checks
+above. No layout of the engine has been made.
+
+| Result | Target | Measured | Make target |
+|---|---|---|---|
+| Forward response-port use, bags of 1 to 64 entries in both formats, 20,000 rows, 20-cycle row server | at least 95% | 100% | `make test` (pool_perf_fwd) |
+| The same at a 400-cycle row server | at least 95% | 100% | `make test` (pool_perf_fwd_slow) |
+| Backward payload-port use, 20,000 updates | at least 95% | 100% | `make test` (pool_perf_bwd) |
+| Output latency, last response beat to first output beat | at most 16 cycles | 12 cycles | `make test` (pool_latency) |
+| One-entry bags, forward and backward, 2,000 of each | one bag every four cycles | 4.0 cycles a bag, both | `make test` (pool_perf_bags) |
+| Engine into the cache, Zipf bags with flushes under traffic, pooled rows and memory image | bit for bit as NumPy and ml-dtypes | pass on both tops, layout and full-size cache, 32 and 128 slots | `make test` (pool_sys_*) |
+| Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +6.3 ps, 315,461 cells, 9 macros (commit 8e498a1) | `make synth SYNTH_TOP=bzt_pool_train_top SYNTH_FILES=rtl/bzt_pool_train.f` |
+| Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +8.4 ps, 178,650 cells, 9 macros (commit 8e498a1) | `make synth SYNTH_TOP=bzt_pool_infer_top SYNTH_FILES=rtl/bzt_pool_infer.f` |
+| Deliberate one-line faults of the engine caught by their unit's test | every one | 10 of 10 (M31 to M40) | `make mutants` |
+
+| Item | Reason |
+|---|---|
+| No layout, equivalence or gate-level run of the engine | `make pnr` takes the cache's two tops only |
+| The issue unit tests do not build under Verilator 5.052 | an internal error of Verilator on a read of a two-dimensional array of rows in the testbench (`tb_pool_issue.sv`); they pass in the simulator of `make test` but cannot be coverage candidates |
+| Synthesis merges the 32 copies of a weight register in the multiply lanes of mac into one | the merged register starts the worst estimated path (+6.3 ps); if a layout misses there, the register is to be split by lane group in a way that synthesis keeps |
+| Review finding coverage has gaps | listed per finding in the design review table: a row sent only after its bag's entries, a stray response of the old tenant cut by a tenant change at the top level, and an APB access in the first cycle after reset are not run |
