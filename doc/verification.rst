@@ -1278,65 +1278,75 @@ port boundary, the split units and the waivers of section Waivers, passed
 all 90 runs, hit every cover bin of the test plan, 668 of 668 line points
 and 1,245 of 1,246 branch points, with 8 points waived (4 of them hit). The
 one point not hit is the last arm of the choice of ``w_rd_valid`` in
-``bzt_wbuf``, described below. Every unit reached 100 percent of its lines
+``bzt_wbuf``, taken while both writes at the head of the memory port's order
+have been read. Every unit reached 100 percent of its lines
 and branches except wbuf (163 of 164 branch points), and the new unit of the
-port boundary hit 11 of 11 lines and 26 of 26 branch points. The earlier run
-described next, and its table, are from before the waivers.
-
-The figures below are those of ``make coverage`` as CI runs it (each entry
-on its first seed, 37 layout-size entries left out), on commit 16833ec, with
-the shared builds of section Builds. It ran with one build of three compiler
-processes and three runs at a time, on the 8-core machine shared with other
-work. Every one of the 89 runs passed, every cover bin of the test plan was
-hit, and 646 of 646 line points and 1,199 of 1,204 branch points were hit
-after the three waived points.
-
-Four of the five branch points not hit in that run have been waived since (see Waivers), with the other arms of their lines. They are the two early-return arms of
-``port_of`` in ``bzt_dataarr_bank`` (Verilator 5.052 does not count the
-taken arm of an ``if`` whose body is a ``return``; fills and write-back
-reads take both), the copy into a write-back entry that waits until its age
-reaches ``CopyWaitLimit`` in ``bzt_mshr``, and the saturation of the
-simulation-only counter that checks how long a draining write-back entry is
-held in ``bzt_wbuf``. The fifth is the last arm of the choice of
-``w_rd_valid`` in ``bzt_wbuf``, taken while both writes at the head of the
-memory port's order have been read. The earlier run with one build per test
-(commit 6b8dde0) hit it, with 1,200 branch points. The first seeds in the
-shared builds do not reach it, and no test aims at it.
+port boundary hit 11 of 11 lines and 26 of 26 branch points.
 
 The waivers were checked on the data of the mshr, wbuf and dataarr unit
 tests, where they left out exactly these lines (eight branch points, four of
-them hit). The figures below were measured before the waivers.
+them hit).
 
-Line and branch points hit, by unit:
+The table gives each unit's figures in the ``make coverage`` of the two-core
+CI run on commit a9d7ea1 (section Continuous integration), from the five runs
+of ``dv/coverage_runs.txt``, after the waivers. Every cover bin of the test
+plan was hit. The 17 points not hit are listed in ``build/coverage/gaps.txt``
+of that run.
 
-.. list-table::
+.. list-table:: Line and branch points hit, by unit, commit a9d7ea1
    :header-rows: 1
 
    * - Unit
      - Line
      - Branch
+   * - top
+     - 1 of 1
+     - none
+   * - ports
+     - 11 of 11
+     - 26 of 26
    * - csr
-     - 44 of 44
-     - 126 of 126
-   * - ingress, keyhash, tagpipe, sketch
-     - every point
-     - every point
+     - 49 of 49
+     - 138 of 140
+   * - ingress
+     - 23 of 23
+     - 67 of 68
+   * - keyhash
+     - 18 of 18
+     - 8 of 8
+   * - tagpipe
+     - 61 of 62
+     - 100 of 100
+   * - sketch
+     - 51 of 51
+     - 86 of 88
    * - mshr
-     - 118 of 118
-     - 231 of 232
+     - 124 of 124
+     - 231 of 236
    * - dataarr
      - 108 of 108
-     - 130 of 132
-   * - gradacc, axim, maint, egress, shared, top
-     - every point
-     - every point
+     - 131 of 132
+   * - gradacc
+     - 27 of 27
+     - 72 of 72
    * - wbuf
      - 80 of 80
-     - 164 of 166
+     - 161 of 164
+   * - axim
+     - 36 of 36
+     - 89 of 90
+   * - maint
+     - 40 of 40
+     - 47 of 48
+   * - egress
+     - 29 of 29
+     - 62 of 62
+   * - shared
+     - 9 of 9
+     - 12 of 12
    * - total
-     - 646 of 646 (100.0 percent)
-     - 1,199 of 1,204 (99.6 percent)
-
+     - 667 of 668 (99.9 percent)
+     - 1,230 of 1,246 (98.7 percent)
 
 Known limits of these figures:
 
@@ -1432,75 +1442,95 @@ time down:
   coverage``), so a loaded machine does not fail a run that is still
   working.
 
-No seed was moved out of CI, because CI fits its time with every seed.
+No seed was moved out of CI, because CI fits its time with every seed, and
+there is no ``make regress`` target.
 
-The table gives the checks as measured on the working tree of commit
-b894438 with these changes, before they were committed. ``make test`` and
-``make coverage`` were run on two cores that nothing else used (``taskset``
-to cores 0 and 1, so ``nproc`` gave 2), except where noted. The other
-checks were not run again, and their figures are those of the 8-core run of
-b894438, but for ``make formal``, whose CPU time is the figure planned for
-its split jobs and not a measurement.
+``.ci/run`` was run as CI runs it, from a clean clone of commit a9d7ea1 with
+an empty home folder, on two cores that nothing else used (``taskset -c
+0,1``, so ``nproc`` gave 2), while a layout run used other cores of the
+machine. It passed in 2,809 s (47 minutes), installs included. Every run
+passed: 231 in ``make test``, 29 deliberate faults caught of the 30 (the
+thirtieth is the one proved equivalent), 11 formal jobs, and the five runs
+of ``make coverage``.
 
-.. list-table:: CI checks before and after (CPU time is user plus system)
+.. list-table:: ``.ci/run`` on 2 cores, commit a9d7ea1 (CPU time is user plus system)
    :header-rows: 1
 
    * - Check
-     - b894438, 8 cores, wall
-     - b894438, CPU
-     - After, 2 cores, wall
-     - After, CPU
+     - Wall
+     - CPU
    * - ``lint``
-     - 38 s
-     - 39 s
-     - not run again
-     - 39 s
+     - 22 s
+     - 22 s
    * - ``test``
-     - 676 s (146 runs)
-     - 5,071 s
-     - 1,692 s (231 runs)
-     - 3,363 s
+     - 1,636 s (231 runs)
+     - 3,255 s
+   * - ``elab``
+     - 2 s
+     - 1 s
+   * - ``cases``
+     - under 1 s
+     - under 1 s
    * - ``mutants``
-     - 31 s
-     - 158 s
-     - not run again
-     - 158 s
+     - 23 s
+     - 44 s
    * - ``formal``
-     - 658 s
-     - 2,187 s
-     - not run again
-     - about 1,500 s
+     - 435 s (11 jobs)
+     - 863 s
    * - ``coverage``
-     - 1,803 s
-     - 11,880 s
-     - 615 s (5 runs, 2 builds)
-     - 1,135 s
-   * - total
-     - 54 min
-     - about 322 min
-     - not run as a whole
-     - about 6,200 s (104 min)
+     - 675 s (2 builds, 5 runs)
+     - 1,246 s
+   * - total, with installs
+     - 2,809 s (47 minutes)
+     - about 5,430 s
 
-``elab`` and ``cases`` take under 25 CPU seconds together. On 2 cores the
-sum, about 6,200 CPU seconds, needs 52 minutes with both cores busy
-throughout. Adding the measured wall times of ``make test`` and ``make
-coverage``, ``make formal`` at half its CPU time, the other checks and one
-to two minutes of installs gives about 57 minutes, against the 75 minutes
-aimed at. On 8 cores ``make test`` needs about 450 s, since the longest run
-(``perf_isolation``, 100 s) starts among the first, coverage about 250 s with its two
-builds side by side, and ``make formal`` 658 s as on b894438, so the run
-should take about 25 minutes. These figures are estimates, because
-``.ci/run`` was not run as a whole on these changes.
+Against the run of b894438 (54 minutes on 8 cores, about 322 CPU minutes),
+the CPU time fell to about 90 minutes. Two builds took 1,093 of the 1,246
+CPU seconds of ``make coverage``. The longest formal job, ``mshr:check``,
+held one core for 274 of the 435 s of ``make formal`` while the other core
+ran the remaining ten jobs.
 
-Every one of the 231 runs of ``make test`` passed, and all five runs of
-``make coverage``, with 667 of 668 line points, 1,230 of 1,246 branch points
-and all 86 bins hit (see Coverage results). ``make test`` without
-``TEST_ARGS``, which runs every seed (236 runs), took 1,775 s and 3,405 CPU
-seconds on the same two cores, and every run passed. On cores shared with
-other work (load 15 to 30) the CPU time grew by about 6 percent: a ``make
-test`` of 215 runs, made with an earlier list of coverage runs, took 2,841
-CPU seconds against 2,681 for the same runs on the idle cores, and the same
-coverage run took 1,134.
+The run on 8 cores is given in the table below. It was made later, on
+commit 67990bd, which adds the pooling engine's tests, coverage runs and
+deliberate faults to the checks of a9d7ea1 and changes no RTL of the cache,
+so it is an upper bound for the release. That machine was otherwise idle.
+Every run passed: 324 in ``make test``, 39 of the 40 deliberate faults
+caught (the fortieth is the one proved equivalent), 11 formal jobs and the
+eight runs of ``make coverage``. Its runs took more CPU time than the same
+runs on two cores (``make test`` 4,531 CPU seconds, of which the engine's
+tests take about 190), because eight runs at a time share the memory and
+caches of the machine.
+
+.. list-table:: ``.ci/run`` on 8 cores, commit 67990bd
+   :header-rows: 1
+
+   * - Check
+     - Wall
+     - CPU
+   * - ``lint``
+     - 35 s
+     - 36 s
+   * - ``test``
+     - 571 s (324 runs)
+     - 4,531 s
+   * - ``elab``
+     - 3 s
+     - 2 s
+   * - ``cases``
+     - 7 s
+     - 9 s
+   * - ``mutants``
+     - 15 s (40 faults)
+     - 99 s
+   * - ``formal``
+     - 338 s (11 jobs)
+     - 1,094 s
+   * - ``coverage``
+     - 221 s (5 builds, 8 runs)
+     - 1,241 s
+   * - total, with installs
+     - 1,203 s (20 minutes)
+     - 7,027 s
 
 Review and model findings
 -------------------------

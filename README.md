@@ -86,12 +86,25 @@ changes and a reset in mid-traffic. The figures below were measured by the
 make target named. Synthesis and layout figures name the commit they were
 measured on where it is older than the present RTL.
 
-No release has been made. Every feature is in and tested at the top level,
-and no data corruption or hang is known. Both tops meet 480 MHz in layout at
-the layout size at the slow and fast corners with every net routed, and the
-routed training netlist is proved equal to its RTL, but the equivalence
-checker gave no answer on the routed inference netlist within its budget, so
-`make pnr` fails (Known issues).
+This is release 1.0 (tag `v1.0`). Every feature of the requirements is in
+and tested at the top level, and no data corruption or hang is known. On
+commit a9d7ea1, which holds the RTL of the release, `make pnr` passed for
+both tops: each layout meets 480 MHz at the layout size at the slow and fast
+corners with every net routed and no router violation, each routed netlist
+is proved equal to its RTL, and each synthesized netlist passes its
+gate-level tests from an unknown state. `.ci/run` passed on the same commit
+on two cores in 47 minutes (Verification, section Continuous integration).
+
+Release 1.0 holds:
+
+- both tops, `bzt_train_top` and `bzt_infer_top`, with every unit of the
+  requirements and a registered boundary on every port,
+- the register header `sw/bzt_regs.h` and the specification of what is seen
+  at the ports and registers (Interface specification),
+- the module-based testbench with its reference model, bus-functional
+  models and the tests of `dv/tests.txt`, the formal proofs of `formal/`,
+  the protocol models of `model/`, and the synthesis and layout set-up of
+  `syn/` and `pnr/`.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -114,25 +127,25 @@ checker gave no answer on the routed inference netlist within its budget, so
 | HITS, MISSES, ADMITS, REJECTS, WB_BYTES and DECERRS over a directed sequence | exact | exact, full and layout size | `make test` (iso_hit_miss*) |
 | All features under random traffic, 50,000 requests a seed | every response and image correct | pass on full size seeds 1 to 4, layout size, inference top and caps above the pool | `make test` (top_stress*) |
 | All features under random traffic against a memory that pauses R bursts, sets them aside or defers them | every response and image correct | pass on full and layout size seeds 1 and 2, inference top seed 1 | `make test` (axi_r_stress_*) |
-| Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +33.7 ps, 571,578 cells, 243 macros (commit 5087147) | `make synth` |
-| Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +5.2 ps, 351,582 cells, 227 macros (commit 5087147) | `make synth SYNTH_TOP=bzt_infer_top SYNTH_FILES=rtl/bzt_infer.f` |
-| Training top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +33.1 and +965.6 ps, hold +42.1 and +15.0 ps, 0 router violations, 0 unrouted nets (commit 5087147) | `make pnr-layout-train pnr-check-train` |
-| Routed training netlist equal to its RTL | proved | proved in 1,535 s, 21,240 compare points (commit 5087147) | `make pnr-equiv-train` |
-| Routed inference netlist equal to its RTL | proved | not proved: no answer within the 3,600 s budget, 16,349 compare points, none found different (commit 5087147) | `make pnr-equiv-infer` |
-| Inference top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +177.7 and +1,040.3 ps, hold +45.4 and +22.5 ps, 0 router violations, 0 unrouted nets (commit 5087147) | `make pnr-layout-infer pnr-check-infer` |
-| Gate-level test of the synthesized layout-size netlists, from an unknown state | passes, every control output known out of reset | training: the reset test and tb_rows pass; inference: the reset test and tb_infer_lookup pass (commit 5087147) | `make pnr-gate-train pnr-gate-infer` |
+| Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +33.7 ps, 571,578 cells, 243 macros (commit a9d7ea1) | `make synth` |
+| Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +5.2 ps, 351,582 cells, 227 macros (commit a9d7ea1) | `make synth SYNTH_TOP=bzt_infer_top SYNTH_FILES=rtl/bzt_infer.f` |
+| Training top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +33.1 and +965.6 ps, hold +42.1 and +15.0 ps, 0 router violations, 0 unrouted nets (commit a9d7ea1) | `make pnr-layout-train pnr-check-train` |
+| Routed training netlist equal to its RTL | proved | proved in 442 s, 21,240 compare points (commit a9d7ea1) | `make pnr-equiv-train` |
+| Routed inference netlist equal to its RTL | proved | proved in 163 s, 16,349 compare points (commit a9d7ea1) | `make pnr-equiv-infer` |
+| Inference top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +159.4 and +998.3 ps, hold +46.4 and +20.4 ps, 0 router violations, 0 unrouted nets (commit a9d7ea1) | `make pnr-layout-infer pnr-check-infer` |
+| Gate-level test of the synthesized layout-size netlists, from an unknown state | passes, every control output known out of reset | training: the reset test and tb_rows pass; inference: the reset test and tb_infer_lookup pass; the harness's ports match each netlist's widths (commit a9d7ea1) | `make pnr-gate-train pnr-gate-infer` |
 | Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | unbounded by k-induction: all 8 tag rules, all 6 write-back rules, and 6 of the 9 MSHR rules (one open MSHR per key, key match, no allocation beside an open MSHR, merge into it, tenant cap, no write wait for a copy); bounded to depth 24: the MSHR's AR-after-write rule and its two fill-error rules; every cover reached | `make formal` (tagpipe:prove, mshr:prove, wbuf:prove, mshr:check) |
 | Retirement of an allocated MSHR and write-back entry, environment with memory latency 6 and no stall | within the stated bound (97 and 68 cycles at this size) | first MSHR held at most 48 cycles (depth 58, errors allowed); first write-back entry at most 40 cycles (depth 47); both environments reach the full depth | `make formal` (mshr:bound, wbuf:bound, mshr:reach, wbuf:reach) |
 | Deliberate one-line faults caught by their unit's test | 30 | 29 caught, 1 proved equivalent | `make mutants` |
-| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 99.9% of lines (667 of 668), 98.7% of branches (1,230 of 1,246), every bin hit, 8 waived points, from the five runs of `dv/coverage_runs.txt` (working tree of commit b894438) | `make coverage` |
+| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 99.9% of lines (667 of 668), 98.7% of branches (1,230 of 1,246), every bin hit, 8 waived points, from the five runs of `dv/coverage_runs.txt` (commit a9d7ea1) | `make coverage` |
 | Protocol models | no error | both pass | `make model` |
+| `.ci/run` as CI runs it, clean clone, empty home folder | at most 75 minutes on 2 cores, about 30 on 8 | 47 minutes on 2 cores (commit a9d7ea1); 20 minutes on 8 cores (commit 67990bd, with the pooling engine's checks) | `.ci/run` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| CI has not been run as a whole since its coverage runs were chosen by measurement | `make test` and `make coverage` were measured on two cores (3,363 and 1,135 CPU seconds, 1,692 s and 615 s), and with the other checks at their last figures and `make formal` at about 1,500 CPU seconds the run should take about 57 minutes on 2 cores and 25 on 8 (Verification, section Continuous integration) |
-| Routed inference netlist not proved equal to its RTL, so `make pnr` fails | the checker gave no answer within its 3,600 s budget on commit 5087147 (16,349 compare points, none found different), as on the synthesized netlist of commit bfff224 within 2,400 s; a run on the routed netlist of commit 174feea ran out of memory. The routed training netlist of the same RTL is proved equal, and both layouts meet timing |
+| The inference RTL holds about 3,200 register bits that the read-only build leaves constant or never reads | they belong to the write side, the accumulator path and the dirty state, which the core builds in both variants. The layout synthesis keeps them (`BZT_KEEP_REGISTERS` in the inference layout config), because the equivalence checker gave no answer while synthesis removed them; this costs 1.4% of the inference top's synthesized area at the layout size. Removing them from the RTL under `Training` touches about 100 register groups in 12 units and was not done |
 | In CI five runs run under Verilator only | `make test` leaves the runs of `dv/coverage_runs.txt` to `make coverage` (`TEST_ARGS=--leave-coverage-runs`); `make test` without the setting runs every seed in the simulator |
 | Coverage in CI counts five runs in two builds, so 17 points are not hit there | the other tests run only in the simulator, which counts no coverage. The 69 candidate runs that the five were chosen from hit every point, and three of the 17 are arms of the inference variant, which has no build in the CI run. The list has to be chosen again (`COVERAGE_ARGS=--candidates`, then `--select`) when the RTL or the tests change; 21 long candidate runs were not measured (Verification, section Coverage) |
 | Four points waived | the two early-return arms of `port_of` in the data array bank (Verilator does not count them although fills and write-back reads take them) and the saturation of the two simulation-only hold counters that only their assertions read (`bzt_mshr`, `bzt_wbuf`) are waived |
