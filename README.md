@@ -52,8 +52,8 @@ state drawn from its seed. Tests that fail on the design as it stands are
 listed with their reasons in `dv/known_failures.txt`; they run every time and
 do not fail the count. `make elab` reads the design for synthesis and refuses
 latches, combinational loops, undriven and multiply driven nets. `make cases`
-regenerates the trace and rounding files of `dv/tests/cases` with NumPy and
-ml-dtypes and compares them with the committed ones. `make mutants` applies
+regenerates the trace, rounding and pooling case files of `dv/tests/cases`
+with NumPy and ml-dtypes and compares them with the committed ones. `make mutants` applies
 each deliberate one-line fault of `dv/mutants.tsv` to a copy of the tree and
 runs it against its unit's test. These faults are test bugs made on purpose
 and never touch the product. `make formal` runs the SymbiYosys proofs of the
@@ -87,8 +87,10 @@ changes and a reset in mid-traffic. The figures below were measured by the
 make target named. Synthesis and layout figures name the commit they were
 measured on where it is older than the present RTL.
 
-This is release 1.0 (tag `v1.0`). Every feature of the requirements is in
-and tested at the top level, and no data corruption or hang is known. On
+The cache's release 1.0 is tagged `v1.0` (commit 3e98ac7). The pooling
+engine (section Pooling engine) was added after it and is not part of the
+release. Every feature of the requirements is in the cache and tested at the
+top level, and no data corruption or hang is known. On
 commit a9d7ea1, which holds the RTL of the release, `make pnr` passed for
 both tops: each layout meets 480 MHz at the layout size at the slow and fast
 corners with every net routed and no router violation, each routed netlist
@@ -137,8 +139,8 @@ Release 1.0 holds:
 | Gate-level test of the synthesized layout-size netlists, from an unknown state | passes, every control output known out of reset | training: the reset test and tb_rows pass; inference: the reset test and tb_infer_lookup pass; the harness's ports match each netlist's widths (commit a9d7ea1) | `make pnr-gate-train pnr-gate-infer` |
 | Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | unbounded by k-induction: all 8 tag rules, all 6 write-back rules, and 6 of the 9 MSHR rules (one open MSHR per key, key match, no allocation beside an open MSHR, merge into it, tenant cap, no write wait for a copy); bounded to depth 24: the MSHR's AR-after-write rule and its two fill-error rules; every cover reached | `make formal` (tagpipe:prove, mshr:prove, wbuf:prove, mshr:check) |
 | Retirement of an allocated MSHR and write-back entry, environment with memory latency 6 and no stall | within the stated bound (97 and 68 cycles at this size) | first MSHR held at most 48 cycles (depth 58, errors allowed); first write-back entry at most 40 cycles (depth 47); both environments reach the full depth | `make formal` (mshr:bound, wbuf:bound, mshr:reach, wbuf:reach) |
-| Deliberate one-line faults caught by their unit's test | 30 | 29 caught, 1 proved equivalent | `make mutants` |
-| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 99.9% of lines (667 of 668), 98.7% of branches (1,230 of 1,246), every bin hit, 8 waived points, from the five runs of `dv/coverage_runs.txt` (commit a9d7ea1) | `make coverage` |
+| Deliberate one-line faults of the cache caught by their unit's test | 30 | 29 caught, 1 proved equivalent (M01 to M30) | `make mutants` |
+| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 99.8% of lines (816 of 818), 98.7% of branches (1,581 of 1,602), every bin hit, 8 waived points, from the eight runs of `dv/coverage_runs.txt`, each pooling engine file at least 94% (commit 67990bd); the cache alone at the release, 99.9% and 98.7% from five runs (commit a9d7ea1) | `make coverage` |
 | Protocol models | no error | both pass | `make model` |
 | `.ci/run` as CI runs it, clean clone, empty home folder | at most 75 minutes on 2 cores, about 30 on 8 | 47 minutes on 2 cores (commit a9d7ea1); 20 minutes on 8 cores (commit 67990bd, with the pooling engine's checks) | `.ci/run` |
 
