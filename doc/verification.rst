@@ -1449,8 +1449,8 @@ there is no ``make regress`` target.
 an empty home folder, on two cores that nothing else used (``taskset -c
 0,1``, so ``nproc`` gave 2), while a layout run used other cores of the
 machine. It passed in 2,809 s (47 minutes), installs included. Every run
-passed: 231 in ``make test``, 29 deliberate faults caught of the 30 (the
-thirtieth is the one proved equivalent), 11 formal jobs, and the five runs
+passed: 231 in ``make test``, 29 of the 30 deliberate faults caught (the
+other, M16, is proved equivalent), 11 formal jobs, and the five runs
 of ``make coverage``.
 
 .. list-table:: ``.ci/run`` on 2 cores, commit a9d7ea1 (CPU time is user plus system)
@@ -1495,11 +1495,11 @@ commit 67990bd, which adds the pooling engine's tests, coverage runs and
 deliberate faults to the checks of a9d7ea1 and changes no RTL of the cache,
 so it is an upper bound for the release. That machine was otherwise idle.
 Every run passed: 324 in ``make test``, 39 of the 40 deliberate faults
-caught (the fortieth is the one proved equivalent), 11 formal jobs and the
+caught (the other, M16, is proved equivalent), 11 formal jobs and the
 eight runs of ``make coverage``. Its runs took more CPU time than the same
 runs on two cores (``make test`` 4,531 CPU seconds, of which the engine's
-tests take about 190), because eight runs at a time share the memory and
-caches of the machine.
+tests take about 190), probably because eight runs at a time share the
+memory and caches of the machine.
 
 .. list-table:: ``.ci/run`` on 8 cores, commit 67990bd
    :header-rows: 1
