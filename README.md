@@ -87,7 +87,7 @@ changes and a reset in mid-traffic. The figures below were measured by the
 make target named. Synthesis and layout figures name the commit they were
 measured on where it is older than the present RTL.
 
-The cache's release 1.0 is tagged `v1.0` (commit 3e98ac7). The pooling
+The cache's release 1.0 is tagged `v1.0` (commit 838113a). The pooling
 engine (section Pooling engine) was added after it and is not part of the
 release. Every feature of the requirements is in the cache and tested at the
 top level, and no data corruption or hang is known. On
