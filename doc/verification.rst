@@ -157,7 +157,7 @@ an APB master, and its tests instantiate it as ``tb`` unless
 (``dv/pool/tb/train.f``, ``train_layout.f``, ``infer.f`` and
 ``infer_layout.f``) also share one build. The review tests of the engine
 (``tb_pool_review_*``) include an environment of their own
-(``dv/pool/unit_v2/pool_review_env.svh``) that holds the engine inside each
+(``dv/pool/review/pool_review_env.svh``) that holds the engine inside each
 test module, selected by ``POOL_INFER``. They are tops of their own and
 share no build.
 
@@ -1294,15 +1294,15 @@ left, in three builds, cost 172 CPU seconds in the candidate run and hit
      - Build CPU
      - Run CPU
    * - ``pool_review_p3`` seed 1
-     - ``dv/pool/unit_v2/review_train.f``, full-size training top
+     - ``dv/pool/review/train.f``, full-size training top
      - 79 s
      - 1 s
    * - ``pool_csr_infer`` seed 1
-     - ``dv/pool/unit_a/files_csr.f``
+     - ``dv/pool/csr/files.f``
      - 27 s
      - 1 s
    * - ``pool_rob`` seed 1
-     - ``dv/pool/unit_v2/rob.f``
+     - ``dv/pool/rob/files.f``
      - 57 s
      - 8 s
 

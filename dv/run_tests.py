@@ -66,7 +66,7 @@ HARNESSES = [
     {"file": "dv/pool/sys/tb_pool_sys.sv", "module": None, "shared": False, "infer": "BZT_POOL_SYS_INFER",
      "blocks": ("bzt_train_top", "bzt_infer_top"), "stand_in": (), "checker": None, "build": None},
     # The review tests include this environment, which holds the engine, so each is a top of its own
-    {"file": "dv/pool/unit_v2/pool_review_env.svh", "module": None, "shared": False, "infer": "POOL_INFER",
+    {"file": "dv/pool/review/pool_review_env.svh", "module": None, "shared": False, "infer": "POOL_INFER",
      "blocks": ("bzt_pool_train_top", "bzt_pool_infer_top"), "stand_in": (), "checker": None, "build": None},
 ]
 

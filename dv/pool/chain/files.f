@@ -1,5 +1,4 @@
 -Irtl
-+define+BZT_LAYOUT
 rtl/bzt_pkg.sv
 rtl/bzt_pool_pkg.sv
 rtl/bzt_ram_sp.sv
@@ -9,4 +8,4 @@ rtl/bzt_pool_narrow.sv
 rtl/bzt_pool_rob.sv
 rtl/bzt_pool_mac.sv
 rtl/bzt_pool_out.sv
-dv/pool/unit_c/tb_pool_chain.sv
+dv/pool/chain/tb_pool_chain.sv

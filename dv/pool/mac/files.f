@@ -4,4 +4,4 @@ rtl/bzt_pool_pkg.sv
 rtl/bzt_gradacc_add.sv
 rtl/bzt_pool_mul.sv
 rtl/bzt_pool_mac.sv
-dv/pool/unit_v2/tb_pool_mac.sv
+dv/pool/mac/tb_pool_mac.sv

@@ -1,7 +1,7 @@
 -Irtl
 rtl/bzt_pkg.sv
 rtl/bzt_pool_pkg.sv
-+define+POOL_ROB_SLOTS=32
++define+POOL_ROB_SLOTS=4
 rtl/bzt_ram_sp.sv
 rtl/bzt_pool_rob.sv
-dv/pool/unit_v2/tb_pool_rob.sv
+dv/pool/rob/tb_pool_rob.sv

@@ -1,6 +1,6 @@
 -Irtl
 rtl/bzt_pkg.sv
 rtl/bzt_pool_pkg.sv
+rtl/bzt_pool_mul.sv
 rtl/bzt_pool_narrow.sv
-rtl/bzt_pool_out.sv
-dv/pool/unit_c/tb_pool_out.sv
+dv/pool/lanes/tb_pool_lanes.sv

@@ -4,5 +4,5 @@ rtl/bzt_pool_pkg.sv
 rtl/bzt_ram_sp.sv
 rtl/bzt_pool_cmd_grad.sv
 rtl/bzt_pool_cmd.sv
-dv/pool/unit_a/tb_pool_cmd.sv
-dv/pool/unit_a/tb_pool_cmd_infer.sv
+dv/pool/cmd/tb_pool_cmd.sv
+dv/pool/cmd/tb_pool_cmd_infer.sv

@@ -1,0 +1,7 @@
+-f rtl/bzt_pool_infer.f
+-Idv/pool/review
++define+POOL_INFER
+dv/pool/review/tb_pool_review_p2.sv
+dv/pool/review/tb_pool_review_p3.sv
+dv/pool/review/tb_pool_review_p4.sv
+dv/pool/review/tb_pool_review_p5_engine.sv

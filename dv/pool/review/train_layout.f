@@ -1,0 +1,9 @@
+-f rtl/bzt_pool_train.f
+-Idv/pool/review
++define+POOL_SLOTS=32
++define+POOL_TENANTS=4
+dv/pool/review/tb_pool_review_p1.sv
+dv/pool/review/tb_pool_review_p2.sv
+dv/pool/review/tb_pool_review_p3.sv
+dv/pool/review/tb_pool_review_p4.sv
+dv/pool/review/tb_pool_review_p5_engine.sv

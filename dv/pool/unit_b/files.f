@@ -1,8 +1,0 @@
--Irtl
-rtl/bzt_pkg.sv
-rtl/bzt_pool_pkg.sv
-rtl/bzt_reg_slice.sv
-rtl/bzt_pool_issue.sv
-dv/pool/unit_b/tb_pool_issue.sv
-dv/pool/unit_b/tb_pool_issue_layout.sv
-dv/pool/unit_b/tb_pool_issue_infer.sv

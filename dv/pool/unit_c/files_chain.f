@@ -1,11 +1,0 @@
--Irtl
-rtl/bzt_pkg.sv
-rtl/bzt_pool_pkg.sv
-rtl/bzt_ram_sp.sv
-rtl/bzt_gradacc_add.sv
-rtl/bzt_pool_mul.sv
-rtl/bzt_pool_narrow.sv
-rtl/bzt_pool_rob.sv
-rtl/bzt_pool_mac.sv
-rtl/bzt_pool_out.sv
-dv/pool/unit_c/tb_pool_chain.sv

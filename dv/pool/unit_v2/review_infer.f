@@ -1,7 +1,0 @@
--f rtl/bzt_pool_infer.f
--Idv/pool/unit_v2
-+define+POOL_INFER
-dv/pool/unit_v2/tb_pool_review_p2.sv
-dv/pool/unit_v2/tb_pool_review_p3.sv
-dv/pool/unit_v2/tb_pool_review_p4.sv
-dv/pool/unit_v2/tb_pool_review_p5_engine.sv
