@@ -12,6 +12,9 @@ queues and sends the bag. Csr holds the registers. Every unit runs on
 ``clk_i`` and resets on ``rst_ni``. The package ``bzt_pool_pkg`` holds the
 sizes, latencies, structs and enums named below, and the cache's ``bzt_pkg``
 the types the two blocks share (``status_e``, ``format_e``, ``rsp_user_t``).
+The FP32 and BF16 widths and types, their canonical NaNs and zeros and
+``MulLatency`` are defined once in ``bzt_fp_pkg``, the package of the
+arithmetic lanes, and ``bzt_pool_pkg`` passes them on.
 What is seen at the ports is fixed by the Pooling engine interface
 specification, and this page does not repeat it.
 
@@ -67,18 +70,18 @@ specification, and this page does not repeat it.
    * - ``bzt_pool_out``
      - BF16 rounding of results, output queue, TUSER, output credits
      - both
-   * - ``bzt_pool_mul``
+   * - ``bzt_fp_mul``
      - one FP32 multiply lane, shared by scale and mac
      - leaf
-   * - ``bzt_pool_narrow``
+   * - ``bzt_fp_narrow``
      - one FP32 to BF16 rounding lane, shared by scale and out
      - leaf
 
-Mac's add lanes are the cache's ``bzt_gradacc_add`` with ``ManW`` 23 and
-``NarrowRound`` clear. The core ``bzt_pool_core`` takes the ``Training``
-parameter, and the tops ``bzt_pool_train_top`` and ``bzt_pool_infer_top``
-set it and tie off the ports their variant lacks. RAMs sit behind the cache's
-wrapper ``bzt_ram_sp``.
+Mac's add lanes are ``bzt_fp_add``, the cache's accumulator lane, with
+``ManW`` 23 and ``NarrowRound`` clear. The core ``bzt_pool_core`` takes the
+``Training`` parameter, and the tops ``bzt_pool_train_top`` and
+``bzt_pool_infer_top`` set it and tie off the ports their variant lacks. RAMs
+sit behind the cache's wrapper ``bzt_ram_sp``.
 
 Sizes
 -----
@@ -363,7 +366,7 @@ The accumulate loop
 
 Lane i of mac takes element i of the beat: bits 32i+31:32i in FP32 (lanes 0
 to 15) or bits 16i+15:16i widened to FP32 in BF16 (lanes 0 to 31). Every lane
-multiplies its element by the slot's weight in a ``bzt_pool_mul`` lane and
+multiplies its element by the slot's weight in a ``bzt_fp_mul`` lane and
 adds the product to accumulator k of the lane, k being the beat index.
 Cycles are counted from the cycle E in which the drain beat is on
 ``drain_i``.
@@ -406,7 +409,7 @@ Output
 ------
 
 Out registers each result through one rounding stage. For an FP32 bag it
-takes lanes 0 to 15 as they are. For a BF16 bag 32 ``bzt_pool_narrow`` lanes
+takes lanes 0 to 15 as they are. For a BF16 bag 32 ``bzt_fp_narrow`` lanes
 round lanes 0 to 31. Out forces the data of a backward bag's beat to zero.
 The beat then enters the output queue, 19 flops of data, TLAST and TUSER
 behind the output register of the port, or goes straight into the output
@@ -633,9 +636,9 @@ Scale
      - to issue: ``pool_beat_t``, cycle G + ``ScaleLatency``
      - the payload beat in the bag's format
 
-Each of 32 ``bzt_pool_mul`` lanes multiplies the weight by its element,
+Each of 32 ``bzt_fp_mul`` lanes multiplies the weight by its element,
 widened from BF16 where the format is BF16, as in mac. For an FP32 beat lanes
-0 to 15 give the payload. For a BF16 beat 32 ``bzt_pool_narrow`` lanes round
+0 to 15 give the payload. For a BF16 beat 32 ``bzt_fp_narrow`` lanes round
 the products to BF16 in one registered stage.
 
 Rob
@@ -687,7 +690,7 @@ Mac
      - to out: ``pool_result_t``, ``MacLatency`` cycles after the drain beat
      - a finished beat of a bag
 
-Mac has 32 ``bzt_pool_mul`` lanes, 32 ``bzt_gradacc_add`` lanes and four
+Mac has 32 ``bzt_fp_mul`` lanes, 32 ``bzt_fp_add`` lanes and four
 accumulators of 32 FP32 lanes in flops. It keeps no state of the bag beyond
 the accumulators, since each drain beat carries ``first``, ``last``, the
 bag's format, direction, bag id and status.
@@ -723,7 +726,7 @@ Leaf lanes
    * - Lane
      - Ports
      - Behaviour
-   * - ``bzt_pool_mul``
+   * - ``bzt_fp_mul``
      - ``clk_i``, ``rst_ni``, ``valid_i``, ``a_i`` and ``b_i`` (``fp32_t``),
        ``valid_o``, ``product_o`` (``fp32_t``)
      - FP32 product rounded to nearest even, registered, ``MulLatency``
@@ -734,11 +737,11 @@ Leaf lanes
        Arithmetic). ``product_o`` is -0.0 in every cycle in which
        ``valid_o`` is low, once the lane has been clocked. Only the valid
        pipeline is reset
-   * - ``bzt_pool_narrow``
+   * - ``bzt_fp_narrow``
      - ``value_i`` (``fp32_t``), ``value_o`` (``bf16_t``)
      - combinational rounding to BF16, nearest even, subnormals kept, NaN to
        ``0x7FC0``, overflow to infinity
-   * - ``bzt_gradacc_add``
+   * - ``bzt_fp_add``
      - as in the cache, ``ManW`` 23, ``NarrowRound`` clear, ``narrow_i`` low
      - FP32 sum. ``load_i`` enables its two register stages, and its output
        is taken into the accumulator in the cycle after the second

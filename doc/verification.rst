@@ -1129,7 +1129,7 @@ of an ``if`` or ``case`` is one branch point). A point counts as hit when any
 test hit it in any build, at any size and in either variant, unit tests
 included. The pooling engine's units are ``pool_csr``, ``pool_cmd``
 (``bzt_pool_cmd`` and ``bzt_pool_cmd_grad``), ``pool_issue``, ``pool_scale``,
-``pool_lanes`` (``bzt_pool_mul`` and ``bzt_pool_narrow``), ``pool_rob``,
+``pool_lanes`` (``bzt_fp_mul`` and ``bzt_fp_narrow``), ``pool_rob``,
 ``pool_mac`` and ``pool_out``. Its two tops and ``bzt_pool_core`` only
 connect the units and hold no line or branch point, so they form no unit. A
 point that appears in them later belongs to no unit and fails the report
@@ -1459,7 +1459,7 @@ file of the engine reached 90 percent of its lines and branches:
    * - ``bzt_pool_issue.sv``
      - 21 of 21
      - 51 of 54
-   * - ``bzt_pool_mac.sv``, ``bzt_pool_mul.sv``, ``bzt_pool_narrow.sv``,
+   * - ``bzt_pool_mac.sv``, ``bzt_fp_mul.sv``, ``bzt_fp_narrow.sv``,
        ``bzt_pool_out.sv``, ``bzt_pool_rob.sv``, ``bzt_pool_scale.sv``
      - every point
      - every point

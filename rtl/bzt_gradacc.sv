@@ -2,6 +2,7 @@
 
 module bzt_gradacc
   import bzt_pkg::*;
+  import bzt_fp_pkg::*;
 (
     input  logic     clk_i,
     input  logic     rst_ni,
@@ -15,8 +16,8 @@ module bzt_gradacc
 
   localparam int unsigned LaneW = DataW / FpLanes;
   localparam int unsigned HalfW = LaneW / 2;
-  localparam int unsigned NarrowManW = 7;
-  localparam int unsigned WideManW = 23;
+  localparam int unsigned NarrowManW = Bf16ManW;
+  localparam int unsigned WideManW = Fp32ManW;
 
   typedef struct packed {
     acc_src_e src;
@@ -130,7 +131,7 @@ module bzt_gradacc
     assign wide_row  = in_bf16 ? {row_word[HalfW-1:0], {HalfW{1'b0}}} : row_word;
     assign wide_grad = in_bf16 ? {grad_word[HalfW-1:0], {HalfW{1'b0}}} : grad_word;
 
-    bzt_gradacc_add #(
+    bzt_fp_add #(
         .ManW       (WideManW),
         .NarrowRound(1'b1),
         .NarrowManW (NarrowManW)
@@ -144,7 +145,7 @@ module bzt_gradacc
         .sum_o   (wide_sum)
     );
 
-    bzt_gradacc_add #(
+    bzt_fp_add #(
         .ManW       (NarrowManW),
         .NarrowRound(1'b0),
         .NarrowManW (NarrowManW)

@@ -2,6 +2,7 @@
 
 module bzt_pool_mac
   import bzt_pkg::*;
+  import bzt_fp_pkg::*;
   import bzt_pool_pkg::*;
 (
     input  logic         clk_i,
@@ -13,7 +14,7 @@ module bzt_pool_mac
   `include "bzt_assert.svh"
 
   localparam int unsigned AddStages = 2;
-  localparam int unsigned ManW = 23;
+  localparam int unsigned ManW = Fp32ManW;
 
   // Fields of a beat that travel beside the lanes
   typedef struct packed {
@@ -119,7 +120,7 @@ module bzt_pool_mac
 
     // A beat without data has no product, and the lane gives -0.0 in its
     // place, which leaves any sum unchanged
-    bzt_pool_mul u_mul (
+    bzt_fp_mul u_mul (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .valid_i  (drain_i.valid && drain_i.has_data),
@@ -129,7 +130,7 @@ module bzt_pool_mac
         .product_o(product)
     );
 
-    bzt_gradacc_add #(
+    bzt_fp_add #(
         .ManW       (ManW),
         .NarrowRound(1'b0)
     ) u_add (

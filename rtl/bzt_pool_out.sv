@@ -45,7 +45,7 @@ module bzt_pool_out
   for (genvar lane = 0; lane < PoolLanes; lane++) begin : g_lane
     bf16_t narrow;
 
-    bzt_pool_narrow u_narrow (
+    bzt_fp_narrow u_narrow (
         .value_i(result_i.lanes[lane]),
         .value_o(narrow)
     );

@@ -3,6 +3,18 @@
 package bzt_pool_pkg;
 
   import bzt_pkg::*;
+  import bzt_fp_pkg::*;
+
+  // Pass on the lane names that the engine's modules and testbenches use
+  export bzt_fp_pkg::Fp32W;
+  export bzt_fp_pkg::Bf16W;
+  export bzt_fp_pkg::fp32_t;
+  export bzt_fp_pkg::bf16_t;
+  export bzt_fp_pkg::Fp32PosZero;
+  export bzt_fp_pkg::Fp32NegZero;
+  export bzt_fp_pkg::Fp32QuietNan;
+  export bzt_fp_pkg::Bf16QuietNan;
+  export bzt_fp_pkg::MulLatency;
 
   // ---------------------------------------------------------------------------
   // Sizes
@@ -29,14 +41,9 @@ package bzt_pool_pkg;
   // Lanes and latencies
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned Fp32W = 32;
-  localparam int unsigned Bf16W = 16;
   localparam int unsigned PoolLanes = DataW / Bf16W;
   localparam int unsigned Fp32PerBeat = DataW / Fp32W;
   localparam int unsigned Bf16PerBeat = DataW / Bf16W;
-
-  // Operands in cycle t, product registered and valid in t + MulLatency
-  localparam int unsigned MulLatency = 4;
 
   // Add lane of the cache's accumulator, counted up to the accumulator
   // register. It must stay below SlotCycles, the distance between two adds
@@ -59,16 +66,9 @@ package bzt_pool_pkg;
   localparam int unsigned CreditCountW = 8;
   localparam int unsigned GradRowCountW = $clog2(GradRows + 1);
 
-  typedef logic [Fp32W-1:0] fp32_t;
-  typedef logic [Bf16W-1:0] bf16_t;
   typedef logic [SlotW-1:0] slot_id_t;
   typedef logic [BagIdW-1:0] bag_id_t;
   typedef logic [PoolLanes-1:0][Fp32W-1:0] lanes_t;
-
-  localparam fp32_t Fp32PosZero = 32'h0000_0000;
-  localparam fp32_t Fp32NegZero = 32'h8000_0000;
-  localparam fp32_t Fp32QuietNan = 32'h7FC0_0000;
-  localparam bf16_t Bf16QuietNan = 16'h7FC0;
 
   typedef enum logic {
     DIR_FORWARD  = 1'b0,

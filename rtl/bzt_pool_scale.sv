@@ -83,7 +83,7 @@ module bzt_pool_scale
       assign lane_in_valid = op_valid_q && op_bf16;
     end
 
-    bzt_pool_mul u_mul (
+    bzt_fp_mul u_mul (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .valid_i  (lane_in_valid),
@@ -93,7 +93,7 @@ module bzt_pool_scale
         .product_o(product[lane])
     );
 
-    bzt_pool_narrow u_narrow (
+    bzt_fp_narrow u_narrow (
         .value_i(product[lane]),
         .value_o(narrow[lane])
     );

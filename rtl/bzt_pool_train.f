@@ -1,11 +1,12 @@
 -Irtl
 rtl/bzt_pkg.sv
+rtl/bzt_fp_pkg.sv
 rtl/bzt_pool_pkg.sv
 rtl/bzt_ram_sp.sv
 rtl/bzt_reg_slice.sv
-rtl/bzt_gradacc_add.sv
-rtl/bzt_pool_mul.sv
-rtl/bzt_pool_narrow.sv
+rtl/bzt_fp_add.sv
+rtl/bzt_fp_mul.sv
+rtl/bzt_fp_narrow.sv
 rtl/bzt_pool_csr.sv
 rtl/bzt_pool_cmd_grad.sv
 rtl/bzt_pool_cmd.sv

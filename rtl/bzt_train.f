@@ -1,9 +1,10 @@
 -Irtl
 rtl/bzt_pkg.sv
+rtl/bzt_fp_pkg.sv
 rtl/bzt_ram_sp.sv
 rtl/bzt_reg_slice.sv
 rtl/bzt_quota.sv
-rtl/bzt_gradacc_add.sv
+rtl/bzt_fp_add.sv
 rtl/bzt_gradacc.sv
 rtl/bzt_csr_tenants.sv
 rtl/bzt_csr_events.sv

@@ -27,7 +27,7 @@ PY
 
 # Prove every output and register equal
 cat > "$work/equiv.ys" <<EOS
-read_slang -I$root/rtl $root/rtl/bzt_pkg.sv $work/gold.sv $work/gate.sv --top $module --top gate_copy
+read_slang -I$root/rtl $root/rtl/bzt_pkg.sv $root/rtl/bzt_fp_pkg.sv $work/gold.sv $work/gate.sv --top $module --top gate_copy
 proc
 opt_clean
 async2sync

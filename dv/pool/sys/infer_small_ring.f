@@ -1,8 +1,9 @@
 -f rtl/bzt_infer.f
-rtl/bzt_gradacc_add.sv
+rtl/bzt_fp_pkg.sv
+rtl/bzt_fp_add.sv
 rtl/bzt_pool_pkg.sv
-rtl/bzt_pool_mul.sv
-rtl/bzt_pool_narrow.sv
+rtl/bzt_fp_mul.sv
+rtl/bzt_fp_narrow.sv
 rtl/bzt_pool_csr.sv
 rtl/bzt_pool_cmd.sv
 rtl/bzt_pool_issue.sv

@@ -1,7 +1,7 @@
 -f rtl/bzt_train.f
 rtl/bzt_pool_pkg.sv
-rtl/bzt_pool_mul.sv
-rtl/bzt_pool_narrow.sv
+rtl/bzt_fp_mul.sv
+rtl/bzt_fp_narrow.sv
 rtl/bzt_pool_csr.sv
 rtl/bzt_pool_cmd_grad.sv
 rtl/bzt_pool_cmd.sv

@@ -1,5 +1,6 @@
 -Irtl
 rtl/bzt_pkg.sv
+rtl/bzt_fp_pkg.sv
 rtl/bzt_pool_pkg.sv
 rtl/bzt_reg_slice.sv
 rtl/bzt_pool_issue.sv

@@ -1,7 +1,8 @@
 -Irtl
 rtl/bzt_pkg.sv
+rtl/bzt_fp_pkg.sv
 rtl/bzt_pool_pkg.sv
-rtl/bzt_pool_mul.sv
-rtl/bzt_pool_narrow.sv
+rtl/bzt_fp_mul.sv
+rtl/bzt_fp_narrow.sv
 rtl/bzt_pool_scale.sv
 dv/pool/unit_b/tb_pool_scale.sv

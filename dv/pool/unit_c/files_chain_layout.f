@@ -1,11 +1,12 @@
 -Irtl
 +define+BZT_LAYOUT
 rtl/bzt_pkg.sv
+rtl/bzt_fp_pkg.sv
 rtl/bzt_pool_pkg.sv
 rtl/bzt_ram_sp.sv
-rtl/bzt_gradacc_add.sv
-rtl/bzt_pool_mul.sv
-rtl/bzt_pool_narrow.sv
+rtl/bzt_fp_add.sv
+rtl/bzt_fp_mul.sv
+rtl/bzt_fp_narrow.sv
 rtl/bzt_pool_rob.sv
 rtl/bzt_pool_mac.sv
 rtl/bzt_pool_out.sv

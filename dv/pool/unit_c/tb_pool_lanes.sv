@@ -53,7 +53,7 @@ module tb_pool_lanes;
   fp32_t narrow_in;
   bf16_t narrow_out;
 
-  bzt_pool_mul u_mul (
+  bzt_fp_mul u_mul (
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .valid_i  (mul_valid),
@@ -63,7 +63,7 @@ module tb_pool_lanes;
       .product_o(product)
   );
 
-  bzt_pool_narrow u_narrow (
+  bzt_fp_narrow u_narrow (
       .value_i(narrow_in),
       .value_o(narrow_out)
   );

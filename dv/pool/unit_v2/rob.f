@@ -1,5 +1,6 @@
 -Irtl
 rtl/bzt_pkg.sv
+rtl/bzt_fp_pkg.sv
 rtl/bzt_pool_pkg.sv
 rtl/bzt_ram_sp.sv
 rtl/bzt_pool_rob.sv

@@ -47,7 +47,7 @@ module tb_pool_review_p5;
   pool_drain_t  drain;
   pool_result_t result;
 
-  bzt_pool_mul mul (
+  bzt_fp_mul mul (
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .valid_i  (mul_valid_in),
@@ -57,7 +57,7 @@ module tb_pool_review_p5;
       .product_o(mul_product)
   );
 
-  bzt_pool_narrow narrow (
+  bzt_fp_narrow narrow (
       .value_i(narrow_in),
       .value_o(narrow_out)
   );

@@ -1,10 +1,12 @@
 // Pipelined floating-point adder
 
-module bzt_gradacc_add #(
-    parameter int unsigned ManW = 23,
+module bzt_fp_add
+  import bzt_fp_pkg::*;
+#(
+    parameter int unsigned ManW = Fp32ManW,
     parameter bit NarrowRound = 1'b0,
-    parameter int unsigned NarrowManW = 7,
-    localparam int unsigned ExpW = 8,
+    parameter int unsigned NarrowManW = Bf16ManW,
+    localparam int unsigned ExpW = Fp32ExpW,
     localparam int unsigned FloatW = 1 + ExpW + ManW
 ) (
     input  logic              clk_i,

@@ -1,7 +1,7 @@
 // FP32 multiply lane
 
-module bzt_pool_mul
-  import bzt_pool_pkg::*;
+module bzt_fp_mul
+  import bzt_fp_pkg::*;
 (
     input  logic  clk_i,
     input  logic  rst_ni,
@@ -14,8 +14,8 @@ module bzt_pool_mul
 
   `include "bzt_assert.svh"
 
-  localparam int unsigned ExpW = 8;
-  localparam int unsigned ManW = 23;
+  localparam int unsigned ExpW = Fp32ExpW;
+  localparam int unsigned ManW = Fp32ManW;
   localparam int unsigned SigW = ManW + 1;
   localparam int unsigned ProdW = 2 * SigW;
   localparam int unsigned HalfW = SigW / 2;

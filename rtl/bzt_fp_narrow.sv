@@ -1,14 +1,14 @@
 // FP32 to BF16 rounding lane
 
-module bzt_pool_narrow
-  import bzt_pool_pkg::*;
+module bzt_fp_narrow
+  import bzt_fp_pkg::*;
 (
     input  fp32_t value_i,
     output bf16_t value_o
 );
 
   localparam int unsigned DropW = Fp32W - Bf16W;
-  localparam logic [7:0] ExpOnes = '1;
+  localparam logic [Fp32ExpW-1:0] ExpOnes = '1;
 
   logic             nan;
   logic             lsb;
