@@ -4,6 +4,7 @@
 lint_off -rule UNUSEDPARAM -file "*/bzt_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/bzt_h3.svh"
 lint_off -rule UNUSEDPARAM -file "*/bzt_pool_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/bzt_ada_pkg.sv"
 
 // Assertions are disabled by the asynchronous reset, which Verilator counts
 // as a synchronous use of the net

@@ -1,0 +1,802 @@
+Adagrad engine microarchitecture
+================================
+
+The Adagrad engine is built from eight units around one fixed-latency
+pipeline. Intake takes requests and gradient rows from the host, keeps the
+rows in a gradient buffer, and admits requests in acceptance order into the
+flight queue of issue. An update of a table with Adagrad is read from the
+buffer into norm, which sums the squares of its elements into G. State adds G
+to the row's state word m and writes it back, the rate unit turns the new m
+into the factor k, and scale reads the row a second time and multiplies it by
+-k. Issue sends requests and payloads downstream in admission order and
+starts the responses that the engine makes itself, which rsp merges into the
+stream of responses coming back from the row server. Csr holds the
+registers. Every unit runs on ``clk_i`` and resets on ``rst_ni``. The package
+``bzt_ada_pkg`` holds the sizes, latencies, structs and enums named below,
+``bzt_fp_pkg`` the FP32 and BF16 types, and the cache's ``bzt_pkg`` the host
+protocol types (``req_t``, ``status_e``, ``format_e``, ``rsp_user_t``). What
+is seen at the ports is fixed by the Adagrad engine interface specification,
+and this page does not repeat it.
+
+::
+
+  host request --> intake -----------------------------> issue ------> row request
+  host payload --> (intake queue,    flight entries       (flight queue, row payload
+                    tenant checks,                         credits,       rsp credits
+                    gradient buffer,                       payload queue)
+                    admission)                               ^   |
+                     |   |     ^  rows read twice            |   | forwarded,
+          beats x 4  |   |     +-------------+       beats   |   | own responses
+                     v   | admitted          |       and     |   v
+                   norm  | updates           |       own  -- scale <-- rate <-- state
+                   (32 squares,  +-------> state         (scalar queue,  (sqrt,   (state RAM,
+                    tree, G) ---------->  (G, m + G) --->  32 multiply    + eps,   SECDED,
+                                                           lanes)         divide)  forwarding)
+  row response ----------------------------------------> rsp -----------------> host response
+  APB --> csr (registers, settings, state commands, counters, error log)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - ``bzt_ada_csr``
+     - APB4 registers, table settings and their region check, tenant write
+       check, state command decode and fence, counters, error log, interrupt
+   * - ``bzt_ada_intake``
+     - host request and payload input registers, tenant checks, intake queue,
+       gradient buffer in four beat banks, pairing of updates with payload
+       rows, upstream request and payload credits, frame counter, admission
+       into the flight queue, norm's reads
+   * - ``bzt_ada_norm``
+     - 32 square lanes, the pairwise adder tree and the scaling to G
+   * - ``bzt_ada_state``
+     - state RAM with SECDED, the state step with its forwarding, the state
+       walker and the indirect read and write
+   * - ``bzt_ada_rate``
+     - square root, add of eps and divide, each correctly rounded, one input
+       a cycle at a fixed latency
+   * - ``bzt_ada_scale``
+     - scalar queue, second read of the row, 32 multiply lanes for -k x g, 32
+       BF16 rounding lanes, pass-through of raw rows, own-response markers
+   * - ``bzt_ada_issue``
+     - flight queue, downstream request and payload ports and credits,
+       payload queue, upstream response credits, own responses
+   * - ``bzt_ada_rsp``
+     - downstream response input, insertion of own responses, upstream
+       response output, count of responses owed, error responses of stepped
+       updates
+
+The core ``bzt_ada_core`` connects the eight units, and the top
+``bzt_ada_top`` instantiates the core and sets its parameters. The shared
+leaves are used as below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Leaf
+     - Used by
+     - Ports and timing
+   * - ``bzt_fp_mul``
+     - norm (32 squares, one G scale), scale (32)
+     - ``valid_i``, ``a_i``, ``b_i`` (``fp32_t``), ``valid_o``, ``product_o``.
+       Registered product ``AdaMulLatency`` (4) cycles after the operands.
+       Only the valid pipeline is reset
+   * - ``bzt_fp_add``
+     - norm (33), state (1)
+     - ``load_i[1:0]``, ``a_i``, ``b_i``, ``sum_o``, FP32 (``ManW`` 23,
+       ``NarrowRound`` clear, ``narrow_i`` low). ``load_i`` enables its two
+       register stages and ``sum_o`` is combinational from the second, so a
+       sum taken into a register is there ``AdaAddLatency`` (3) cycles after
+       the operands
+   * - ``bzt_fp_narrow``
+     - scale (32)
+     - ``value_i`` (``fp32_t``), ``value_o`` (``bf16_t``), combinational
+   * - ``bzt_queued_bank``
+     - intake (four beat banks)
+     - single-port bank whose reads win, with a write queue of
+       ``AdaBankQueueDepth`` entries written in the bank's free cycles
+   * - ``bzt_secded_enc``, ``bzt_secded_dec``
+     - state
+     - at a data width of 32 bits with 7 check bits. Today's leaves are fixed
+       at 64 data bits and need that width parameter
+   * - ``bzt_ram_sp``
+     - state (state store), intake through ``bzt_queued_bank``
+     - one access a cycle, read data in the cycle after the request
+
+Sizes
+-----
+
+The build parameters are those of the interface specification (section
+Parameters). The fixed sizes come from the package.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Meaning
+   * - ``AdaIntakeDepth``
+     - 16
+     - requests in the intake queue, the upstream request credits
+   * - ``AdaPendingRows``
+     - 8
+     - gradient rows not yet admitted, the upstream payload credits
+   * - ``AdaAdmittedRows``
+     - 40
+     - pipeline places: admitted updates whose row scale has not yet read
+       whole
+   * - ``AdaBufferRows``
+     - 48
+     - rows of the gradient buffer, the two above together
+   * - ``AdaFlightDepth``
+     - 64
+     - admitted requests not yet sent downstream or answered by the engine
+   * - ``AdaScalarDepth``
+     - 40
+     - k values waiting for scale, one for each place
+   * - ``AdaPayQueueBeats``
+     - 16
+     - payload queue in issue, 14 in flops and two in the port's register
+       slice, counted as credits in scale
+   * - ``AdaBankQueueDepth``
+     - 2
+     - writes waiting per beat bank
+   * - ``RateLatency``
+     - 64
+     - rate unit, ``valid_i`` to ``valid_o``. This is a placeholder that the
+       rate unit's designed depth replaces, and every figure below that
+       contains it moves with it
+
+Ids in the structs are sized for the full build. A smaller build leaves their
+upper bits at zero.
+
+The frame
+---------
+
+Intake runs a free-running frame counter of ``FrameCycles`` (4) cycles,
+cleared by reset, and shows the phase on ``phase_o``. Updates are admitted
+only in phase 0, so at most one a frame, which is also the rate of the
+payload ports. Lookups are admitted in any phase, one request a cycle at
+most. Because an update's every later step has a fixed offset from its
+admission cycle A, every access to a beat bank and to the state port falls
+in a fixed phase, and no arbiter is needed between norm, scale, state and
+the indirect accesses.
+
+.. list-table:: Port use by phase, A in phase 0
+   :header-rows: 1
+
+   * - Port
+     - Phase 0
+     - Phase 1
+     - Phase 2
+     - Phase 3
+   * - beat bank 0
+     - free
+     - norm read
+     - free
+     - scale read
+   * - beat bank 1
+     - scale read
+     - free
+     - norm read
+     - free
+   * - beat bank 2
+     - free
+     - scale read
+     - free
+     - norm read
+   * - beat bank 3
+     - norm read
+     - free
+     - scale read
+     - free
+   * - state port
+     - update read (A + 32)
+     - free
+     - update write (A + 38)
+     - free
+
+Payload writes into a bank wait in the bank's queue for a free phase. The
+busy phases of a bank are never adjacent, so a write waits one cycle at most.
+Indirect reads use the free phases of the state port. The walk and the
+indirect write run alone on the port, during a fence.
+
+Pipeline
+--------
+
+Cycles are counted from the admission cycle A of an update. The figures are
+the designed depths with ``RateLatency`` at 64, and the tests measure the
+results at the ports.
+
+.. list-table:: Pipeline depth
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+     - Ends in
+   * - admission to the read of beat 0 from bank 0
+     - 1
+     - A + 1
+   * - bank read to norm's multiply lanes
+     - 1
+     - A + 2
+   * - squares (``bzt_fp_mul``)
+     - 4
+     - A + 6
+   * - tree inside a beat, 5 levels of ``bzt_fp_add``
+     - 15
+     - A + 21
+   * - wait for beat 3's partial sum
+     - 3
+     - A + 24
+   * - tree across beats, 2 levels
+     - 6
+     - A + 30
+   * - scale to G (``bzt_fp_mul`` by 2\ :sup:`-6` or 2\ :sup:`-7`)
+     - 4
+     - A + 34
+   * - state add, new m registered for rate
+     - 3
+     - A + 37
+   * - rate unit
+     - 64
+     - A + 101
+   * - scalar queue to scale's first read, in phase 3
+     - 2
+     - A + 103
+   * - reads of beats 0 to 3, row released
+     - 4
+     - A + 107
+   * - H, admission to the row's reuse
+     - 108
+     -
+   * - multiply and rounding of beat 0 (``AdaScaleLatency`` after its read)
+     - 6
+     - A + 109
+   * - payload queue to the row request port
+     - 2
+     - A + 111
+
+At one update a frame, H cycles need H/4 places. 108 cycles need 27 of the
+40, so a short wait of scale for payload room does not slow admission. The
+rate target holds up to H of about 168. A design whose H passes
+``HoldCyclesRework`` (150) cycles is reworked. The upstream payload's last
+beat L reaches the bank by L + 2, its row is complete from L + 3, and the
+update is admitted by L + 6, so its request reaches the row port by L + 117
+against the limit of 128.
+
+An update of a table without Adagrad (``ADA_KIND_RAW``) or with its row
+outside the table's state region (``ADA_KIND_RANGE``) reads nothing into
+norm and makes no state access. It still takes a place, a buffer row and an
+entry in every stage, and reaches rate and scale at the same offsets as a
+stepped update, so every update leaves scale in admission order. Scale
+passes a raw row through unchanged and releases a range row without reading
+it.
+
+Gradient buffer
+---------------
+
+Intake holds ``AdaBufferRows`` rows in four beat banks, bank k holding beat k
+of every row, each bank 48 x 512 bits in a ``bzt_queued_bank``. The rows form
+one ring with three pointers: the row written by the payload port, the next
+row to be admitted and the oldest admitted row. An update is paired with the
+next row to be admitted, so the n-th update pairs with the n-th payload row.
+A payload whose first beat comes while ``AdaPendingRows`` rows are written
+and not admitted is dropped whole. A row is complete in the cycle after the
+write of its beat 3 is made.
+
+Places are counted in intake. Admission of any update takes one, and
+``release_i`` from scale returns one and frees the oldest admitted row, in
+admission order. A row is freed after scale's last read of it, or for a range
+update when scale takes its k.
+
+Admission
+---------
+
+Intake decides the admission of the head of the intake queue in cycle A from
+registered state. The head is admitted when all of these hold:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - For
+     - Counted in ``STALLS``
+   * - ``enable_i`` is set
+     - every request
+     - no
+   * - the flight queue has a free entry
+     - every request
+     - yes
+   * - the phase is 0 and no update was admitted in this frame
+     - updates
+     - no
+   * - the paired row is complete
+     - updates
+     - yes
+   * - a place is free
+     - updates
+     - yes
+   * - ``fence_i`` is low
+     - updates of a table with its Adagrad bit set
+     - yes
+
+At admission intake reads the table's settings, ``lr_i`` and ``eps_i`` and
+decides the kind: ``ADA_KIND_LOOKUP``, ``ADA_KIND_RAW`` for a table without
+Adagrad, ``ADA_KIND_RANGE`` for a row at or above ``state_rows``, and
+``ADA_KIND_STEP`` with word address ``state_base + row`` otherwise. It pulses
+the upstream request credit, and for an update the payload credit, in A + 1.
+A range update raises ``STATE_RANGE`` on ``admit_err_o`` in A + 1.
+
+State step
+----------
+
+State receives every admitted update on ``admit_i`` in A + 1 and keeps it
+until its step. For a stepped update, with T = A + 34 the cycle of its G:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - T - 2
+     - read the word at the update's address
+   * - T - 1
+     - decode the word (``bzt_secded_dec``) into a register with its
+       corrected and uncorrectable flags
+   * - T
+     - pick m: the value of the update admitted in the previous frame if it
+       was a stepped update of the same word, otherwise the decoded word. The
+       add lane takes m and G
+   * - T + 2
+     - the sum is registered as the new m, with the poison bit
+   * - T + 3
+     - ``rate_o`` carries the new m. The check bits are encoded into a
+       register
+   * - T + 4
+     - the word is written, unless the update is poisoned
+
+The next stepped update of the same word can be admitted one frame later.
+Its read in T + 2 comes before this write in T + 4, so at its pick in T + 4
+it takes the new m from the register, which holds it from T + 3 to T + 6. An
+update admitted two or more frames later reads the RAM after the write. No
+other update can be in flight on the word, so one forwarding register is
+enough, and the loop from the pick through the add back to the pick has a
+cycle to spare.
+
+Poison travels with the value. An update is poisoned when the decoded word it
+picks is uncorrectable or when it picks a forwarded value that is poisoned.
+A poisoned update writes nothing, passes status POISON in its side band to
+rate, and raises ``STATE_POISON`` on ``err_o`` in T + 3. A correctable word
+that is picked is used corrected, written back by the update's own write,
+and counted on ``ctr_corrected_o``. A word overridden by forwarding is not
+counted, because the earlier update that read it was.
+
+Updates of other kinds pass state without an access and leave on ``rate_o``
+in A + 37 like stepped ones, a range update with status DECERR.
+
+Fences, walker and indirect access
+----------------------------------
+
+Csr raises ``fence_o`` from the access cycle F of a state command that
+writes (``STATE_OP_INIT`` or ``STATE_OP_WRITE``) and passes the command on
+``cmd_o`` in the same cycle. Intake admits no update of an Adagrad table from
+F on. The last update that can have been admitted, in F - 1, writes its word
+in F + 37. State waits ``FenceDrainCycles`` (38) cycles after ``cmd_i`` and
+then owns the port: the walker writes the encoded initial value to ``count``
+words from ``addr``, one a cycle, or the single word is written. State then
+pulses ``done_o``, and csr drops ``fence_o`` in the next cycle. Since nothing
+is admitted during the wait and the walk, the first update after the fence
+finds no forwarding candidate and reads the new word.
+
+A read command (``STATE_OP_READ``) raises no fence. State reads the word in
+the first free port cycle after ``cmd_i``, decodes it, and returns the value
+and the flags on ``done_o`` two cycles after the read. It neither corrects the
+word in the RAM nor counts it.
+
+Scale and the scalar queue
+--------------------------
+
+Rate delivers k and the side band of every update in A + 37 + ``RateLatency``
+into scale's scalar queue. Scale takes the oldest entry when the phase
+allows and it holds the places it needs in the payload queue: four for a
+forwarded update (``ADA_KIND_STEP`` or ``ADA_KIND_RAW`` with status OKAY) and
+one for an update that the engine answers (status POISON or DECERR). A
+forwarded row is read beat by beat in cycles of phase 3, 0, 1 and 2
+(``grad_rd_o``),
+each beat entering the 32 ``bzt_fp_mul`` lanes with -k in the cycle after its
+read, and then the 32 ``bzt_fp_narrow`` lanes and the output register, so the
+scaled beat reaches ``pay_o`` ``AdaScaleLatency`` (6) cycles after its read.
+Lane i takes element i of the beat, bits 32i+31:32i widened from FP32 (lanes
+0 to 15) or bits 16i+15:16i widened from BF16 (lanes 0 to 31). A raw row
+takes the same path and the data is passed unchanged. An answered update
+gives one entry with ``own`` set in the cycle its beat 0 would have had, so
+entries leave scale in admission order. Scale pulses ``release_o`` in the
+cycle after the read of beat 3, or after taking an answered update's entry.
+
+Issue and responses
+-------------------
+
+Issue writes ``flight_i`` into its flight queue and works on the head. A
+lookup is sent when issue holds a downstream request credit and an upstream
+response credit and the request slice has room. An update whose head entry in
+the payload queue is beat 0 of a forwarded payload is sent when, in addition,
+it holds a payload credit. Beat 0 leaves the payload slice no earlier than the
+cycle after the request's handshake, and the beats of one payload leave in
+order. Sending a request spends the request credit, the payload credit for an
+update and the upstream response credit, and pulses ``row_rsp_credit_o`` in
+the cycle after the request's handshake.
+
+When the head update's payload entry is an own entry, issue waits for
+``drained_i`` and an upstream response credit, spends the credit, passes the
+response on ``own_o`` and pops both entries. The flight entries behind it
+wait, so the own response leaves upstream after every response to an earlier
+request and before any response to a later one.
+
+Rsp passes every response beat of the engine's tenant from its input slice
+to its output slice, drops beats of other tenants, and counts the responses
+owed: one more for each ``fwd_i``, one less at the last beat of each response
+taken. It keeps a bit per tag, set by a stepped ``fwd_i`` and cleared by any
+other ``fwd_i`` of that tag, and at the last beat of an update response with
+status POISON, DECERR or 3 whose tag bit is set it raises ``ROW_POISON`` or
+``ROW_DECERR`` and counts it. A response that ends while nothing is owed
+raises ``RSP_STRAY`` and is passed. An own response is put on the output
+between two responses, never inside one.
+
+Unit interfaces
+---------------
+
+Every link below is a registered output of its producer unless it says
+otherwise. A struct with a ``valid`` field is a one-cycle event, and the
+consumer must take it in that cycle. Links with a ready signal say so. Cycle
+A is the admission cycle of the update concerned.
+
+.. list-table:: Port registers
+   :header-rows: 1
+
+   * - Unit
+     - Ports
+   * - intake
+     - host request input register and ``host_req_ready_o``, host payload
+       input register and ``host_pay_tready_o``, ``host_req_credit_o``,
+       ``host_pay_credit_o``
+   * - issue
+     - row request register slice, row payload register slice, input
+       registers of ``row_req_credit_i``, ``row_pay_credit_i`` and
+       ``host_rsp_credit_i``, ``row_rsp_credit_o``
+   * - rsp
+     - row response input register slice, whose ready is
+       ``row_rsp_tready_o``, and host response output register slice
+   * - csr
+     - APB and ``irq_o``
+
+Each register slice is the cache's two-entry ``bzt_reg_slice``. Every port
+therefore starts or ends at a register, as in the cache, and the port ready
+inputs drive only the slices, credit flops and counter event flops.
+
+Csr
+~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction and type
+     - Meaning
+   * - ``enable_o``
+     - to intake: ``logic``
+     - ``CTRL.enable``
+   * - ``tenant_o``
+     - to intake, issue, rsp: ``tenant_t``
+     - ``TENANT``
+   * - ``table_cfg_o``
+     - to intake: ``ada_table_cfg_t [NumTables-1:0]``
+     - every table's Adagrad bit, format, state base and state row count
+   * - ``lr_o``, ``eps_o``
+     - to intake: ``fp32_t``
+     - ``LR``, ``EPS``
+   * - ``fence_o``
+     - to intake: ``logic``
+     - from the access cycle of a writing state command to the cycle after
+       ``done_i``
+   * - ``cmd_o``
+     - to state: ``ada_state_cmd_t``, in the access cycle
+     - the state command. For ``STATE_OP_INIT`` csr resolves the table's
+       region into ``addr`` and ``count`` and puts ``STATE_INIT`` in
+       ``data``
+   * - ``done_i``
+     - from state: ``ada_state_done_t``
+     - the command has ended. Csr clears ``STATE_STATUS.busy``, stores the
+       read result and sets ``IRQ_STATUS[1]``
+   * - ``intake_idle_i``, ``rsp_idle_i``
+     - from intake and rsp: ``logic``
+     - parts of ``STATUS.idle``
+   * - ``issue_status_i``
+     - from issue: ``ada_issue_status_t``
+     - issue's idle bit and the credits held, as at the start of the cycle
+   * - ``req_err_i``, ``pay_err_i``, ``admit_err_i``, ``state_err_i``,
+       ``rsp_err_i``
+     - from intake, state and rsp: ``ada_err_evt_t``
+     - error events, at most one on each link a cycle, in that order of
+       priority, ``TENANT`` last
+   * - ``ctr_lookup_i``, ``ctr_update_i``, ``ctr_raw_i``, ``ctr_own_i``
+     - from issue: ``logic``
+     - one request sent or own response started
+   * - ``ctr_row_error_i``
+     - from rsp: ``logic``
+     - one error response to a stepped update
+   * - ``ctr_stall_i``
+     - from intake: ``logic``
+     - one stall cycle
+   * - ``ctr_corrected_i``
+     - from state: ``logic``
+     - one corrected word used
+
+Csr captures the APB inputs every cycle and answers each access in its wait
+cycle. Read data, ``PSLVERR``, the tenant check, the region check and the
+state command check come from the state in that cycle, and a write takes
+effect at its end. Csr zeroes the fields that an event's code does not name
+before it logs the event.
+
+Intake
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction and type
+     - Meaning
+   * - ``flight_o``
+     - to issue: ``ada_flight_t``, A + 1
+     - every admitted request, in admission order
+   * - ``flight_pop_i``
+     - from issue: ``logic``
+     - one flight entry freed. Intake counts free entries from
+       ``AdaFlightDepth`` and may use a freed one from the next cycle
+   * - ``admit_o``
+     - to state: ``ada_admit_t``, A + 1
+     - every admitted update
+   * - ``norm_beat_o``
+     - to norm: ``ada_norm_beat_t``, A + 2 + b
+     - beat b of a stepped update, b = 0 to 3 in consecutive cycles
+   * - ``norm_data_o``
+     - to norm: ``data_t``, straight from bank b's RAM, with ``norm_beat_o``
+     - the beat's data
+   * - ``phase_o``
+     - to scale: ``frame_phase_t``
+     - the phase of the current cycle
+   * - ``grad_rd_i``
+     - from scale: ``ada_grad_rd_t``
+     - read beat ``beat`` of row ``buf_row``, only in a cycle of phase 3 + beat
+   * - ``grad_data_o``
+     - to scale: ``data_t``, straight from the bank RAM, the cycle after
+       ``grad_rd_i``
+     - the beat
+   * - ``release_i``
+     - from scale: ``logic``
+     - frees the oldest admitted row and its place
+   * - ``req_err_o``, ``pay_err_o``, ``admit_err_o``
+     - to csr: ``ada_err_evt_t``
+     - ``NO_CREDIT`` or ``REQ_TENANT``, ``NO_PAY_CREDIT`` or ``PAY_TENANT``,
+       ``STATE_RANGE``
+   * - ``ctr_stall_o``, ``intake_idle_o``
+     - to csr: ``logic``
+     - stall cycle. Idle when the intake queue is empty, no place is held
+       and no payload beat or row is held
+   * - ``enable_i``, ``tenant_i``, ``table_cfg_i``, ``lr_i``, ``eps_i``,
+       ``fence_i``
+     - from csr
+     - as above
+
+Norm
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction and type
+     - Meaning
+   * - ``norm_beat_i``, ``norm_data_i``
+     - from intake, A + 2 + b
+     - the four beats of a stepped update, taken every cycle
+   * - ``g_o``
+     - to state: ``ada_g_t``, A + ``AdmitToG`` (34)
+     - G of the update
+
+Lane i squares element i of the beat, widened as in scale. In an FP32 beat
+lanes 16 to 31 give +0.0 into the tree. Every partial sum of squares is +0.0,
+positive or NaN, and adding +0.0 to such a value leaves it unchanged, so the
+FP32 sum equals the six-level pairwise sum over 64 elements. The beat tree has
+16, 8, 4, 2 and 1 add lanes in its five levels and gives beat b's partial sum
+in A + 21 + b. One add lane forms s0 + s1 and s2 + s3 in A + 22 and A + 24,
+and one more adds the two in A + 27. A ``bzt_fp_mul`` lane multiplies the sum
+by ``GScaleFp32`` or ``GScaleBf16``. Norm has no stall and no reset beyond
+its valid pipeline.
+
+State
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction and type
+     - Meaning
+   * - ``admit_i``
+     - from intake: ``ada_admit_t``, A + 1
+     - every admitted update, at most one a frame
+   * - ``g_i``
+     - from norm: ``ada_g_t``, A + 34
+     - G of each stepped update, in admission order
+   * - ``rate_o``
+     - to rate: ``ada_rate_in_t``, A + ``AdmitToRate`` (37)
+     - new m, lr, eps and the side band of every update
+   * - ``cmd_i``
+     - from csr: ``ada_state_cmd_t``
+     - state command
+   * - ``done_o``
+     - to csr: ``ada_state_done_t``
+     - the command has ended
+   * - ``err_o``
+     - to csr: ``ada_err_evt_t``, T + 3
+     - ``STATE_POISON`` with tag, table and row
+   * - ``ctr_corrected_o``
+     - to csr: ``logic``
+     - a corrected word was used
+
+State holds at most ten admitted updates (A + 1 to A + 38 at one a frame) in
+a small queue and asserts that each G arrives at A + 34 of the oldest stepped
+update.
+
+Rate
+~~~~
+
+The ports are fixed by the rate unit. The core connects ``rate_o`` of state
+to ``valid_i``, ``m_i``, ``lr_i``, ``eps_i`` and ``side_i`` (``ada_side_t``,
+``SideW`` = ``AdaSideW``), and ``valid_o``, ``k_o`` and ``side_o`` to scale's
+``rate_i`` (``ada_rate_out_t``). The unit takes one input a cycle, never
+stalls, has a fixed latency of ``RateLatency`` cycles and resets only its
+valid bits.
+
+Scale
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction and type
+     - Meaning
+   * - ``rate_i``
+     - from rate: ``ada_rate_out_t``, A + 37 + ``RateLatency``
+     - k and the side band of every update, into the scalar queue
+   * - ``phase_i``
+     - from intake: ``frame_phase_t``
+     - the phase of the current cycle
+   * - ``grad_rd_o``, ``grad_data_i``
+     - to and from intake
+     - as above
+   * - ``release_o``
+     - to intake: ``logic``
+     - one row and place freed
+   * - ``pay_o``
+     - to issue: ``ada_pay_t``, ``AdaScaleLatency`` after the read
+     - payload beats and own entries, in admission order
+   * - ``pay_free_i``
+     - from issue: ``logic``
+     - one payload queue place freed. Scale counts places from
+       ``AdaPayQueueBeats`` and may use a freed one from the next cycle
+
+Issue
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction and type
+     - Meaning
+   * - ``flight_i``, ``flight_pop_o``
+     - from and to intake
+     - as above. Issue pops an entry in the cycle after it sends the request
+       or passes the own response
+   * - ``pay_i``, ``pay_free_o``
+     - from and to scale
+     - as above. A place is freed in the cycle after its beat leaves on the
+       port or its own entry is popped
+   * - ``fwd_o``
+     - to rsp: ``ada_fwd_t``, the cycle after the decision to send
+     - one request forwarded, with its tag and whether it is stepped
+   * - ``own_o``
+     - to rsp: ``ada_own_rsp_t``
+     - an own response. Sent only while ``own_ready_i`` is high
+   * - ``own_ready_i``, ``drained_i``
+     - from rsp: ``logic``
+     - rsp can take an own response, and no forwarded request is owed a
+       response
+   * - ``tenant_i``
+     - from csr: ``tenant_t``
+     - tenant of the downstream ports and of the credit bits. A change of it
+       clears the upstream response credits held
+   * - ``issue_status_o``
+     - to csr: ``ada_issue_status_t``
+     - idle when the flight and payload queues are empty and every
+       downstream credit is back
+   * - ``ctr_lookup_o``, ``ctr_update_o``, ``ctr_raw_o``, ``ctr_own_o``
+     - to csr: ``logic``
+     - lookup, stepped update or raw update accepted on the row request
+       port, own response passed to rsp
+
+Rsp
+~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction and type
+     - Meaning
+   * - ``fwd_i``
+     - from issue: ``ada_fwd_t``
+     - one more response owed, and the tag's stepped bit
+   * - ``own_i``
+     - from issue: ``ada_own_rsp_t``
+     - an own response, held in a one-entry register until it is on the
+       output slice
+   * - ``own_ready_o``
+     - to issue: ``logic``
+     - the own-response register is empty
+   * - ``drained_o``
+     - to issue: ``logic``, combinational from the owed count and ``fwd_i``
+     - nothing is owed and ``fwd_i`` is not valid
+   * - ``tenant_i``
+     - from csr: ``tenant_t``
+     - beats of other tenants are dropped
+   * - ``err_o``, ``ctr_row_error_o``, ``rsp_idle_o``
+     - to csr
+     - ``ROW_POISON``, ``ROW_DECERR`` or ``RSP_STRAY`` with the tag, a
+       counted error response, and idle when nothing is owed and no own
+       response waits
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Owner
+     - Organisation (full size)
+     - Accesses per update
+   * - state store
+     - state
+     - 262,144 x 39 bits (1,024 at layout size), 32 data and 7 SECDED bits,
+       through ``bzt_ram_sp``
+     - one read, one write
+   * - gradient buffer
+     - intake
+     - 4 banks x 48 x 512 bits, ``bzt_queued_bank``
+     - per bank, one write, one norm read, one scale read
+
+The kit has a 2048 x 39 macro, and the state store must be mapped onto it:
+128 macros at full size and one at layout size. Today's wrapper tiles with
+256-bit-wide macros only, which would take 1,024 macros at full size, so it
+needs this tile shape. The gradient banks go to 64 x 256 macros. The intake
+queue, flight queue, scalar queue, payload queue and the per-tag bits are
+flops.
+
+Reset
+-----
+
+``rst_ni`` resets every control register: the frame counter, queue pointers
+and counts, the buffer ring, places, credit counts (downstream to
+``ReqCredits`` and ``PayCredits``, upstream response credits to zero), the
+owed count, the valid pipelines of every lane and of the rate unit, the
+fence, the counters, the error log and every register of the map. RAM
+contents, queue data and lane data are not reset. None is read before it is
+written, except the state store, whose contents the interface specification
+declares unknown after any reset. ``host_req_ready_o``, ``host_pay_tready_o``
+and ``row_rsp_tready_o`` are low in reset and in the first cycle after it.
