@@ -405,3 +405,74 @@ seed 1 in the inference top. They are not yet listed in ``dv/tests.txt``.
      - minor (false test failure)
      - The reference model maps every NaN to the canonical one after each multiply, add and cast, as the interface specification states.
      - ``tb_pool_review_p5``: every pair of 22 special operands (zeros of both signs, subnormals, largest finite values, infinities, quiet and signalling NaN of both signs) and 20,000 random pairs through the multiply lane, NaN payloads, overflow, ties and subnormals through the rounding lane, special weights and gradients through scale and special weights and rows through mac in both formats, each compared bit for bit with a reference that maps every NaN to the canonical one and whose host multiply is checked against an integer one, +inf times zero included. ``tb_pool_review_p5_engine``: 300 bags of both directions and formats whose rows, gradients and weights carry these values, through the whole engine. The NumPy and ml-dtypes case files are not read by either test
+
+Adagrad engine
+--------------
+
+The plan of the Adagrad engine was reviewed before any of its RTL by working
+concrete cases through it, with the requirements, the plan and the host and
+row port sections of the cache's and the pooling engine's interface
+specifications in hand. Rows A1 to A5 are the faults found, and the fixes are
+in the Adagrad engine interface specification and the Adagrad engine
+microarchitecture. The review also found the chain of pooling engine, Adagrad
+engine and cache free of credit deadlock, because every forwarded request
+carries its response credit and every own response is paid from one. It
+accepted that a poisoned row that is updated often stays poisoned until
+software rewrites it, and that each of its updates waits for the responses of
+all earlier requests. The tests in the last column are planned. None has been
+written or run yet.
+
+.. list-table:: Adagrad engine review findings
+   :header-rows: 1
+   :widths: 4 30 10 32 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - A1
+     - The engine is idle when software starts the walk of table 3's region. Ten cycles later the host, which still holds its credits, sends an update of row 900. It is admitted and reads word 900 before the walker reaches it, so it gets a false POISON from power-up bits or computes k from garbage, and the row server applies the result with OKAY. The walker then overwrites the word and the state step is lost, and the walker and the pipeline, which never stalls, both want the single port.
+     - data corruption
+     - ``INIT`` and ``WRITE`` are fences. From the access cycle of the command no update of an Adagrad table is admitted. The command waits until the updates admitted before it have written their words, writes the store alone, and admission resumes when it ends. The interface specification names the side of the fence of every update by its payload credit pulse.
+     - planned: ``tb_ada_review_a1``, an update presented in the cycle after the access cycle of an ``INIT``, an update of the last word walked, an update admitted just before the command, and the same three around a ``WRITE``, each checked against the model
+   * - A2
+     - Word w holds a double-bit error. U1 reads it, is answered POISON and writes nothing. U2 of the same row, four cycles later, takes U1's adder output by forwarding, computes a wrong payload that the row server applies with OKAY, and writes it back with fresh check bits, so the error disappears. At eight cycles U2 would have read the store and been answered POISON.
+     - data corruption
+     - A poison bit travels with every forwarded or queued state value. An update that takes a poisoned value is answered POISON, writes nothing and logs ``STATE_POISON``.
+     - planned: ``tb_ada_review_a2``, the state hazard test (one row, two rows alternating, every spacing of two updates from 4 to 16 cycles) with clean and poisoned words, and the formal proof at four state words that every update reads the value, poison included, written by the last earlier update of its word or by the last fence
+   * - A3
+     - A stepped update is forwarded and the cache's fill fails, so it answers POISON, meaning not applied. The engine advanced m at admission. A host that replays the update advances m twice, and the models had no rule for the case.
+     - data corruption in the models, protocol meaning changed
+     - For a stepped update, POISON or DECERR from the row server means the weights were not changed but the state step stays. The engine counts such responses in ``ROW_ERRORS`` and logs them by tag, the models advance m for every stepped update admitted, and the interface specification forbids hosts to replay. The next update of the word needs m within four cycles, so the step cannot wait for the response.
+     - planned: ``tb_ada_review_a3``, the engine test with POISON, DECERR and status 3 from the row-server model, and the system test of pooling engine, Adagrad engine and cache with errors injected by the AXI memory model, both checking the state and the weights by this rule
+   * - A4
+     - At one update in four cycles, 95% of the payload port needs 24 / H of at least 0.2375, so H of at most 101 cycles. The stage floor of the planned parts is about 105 cycles, which gives 91 to 94%.
+     - missed target
+     - 48 buffer rows (8 for payloads not yet admitted, 40 for admitted updates), a 64-entry flight queue and a scalar queue for every admitted update. The microarchitecture carries the depth table, with H of 108 cycles at the rate unit's placeholder depth, and a design whose H passes 150 cycles is reworked.
+     - planned: ``ada_perf_update`` and ``ada_perf_hot``, which also report the time from an update's payload credit pulse to its request on the row port
+   * - A5
+     - An update has written its state step when a reset comes before its payload leaves. The state holds G but the weights never get p, and the cache drops its own dirty rows, so state and weights disagree. A reset asserted close to a RAM write edge can also change the RAM's control flops under the macro.
+     - data corruption after reset
+     - The contents of the state store are unknown after any reset. Software initialises the regions it uses, or restores state and weights together from one checkpoint, after every reset.
+     - planned: ``tb_ada_review_a5``, a reset of the engine, its host model and its row-server model in mid-traffic, re-initialisation and traffic checked against the model restarted, with an access on every port in the first cycle after the reset
+
+Writing the specification changed the plan in these points, which have not
+been reviewed yet:
+
+* Updates are admitted only in the first cycle of a four-cycle frame. With
+  admission at any spacing of four or more cycles, an update five cycles
+  behind another would need the state port for its read in the cycle of the
+  other's write.
+* Every update answered POISON for its state word is one ``STATE_POISON``
+  event, where the plan logged once per word. Whether an update takes the
+  poison from the store or by forwarding depends on its spacing, which the
+  ports do not show, so the count would not be predictable.
+* An update of an Adagrad table whose row is outside the state region still
+  takes a place and a buffer row, so rows are freed in admission order.
+* A request presented in the first cycle after reset is refused, because the
+  host request port now has a ready that is low in that cycle. The cache
+  accepts such a request.
+* A ``TENANT`` write that is taken clears the upstream response credits held.
+* The state store needs the kit's 2048 x 39 macro in the RAM wrapper, and the
+  SECDED leaves need a 32-bit data width.

@@ -35,8 +35,10 @@ inference top (`bzt_infer_top`).
 | doc/gradacc.rst | accumulation arithmetic |
 | doc/pool_interface.rst | ports, registers, arithmetic, ordering and reset of the embedding pooling engine |
 | doc/pool_architecture.rst | units, slot ring and unit interfaces of the pooling engine |
+| doc/ada_interface.rst | ports, registers, arithmetic, state store, ordering and reset of the Adagrad engine |
+| doc/ada_architecture.rst | units, pipeline, state step and unit interfaces of the Adagrad engine |
 | syn/README.rst | synthesis constraints and results |
-| sw/bzt_regs.h, sw/bzt_pool_regs.h | register headers for software |
+| sw/bzt_regs.h, sw/bzt_pool_regs.h, sw/bzt_ada_regs.h | register headers for software |
 
 ## Building and testing
 
