@@ -20,19 +20,26 @@ and this page does not repeat it.
 
 ::
 
-  host request --> intake -----------------------------> issue ------> row request
-  host payload --> (intake queue,    flight entries       (flight queue, row payload
-                    tenant checks,                         credits,       rsp credits
-                    gradient buffer,                       payload queue)
-                    admission)                               ^   |
-                     |   |     ^  rows read twice            |   | forwarded,
-          beats x 4  |   |     +-------------+       beats   |   | own responses
-                     v   | admitted          |       and     |   v
-                   norm  | updates           |       own  -- scale <-- rate <-- state
-                   (32 squares,  +-------> state         (scalar queue,  (sqrt,   (state RAM,
-                    tree, G) ---------->  (G, m + G) --->  32 multiply    + eps,   SECDED,
-                                                           lanes)         divide)  forwarding)
-  row response ----------------------------------------> rsp -----------------> host response
+  host request, host payload
+       |
+       v
+     intake (intake queue, tenant checks, gradient buffer, admission) ---+
+       |            |                                  ^                 |
+       | row beats  | admitted updates     second read |          flight |
+       v            v                                  |         entries |
+     norm --G--> state --m, lr, eps--> rate --k--> scale                 |
+     (squares,   (state RAM, SECDED,   (sqrt,      (scalar queue,        |
+      tree)       step, forwarding)     + eps,      -k x g)              |
+                                        divide)      |                   |
+                                                     | beats, own entries|
+                                                     v                   |
+                                                   issue <---------------+
+                                                   (flight queue, payload
+                                                    queue, credits)
+                                                     |  |  own responses
+        row request, row payload, row rsp credits <--+  |  to rsp
+                                                        v
+  row response ---------------------------------------> rsp --> host response
   APB --> csr (registers, settings, state commands, counters, error log)
 
 .. list-table::
@@ -309,7 +316,7 @@ registered state. The head is admitted when all of these hold:
    * - the flight queue has a free entry
      - every request
      - yes
-   * - the phase is 0 and no update was admitted in this frame
+   * - the phase is 0
      - updates
      - no
    * - the paired row is complete
@@ -420,9 +427,9 @@ Issue and responses
 
 Issue writes ``flight_i`` into its flight queue and works on the head. A
 lookup is sent when issue holds a downstream request credit and an upstream
-response credit and the request slice has room. An update whose head entry in
-the payload queue is beat 0 of a forwarded payload is sent when, in addition,
-it holds a payload credit. Beat 0 leaves the payload slice no earlier than the
+response credit and the request slice has room. An update is sent when, in
+addition, beat 0 of its payload is in the payload queue and issue holds a
+payload credit. Beat 0 leaves the payload slice no earlier than the
 cycle after the request's handshake, and the beats of one payload leave in
 order. Sending a request spends the request credit, the payload credit for an
 update and the upstream response credit, and pulses ``row_rsp_credit_o`` in

@@ -352,9 +352,9 @@ state region is ``TABLE_STATE_ROWS`` words from word ``TABLE_STATE_BASE`` of
 the store, and row r of the table uses word base + r. An update of an Adagrad
 table with r below the state row count is a stepped update. An update of an
 Adagrad table with r at or above the count is answered DECERR by the engine
-(section Responses to the host). An update of any other table is a raw update, and its
-payload is forwarded unchanged, bit for bit. Lookups of every table are
-forwarded unchanged.
+(section Responses to the host). An update of any other table is a raw
+update, and its payload is forwarded unchanged, bit for bit. Lookups of every
+table are forwarded unchanged.
 
 Regions may overlap. The engine does not check it, and updates of rows that
 share a word share its m in acceptance order.
@@ -375,7 +375,7 @@ every step rounded to FP32 to nearest, ties to even:
 3. G = S x 2\ :sup:`-6` (FP32) or S x 2\ :sup:`-7` (BF16), exact unless the
    result is subnormal.
 4. m = m + G, which is written back to the state word.
-5. r = sqrt(m), then t = r + eps, then k = lr / t.
+5. s = sqrt(m), then d = s + eps, then k = lr / d.
 6. p\ :sub:`e` = -(k x g\ :sub:`e`), the product rounded to FP32 and then
    negated. For a BF16 table, p\ :sub:`e` is then rounded once more, to BF16.
 
@@ -534,12 +534,13 @@ Order
 -----
 
 The engine admits the requests in the order in which the host presented them,
-one a cycle at most and one update in four cycles at most. A lookup is
-admitted as soon as it is at the head of the intake queue and the flight
-queue has room. An update also waits for its whole payload, for a place in
-the pipeline and, if its table is an Adagrad table, for the end of a fence.
-Admission returns the credits. The state step of a stepped update is taken in
-admission order, so updates of one state word use m in acceptance order.
+one a cycle at most and one update in four cycles at most, while
+``CTRL.enable`` is set. A lookup is admitted as soon as it is at the head of
+the intake queue and the flight queue has room. An update also waits for its
+whole payload, for a place in the pipeline and, if its table is an Adagrad
+table, for the end of a fence. Admission returns the credits. The state step
+of a stepped update is taken in admission order, so updates of one state word
+use m in acceptance order.
 
 Requests leave on the row request port in admission order, and a lookup never
 overtakes an earlier request. The row server therefore sees the host's
@@ -625,7 +626,8 @@ the next, so every later update of that word is answered POISON and logs
 depends on the updates and not on their spacing.
 
 A poisoned word that is updated often makes every update of it wait for the
-responses of all earlier requests (section Responses to the host). Rewrite it soon.
+responses of all earlier requests (section Responses to the host), so rewrite
+it soon.
 
 Where requests meet
 -------------------
@@ -1030,7 +1032,7 @@ read zero.
      - ``STATE_ADDR``
      - RW
      - 0
-     - [17:0] word for ``READ`` and ``WRITE``
+     - [17:0] word for ``READ`` and ``WRITE``. Bits 31:18 are ignored
    * - 0x048
      - ``STATE_WDATA``
      - RW
@@ -1157,8 +1159,9 @@ tests named measure them. No result is recorded here yet.
        the host request port to the row request port
      - at most 6 cycles
      - ``ada_latency_lookup``
-   * - Update with credits available, from the last beat of its payload on
-       the host payload port to the row request port
+   * - Update with no request ahead of it in the engine and every credit
+       held, from the last beat of its payload on the host payload port to
+       the row request port
      - at most 128 cycles
      - ``ada_latency_update``
    * - Update, from its payload credit pulse to the row request port, over
