@@ -289,14 +289,14 @@ of every row, each bank 48 x 512 bits in a ``bzt_queued_bank``. The rows form
 one ring with three pointers: the row written by the payload port, the next
 row to be admitted and the oldest admitted row. An update is paired with the
 next row to be admitted, so the n-th update pairs with the n-th payload row.
-A payload whose first beat comes while ``AdaPendingRows`` rows are written
-and not admitted is dropped whole. A row is complete in the cycle after the
+A payload whose first beat comes while ``AdaPendingRows`` rows are held, from
+their first beat, and not admitted is dropped whole. A row is complete in the cycle after the
 write of its beat 3 is made.
 
 Places are counted in intake. Admission of any update takes one, and
 ``release_i`` from scale returns one and frees the oldest admitted row, in
-admission order. A row is freed after scale's last read of it, or for a range
-update when scale takes its k.
+admission order. A row is freed after scale's last read of it, or for an
+update that the engine answers when scale takes its k.
 
 Admission
 ---------
