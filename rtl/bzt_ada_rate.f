@@ -1,0 +1,4 @@
+-Irtl
+rtl/bzt_fp_pkg.sv
+rtl/bzt_gradacc_add.sv
+rtl/bzt_ada_rate.sv
