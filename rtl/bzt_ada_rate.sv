@@ -1,4 +1,4 @@
-// Adagrad rate: lr / (sqrt(m) + eps)
+// Adagrad rate unit
 
 module bzt_ada_rate
   import bzt_fp_pkg::*;
@@ -29,26 +29,29 @@ module bzt_ada_rate
   localparam int unsigned RootSteps = SigW;
   localparam int unsigned RadicandW = SigW + 2;
   localparam int unsigned PendingW = RadicandW - 2;
-  localparam int unsigned PairSteps = PendingW / 2;
 
   // Quotient bits: one for a quotient of 1.0 or more, the significand and a
   // round bit
   localparam int unsigned QuotientSteps = SigW + 2;
   localparam int unsigned DividendW = SigW + 1;
-  localparam int unsigned QuotExpW = ExpW + 2;
+  localparam int unsigned QuotientExpW = ExpW + 2;
   localparam int unsigned FieldW = SigW + 2;
   localparam int unsigned ShiftW = $clog2(FieldW + 1);
   localparam logic [ShiftW-1:0] MaxShift = ShiftW'(FieldW);
 
-  // Stages: unpack, root steps, round; two adder stages and the sum
-  // register; unpack, quotient steps, normalise, round
-  localparam int unsigned SqrtLatency = RootSteps + 2;
+  // Stage counts. The square root adds an unpack and a round stage, the add
+  // its output register, and the divide an unpack, a normalise and a round
+  // stage.
+  localparam int unsigned RootStages = RootSteps / 2;
+  localparam int unsigned PairStages = PendingW / 4;
+  localparam int unsigned QuotientStages = QuotientSteps / 2;
+  localparam int unsigned SqrtLatency = RootStages + 2;
   localparam int unsigned AddLatency = 3;
-  localparam int unsigned DivLatency = QuotientSteps + 3;
+  localparam int unsigned DivLatency = QuotientStages + 3;
   localparam int unsigned SumStage = SqrtLatency + AddLatency;
   localparam int unsigned Latency = SqrtLatency + AddLatency + DivLatency;
 
-  typedef logic signed [QuotExpW-1:0] quot_exp_t;
+  typedef logic signed [QuotientExpW-1:0] quotient_exp_t;
 
   typedef struct packed {
     logic            nan;
@@ -60,12 +63,12 @@ module bzt_ada_rate
 
   // Exponent of a quotient below 1.0, biased, before any subnormal shift
   typedef struct packed {
-    logic      nan;
-    logic      infinity;
-    logic      zero;
-    logic      sign;
-    quot_exp_t exponent;
-  } quot_info_t;
+    logic          nan;
+    logic          infinity;
+    logic          zero;
+    logic          sign;
+    quotient_exp_t exponent;
+  } quotient_info_t;
 
   // Count leading zeros of a significand
   function automatic logic [LzW-1:0] leading_zeros(logic [SigW-1:0] sig);
@@ -159,67 +162,88 @@ module bzt_ada_rate
           exponent: root_exp_twice[ExpW:1]
       };
 
-  // Take one root bit a step. Step 0 takes the leading one from the first
+  // Take two root bits a stage. Stage 0 takes the leading one from the first
   // radicand pair, which is never zero for a normalised significand.
-  for (genvar step = 0; step <= RootSteps; step++) begin : g_root
-    localparam int unsigned RemW = step + 2;
-    localparam int unsigned StepPendingW = (step < PairSteps) ? PendingW - 2 * step : 0;
+  for (genvar stage = 0; stage <= RootStages; stage++) begin : g_root
+    localparam int unsigned RemainderW = 2 * stage + 2;
+    localparam int unsigned StagePendingW = (stage < PairStages) ? PendingW - 4 * stage : 0;
 
-    logic       [RemW-1:0] rem_q;
-    logic       [  step:0] root;
-    root_info_t            info_q;
+    logic       [RemainderW-1:0] remainder_q;
+    logic       [     2*stage:0] root;
+    root_info_t                  info_q;
 
-    if (step == 0) begin : g_first
+    if (stage == 0) begin : g_first
       assign root = 1'b1;
 
       always_ff @(posedge clk_i) begin
         if (stage_valid[0]) begin
-          rem_q  <= radicand[RadicandW-1-:2] - 2'd1;
+          remainder_q <= radicand[RadicandW-1-:2] - 2'd1;
           info_q <= root_info_d;
         end
       end
     end else begin : g_step
-      logic [     1:0] pair;
-      logic [  RemW:0] rem_shifted;
-      logic [  RemW:0] trial;
-      logic [RemW+1:0] difference;
-      logic            take;
-      logic [step-1:0] fraction_q;
+      localparam int unsigned FirstW = RemainderW + 1;
+      localparam int unsigned SecondW = RemainderW + 3;
 
-      if (step <= PairSteps) begin : g_pair
-        localparam int unsigned PrevPendingW = PendingW - 2 * (step - 1);
-        assign pair = g_root[step-1].g_pending.pending_q[PrevPendingW-1-:2];
-      end else begin : g_zero_pair
-        assign pair = 2'b00;
+      logic [           3:0] pairs;
+      logic [RemainderW-1:0] remainder_first;
+      logic [RemainderW+1:0] remainder_second;
+      logic [    FirstW-1:0] first;
+      logic [   SecondW-1:0] second_low;
+      logic [   SecondW-1:0] second_high;
+      logic take_first, take_second;
+      logic [        1:0] takes;
+      logic [2*stage-1:0] fraction_q;
+
+      if (stage <= PairStages) begin : g_pairs
+        localparam int unsigned PrevPendingW = PendingW - 4 * (stage - 1);
+        assign pairs = g_root[stage-1].g_pending.pending_q[PrevPendingW-1-:4];
+      end else begin : g_zero_pairs
+        assign pairs = 4'b0000;
       end
 
-      // Subtract 4 x root + 1 where the remainder covers it
-      assign rem_shifted = {g_root[step-1].rem_q, pair};
-      assign trial = {1'b0, g_root[step-1].root, 2'b01};
-      assign difference = {1'b0, rem_shifted} - {1'b0, trial};
-      assign take = !difference[RemW+1];
+      // Subtract 4 x root + 1 for the first bit. The second bit's trial is
+      // subtracted both ways at once, 8 x root + 1 after a first bit of zero
+      // and 24 x root + 9 (the first trial included) after a one, so that no
+      // subtraction waits for the first bit.
+      assign remainder_first = {g_root[stage-1].remainder_q, pairs[3:2]};
+      assign remainder_second = {remainder_first, pairs[1:0]};
+      assign first = FirstW'(remainder_first) - FirstW'({g_root[stage-1].root, 2'b01});
+      assign second_low = SecondW'(remainder_second) - SecondW'({g_root[stage-1].root, 3'b001});
+      assign second_high = SecondW'(remainder_second) - SecondW'({g_root[stage-1].root, 4'b0000}) -
+          SecondW'({g_root[stage-1].root, 3'b000}) - SecondW'(9);
+      assign take_first = !first[FirstW-1];
+      assign take_second = take_first ? !second_high[SecondW-1] : !second_low[SecondW-1];
+      assign takes = {take_first, take_second};
       assign root = {1'b1, fraction_q};
 
       always_ff @(posedge clk_i) begin
-        if (stage_valid[step]) begin
-          rem_q      <= take ? difference[RemW-1:0] : rem_shifted[RemW-1:0];
-          fraction_q <= step'({g_root[step-1].root, take});
-          info_q     <= g_root[step-1].info_q;
+        if (stage_valid[stage]) begin
+          case (takes)
+            2'b11:   remainder_q <= second_high[RemainderW-1:0];
+            2'b10:   remainder_q <= RemainderW'({first[FirstW-3:0], pairs[1:0]});
+            2'b01:   remainder_q <= second_low[RemainderW-1:0];
+            default: remainder_q <= remainder_second[RemainderW-1:0];
+          endcase
+          fraction_q <= (2 * stage)'({g_root[stage-1].root, take_first, take_second});
+          info_q     <= g_root[stage-1].info_q;
         end
       end
     end
 
     // Radicand pairs not yet brought down
-    if (StepPendingW > 0) begin : g_pending
-      logic [StepPendingW-1:0] pending_q;
+    if (StagePendingW > 0) begin : g_pending
+      logic [StagePendingW-1:0] pending_q;
 
-      if (step == 0) begin : g_load
+      if (stage == 0) begin : g_load
         always_ff @(posedge clk_i) begin
           if (stage_valid[0]) pending_q <= radicand[PendingW-1:0];
         end
       end else begin : g_shift
         always_ff @(posedge clk_i) begin
-          if (stage_valid[step]) pending_q <= g_root[step-1].g_pending.pending_q[StepPendingW-1:0];
+          if (stage_valid[stage]) begin
+            pending_q <= g_root[stage-1].g_pending.pending_q[StagePendingW-1:0];
+          end
         end
       end
     end
@@ -230,17 +254,17 @@ module bzt_ada_rate
   localparam int unsigned RootW = RootSteps + 1;
 
   logic       [    RootW-1:0] root_last;
-  logic       [RootSteps+1:0] rem_last;
+  logic       [RootSteps+1:0] remainder_last;
   root_info_t                 root_info;
   logic                       root_sticky;
   logic       [    Fp32W-2:0] root_rounded;
   fp32_t                      root_d;
   fp32_t                      root_q;
 
-  assign root_last = g_root[RootSteps].root;
-  assign rem_last = g_root[RootSteps].rem_q;
-  assign root_info = g_root[RootSteps].info_q;
-  assign root_sticky = rem_last != '0;
+  assign root_last = g_root[RootStages].root;
+  assign remainder_last = g_root[RootStages].remainder_q;
+  assign root_info = g_root[RootStages].info_q;
+  assign root_sticky = remainder_last != '0;
   assign root_rounded = {root_info.exponent, root_last[RootW-2:1]} +
                         (Fp32W - 1)'(root_last[0] && (root_sticky || root_last[1]));
 
@@ -299,8 +323,8 @@ module bzt_ada_rate
   logic [LzW-1:0] a_lz, b_lz;
   logic [SigW-1:0] a_norm;
   logic [ManW-1:0] b_fraction;
-  quot_exp_t a_exp_eff, b_exp_eff;
-  quot_info_t quot_info_d;
+  quotient_exp_t a_exp_eff, b_exp_eff;
+  quotient_info_t quotient_info_d;
 
   assign dividend_in = lr_q[SumStage];
   assign divisor_in = sum_q;
@@ -325,31 +349,31 @@ module bzt_ada_rate
   assign b_lz = leading_zeros(b_sig);
   assign a_norm = a_sig << a_lz;
   assign b_fraction = ManW'(b_sig << b_lz);
-  assign a_exp_eff = (a_exp == '0) ? quot_exp_t'(1) : quot_exp_t'({2'b00, a_exp});
-  assign b_exp_eff = (b_exp == '0) ? quot_exp_t'(1) : quot_exp_t'({2'b00, b_exp});
+  assign a_exp_eff = (a_exp == '0) ? quotient_exp_t'(1) : quotient_exp_t'({2'b00, a_exp});
+  assign b_exp_eff = (b_exp == '0) ? quotient_exp_t'(1) : quotient_exp_t'({2'b00, b_exp});
 
   // Resolve the IEEE 754 special cases. The exponent assumes a significand
   // quotient below 1.0, and normalisation adds one where it is not.
   always_comb begin
-    quot_info_d.nan = a_nan || b_nan || (a_zero && b_zero) || (a_inf && b_inf);
-    quot_info_d.infinity = !quot_info_d.nan && (a_inf || b_zero);
-    quot_info_d.zero = !quot_info_d.nan && (a_zero || b_inf);
-    quot_info_d.sign = a_sign ^ b_sign;
-    quot_info_d.exponent = a_exp_eff - quot_exp_t'({1'b0, a_lz}) - b_exp_eff +
-                           quot_exp_t'({1'b0, b_lz}) + quot_exp_t'(126);
+    quotient_info_d.nan = a_nan || b_nan || (a_zero && b_zero) || (a_inf && b_inf);
+    quotient_info_d.infinity = !quotient_info_d.nan && (a_inf || b_zero);
+    quotient_info_d.zero = !quotient_info_d.nan && (a_zero || b_inf);
+    quotient_info_d.sign = a_sign ^ b_sign;
+    quotient_info_d.exponent = a_exp_eff - quotient_exp_t'({1'b0, a_lz}) - b_exp_eff +
+                           quotient_exp_t'({1'b0, b_lz}) + quotient_exp_t'(126);
   end
 
-  // Take one quotient bit a step by restoring division. The divisor's
+  // Take two quotient bits a stage by restoring division. The divisor's
   // leading one is not stored.
-  for (genvar step = 0; step <= QuotientSteps; step++) begin : g_quot
-    localparam int unsigned QuotW = (step == 0) ? 1 : step;
+  for (genvar stage = 0; stage <= QuotientStages; stage++) begin : g_quotient
+    localparam int unsigned QuotientW = (stage == 0) ? 1 : 2 * stage;
 
-    logic       [DividendW-1:0] dividend;
-    logic       [    QuotW-1:0] quotient;
-    logic       [     ManW-1:0] divisor_q;
-    quot_info_t                 info_q;
+    logic           [DividendW-1:0] dividend;
+    logic           [QuotientW-1:0] quotient;
+    logic           [     ManW-1:0] divisor_q;
+    quotient_info_t                 info_q;
 
-    if (step == 0) begin : g_first
+    if (stage == 0) begin : g_first
       logic [SigW-1:0] dividend_q;
 
       assign dividend = {1'b0, dividend_q};
@@ -359,95 +383,122 @@ module bzt_ada_rate
         if (stage_valid[SumStage]) begin
           dividend_q <= a_norm;
           divisor_q  <= b_fraction;
-          info_q     <= quot_info_d;
+          info_q     <= quotient_info_d;
         end
       end
     end else begin : g_step
-      logic [DividendW:0] difference;
-      logic               take;
-      logic [   SigW-1:0] rem_q;
+      localparam int unsigned FirstW = DividendW + 1;
+      localparam int unsigned SecondW = DividendW + 2;
 
-      // Subtract the divisor where the partial remainder covers it
-      assign difference = {1'b0, g_quot[step-1].dividend} - {2'b01, g_quot[step-1].divisor_q};
-      assign take = !difference[DividendW];
-      assign dividend = {rem_q, 1'b0};
+      logic [     SigW-1:0] divisor;
+      logic [DividendW-1:0] dividend_prev;
+      logic [   FirstW-1:0] first;
+      logic [  SecondW-1:0] second_low;
+      logic [  SecondW-1:0] second_high;
+      logic take_first, take_second;
+      logic [          1:0] takes;
+      logic [     SigW-1:0] remainder_q;
+      logic [QuotientW-1:0] quotient_q;
+
+      // Subtract the divisor for the first bit. The second bit's trial is
+      // subtracted both ways at once, the divisor after a first bit of zero
+      // and three times it after a one, so that no subtraction waits for the
+      // first bit.
+      assign divisor = {1'b1, g_quotient[stage-1].divisor_q};
+      assign dividend_prev = g_quotient[stage-1].dividend;
+      assign first = FirstW'(dividend_prev) - FirstW'(divisor);
+      assign second_low = SecondW'({dividend_prev, 1'b0}) - SecondW'(divisor);
+      assign second_high = SecondW'({dividend_prev, 1'b0}) - SecondW'({divisor, 1'b0}) -
+          SecondW'(divisor);
+      assign take_first = !first[FirstW-1];
+      assign take_second = take_first ? !second_high[SecondW-1] : !second_low[SecondW-1];
+      assign takes = {take_first, take_second};
+      assign dividend = {remainder_q, 1'b0};
+      assign quotient = quotient_q;
 
       always_ff @(posedge clk_i) begin
-        if (stage_valid[SumStage+step]) begin
-          rem_q     <= take ? difference[SigW-1:0] : g_quot[step-1].dividend[SigW-1:0];
-          quotient  <= QuotW'({g_quot[step-1].quotient, take});
-          divisor_q <= g_quot[step-1].divisor_q;
-          info_q    <= g_quot[step-1].info_q;
+        if (stage_valid[SumStage+stage]) begin
+          case (takes)
+            2'b11:   remainder_q <= second_high[SigW-1:0];
+            2'b10:   remainder_q <= {first[SigW-2:0], 1'b0};
+            2'b01:   remainder_q <= second_low[SigW-1:0];
+            default: remainder_q <= {dividend_prev[SigW-2:0], 1'b0};
+          endcase
+          quotient_q <= QuotientW'({g_quotient[stage-1].quotient, take_first, take_second});
+          divisor_q  <= g_quotient[stage-1].divisor_q;
+          info_q     <= g_quotient[stage-1].info_q;
         end
       end
     end
   end
 
   // Normalise the quotient and find the shift of a subnormal result
-  localparam int unsigned NormStage = SumStage + QuotientSteps + 2;
+  localparam int unsigned NormStage = SumStage + QuotientStages + 2;
 
-  logic       [QuotientSteps-1:0] quot_last;
-  logic       [    DividendW-1:0] rem_final;
-  quot_info_t                     quot_info;
-  logic                           quot_carry;
-  quot_exp_t                      quot_exp;
-  quot_exp_t                      quot_distance;
+  logic           [QuotientSteps-1:0] quotient_last;
+  logic           [    DividendW-1:0] remainder_final;
+  quotient_info_t                     quotient_info;
+  logic                               quotient_carry;
+  quotient_exp_t                      quotient_exp;
+  quotient_exp_t                      quotient_distance;
 
-  logic       [       FieldW-1:0] norm_field_q;
-  logic       [         ExpW-1:0] norm_exp_q;
-  logic       [       ShiftW-1:0] norm_shift_q;
-  logic                           norm_overflow_q;
-  logic                           norm_nan_q;
-  logic                           norm_inf_q;
-  logic                           norm_zero_q;
-  logic                           norm_sign_q;
+  logic           [       FieldW-1:0] norm_field_q;
+  logic           [         ExpW-1:0] norm_exp_q;
+  logic           [       ShiftW-1:0] norm_shift_q;
+  logic                               norm_overflow_q;
+  logic                               norm_nan_q;
+  logic                               norm_inf_q;
+  logic                               norm_zero_q;
+  logic                               norm_sign_q;
 
-  assign quot_last = g_quot[QuotientSteps].quotient;
-  assign rem_final = g_quot[QuotientSteps].dividend;
-  assign quot_info = g_quot[QuotientSteps].info_q;
-  assign quot_carry = quot_last[QuotientSteps-1];
-  assign quot_exp = quot_info.exponent + quot_exp_t'(quot_carry);
-  assign quot_distance = quot_exp_t'(1) - quot_exp;
+  assign quotient_last = g_quotient[QuotientStages].quotient;
+  assign remainder_final = g_quotient[QuotientStages].dividend;
+  assign quotient_info = g_quotient[QuotientStages].info_q;
+  assign quotient_carry = quotient_last[QuotientSteps-1];
+  assign quotient_exp = quotient_info.exponent + quotient_exp_t'(quotient_carry);
+  assign quotient_distance = quotient_exp_t'(1) - quotient_exp;
 
   always_ff @(posedge clk_i) begin
     if (stage_valid[NormStage-1]) begin
-      if (quot_carry) begin
-        norm_field_q <= {quot_last[QuotientSteps-1:1], quot_last[0] || (rem_final != '0)};
+      if (quotient_carry) begin
+        norm_field_q <= {
+          quotient_last[QuotientSteps-1:1], quotient_last[0] || (remainder_final != '0)
+        };
       end else begin
-        norm_field_q <= {quot_last[QuotientSteps-2:0], rem_final != '0};
+        norm_field_q <= {quotient_last[QuotientSteps-2:0], remainder_final != '0};
       end
-      norm_exp_q <= (quot_exp >= quot_exp_t'(1)) ? quot_exp[ExpW-1:0] : '0;
-      if (quot_exp >= quot_exp_t'(1)) begin
+      norm_exp_q <= (quotient_exp >= quotient_exp_t'(1)) ? quotient_exp[ExpW-1:0] : '0;
+      if (quotient_exp >= quotient_exp_t'(1)) begin
         norm_shift_q <= '0;
-      end else if (quot_distance >= quot_exp_t'(FieldW)) begin
+      end else if (quotient_distance >= quotient_exp_t'(FieldW)) begin
         norm_shift_q <= MaxShift;
       end else begin
-        norm_shift_q <= ShiftW'(quot_distance);
+        norm_shift_q <= ShiftW'(quotient_distance);
       end
-      norm_overflow_q <= quot_exp >= quot_exp_t'({1'b0, ExpOnes});
-      norm_nan_q <= quot_info.nan;
-      norm_inf_q <= quot_info.infinity;
-      norm_zero_q <= quot_info.zero;
-      norm_sign_q <= quot_info.sign;
+      norm_overflow_q <= quotient_exp >= quotient_exp_t'({1'b0, ExpOnes});
+      norm_nan_q <= quotient_info.nan;
+      norm_inf_q <= quotient_info.infinity;
+      norm_zero_q <= quotient_info.zero;
+      norm_sign_q <= quotient_info.sign;
     end
   end
 
   // Shift a subnormal result, round to nearest even, pack
   logic  [FieldW-2:0] shifted;
   logic  [FieldW-1:0] lost_mask;
-  logic               quot_sticky;
-  logic  [ Fp32W-2:0] quot_rounded;
+  logic               quotient_sticky;
+  logic  [ Fp32W-2:0] quotient_rounded;
   fp32_t              k_d;
   fp32_t              k_q;
 
   assign shifted = (FieldW - 1)'(norm_field_q >> norm_shift_q);
   assign lost_mask = ~({FieldW{1'b1}} << norm_shift_q);
-  assign quot_sticky = shifted[0] || ((norm_field_q & lost_mask) != '0);
+  assign quotient_sticky = shifted[0] || ((norm_field_q & lost_mask) != '0);
 
   // A carry out of the fraction moves a subnormal up to the smallest normal
   // and the largest finite value up to infinity, both correctly
-  assign quot_rounded = {norm_exp_q, shifted[FieldW-2:2]} +
-                        (Fp32W - 1)'(shifted[1] && (quot_sticky || shifted[2]));
+  assign quotient_rounded = {norm_exp_q, shifted[FieldW-2:2]} +
+                        (Fp32W - 1)'(shifted[1] && (quotient_sticky || shifted[2]));
 
   always_comb begin
     if (norm_nan_q) begin
@@ -459,7 +510,7 @@ module bzt_ada_rate
     end else if (norm_overflow_q) begin
       k_d = {norm_sign_q, ExpOnes, {ManW{1'b0}}};
     end else begin
-      k_d = {norm_sign_q, quot_rounded};
+      k_d = {norm_sign_q, quotient_rounded};
     end
   end
 
@@ -476,27 +527,30 @@ module bzt_ada_rate
   // ---------------------------------------------------------------------------
 
   logic            root_finite;
-  logic            quot_finite;
+  logic            quotient_finite;
   logic [SigW-1:0] divisor_last;
+  logic            root_in_bound;
+  logic            quotient_in_bound;
 
-  assign root_finite  = !root_info.nan && !root_info.infinity && !root_info.zero;
-  assign quot_finite  = !quot_info.nan && !quot_info.infinity && !quot_info.zero;
-  assign divisor_last = {1'b1, g_quot[QuotientSteps].divisor_q};
+  assign root_finite = !root_info.nan && !root_info.infinity && !root_info.zero;
+  assign quotient_finite = !quotient_info.nan && !quotient_info.infinity && !quotient_info.zero;
+  assign divisor_last = {1'b1, g_quotient[QuotientStages].divisor_q};
+
+  // The last remainder lies below 2 x root + 1 and below the divisor, here
+  // doubled
+  assign root_in_bound = {1'b0, remainder_last} <= {1'b0, root_last, 1'b0};
+  assign quotient_in_bound = remainder_final < {divisor_last, 1'b0};
 
   `BZT_ASSERT_KNOWN(ValidKnown, valid_i)
   `BZT_ASSERT(OperandsKnown, valid_i |-> !$isunknown({m_i, lr_i, eps_i}))
   `BZT_ASSERT(ResultKnown, valid_o |-> !$isunknown(k_o))
   `BZT_ASSERT(FixedLatency, valid_i |-> ##Latency valid_o)
   `BZT_ASSERT(NoResultWithoutOperands, !valid_i |-> ##Latency !valid_o)
-
-  // The last remainder lies below 2 x root + 1 and below the divisor, here
-  // doubled
-  `BZT_ASSERT(
-      RootRemainderBound,
-      stage_valid[SqrtLatency-1] && root_finite |-> {1'b0, rem_last} <= {1'b0, root_last, 1'b0})
+  `BZT_ASSERT(RootRemainderBound, stage_valid[SqrtLatency-1] && root_finite |-> root_in_bound)
   `BZT_ASSERT(QuotientRemainderBound,
-              stage_valid[NormStage-1] && quot_finite |-> rem_final < {divisor_last, 1'b0})
-  `BZT_ASSERT(QuotientNormalised,
-              stage_valid[NormStage-1] && quot_finite |-> quot_last[QuotientSteps-1-:2] != 2'b00)
+              stage_valid[NormStage-1] && quotient_finite |-> quotient_in_bound)
+  `BZT_ASSERT(
+      QuotientNormalised,
+      stage_valid[NormStage-1] && quotient_finite |-> quotient_last[QuotientSteps-1-:2] != 2'b00)
 
 endmodule
