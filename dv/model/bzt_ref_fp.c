@@ -1,4 +1,4 @@
-/* Reference FP32 and BF16 accumulation */
+/* Reference FP32 and BF16 arithmetic */
 
 #include <math.h>
 #include <stdint.h>
@@ -53,6 +53,59 @@ unsigned int bzt_ref_bf16_add(unsigned int row, unsigned int grad) {
 unsigned int bzt_ref_word_add(int format, unsigned int row, unsigned int grad) {
   if (format == 0) return bzt_ref_fp32_add(row, grad);
   return (bzt_ref_bf16_add(row >> 16, grad >> 16) << 16) | bzt_ref_bf16_add(row, grad);
+}
+
+/* Multiply in single precision, round to nearest even, subnormals kept */
+unsigned int bzt_ref_fp32_mul(unsigned int left, unsigned int right) {
+  volatile float a = float_of(left);
+  volatile float b = float_of(right);
+  volatile float product = a * b;
+  if (isnan(product)) return FP32_QUIET_NAN;
+  return bits_of(product);
+}
+
+/*
+ * Multiply by 2^-shift. The power of two is exact for shift up to 126, so
+ * the product is rounded once, which matters only for a subnormal result.
+ */
+unsigned int bzt_ref_fp32_scale(unsigned int value, int shift) {
+  return bzt_ref_fp32_mul(value, (uint32_t)(127 - shift) << 23);
+}
+
+/* Square root, correctly rounded, sqrt(-0) = -0 */
+unsigned int bzt_ref_fp32_sqrt(unsigned int value) {
+  volatile float operand = float_of(value);
+  volatile float root = sqrtf(operand);
+  if (isnan(root)) return FP32_QUIET_NAN;
+  return bits_of(root);
+}
+
+/* Divide, correctly rounded */
+unsigned int bzt_ref_fp32_div(unsigned int dividend, unsigned int divisor) {
+  volatile float a = float_of(dividend);
+  volatile float b = float_of(divisor);
+  volatile float quotient = a / b;
+  if (isnan(quotient)) return FP32_QUIET_NAN;
+  return bits_of(quotient);
+}
+
+/* Negate. A NaN stays the canonical quiet NaN, never its negation. */
+unsigned int bzt_ref_fp32_neg(unsigned int value) {
+  if (isnan(float_of(value))) return FP32_QUIET_NAN;
+  return value ^ 0x80000000u;
+}
+
+/* Round an FP32 value to BF16, nearest even, overflow to infinity */
+unsigned int bzt_ref_bf16_round(unsigned int value) {
+  uint32_t bits = value;
+  if (isnan(float_of(bits))) return BF16_QUIET_NAN;
+  bits += 0x7FFFu + ((bits >> 16) & 1u);
+  return bits >> 16;
+}
+
+/* Adagrad factor lr / (sqrt(m) + eps), each of the three steps rounded */
+unsigned int bzt_ref_ada_rate(unsigned int m, unsigned int lr, unsigned int eps) {
+  return bzt_ref_fp32_div(lr, bzt_ref_fp32_add(bzt_ref_fp32_sqrt(m), eps));
 }
 
 #ifdef __cplusplus
