@@ -193,6 +193,9 @@ lines.
    * - ``scan_trace.hex``, ``scan_image.hex``
      - 1,600 requests scanning 768 rows of a BF16 table with a hot set of 16
        rows that takes every update, and its expected image
+   * - ``ada/*.txt``
+     - cases of the Adagrad engine, written by their own generator (see
+       Adagrad engine, section Case files)
 
 Running the tests
 -----------------
@@ -1028,6 +1031,164 @@ this section passes on the present design, and none is listed in
 ``dv/known_failures.txt``. In each stress run the memory reported 23,364 to
 26,096 bursts set aside, 366,798 to 400,215 pause cycles or 11,226 to 12,606
 deferred bursts, out of 37,000 to 43,300 bursts.
+
+Adagrad engine
+--------------
+
+The Adagrad engine is checked against a transaction-level reference model
+written from the Adagrad engine interface specification. NumPy case files
+check the model, and the rate unit has a testbench of its own. The entries
+stand in their own group at the end of ``dv/tests.txt``, and you run them
+with ``make test TESTS='ada_*'``.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+``bzt_ada_ref_pkg`` (``dv/ada/model/bzt_ada_ref_pkg.sv``) holds the class
+``bzt_ada_ref_model``. It keeps the registers as software wrote them, the
+state store, the requests taken and not yet admitted, the payload rows held,
+and what the engine owes downstream and upstream. Every word of the store is
+unknown after ``reset()`` until an ``INIT`` or ``WRITE`` writes it. At each
+admission the model takes the settings then in force, steps the state word of
+a stepped update, and queues the forwarded request with its payload, or the
+engine's own DECERR or POISON response. The arithmetic of the step is done by
+the C routine ``dv/model/bzt_ref_fp.c``, which now also has the FP32
+multiply, scaling by 2\ :sup:`-6` or 2\ :sup:`-7`, square root, divide,
+negation and BF16 rounding, each rounded to nearest even with NaN results
+made canonical. ``tb_ref_fp_self`` checks these functions on 116 cases
+worked out by hand from their bit patterns.
+
+A test tells the model what happened at the engine's ports, in the order it
+happened. Within one cycle, give the admissions first, so that a register
+write or state command in its access cycle applies to the requests admitted
+after it, as the specification orders them.
+
+.. list-table:: Model calls
+   :header-rows: 1
+
+   * - Call
+     - When
+   * - ``reset()``
+     - the engine, host and row server are reset
+   * - ``write_register(addr, data, strobes)``
+     - an APB write, in its wait cycle. Returns the expected ``PSLVERR``
+   * - ``state_done()``
+     - ``STATE_STATUS.busy`` falls
+   * - ``take_request(req, first_cycle)``, ``take_payload_beat(tid, data)``
+     - a handshake on the host request or payload port. Each returns the
+       refusal that it logs
+   * - ``admit()``
+     - a pulse on ``host_req_credit_o``
+   * - ``grant_response_credit()``, ``return_row_credits(requests, rows)``
+     - credit pulses on ``host_rsp_credit_i`` and the row credit inputs
+   * - ``row_response_beat(tid, data, last, user)``
+     - a handshake on the row response port
+   * - ``check_row_request``, ``check_row_payload_beat``,
+       ``check_host_response_beat``, ``check_state_read``
+     - an output to check
+   * - ``corrupt_word(word, uncorrectable)``
+     - a fault injected into a state word
+   * - ``settle()``
+     - every admitted update has made its state write, for example once
+       ``STATUS.idle`` has been read
+
+The model checks every forwarded request and its order, every payload beat,
+the row server's beats passed upstream unchanged, and each own response
+after every response owed to an earlier forwarded request and before any
+later request is sent. It checks the request, payload and response credits,
+and accepts a ``READ`` that returns the word after any prefix of its
+updates. ``counter()``, ``ecc_corrected``, ``err_status()``, ``err_row()``,
+``irq()`` and ``state_word()`` give the expected registers and store. The
+model keeps no time. It does not predict ``STALLS``, nor which event the log
+keeps when several come in one cycle, and it decides the idle state of a
+``TENANT`` write from what it was told. A stepped update of a word that is
+still unknown counts as a mismatch, because the specification leaves its
+outcome open. Mismatches are counted in ``errors``, and the first 40 are
+reported.
+
+Case files
+~~~~~~~~~~
+
+``dv/ada/gen/gen_ada_cases.py`` writes the files in ``dv/tests/cases/ada/``
+from fixed seeds, and ``make cases`` runs it with the other generators. It
+performs row-wise Adagrad in NumPy float32 step by step, with the pairwise
+sum written out level by level, ml_dtypes for BF16 and every NaN made
+canonical after each step.
+
+.. list-table:: Adagrad case files
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``ada_rate.txt``
+     - 2,624 factors with the square root and the divisor: every special m
+       with seven values of eps, every pair of 20 special values of lr and
+       eps at m = +0 (so that the divisor is eps), exact roots and
+       quotients, quotients that tie below the normal range, and 1,800
+       random operands
+   * - ``ada_steps.txt``
+     - 68 stepped updates, half in each format, with every intermediate
+       value: squares, each level of the sum, G, m, the root, the divisor,
+       k, the products and the payload. Among them are zeros, subnormals,
+       infinities, NaN, huge gradients whose squares or sums overflow, m
+       reaching infinity, NaN and negative m, a zero divisor, lr zero and
+       payloads that overflow BF16
+   * - ``ada_seq.txt``
+     - three request sequences at 1,024 state words with 64 lookups and 129
+       stepped, 46 raw, 61 out-of-range and 7 poisoned updates. Two tables
+       share words, settings, ``INIT`` and ``WRITE`` come between requests,
+       and words are made uncorrectable or given one bit in error. Each ends
+       with the value of every word written and the count of corrected words
+
+``tb_ada_ref_self`` (entry ``ada_ref_self``) checks the model against every
+case bit for bit. It checks each factor step by step and each stepped update
+at every intermediate value, and it drives each sequence through the model
+one request at a time, as a test of the engine would, with a ``READ`` after
+every ``WRITE`` and of every word at the end. It then gives the model five
+faults that it must flag: a request sent past an own response before the
+responses ahead of it, an own response ahead of an earlier response, a
+payload beat with no update sent, an update admitted during a fence and a
+stepped update of an unknown word. A case file read with a different order
+of the pairwise sum fails 62 of its checks.
+
+Rate unit
+~~~~~~~~~
+
+``tb_ada_rate`` (``dv/ada/rate/``, entry ``ada_rate`` on seeds 1, 2 and 3)
+drives ``bzt_ada_rate`` with the side band of the core, ``AdaSideW`` bits,
+and checks every k bit for bit against the C routine.
+
+.. list-table:: Rate unit inputs
+   :header-rows: 1
+
+   * - Set
+     - Inputs
+   * - special
+     - every triple of 20 special values for m, lr and eps (8,000): zeros,
+       the smallest and largest subnormals, the smallest normal, the largest
+       finite value and one, each of both signs, both infinities, and quiet
+       and signalling NaNs of both signs. With m = ±0 the divisor is eps, so
+       every pair of specials reaches the divide. Then 192 quotients that tie
+       below the normal range
+   * - exact
+     - 4,000 exact roots and quotients, from significands of 12 bits
+   * - root
+     - 100,000 random m with eps zero and random lr, one every cycle
+   * - quotient
+     - 100,000 random m, lr and eps, eps near sqrt(m), far from it or zero,
+       with random gaps
+   * - reset
+     - a reset with inputs in flight, and inputs from the first cycle after it
+
+Random operands reach subnormals, overflow and both signs of m. The
+testbench checks the side band, that ``valid_o`` follows ``valid_i`` by
+exactly ``RateLatency`` cycles, that nothing comes out of an idle unit, that
+``valid_o`` falls at once when reset is asserted, and that inputs in flight at
+a reset never come out. With the reference rounded toward zero instead, about
+half of the random results and none of the exact ones differ, which shows
+that the random inputs exercise the rounding.
+
+``ada_rate`` is listed in ``dv/known_failures.txt`` with its reason.
 
 Cover points
 ------------

@@ -124,7 +124,7 @@ module tb_ada_rate;
   always @(negedge clk) begin
     if (!rst_n) begin
       if (valid_out !== 1'b0) report_error($sformatf("valid_o is %b during reset", valid_out));
-    end else if (valid_out === 1'bx || valid_out === 1'bz) begin
+    end else if ($isunknown(valid_out)) begin
       report_error("valid_o is unknown");
     end else if (valid_out) begin
       if (pending.size() == 0) begin
@@ -171,24 +171,24 @@ module tb_ada_rate;
     item.k = bzt_ref_ada_rate(m, lr, eps);
     item.side = SideW'({$urandom(), $urandom()});
     item.set = set;
-    m_in <= m;
-    lr_in <= lr;
-    eps_in <= eps;
-    side_in <= item.side;
-    valid_in <= 1'b1;
+    m_in = m;
+    lr_in = lr;
+    eps_in = eps;
+    side_in = item.side;
+    valid_in = 1'b1;
     item.cycle = cycle;
     pending.push_back(item);
     @(negedge clk);
-    valid_in <= 1'b0;
+    valid_in = 1'b0;
   endtask
 
   // A cycle with valid low and junk on the operands, which must be ignored
   task automatic idle_cycle();
-    valid_in <= 1'b0;
-    m_in <= $urandom();
-    lr_in <= $urandom();
-    eps_in <= $urandom();
-    side_in <= SideW'({$urandom(), $urandom()});
+    valid_in = 1'b0;
+    m_in = $urandom();
+    lr_in = $urandom();
+    eps_in = $urandom();
+    side_in = SideW'({$urandom(), $urandom()});
     @(negedge clk);
   endtask
 
@@ -346,7 +346,7 @@ module tb_ada_rate;
     if (valid_out !== 1'b0) report_error("valid_o not low at once in reset");
     pending.delete();
     repeat (3) idle_cycle();
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
     gap_percent = 0;
     present(32'h4080_0000, 32'h3F80_0000, '0, SET_RESET);
     present(random_m(), random_lr(), '0, SET_RESET);
@@ -355,7 +355,7 @@ module tb_ada_rate;
   endtask
 
   initial begin
-    int total;
+    int total, shown;
     foreach (value_errors[set]) begin
       value_errors[set] = 0;
       checked[set] = 0;
@@ -363,7 +363,7 @@ module tb_ada_rate;
 
     // Reset, then nothing out of an idle unit
     repeat (4) @(negedge clk);
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
     repeat (int'(RateLatency) + 8) idle_cycle();
     if (checked.sum() != 0 || stray_outputs != 0) report_error("output from an idle unit");
 
@@ -385,9 +385,14 @@ module tb_ada_rate;
                value_errors[set]);
       total += checked[set];
     end
-    foreach (latency_seen[latency])
-    $display("tb_ada_rate: %0d outputs at a latency of %0d cycles (RateLatency %0d)",
-             latency_seen[latency], latency, RateLatency);
+    shown = 0;
+    foreach (latency_seen[latency]) begin
+      if (shown < 8)
+        $display("tb_ada_rate: %0d outputs at a latency of %0d cycles (RateLatency %0d)",
+                 latency_seen[latency], latency, RateLatency);
+      shown++;
+    end
+    if (shown > 8) $display("tb_ada_rate: outputs at %0d other latencies", shown - 8);
     $display("tb_ada_rate: %0d outputs, %0d with a wrong side band, %0d at a wrong latency",
              total, side_errors, latency_errors);
     if (errors == 0) $display("tb_ada_rate: PASS");
