@@ -89,8 +89,8 @@ package bzt_ada_pkg;
   localparam int unsigned AdmitToRate = AdmitToG + AdaAddLatency;
   localparam int unsigned AdmitToStateWrite = AdmitToRate + 1;
 
-  // Rate unit, valid_i to valid_o. Placeholder for the designed depth.
-  localparam int unsigned RateLatency = 64;
+  // Rate unit, valid_i to valid_o: square root 14, add 3, divide 16
+  localparam int unsigned RateLatency = 33;
 
   // Scale reads beat b of a row in a cycle of phase ScaleReadPhase + b, so
   // that its reads never meet norm's (phase AdmitToBankRead + b) in a bank.
