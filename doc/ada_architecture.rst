@@ -150,10 +150,9 @@ Parameters). The fixed sizes come from the package.
      - 2
      - writes waiting per beat bank
    * - ``RateLatency``
-     - 64
-     - rate unit, ``valid_i`` to ``valid_o``. This is a placeholder that the
-       rate unit's designed depth replaces, and every figure below that
-       contains it moves with it
+     - 33
+     - rate unit, ``valid_i`` to ``valid_o``: square root 14, add of eps 3,
+       divide 16, each with two result bits a stage
 
 Ids in the structs are sized for the full build. A smaller build leaves their
 upper bits at zero.
@@ -213,7 +212,7 @@ Pipeline
 --------
 
 Cycles are counted from the admission cycle A of an update. The figures are
-the designed depths with ``RateLatency`` at 64, and the tests measure the
+the designed depths, and the tests measure the
 results at the ports.
 
 .. list-table:: Pipeline depth
@@ -247,30 +246,30 @@ results at the ports.
      - 3
      - A + 37
    * - rate unit
-     - 64
-     - A + 101
+     - 33
+     - A + 70
    * - scalar queue to scale's first read, in phase 3
      - 2
-     - A + 103
+     - A + 72
    * - reads of beats 0 to 3, row released
      - 4
-     - A + 107
+     - A + 76
    * - H, admission to the row's reuse
-     - 108
+     - 77
      -
    * - multiply and rounding of beat 0 (``AdaScaleLatency`` after its read)
      - 6
-     - A + 109
+     - A + 78
    * - payload queue to the row request port
      - 2
-     - A + 111
+     - A + 80
 
-At one update a frame, H cycles need H/4 places. 108 cycles need 27 of the
+At one update a frame, H cycles need H/4 places. 77 cycles need 20 of the
 40, so a short wait of scale for payload room does not slow admission. The
 rate target holds up to H of about 168. A design whose H passes
 ``HoldCyclesRework`` (150) cycles is reworked. The upstream payload's last
 beat L reaches the bank by L + 2, its row is complete from L + 3, and the
-update is admitted by L + 6, so its request reaches the row port by L + 117
+update is admitted by L + 6, so its request reaches the row port by L + 86
 against the limit of 128.
 
 An update of a table without Adagrad (``ADA_KIND_RAW``) or with its row

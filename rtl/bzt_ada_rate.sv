@@ -291,7 +291,7 @@ module bzt_ada_rate
   fp32_t sum;
   fp32_t sum_q;
 
-  bzt_gradacc_add #(
+  bzt_fp_add #(
       .ManW       (ManW),
       .NarrowRound(1'b0)
   ) u_add (
