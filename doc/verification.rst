@@ -1172,23 +1172,33 @@ and checks every k bit for bit against the C routine.
        below the normal range
    * - exact
      - 4,000 exact roots and quotients, from significands of 12 bits
+   * - near tie
+     - 4,000 roots and 4,000 quotients within 2\ :sup:`-20` of a unit in the
+       last place from a tie, half above and half below it. The testbench
+       first checks that the C routine rounds each away from the tie
    * - root
-     - 100,000 random m with eps zero and random lr, one every cycle
+     - 100,000 random m with eps zero, one every cycle
    * - quotient
      - 100,000 random m, lr and eps, eps near sqrt(m), far from it or zero,
        with random gaps
    * - reset
      - a reset with inputs in flight, and inputs from the first cycle after it
 
-Random operands reach subnormals, overflow and both signs of m. The
-testbench checks the side band, that ``valid_o`` follows ``valid_i`` by
+Random operands reach subnormals, overflow and both signs of m. Because
+only k leaves the unit, half of the random roots and every near-tie root
+take lr = sqrt(m) x 2\ :sup:`j`, as the C routine rounds it, so that k is
+exactly 2\ :sup:`j` when the root is right and a root one unit off shows in
+k. The testbench checks the side band, that ``valid_o`` follows ``valid_i`` by
 exactly ``RateLatency`` cycles, that nothing comes out of an idle unit, that
 ``valid_o`` falls at once when reset is asserted, and that inputs in flight at
 a reset never come out. With the reference rounded toward zero instead, about
 half of the random results and none of the exact ones differ, which shows
 that the random inputs exercise the rounding.
 
-``ada_rate`` is listed in ``dv/known_failures.txt`` with its reason.
+On the present design, ``make test TESTS='ada_*'`` passes all four runs.
+Each seed of ``ada_rate`` checks 220,194 results in about 268,000 cycles, all
+of them right and at the latency of 33 cycles that ``RateLatency`` gives, in
+under 2 CPU seconds.
 
 Cover points
 ------------

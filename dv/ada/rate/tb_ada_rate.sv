@@ -7,11 +7,15 @@ module tb_ada_rate;
 
   import "DPI-C" function int unsigned bzt_ref_ada_rate(input int unsigned m, input int unsigned lr,
                                                           input int unsigned eps);
+  import "DPI-C" function int unsigned bzt_ref_fp32_sqrt(input int unsigned value);
+  import "DPI-C" function int unsigned bzt_ref_fp32_scale(input int unsigned value,
+                                                            input int shift);
 
   localparam int unsigned SideW = AdaSideW;
   localparam int unsigned RandomRoots = 100_000;
   localparam int unsigned RandomQuotients = 100_000;
   localparam int unsigned ExactCases = 4_000;
+  localparam int unsigned NearTieCases = 4_000;
   localparam int unsigned MaxErrorsShown = 30;
   localparam longint WatchdogCycles = 2_000_000;
 
@@ -21,11 +25,14 @@ module tb_ada_rate;
     SET_ROOT,
     SET_QUOTIENT,
     SET_EXACT,
+    SET_NEAR_TIE,
     SET_RESET,
     NUM_SETS
   } set_e;
 
-  localparam string SetNames[NUM_SETS] = '{"special", "root", "quotient", "exact", "reset"};
+  localparam string SetNames[NUM_SETS] = '{
+      "special", "root", "quotient", "exact", "near tie", "reset"
+  };
 
   typedef struct {
     fp32_t            m;
@@ -288,7 +295,9 @@ module tb_ada_rate;
   task automatic root_cases();
     $display("tb_ada_rate: %0d random m with eps zero", RandomRoots);
     for (int unsigned index = 0; index < RandomRoots; index++) begin
-      present(random_m(), random_lr(), '0, SET_ROOT);
+      fp32_t m;
+      m = random_m();
+      present(m, index % 2 == 0 ? random_lr() : root_probe(m), '0, SET_ROOT);
       if (index % 20_000 == 19_999) $display("tb_ada_rate: %0d roots presented", index + 1);
     end
   endtask
@@ -336,6 +345,84 @@ module tb_ada_rate;
     return {1'b0, 8'(exponent), full[45:23]};
   endfunction
 
+  // lr = sqrt(m) x 2^j, so that k = 2^j exactly when the root is right and a
+  // root one unit off shows in k
+  function automatic fp32_t root_probe(input fp32_t m);
+    return bzt_ref_fp32_scale(bzt_ref_fp32_sqrt(m), $urandom_range(40) - 20);
+  endfunction
+
+  // Square root of a modulo 2^25, for a = 1 mod 8, by lifting one bit a step
+  function automatic longint unsigned root_mod(input longint unsigned a);
+    longint unsigned x;
+    x = 1;
+    for (int bits = 3; bits < 25; bits++) if (((x * x - a) >> bits) & 1) x += 64'd1 << (bits - 1);
+    return x & ((64'd1 << 25) - 1);
+  endfunction
+
+  // Inverse of an odd d modulo 2^24, by Newton steps
+  function automatic longint unsigned inverse_mod(input longint unsigned d);
+    longint unsigned x;
+    x = d;
+    repeat (4) x = (x * (2 - d * x)) & ((64'd1 << 24) - 1);
+    return x;
+  endfunction
+
+  // Roots and quotients that lie within 2^-20 of a unit in the last place
+  // from a tie, the hardest to round. A root: m x 2^25 = T^2 -/+ r with T odd
+  // of 25 bits and r small, so sqrt(m) is just below or above the tie T/2^24.
+  // A quotient: L x 2^24 = D x T +/- 1, so L / D is just above or below it.
+  // The reference must round each away from the tie, which is checked first.
+  task automatic near_tie_cases();
+    int made;
+    $display("tb_ada_rate: %0d roots and %0d quotients next to a tie", NearTieCases, NearTieCases);
+    made = 0;
+    while (made < NearTieCases) begin
+      longint unsigned offset, residue, root, halfway, square, significand;
+      bit above;
+      fp32_t m;
+      above = 1'(made);
+      offset = above ? 7 + 8 * $urandom_range(1000) : 1 + 8 * $urandom_range(1000);
+      residue = above ? (64'd1 << 25) - offset : offset;
+      root = root_mod(residue);
+      case ($urandom_range(3))
+        0: halfway = root;
+        1: halfway = (64'd1 << 25) - root;
+        2: halfway = (root + (64'd1 << 24)) & ((64'd1 << 25) - 1);
+        default: halfway = ((64'd1 << 25) - root + (64'd1 << 24)) & ((64'd1 << 25) - 1);
+      endcase
+      if (halfway < (64'd1 << 24)) continue;
+      square = halfway * halfway;
+      significand = (above ? square + offset : square - offset) >> 25;
+      if (significand < (64'd1 << 23) || significand >= (64'd1 << 24)) continue;
+      m = {1'b0, 8'(127 + 2 * ($urandom_range(80) - 40)), significand[22:0]};
+      if ((bzt_ref_fp32_sqrt(m) & 32'h7F_FFFF) !=
+          (32'((halfway + (above ? 1 : -1)) >> 1) & 32'h7F_FFFF))
+        report_error($sformatf("root of %h is not next to a tie", m));
+      present(m, root_probe(m), '0, SET_NEAR_TIE);
+      made++;
+    end
+    made = 0;
+    while (made < NearTieCases) begin
+      longint unsigned divisor, halfway, dividend;
+      bit above;
+      fp32_t lr, eps;
+      above = 1'(made);
+      divisor = longint'({1'b1, 22'($urandom()), 1'b1});
+      halfway = (64'd1 << 24) +
+          ((above ? (64'd1 << 24) - inverse_mod(divisor) : inverse_mod(divisor)) &
+           ((64'd1 << 24) - 1));
+      dividend = above ? (divisor * halfway + 1) >> 24 : (divisor * halfway - 1) >> 24;
+      if (dividend < (64'd1 << 23) || dividend >= (64'd1 << 24)) continue;
+      eps = {1'b0, 8'($urandom_range(150, 100)), divisor[22:0]};
+      lr = {1'b0, 8'(int'(eps[30:23]) + $urandom_range(20) - 10), dividend[22:0]};
+      if ((bzt_ref_ada_rate('0, lr, eps) & 32'h7F_FFFF) !=
+          (32'((halfway + (above ? 1 : -1)) >> 1) & 32'h7F_FFFF))
+        report_error($sformatf("quotient %h / %h is not next to a tie", lr, eps));
+      present('0, lr, eps, SET_NEAR_TIE);
+      made++;
+    end
+  endtask
+
   // Reset in mid-traffic: outputs of earlier inputs never appear, and an
   // input in the first cycle after reset is served
   task automatic reset_cases();
@@ -370,6 +457,7 @@ module tb_ada_rate;
     special_cases();
     drain();
     exact_cases();
+    near_tie_cases();
     drain();
     gap_percent = 0;
     root_cases();
@@ -393,8 +481,8 @@ module tb_ada_rate;
       shown++;
     end
     if (shown > 8) $display("tb_ada_rate: outputs at %0d other latencies", shown - 8);
-    $display("tb_ada_rate: %0d outputs, %0d with a wrong side band, %0d at a wrong latency",
-             total, side_errors, latency_errors);
+    $display("tb_ada_rate: %0d outputs in %0d cycles, %0d with a wrong side band, %0d at a wrong latency",
+             total, cycle, side_errors, latency_errors);
     if (errors == 0) $display("tb_ada_rate: PASS");
     else $error("tb_ada_rate: %0d errors", errors);
     $finish;
