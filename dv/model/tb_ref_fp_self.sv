@@ -2,19 +2,31 @@
 
 module tb_ref_fp_self;
 
-  import "DPI-C" function int unsigned bzt_ref_word_add(input int format, input int unsigned row,
-                                                          input int unsigned grad);
-  import "DPI-C" function int unsigned bzt_ref_fp32_mul(input int unsigned left,
-                                                          input int unsigned right);
-  import "DPI-C" function int unsigned bzt_ref_fp32_scale(input int unsigned value,
-                                                            input int shift);
+  import "DPI-C" function int unsigned bzt_ref_word_add(
+    input int format,
+    input int unsigned row,
+    input int unsigned grad
+  );
+  import "DPI-C" function int unsigned bzt_ref_fp32_mul(
+    input int unsigned left,
+    input int unsigned right
+  );
+  import "DPI-C" function int unsigned bzt_ref_fp32_scale(
+    input int unsigned value,
+    input int shift
+  );
   import "DPI-C" function int unsigned bzt_ref_fp32_sqrt(input int unsigned value);
-  import "DPI-C" function int unsigned bzt_ref_fp32_div(input int unsigned dividend,
-                                                          input int unsigned divisor);
+  import "DPI-C" function int unsigned bzt_ref_fp32_div(
+    input int unsigned dividend,
+    input int unsigned divisor
+  );
   import "DPI-C" function int unsigned bzt_ref_fp32_neg(input int unsigned value);
   import "DPI-C" function int unsigned bzt_ref_bf16_round(input int unsigned value);
-  import "DPI-C" function int unsigned bzt_ref_ada_rate(input int unsigned m, input int unsigned lr,
-                                                          input int unsigned eps);
+  import "DPI-C" function int unsigned bzt_ref_ada_rate(
+    input int unsigned m,
+    input int unsigned lr,
+    input int unsigned eps
+  );
 
   localparam int MaxVectors = 4096;
 
@@ -29,15 +41,15 @@ module tb_ref_fp_self;
   } op_e;
 
   typedef struct {
-    op_e         op;
-    bit [31:0]   a;
-    bit [31:0]   b;
-    bit [31:0]   c;
-    bit [31:0]   expected;
-    string       why;
+    op_e       op;
+    bit [31:0] a;
+    bit [31:0] b;
+    bit [31:0] c;
+    bit [31:0] expected;
+    string     why;
   } hand_case_t;
 
-  logic [127:0] vectors [0:MaxVectors];
+  logic [127:0] vectors[0:MaxVectors];
   int errors;
   int count;
   hand_case_t cases[$];
@@ -189,13 +201,13 @@ module tb_ref_fp_self;
 
   function automatic bit [31:0] evaluate(input hand_case_t item);
     case (item.op)
-      OP_SQRT: return bzt_ref_fp32_sqrt(item.a);
-      OP_DIV: return bzt_ref_fp32_div(item.a, item.b);
-      OP_MUL: return bzt_ref_fp32_mul(item.a, item.b);
+      OP_SQRT:  return bzt_ref_fp32_sqrt(item.a);
+      OP_DIV:   return bzt_ref_fp32_div(item.a, item.b);
+      OP_MUL:   return bzt_ref_fp32_mul(item.a, item.b);
       OP_SCALE: return bzt_ref_fp32_scale(item.a, int'(item.b));
-      OP_NEG: return bzt_ref_fp32_neg(item.a);
-      OP_BF16: return bzt_ref_bf16_round(item.a);
-      default: return bzt_ref_ada_rate(item.a, item.b, item.c);
+      OP_NEG:   return bzt_ref_fp32_neg(item.a);
+      OP_BF16:  return bzt_ref_bf16_round(item.a);
+      default:  return bzt_ref_ada_rate(item.a, item.b, item.c);
     endcase
   endfunction
 
@@ -217,8 +229,14 @@ module tb_ref_fp_self;
       if (seen !== expected) begin
         errors++;
         if (errors < 20)
-          $error("tb_ref_fp_self: format %0d %h + %h expected %h seen %h", format, row, grad,
-                 expected, seen);
+          $error(
+              "tb_ref_fp_self: format %0d %h + %h expected %h seen %h",
+              format,
+              row,
+              grad,
+              expected,
+              seen
+          );
       end
     end
 

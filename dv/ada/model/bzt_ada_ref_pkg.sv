@@ -5,19 +5,30 @@ package bzt_ada_ref_pkg;
   import bzt_pkg::*;
   import bzt_ada_pkg::*;
 
-  import "DPI-C" function int unsigned bzt_ref_fp32_add(input int unsigned row,
-                                                          input int unsigned grad);
-  import "DPI-C" function int unsigned bzt_ref_fp32_mul(input int unsigned left,
-                                                          input int unsigned right);
-  import "DPI-C" function int unsigned bzt_ref_fp32_scale(input int unsigned value,
-                                                            input int shift);
+  import "DPI-C" function int unsigned bzt_ref_fp32_add(
+    input int unsigned row,
+    input int unsigned grad
+  );
+  import "DPI-C" function int unsigned bzt_ref_fp32_mul(
+    input int unsigned left,
+    input int unsigned right
+  );
+  import "DPI-C" function int unsigned bzt_ref_fp32_scale(
+    input int unsigned value,
+    input int shift
+  );
   import "DPI-C" function int unsigned bzt_ref_fp32_sqrt(input int unsigned value);
-  import "DPI-C" function int unsigned bzt_ref_fp32_div(input int unsigned dividend,
-                                                          input int unsigned divisor);
+  import "DPI-C" function int unsigned bzt_ref_fp32_div(
+    input int unsigned dividend,
+    input int unsigned divisor
+  );
   import "DPI-C" function int unsigned bzt_ref_fp32_neg(input int unsigned value);
   import "DPI-C" function int unsigned bzt_ref_bf16_round(input int unsigned value);
-  import "DPI-C" function int unsigned bzt_ref_word_add(input int format, input int unsigned row,
-                                                          input int unsigned grad);
+  import "DPI-C" function int unsigned bzt_ref_word_add(
+    input int format,
+    input int unsigned row,
+    input int unsigned grad
+  );
 
   localparam int unsigned AdaRowWords = BeatsPerRow * DataW / 32;
   localparam int unsigned AdaMaxElements = 2 * AdaRowWords;
@@ -204,75 +215,75 @@ package bzt_ada_ref_pkg;
   class bzt_ada_ref_model;
 
     // Build
-    int unsigned     state_rows;
-    int unsigned     num_tenants;
-    int unsigned     req_credit_start;
-    int unsigned     pay_credit_start;
+    int unsigned            state_rows;
+    int unsigned            num_tenants;
+    int unsigned            req_credit_start;
+    int unsigned            pay_credit_start;
 
     // Registers as software wrote them
-    bit              enable;
-    tenant_t         tenant;
-    bit       [31:0] lr;
-    bit       [31:0] eps;
-    bit       [31:0] state_init;
-    bit       [31:0] state_addr;
-    bit       [31:0] state_wdata;
-    bit       [ 1:0] irq_enable;
-    bit       [ 1:0] irq_status;
-    ada_ref_table_t  tables                   [NumTables];
+    bit                     enable;
+    tenant_t                tenant;
+    bit              [31:0] lr;
+    bit              [31:0] eps;
+    bit              [31:0] state_init;
+    bit              [31:0] state_addr;
+    bit              [31:0] state_wdata;
+    bit              [ 1:0] irq_enable;
+    bit              [ 1:0] irq_status;
+    ada_ref_table_t         tables                      [     NumTables];
 
     // State store: known words, injected faults, and the values a READ may
     // return since the store last settled
-    bit       [31:0] store                    [int unsigned];
-    bit              uncorrectable            [int unsigned];
-    bit              correctable              [int unsigned];
-    bit       [31:0] history                  [int unsigned] [$];
-    bit              state_busy;
-    bit              fence;
-    bit              read_pending;
-    bit       [31:0] read_window              [$];
-    bit              read_known;
-    bit              read_uncorrectable;
-    bit              read_corrected;
+    bit              [31:0] store[int unsigned];
+    bit                     uncorrectable[int unsigned];
+    bit                     correctable[int unsigned];
+    bit              [31:0] history[int unsigned]                        [$];
+    bit                     state_busy;
+    bit                     fence;
+    bit                     read_pending;
+    bit              [31:0] read_window                 [             $];
+    bit                     read_known;
+    bit                     read_uncorrectable;
+    bit                     read_corrected;
 
     // Upstream: requests taken, payload rows whole and the row being received
-    req_t            taken                    [$];
-    ada_row_t        ready_rows               [$];
-    ada_row_t        partial_row;
-    int              partial_beats;
-    bit              dropping;
+    req_t                   taken                       [             $];
+    ada_row_t               ready_rows                  [             $];
+    ada_row_t               partial_row;
+    int                     partial_beats;
+    bit                     dropping;
 
     // Downstream and responses
-    ada_ref_fwd_t    forwards                 [$];
-    ada_ref_fwd_t    payloads                 [$];
-    int              payload_beat;
-    ada_ref_own_t    owns                     [$];
-    ada_ref_beat_t   host_beats               [$];
-    bit              tag_stepped              [1<<TagW];
-    longint unsigned admitted;
-    longint unsigned forwarded_admitted;
-    longint unsigned own_barrier;
-    longint unsigned forwarded_sent;
-    longint unsigned settled;
-    longint unsigned host_settled;
-    bit              row_in_response;
-    longint unsigned row_response_index;
-    bit              row_response_maybe_stray;
-    bit              host_in_response;
-    int unsigned     req_credits;
-    int unsigned     pay_credits;
-    int unsigned     rsp_credits;
+    ada_ref_fwd_t           forwards                    [             $];
+    ada_ref_fwd_t           payloads                    [             $];
+    int                     payload_beat;
+    ada_ref_own_t           owns                        [             $];
+    ada_ref_beat_t          host_beats                  [             $];
+    bit                     tag_stepped                 [       1<<TagW];
+    longint unsigned        admitted;
+    longint unsigned        forwarded_admitted;
+    longint unsigned        own_barrier;
+    longint unsigned        forwarded_sent;
+    longint unsigned        settled;
+    longint unsigned        host_settled;
+    bit                     row_in_response;
+    longint unsigned        row_response_index;
+    bit                     row_response_maybe_stray;
+    bit                     host_in_response;
+    int unsigned            req_credits;
+    int unsigned            pay_credits;
+    int unsigned            rsp_credits;
 
     // Counters, error events since the last clear, and the model's own count
     // of mismatches
-    longint unsigned counters                 [AdaNumCounters];
-    longint unsigned ecc_corrected;
-    longint unsigned err_count;
-    ada_ref_event_t  events                   [$];
-    int unsigned     errors;
-    longint unsigned checked_requests;
-    longint unsigned checked_payloads;
-    longint unsigned checked_responses;
+    longint unsigned        counters                    [AdaNumCounters];
+    longint unsigned        ecc_corrected;
+    longint unsigned        err_count;
+    ada_ref_event_t         events                      [             $];
+    int unsigned            errors;
+    longint unsigned        checked_requests;
+    longint unsigned        checked_payloads;
+    longint unsigned        checked_responses;
 
     function new(input int unsigned rows = MaxStateRows, input int unsigned tenants = MaxTenants,
                  input int unsigned req_start = AdaDefaultReqCredits,
@@ -286,7 +297,7 @@ package bzt_ada_ref_pkg;
     endfunction
 
     // A test of the model itself sets quiet to count mismatches it provokes
-    bit              quiet = 1'b0;
+    bit quiet = 1'b0;
 
     function void error(input string message);
       errors++;
@@ -390,19 +401,24 @@ package bzt_ada_ref_pkg;
       read_pending = 1'b0;
       if (!read_known) return;
       if (read_uncorrectable) begin
-        if (!is_uncorrectable) error($sformatf("READ of word %0d: uncorrectable not flagged",
-                                               state_addr));
+        if (!is_uncorrectable)
+          error($sformatf("READ of word %0d: uncorrectable not flagged", state_addr));
         return;
       end
       if (is_uncorrectable) error($sformatf("READ of word %0d: flagged uncorrectable", state_addr));
       if (read_window.size() == 1 && corrected !== read_corrected)
-        error($sformatf("READ of word %0d: corrected %0d, expected %0d", state_addr, corrected,
-                        read_corrected));
+        error($sformatf(
+              "READ of word %0d: corrected %0d, expected %0d", state_addr, corrected, read_corrected
+              ));
       found = 1'b0;
       foreach (read_window[index]) if (read_window[index] == rdata) found = 1'b1;
       if (!found)
-        error($sformatf("READ of word %0d: %h is not the value after any prefix of its updates (%p)",
-                        state_addr, rdata, read_window));
+        error($sformatf(
+              "READ of word %0d: %h is not the value after any prefix of its updates (%p)",
+              state_addr,
+              rdata,
+              read_window
+              ));
     endfunction
 
     // STATE_STATUS.busy fell
@@ -432,7 +448,7 @@ package bzt_ada_ref_pkg;
         field = (offset - AdaRegTableBase) % AdaTableStride;
         if (field == AdaRegTableCtrl) begin
           tables[table_id].adagrad = data[AdaTableCtrlAdagrad];
-          tables[table_id].format = format_e'(data[AdaTableCtrlFormat]);
+          tables[table_id].format  = format_e'(data[AdaTableCtrlFormat]);
         end else if (field == AdaRegTableStateBase) begin
           if (longint'(data[17:0]) + tables[table_id].rows > state_rows) return 1'b1;
           tables[table_id].base = data[17:0];
@@ -490,8 +506,11 @@ package bzt_ada_ref_pkg;
         STATE_OP_INIT: begin
           settle();
           fence = 1'b1;
-          for (int unsigned word = tables[table_id].base;
-               word < tables[table_id].base + tables[table_id].rows; word++)
+          for (
+              int unsigned word = tables[table_id].base;
+              word < tables[table_id].base + tables[table_id].rows;
+              word++
+          )
           write_word(word, state_init);
         end
         STATE_OP_WRITE: begin
@@ -573,16 +592,16 @@ package bzt_ada_ref_pkg;
 
     // Admission of the oldest request taken, at its credit pulse
     function ada_kind_e admit();
-      req_t           req;
-      ada_kind_e      kind;
-      ada_row_t       grad;
-      ada_ref_fwd_t   forward;
-      int unsigned    word;
+      req_t         req;
+      ada_kind_e    kind;
+      ada_row_t     grad;
+      ada_ref_fwd_t forward;
+      int unsigned  word;
       if (taken.size() == 0) begin
         error("request credit returned with no request taken");
         return ADA_KIND_LOOKUP;
       end
-      req = taken.pop_front();
+      req  = taken.pop_front();
       kind = kind_of(req);
       if (!enable) error($sformatf("tag %0d admitted while CTRL.enable is clear", req.tag));
       grad = '0;
@@ -591,8 +610,9 @@ package bzt_ada_ref_pkg;
           error($sformatf("update tag %0d admitted before its payload row was whole", req.tag));
         else grad = ready_rows.pop_front();
         if (fence && tables[req.table_id].adagrad)
-          error($sformatf("update tag %0d of Adagrad table %0d admitted during a fence", req.tag,
-                          req.table_id));
+          error($sformatf(
+                "update tag %0d of Adagrad table %0d admitted during a fence", req.tag, req.table_id
+                ));
       end
 
       forward.req = req;
@@ -617,8 +637,8 @@ package bzt_ada_ref_pkg;
             return kind;
           end
           if (!store.exists(word)) begin
-            error($sformatf("stepped update %s of state word %0d, which is unknown", forward.what,
-                            word));
+            error($sformatf(
+                  "stepped update %s of state word %0d, which is unknown", forward.what, word));
             forward.payload_known = 1'b0;
           end else begin
             ada_step_t result;
@@ -630,8 +650,8 @@ package bzt_ada_ref_pkg;
             store[word] = result.m;
             history[word].push_back(result.m);
             forward.payload = result.payload;
-            forward.what = $sformatf("%s (word %0d, m %h, k %h)", forward.what, word, result.m,
-                                     result.k);
+            forward.what =
+                $sformatf("%s (word %0d, m %h, k %h)", forward.what, word, result.m, result.k);
           end
         end
         default: ;
@@ -669,25 +689,47 @@ package bzt_ada_ref_pkg;
     function void check_row_request(input req_t req);
       ada_ref_fwd_t expected;
       if (forwards.size() == 0) begin
-        error($sformatf("row request tag %0d table %0d row %0d opcode %0d with none due", req.tag,
-                        req.table_id, req.row, req.opcode));
+        error($sformatf(
+              "row request tag %0d table %0d row %0d opcode %0d with none due",
+              req.tag,
+              req.table_id,
+              req.row,
+              req.opcode
+              ));
         return;
       end
       expected = forwards.pop_front();
       checked_requests++;
       if (req !== expected.req)
         error($sformatf(
-              "row request %0d: expected tenant %0d %s opcode %0d, seen tenant %0d tag %0d table %0d row %0d opcode %0d",
-              expected.serial, expected.req.tenant, expected.what, expected.req.opcode, req.tenant,
-              req.tag, req.table_id, req.row, req.opcode));
+              {
+                "row request %0d: expected tenant %0d %s opcode %0d, ",
+                "seen tenant %0d tag %0d table %0d row %0d opcode %0d"
+              },
+              expected.serial,
+              expected.req.tenant,
+              expected.what,
+              expected.req.opcode,
+              req.tenant,
+              req.tag,
+              req.table_id,
+              req.row,
+              req.opcode
+              ));
       if (settled < expected.wait_settled)
-        error($sformatf("row request %s sent before the responses ahead of an own response (%0d of %0d)",
-                        expected.what, settled, expected.wait_settled));
+        error($sformatf(
+              "row request %s sent before the responses ahead of an own response (%0d of %0d)",
+              expected.what,
+              settled,
+              expected.wait_settled
+              ));
 
       // Credits
-      if (req_credits == 0) error($sformatf("row request %s without a request credit", expected.what));
+      if (req_credits == 0)
+        error($sformatf("row request %s without a request credit", expected.what));
       else req_credits--;
-      if (rsp_credits == 0) error($sformatf("row request %s without a response credit", expected.what));
+      if (rsp_credits == 0)
+        error($sformatf("row request %s without a response credit", expected.what));
       else rsp_credits--;
       if (expected.req.opcode == OP_UPDATE) begin
         if (pay_credits == 0) error($sformatf("update %s without a payload credit", expected.what));
@@ -712,8 +754,13 @@ package bzt_ada_ref_pkg;
       end
       if (tid != tenant) error($sformatf("payload of %s with TID %0d", payloads[0].what, tid));
       if (payloads[0].payload_known && data !== payloads[0].payload[payload_beat*DataW+:DataW])
-        error($sformatf("payload of %s beat %0d: expected %h seen %h", payloads[0].what,
-                        payload_beat, payloads[0].payload[payload_beat*DataW+:DataW], data));
+        error($sformatf(
+              "payload of %s beat %0d: expected %h seen %h",
+              payloads[0].what,
+              payload_beat,
+              payloads[0].payload[payload_beat*DataW+:DataW],
+              data
+              ));
       if (last != (payload_beat == BeatsPerRow - 1))
         error($sformatf("payload of %s beat %0d: TLAST %0d", payloads[0].what, payload_beat, last));
       payload_beat++;
@@ -754,8 +801,7 @@ package bzt_ada_ref_pkg;
                                            input rsp_user_t user);
       bit own_due;
       bit take_own;
-      own_due = owns.size() > 0 && !host_in_response &&
-          host_settled >= owns[0].forwarded_before;
+      own_due  = owns.size() > 0 && !host_in_response && host_settled >= owns[0].forwarded_before;
       take_own = own_due;
 
       // A stray may pass at any time, so match it by content
@@ -774,9 +820,19 @@ package bzt_ada_ref_pkg;
         expected_user.status = own.status;
         if (tid != tenant || data !== '0 || !last || user !== expected_user)
           error($sformatf(
-                "host response: expected own response tag %0d status %0d, seen TID %0d TLAST %0d TUSER %h data %h",
-                own.tag, own.status, tid, last, user, data));
-        if (rsp_credits == 0) error($sformatf("own response tag %0d without a response credit", own.tag));
+                {
+                  "host response: expected own response tag %0d status %0d, ",
+                  "seen TID %0d TLAST %0d TUSER %h data %h"
+                },
+                own.tag,
+                own.status,
+                tid,
+                last,
+                user,
+                data
+                ));
+        if (rsp_credits == 0)
+          error($sformatf("own response tag %0d without a response credit", own.tag));
         else rsp_credits--;
         counters[ACTR_OWN_RSPS]++;
         return;
@@ -789,9 +845,19 @@ package bzt_ada_ref_pkg;
       if (tid !== host_beats[0].tid || data !== host_beats[0].data ||
           last !== host_beats[0].last || user !== host_beats[0].user)
         error($sformatf(
-              "host response: expected the row server's beat TID %0d TLAST %0d TUSER %h data %h, seen TID %0d TLAST %0d TUSER %h data %h",
-              host_beats[0].tid, host_beats[0].last, host_beats[0].user, host_beats[0].data, tid,
-              last, user, data));
+              {
+                "host response: expected the row server's beat TID %0d TLAST %0d TUSER %h data %h, ",
+                "seen TID %0d TLAST %0d TUSER %h data %h"
+              },
+              host_beats[0].tid,
+              host_beats[0].last,
+              host_beats[0].user,
+              host_beats[0].data,
+              tid,
+              last,
+              user,
+              data
+              ));
       if (host_beats[0].last && !host_beats[0].maybe_stray) host_settled++;
       host_in_response = !host_beats[0].last;
       void'(host_beats.pop_front());
@@ -835,9 +901,10 @@ package bzt_ada_ref_pkg;
       $display(
           "%s: model checked %0d row requests, %0d payloads, %0d host responses, %0d mismatches",
           name, checked_requests, checked_payloads, checked_responses, errors);
-      $display("%s: lookups %0d, stepped %0d, raw %0d, own responses %0d, row errors %0d, error events %0d",
-               name, counters[ACTR_LOOKUPS], counters[ACTR_UPDATES], counters[ACTR_RAW_UPDATES],
-               counters[ACTR_OWN_RSPS], counters[ACTR_ROW_ERRORS], err_count);
+      $display("%s: lookups %0d, stepped %0d, raw %0d, own responses %0d, row errors %0d", name,
+               counters[ACTR_LOOKUPS], counters[ACTR_UPDATES], counters[ACTR_RAW_UPDATES],
+               counters[ACTR_OWN_RSPS], counters[ACTR_ROW_ERRORS]);
+      $display("%s: %0d error events", name, err_count);
     endfunction
 
   endclass

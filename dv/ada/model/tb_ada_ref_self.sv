@@ -23,7 +23,9 @@ module tb_ada_ref_self;
   // Next line of a case file that is not a comment, or an empty string at its end
   function automatic string case_line(input int handle);
     string line;
-    while (!$feof(handle)) begin
+    while (!$feof(
+        handle
+    )) begin
       line = "";
       if ($fgets(line, handle) == 0) return "";
       if (line.len() >= 2 && line.substr(0, 1) == "//") continue;
@@ -62,14 +64,15 @@ module tb_ada_ref_self;
       if (bzt_ref_fp32_sqrt(m) != root)
         mismatch($sformatf("sqrt(%h): expected %h seen %h", m, root, bzt_ref_fp32_sqrt(m)));
       if (bzt_ref_fp32_add(root, eps) != divisor)
-        mismatch($sformatf("%h + %h: expected %h seen %h", root, eps, divisor,
-                           bzt_ref_fp32_add(root, eps)));
+        mismatch($sformatf(
+                 "%h + %h: expected %h seen %h", root, eps, divisor, bzt_ref_fp32_add(root, eps)));
       if (bzt_ref_fp32_div(lr, divisor) != k)
-        mismatch($sformatf("%h / %h: expected %h seen %h", lr, divisor, k,
-                           bzt_ref_fp32_div(lr, divisor)));
+        mismatch($sformatf(
+                 "%h / %h: expected %h seen %h", lr, divisor, k, bzt_ref_fp32_div(lr, divisor)));
       if (ada_rate(m, lr, eps) != k)
-        mismatch($sformatf("rate of m %h lr %h eps %h: expected %h seen %h", m, lr, eps, k,
-                           ada_rate(m, lr, eps)));
+        mismatch(
+            $sformatf(
+            "rate of m %h lr %h eps %h: expected %h seen %h", m, lr, eps, k, ada_rate(m, lr, eps)));
       count++;
     end
     $fclose(handle);
@@ -85,8 +88,14 @@ module tb_ada_ref_self;
                                         input word_list_t expected, input bit [31:0] seen[]);
     for (int word = 0; word < count; word++) begin
       if (seen[word] !== expected[word*32+:32]) begin
-        mismatch($sformatf("step %0d %s word %0d: expected %h seen %h", index, what, word,
-                           expected[word*32+:32], seen[word]));
+        mismatch($sformatf(
+                 "step %0d %s word %0d: expected %h seen %h",
+                 index,
+                 what,
+                 word,
+                 expected[word*32+:32],
+                 seen[word]
+                 ));
         return;
       end
     end
@@ -114,8 +123,11 @@ module tb_ada_ref_self;
 
       line = case_line(handle);
       if (line == "") break;
-      if ($sscanf(line, "step %d %h %h %h", format, m, lr, eps) != 4 ||
-          $sscanf(case_line(handle), "grad %h", grad) != 1) begin
+      if ($sscanf(
+              line, "step %d %h %h %h", format, m, lr, eps
+          ) != 4 || $sscanf(
+              case_line(handle), "grad %h", grad
+          ) != 1) begin
         mismatch($sformatf("unparsed step line: %s", line));
         break;
       end
@@ -131,7 +143,9 @@ module tb_ada_ref_self;
       // Levels of the pairwise sum
       for (int level = 0; level < result.num_levels; level++) begin
         int number;
-        if ($sscanf(case_line(handle), "level %d %h", number, words) != 2 || number != level + 1) begin
+        if ($sscanf(
+                case_line(handle), "level %d %h", number, words
+            ) != 2 || number != level + 1) begin
           mismatch($sformatf("step %0d: level %0d missing", count, level + 1));
           break;
         end
@@ -143,17 +157,46 @@ module tb_ada_ref_self;
       end
 
       // Sum, G, m, root, divisor and k
-      if ($sscanf(case_line(handle), "scalars %h %h %h %h %h %h", scalars[0], scalars[1],
-                  scalars[2], scalars[3], scalars[4], scalars[5]) != 6) begin
+      if ($sscanf(
+              case_line(
+                  handle
+              ),
+              "scalars %h %h %h %h %h %h",
+              scalars[0],
+              scalars[1],
+              scalars[2],
+              scalars[3],
+              scalars[4],
+              scalars[5]
+          ) != 6) begin
         mismatch($sformatf("step %0d: scalars missing", count));
         break;
       end
       if ({result.sum, result.g, result.m, result.root, result.divisor, result.k} !==
           {scalars[0], scalars[1], scalars[2], scalars[3], scalars[4], scalars[5]})
-        mismatch($sformatf("step %0d (format %0d, m %h lr %h eps %h): expected sum %h G %h m %h root %h divisor %h k %h, seen %h %h %h %h %h %h",
-                           count, format, m, lr, eps, scalars[0], scalars[1], scalars[2],
-                           scalars[3], scalars[4], scalars[5], result.sum, result.g, result.m,
-                           result.root, result.divisor, result.k));
+        mismatch($sformatf(
+                 {
+                   "step %0d (format %0d, m %h lr %h eps %h): expected sum %h G %h m %h root %h ",
+                   "divisor %h k %h, seen %h %h %h %h %h %h"
+                 },
+                 count,
+                 format,
+                 m,
+                 lr,
+                 eps,
+                 scalars[0],
+                 scalars[1],
+                 scalars[2],
+                 scalars[3],
+                 scalars[4],
+                 scalars[5],
+                 result.sum,
+                 result.g,
+                 result.m,
+                 result.root,
+                 result.divisor,
+                 result.k
+                 ));
 
       // Products and payload
       void'($sscanf(case_line(handle), "products %h", words));
@@ -162,11 +205,18 @@ module tb_ada_ref_self;
       compare_words("product", count, elements, words, seen);
       void'($sscanf(case_line(handle), "payload %h", payload));
       if (result.payload !== payload)
-        mismatch($sformatf("step %0d payload: expected %h seen %h", count, payload,
-                           result.payload));
+        mismatch($sformatf("step %0d payload: expected %h seen %h", count, payload, result.payload
+                 ));
       if (ada_payload(format_e'(format), scalars[5], grad) !== payload)
-        mismatch($sformatf("step %0d: payload of the case's k %h: expected %h seen %h", count,
-                           scalars[5], payload, ada_payload(format_e'(format), scalars[5], grad)));
+        mismatch($sformatf(
+                 "step %0d: payload of the case's k %h: expected %h seen %h",
+                 count,
+                 scalars[5],
+                 payload,
+                 ada_payload(
+                     format_e'(format), scalars[5], grad
+                 )
+                 ));
       count++;
     end
     $fclose(handle);
@@ -205,7 +255,7 @@ module tb_ada_ref_self;
     int beats;
     model.grant_response_credit();
     model.check_row_request(req);
-    user = '{req.tag, req.opcode, ST_OKAY};
+    user  = '{req.tag, req.opcode, ST_OKAY};
     beats = req.opcode == OP_LOOKUP ? BeatsPerRow : 1;
     for (int beat = 0; beat < beats; beat++) begin
       data_t data;
@@ -243,8 +293,8 @@ module tb_ada_ref_self;
           write(model, AdaRegTenant, tenant_id, "TENANT");
           write(model, AdaRegCtrl, 1, "CTRL");
           tally["look"] = 0;
-          tally["fwd"] = 0;
-          tally["own"] = 0;
+          tally["fwd"]  = 0;
+          tally["own"]  = 0;
           $display("tb_ada_ref_self: sequence %s, %0d state words, tenant %0d", name, rows,
                    tenant_id);
         end
@@ -286,7 +336,7 @@ module tb_ada_ref_self;
         end
         "look": begin
           req_t req;
-          int table_id;
+          int   table_id;
           bit [31:0] row, tag;
           void'($sscanf(line, "look %d %h %h", table_id, row, tag));
           req = '{model.tenant, table_t'(table_id), row_t'(row), tag_t'(tag), OP_LOOKUP};
@@ -307,7 +357,7 @@ module tb_ada_ref_self;
           if (model.take_request(req) != ADA_ERR_NONE) mismatch("update refused");
           model.take_payload_row(model.tenant, grad);
           void'(model.admit());
-          line = case_line(handle);
+          line   = case_line(handle);
           answer = first_word(line);
           if (answer == "fwd") begin
             void'($sscanf(line, "fwd %h", payload));
@@ -335,8 +385,8 @@ module tb_ada_ref_self;
           void'($sscanf(line, "state %h %h", word, value));
           model.settle();
           if (!model.state_word(word, seen) || seen !== value)
-            mismatch($sformatf("sequence %s word %0d: expected %h seen %h", name, word, value,
-                               seen));
+            mismatch($sformatf("sequence %s word %0d: expected %h seen %h", name, word, value, seen
+                     ));
           read_back(model, word, value);
           words++;
         end
@@ -344,18 +394,46 @@ module tb_ada_ref_self;
           int count;
           void'($sscanf(line, "corrected %d", count));
           if (model.ecc_corrected != count)
-            mismatch($sformatf("sequence %s: expected %0d corrected words, model counts %0d", name,
-                               count, model.ecc_corrected));
+            mismatch($sformatf(
+                     "sequence %s: expected %0d corrected words, model counts %0d",
+                     name,
+                     count,
+                     model.ecc_corrected
+                     ));
         end
         "end": begin
           if (!model.idle()) mismatch($sformatf("sequence %s: model not idle at its end", name));
-          if (model.counter(ACTR_LOOKUPS) != tally["look"] ||
-              model.counter(ACTR_UPDATES) + model.counter(ACTR_RAW_UPDATES) != tally["fwd"] ||
-              model.counter(ACTR_OWN_RSPS) != tally["own"])
-            mismatch($sformatf("sequence %s: counters %0d %0d %0d %0d against %0d lookups, %0d forwarded and %0d answered updates",
-                               name, model.counter(ACTR_LOOKUPS), model.counter(ACTR_UPDATES),
-                               model.counter(ACTR_RAW_UPDATES), model.counter(ACTR_OWN_RSPS),
-                               tally["look"], tally["fwd"], tally["own"]));
+          if (model.counter(
+                  ACTR_LOOKUPS
+              ) != tally["look"] || model.counter(
+                  ACTR_UPDATES
+              ) + model.counter(
+                  ACTR_RAW_UPDATES
+              ) != tally["fwd"] || model.counter(
+                  ACTR_OWN_RSPS
+              ) != tally["own"])
+            mismatch($sformatf(
+                     {
+                       "sequence %s: counters %0d %0d %0d %0d against %0d lookups, ",
+                       "%0d forwarded and %0d answered updates"
+                     },
+                     name,
+                     model.counter(
+                         ACTR_LOOKUPS
+                     ),
+                     model.counter(
+                         ACTR_UPDATES
+                     ),
+                     model.counter(
+                         ACTR_RAW_UPDATES
+                     ),
+                     model.counter(
+                         ACTR_OWN_RSPS
+                     ),
+                     tally["look"],
+                     tally["fwd"],
+                     tally["own"]
+                     ));
           model_errors += model.errors;
           model.report({"tb_ada_ref_self: sequence ", name});
           sequences++;
@@ -401,8 +479,8 @@ module tb_ada_ref_self;
     // Lookup, update out of the region, lookup
     lookup = '{3'd1, 6'd0, 28'd2, 7'd10, OP_LOOKUP};
     update = '{3'd1, 6'd0, 28'd9, 7'd11, OP_UPDATE};
-    late = '{3'd1, 6'd0, 28'd2, 7'd12, OP_LOOKUP};
-    grad = {64{32'h3F80_0000}};
+    late   = '{3'd1, 6'd0, 28'd2, 7'd12, OP_LOOKUP};
+    grad   = {64{32'h3F80_0000}};
     void'(model.take_request(lookup));
     void'(model.take_request(update));
     void'(model.take_request(late));
@@ -454,8 +532,10 @@ module tb_ada_ref_self;
 
     // Refusals
     update.tenant = 3'd2;
-    if (model.take_request(update) != ADA_ERR_REQ_TENANT) mismatch("request of another tenant taken");
-    if (model.take_payload_beat(3'd2, '0) != ADA_ERR_PAY_TENANT) mismatch("beat of another tenant taken");
+    if (model.take_request(update) != ADA_ERR_REQ_TENANT)
+      mismatch("request of another tenant taken");
+    if (model.take_payload_beat(3'd2, '0) != ADA_ERR_PAY_TENANT)
+      mismatch("beat of another tenant taken");
     if (model.err_status() != ((32'(ADA_ERR_REQ_TENANT) << AdaErrStatusCodeLsb) |
                                (32'd1 << AdaErrStatusTagLsb) | 32'h3))
       mismatch($sformatf("ERR_STATUS %h after two refusals", model.err_status()));

@@ -5,11 +5,16 @@ module tb_ada_rate;
   import bzt_fp_pkg::*;
   import bzt_ada_pkg::*;
 
-  import "DPI-C" function int unsigned bzt_ref_ada_rate(input int unsigned m, input int unsigned lr,
-                                                          input int unsigned eps);
+  import "DPI-C" function int unsigned bzt_ref_ada_rate(
+    input int unsigned m,
+    input int unsigned lr,
+    input int unsigned eps
+  );
   import "DPI-C" function int unsigned bzt_ref_fp32_sqrt(input int unsigned value);
-  import "DPI-C" function int unsigned bzt_ref_fp32_scale(input int unsigned value,
-                                                            input int shift);
+  import "DPI-C" function int unsigned bzt_ref_fp32_scale(
+    input int unsigned value,
+    input int shift
+  );
 
   localparam int unsigned SideW = AdaSideW;
   localparam int unsigned RandomRoots = 100_000;
@@ -31,7 +36,12 @@ module tb_ada_rate;
   } set_e;
 
   localparam string SetNames[NUM_SETS] = '{
-      "special", "root", "quotient", "exact", "near tie", "reset"
+      "special",
+      "root",
+      "quotient",
+      "exact",
+      "near tie",
+      "reset"
   };
 
   typedef struct {
@@ -70,16 +80,16 @@ module tb_ada_rate;
       32'hFFFF_FFFF
   };
 
-  logic             clk = 1'b0;
-  logic             rst_n = 1'b0;
-  logic             valid_in = 1'b0;
-  fp32_t            m_in = '0;
-  fp32_t            lr_in = '0;
-  fp32_t            eps_in = '0;
-  logic [SideW-1:0] side_in = '0;
-  logic             valid_out;
-  fp32_t            k_out;
-  logic [SideW-1:0] side_out;
+  logic              clk = 1'b0;
+  logic              rst_n = 1'b0;
+  logic              valid_in = 1'b0;
+  fp32_t             m_in = '0;
+  fp32_t             lr_in = '0;
+  fp32_t             eps_in = '0;
+  logic  [SideW-1:0] side_in = '0;
+  logic              valid_out;
+  fp32_t             k_out;
+  logic  [SideW-1:0] side_out;
 
   bzt_ada_rate #(
       .SideW(SideW)
@@ -98,15 +108,15 @@ module tb_ada_rate;
 
   always #5 clk = ~clk;
 
-  expect_t pending[$];
+  expect_t pending            [       $];
   longint  cycle = 0;
   int      errors = 0;
-  int      value_errors[NUM_SETS];
-  int      checked[NUM_SETS];
+  int      value_errors       [NUM_SETS];
+  int      checked            [NUM_SETS];
   int      latency_errors = 0;
   int      side_errors = 0;
   int      stray_outputs = 0;
-  int      latency_seen[int];
+  int      latency_seen       [int];
   int      gap_percent = 20;
 
   // Stop a hung run
@@ -148,8 +158,9 @@ module tb_ada_rate;
         if (latency != RateLatency) begin
           latency_errors++;
           if (latency_errors <= 3)
-            report_error($sformatf("output %0d cycles after its input, RateLatency is %0d",
-                                   latency, RateLatency));
+            report_error(
+                $sformatf(
+                "output %0d cycles after its input, RateLatency is %0d", latency, RateLatency));
         end
         if (side_out !== item.side) begin
           side_errors++;
@@ -157,8 +168,15 @@ module tb_ada_rate;
         end
         if (k_out !== item.k) begin
           value_errors[item.set]++;
-          report_error($sformatf("%s case: m %h lr %h eps %h, expected k %h seen %h",
-                                 SetNames[item.set], item.m, item.lr, item.eps, item.k, k_out));
+          report_error($sformatf(
+                       "%s case: m %h lr %h eps %h, expected k %h seen %h",
+                       SetNames[item.set],
+                       item.m,
+                       item.lr,
+                       item.eps,
+                       item.k,
+                       k_out
+                       ));
         end
       end
     end
@@ -219,7 +237,9 @@ module tb_ada_rate;
     logic sign;
     logic [22:0] fraction;
     sign = $urandom_range(99) < negative_percent;
-    case ($urandom_range(7))
+    case ($urandom_range(
+        7
+    ))
       0: fraction = '0;
       1: fraction = '1;
       2: fraction = 23'($urandom_range(15));
@@ -232,7 +252,9 @@ module tb_ada_rate;
   // m as the state holds it: mostly moderate, at times anywhere in the
   // finite range, subnormals included
   function automatic fp32_t random_m();
-    case ($urandom_range(9))
+    case ($urandom_range(
+        9
+    ))
       0: return random_fp32(0, 0, 3);
       1: return random_fp32(0, 254, 3);
       2: return random_fp32(1, 40, 3);
@@ -244,7 +266,9 @@ module tb_ada_rate;
   // lr, mostly the customary small values, at times far out so that the
   // quotient overflows or turns subnormal
   function automatic fp32_t random_lr();
-    case ($urandom_range(9))
+    case ($urandom_range(
+        9
+    ))
       0: return random_fp32(0, 254, 5);
       1: return random_fp32(0, 30, 5);
       2: return random_fp32(220, 254, 5);
@@ -256,14 +280,19 @@ module tb_ada_rate;
   function automatic fp32_t random_eps(input fp32_t m);
     int unsigned root_exponent;
     root_exponent = (int'(m[30:23]) + 127) / 2;
-    case ($urandom_range(7))
+    case ($urandom_range(
+        7
+    ))
       0: return '0;
       1: return random_fp32(0, 254, 5);
       2: return random_fp32(60, 110, 5);
       3: return random_fp32(0, 20, 5);
       default:
-      return random_fp32(root_exponent > 30 ? root_exponent - 30 : 0,
-                         root_exponent + 3 > 254 ? 254 : root_exponent + 3, 5);
+      return random_fp32(
+          root_exponent > 30 ? root_exponent - 30 : 0,
+          root_exponent + 3 > 254 ? 254 : root_exponent + 3,
+          5
+      );
     endcase
   endfunction
 
@@ -280,15 +309,15 @@ module tb_ada_rate;
   task automatic special_cases();
     $display("tb_ada_rate: every triple of %0d special values for m, lr and eps", NumSpecials);
     foreach (Specials[m_index])
-    foreach (Specials[lr_index])
-    foreach (Specials[eps_index])
-    present(Specials[m_index], Specials[lr_index], Specials[eps_index], SET_SPECIAL);
+      foreach (Specials[lr_index])
+        foreach (Specials[eps_index])
+          present(Specials[m_index], Specials[lr_index], Specials[eps_index], SET_SPECIAL);
 
     // Quotients that tie in the subnormal range: lr / 2 and lr / 4
-    for (int unsigned units = 1; units <= 64; units++) begin
-      present(32'h4080_0000, 32'(units), '0, SET_SPECIAL);
-      present(32'h4080_0000, 32'h8000_0000 | 32'(units), '0, SET_SPECIAL);
-      present(32'h4180_0000, 32'(units), '0, SET_SPECIAL);
+    for (int unsigned ulps = 1; ulps <= 64; ulps++) begin
+      present(32'h4080_0000, 32'(ulps), '0, SET_SPECIAL);
+      present(32'h4080_0000, 32'h8000_0000 | 32'(ulps), '0, SET_SPECIAL);
+      present(32'h4180_0000, 32'(ulps), '0, SET_SPECIAL);
     end
   endtask
 
@@ -384,7 +413,9 @@ module tb_ada_rate;
       offset = above ? 7 + 8 * $urandom_range(1000) : 1 + 8 * $urandom_range(1000);
       residue = above ? (64'd1 << 25) - offset : offset;
       root = root_mod(residue);
-      case ($urandom_range(3))
+      case ($urandom_range(
+          3
+      ))
         0: halfway = root;
         1: halfway = (64'd1 << 25) - root;
         2: halfway = (root + (64'd1 << 24)) & ((64'd1 << 25) - 1);
@@ -395,8 +426,9 @@ module tb_ada_rate;
       significand = (above ? square + offset : square - offset) >> 25;
       if (significand < (64'd1 << 23) || significand >= (64'd1 << 24)) continue;
       m = {1'b0, 8'(127 + 2 * ($urandom_range(80) - 40)), significand[22:0]};
-      if ((bzt_ref_fp32_sqrt(m) & 32'h7F_FFFF) !=
-          (32'((halfway + (above ? 1 : -1)) >> 1) & 32'h7F_FFFF))
+      if ((bzt_ref_fp32_sqrt(
+              m
+          ) & 32'h7F_FFFF) != (32'((halfway + (above ? 1 : -1)) >> 1) & 32'h7F_FFFF))
         report_error($sformatf("root of %h is not next to a tie", m));
       present(m, root_probe(m), '0, SET_NEAR_TIE);
       made++;
@@ -408,15 +440,15 @@ module tb_ada_rate;
       fp32_t lr, eps;
       above = 1'(made);
       divisor = longint'({1'b1, 22'($urandom()), 1'b1});
-      halfway = (64'd1 << 24) +
-          ((above ? (64'd1 << 24) - inverse_mod(divisor) : inverse_mod(divisor)) &
-           ((64'd1 << 24) - 1));
+      halfway = (64'd1 << 24) + ((above ? (64'd1 << 24) - inverse_mod(divisor) :
+                                  inverse_mod(divisor)) & ((64'd1 << 24) - 1));
       dividend = above ? (divisor * halfway + 1) >> 24 : (divisor * halfway - 1) >> 24;
       if (dividend < (64'd1 << 23) || dividend >= (64'd1 << 24)) continue;
       eps = {1'b0, 8'($urandom_range(150, 100)), divisor[22:0]};
-      lr = {1'b0, 8'(int'(eps[30:23]) + $urandom_range(20) - 10), dividend[22:0]};
-      if ((bzt_ref_ada_rate('0, lr, eps) & 32'h7F_FFFF) !=
-          (32'((halfway + (above ? 1 : -1)) >> 1) & 32'h7F_FFFF))
+      lr  = {1'b0, 8'(int'(eps[30:23]) + $urandom_range(20) - 10), dividend[22:0]};
+      if ((bzt_ref_ada_rate(
+              '0, lr, eps
+          ) & 32'h7F_FFFF) != (32'((halfway + (above ? 1 : -1)) >> 1) & 32'h7F_FFFF))
         report_error($sformatf("quotient %h / %h is not next to a tie", lr, eps));
       present('0, lr, eps, SET_NEAR_TIE);
       made++;
@@ -476,13 +508,18 @@ module tb_ada_rate;
     shown = 0;
     foreach (latency_seen[latency]) begin
       if (shown < 8)
-        $display("tb_ada_rate: %0d outputs at a latency of %0d cycles (RateLatency %0d)",
-                 latency_seen[latency], latency, RateLatency);
+        $display(
+            "tb_ada_rate: %0d outputs at a latency of %0d cycles (RateLatency %0d)",
+            latency_seen[latency],
+            latency,
+            RateLatency
+        );
       shown++;
     end
     if (shown > 8) $display("tb_ada_rate: outputs at %0d other latencies", shown - 8);
-    $display("tb_ada_rate: %0d outputs in %0d cycles, %0d with a wrong side band, %0d at a wrong latency",
-             total, cycle, side_errors, latency_errors);
+    $display("tb_ada_rate: %0d outputs in %0d cycles", total, cycle);
+    $display("tb_ada_rate: %0d with a wrong side band, %0d at a wrong latency", side_errors,
+             latency_errors);
     if (errors == 0) $display("tb_ada_rate: PASS");
     else $error("tb_ada_rate: %0d errors", errors);
     $finish;

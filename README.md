@@ -54,7 +54,7 @@ state drawn from its seed. Tests that fail on the design as it stands are
 listed with their reasons in `dv/known_failures.txt`; they run every time and
 do not fail the count. `make elab` reads the design for synthesis and refuses
 latches, combinational loops, undriven and multiply driven nets. `make cases`
-regenerates the trace, rounding and pooling case files of `dv/tests/cases`
+regenerates the trace, rounding, pooling and Adagrad case files of `dv/tests/cases`
 with NumPy and ml-dtypes and compares them with the committed ones. `make mutants` applies
 each deliberate one-line fault of `dv/mutants.tsv` to a copy of the tree and
 runs it against its unit's test. These faults are test bugs made on purpose
