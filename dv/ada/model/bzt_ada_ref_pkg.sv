@@ -372,10 +372,7 @@ package bzt_ada_ref_pkg;
     // Every admitted update has made its state write, as after a fence or
     // when STATUS.idle has been read
     function void settle();
-      foreach (history[word]) begin
-        if (store.exists(word)) history[word] = '{store[word]};
-        else history.delete(word);
-      end
+      foreach (history[word]) history[word] = '{store[word]};
     endfunction
 
     // Fault injected into a word: uncorrectable, or one bit in error
