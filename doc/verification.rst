@@ -1148,7 +1148,10 @@ every ``WRITE`` and of every word at the end. It then gives the model five
 faults that it must flag: a request sent past an own response before the
 responses ahead of it, an own response ahead of an earlier response, a
 payload beat with no update sent, an update admitted during a fence and a
-stepped update of an unknown word. A case file read with a different order
+stepped update of an unknown word. Last, responses out of request order, an
+own response behind them, a stray and a POISON response to a stepped update
+must pass with the state step kept and the events logged in order. A case
+file read with a different order
 of the pairwise sum fails 62 of its checks.
 
 Rate unit

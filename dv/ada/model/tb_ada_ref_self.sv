@@ -541,6 +541,96 @@ module tb_ada_ref_self;
       mismatch($sformatf("ERR_STATUS %h after two refusals", model.err_status()));
   endtask
 
+  // Responses out of request order, an own response behind them, a stray
+  // and an error response to a stepped update, none of which is a mismatch
+  task automatic check_order();
+    bzt_ada_ref_model model;
+    req_t first, second, range, last, stepped;
+    rsp_user_t user;
+    ada_row_t grad;
+    bit [31:0] word;
+
+    model = new(LayoutStateRows, LayoutTenants);
+    write(model, AdaRegCtrl, 1, "CTRL");
+    write(model, AdaRegTableBase + AdaRegTableCtrl, 1, "TABLE_CTRL");
+    write(model, AdaRegTableBase + AdaRegTableStateRows, 2, "TABLE_STATE_ROWS");
+    write(model, AdaRegStateInit, 32'h3F80_0000, "STATE_INIT");
+    state_command(model, STATE_OP_INIT, 0);
+    first = '{3'd0, 6'd5, 28'd1, 7'd20, OP_LOOKUP};
+    second = '{3'd0, 6'd5, 28'd2, 7'd21, OP_LOOKUP};
+    range = '{3'd0, 6'd0, 28'd2, 7'd22, OP_UPDATE};
+    last = '{3'd0, 6'd5, 28'd3, 7'd23, OP_LOOKUP};
+    stepped = '{3'd0, 6'd0, 28'd1, 7'd24, OP_UPDATE};
+    grad = {64{32'h4000_0000}};
+    void'(model.take_request(first));
+    void'(model.take_request(second));
+    void'(model.take_request(range));
+    void'(model.take_request(last));
+    void'(model.take_request(stepped));
+    model.take_payload_row(3'd0, grad);
+    model.take_payload_row(3'd0, grad);
+    repeat (5) void'(model.admit());
+    repeat (5) model.grant_response_credit();
+
+    // The row server answers the second lookup first
+    model.check_row_request(first);
+    model.check_row_request(second);
+    for (int beat = 0; beat < BeatsPerRow; beat++) begin
+      user = '{second.tag, OP_LOOKUP, ST_OKAY};
+      model.row_response_beat(3'd0, DataW'(beat), beat == BeatsPerRow - 1, user);
+    end
+    for (int beat = 0; beat < BeatsPerRow; beat++) begin
+      user = '{first.tag, OP_LOOKUP, ST_OKAY};
+      model.row_response_beat(3'd0, DataW'(beat + 8), beat == BeatsPerRow - 1, user);
+    end
+    for (int beat = 0; beat < BeatsPerRow; beat++) begin
+      user = '{second.tag, OP_LOOKUP, ST_OKAY};
+      model.check_host_response_beat(3'd0, DataW'(beat), beat == BeatsPerRow - 1, user);
+    end
+    for (int beat = 0; beat < BeatsPerRow; beat++) begin
+      user = '{first.tag, OP_LOOKUP, ST_OKAY};
+      model.check_host_response_beat(3'd0, DataW'(beat + 8), beat == BeatsPerRow - 1, user);
+    end
+
+    // The own response, then the requests behind it
+    model.check_host_response_beat(3'd0, '0, 1'b1, '{range.tag, OP_UPDATE, ST_DECERR});
+    model.check_row_request(last);
+    model.check_row_request(stepped);
+    for (int beat = 0; beat < BeatsPerRow; beat++)
+      model.check_row_payload_beat(3'd0, model.payloads[0].payload[beat*DataW+:DataW],
+                                   beat == BeatsPerRow - 1);
+
+    // POISON to the stepped update, then a stray once nothing is owed
+    model.row_response_beat(3'd0, '0, 1'b1, '{stepped.tag, OP_UPDATE, ST_POISON});
+    model.row_response_beat(3'd0, '1, 1'b1, '{last.tag, OP_LOOKUP, ST_OKAY});
+    model.row_response_beat(3'd0, '0, 1'b1, '{7'd99, OP_LOOKUP, ST_OKAY});
+    model.check_host_response_beat(3'd0, '0, 1'b1, '{stepped.tag, OP_UPDATE, ST_POISON});
+    model.check_host_response_beat(3'd0, '1, 1'b1, '{last.tag, OP_LOOKUP, ST_OKAY});
+    model.check_host_response_beat(3'd0, '0, 1'b1, '{7'd99, OP_LOOKUP, ST_OKAY});
+    model.return_row_credits(4, 1);
+
+    // The state step stays, and each event is logged in order
+    model.settle();
+    if (!model.state_word(1, word) || word !== ada_step(FMT_FP32, 32'h3F80_0000, 0, 0, grad).m)
+      mismatch($sformatf("state word 1 after a POISON response: %h", word));
+    if (model.errors != 0) mismatch($sformatf("%0d mismatches in the order checks", model.errors));
+    if (!model.idle()) mismatch("model not idle after the order checks");
+    if (model.counter(
+            ACTR_ROW_ERRORS
+        ) != 1 || model.counter(
+            ACTR_OWN_RSPS
+        ) != 1 || model.counter(
+            ACTR_LOOKUPS
+        ) != 3 || model.counter(
+            ACTR_UPDATES
+        ) != 1)
+      mismatch("counters after the order checks");
+    if (model.events.size() != 3 || model.events[0].code != ADA_ERR_STATE_RANGE ||
+        model.events[1].code != ADA_ERR_ROW_POISON || model.events[2].code != ADA_ERR_RSP_STRAY)
+      mismatch($sformatf("events after the order checks: %p", model.events));
+    $display("tb_ada_ref_self: responses out of order, an own response, a stray and a row error");
+  endtask
+
   initial begin
     errors = 0;
     model_errors = 0;
@@ -548,6 +638,7 @@ module tb_ada_ref_self;
     check_steps();
     check_sequences();
     check_flags();
+    check_order();
     if (model_errors != 0) mismatch($sformatf("the model flagged %0d mismatches", model_errors));
     if (errors == 0) $display("tb_ada_ref_self: PASS");
     else $error("tb_ada_ref_self: %0d mismatches", errors);
