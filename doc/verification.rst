@@ -1052,7 +1052,7 @@ unknown after ``reset()`` until an ``INIT`` or ``WRITE`` writes it. At each
 admission the model takes the settings then in force, steps the state word of
 a stepped update, and queues the forwarded request with its payload, or the
 engine's own DECERR or POISON response. The arithmetic of the step is done by
-the C routine ``dv/model/bzt_ref_fp.c``, which now also has the FP32
+the C routine ``dv/model/bzt_ref_fp.c``, which has, beside the add, the FP32
 multiply, scaling by 2\ :sup:`-6` or 2\ :sup:`-7`, square root, divide,
 negation and BF16 rounding, each rounded to nearest even with NaN results
 made canonical. ``tb_ref_fp_self`` checks these functions on 116 cases
@@ -1150,9 +1150,9 @@ responses ahead of it, an own response ahead of an earlier response, a
 payload beat with no update sent, an update admitted during a fence and a
 stepped update of an unknown word. Last, responses out of request order, an
 own response behind them, a stray and a POISON response to a stepped update
-must pass with the state step kept and the events logged in order. A case
-file read with a different order
-of the pairwise sum fails 62 of its checks.
+must pass with the state step kept and the events logged in order. Cases
+written with a sequential sum in place of the pairwise one fail 62 of its
+checks.
 
 Rate unit
 ~~~~~~~~~
@@ -1176,7 +1176,7 @@ and checks every k bit for bit against the C routine.
    * - exact
      - 4,000 exact roots and quotients, from significands of 12 bits
    * - near tie
-     - 4,000 roots and 4,000 quotients within 2\ :sup:`-20` of a unit in the
+     - 4,000 roots and 4,000 quotients within 2\ :sup:`-12` of a unit in the
        last place from a tie, half above and half below it. The testbench
        first checks that the C routine rounds each away from the tie
    * - root

@@ -396,7 +396,7 @@ module tb_ada_rate;
     return x;
   endfunction
 
-  // Roots and quotients that lie within 2^-20 of a unit in the last place
+  // Roots and quotients that lie within 2^-12 of a unit in the last place
   // from a tie, the hardest to round. A root: m x 2^25 = T^2 -/+ r with T odd
   // of 25 bits and r small, so sqrt(m) is just below or above the tie T/2^24.
   // A quotient: L x 2^24 = D x T +/- 1, so L / D is just above or below it.
