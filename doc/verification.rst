@@ -1274,11 +1274,13 @@ layout-size entries whose tests also run at full size. They ran with
 ``BUILD=build/pool_ci``, one build of three compiler processes and two runs
 at a time, on cores shared with other work (load 8 to 12): 27 builds took
 1,552 CPU seconds and the runs 198. Every run passed except the three
-``pool_issue`` entries, whose build stops in Verilator 5.052 with an internal
-error (``V3Premit``) on a testbench line that copies an element of an
-associative array of unpacked arrays into another associative array. They
-pass in the simulator of ``make test``, and the selection was made from the
-other 34 candidates, given by name. These hold 170 line and 416 branch
+``pool_issue`` entries, whose build then stopped in Verilator 5.052 with an
+internal error (``V3Premit``) on a testbench line that copied an element of
+an associative array of unpacked arrays into another associative array, so
+the selection was made from the other 34 candidates, given by name. The
+testbench now holds each gradient row as a packed array of beats, and the
+three entries build and pass under ``make verilate``, but the selection has
+not been made again with them. These hold 170 line and 416 branch
 points and hit every bin they hold (none, since the engine has no
 covergroups). The selection took ``pool_review_p5_engine_infer``,
 ``pool_cmd``, ``pool_review_p3``, ``pool_csr_infer`` and ``pool_rob``, then
@@ -1470,8 +1472,8 @@ takes (``Training`` false in ``bzt_pool_cmd`` and three in
 The fifth is the refusal of a backward bag in ``bzt_pool_cmd``, and the
 sixth the saturation of a 32-bit counter in ``bzt_pool_csr``. The candidate
 runs together hit every engine point but that saturation, so none is
-waived. The ``pool_issue`` unit tests, which do not build in Verilator, are
-not among them.
+waived. The ``pool_issue`` unit tests, which did not build in Verilator when
+the candidates ran, are not among them.
 
 The run of ``make coverage`` inside ``.ci/run`` on commit 0b0f59c, with the
 port boundary, the split units and the waivers of section Waivers, passed

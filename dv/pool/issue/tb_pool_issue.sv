@@ -175,8 +175,10 @@ module tb_pool_issue #(
   // Gradient buffer model: rows of the backward bags in order. Cmd shows
   // the row of the next backward entry, reads use the row of the last update
   // taken, and a release waits while beats of the head row are still to be
-  // read.
-  data_t       grad_data                   [int]     [BeatsPerRow];
+  // read. Each row is a packed array of beats, because Verilator 5.052 stops
+  // with an internal error on a beat read from an associative array of
+  // unpacked rows.
+  data_t       [BeatsPerRow-1:0] grad_data [int];
   longint      grad_complete_at            [int];
   int          grad_head;
   int          grad_next;
