@@ -65,7 +65,9 @@ binary runs any of its tests (see Coverage, section Builds).
        that each accepted request gets exactly one response with its tag,
        opcode, length, status and data, and that a tenant's responses to one
        row come in acceptance order. FP32 and BF16 addition runs in C over DPI
-       with rounding to nearest even, subnormals kept and canonical NaNs. It
+       with rounding to nearest even, subnormals kept and canonical NaNs. The
+       same C file holds the FP32 multiply and the rounding of FP32 to BF16
+       that the pooling engine's model uses. It
        also keeps, since the last reset, the requests each tenant had answered
        with and without DECERR and the rows answered OKAY, the values of each
        row since a maintenance command was written, and, for rows whose writes
@@ -623,6 +625,16 @@ give their pattern::
        measurements of response-port use at 20 and 400 cycles, payload-port
        use, output latency and one-entry bags
 
+The engine's expected values come from the shared C routine
+(``dv/model/bzt_ref_fp.c``). The unit tests compare it, operand by operand,
+with the independent paths of ``dv/pool/model/bzt_pool_ref_fp.c``: the
+product taken exactly in double and rounded once, the product in integers
+alone, and the rounding to BF16 by the distances to both neighbours. That
+file also holds the operand classes that the tests count (ties, subnormal
+and overflowing products) and a check of the host's rounding mode. The
+model's self-test ``tb_pool_ref_self`` checks every path against the NumPy
+and ml-dtypes case files.
+
 ``make BUILD=build/pool_ci test TESTS='pool_*' TEST_JOBS=3`` on three of the
 machine's cores (``taskset -c 2-7``, shared with other work) passed all 86
 runs in 37 s of wall time and 109 CPU seconds, and an earlier pass of the
@@ -921,8 +933,10 @@ The corner cases of the requirements are tested as follows.
      - ``tb_corner_flush_updates``
 
 The self-tests ``tb_axi_mem_self`` (the memory model against a simple
-manager with its own shadow image) and ``tb_ref_fp_self`` (the C rounding
-against the generated vectors) run without the block. ``tb_axi_mem_self``
+manager with its own shadow image) and ``tb_ref_fp_self`` (the C
+arithmetic against the generated vectors, and its products and BF16
+roundings against the NumPy and ml-dtypes files of the pooling engine) run
+without the block. ``tb_axi_mem_self``
 runs the default memory and then each of the three read behaviours of the
 next section, checking the data of every beat and the image in each phase.
 The harness self-tests run ``tb_rows`` and ``tb_trace`` against the uncached

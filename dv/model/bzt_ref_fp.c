@@ -1,4 +1,4 @@
-/* Reference FP32 and BF16 accumulation */
+/* Reference FP32 and BF16 arithmetic */
 
 #include <math.h>
 #include <stdint.h>
@@ -33,6 +33,23 @@ unsigned int bzt_ref_fp32_add(unsigned int row, unsigned int grad) {
   return bits_of(sum);
 }
 
+/* Multiply in single precision, round to nearest even, subnormals kept */
+unsigned int bzt_ref_fp32_mul(unsigned int left, unsigned int right) {
+  volatile float a = float_of(left);
+  volatile float b = float_of(right);
+  volatile float product = a * b;
+  if (isnan(product)) return FP32_QUIET_NAN;
+  return bits_of(product);
+}
+
+/* Round FP32 to BF16, nearest even, overflow to infinity, canonical NaN */
+unsigned int bzt_ref_bf16_round(unsigned int value) {
+  uint32_t bits = value;
+  if (isnan(float_of(bits))) return BF16_QUIET_NAN;
+  bits += 0x7FFFu + ((bits >> 16) & 1u);
+  return bits >> 16;
+}
+
 /*
  * Add two BF16 values. The single-precision sum of two BF16 operands rounded
  * again to BF16 equals the exactly rounded sum, because 24 >= 2 x 8 + 2 and
@@ -42,11 +59,7 @@ unsigned int bzt_ref_bf16_add(unsigned int row, unsigned int grad) {
   volatile float left = float_of((row & 0xFFFFu) << 16);
   volatile float right = float_of((grad & 0xFFFFu) << 16);
   volatile float sum = left + right;
-  uint32_t bits;
-  if (isnan(sum)) return BF16_QUIET_NAN;
-  bits = bits_of(sum);
-  bits += 0x7FFFu + ((bits >> 16) & 1u);
-  return bits >> 16;
+  return bzt_ref_bf16_round(bits_of(sum));
 }
 
 /* Add one 32-bit word of a row in its format (0 FP32, 1 BF16) */

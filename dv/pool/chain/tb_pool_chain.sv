@@ -12,11 +12,11 @@ module tb_pool_chain #(
   import bzt_pkg::*;
   import bzt_pool_pkg::*;
 
-  import "DPI-C" function int unsigned ref_pool_mul(
+  import "DPI-C" function int unsigned bzt_pool_ref_fp32_mul_double(
     input int unsigned a,
     input int unsigned b
   );
-  import "DPI-C" function int unsigned ref_pool_narrow(input int unsigned value);
+  import "DPI-C" function int unsigned bzt_pool_ref_bf16_round_exact(input int unsigned value);
   import "DPI-C" function int unsigned bzt_ref_fp32_add(
     input int unsigned row,
     input int unsigned grad
@@ -260,8 +260,8 @@ module tb_pool_chain #(
         for (int lane = 0; lane < per_beat; lane++) begin
           element = (format == FMT_BF16) ? {bag[index].row[beat][lane*Bf16W+:Bf16W], 16'h0} :
               bag[index].row[beat][lane*Fp32W+:Fp32W];
-          acc[beat][lane] =
-              bzt_ref_fp32_add(acc[beat][lane], ref_pool_mul(element, bag[index].entry.weight));
+          acc[beat][lane] = bzt_ref_fp32_add(
+              acc[beat][lane], bzt_pool_ref_fp32_mul_double(element, bag[index].entry.weight));
         end
       end
     end
@@ -272,7 +272,7 @@ module tb_pool_chain #(
       if (direction == DIR_FORWARD) begin
         for (int lane = 0; lane < per_beat; lane++) begin
           if (format == FMT_BF16) begin
-            want.data[lane*Bf16W+:Bf16W] = 16'(ref_pool_narrow(acc[beat][lane]));
+            want.data[lane*Bf16W+:Bf16W] = 16'(bzt_pool_ref_bf16_round_exact(acc[beat][lane]));
           end else begin
             want.data[lane*Fp32W+:Fp32W] = acc[beat][lane];
           end

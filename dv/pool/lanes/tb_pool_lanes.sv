@@ -3,21 +3,21 @@
 module tb_pool_lanes;
   import bzt_pool_pkg::*;
 
-  import "DPI-C" function int unsigned ref_pool_mul(
+  import "DPI-C" function int unsigned bzt_pool_ref_fp32_mul_double(
     input int unsigned a,
     input int unsigned b
   );
-  import "DPI-C" function int unsigned ref_pool_mul_float(
+  import "DPI-C" function int unsigned bzt_ref_fp32_mul(
     input int unsigned a,
     input int unsigned b
   );
-  import "DPI-C" function int unsigned ref_pool_narrow(input int unsigned value);
-  import "DPI-C" function int unsigned ref_pool_narrow_bits(input int unsigned value);
-  import "DPI-C" function int ref_pool_mul_tie(
+  import "DPI-C" function int unsigned bzt_pool_ref_bf16_round_exact(input int unsigned value);
+  import "DPI-C" function int unsigned bzt_ref_bf16_round(input int unsigned value);
+  import "DPI-C" function int bzt_pool_ref_fp32_mul_tie(
     input int unsigned a,
     input int unsigned b
   );
-  import "DPI-C" function int ref_pool_env_check();
+  import "DPI-C" function int bzt_pool_ref_env_check();
 
   localparam int unsigned RandomProducts = 300000;
   localparam int unsigned RandomNarrows = 400000;
@@ -258,8 +258,8 @@ module tb_pool_lanes;
   function automatic logic [31:0] model_product(logic [31:0] a, logic [31:0] b);
     logic [31:0] result;
     logic [31:0] check;
-    result = ref_pool_mul(a, b);
-    check  = ref_pool_mul_float(a, b);
+    result = bzt_pool_ref_fp32_mul_double(a, b);
+    check  = bzt_ref_fp32_mul(a, b);
     if (result != check) begin
       report_error($sformatf("reference paths disagree on %h x %h: %h and %h", a, b, result, check
                    ));
@@ -300,7 +300,7 @@ module tb_pool_lanes;
       expected[cycle+longint'(MulLatency)] = want;
       if (is_special(a) || is_special(b)) special_products++;
       else if (want.result[30:23] == 8'h00) subnormal_products++;
-      if (ref_pool_mul_tie(a, b) != 0) tie_products++;
+      if (bzt_pool_ref_fp32_mul_tie(a, b) != 0) tie_products++;
     end
     @(negedge clk);
     cycle++;
@@ -346,7 +346,7 @@ module tb_pool_lanes;
         report_error($sformatf("unparsed line in %s: %s", MulCaseFile, line));
         continue;
       end
-      if (ref_pool_mul(a, b) != want) begin
+      if (bzt_pool_ref_fp32_mul_double(a, b) != want) begin
         report_error($sformatf("reference disagrees with %s on %h x %h", MulCaseFile, a, b));
       end
       step(1'b1, a, b);
@@ -403,21 +403,21 @@ module tb_pool_lanes;
     narrow_in = '0;
 
     // Check the reference itself first
-    env = ref_pool_env_check();
+    env = bzt_pool_ref_env_check();
     if (env != 0) $fatal(1, "tb_pool_lanes: host arithmetic is not IEEE default (%0d)", env);
     foreach (mul_cases[index]) begin
-      if (ref_pool_mul(
+      if (bzt_pool_ref_fp32_mul_double(
               mul_cases[index].a, mul_cases[index].b
-          ) != mul_cases[index].result || ref_pool_mul_float(
+          ) != mul_cases[index].result || bzt_ref_fp32_mul(
               mul_cases[index].a, mul_cases[index].b
           ) != mul_cases[index].result) begin
         report_error($sformatf("reference product %0d disagrees with its table", index));
       end
     end
     foreach (narrow_cases[index]) begin
-      if (ref_pool_narrow(
+      if (bzt_pool_ref_bf16_round_exact(
               narrow_cases[index].value
-          ) != 32'(narrow_cases[index].rounded) || ref_pool_narrow_bits(
+          ) != 32'(narrow_cases[index].rounded) || bzt_ref_bf16_round(
               narrow_cases[index].value
           ) != 32'(narrow_cases[index].rounded)) begin
         report_error($sformatf("reference rounding %0d disagrees with its table", index));
@@ -431,7 +431,8 @@ module tb_pool_lanes;
     $display("tb_pool_lanes: %0d directed products, operands both ways", mul_cases.size());
     foreach (mul_cases[index]) begin
       step(1'b1, mul_cases[index].a, mul_cases[index].b);
-      if (mul_cases[index].result != ref_pool_mul(mul_cases[index].a, mul_cases[index].b)) begin
+      if (mul_cases[index].result !=
+          bzt_pool_ref_fp32_mul_double(mul_cases[index].a, mul_cases[index].b)) begin
         report_error("directed product table entry broken");
       end
     end
@@ -490,8 +491,8 @@ module tb_pool_lanes;
       endcase
       narrow_in = value;
       #1;
-      want = 16'(ref_pool_narrow(value));
-      if (ref_pool_narrow_bits(value) != 32'(want)) begin
+      want = 16'(bzt_pool_ref_bf16_round_exact(value));
+      if (bzt_ref_bf16_round(value) != 32'(want)) begin
         report_error($sformatf("reference roundings disagree on %h", value));
       end
       seen = narrow_out;

@@ -8,16 +8,16 @@ module tb_pool_mac;
     input int unsigned row,
     input int unsigned grad
   );
-  import "DPI-C" function int unsigned pool_unit_mul(
+  import "DPI-C" function int unsigned bzt_ref_fp32_mul(
     input int unsigned a,
     input int unsigned b
   );
-  import "DPI-C" function int unsigned pool_unit_mul_exact(
+  import "DPI-C" function int unsigned bzt_pool_ref_fp32_mul_exact(
     input int unsigned a,
     input int unsigned b
   );
-  import "DPI-C" function int pool_unit_env_check();
-  import "DPI-C" function int pool_unit_cross_check(
+  import "DPI-C" function int bzt_pool_ref_env_check();
+  import "DPI-C" function int bzt_pool_ref_cross_check(
     input int unsigned seed,
     input int count
   );
@@ -231,8 +231,8 @@ module tb_pool_mac;
 
   function automatic logic [31:0] model_product(logic [31:0] weight, logic [31:0] element);
     logic [31:0] product;
-    product = pool_unit_mul(weight, element);
-    if (pool_unit_mul_exact(weight, element) !== product) begin
+    product = bzt_ref_fp32_mul(weight, element);
+    if (bzt_pool_ref_fp32_mul_exact(weight, element) !== product) begin
       report_error($sformatf("reference multiply paths disagree on %h x %h", weight, element));
     end
     products++;
@@ -531,9 +531,9 @@ module tb_pool_mac;
 
   task automatic check_corner_table();
     foreach (product_corners[index]) begin
-      if (pool_unit_mul(
+      if (bzt_ref_fp32_mul(
               product_corners[index].a, product_corners[index].b
-          ) != product_corners[index].product || pool_unit_mul_exact(
+          ) != product_corners[index].product || bzt_pool_ref_fp32_mul_exact(
               product_corners[index].a, product_corners[index].b
           ) != product_corners[index].product) begin
         report_error($sformatf("reference product corner %0d disagrees with its table", index));
@@ -710,10 +710,10 @@ module tb_pool_mac;
     foreach (previous_element[index]) previous_element[index] = 32'h3F800000;
 
     // Check the reference itself first
-    if (pool_unit_env_check() != 0) begin
+    if (bzt_pool_ref_env_check() != 0) begin
       $fatal(1, "tb_pool_mac: host FP32 multiply is not IEEE RNE with subnormals");
     end
-    mismatches = pool_unit_cross_check($urandom(), CrossChecks);
+    mismatches = bzt_pool_ref_cross_check($urandom(), CrossChecks);
     $display("tb_pool_mac: reference cross-check of %0d operand pairs, %0d mismatches",
              CrossChecks, mismatches);
     if (mismatches != 0) report_error("reference paths disagree");

@@ -14,11 +14,11 @@ package bzt_pool_ref_pkg;
     input int unsigned row,
     input int unsigned grad
   );
-  import "DPI-C" function int unsigned bzt_pool_ref_fp32_mul(
+  import "DPI-C" function int unsigned bzt_ref_fp32_mul(
     input int unsigned left,
     input int unsigned right
   );
-  import "DPI-C" function int unsigned bzt_pool_ref_bf16_round(input int unsigned value);
+  import "DPI-C" function int unsigned bzt_ref_bf16_round(input int unsigned value);
 
   typedef bit [4*DataW-1:0] pool_row_t;
   typedef bit [Bf16PerBeat*BeatsPerRow-1:0][Fp32W-1:0] pool_acc_t;
@@ -41,7 +41,7 @@ package bzt_pool_ref_pkg;
   endfunction
 
   function automatic bit [31:0] fp32_mul(input bit [31:0] left, input bit [31:0] right);
-    return bzt_pool_ref_fp32_mul(left, right);
+    return bzt_ref_fp32_mul(left, right);
   endfunction
 
   function automatic bit [31:0] fp32_add(input bit [31:0] left, input bit [31:0] right);
@@ -49,7 +49,7 @@ package bzt_pool_ref_pkg;
   endfunction
 
   function automatic bit [15:0] bf16_round(input bit [31:0] value);
-    return 16'(bzt_pool_ref_bf16_round(value));
+    return 16'(bzt_ref_bf16_round(value));
   endfunction
 
   // Add one weighted row into the accumulators of a bag

@@ -5,6 +5,23 @@ module tb_pool_ref_self;
   import bzt_pkg::*;
   import bzt_pool_ref_pkg::*;
 
+  import "DPI-C" function int unsigned bzt_pool_ref_fp32_mul_double(
+    input int unsigned left,
+    input int unsigned right
+  );
+  import "DPI-C" function int unsigned bzt_pool_ref_fp32_mul_exact(
+    input int unsigned left,
+    input int unsigned right
+  );
+  import "DPI-C" function int unsigned bzt_pool_ref_bf16_round_exact(input int unsigned value);
+  import "DPI-C" function int bzt_pool_ref_env_check();
+  import "DPI-C" function int bzt_pool_ref_cross_check(
+    input int unsigned seed,
+    input int count
+  );
+
+  localparam int CrossChecks = 200000;
+
   int errors;
 
   function automatic void mismatch(input string message);
@@ -33,6 +50,14 @@ module tb_pool_ref_self;
       seen = fp32_mul(left, right);
       if (seen !== expected)
         mismatch($sformatf("%h x %h expected %h seen %h", left, right, expected, seen));
+      seen = bzt_pool_ref_fp32_mul_double(left, right);
+      if (seen !== expected)
+        mismatch($sformatf("double path: %h x %h expected %h seen %h", left, right, expected,
+                           seen));
+      seen = bzt_pool_ref_fp32_mul_exact(left, right);
+      if (seen !== expected)
+        mismatch($sformatf("integer path: %h x %h expected %h seen %h", left, right, expected,
+                           seen));
       count++;
     end
     if (handle != 0) $fclose(handle);
@@ -55,11 +80,27 @@ module tb_pool_ref_self;
       seen = bf16_round(value);
       if (seen !== expected)
         mismatch($sformatf("BF16 of %h expected %h seen %h", value, expected, seen));
+      seen = 16'(bzt_pool_ref_bf16_round_exact(value));
+      if (seen !== expected)
+        mismatch($sformatf("neighbour path: BF16 of %h expected %h seen %h", value, expected,
+                           seen));
       count++;
     end
     if (handle != 0) $fclose(handle);
     $display("tb_pool_ref_self: %0d roundings", count);
     if (count == 0) mismatch("no roundings");
+
+    // Host arithmetic and the shared routine against the exact paths
+    begin
+      int code, mismatches;
+      code = bzt_pool_ref_env_check();
+      if (code != 0) mismatch($sformatf("host arithmetic is not IEEE default (%0d)", code));
+      mismatches = bzt_pool_ref_cross_check($urandom(), CrossChecks);
+      if (mismatches != 0)
+        mismatch($sformatf("%0d of %0d random operands disagree between the paths", mismatches,
+                           CrossChecks));
+      $display("tb_pool_ref_self: host check and %0d random operands on both paths", CrossChecks);
+    end
 
     // Forward bags
     if (read_fwd_cases("dv/tests/cases/pool_fwd.txt", bags) <= 0)

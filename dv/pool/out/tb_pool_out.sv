@@ -4,7 +4,7 @@ module tb_pool_out;
   import bzt_pkg::*;
   import bzt_pool_pkg::*;
 
-  import "DPI-C" function int unsigned ref_pool_narrow(input int unsigned value);
+  import "DPI-C" function int unsigned bzt_pool_ref_bf16_round_exact(input int unsigned value);
 
   localparam int unsigned RandomBags = 6000;
   localparam int unsigned MaxErrorsShown = 20;
@@ -136,7 +136,7 @@ module tb_pool_out;
     if (beat.direction == DIR_FORWARD) begin
       for (int lane = 0; lane < PoolLanes; lane++) begin
         if (beat.format == FMT_BF16) begin
-          want.data[lane*Bf16W+:Bf16W] = 16'(ref_pool_narrow(beat.lanes[lane]));
+          want.data[lane*Bf16W+:Bf16W] = 16'(bzt_pool_ref_bf16_round_exact(beat.lanes[lane]));
         end else if (lane < Fp32PerBeat) begin
           want.data[lane*Fp32W+:Fp32W] = beat.lanes[lane];
         end

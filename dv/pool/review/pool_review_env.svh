@@ -7,11 +7,11 @@
     input int unsigned row,
     input int unsigned grad
   );
-  import "DPI-C" function int unsigned pool_unit_mul(
+  import "DPI-C" function int unsigned bzt_ref_fp32_mul(
     input int unsigned a,
     input int unsigned b
   );
-  import "DPI-C" function int unsigned pool_unit_narrow(input int unsigned value);
+  import "DPI-C" function int unsigned bzt_ref_bf16_round(input int unsigned value);
 
 `ifndef POOL_SLOTS
   `define POOL_SLOTS 128
@@ -405,12 +405,12 @@
     payload = '0;
     if (format == FMT_FP32) begin
       for (int lane = 0; lane < Fp32PerBeat; lane++) begin
-        payload[lane*32+:32] = pool_unit_mul(weight, grad[lane*32+:32]);
+        payload[lane*32+:32] = bzt_ref_fp32_mul(weight, grad[lane*32+:32]);
       end
     end else begin
       for (int lane = 0; lane < Bf16PerBeat; lane++) begin
         payload[lane*16+:16] =
-            16'(pool_unit_narrow(pool_unit_mul(weight, {grad[lane*16+:16], 16'h0})));
+            16'(bzt_ref_bf16_round(bzt_ref_fp32_mul(weight, {grad[lane*16+:16], 16'h0})));
       end
     end
     return payload;
@@ -489,7 +489,7 @@
             ) begin
               element = (format == FMT_BF16) ? {row_data[lane*16+:16], 16'h0} : row_data[lane*32+:32];
               acc[beat_index][lane] = bzt_ref_fp32_add(
-                  acc[beat_index][lane], pool_unit_mul(entries[index].weight, element));
+                  acc[beat_index][lane], bzt_ref_fp32_mul(entries[index].weight, element));
             end
           end
         end else begin
@@ -512,7 +512,7 @@
         result.data = '0;
         for (int lane = 0; lane < ((format == FMT_BF16) ? Bf16PerBeat : Fp32PerBeat); lane++) begin
           if (format == FMT_BF16)
-            result.data[lane*16+:16] = 16'(pool_unit_narrow(acc[beat_index][lane]));
+            result.data[lane*16+:16] = 16'(bzt_ref_bf16_round(acc[beat_index][lane]));
           else result.data[lane*32+:32] = acc[beat_index][lane];
         end
         result.last = (beat_index == BeatsPerRow - 1);

@@ -8,17 +8,17 @@ module tb_pool_review_p5;
     input int unsigned row,
     input int unsigned grad
   );
-  import "DPI-C" function int unsigned pool_unit_mul(
+  import "DPI-C" function int unsigned bzt_ref_fp32_mul(
     input int unsigned a,
     input int unsigned b
   );
-  import "DPI-C" function int unsigned pool_unit_mul_exact(
+  import "DPI-C" function int unsigned bzt_pool_ref_fp32_mul_exact(
     input int unsigned a,
     input int unsigned b
   );
-  import "DPI-C" function int unsigned pool_unit_narrow(input int unsigned value);
-  import "DPI-C" function int unsigned pool_unit_narrow_exact(input int unsigned value);
-  import "DPI-C" function int pool_unit_env_check();
+  import "DPI-C" function int unsigned bzt_ref_bf16_round(input int unsigned value);
+  import "DPI-C" function int unsigned bzt_pool_ref_bf16_round_exact(input int unsigned value);
+  import "DPI-C" function int bzt_pool_ref_env_check();
 
   localparam int unsigned RandomPairs = 20000;
   localparam int unsigned MaxErrorsShown = 20;
@@ -140,8 +140,8 @@ module tb_pool_review_p5;
   // Canonical NaN or the value itself, as the reference gives it
   function automatic fp32_t model_mul(fp32_t a, fp32_t b);
     fp32_t product;
-    product = pool_unit_mul(a, b);
-    if (pool_unit_mul_exact(a, b) !== product) begin
+    product = bzt_ref_fp32_mul(a, b);
+    if (bzt_pool_ref_fp32_mul_exact(a, b) !== product) begin
       report_error($sformatf("reference multiply paths disagree on %h x %h", a, b));
     end
     return product;
@@ -149,8 +149,8 @@ module tb_pool_review_p5;
 
   function automatic bf16_t model_narrow(fp32_t value);
     bf16_t rounded;
-    rounded = 16'(pool_unit_narrow(value));
-    if (16'(pool_unit_narrow_exact(value)) !== rounded) begin
+    rounded = 16'(bzt_ref_bf16_round(value));
+    if (16'(bzt_pool_ref_bf16_round_exact(value)) !== rounded) begin
       report_error($sformatf("reference rounding paths disagree on %h", value));
     end
     return rounded;
@@ -462,7 +462,7 @@ module tb_pool_review_p5;
     scale_cmd = '0;
     scale_grad = '0;
     drain = '0;
-    if (pool_unit_env_check() != 0) begin
+    if (bzt_pool_ref_env_check() != 0) begin
       $fatal(1, "tb_pool_review_p5: host FP32 multiply is not IEEE RNE with subnormals");
     end
     repeat (3) @(negedge clk);

@@ -4,21 +4,21 @@ module tb_pool_scale;
   import bzt_pkg::*;
   import bzt_pool_pkg::*;
 
-  import "DPI-C" function int unsigned pool_ref_mul(
+  import "DPI-C" function int unsigned bzt_ref_fp32_mul(
     input int unsigned weight,
     input int unsigned element
   );
-  import "DPI-C" function int unsigned pool_ref_mul_double(
+  import "DPI-C" function int unsigned bzt_pool_ref_fp32_mul_double(
     input int unsigned weight,
     input int unsigned element
   );
-  import "DPI-C" function int unsigned pool_ref_mul_class(
+  import "DPI-C" function int unsigned bzt_pool_ref_fp32_mul_class(
     input int unsigned weight,
     input int unsigned element
   );
-  import "DPI-C" function int unsigned pool_ref_bf16(input int unsigned value);
-  import "DPI-C" function int unsigned pool_ref_bf16_scaled(input int unsigned value);
-  import "DPI-C" function int unsigned pool_ref_bf16_tie(input int unsigned value);
+  import "DPI-C" function int unsigned bzt_ref_bf16_round(input int unsigned value);
+  import "DPI-C" function int unsigned bzt_pool_ref_bf16_round_exact(input int unsigned value);
+  import "DPI-C" function int unsigned bzt_pool_ref_bf16_tie(input int unsigned value);
 
   localparam int unsigned RandomBeats = 24000;
   localparam int unsigned MaxErrorsShown = 20;
@@ -172,7 +172,7 @@ module tb_pool_scale;
 
   function automatic void count_fp32(fp32_t weight, fp32_t element, fp32_t product);
     int unsigned flags;
-    flags = pool_ref_mul_class(weight, element);
+    flags = bzt_pool_ref_fp32_mul_class(weight, element);
     if (flags & ClassTie) begin
       fp32_ties++;
       if (flags & ClassUp) fp32_ties_up++;
@@ -206,8 +206,8 @@ module tb_pool_scale;
     if (format == FMT_FP32) begin
       for (int lane = 0; lane < Fp32PerBeat; lane++) begin
         element = grad[lane*32+:32];
-        product = pool_ref_mul(weight, element);
-        second  = pool_ref_mul_double(weight, element);
+        product = bzt_ref_fp32_mul(weight, element);
+        second  = bzt_pool_ref_fp32_mul_double(weight, element);
         if (second !== product) begin
           report_error($sformatf("reference paths disagree on %h x %h", weight, element));
         end
@@ -217,12 +217,12 @@ module tb_pool_scale;
     end else begin
       for (int lane = 0; lane < Bf16PerBeat; lane++) begin
         element = {grad[lane*16+:16], 16'h0000};
-        product = pool_ref_mul(weight, element);
-        narrow  = bf16_t'(pool_ref_bf16(product));
-        if (bf16_t'(pool_ref_bf16_scaled(product)) !== narrow) begin
+        product = bzt_ref_fp32_mul(weight, element);
+        narrow  = bf16_t'(bzt_ref_bf16_round(product));
+        if (bf16_t'(bzt_pool_ref_bf16_round_exact(product)) !== narrow) begin
           report_error($sformatf("reference paths disagree on BF16 of %h", product));
         end
-        if (pool_ref_bf16_tie(product) != 0) begin
+        if (bzt_pool_ref_bf16_tie(product) != 0) begin
           bf16_ties++;
           if (product[16]) bf16_ties_up++;
         end
