@@ -157,7 +157,15 @@ an APB master, and its tests instantiate it as ``tb`` unless
 ``BZT_SHARED_HARNESS`` is defined. Every test waits in ``tb.start()`` unless
 ``+test=`` names it, so the engine's tests of one file list
 (``dv/pool/tb/train.f``, ``train_layout.f``, ``infer.f`` and
-``infer_layout.f``) also share one build. The review tests of the engine
+``infer_layout.f``) also share one build. The port connections of the
+engine's two tops are macros in ``dv/tb/bzt_tb_ports.svh`` too, shared with
+the system harness ``tb_pool_sys`` (``dv/pool/sys``), which drives the engine
+into the cache. The row-server model is connected by the cache's host port
+macros, and both harnesses connect their APB masters by the cache's APB
+macro, which takes a prefix for the engine's register signals in
+``tb_pool_sys``. The request ready of the engine is connected by each harness
+itself, because the cache has none and ``tb_pool_sys`` holds it high. The
+review tests of the engine
 (``tb_pool_review_*``) include an environment of their own
 (``dv/pool/review/pool_review_env.svh``) that holds the engine inside each
 test module, selected by ``POOL_INFER``. They are tops of their own and

@@ -66,17 +66,20 @@
     .m_axi_bid_i    (bid), \
     .m_axi_bresp_i  (bresp)
 
-`define BZT_PORTS_APB \
-    .psel_i         (psel), \
-    .penable_i      (penable), \
-    .pwrite_i       (pwrite), \
-    .paddr_i        (paddr), \
-    .pwdata_i       (pwdata), \
-    .pstrb_i        (pstrb), \
-    .pprot_i        (pprot), \
-    .pready_o       (pready), \
-    .prdata_o       (prdata), \
-    .pslverr_o      (pslverr)
+// APB ports on signals named with a prefix, which may be empty
+`define BZT_PORTS_APB_OF(prefix) \
+    .psel_i         (prefix``psel), \
+    .penable_i      (prefix``penable), \
+    .pwrite_i       (prefix``pwrite), \
+    .paddr_i        (prefix``paddr), \
+    .pwdata_i       (prefix``pwdata), \
+    .pstrb_i        (prefix``pstrb), \
+    .pprot_i        (prefix``pprot), \
+    .pready_o       (prefix``pready), \
+    .prdata_o       (prefix``prdata), \
+    .pslverr_o      (prefix``pslverr)
+
+`define BZT_PORTS_APB `BZT_PORTS_APB_OF()
 
 `define BZT_PORTS_TRAIN_TOP \
     .clk_i          (clk), \
@@ -97,5 +100,76 @@
     `BZT_PORTS_AXI_READ, \
     `BZT_PORTS_APB, \
     .irq_o          (irq)
+
+// Pooling engine tops. The row port is the cache's host port seen from the
+// engine, and req_ready_i is left to the harness, because the cache has no
+// request ready and a harness on the cache ties it high.
+`define BZT_POOL_PORTS_INDEX \
+    .idx_tvalid_i   (idx_tvalid), \
+    .idx_tready_o   (idx_tready), \
+    .idx_tdata_i    (idx_tdata), \
+    .idx_tlast_i    (idx_tlast)
+
+`define BZT_POOL_PORTS_GRADIENT \
+    .grad_tvalid_i  (grad_tvalid), \
+    .grad_tready_o  (grad_tready), \
+    .grad_tdata_i   (grad_tdata), \
+    .grad_tlast_i   (grad_tlast)
+
+`define BZT_POOL_PORTS_OUTPUT \
+    .out_tvalid_o   (out_tvalid), \
+    .out_tready_i   (out_tready), \
+    .out_tdata_o    (out_tdata), \
+    .out_tlast_o    (out_tlast), \
+    .out_tuser_o    (out_tuser)
+
+`define BZT_POOL_PORTS_ROW_REQUEST \
+    .req_valid_o    (req_valid), \
+    .req_tenant_o   (req_tenant), \
+    .req_table_o    (req_table), \
+    .req_row_o      (req_row), \
+    .req_tag_o      (req_tag), \
+    .req_credit_i   (req_credit)
+
+`define BZT_POOL_PORTS_ROW_UPDATE \
+    .req_opcode_o   (req_opcode), \
+    .pay_tvalid_o   (pay_tvalid), \
+    .pay_tready_i   (pay_tready), \
+    .pay_tdata_o    (pay_tdata), \
+    .pay_tid_o      (pay_tid), \
+    .pay_tlast_o    (pay_tlast), \
+    .pay_credit_i   (pay_credit)
+
+`define BZT_POOL_PORTS_ROW_RESPONSE \
+    .rsp_tvalid_i   (rsp_tvalid), \
+    .rsp_tready_o   (rsp_tready), \
+    .rsp_tdata_i    (rsp_tdata), \
+    .rsp_tid_i      (rsp_tid), \
+    .rsp_tlast_i    (rsp_tlast), \
+    .rsp_tuser_i    (rsp_tuser), \
+    .rsp_credit_o   (rsp_credit)
+
+// Engine tops with their registers and interrupt on prefixed signals
+`define BZT_POOL_PORTS_TRAIN_TOP(prefix) \
+    .clk_i          (clk), \
+    .rst_ni         (rst_n), \
+    `BZT_POOL_PORTS_INDEX, \
+    `BZT_POOL_PORTS_GRADIENT, \
+    `BZT_POOL_PORTS_OUTPUT, \
+    `BZT_POOL_PORTS_ROW_REQUEST, \
+    `BZT_POOL_PORTS_ROW_UPDATE, \
+    `BZT_POOL_PORTS_ROW_RESPONSE, \
+    `BZT_PORTS_APB_OF(prefix), \
+    .irq_o          (prefix``irq)
+
+`define BZT_POOL_PORTS_INFER_TOP(prefix) \
+    .clk_i          (clk), \
+    .rst_ni         (rst_n), \
+    `BZT_POOL_PORTS_INDEX, \
+    `BZT_POOL_PORTS_OUTPUT, \
+    `BZT_POOL_PORTS_ROW_REQUEST, \
+    `BZT_POOL_PORTS_ROW_RESPONSE, \
+    `BZT_PORTS_APB_OF(prefix), \
+    .irq_o          (prefix``irq)
 
 `endif

@@ -114,42 +114,8 @@ module tb_pool_sys
       .NumTenants(NumTenants),
       .ReqCredits(DefaultReqCredits)
   ) u_pool (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .idx_tvalid_i(idx_tvalid),
-      .idx_tready_o(idx_tready),
-      .idx_tdata_i (idx_tdata),
-      .idx_tlast_i (idx_tlast),
-      .out_tvalid_o(out_tvalid),
-      .out_tready_i(out_tready),
-      .out_tdata_o (out_tdata),
-      .out_tlast_o (out_tlast),
-      .out_tuser_o (out_tuser),
-      .req_valid_o (req_valid),
-      .req_ready_i (1'b1),
-      .req_tenant_o(req_tenant),
-      .req_table_o (req_table),
-      .req_row_o   (req_row),
-      .req_tag_o   (req_tag),
-      .req_credit_i(req_credit),
-      .rsp_tvalid_i(rsp_tvalid),
-      .rsp_tready_o(rsp_tready),
-      .rsp_tdata_i (rsp_tdata),
-      .rsp_tid_i   (rsp_tid),
-      .rsp_tlast_i (rsp_tlast),
-      .rsp_tuser_i (rsp_tuser),
-      .rsp_credit_o(rsp_credit),
-      .psel_i      (pool_psel),
-      .penable_i   (pool_penable),
-      .pwrite_i    (pool_pwrite),
-      .paddr_i     (pool_paddr),
-      .pwdata_i    (pool_pwdata),
-      .pstrb_i     (pool_pstrb),
-      .pprot_i     (pool_pprot),
-      .pready_o    (pool_pready),
-      .prdata_o    (pool_prdata),
-      .pslverr_o   (pool_pslverr),
-      .irq_o       (pool_irq)
+      `BZT_POOL_PORTS_INFER_TOP(pool_),
+      .req_ready_i(1'b1)
   );
 
   bzt_infer_top #(
@@ -190,53 +156,8 @@ module tb_pool_sys
       .ReqCredits(DefaultReqCredits),
       .PayCredits(DefaultPayCredits)
   ) u_pool (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .idx_tvalid_i (idx_tvalid),
-      .idx_tready_o (idx_tready),
-      .idx_tdata_i  (idx_tdata),
-      .idx_tlast_i  (idx_tlast),
-      .grad_tvalid_i(grad_tvalid),
-      .grad_tready_o(grad_tready),
-      .grad_tdata_i (grad_tdata),
-      .grad_tlast_i (grad_tlast),
-      .out_tvalid_o (out_tvalid),
-      .out_tready_i (out_tready),
-      .out_tdata_o  (out_tdata),
-      .out_tlast_o  (out_tlast),
-      .out_tuser_o  (out_tuser),
-      .req_valid_o  (req_valid),
-      .req_ready_i  (1'b1),
-      .req_tenant_o (req_tenant),
-      .req_table_o  (req_table),
-      .req_row_o    (req_row),
-      .req_tag_o    (req_tag),
-      .req_opcode_o (req_opcode),
-      .req_credit_i (req_credit),
-      .pay_tvalid_o (pay_tvalid),
-      .pay_tready_i (pay_tready),
-      .pay_tdata_o  (pay_tdata),
-      .pay_tid_o    (pay_tid),
-      .pay_tlast_o  (pay_tlast),
-      .pay_credit_i (pay_credit),
-      .rsp_tvalid_i (rsp_tvalid),
-      .rsp_tready_o (rsp_tready),
-      .rsp_tdata_i  (rsp_tdata),
-      .rsp_tid_i    (rsp_tid),
-      .rsp_tlast_i  (rsp_tlast),
-      .rsp_tuser_i  (rsp_tuser),
-      .rsp_credit_o (rsp_credit),
-      .psel_i       (pool_psel),
-      .penable_i    (pool_penable),
-      .pwrite_i     (pool_pwrite),
-      .paddr_i      (pool_paddr),
-      .pwdata_i     (pool_pwdata),
-      .pstrb_i      (pool_pstrb),
-      .pprot_i      (pool_pprot),
-      .pready_o     (pool_pready),
-      .prdata_o     (pool_prdata),
-      .pslverr_o    (pool_pslverr),
-      .irq_o        (pool_irq)
+      `BZT_POOL_PORTS_TRAIN_TOP(pool_),
+      .req_ready_i(1'b1)
   );
 
   bzt_train_top #(
@@ -268,18 +189,9 @@ module tb_pool_sys
   );
 
   bzt_apb u_apb_pool (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .psel_i   (pool_psel),
-      .penable_i(pool_penable),
-      .pwrite_i (pool_pwrite),
-      .paddr_i  (pool_paddr),
-      .pwdata_i (pool_pwdata),
-      .pstrb_i  (pool_pstrb),
-      .pprot_i  (pool_pprot),
-      .pready_o (pool_pready),
-      .prdata_o (pool_prdata),
-      .pslverr_o(pool_pslverr)
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      `BZT_PORTS_APB_OF(pool_)
   );
 
   // ---------------------------------------------------------------------------

@@ -1,5 +1,7 @@
 // Pooling engine testbench harness
 
+`include "bzt_tb_ports.svh"
+
 `ifdef BZT_LAYOUT
 `define BZT_POOL_LAYOUT_DEFAULT 1'b1
 `else
@@ -96,42 +98,8 @@ module tb_pool_top
       .NumTenants(NumTenants),
       .ReqCredits(ReqCredits)
   ) u_dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .idx_tvalid_i(idx_tvalid),
-      .idx_tready_o(idx_tready),
-      .idx_tdata_i (idx_tdata),
-      .idx_tlast_i (idx_tlast),
-      .out_tvalid_o(out_tvalid),
-      .out_tready_i(out_tready),
-      .out_tdata_o (out_tdata),
-      .out_tlast_o (out_tlast),
-      .out_tuser_o (out_tuser),
-      .req_valid_o (req_valid),
-      .req_ready_i (req_ready),
-      .req_tenant_o(req_tenant),
-      .req_table_o (req_table),
-      .req_row_o   (req_row),
-      .req_tag_o   (req_tag),
-      .req_credit_i(req_credit),
-      .rsp_tvalid_i(rsp_tvalid),
-      .rsp_tready_o(rsp_tready),
-      .rsp_tdata_i (rsp_tdata),
-      .rsp_tid_i   (rsp_tid),
-      .rsp_tlast_i (rsp_tlast),
-      .rsp_tuser_i (rsp_tuser),
-      .rsp_credit_o(rsp_credit),
-      .psel_i      (psel),
-      .penable_i   (penable),
-      .pwrite_i    (pwrite),
-      .paddr_i     (paddr),
-      .pwdata_i    (pwdata),
-      .pstrb_i     (pstrb),
-      .pprot_i     (pprot),
-      .pready_o    (pready),
-      .prdata_o    (prdata),
-      .pslverr_o   (pslverr),
-      .irq_o       (irq)
+      `BZT_POOL_PORTS_INFER_TOP(),
+      .req_ready_i(req_ready)
   );
 
   assign grad_tready = 1'b0;
@@ -147,53 +115,8 @@ module tb_pool_top
       .ReqCredits(ReqCredits),
       .PayCredits(PayCredits)
   ) u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .idx_tvalid_i (idx_tvalid),
-      .idx_tready_o (idx_tready),
-      .idx_tdata_i  (idx_tdata),
-      .idx_tlast_i  (idx_tlast),
-      .grad_tvalid_i(grad_tvalid),
-      .grad_tready_o(grad_tready),
-      .grad_tdata_i (grad_tdata),
-      .grad_tlast_i (grad_tlast),
-      .out_tvalid_o (out_tvalid),
-      .out_tready_i (out_tready),
-      .out_tdata_o  (out_tdata),
-      .out_tlast_o  (out_tlast),
-      .out_tuser_o  (out_tuser),
-      .req_valid_o  (req_valid),
-      .req_ready_i  (req_ready),
-      .req_tenant_o (req_tenant),
-      .req_table_o  (req_table),
-      .req_row_o    (req_row),
-      .req_tag_o    (req_tag),
-      .req_opcode_o (req_opcode),
-      .req_credit_i (req_credit),
-      .pay_tvalid_o (pay_tvalid),
-      .pay_tready_i (pay_tready),
-      .pay_tdata_o  (pay_tdata),
-      .pay_tid_o    (pay_tid),
-      .pay_tlast_o  (pay_tlast),
-      .pay_credit_i (pay_credit),
-      .rsp_tvalid_i (rsp_tvalid),
-      .rsp_tready_o (rsp_tready),
-      .rsp_tdata_i  (rsp_tdata),
-      .rsp_tid_i    (rsp_tid),
-      .rsp_tlast_i  (rsp_tlast),
-      .rsp_tuser_i  (rsp_tuser),
-      .rsp_credit_o (rsp_credit),
-      .psel_i       (psel),
-      .penable_i    (penable),
-      .pwrite_i     (pwrite),
-      .paddr_i      (paddr),
-      .pwdata_i     (pwdata),
-      .pstrb_i      (pstrb),
-      .pprot_i      (pprot),
-      .pready_o     (pready),
-      .prdata_o     (prdata),
-      .pslverr_o    (pslverr),
-      .irq_o        (irq)
+      `BZT_POOL_PORTS_TRAIN_TOP(),
+      .req_ready_i(req_ready)
   );
 `endif
 
@@ -202,44 +125,18 @@ module tb_pool_top
       .NumSlots  (NumSlots),
       .Training  (Training)
   ) u_server (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .req_valid_i (req_valid),
-      .req_ready_o (req_ready),
-      .req_tenant_i(req_tenant),
-      .req_table_i (req_table),
-      .req_row_i   (req_row),
-      .req_tag_i   (req_tag),
-      .req_opcode_i(req_opcode),
-      .req_credit_o(req_credit),
-      .pay_tvalid_i(pay_tvalid),
-      .pay_tready_o(pay_tready),
-      .pay_tdata_i (pay_tdata),
-      .pay_tid_i   (pay_tid),
-      .pay_tlast_i (pay_tlast),
-      .pay_credit_o(pay_credit),
-      .rsp_tvalid_o(rsp_tvalid),
-      .rsp_tready_i(rsp_tready),
-      .rsp_tdata_o (rsp_tdata),
-      .rsp_tid_o   (rsp_tid),
-      .rsp_tlast_o (rsp_tlast),
-      .rsp_tuser_o (rsp_tuser),
-      .rsp_credit_i(rsp_credit)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      `BZT_PORTS_REQUEST,
+      .req_ready_o(req_ready),
+      `BZT_PORTS_UPDATE,
+      `BZT_PORTS_RESPONSE
   );
 
   bzt_apb u_apb (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .psel_i   (psel),
-      .penable_i(penable),
-      .pwrite_i (pwrite),
-      .paddr_i  (paddr),
-      .pwdata_i (pwdata),
-      .pstrb_i  (pstrb),
-      .pprot_i  (pprot),
-      .pready_o (pready),
-      .prdata_o (prdata),
-      .pslverr_o(pslverr)
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      `BZT_PORTS_APB
   );
 
   // ---------------------------------------------------------------------------
