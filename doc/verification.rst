@@ -65,7 +65,9 @@ binary runs any of its tests (see Coverage, section Builds).
        that each accepted request gets exactly one response with its tag,
        opcode, length, status and data, and that a tenant's responses to one
        row come in acceptance order. FP32 and BF16 addition runs in C over DPI
-       with rounding to nearest even, subnormals kept and canonical NaNs. It
+       with rounding to nearest even, subnormals kept and canonical NaNs. The
+       same C file holds the FP32 multiply and the rounding of FP32 to BF16
+       that the pooling engine's model uses. It
        also keeps, since the last reset, the requests each tenant had answered
        with and without DECERR and the rows answered OKAY, the values of each
        row since a maintenance command was written, and, for rows whose writes
@@ -155,7 +157,15 @@ an APB master, and its tests instantiate it as ``tb`` unless
 ``BZT_SHARED_HARNESS`` is defined. Every test waits in ``tb.start()`` unless
 ``+test=`` names it, so the engine's tests of one file list
 (``dv/pool/tb/train.f``, ``train_layout.f``, ``infer.f`` and
-``infer_layout.f``) also share one build. The review tests of the engine
+``infer_layout.f``) also share one build. The port connections of the
+engine's two tops are macros in ``dv/tb/bzt_tb_ports.svh`` too, shared with
+the system harness ``tb_pool_sys`` (``dv/pool/sys``), which drives the engine
+into the cache. The row-server model is connected by the cache's host port
+macros, and both harnesses connect their APB masters by the cache's APB
+macro, which takes a prefix for the engine's register signals in
+``tb_pool_sys``. The request ready of the engine is connected by each harness
+itself, because the cache has none and ``tb_pool_sys`` holds it high. The
+review tests of the engine
 (``tb_pool_review_*``) include an environment of their own
 (``dv/pool/review/pool_review_env.svh``) that holds the engine inside each
 test module, selected by ``POOL_INFER``. They are tops of their own and
@@ -626,6 +636,16 @@ give their pattern::
        measurements of response-port use at 20 and 400 cycles, payload-port
        use, output latency and one-entry bags
 
+The engine's expected values come from the shared C routine
+(``dv/model/bzt_ref_fp.c``). The unit tests compare it, operand by operand,
+with the independent paths of ``dv/pool/model/bzt_pool_ref_fp.c``: the
+product taken exactly in double and rounded once, the product in integers
+alone, and the rounding to BF16 by the distances to both neighbours. That
+file also holds the operand classes that the tests count (ties, subnormal
+and overflowing products) and a check of the host's rounding mode. The
+model's self-test ``tb_pool_ref_self`` checks every path against the NumPy
+and ml-dtypes case files.
+
 ``make BUILD=build/pool_ci test TESTS='pool_*' TEST_JOBS=3`` on three of the
 machine's cores (``taskset -c 2-7``, shared with other work) passed all 86
 runs in 37 s of wall time and 109 CPU seconds, and an earlier pass of the
@@ -924,8 +944,10 @@ The corner cases of the requirements are tested as follows.
      - ``tb_corner_flush_updates``
 
 The self-tests ``tb_axi_mem_self`` (the memory model against a simple
-manager with its own shadow image) and ``tb_ref_fp_self`` (the C rounding
-against the generated vectors) run without the block. ``tb_axi_mem_self``
+manager with its own shadow image) and ``tb_ref_fp_self`` (the C
+arithmetic against the generated vectors, and its products and BF16
+roundings against the NumPy and ml-dtypes files of the pooling engine) run
+without the block. ``tb_axi_mem_self``
 runs the default memory and then each of the three read behaviours of the
 next section, checking the data of every beat and the image in each phase.
 The harness self-tests run ``tb_rows`` and ``tb_trace`` against the uncached
@@ -1448,11 +1470,13 @@ layout-size entries whose tests also run at full size. They ran with
 ``BUILD=build/pool_ci``, one build of three compiler processes and two runs
 at a time, on cores shared with other work (load 8 to 12): 27 builds took
 1,552 CPU seconds and the runs 198. Every run passed except the three
-``pool_issue`` entries, whose build stops in Verilator 5.052 with an internal
-error (``V3Premit``) on a testbench line that copies an element of an
-associative array of unpacked arrays into another associative array. They
-pass in the simulator of ``make test``, and the selection was made from the
-other 34 candidates, given by name. These hold 170 line and 416 branch
+``pool_issue`` entries, whose build then stopped in Verilator 5.052 with an
+internal error (``V3Premit``) on a testbench line that copied an element of
+an associative array of unpacked arrays into another associative array, so
+the selection was made from the other 34 candidates, given by name. The
+testbench now holds each gradient row as a packed array of beats, and the
+three entries build and pass under ``make verilate``, but the selection has
+not been made again with them. These hold 170 line and 416 branch
 points and hit every bin they hold (none, since the engine has no
 covergroups). The selection took ``pool_review_p5_engine_infer``,
 ``pool_cmd``, ``pool_review_p3``, ``pool_csr_infer`` and ``pool_rob``, then
@@ -1644,8 +1668,8 @@ takes (``Training`` false in ``bzt_pool_cmd`` and three in
 The fifth is the refusal of a backward bag in ``bzt_pool_cmd``, and the
 sixth the saturation of a 32-bit counter in ``bzt_pool_csr``. The candidate
 runs together hit every engine point but that saturation, so none is
-waived. The ``pool_issue`` unit tests, which do not build in Verilator, are
-not among them.
+waived. The ``pool_issue`` unit tests, which did not build in Verilator when
+the candidates ran, are not among them.
 
 The run of ``make coverage`` inside ``.ci/run`` on commit 0b0f59c, with the
 port boundary, the split units and the waivers of section Waivers, passed
