@@ -248,28 +248,28 @@ results at the ports.
    * - rate unit
      - 33
      - A + 70
-   * - scalar queue to scale's first read, in phase 3
-     - 2
-     - A + 72
+   * - k taken from the scalar queue, first read in phase 3
+     - 1
+     - A + 71
    * - reads of beats 0 to 3, row released
      - 4
-     - A + 76
+     - A + 75
    * - H, admission to the row's reuse
-     - 77
+     - 76
      -
    * - multiply and rounding of beat 0 (``AdaScaleLatency`` after its read)
      - 6
-     - A + 78
+     - A + 77
    * - payload queue to the row request port
      - 2
-     - A + 80
+     - A + 79
 
-At one update a frame, H cycles need H/4 places. 77 cycles need 20 of the
+At one update a frame, H cycles need H/4 places. 76 cycles need 19 of the
 40, so a short wait of scale for payload room does not slow admission. The
 rate target holds up to H of about 168. A design whose H passes
 ``HoldCyclesRework`` (150) cycles is reworked. The upstream payload's last
 beat L reaches the bank by L + 2, its row is complete from L + 3, and the
-update is admitted by L + 6, so its request reaches the row port by L + 86
+update is admitted by L + 6, so its request reaches the row port by L + 85
 against the limit of 128.
 
 An update of a table without Adagrad (``ADA_KIND_RAW``) or with its row
@@ -294,8 +294,9 @@ write of its beat 3 is made.
 
 Places are counted in intake. Admission of any update takes one, and
 ``release_i`` from scale returns one and frees the oldest admitted row, in
-admission order. A row is freed after scale's last read of it, or for an
-update that the engine answers when scale takes its k.
+admission order. Scale releases a row in the cycle after its last read, and
+the row of an update that the engine answers in the cycle where that read
+would have ended, so at most one row is released a frame.
 
 Admission
 ---------
@@ -405,21 +406,40 @@ Scale and the scalar queue
 --------------------------
 
 Rate delivers k and the side band of every update in A + 37 + ``RateLatency``
-into scale's scalar queue. Scale takes the oldest entry when the phase
-allows and it holds the places it needs in the payload queue: four for a
-forwarded update (``ADA_KIND_STEP`` or ``ADA_KIND_RAW`` with status OKAY) and
-one for an update that the engine answers (status POISON or DECERR). A
-forwarded row is read beat by beat in cycles of phase 3, 0, 1 and 2
-(``grad_rd_o``),
-each beat entering the 32 ``bzt_fp_mul`` lanes with -k in the cycle after its
-read, and then the 32 ``bzt_fp_narrow`` lanes and the output register, so the
-scaled beat reaches ``pay_o`` ``AdaScaleLatency`` (6) cycles after its read.
-Lane i takes element i of the beat, bits 32i+31:32i widened from FP32 (lanes
-0 to 15) or bits 16i+15:16i widened from BF16 (lanes 0 to 31). A raw row
-takes the same path and the data is passed unchanged. An answered update
-gives one entry with ``own`` set in the cycle its beat 0 would have had, so
-entries leave scale in admission order. Scale pulses ``release_o`` in the
-cycle after the read of beat 3, or after taking an answered update's entry.
+(A + 70, a cycle of phase 2) into scale's scalar queue of ``AdaScalarDepth``
+entries. Scale takes the oldest entry in a cycle of phase 2, when it holds
+the places it needs in the payload queue: four for a forwarded update
+(``ADA_KIND_STEP`` or ``ADA_KIND_RAW`` with status OKAY) and one for an
+update that the engine answers (status POISON or DECERR). When the queue is
+empty, the entry arriving from rate is taken in its own cycle, so an update
+that finds room is taken in A + 70. An entry that has to wait stays in the
+queue, and scale takes at most one entry a frame. The queue cannot overflow,
+because each entry holds a place.
+
+A forwarded row is read beat by beat in the four cycles after the take, in
+phases 3, 0, 1 and 2 (``grad_rd_o``). Each beat enters the 32 ``bzt_fp_mul``
+lanes with -k in the cycle after its read, and then the 32 ``bzt_fp_narrow``
+lanes and the output register, so the scaled beat reaches ``pay_o``
+``AdaScaleLatency`` (6) cycles after its read. Lane i takes element i of the
+beat, bits 32i+31:32i from FP32 (lanes 0 to 15) or bits 16i+15:16i widened
+from BF16 (lanes 0 to 31). The lanes form eight groups of four. Each group
+loads its own copy of the operand and the row's format from the row
+register, and the copies carry the ``keep`` attribute, so that synthesis
+does not merge them into one register that drives all 32 lanes.
+
+A raw row takes the same path and leaves unchanged, bit for bit, NaN payloads
+included. Its operand is 1.0, and each lane multiplies a carrier in [1, 2)
+with sign 0, biased exponent 127 and the raw bits in its fraction, which the
+multiply returns exactly. A BF16 element fills the upper 16 fraction bits of
+its own lane. An FP32 word puts its low 23 bits in lane i and its upper 9
+bits in lane i + 16, and the output register joins the two. A raw row
+therefore needs no delay line beside the lanes.
+
+An answered update gives one entry with ``own`` set in the cycle its beat 0
+would have had, so entries leave scale in admission order. The data of an
+own entry is not defined. Scale pulses ``release_o`` five cycles after every
+take, which is the cycle after the read of beat 3 of a forwarded row. Because
+takes come at most one a frame, so do releases.
 
 Issue and responses
 -------------------
@@ -613,9 +633,9 @@ Norm
      - G of the update
 
 Lane i squares element i of the beat, widened as in scale. In an FP32 beat
-lanes 16 to 31 give +0.0 into the tree. Every partial sum of squares is +0.0,
-positive or NaN, and adding +0.0 to such a value leaves it unchanged, so the
-FP32 sum equals the six-level pairwise sum over 64 elements. The beat tree has
+lanes 16 to 31 are not started, and a ``bzt_fp_mul`` lane that is not
+started gives -0.0. Adding -0.0 leaves every value unchanged, so the FP32 sum
+equals the six-level pairwise sum over 64 elements. The beat tree has
 16, 8, 4, 2 and 1 add lanes in its five levels and gives beat b's partial sum
 in A + 21 + b. One add lane forms s0 + s1 and s2 + s3 in A + 22 and A + 24,
 and one more adds the two in A + 27. A ``bzt_fp_mul`` lane multiplies the sum
@@ -687,10 +707,11 @@ Scale
      - as above
    * - ``release_o``
      - to intake: ``logic``
-     - one row and place freed
+     - one row and place freed, five cycles after the take
    * - ``pay_o``
      - to issue: ``ada_pay_t``, ``AdaScaleLatency`` after the read
-     - payload beats and own entries, in admission order
+     - payload beats and own entries, in admission order. An own entry's
+       data is not defined
    * - ``pay_free_i``
      - from issue: ``logic``
      - one payload queue place freed. Scale counts places from

@@ -1220,10 +1220,81 @@ a reset never come out. With the reference rounded toward zero instead, about
 half of the random results and none of the exact ones differ, which shows
 that the random inputs exercise the rounding.
 
-On the present design, ``make test TESTS='ada_*'`` passes all four runs.
+On the present design, ``make test TESTS='ada_*'`` passes all seven runs.
 Each seed of ``ada_rate`` checks 220,194 results in about 268,000 cycles, all
 of them right and at the latency of 33 cycles that ``RateLatency`` gives, in
 under 2 CPU seconds.
+
+Norm and scale
+~~~~~~~~~~~~~~
+
+``tb_ada_lanes`` (``dv/ada/lanes/``, entry ``ada_lanes`` on seeds 1, 2 and 3)
+drives ``bzt_ada_norm`` and ``bzt_ada_scale`` side by side, as intake, rate
+and issue would. Norm gets the four beats of a row in consecutive cycles.
+Each G is compared bit for bit, in the 32nd cycle after beat 0
+(``AdmitToG - AdmitToNormBeat``), with a pairwise sum that the testbench
+forms level by level through the C routine and scales by 2\ :sup:`-6` or
+2\ :sup:`-7`. Scale gets k and the side band of an update in a cycle of
+phase 2 whenever one of the 40 places is free. It reads its rows from a model
+of the gradient buffer, which spoils a row when it is released, and puts its
+entries into a model of issue's payload queue, which sends one a cycle at a
+random rate and frees the place in the cycle after. Every payload beat is
+compared with -(k x g) through the C routine, rounded again to BF16 for a
+BF16 row, and a raw row with its input bits.
+
+.. list-table:: Norm and scale inputs
+   :header-rows: 1
+
+   * - Set
+     - Inputs
+   * - case
+     - the 68 stepped updates of ``ada_steps.txt``, the row to norm and the
+       case's k with the row to scale. The testbench first checks its own G
+       and payload against the case's
+   * - special
+     - each of the 20 special values of the rate unit test, once among
+       mid-range elements and in every element of a row, in both formats, to
+       norm. To scale, each as k against rows with a few specials and as
+       every element of a stepped and a raw row. Then 30 BF16 rows next to
+       the largest finite value with k just above 1.0, whose products round
+       to a BF16 infinity
+   * - full rate
+     - 200 rows back to back into norm, and an update every frame into scale
+       with the payload queue drained at once
+   * - random
+     - 2,500 rows and 2,500 updates in five rounds of different update and
+       drain rates. In one round the queue drains in 5% of the cycles, so
+       that all 40 places and all 16 payload queue places fill. Updates are
+       60% stepped, 20% raw with random bits, 10% POISON and 10% DECERR.
+       Rows mix mid-range, tiny (G below the normal range), huge (squares
+       and sums that overflow), special, zero and random-bit elements
+   * - reset
+     - a reset of both units with traffic in flight, then a row into norm
+       in the first cycle after it and updates into scale from the first
+       cycle of phase 2
+
+The testbench also checks that nothing leaves either unit during reset or
+without an input, that each beat is read in its bank's slot and in order,
+that a row is released in the cycle after the read of its beat 3, and the
+row of an answered update two cycles before its own entry, that the payload
+queue never holds more than 16 entries, and that the full-rate window has a
+payload beat in every cycle. It requires a minimum count of NaN, infinite,
+zero and subnormal G, of NaN, infinite, subnormal and zero payload elements,
+BF16 ties and overflows, raw BF16 NaNs kept, own entries of each status, all
+places held and a full payload queue.
+
+On the present design, ``make test TESTS=ada_lanes`` passes all three seeds,
+each in about 6 s. Each seed checks about 2,870 values of G (143 to 164 of
+them subnormal and 569 to 660 infinite) and about 2,970 updates in 9,750 to
+9,890 payload beats, with 498 to 532 own entries, and the full-rate window
+has a beat in all of its 784 cycles. ``make verilate TESTS=ada_lanes`` passes
+the same seeds. Faults planted one at a time in copies of the units each
+failed seed 1: the final add given the pair sum of beats 0 and 1 twice, the
+scale to G of the other format, the upper squares started for FP32 beats,
+the even beat's sum held on the wrong beat, k not negated, the upper bits of
+a raw FP32 word or a raw BF16 element taken one bit off, the status of an
+own entry dropped, a forwarded row counted as three places, and the release
+one cycle early.
 
 Cover points
 ------------
