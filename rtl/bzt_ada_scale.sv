@@ -78,19 +78,19 @@ module bzt_ada_scale
   logic          queue_empty;
 
   // The oldest entry, or the one arriving when the queue is empty
+  scalar_t       arriving;
   scalar_t       head;
   logic          head_valid;
   logic          head_own;
   logic          head_raw;
   places_t       head_need;
 
+  places_t       places_q;
   logic          take;
   logic          push;
   logic          pop;
 
   assign queue_empty = (count_q == '0);
-  scalar_t arriving;
-
   assign arriving = '{k: rate_i.k, side: rate_i.side};
   assign head = queue_empty ? arriving : queue_q[rd_ptr_q];
   assign head_valid = !queue_empty || rate_i.valid;
@@ -100,11 +100,9 @@ module bzt_ada_scale
 
   // Take the head in the phase before bank 0's read slot when the payload
   // queue has room for all it gives
-  places_t places_q;
-
   assign take = (phase_i == TakePhase) && head_valid && (places_q >= head_need);
   assign push = rate_i.valid && !(take && queue_empty);
-  assign pop  = take && !queue_empty;
+  assign pop = take && !queue_empty;
 
   function automatic scalar_ptr_t next_ptr(scalar_ptr_t ptr);
     return (ptr == scalar_ptr_t'(AdaScalarDepth - 1)) ? '0 : ptr + 1'b1;
@@ -254,8 +252,10 @@ module bzt_ada_scale
     assign pipe_entry[stage] = pipe_entry_q[stage];
   end
 
-  // Multiply every element by the group's operand. Each group loads its own
-  // copy of the row's operand, so that no single register drives all lanes.
+  // Multiply every element by its group's operand. Each group keeps its own
+  // copy of the row's operand and mode, because synthesis otherwise merges
+  // them, and the first multiply stage of every lane, into registers that
+  // drive all lanes.
   fp32_t [AdaLanes-1:0] product;
   bf16_t [AdaLanes-1:0] narrow;
   logic  [AdaLanes-1:0] lane_valid;
@@ -451,6 +451,9 @@ module bzt_ada_scale
   `BZT_ASSERT(QueueNoOverflow, push && !pop |-> count_q < scalar_count_t'(AdaScalarDepth))
   `BZT_ASSERT(QueueNoUnderflow, pop |-> !queue_empty)
   `BZT_ASSERT(QueueCount, count_q <= scalar_count_t'(AdaScalarDepth))
+  `BZT_ASSERT(
+      PointersInQueue,
+      (rd_ptr_q < scalar_ptr_t'(AdaScalarDepth)) && (wr_ptr_q < scalar_ptr_t'(AdaScalarDepth)))
 
   // Payload queue places: every freed place was held
   `BZT_ASSERT_KNOWN(PayFreeKnown, pay_free_i)
