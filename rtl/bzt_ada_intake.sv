@@ -62,6 +62,8 @@ module bzt_ada_intake
   `include "bzt_assert.svh"
 
   localparam int unsigned QueueCountW = $clog2(AdaIntakeDepth + 1);
+  localparam int unsigned BodyDepth = AdaIntakeDepth - 1;
+  localparam int unsigned BodyIdxW = $clog2(BodyDepth);
 
   typedef struct packed {
     table_t  table_id;
@@ -128,49 +130,73 @@ module bzt_ada_intake
   // Intake queue
   // ---------------------------------------------------------------------------
 
-  // The head is always entry 0, so that admission reads it from a register
-  intake_entry_t [AdaIntakeDepth-1:0] queue_d, queue_q;
-  logic [QueueCountW-1:0] count_d, count_q;
-  logic         in_own;
-  logic         queue_full;
-  logic         accept;
-  logic         admit;
-  ada_err_evt_t req_err_q;
+  // Keep the head in its own register, so that admission reads it without a
+  // pointer, and the entries behind it in a ring. A request is written into
+  // the ring whenever it is accepted, so that only the pointers and the head
+  // depend on the admission.
+  intake_entry_t [  BodyDepth-1:0] body_q;
+  logic          [   BodyIdxW-1:0] body_wr_q;
+  logic          [   BodyIdxW-1:0] body_rd_q;
+  logic          [QueueCountW-1:0] body_count_q;
+  logic          [QueueCountW-1:0] count_q;
+  intake_entry_t                   head_q;
+  intake_entry_t                   head_d;
+  logic          [  NumTables-1:0] head_table_q;
+  logic                            head_valid_q;
+  logic                            body_empty;
+  logic                            head_load;
+  logic                            to_head;
+  logic                            in_own;
+  logic                            queue_full;
+  logic                            accept;
+  logic                            admit;
+  ada_err_evt_t                    req_err_q;
 
   assign in_own = (in_tenant_q == tenant_i);
   assign queue_full = (count_q == QueueCountW'(AdaIntakeDepth));
   assign accept = in_valid_q && in_own && !in_early_q && !queue_full;
 
-  // Shift out the head on admission and append behind the remaining entries
-  always_comb begin
-    queue_d = queue_q;
-    count_d = count_q;
-    if (admit) begin
-      for (int entry = 0; entry < AdaIntakeDepth - 1; entry++) begin
-        queue_d[entry] = queue_q[entry+1];
-      end
-      count_d = count_d - 1'b1;
-    end
-    if (accept) begin
-      for (int entry = 0; entry < AdaIntakeDepth; entry++) begin
-        if (count_d == QueueCountW'(entry)) begin
-          queue_d[entry] = in_entry_q;
-        end
-      end
-      count_d = count_d + 1'b1;
-    end
-  end
+  assign body_empty = (body_count_q == '0);
+  assign head_load = admit || !head_valid_q;
+  assign to_head = accept && body_empty && head_load;
+
+  function automatic logic [BodyIdxW-1:0] next_body(input logic [BodyIdxW-1:0] index);
+    return (index == BodyIdxW'(BodyDepth - 1)) ? '0 : index + 1'b1;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
+      body_wr_q    <= '0;
+      body_rd_q    <= '0;
+      body_count_q <= '0;
+      count_q      <= '0;
+      head_valid_q <= 1'b0;
     end else begin
-      count_q <= count_d;
+      if (accept && !to_head) begin
+        body_wr_q <= next_body(body_wr_q);
+      end
+      if (head_load && !body_empty) begin
+        body_rd_q <= next_body(body_rd_q);
+      end
+      body_count_q <= body_count_q + QueueCountW'(accept && !to_head) -
+          QueueCountW'(head_load && !body_empty);
+      count_q <= count_q + QueueCountW'(accept) - QueueCountW'(admit);
+      if (head_load) begin
+        head_valid_q <= !body_empty || accept;
+      end
     end
   end
 
+  assign head_d = body_empty ? in_entry_q : body_q[body_rd_q];
+
   always_ff @(posedge clk_i) begin
-    queue_q <= queue_d;
+    if (accept) begin
+      body_q[body_wr_q] <= in_entry_q;
+    end
+    if (head_load) begin
+      head_q       <= head_d;
+      head_table_q <= NumTables'(1) << head_d.table_id;
+    end
   end
 
   // Refuse a request of another tenant first, then one without room
@@ -211,9 +237,17 @@ module bzt_ada_intake
   state_addr_t                       state_addr;
   logic           [FlightCountW-1:0] flight_free_q;
 
-  assign head = queue_q[0];
-  assign head_cfg = table_cfg_i[head.table_id];
-  assign head_valid = (count_q != '0);
+  assign head = head_q;
+
+  // Select the head's table settings with a one-hot register, which keeps the
+  // decode of the table off the admission path
+  always_comb begin
+    head_cfg = '0;
+    for (int index = 0; index < NumTables; index++) begin
+      head_cfg |= table_cfg_i[index] & {$bits(ada_table_cfg_t) {head_table_q[index]}};
+    end
+  end
+  assign head_valid = head_valid_q;
   assign head_update = (head.opcode == OP_UPDATE);
   assign fence_block = fence_i && head_cfg.adagrad;
   assign flight_room = (flight_free_q != '0);
@@ -257,17 +291,15 @@ module bzt_ada_intake
   // Admission outputs
   // ---------------------------------------------------------------------------
 
-  logic                          flight_valid_q;
-  logic                          admit_valid_q;
-  logic                          range_valid_q;
-  ada_flight_t                   flight_q;
-  ada_admit_t                    admit_q;
-  ada_err_evt_t                  range_err_q;
-  logic         [NumTenants-1:0] req_credit_q;
-  logic         [NumTenants-1:0] pay_credit_q;
-  logic                          stall_q;
-  logic                          idle_q;
-  logic                          buffer_idle;
+  logic                        flight_valid_q;
+  logic                        admit_valid_q;
+  logic                        range_valid_q;
+  ada_admit_t                  admit_q;
+  logic       [NumTenants-1:0] req_credit_q;
+  logic       [NumTenants-1:0] pay_credit_q;
+  logic                        stall_q;
+  logic                        idle_q;
+  logic                        buffer_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -289,47 +321,40 @@ module bzt_ada_intake
     end
   end
 
-  // Hold the fields of the admitted request without reset
+  // Load the fields every cycle, without reset, to keep the admission off
+  // their enables. They are read only with their valid bits.
   always_ff @(posedge clk_i) begin
-    if (admit) begin
-      flight_q <= '{
-          valid: 1'b1,
-          kind: kind,
-          tag: head.tag,
-          table_id: head.table_id,
-          row: head.row
-      };
-    end
-    if (take) begin
-      admit_q <= '{
-          valid: 1'b1,
-          kind: kind,
-          format: head_cfg.format,
-          buf_row: admit_row,
-          addr: (kind == ADA_KIND_STEP) ? state_addr : '0,
-          lr: lr_i,
-          eps: eps_i,
-          tag: head.tag,
-          table_id: head.table_id,
-          row: head.row
-      };
-      range_err_q <= '{
-          valid: 1'b1,
-          code: ADA_ERR_STATE_RANGE,
-          tag: head.tag,
-          table_id: head.table_id,
-          row: head.row
-      };
-    end
+    admit_q <= '{
+        valid: 1'b1,
+        kind: kind,
+        format: head_cfg.format,
+        buf_row: admit_row,
+        addr: (kind == ADA_KIND_STEP) ? state_addr : '0,
+        lr: lr_i,
+        eps: eps_i,
+        tag: head.tag,
+        table_id: head.table_id,
+        row: head.row
+    };
   end
 
   always_comb begin
-    flight_o          = flight_q;
-    flight_o.valid    = flight_valid_q;
-    admit_o           = admit_q;
-    admit_o.valid     = admit_valid_q;
-    admit_err_o       = range_err_q;
-    admit_err_o.valid = range_valid_q;
+    flight_o = '{
+        valid: flight_valid_q,
+        kind: admit_q.kind,
+        tag: admit_q.tag,
+        table_id: admit_q.table_id,
+        row: admit_q.row
+    };
+    admit_o = admit_q;
+    admit_o.valid = admit_valid_q;
+    admit_err_o = '{
+        valid: range_valid_q,
+        code: ADA_ERR_STATE_RANGE,
+        tag: admit_q.tag,
+        table_id: admit_q.table_id,
+        row: admit_q.row
+    };
   end
 
   assign host_req_credit_o = req_credit_q;
@@ -375,6 +400,11 @@ module bzt_ada_intake
   `BZT_ASSERT(QueueCountInRange, count_q <= QueueCountW'(AdaIntakeDepth))
   `BZT_ASSERT(QueueNoOverflow, accept |-> !queue_full)
   `BZT_ASSERT(AdmitHasHead, admit |-> head_valid)
+  `BZT_ASSERT(BodyCountInRange, body_count_q <= QueueCountW'(BodyDepth))
+  `BZT_ASSERT(CountMatchesParts, count_q == body_count_q + QueueCountW'(head_valid_q))
+  `BZT_ASSERT(HeadFilledFirst, !head_valid_q |-> body_empty)
+  `BZT_ASSERT(HeadTableOneHot,
+              head_valid_q |-> (head_table_q == (NumTables'(1) << head_q.table_id)))
   `BZT_ASSERT(FlightFreeInRange, flight_free_q <= FlightCountW'(AdaFlightDepth))
   `BZT_ASSERT(FlightPopHasEntry, flight_pop_i |-> (flight_free_q != FlightCountW'(AdaFlightDepth)))
 
