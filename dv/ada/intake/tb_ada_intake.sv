@@ -9,8 +9,8 @@ module tb_ada_intake;
   localparam string Name = "tb_ada_intake";
   localparam int unsigned NumTenants = MaxTenants;
   localparam int unsigned UsedTables = 6;
-  localparam int unsigned TrafficRounds = 8;
-  localparam int unsigned RoundCycles = 15_000;
+  localparam int unsigned TrafficRounds = 12;
+  localparam int unsigned RoundCycles = 20_000;
   localparam int unsigned ResetsPerRound = 2;
   localparam longint WatchdogCycles = 400_000;
   localparam int unsigned ProgressLimit = 6_000;
@@ -183,7 +183,7 @@ module tb_ada_intake;
   // ---------------------------------------------------------------------------
 
   longint       first_cycle;
-  req_fields_t  m_queue                       [         $];
+  req_fields_t  m_queue                       [$];
   bit           reg_req_valid;
   bit           reg_req_early;
   tenant_t      reg_req_tenant;
@@ -200,8 +200,8 @@ module tb_ada_intake;
   bit           m_drop;
   bit           m_row_extra;
   row_data_t    m_partial;
-  row_data_t    m_rows                        [         $];
-  longint       m_row_whole_at                [         $];
+  row_data_t    m_rows                        [$];
+  longint       m_row_whole_at                [$];
   longint       m_kept;
   longint       m_taken;
   bit           bank3_read                    [longint];
@@ -239,16 +239,16 @@ module tb_ada_intake;
   source_e      beat_source;
   source_e      reg_req_source_next;
   int           flight_held;
-  scale_entry_t scale_list                    [         $];
+  scale_entry_t scale_list                    [$];
   int           scale_beat;
   bit           scale_reading;
   int           scale_wait;
   bit           release_next;
 
   // Statistics
-  int           stat_admitted                 [ada_kind_e];
-  int           stat_req_err                  [ ada_err_e];
-  int           stat_pay_err                  [ ada_err_e];
+  int           stat_admitted                 [int];
+  int           stat_req_err                  [int];
+  int           stat_pay_err                  [int];
   int           stat_extra_taken = 0;
   int           stat_extra_rows_kept = 0;
   int           stat_first_cycle_requests = 0;
@@ -587,7 +587,7 @@ module tb_ada_intake;
     if (host_pay_tvalid && (cycle == first_cycle + 1)) return;
     host_pay_tvalid = 1'b0;
     beat_source = SRC_HOST;
-    if (chance(p_other_beat)) begin
+    if (!host_paused && chance(p_other_beat)) begin
       host_pay_tvalid = 1'b1;
       host_pay_tdata  = random_data();
       host_pay_tid    = other_tenant();
@@ -596,7 +596,7 @@ module tb_ada_intake;
       return;
     end
     if (!pay_active) begin
-      if (!host_paused && host_pay_credits > 0 && rows_sent < updates_sent + row_lead) begin
+      if (!host_paused && host_pay_credits > 0 && rows_sent < updates_sent + longint'(row_lead)) begin
         pay_active = 1'b1;
         pay_source = SRC_HOST;
         host_pay_credits--;
@@ -1133,16 +1133,25 @@ module tb_ada_intake;
     $finish;
   end
 
+  function automatic int count_of(input int counts[int], input int key);
+    return counts.exists(key) ? counts[key] : 0;
+  endfunction
+
+  // A case that the random traffic never reached fails the test
+  function automatic void check_reached(input string what, input int count);
+    if (count == 0) fail($sformatf("no %s in the run", what));
+  endfunction
+
   function automatic void report();
     $display("%s: %0d cycles, %0d resets, %0d tenant changes", Name, cycle, stat_resets,
              stat_tenant_changes);
     $display("%s: admitted %0d lookups, %0d stepped, %0d raw and %0d range updates", Name,
-             stat_admitted[ADA_KIND_LOOKUP], stat_admitted[ADA_KIND_STEP],
-             stat_admitted[ADA_KIND_RAW], stat_admitted[ADA_KIND_RANGE]);
-    $display("%s: refused %0d requests for no credit and %0d of other tenants", Name,
-             stat_req_err[ADA_ERR_NO_CREDIT], stat_req_err[ADA_ERR_REQ_TENANT]);
-    $display("%s: dropped %0d rows for no credit and %0d beats of other tenants", Name,
-             stat_pay_err[ADA_ERR_NO_PAY_CREDIT], stat_pay_err[ADA_ERR_PAY_TENANT]);
+             stat_admitted[ADA_KIND_LOOKUP], stat_admitted[ADA_KIND_STEP], count_of(
+             stat_admitted, ADA_KIND_RAW), count_of(stat_admitted, ADA_KIND_RANGE));
+    $display("%s: refused %0d requests for no credit and %0d of other tenants", Name, count_of(
+             stat_req_err, ADA_ERR_NO_CREDIT), count_of(stat_req_err, ADA_ERR_REQ_TENANT));
+    $display("%s: dropped %0d rows for no credit and %0d beats of other tenants", Name, count_of(
+             stat_pay_err, ADA_ERR_NO_PAY_CREDIT), count_of(stat_pay_err, ADA_ERR_PAY_TENANT));
     $display("%s: %0d requests and %0d rows beyond credits taken", Name, stat_extra_taken,
              stat_extra_rows_kept);
     $display("%s: %0d requests and %0d beats in the first cycle after reset", Name,
@@ -1153,6 +1162,24 @@ module tb_ada_intake;
              stat_buffer_full, stat_fence_holds);
     $display("%s: %0d norm beats, %0d scale reads, %0d releases, %0d admissions back to back",
              Name, stat_norm_beats, stat_grad_reads, stat_releases, stat_back_to_back);
+    check_reached("stepped updates", count_of(stat_admitted, ADA_KIND_STEP));
+    check_reached("raw updates", count_of(stat_admitted, ADA_KIND_RAW));
+    check_reached("range updates", count_of(stat_admitted, ADA_KIND_RANGE));
+    check_reached("requests refused for no credit", count_of(stat_req_err, ADA_ERR_NO_CREDIT));
+    check_reached("requests of other tenants", count_of(stat_req_err, ADA_ERR_REQ_TENANT));
+    check_reached("rows dropped for no credit", count_of(stat_pay_err, ADA_ERR_NO_PAY_CREDIT));
+    check_reached("beats of other tenants", count_of(stat_pay_err, ADA_ERR_PAY_TENANT));
+    check_reached("requests beyond credits taken", stat_extra_taken);
+    check_reached("rows beyond credits kept", stat_extra_rows_kept);
+    check_reached("requests in the first cycle after reset", stat_first_cycle_requests);
+    check_reached("beats in the first cycle after reset", stat_first_cycle_beats);
+    check_reached("resets in traffic", stat_resets);
+    check_reached("tenant changes", stat_tenant_changes);
+    check_reached("full flight queue", stat_flight_full);
+    check_reached("all places taken", stat_places_out);
+    check_reached("full buffer", stat_buffer_full);
+    check_reached("fence holds", stat_fence_holds);
+    check_reached("admissions back to back", stat_back_to_back);
     if (errors == 0) $display("%s: PASS", Name);
     else $display("%s: FAIL, %0d errors", Name, errors);
   endfunction
