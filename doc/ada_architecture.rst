@@ -286,11 +286,21 @@ Gradient buffer
 Intake holds ``AdaBufferRows`` rows in four beat banks, bank k holding beat k
 of every row, each bank 48 x 512 bits in a ``bzt_queued_bank``. The rows form
 one ring with three pointers: the row written by the payload port, the next
-row to be admitted and the oldest admitted row. An update is paired with the
-next row to be admitted, so the n-th update pairs with the n-th payload row.
-A payload whose first beat comes while ``AdaPendingRows`` rows are held, from
-their first beat, and not admitted is dropped whole. A row is complete in the cycle after the
-write of its beat 3 is made.
+row to be admitted and the oldest admitted row. The ring starts at row 0
+after reset, so the n-th row kept since reset is row n mod 48. An update is
+paired with the next row to be admitted, so the n-th update pairs with the
+n-th payload row.
+
+Each payload beat is checked in its input register, in the cycle after its
+handshake. A beat of another tenant is dropped. The first beat of a row is
+dropped, and the rest of its row with it, when ``AdaPendingRows`` rows are
+held in that cycle. A row is held from the cycle after its first beat is
+checked until its update is admitted, and an admission in the checking cycle
+does not count. Beat k of a kept row is written to bank k at once, or one
+cycle later through the bank's queue when the bank is read in that cycle. A
+row is complete in the cycle after the write of its beat 3 is made. Its beats
+0 to 2 are written no later, because each bank takes at most one payload
+write a frame.
 
 Places are counted in intake. Admission of any update takes one, and
 ``release_i`` from scale returns one and frees the oldest admitted row, in
@@ -299,6 +309,16 @@ update that the engine answers when scale takes its k.
 
 Admission
 ---------
+
+A request is checked in its input register, in the cycle after it is
+presented. It is refused with ``REQ_TENANT`` when its tenant is not
+``tenant_i``, and otherwise with ``NO_CREDIT`` when it was presented while
+``host_req_ready_o`` was low or when the intake queue holds
+``AdaIntakeDepth`` requests in that cycle. An admission in the same cycle
+does not make room for it, because a host within its credits never needs it.
+The queue is a head register and a ring of ``AdaIntakeDepth`` - 1 entries
+behind it. The head's table is also held one-hot, so that the table's
+settings are selected in cycle A without a decode.
 
 Intake decides the admission of the head of the intake queue in cycle A from
 registered state. The head is admitted when all of these hold:
@@ -333,7 +353,10 @@ decides the kind: ``ADA_KIND_LOOKUP``, ``ADA_KIND_RAW`` for a table without
 Adagrad, ``ADA_KIND_RANGE`` for a row at or above ``state_rows``, and
 ``ADA_KIND_STEP`` with word address ``state_base + row`` otherwise. It pulses
 the upstream request credit, and for an update the payload credit, in A + 1.
-A range update raises ``STATE_RANGE`` on ``admit_err_o`` in A + 1.
+A range update raises ``STATE_RANGE`` on ``admit_err_o`` in A + 1. The
+fields of ``flight_o``, ``admit_o`` and ``admit_err_o`` are loaded in every
+cycle and are meaningful only while their valid bit is set. ``admit_o.addr``
+is zero for kinds other than ``ADA_KIND_STEP``.
 
 State step
 ----------
@@ -589,8 +612,9 @@ Intake
        ``STATE_RANGE``
    * - ``ctr_stall_o``, ``intake_idle_o``
      - to csr: ``logic``
-     - stall cycle. Idle when the intake queue is empty, no place is held
-       and no payload beat or row is held
+     - stall cycle. Idle when both input registers and the intake queue are
+       empty, the payload beat count is at a row boundary, and no row or
+       place is held
    * - ``enable_i``, ``tenant_i``, ``table_cfg_i``, ``lr_i``, ``eps_i``,
        ``fence_i``
      - from csr

@@ -420,6 +420,10 @@ A request is refused, gets no response and is logged in these cases:
 * it is presented in the first cycle after reset, while
   ``host_req_ready_o`` is low (``NO_CREDIT``).
 
+The intake queue is counted in the cycle after the request is presented. It
+holds every request taken before whose credit pulse has not come by that
+cycle.
+
 An update must be followed by its payload: four beats on the payload port with
 ``host_pay_tid_i`` set to the tenant. The n-th payload row of the tenant
 belongs to the n-th update of the tenant, and a payload may start before or
@@ -430,6 +434,9 @@ spends one payload credit per payload, and the engine returns it on
 update's request credit. A payload row is held from its first beat until its
 update is admitted. A payload whose first beat arrives while 8 rows are held
 is dropped whole and logged once, at its first beat, as ``NO_PAY_CREDIT``.
+The rows are counted in the cycle after the handshake of that first beat. A
+row is held there if its first beat was taken before and its payload credit
+pulse has not come by that cycle.
 
 Response credits start at zero after reset. A pulse on ``host_rsp_credit_i``
 at the engine's tenant grants one. The engine counts the grant in the cycle

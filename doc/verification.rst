@@ -1198,10 +1198,48 @@ a reset never come out. With the reference rounded toward zero instead, about
 half of the random results and none of the exact ones differ, which shows
 that the random inputs exercise the rounding.
 
-On the present design, ``make test TESTS='ada_*'`` passes all four runs.
 Each seed of ``ada_rate`` checks 220,194 results in about 268,000 cycles, all
 of them right and at the latency of 33 cycles that ``RateLatency`` gives, in
 under 2 CPU seconds.
+
+Intake
+~~~~~~
+
+``tb_ada_intake`` (``dv/ada/intake/``, entry ``ada_intake`` on seeds 1, 2 and
+3) drives ``bzt_ada_intake`` at full size and stands in for its neighbours:
+a host, csr, issue popping flight entries and scale reading and releasing
+rows. A small model in the testbench, written from the intake's rules in the
+Adagrad engine microarchitecture page and the host side of the interface
+specification, predicts every output cycle by cycle: the admissions with
+their kind, buffer row, state word, lr and eps, the credit pulses, the
+errors with their fields, the stall and idle bits, the frame phase, the four
+norm beats of each stepped update with the data of its paired row, and the
+beat that each scale read returns.
+
+Each seed runs twelve rounds of 20,000 cycles with their own request, update,
+payload, pop and scale rates. The host keeps its credits and sends payload
+rows up to three ahead of their updates, with random gaps, while requests
+and beats of other tenants, requests beyond the credits and rows beyond the
+payload credits arrive at random. Csr changes lr, eps and the table settings
+under traffic, and windows of held pops, held scale, fences and a cleared
+enable fill the flight queue, the places and the buffer. Two resets a round
+fall in mid-traffic, and a request and a payload beat are presented at random
+in the first cycle after each. After every round the traffic drains, the host must
+hold all its credits again, and a lone lookup must return its credit three
+cycles after it is presented. The tenant changes after rounds 1, 4, 7 and 10.
+A run fails if any of 18 listed cases, from a full flight queue to a row
+beyond the credits being kept, is never reached.
+
+The intake was also run on copies with one deliberate test bug each, on
+seed 1: admitting updates in any phase, a fence that held every update, a
+state row limit one higher, the payload row limit one lower, a row completed
+by its beat 2, norm's data always from bank 0, a stall count that ignored
+places, and two faults in the queue's head. The model reported each of them,
+four of them with the unit's assertions compiled out.
+
+On the present design, ``make test TESTS='ada_*'`` passes all seven runs.
+Each seed of ``ada_intake`` covers about 246,000 cycles and 24 resets in
+under 4 CPU seconds.
 
 Cover points
 ------------
