@@ -147,8 +147,10 @@ Parameters). The fixed sizes come from the package.
      - payload queue in issue, 14 in flops and two in the port's register
        slice, counted as credits in scale
    * - ``AdaBankQueueDepth``
-     - 2
-     - writes waiting per beat bank
+     - 1
+     - writes waiting per beat bank. A bank takes at most one payload write a
+       frame and is never busy two cycles running, so a queued write leaves in
+       the next cycle
    * - ``RateLatency``
      - 33
      - rate unit, ``valid_i`` to ``valid_o``: square root 14, add of eps 3,

@@ -141,6 +141,7 @@ module bzt_ada_intake
   logic          [QueueCountW-1:0] count_q;
   intake_entry_t                   head_q;
   intake_entry_t                   head_d;
+  intake_entry_t                   body_head;
   logic          [  NumTables-1:0] head_table_q;
   logic                            head_valid_q;
   logic                            body_empty;
@@ -178,16 +179,32 @@ module bzt_ada_intake
       if (head_load && !body_empty) begin
         body_rd_q <= next_body(body_rd_q);
       end
-      body_count_q <= body_count_q + QueueCountW'(accept && !to_head) -
-          QueueCountW'(head_load && !body_empty);
-      count_q <= count_q + QueueCountW'(accept) - QueueCountW'(admit);
+      // Form each count for both outcomes of the admission, which arrives
+      // late, and pick one last
+      if (head_load) begin
+        body_count_q <= body_count_q + QueueCountW'(accept && !body_empty) -
+            QueueCountW'(!body_empty);
+      end else begin
+        body_count_q <= body_count_q + QueueCountW'(accept);
+      end
+      count_q <= admit ? count_q + QueueCountW'(accept) - 1'b1 : count_q + QueueCountW'(accept);
       if (head_load) begin
         head_valid_q <= !body_empty || accept;
       end
     end
   end
 
-  assign head_d = body_empty ? in_entry_q : body_q[body_rd_q];
+  // Read the oldest ring entry without indexing past the ring's 15 entries
+  always_comb begin
+    body_head = '0;
+    for (int entry = 0; entry < BodyDepth; entry++) begin
+      if (body_rd_q == BodyIdxW'(entry)) begin
+        body_head = body_q[entry];
+      end
+    end
+  end
+
+  assign head_d = body_empty ? in_entry_q : body_head;
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
@@ -247,6 +264,7 @@ module bzt_ada_intake
       head_cfg |= table_cfg_i[index] & {$bits(ada_table_cfg_t) {head_table_q[index]}};
     end
   end
+
   assign head_valid = head_valid_q;
   assign head_update = (head.opcode == OP_UPDATE);
   assign fence_block = fence_i && head_cfg.adagrad;
@@ -283,7 +301,8 @@ module bzt_ada_intake
     if (!rst_ni) begin
       flight_free_q <= FlightCountW'(AdaFlightDepth);
     end else begin
-      flight_free_q <= flight_free_q - FlightCountW'(admit) + FlightCountW'(flight_pop_i);
+      flight_free_q <= admit ? flight_free_q + FlightCountW'(flight_pop_i) - 1'b1 :
+          flight_free_q + FlightCountW'(flight_pop_i);
     end
   end
 

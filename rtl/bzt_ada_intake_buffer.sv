@@ -126,15 +126,19 @@ module bzt_ada_intake_buffer
       if (keep && (wr_beat_q == BeatW'(LastBeat))) begin
         wr_row_q <= next_row(wr_row_q);
       end
-      pending_q <= pending_q + PendingCountW'(keep && first_beat) - PendingCountW'(take_i);
-      ready_rows_q <= ready_rows_q + PendingCountW'(row_written) - PendingCountW'(take_i);
+      // Form each count for both outcomes of the late take, and pick one last
+      pending_q <= take_i ? pending_q + PendingCountW'(keep && first_beat) - 1'b1 :
+          pending_q + PendingCountW'(keep && first_beat);
+      ready_rows_q <= take_i ? ready_rows_q + PendingCountW'(row_written) - 1'b1 :
+          ready_rows_q + PendingCountW'(row_written);
       if (take_i) begin
         admit_row_q <= next_row(admit_row_q);
       end
       if (release_i) begin
         release_row_q <= next_row(release_row_q);
       end
-      places_q <= places_q - PlaceCountW'(take_i) + PlaceCountW'(release_i);
+      places_q <= take_i ? places_q + PlaceCountW'(release_i) - 1'b1 :
+          places_q + PlaceCountW'(release_i);
     end
   end
 

@@ -30,7 +30,9 @@ package bzt_ada_pkg;
   localparam int unsigned AdaFlightDepth = 64;
   localparam int unsigned AdaScalarDepth = AdaAdmittedRows;
   localparam int unsigned AdaPayQueueBeats = 16;
-  localparam int unsigned AdaBankQueueDepth = 2;
+  // A beat bank takes one payload write a frame and is never read two cycles
+  // running, so one queued write is enough
+  localparam int unsigned AdaBankQueueDepth = 1;
 
   // Upstream response credits held, saturating as in the cache
   localparam int unsigned AdaRspCreditMax = 255;
