@@ -1,6 +1,7 @@
 -Irtl
 rtl/bzt_pkg.sv
 rtl/bzt_ram_sp.sv
+rtl/bzt_queued_bank.sv
 rtl/bzt_reg_slice.sv
 rtl/bzt_quota.sv
 rtl/bzt_csr_tenants.sv

@@ -31,15 +31,9 @@ module bzt_ingress_payload
   localparam int unsigned BufAddrW = TenantIdxW + RowIdxW;
   localparam int unsigned BufDepth = NumTenants * PayloadRows;
   localparam int unsigned WriteQueueDepth = 2;
-  localparam int unsigned WriteCountW = $clog2(WriteQueueDepth + 1);
 
   typedef logic [RowIdxW-1:0] pay_row_t;
   typedef logic [BufAddrW-1:0] buf_addr_t;
-
-  typedef struct packed {
-    buf_addr_t addr;
-    data_t     data;
-  } pending_write_t;
 
   logic ready_q;
   logic [NumTenants-1:0][RowIdxW-1:0] wr_row_d, wr_row_q;
@@ -68,15 +62,9 @@ module bzt_ingress_payload
   rid_t                        out_rid_q;
 
   logic      [BeatsPerRow-1:0] move_read;
-  logic      [BeatsPerRow-1:0] head_write;
-  logic      [BeatsPerRow-1:0] direct_write;
-  logic      [BeatsPerRow-1:0] enqueue;
-  logic [BeatsPerRow-1:0][WriteCountW-1:0] queue_count_d, queue_count_q;
-  pending_write_t [BeatsPerRow-1:0][WriteQueueDepth-1:0] queue_d, queue_q;
-  logic      [BeatsPerRow-1:0] bank_req;
-  logic      [BeatsPerRow-1:0] bank_we;
-  buf_addr_t [BeatsPerRow-1:0] bank_addr;
-  data_t     [BeatsPerRow-1:0] bank_wdata;
+  logic      [BeatsPerRow-1:0] bank_write;
+  logic      [BeatsPerRow-1:0] written_now;
+  buf_addr_t [BeatsPerRow-1:0] written_addr;
   data_t     [BeatsPerRow-1:0] bank_rdata;
 
   // Accept every beat out of reset
@@ -136,54 +124,25 @@ module bzt_ingress_payload
   // Give the move fixed bank slots, so beats that meet it wait in a
   // short queue per bank
   for (genvar bank = 0; bank < BeatsPerRow; bank++) begin : g_banks
-    assign move_read[bank] = move_valid_q && (move_beat_q == BeatW'(bank));
-    assign head_write[bank] = (queue_count_q[bank] != '0) && !move_read[bank];
-    assign direct_write[bank] = keep && (in_beat == BeatW'(bank)) && !move_read[bank] &&
-                                (queue_count_q[bank] == '0);
-    assign enqueue[bank] = keep && (in_beat == BeatW'(bank)) && !direct_write[bank];
+    assign move_read[bank]  = move_valid_q && (move_beat_q == BeatW'(bank));
+    assign bank_write[bank] = keep && (in_beat == BeatW'(bank));
 
-    // Shift the queue on a write and append behind the remaining entries
-    always_comb begin
-      queue_d[bank]       = queue_q[bank];
-      queue_count_d[bank] = queue_count_q[bank];
-      if (head_write[bank]) begin
-        for (int entry = 0; entry < WriteQueueDepth - 1; entry++) begin
-          queue_d[bank][entry] = queue_q[bank][entry+1];
-        end
-        queue_count_d[bank] = queue_count_d[bank] - 1'b1;
-      end
-      if (enqueue[bank]) begin
-        for (int entry = 0; entry < WriteQueueDepth; entry++) begin
-          if (queue_count_d[bank] == WriteCountW'(entry)) begin
-            queue_d[bank][entry] = '{addr: in_addr, data: pay_tdata_i};
-          end
-        end
-        queue_count_d[bank] = queue_count_d[bank] + 1'b1;
-      end
-    end
-
-    assign bank_req[bank] = move_read[bank] || head_write[bank] || direct_write[bank];
-    assign bank_we[bank] = head_write[bank] || direct_write[bank];
-    assign bank_addr[bank]  = move_read[bank]  ? move_addr_q :
-                              head_write[bank] ? queue_q[bank][0].addr : in_addr;
-    assign bank_wdata[bank] = head_write[bank] ? queue_q[bank][0].data : pay_tdata_i;
-
-    bzt_ram_sp #(
-        .Depth(BufDepth),
-        .Width(DataW)
+    bzt_queued_bank #(
+        .Depth     (BufDepth),
+        .Width     (DataW),
+        .QueueDepth(WriteQueueDepth)
     ) u_bank (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .req_i  (bank_req[bank]),
-        .we_i   (bank_we[bank]),
-        .addr_i (bank_addr[bank]),
-        .wdata_i(bank_wdata[bank]),
-        .rdata_o(bank_rdata[bank])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .rd_req_i      (move_read[bank]),
+        .rd_addr_i     (move_addr_q),
+        .rd_data_o     (bank_rdata[bank]),
+        .wr_req_i      (bank_write[bank]),
+        .wr_addr_i     (in_addr),
+        .wr_data_i     (pay_tdata_i),
+        .wr_done_o     (written_now[bank]),
+        .wr_done_addr_o(written_addr[bank])
     );
-
-    `BZT_ASSERT(WriteQueueNoOverflow,
-                !(enqueue[bank] && !head_write[bank] &&
-                  (queue_count_q[bank] == WriteCountW'(WriteQueueDepth))))
   end
 
   // Mark beats written to the banks and clear a row when it moves out
@@ -193,12 +152,9 @@ module bzt_ingress_payload
       written_d[move_tenant_i][rd_row_q[move_tenant_i]] = '0;
     end
     for (int bank = 0; bank < BeatsPerRow; bank++) begin
-      if (head_write[bank]) begin
-        written_d[queue_q[bank][0].addr[BufAddrW-1-:TenantIdxW]]
-                 [queue_q[bank][0].addr[RowIdxW-1:0]][bank] = 1'b1;
-      end
-      if (direct_write[bank]) begin
-        written_d[in_tenant][wr_row_q[in_tenant]][bank] = 1'b1;
+      if (written_now[bank]) begin
+        written_d[written_addr[bank][BufAddrW-1-:TenantIdxW]]
+                 [written_addr[bank][RowIdxW-1:0]][bank] = 1'b1;
       end
     end
   end
@@ -216,7 +172,6 @@ module bzt_ingress_payload
       drop_q        <= '0;
       held_q        <= '0;
       written_q     <= '0;
-      queue_count_q <= '0;
     end else begin
       wr_row_q      <= wr_row_d;
       rd_row_q      <= rd_row_d;
@@ -224,13 +179,7 @@ module bzt_ingress_payload
       drop_q        <= drop_d;
       held_q        <= held_d;
       written_q     <= written_d;
-      queue_count_q <= queue_count_d;
     end
-  end
-
-  // Hold queued beats without reset
-  always_ff @(posedge clk_i) begin
-    queue_q <= queue_d;
   end
 
   // Read one beat a cycle from S to S+3

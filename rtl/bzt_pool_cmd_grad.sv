@@ -30,14 +30,8 @@ module bzt_pool_cmd_grad
   localparam int unsigned RowIdxW = $clog2(GradRows);
   localparam int unsigned BufferBeats = GradRows * BeatsPerRow;
   localparam int unsigned HeldW = $clog2(BufferBeats + 1);
-  localparam int unsigned QueueCountW = $clog2(BankQueueDepth + 1);
 
   typedef logic [RowIdxW-1:0] grad_row_t;
-
-  typedef struct packed {
-    grad_row_t row;
-    data_t     data;
-  } pending_write_t;
 
   // ---------------------------------------------------------------------------
   // Gradient input register
@@ -183,84 +177,40 @@ module bzt_pool_cmd_grad
   // Beat banks
   // ---------------------------------------------------------------------------
 
-  logic           [BeatsPerRow-1:0]                     bank_read;
-  logic           [BeatsPerRow-1:0]                     head_write;
-  logic           [BeatsPerRow-1:0]                     direct_write;
-  logic           [BeatsPerRow-1:0]                     enqueue;
-  logic           [BeatsPerRow-1:0]                     bank_req;
-  grad_row_t      [BeatsPerRow-1:0]                     bank_addr;
-  data_t          [BeatsPerRow-1:0]                     bank_wdata;
-  data_t          [BeatsPerRow-1:0]                     bank_rdata;
-  logic           [BeatsPerRow-1:0][   QueueCountW-1:0] queue_count_q;
-  logic           [BeatsPerRow-1:0][   QueueCountW-1:0] queue_count_d;
-  pending_write_t [BeatsPerRow-1:0][BankQueueDepth-1:0] queue_q;
-  pending_write_t [BeatsPerRow-1:0][BankQueueDepth-1:0] queue_d;
-  beat_t                                                rd_beat_q;
+  logic      [BeatsPerRow-1:0] bank_read;
+  logic      [BeatsPerRow-1:0] bank_in;
+  data_t     [BeatsPerRow-1:0] bank_rdata;
+  beat_t                       rd_beat_q;
 
   // Give reads the bank; a write that meets one waits in the bank's queue
   for (genvar bank = 0; bank < BeatsPerRow; bank++) begin : g_banks
     assign bank_read[bank] = grad_rd_i.valid && (grad_rd_i.beat == BeatW'(bank));
-    assign head_write[bank] = (queue_count_q[bank] != '0) && !bank_read[bank];
-    assign direct_write[bank] = in_valid_q && (wr_beat_q == BeatW'(bank)) &&
-        !bank_read[bank] && (queue_count_q[bank] == '0);
-    assign enqueue[bank] = in_valid_q && (wr_beat_q == BeatW'(bank)) && !direct_write[bank];
+    assign bank_in[bank]   = in_valid_q && (wr_beat_q == BeatW'(bank));
 
-    // Shift the queue on a write and append behind the remaining entries
-    always_comb begin
-      queue_d[bank] = queue_q[bank];
-      queue_count_d[bank] = queue_count_q[bank];
-      if (head_write[bank]) begin
-        for (int entry = 0; entry < int'(BankQueueDepth) - 1; entry++) begin
-          queue_d[bank][entry] = queue_q[bank][entry+1];
-        end
-        queue_count_d[bank] = queue_count_d[bank] - 1'b1;
-      end
-      if (enqueue[bank]) begin
-        for (int entry = 0; entry < int'(BankQueueDepth); entry++) begin
-          if (queue_count_d[bank] == QueueCountW'(entry)) begin
-            queue_d[bank][entry] = '{row: wr_row_q, data: in_data_q};
-          end
-        end
-        queue_count_d[bank] = queue_count_d[bank] + 1'b1;
-      end
-    end
-
-    assign bank_write[bank] = head_write[bank] || direct_write[bank];
-    assign bank_write_row[bank] = head_write[bank] ? queue_q[bank][0].row : wr_row_q;
-    assign bank_req[bank] = bank_read[bank] || bank_write[bank];
-    assign bank_addr[bank] = bank_read[bank] ? read_row_q : bank_write_row[bank];
-    assign bank_wdata[bank] = head_write[bank] ? queue_q[bank][0].data : in_data_q;
-
-    bzt_ram_sp #(
-        .Depth(GradRows),
-        .Width(DataW)
+    bzt_queued_bank #(
+        .Depth     (GradRows),
+        .Width     (DataW),
+        .QueueDepth(BankQueueDepth)
     ) u_bank (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .req_i  (bank_req[bank]),
-        .we_i   (bank_write[bank]),
-        .addr_i (bank_addr[bank]),
-        .wdata_i(bank_wdata[bank]),
-        .rdata_o(bank_rdata[bank])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .rd_req_i      (bank_read[bank]),
+        .rd_addr_i     (read_row_q),
+        .rd_data_o     (bank_rdata[bank]),
+        .wr_req_i      (bank_in[bank]),
+        .wr_addr_i     (wr_row_q),
+        .wr_data_i     (in_data_q),
+        .wr_done_o     (bank_write[bank]),
+        .wr_done_addr_o(bank_write_row[bank])
     );
-
-    `BZT_ASSERT(
-        WriteQueueNoOverflow,
-        !(enqueue[bank] && !head_write[bank] && (32'(queue_count_q[bank]) == BankQueueDepth)))
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_count_q <= '0;
       rd_beat_q <= '0;
     end else begin
-      queue_count_q <= queue_count_d;
       if (grad_rd_i.valid) rd_beat_q <= grad_rd_i.beat;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    queue_q <= queue_d;
   end
 
   // Return the beat straight from its bank

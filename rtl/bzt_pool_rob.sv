@@ -36,16 +36,10 @@ module bzt_pool_rob
 
   localparam int unsigned SlotIdxW = $clog2(NumSlots);
   localparam int unsigned RecordW = $bits(pool_cmd_t);
-  localparam int unsigned QueueCountW = $clog2(BankQueueDepth + 1);
   localparam int unsigned OutCreditW = $clog2(OutQueueBeats + 1);
   localparam beat_t LastBeat = beat_t'(BeatsPerRow - 1);
 
   typedef logic [SlotIdxW-1:0] slot_idx_t;
-
-  typedef struct packed {
-    slot_idx_t slot;
-    data_t     data;
-  } bank_write_t;
 
   // Fields of the draining slot, held for its four beats
   typedef struct packed {
@@ -244,15 +238,9 @@ module bzt_pool_rob
 
   logic      [BeatsPerRow-1:0] bank_read;
   slot_idx_t [BeatsPerRow-1:0] bank_read_slot;
-  logic      [BeatsPerRow-1:0] head_write;
-  logic      [BeatsPerRow-1:0] direct_write;
-  logic      [BeatsPerRow-1:0] enqueue;
-  logic [BeatsPerRow-1:0][QueueCountW-1:0] queue_count_d, queue_count_q;
-  bank_write_t [BeatsPerRow-1:0][BankQueueDepth-1:0] queue_d, queue_q;
-  logic      [BeatsPerRow-1:0] bank_req;
-  logic      [BeatsPerRow-1:0] bank_we;
-  slot_idx_t [BeatsPerRow-1:0] bank_addr;
-  data_t     [BeatsPerRow-1:0] bank_wdata;
+  logic      [BeatsPerRow-1:0] bank_write;
+  logic      [BeatsPerRow-1:0] bank_written;
+  slot_idx_t [BeatsPerRow-1:0] bank_written_slot;
   data_t     [BeatsPerRow-1:0] bank_rdata;
   logic                        beat3_written;
   slot_idx_t                   beat3_slot;
@@ -260,72 +248,29 @@ module bzt_pool_rob
   // Drain reads take the bank, and a response write that meets one waits in
   // the bank's queue
   for (genvar bank = 0; bank < BeatsPerRow; bank++) begin : g_banks
-    logic incoming;
+    assign bank_write[bank] = write_valid && (write_beat == beat_t'(bank));
 
-    assign incoming = write_valid && (write_beat == beat_t'(bank));
-    assign head_write[bank] = (queue_count_q[bank] != '0) && !bank_read[bank];
-    assign direct_write[bank] = incoming && !bank_read[bank] && (queue_count_q[bank] == '0);
-    assign enqueue[bank] = incoming && !direct_write[bank];
-
-    // Shift the queue on a write and append behind the remaining entries
-    always_comb begin
-      queue_d[bank]       = queue_q[bank];
-      queue_count_d[bank] = queue_count_q[bank];
-      if (head_write[bank]) begin
-        for (int entry = 0; entry < BankQueueDepth - 1; entry++) begin
-          queue_d[bank][entry] = queue_q[bank][entry+1];
-        end
-        queue_count_d[bank] = queue_count_d[bank] - 1'b1;
-      end
-      if (enqueue[bank]) begin
-        for (int entry = 0; entry < BankQueueDepth; entry++) begin
-          if (queue_count_d[bank] == QueueCountW'(entry)) begin
-            queue_d[bank][entry] = '{slot: write_slot, data: in_data_q};
-          end
-        end
-        queue_count_d[bank] = queue_count_d[bank] + 1'b1;
-      end
-    end
-
-    assign bank_req[bank] = bank_read[bank] || head_write[bank] || direct_write[bank];
-    assign bank_we[bank] = head_write[bank] || direct_write[bank];
-    assign bank_addr[bank] = bank_read[bank] ? bank_read_slot[bank] :
-                             head_write[bank] ? queue_q[bank][0].slot : write_slot;
-    assign bank_wdata[bank] = head_write[bank] ? queue_q[bank][0].data : in_data_q;
-
-    bzt_ram_sp #(
-        .Depth(NumSlots),
-        .Width(DataW)
+    bzt_queued_bank #(
+        .Depth     (NumSlots),
+        .Width     (DataW),
+        .QueueDepth(BankQueueDepth)
     ) u_bank (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .req_i  (bank_req[bank]),
-        .we_i   (bank_we[bank]),
-        .addr_i (bank_addr[bank]),
-        .wdata_i(bank_wdata[bank]),
-        .rdata_o(bank_rdata[bank])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .rd_req_i      (bank_read[bank]),
+        .rd_addr_i     (bank_read_slot[bank]),
+        .rd_data_o     (bank_rdata[bank]),
+        .wr_req_i      (bank_write[bank]),
+        .wr_addr_i     (write_slot),
+        .wr_data_i     (in_data_q),
+        .wr_done_o     (bank_written[bank]),
+        .wr_done_addr_o(bank_written_slot[bank])
     );
-
-    `BZT_ASSERT(QueueNoOverflow,
-                !(enqueue[bank] && !head_write[bank] &&
-                  (queue_count_q[bank] == QueueCountW'(BankQueueDepth))))
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_count_q <= '0;
-    end else begin
-      queue_count_q <= queue_count_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    queue_q <= queue_d;
   end
 
   // A lookup is complete once its beat 3 is in its bank
-  assign beat3_written = head_write[LastBeat] || direct_write[LastBeat];
-  assign beat3_slot = head_write[LastBeat] ? queue_q[LastBeat][0].slot : write_slot;
+  assign beat3_written = bank_written[LastBeat];
+  assign beat3_slot = bank_written_slot[LastBeat];
 
   // ---------------------------------------------------------------------------
   // Slot records
@@ -617,13 +562,9 @@ module bzt_pool_rob
   `BZT_ASSERT(FreeOnlyComplete, free_now |-> slot_q[drain_slot_q].state == SLOT_COMPLETE)
   `BZT_ASSERT(StartOnlyHeld, start |-> held_q != '0)
 
-  // A drain read of a beat finds its write already made
+  // A drain read of a beat finds its write already made. The bank checks
+  // that no queued write names the slot.
   for (genvar bank = 0; bank < BeatsPerRow; bank++) begin : g_read_checks
-    for (genvar entry = 0; entry < BankQueueDepth; entry++) begin : g_entries
-      `BZT_ASSERT(ReadAfterWrite,
-                  bank_read[bank] && (QueueCountW'(entry) < queue_count_q[bank]) |->
-                                  queue_q[bank][entry].slot != bank_read_slot[bank])
-    end
     `BZT_ASSERT(ReadNotWritten,
                 bank_read[bank] && write_valid && (write_beat == beat_t'(bank)) |->
                                 write_slot != bank_read_slot[bank])
@@ -656,7 +597,6 @@ module bzt_pool_rob
   `BZT_ASSERT_KNOWN(OutputsKnown, {rsp_tready_o, rec_block_o, slot_free_o, rsp_err_o.valid,
                                    row_err_o.valid, drain_o.valid})
 
-  `BZT_COVER(QueueUsed, enqueue != '0)
   `BZT_COVER(Bypassed, bypass)
   `BZT_COVER(BackToBack, start && drain_valid_q)
   `BZT_COVER(TenantCutDrop, tenant_cut && drop_q)

@@ -3,6 +3,7 @@ rtl/bzt_pkg.sv
 rtl/bzt_fp_pkg.sv
 rtl/bzt_pool_pkg.sv
 rtl/bzt_ram_sp.sv
+rtl/bzt_queued_bank.sv
 rtl/bzt_reg_slice.sv
 rtl/bzt_fp_add.sv
 rtl/bzt_fp_mul.sv

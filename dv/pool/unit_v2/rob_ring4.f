@@ -4,5 +4,6 @@ rtl/bzt_fp_pkg.sv
 rtl/bzt_pool_pkg.sv
 +define+POOL_ROB_SLOTS=4
 rtl/bzt_ram_sp.sv
+rtl/bzt_queued_bank.sv
 rtl/bzt_pool_rob.sv
 dv/pool/unit_v2/tb_pool_rob.sv
