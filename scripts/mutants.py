@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults into dv/mutants.tsv and run them against their tests.
 
-draw UNIT: draws the unit's share of lines once with shuf and appends rows.
+draw UNIT TEST [--file PATH]: draws the lines that the unit's share lacks with
+shuf and appends rows; after rows left the table, only their replacements.
 run [UNIT...]: applies each row to a copy of the tree and runs its test.
 These faults are deliberate test bugs; the product is never changed.
 """
@@ -67,13 +68,27 @@ def mutable_start(code):
     return None
 
 
-def candidates(unit, ops):
+def candidates(unit, ops, paths=None, taken=()):
     lines = []
-    for path in unit_files(unit):
-        in_assert = False
+    for path in paths or unit_files(unit):
+        branches = []
         with open(os.path.join(ROOT, path)) as handle:
             for number, text in enumerate(handle, 1):
                 code = code_part(text)
+                # Simulation-only code belongs to the checks, like assertions
+                directive = code.split()[:2] if code.lstrip().startswith("`") else []
+                if directive and directive[0] in ("`ifdef", "`ifndef"):
+                    on_synthesis = len(directive) > 1 and directive[1] == "SYNTHESIS"
+                    branches.append((directive[0] == "`ifndef") if on_synthesis else None)
+                    continue
+                if directive and directive[0] == "`else" and branches and branches[-1] is not None:
+                    branches[-1] = not branches[-1]
+                    continue
+                if directive and directive[0] == "`endif" and branches:
+                    branches.pop()
+                    continue
+                if any(branches) or f"{path}:{number}" in taken:
+                    continue
                 # Lint sinks and assertions carry no function
                 if "BZT_ASSERT" in code or "BZT_COVER" in code or "unused" in code:
                     continue
@@ -114,16 +129,18 @@ def read_rows():
         return [line.rstrip("\n").split("\t") for line in handle.readlines()[1:] if line.strip()]
 
 
-def draw(unit, test, build):
+def draw(unit, test, build, path=None):
     rows = read_rows()
-    if any(row[1] == unit for row in rows):
-        print(f"mutants: {unit} already drawn, nothing added")
-        return 0
     share = SHARES[unit]
+    taken = {f"{row[2]}:{row[3]}" for row in rows}
     new_rows = []
     for kind, ops, count in (("control", CONTROL_OPS, (share + 1) // 2),
                              ("data", DATA_OPS, share // 2)):
-        pool = candidates(unit, ops)
+        # Draw only what the share lacks, so existing rows never change
+        count -= sum(1 for row in rows if row[1] == unit and row[4] == kind)
+        if count <= 0:
+            continue
+        pool = candidates(unit, ops, [path] if path else None, taken)
         seed = sum(ord(c) for c in unit + kind)
         for item in shuf(pool, count, seed, build):
             path, number = item.rsplit(":", 1)
@@ -132,7 +149,10 @@ def draw(unit, test, build):
             mutated = apply_first(code_part(text), ops)
             new_text = mutated + text[len(code_part(text)):]
             new_rows.append([unit, path, number, kind, text.strip(), new_text.strip(), test])
-    next_id = len(rows) + 1
+    if not new_rows:
+        print(f"mutants: {unit} holds its share, nothing added")
+        return 0
+    next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
     fresh = not os.path.exists(TABLE) or os.path.getsize(TABLE) == 0
     with open(TABLE, "a") as handle:
         if fresh:
@@ -232,6 +252,8 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("unit", choices=sorted(SHARES))
     draw_parser.add_argument("test")
+    draw_parser.add_argument("--file", help="draw from this RTL file only, such as a module that "
+                             "took over lines of the unit")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("units", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) - 1))
@@ -241,7 +263,10 @@ def main():
     args = parser.parse_args()
     build = os.path.join(ROOT, args.build)
     if args.command == "draw":
-        return draw(args.unit, args.test, build)
+        if args.file and not os.path.exists(os.path.join(ROOT, args.file)):
+            print(f"mutants: no file {args.file}")
+            return 2
+        return draw(args.unit, args.test, build, args.file)
     return run(args.units, args.jobs, args.timeout, build)
 
 
