@@ -805,28 +805,46 @@ package bzt_pkg;
     DA_CMD_WRITE_UPD   = 2'd3
   } da_cmd_e;
 
-  // Hsiao (72,64) check matrix as the column of each data bit: the 56
-  // columns of weight three in increasing order, then the eight rotations of
-  // 8'h1F. Check bit r covers the data bits whose column has bit r set.
-  function automatic logic [WordW-1:0][EccW-1:0] secded_columns();
+  // Hsiao check bits for data_bits: the fewest whose odd columns of weight
+  // three or more are enough for every data bit
+  function automatic int unsigned secded_check_bits(int unsigned data_bits);
+    int unsigned bits;
+    bits = 3;
+    while (((1 << (bits - 1)) - bits) < data_bits) begin
+      bits++;
+    end
+    return bits;
+  endfunction
+
+  // Hsiao check matrix as the column of each data bit: the columns of weight
+  // three in increasing order, then the rotations of five ones. Check bit r
+  // covers the data bits whose column has bit r set. Columns sit in the low
+  // check_bits of each entry, for at most WordW data and EccW check bits.
+  function automatic logic [WordW-1:0][EccW-1:0] secded_columns(int unsigned data_bits,
+                                                                int unsigned check_bits);
     logic [WordW-1:0][EccW-1:0] columns;
+    logic [EccW-1:0] mask;
     int unsigned next;
     columns = '0;
+    mask = EccW'((1 << check_bits) - 1);
     next = 0;
-    for (int unsigned value = 0; value < (1 << EccW); value++) begin
-      if ($countones(EccW'(value)) == 3) begin
+    for (int unsigned value = 0; value < (1 << check_bits); value++) begin
+      if (($countones(EccW'(value)) == 3) && (next < data_bits)) begin
         columns[next] = EccW'(value);
         next++;
       end
     end
-    for (int unsigned shift = 0; shift < EccW; shift++) begin
-      columns[next] = EccW'({8'h1F, 8'h1F} >> (EccW - shift));
-      next++;
+    for (int unsigned shift = 0; shift < check_bits; shift++) begin
+      if (next < data_bits) begin
+        columns[next] = EccW'(((32'h1F << shift) | (32'h1F >> (check_bits - shift))) & 32'(mask));
+        next++;
+      end
     end
     return columns;
   endfunction
 
-  localparam logic [WordW-1:0][EccW-1:0] SecdedColumns = secded_columns();
+  // The data array's (72,64) code
+  localparam logic [WordW-1:0][EccW-1:0] SecdedColumns = secded_columns(WordW, EccW);
 
   // ---------------------------------------------------------------------------
   // mshr

@@ -1,38 +1,44 @@
-// SECDED decoder, 64 data bits
+// SECDED decoder
 
 module bzt_secded_dec
   import bzt_pkg::*;
-(
-    input  logic [CodeW-1:0] code_i,
-    output logic [WordW-1:0] data_o,
-    output logic             corrected_o,
-    output logic             uncorrectable_o
+#(
+    parameter  int unsigned DataBits  = WordW,
+    localparam int unsigned CheckBits = secded_check_bits(DataBits),
+    localparam int unsigned CodeBits  = DataBits + CheckBits
+) (
+    input  logic [CodeBits-1:0] code_i,
+    output logic [DataBits-1:0] data_o,
+    output logic                corrected_o,
+    output logic                uncorrectable_o
 );
 
   `include "bzt_assert.svh"
 
-  logic [WordW-1:0] data;
-  logic [ EccW-1:0] check;
-  logic [ EccW-1:0] syndrome;
-  logic [WordW-1:0] flip;
-  logic             data_error;
-  logic             check_error;
+  localparam logic [WordW-1:0][EccW-1:0] Columns = secded_columns(DataBits, CheckBits);
 
-  assign data  = code_i[WordW-1:0];
-  assign check = code_i[CodeW-1:WordW];
+  logic [ DataBits-1:0] data;
+  logic [CheckBits-1:0] check;
+  logic [CheckBits-1:0] syndrome;
+  logic [ DataBits-1:0] flip;
+  logic                 data_error;
+  logic                 check_error;
+
+  assign data  = code_i[DataBits-1:0];
+  assign check = code_i[CodeBits-1:DataBits];
 
   // Recompute the check bits and compare
   always_comb begin
     syndrome = check;
-    for (int bit_index = 0; bit_index < WordW; bit_index++) begin
-      syndrome ^= SecdedColumns[bit_index] & {EccW{data[bit_index]}};
+    for (int bit_index = 0; bit_index < DataBits; bit_index++) begin
+      syndrome ^= Columns[bit_index][CheckBits-1:0] & {CheckBits{data[bit_index]}};
     end
   end
 
   // Locate a single data bit error by its column
   always_comb begin
-    for (int bit_index = 0; bit_index < WordW; bit_index++) begin
-      flip[bit_index] = (syndrome == SecdedColumns[bit_index]);
+    for (int bit_index = 0; bit_index < DataBits; bit_index++) begin
+      flip[bit_index] = (syndrome == Columns[bit_index][CheckBits-1:0]);
     end
   end
 
@@ -43,6 +49,6 @@ module bzt_secded_dec
   assign corrected_o     = data_error || check_error;
   assign uncorrectable_o = (syndrome != '0) && !data_error && !check_error;
 
-  `BZT_ASSERT_INIT(CodeWidth, CodeW == WordW + EccW)
+  `BZT_ASSERT_INIT(CodeWidth, (DataBits <= WordW) && (CheckBits <= EccW))
 
 endmodule
