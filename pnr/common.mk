@@ -18,7 +18,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RAM macros of the wrapper
-BZT_MACROS = fakeram7_256x256 fakeram7_64x256
+BZT_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39
 export ADDITIONAL_LEFS = $(foreach macro,$(BZT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(BZT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -26,9 +26,12 @@ module bzt_ram_sp #(
 
   if (UseMacros) begin : g_macro
 `ifdef BZT_RAM_MACROS
-    // Tile with 256 x 256 macros, or 64 x 256 where the array is shallow
-    localparam int unsigned TileDepth = (Depth <= 64) ? 64 : 256;
-    localparam int unsigned TileWidth = 256;
+    // Tile with 2048 x 39 macros where a word fits one, otherwise with
+    // 256 x 256 macros, or 64 x 256 where the array is shallow
+    localparam int unsigned NarrowWidth = 39;
+    localparam bit Narrow = Width <= NarrowWidth;
+    localparam int unsigned TileDepth = Narrow ? 2048 : (Depth <= 64) ? 64 : 256;
+    localparam int unsigned TileWidth = Narrow ? NarrowWidth : 256;
     localparam int unsigned TileAddrW = $clog2(TileDepth);
     localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
     localparam int unsigned Cols = (Width + TileWidth - 1) / TileWidth;
@@ -61,7 +64,16 @@ module bzt_ram_sp #(
 
     for (genvar row = 0; row < Rows; row++) begin : g_rows
       for (genvar col = 0; col < Cols; col++) begin : g_cols
-        if (TileDepth == 64) begin : g_shallow
+        if (Narrow) begin : g_narrow
+          fakeram7_2048x39 u_macro (
+            .clk    (clk_i),
+            .ce_in  (req_i && (row_sel == RowSelW'(row))),
+            .we_in  (we_i),
+            .addr_in(tile_addr),
+            .wd_in  (tile_wdata[col*TileWidth+:TileWidth]),
+            .rd_out (tile_rdata[row][col*TileWidth+:TileWidth])
+          );
+        end else if (TileDepth == 64) begin : g_shallow
           fakeram7_64x256 u_macro (
             .clk    (clk_i),
             .ce_in  (req_i && (row_sel == RowSelW'(row))),
