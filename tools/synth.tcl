@@ -28,7 +28,7 @@ set lef_dir $platform/lef
 set vt_list [env_or SYNTH_VT RVT]
 set threads [env_or SYNTH_THREADS 4]
 set effort [env_or SYNTH_EFFORT 2]
-set macros {fakeram7_256x256 fakeram7_64x256}
+set macros {fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39}
 
 puts "synth: $top, threads $threads, effort $effort, Vt $vt_list"
 file mkdir $out_dir

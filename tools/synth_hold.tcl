@@ -13,7 +13,7 @@ if {[info exists env(SYNTH_VT)] && $env(SYNTH_VT) ne ""} {
   set vt_list $env(SYNTH_VT)
 }
 set lib_dir $env(FLOW_HOME)/platforms/asap7/lib/NLDM
-set macros {fakeram7_256x256 fakeram7_64x256}
+set macros {fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39}
 set corners {slow SS fast FF}
 
 # Read the cell libraries of both corners, macros last
