@@ -335,14 +335,6 @@ module bzt_ada_state
       .uncorrectable_o(decoded.uncorrectable)
   );
 
-  decoded_t dec_q;
-
-  always_ff @(posedge clk_i) begin
-    if (age_stepped[AgeData]) begin
-      dec_q <= decoded;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Step
   // ---------------------------------------------------------------------------
@@ -365,16 +357,24 @@ module bzt_ada_state
     end
   end
 
-  // Pick m and add G
-  fp32_t pick_m;
-  logic  pick_poisoned;
-  logic  pick_corrected;
+  // Pick m as the word arrives, so that the add lane starts from a register.
+  // The forwarded m is in the rate register from the same cycle on at the
+  // closest spacing. Poison and the count of a corrected word are held to
+  // the sum, before which no other update picks.
+  fp32_t pick_m_q;
+  logic  pick_poisoned_q;
+  logic  pick_corrected_q;
   fp32_t sum;
 
-  assign pick_m         = pick_forward_q ? rate_m_q : dec_q.data;
-  assign pick_poisoned  = pick_forward_q ? rate_poisoned : dec_q.uncorrectable;
-  assign pick_corrected = !pick_forward_q && dec_q.corrected;
+  always_ff @(posedge clk_i) begin
+    if (age_stepped[AgeData]) begin
+      pick_m_q         <= pick_forward_q ? rate_m_q : decoded.data;
+      pick_poisoned_q  <= pick_forward_q ? rate_poisoned : decoded.uncorrectable;
+      pick_corrected_q <= !pick_forward_q && decoded.corrected;
+    end
+  end
 
+  // Add G
   bzt_fp_add #(
       .ManW       (Fp32ManW),
       .NarrowRound(1'b0)
@@ -383,20 +383,10 @@ module bzt_ada_state
       .rst_ni  (rst_ni),
       .load_i  ({age_stepped[AgePick+1], age_stepped[AgePick]}),
       .narrow_i(1'b0),
-      .a_i     (pick_m),
+      .a_i     (pick_m_q),
       .b_i     (g_i.value),
       .sum_o   (sum)
   );
-
-  logic step_poisoned_q;
-  logic step_corrected_q;
-
-  always_ff @(posedge clk_i) begin
-    if (age_stepped[AgePick]) begin
-      step_poisoned_q  <= pick_poisoned;
-      step_corrected_q <= pick_corrected;
-    end
-  end
 
   // Register the new m and the side band of every update for rate
   logic    sum_stepped;
@@ -408,7 +398,7 @@ module bzt_ada_state
     sum_status = ST_OKAY;
     if (head_entry.kind == ADA_KIND_RANGE) begin
       sum_status = ST_DECERR;
-    end else if (sum_stepped && step_poisoned_q) begin
+    end else if (sum_stepped && pick_poisoned_q) begin
       sum_status = ST_POISON;
     end
   end
@@ -461,8 +451,8 @@ module bzt_ada_state
       err_valid_q <= 1'b0;
       corrected_q <= 1'b0;
     end else begin
-      err_valid_q <= sum_stepped && step_poisoned_q;
-      corrected_q <= sum_stepped && step_corrected_q;
+      err_valid_q <= sum_stepped && pick_poisoned_q;
+      corrected_q <= sum_stepped && pick_corrected_q;
     end
   end
 
@@ -599,7 +589,7 @@ module bzt_ada_state
               age_stepped[AgeWriteCmd] && rate_poisoned |-> !(port_req && port_d.we))
   `BZT_ASSERT(
       ForwardFromLatest,
-      age_stepped[AgePick] && pick_forward_q |-> (rate_seq_q + 1'b1 == read_seq_q) && (write_addr_q == read_addr_q))
+      age_stepped[AgeData] && pick_forward_q |-> (rate_seq_q + 1'b1 == read_seq_q) && (write_addr_q == read_addr_q))
   `BZT_ASSERT(ReadNotStale, update_read |-> (pick_forward_d == stale_read))
   `BZT_ASSERT(CmdWhenIdle, cmd_i.valid |-> (cmd_state_q == CMD_IDLE))
   `BZT_ASSERT(CmdOpKnown, cmd_i.valid |-> (cmd_i.op != STATE_OP_NONE))
@@ -618,8 +608,8 @@ module bzt_ada_state
   `BZT_ASSERT(ErrOfStep, err_valid_q |-> (rate_valid_q && (rate_side_q.status == ST_POISON)))
   `BZT_ASSERT(PortKnown, port_req_q |-> !$isunknown({port_q.we, port_q.addr}))
 
-  `BZT_COVER(ForwardTaken, age_stepped[AgePick] && pick_forward_q)
-  `BZT_COVER(ForwardPoison, age_stepped[AgePick] && pick_forward_q && rate_poisoned)
+  `BZT_COVER(ForwardTaken, age_stepped[AgeData] && pick_forward_q)
+  `BZT_COVER(ForwardPoison, age_stepped[AgeData] && pick_forward_q && rate_poisoned)
   `BZT_COVER(CorrectedUsed, corrected_q)
   `BZT_COVER(ReadWaits, (cmd_state_q == CMD_READ) && !indirect_read)
   `BZT_COVER(DrainWaits, (cmd_state_q == CMD_DRAIN) && !drained)
