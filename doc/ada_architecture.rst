@@ -105,8 +105,9 @@ leaves are used as below.
        ``AdaBankQueueDepth`` entries written in the bank's free cycles
    * - ``bzt_secded_enc``, ``bzt_secded_dec``
      - state
-     - at a data width of 32 bits with 7 check bits. Today's leaves are fixed
-       at 64 data bits and need that width parameter
+     - ``DataBits`` data bits, 64 by default (the data array's (72,64)
+       code), with the check bits and the Hsiao columns derived from it. State
+       uses 32 data bits, which take 7 check bits
    * - ``bzt_ram_sp``
      - state (state store), intake through ``bzt_queued_bank``
      - one access a cycle, read data in the cycle after the request
@@ -198,15 +199,16 @@ the indirect accesses.
      - scale read
      - free
    * - state port
-     - update read (A + 32)
+     - free
      - free
      - update write (A + 38)
-     - free
+     - update read (A + 31)
 
 Payload writes into a bank wait in the bank's queue for a free phase. The
 busy phases of a bank are never adjacent, so a write waits one cycle at most.
-Indirect reads use the free phases of the state port. The walk and the
-indirect write run alone on the port, during a fence.
+Indirect reads use the free phases of the state port, which state finds as
+the cycles that no update access takes. The walk and the indirect write run
+alone on the port, during a fence.
 
 Pipeline
 --------
@@ -346,38 +348,54 @@ until its step. For a stepped update, with T = A + 34 the cycle of its G:
 
    * - Cycle
      - Work
-   * - T - 2
+   * - T - 4
+     - the read is registered as the port command, and the update is marked
+       to forward if the last stepped update has read the same word and has
+       not yet written it
+   * - T - 3
      - read the word at the update's address
+   * - T - 2
+     - the word is registered as it leaves the RAM, because the read data
+       crosses every macro of the store
    * - T - 1
-     - decode the word (``bzt_secded_dec``) into a register with its
-       corrected and uncorrectable flags
+     - decode the word (``bzt_secded_dec``) and pick m into a register with
+       the poison bit and the corrected flag: the forwarded value if the
+       update is marked, otherwise the decoded word
    * - T
-     - pick m: the value of the update admitted in the previous frame if it
-       was a stepped update of the same word, otherwise the decoded word. The
-       add lane takes m and G
+     - the add lane takes m from the register and G from ``g_i``
    * - T + 2
-     - the sum is registered as the new m, with the poison bit
+     - the sum is registered as the new m in the rate register, with the
+       poison bit
    * - T + 3
-     - ``rate_o`` carries the new m. The check bits are encoded into a
-       register
+     - ``rate_o`` carries the new m. The check bits are encoded into the
+       port command
    * - T + 4
      - the word is written, unless the update is poisoned
 
 The next stepped update of the same word can be admitted one frame later.
-Its read in T + 2 comes before this write in T + 4, so at its pick in T + 4
-it takes the new m from the register, which holds it from T + 3 to T + 6. An
-update admitted two or more frames later reads the RAM after the write. No
-other update can be in flight on the word, so one forwarding register is
-enough, and the loop from the pick through the add back to the pick has a
-cycle to spare.
+Its read in T + 1 comes before this write in T + 4, so at its pick in T + 3
+it takes the new m from the rate register, which holds it from T + 3 until
+the next sum. An update admitted two or more frames later reads the RAM
+after the write. No other update can be in flight on the word, so one
+forwarding register is enough. The loop from the rate register through the
+pick and the add back to the rate register takes exactly one frame, and the
+add lane starts from a register.
+
+State decides forwarding by the order of the accesses rather than by the
+phase: an update forwards when the last stepped update before it is the same
+word and writes at or after its read. At one update a frame this is the
+update of the previous frame. The unit works the same at any spacing of four
+cycles or more but seven, at which a read would meet the write of the update
+before it on the port, so the unit testbench also drives spacings that
+intake cannot make.
 
 Poison travels with the value. An update is poisoned when the decoded word it
 picks is uncorrectable or when it picks a forwarded value that is poisoned.
 A poisoned update writes nothing, passes status POISON in its side band to
 rate, and raises ``STATE_POISON`` on ``err_o`` in T + 3. A correctable word
 that is picked is used corrected, written back by the update's own write,
-and counted on ``ctr_corrected_o``. A word overridden by forwarding is not
-counted, because the earlier update that read it was.
+and counted on ``ctr_corrected_o`` in T + 3. A word overridden by forwarding
+is not counted, because the earlier update that read it was.
 
 Updates of other kinds pass state without an access and leave on ``rate_o``
 in A + 37 like stepped ones, a range update with status DECERR.
@@ -389,16 +407,22 @@ Csr raises ``fence_o`` from the access cycle F of a state command that
 writes (``STATE_OP_INIT`` or ``STATE_OP_WRITE``) and passes the command on
 ``cmd_o`` in the same cycle. Intake admits no update of an Adagrad table from
 F on. The last update that can have been admitted, in F - 1, writes its word
-in F + 37. State waits ``FenceDrainCycles`` (38) cycles after ``cmd_i`` and
-then owns the port: the walker writes the encoded initial value to ``count``
-words from ``addr``, one a cycle, or the single word is written. State then
-pulses ``done_o``, and csr drops ``fence_o`` in the next cycle. Since nothing
-is admitted during the wait and the walk, the first update after the fence
-finds no forwarding candidate and reads the new word.
+in F + 37. State waits from the cycle after ``cmd_i`` until no stepped update
+is left that has still to write its word, which takes at most
+``FenceDrainCycles`` (38) cycles and none when the store is quiet, and then
+owns the port: the walker writes the encoded initial value to ``count``
+words from ``addr``, one a cycle, or the single word is written. State
+pulses ``done_o`` in the cycle of the last write (in the cycle after the
+wait for an ``INIT`` of no words), at most ``FenceDrainCycles`` + n cycles
+after ``cmd_i`` for n words, and csr drops ``fence_o`` in the next cycle. Since nothing is admitted during the wait and the walk, the first
+update after the fence finds no forwarding candidate and reads the new
+word. Updates of other kinds may pass state during the fence, because they
+make no access.
 
 A read command (``STATE_OP_READ``) raises no fence. State reads the word in
-the first free port cycle after ``cmd_i``, decodes it, and returns the value
-and the flags on ``done_o`` two cycles after the read. It neither corrects the
+the first free port cycle after ``cmd_i``, registers and decodes it like an
+update's word, and returns the value and the flags on ``done_o`` three cycles
+after the read, at most seven cycles after ``cmd_i``. It neither corrects the
 word in the RAM nor counts it.
 
 Scale and the scalar queue
@@ -653,9 +677,13 @@ State
      - to csr: ``logic``
      - a corrected word was used
 
-State holds at most ten admitted updates (A + 1 to A + 38 at one a frame) in
-a small queue and asserts that each G arrives at A + 34 of the oldest stepped
-update.
+State takes ``StateRows`` as a parameter. It holds every admitted update from
+A + 1 until its sum in A + 36 in a ring of nine entries, one a frame, and the
+address of the last one until its write. It asserts that each G arrives at
+A + 34 of the oldest stepped update. ``rate_o`` carries m as +0.0 for an
+update that is not stepped, so that the rate unit never sees an unknown
+operand, and ``done_o`` carries zero data and flags for ``INIT`` and
+``WRITE``.
 
 Rate
 ~~~~
@@ -787,10 +815,9 @@ RAMs
      - 4 banks x 48 x 512 bits, ``bzt_queued_bank``
      - per bank, one write, one norm read, one scale read
 
-The kit has a 2048 x 39 macro, and the state store must be mapped onto it:
-128 macros at full size and one at layout size. Today's wrapper tiles with
-256-bit-wide macros only, which would take 1,024 macros at full size, so it
-needs this tile shape. The gradient banks go to 64 x 256 macros. The intake
+The kit has a 2048 x 39 macro, and the wrapper maps every array whose word
+is 39 bits or narrower onto it: the state store takes 128 macros at full size
+and one at layout size. Wider arrays keep their 256-bit-wide tiles. The gradient banks go to 64 x 256 macros. The intake
 queue, flight queue, scalar queue, payload queue and the per-tag bits are
 flops.
 

@@ -82,10 +82,11 @@ package bzt_ada_pkg;
       BeatTreeLevels * AdaAddLatency + (BeatsPerRow - 1) + RowTreeLevels * AdaAddLatency +
       AdaMulLatency;
 
-  // State step around G in cycle T = A + AdmitToG: read in T - 2, decoded
-  // word registered for T, add in T to T + 2, new value registered for
-  // T + 3 (to rate), check bits registered and word written in T + 4.
-  localparam int unsigned AdmitToStateRead = AdmitToG - 2;
+  // State step around G in cycle T = A + AdmitToG: read in T - 3, word
+  // registered for T - 1, decoded and picked into a register for T, add in T
+  // to T + 2, new value registered for T + 3 (to rate), check bits
+  // registered and word written in T + 4.
+  localparam int unsigned AdmitToStateRead = AdmitToG - 3;
   localparam int unsigned AdmitToRate = AdmitToG + AdaAddLatency;
   localparam int unsigned AdmitToStateWrite = AdmitToRate + 1;
 

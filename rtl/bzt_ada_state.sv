@@ -35,7 +35,8 @@ module bzt_ada_state
   // AdmitToStateRead and its write in the cycle of its rate output.
   localparam int unsigned AgeReadCmd = AdmitToStateRead - 1;
   localparam int unsigned AgeRead = AdmitToStateRead;
-  localparam int unsigned AgeData = AdmitToStateRead + 1;
+  localparam int unsigned AgeCode = AdmitToStateRead + 1;
+  localparam int unsigned AgeData = AdmitToG - 1;
   localparam int unsigned AgePick = AdmitToG;
   localparam int unsigned AgeSum = AdmitToRate - 1;
   localparam int unsigned AgeWriteCmd = AdmitToStateWrite - 1;
@@ -191,15 +192,18 @@ module bzt_ada_state
 
   logic indirect_port_q;
   logic indirect_data_q;
+  logic indirect_code_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd_state_q     <= CMD_IDLE;
       indirect_port_q <= 1'b0;
       indirect_data_q <= 1'b0;
+      indirect_code_q <= 1'b0;
     end else begin
       indirect_port_q <= indirect_read;
       indirect_data_q <= indirect_port_q;
+      indirect_code_q <= indirect_data_q;
       unique case (cmd_state_q)
         CMD_IDLE: begin
           if (cmd_i.valid) begin
@@ -222,7 +226,7 @@ module bzt_ada_state
           end
         end
         CMD_WAIT: begin
-          if (indirect_data_q) begin
+          if (indirect_code_q) begin
             cmd_state_q <= CMD_IDLE;
           end
         end
@@ -323,13 +327,22 @@ module bzt_ada_state
       .rdata_o(ram_rdata)
   );
 
-  // Decode the word read, for an update or for an indirect read
-  decoded_t decoded;
+  // Register the word read, for an update or for an indirect read, and
+  // decode it in the next cycle. The read data crosses every macro of the
+  // store, so it gets a cycle of its own.
+  state_code_t code_q;
+  decoded_t    decoded;
+
+  always_ff @(posedge clk_i) begin
+    if (age_stepped[AgeCode] || indirect_data_q) begin
+      code_q <= ram_rdata;
+    end
+  end
 
   bzt_secded_dec #(
       .DataBits(StateDataW)
   ) u_dec (
-      .code_i         (ram_rdata),
+      .code_i         (code_q),
       .data_o         (decoded.data),
       .corrected_o    (decoded.corrected),
       .uncorrectable_o(decoded.uncorrectable)
@@ -357,7 +370,7 @@ module bzt_ada_state
     end
   end
 
-  // Pick m as the word arrives, so that the add lane starts from a register.
+  // Pick m as the word is decoded, so that the add lane starts from a register.
   // The forwarded m is in the rate register from the same cycle on at the
   // closest spacing. Poison and the count of a corrected word are held to
   // the sum, before which no other update picks.
@@ -474,7 +487,7 @@ module bzt_ada_state
 
   assign ctr_corrected_o = corrected_q;
 
-  // A walk ends with its last write, a read two cycles after its port cycle
+  // A walk ends with its last write, a read three cycles after its port cycle
   logic     done_valid_q;
   decoded_t done_q;
   logic     walk_end;
@@ -485,12 +498,12 @@ module bzt_ada_state
     if (!rst_ni) begin
       done_valid_q <= 1'b0;
     end else begin
-      done_valid_q <= walk_end || indirect_data_q;
+      done_valid_q <= walk_end || indirect_code_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (indirect_data_q) begin
+    if (indirect_code_q) begin
       done_q <= decoded;
     end else if (walk_end) begin
       done_q <= '0;

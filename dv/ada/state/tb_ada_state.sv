@@ -32,7 +32,7 @@ module tb_ada_state;
   localparam int BurstUpdates = 10;
   localparam int RandomUpdates = 6000;
   localparam int HistoryKept = 64;
-  localparam int ReadLimit = 8;
+  localparam int ReadLimit = 7;
   localparam int MaxErrorsShown = 20;
   localparam longint WatchdogCycles = 2_000_000;
 
@@ -466,7 +466,7 @@ module tb_ada_state;
         record_state(word, at, at, value, 1'b0, 1'b0);
       end
     end
-    limit = at + ((op == STATE_OP_READ) ? ReadLimit : int'(FenceDrainCycles) + count + 2);
+    limit = at + ((op == STATE_OP_READ) ? ReadLimit : int'(FenceDrainCycles) + count);
     while (!done_seen && cycle <= limit) @(negedge clk);
     if (!done_seen) begin
       report_error($sformatf(
