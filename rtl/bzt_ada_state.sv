@@ -90,9 +90,9 @@ module bzt_ada_state
   // ---------------------------------------------------------------------------
 
   // Age pipeline: bit k is set in cycle A + k of an update
-  logic [AgeWriteCmd:1] age_valid;
+  logic [     AgeSum:1] age_valid;
   logic [AgeWriteCmd:1] age_stepped;
-  logic [AgeWriteCmd:2] age_valid_q;
+  logic [     AgeSum:2] age_valid_q;
   logic [AgeWriteCmd:2] age_stepped_q;
   logic                 admit_stepped;
 
@@ -105,7 +105,7 @@ module bzt_ada_state
       age_valid_q   <= '0;
       age_stepped_q <= '0;
     end else begin
-      age_valid_q   <= age_valid[AgeWriteCmd-1:1];
+      age_valid_q   <= age_valid[AgeSum-1:1];
       age_stepped_q <= age_stepped[AgeWriteCmd-1:1];
     end
   end

@@ -721,22 +721,36 @@ module tb_ada_state;
     foreach (pool[word]) run_command(cycle + 1, STATE_OP_READ, pool[word], 1, '0);
   endtask
 
-  // Reset in mid-traffic, with a command and an update in the first cycle
-  // after it
+  // Reset in mid-traffic, in a walk and in a read, with a command and an
+  // update in the first cycle after it
   task automatic reset_in_traffic();
     int     addr;
     longint at;
     longint reset_at;
     $display("tb_ada_state: reset in mid-traffic, cycle %0d", cycle);
-    for (int trial = 0; trial < 4; trial++) begin
+    for (int trial = 0; trial < 6; trial++) begin
       addr = random_addr();
       rewrite(addr, addr);
       at = after_fence();
       for (int update = 0; update < 20; update++) begin
-        plan_update(at, (update % 5 == 4) ? ADA_KIND_RAW : ADA_KIND_STEP, addr, random_g(1'b0));
+        plan_update(at, (update % 5 == 4 || trial >= 4) ? ADA_KIND_RAW : ADA_KIND_STEP, addr,
+                    random_g(1'b0));
         at += 4;
       end
-      reset_at = cycle + $urandom_range(10, 70);
+
+      // Leave a command running into the reset
+      if (trial >= 4) begin
+        cmd_plan[cycle+1] = '{
+            valid: 1'b1,
+            op: (trial == 4) ? STATE_OP_INIT : STATE_OP_READ,
+            addr: '0,
+            count: state_count_t'(StateRows),
+            data: random_init()
+        };
+        cmd_busy = 1'b1;
+        done_seen = 1'b0;
+      end
+      reset_at = cycle + ((trial == 5) ? 3 : $urandom_range(10, 70));
       wait_cycles(int'(reset_at - cycle - 1));
       for (int hold = 0; hold < 3; hold++) reset_plan[reset_at+hold] = 1'b1;
       wait_cycles(3);
@@ -757,6 +771,7 @@ module tb_ada_state;
       last_admit  = -100;
       fence_start = -1;
       fence_end   = -1;
+      cmd_busy    = 1'b0;
 
       // First cycle after reset: a raw update and an INIT of the word
       plan_update(reset_at + 3, ADA_KIND_RAW, 0, '0);
