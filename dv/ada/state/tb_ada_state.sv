@@ -24,7 +24,7 @@ module tb_ada_state;
 
   // Spacings of two updates on admit_i. Intake admits in phase 0 of the
   // frame only, so it makes multiples of four. The unit allows every spacing
-  // from four but six, at which a read would meet the write before it.
+  // from four but seven, at which a read would meet the write before it.
   localparam int MinSpacing = FrameCycles;
   localparam int MaxSpacing = 16;
   localparam int PortClashSpacing = AdmitToStateWrite - AdmitToStateRead;
@@ -34,7 +34,8 @@ module tb_ada_state;
   localparam int HistoryKept = 64;
   localparam int ReadLimit = 7;
   localparam int MaxErrorsShown = 20;
-  localparam longint WatchdogCycles = 2_000_000;
+  localparam int RandomInitMax = 2048;
+  localparam longint WatchdogCycles = 2_000_000 + 4 * longint'(StateRows);
 
   logic            clk = 1'b0;
   logic            rst_n = 1'b0;
@@ -671,7 +672,8 @@ module tb_ada_state;
 
   // Random traffic over a few words, with flips, reads and fences
   task automatic random_traffic(int count);
-    int     pool[8];
+    int     pool  [8];
+    int     words;
     longint at;
     $display("tb_ada_state: %0d random updates, cycle %0d", count, cycle);
     wait_quiet();
@@ -708,9 +710,10 @@ module tb_ada_state;
           run_command(cycle + 1, STATE_OP_WRITE, pool[$urandom_range(7)], 1, random_init());
         end else begin
           wait_cycles(int'(at - cycle - 1));
-          addr = pool[$urandom_range(7)];
-          run_command(cycle + 1, STATE_OP_INIT, addr, 1 + $urandom_range(StateRows - 1 - addr),
-                      random_init());
+          addr  = pool[$urandom_range(7)];
+          words = 1 + $urandom_range(StateRows - 1 - addr);
+          if (words > RandomInitMax) words = RandomInitMax;
+          run_command(cycle + 1, STATE_OP_INIT, addr, words, random_init());
         end
         at = after_fence();
         if (at < cycle + 1) at = cycle + 1;

@@ -1,0 +1,11 @@
+-Irtl
++define+ADA_STATE_ROWS=262144
+rtl/bzt_pkg.sv
+rtl/bzt_fp_pkg.sv
+rtl/bzt_ada_pkg.sv
+rtl/bzt_fp_add.sv
+rtl/bzt_secded_enc.sv
+rtl/bzt_secded_dec.sv
+rtl/bzt_ram_sp.sv
+rtl/bzt_ada_state.sv
+dv/ada/state/tb_ada_state.sv
