@@ -403,21 +403,21 @@ in A + 37 like stepped ones, a range update with status DECERR.
 Fences, walker and indirect access
 ----------------------------------
 
-Csr raises ``fence_o`` from the access cycle F of a state command that
-writes (``STATE_OP_INIT`` or ``STATE_OP_WRITE``) and passes the command on
-``cmd_o`` in the same cycle. Intake admits no update of an Adagrad table from
-F on. The last update that can have been admitted, in F - 1, writes its word
-in F + 37. State waits from the cycle after ``cmd_i`` until no stepped update
-is left that has still to write its word, which takes at most
-``FenceDrainCycles`` (38) cycles and none when the store is quiet, and then
-owns the port: the walker writes the encoded initial value to ``count``
-words from ``addr``, one a cycle, or the single word is written. State
-pulses ``done_o`` in the cycle of the last write (in the cycle after the
-wait for an ``INIT`` of no words), at most ``FenceDrainCycles`` + n cycles
-after ``cmd_i`` for n words, and csr drops ``fence_o`` in the next cycle. Since nothing is admitted during the wait and the walk, the first
-update after the fence finds no forwarding candidate and reads the new
-word. Updates of other kinds may pass state during the fence, because they
-make no access.
+Csr raises ``fence_o`` from the access cycle F of a state command that writes
+(``STATE_OP_INIT`` or ``STATE_OP_WRITE``) and passes the command on ``cmd_o``
+in the same cycle. Intake admits no update of an Adagrad table from F on. The
+last update that can have been admitted, in F - 1, writes its word in F + 37.
+State waits from the cycle after ``cmd_i`` until no stepped update is left
+that has still to write its word, which takes at most ``FenceDrainCycles``
+(38) cycles and one cycle when no stepped update is in flight, and then owns
+the port: the walker writes the encoded initial value to ``count`` words from
+``addr``, one a cycle, or the single word is written. State pulses ``done_o``
+in the cycle of the last write (in the cycle after the wait for an ``INIT`` of
+no words), at most ``FenceDrainCycles`` + n cycles after ``cmd_i`` for n
+words, and csr drops ``fence_o`` in the next cycle. Since nothing is admitted
+during the wait and the walk, the first update after the fence finds no
+forwarding candidate and reads the new word. Updates of other kinds may pass
+state during the fence, because they make no access.
 
 A read command (``STATE_OP_READ``) raises no fence. State reads the word in
 the first free port cycle after ``cmd_i``, registers and decodes it like an
@@ -815,11 +815,11 @@ RAMs
      - 4 banks x 48 x 512 bits, ``bzt_queued_bank``
      - per bank, one write, one norm read, one scale read
 
-The kit has a 2048 x 39 macro, and the wrapper maps every array whose word
-is 39 bits or narrower onto it: the state store takes 128 macros at full size
-and one at layout size. Wider arrays keep their 256-bit-wide tiles. The gradient banks go to 64 x 256 macros. The intake
-queue, flight queue, scalar queue, payload queue and the per-tag bits are
-flops.
+The kit has a 2048 x 39 macro, and the wrapper maps every array whose word is
+39 bits or narrower onto it: the state store takes 128 macros at full size and
+one at layout size. Wider arrays keep their 256-bit-wide tiles. The gradient
+banks go to 64 x 256 macros. The intake queue, flight queue, scalar queue,
+payload queue and the per-tag bits are flops.
 
 Reset
 -----
