@@ -1225,6 +1225,74 @@ Each seed of ``ada_rate`` checks 220,194 results in about 268,000 cycles, all
 of them right and at the latency of 33 cycles that ``RateLatency`` gives, in
 under 2 CPU seconds.
 
+State unit
+~~~~~~~~~~
+
+``tb_ada_state`` (``dv/ada/state/``) drives ``bzt_ada_state`` as intake, norm
+and csr do: each update on ``admit_i``, the G of a stepped update on ``g_i``
+33 cycles later, and state commands on ``cmd_i``, with stepped updates held
+back from a command's cycle to two cycles after its ``done_o`` as a fence
+holds them. It checks every ``rate_o``, ``err_o``, ``ctr_corrected_o`` and
+``done_o`` against a model that adds G to m in admission order with the C FP32
+add of ``dv/model/bzt_ref_fp.c`` and keeps whether each word is clean,
+correctable or poisoned. A ``READ`` must return one of the word's states from
+the last one written before the command to the last one started before it.
+Faults are flipped into a word that no update is stepping, through a backdoor
+into the RAM model: one bit for a correctable word, two for an uncorrectable
+one.
+
+.. list-table:: State unit runs
+   :header-rows: 1
+
+   * - Entry
+     - Store
+     - Seeds
+   * - ``ada_state``
+     - 1,024 words in flops (layout size)
+     - 1, 2, 3
+   * - ``ada_state_macros``
+     - 4,096 words on two ``fakeram7_2048x39`` models, through the wrapper's
+       macro tiling
+     - 1, 2
+   * - ``ada_state_full``
+     - 262,144 words in flops (full size)
+     - 1
+
+.. list-table:: State unit sequences
+   :header-rows: 1
+
+   * - Sequence
+     - Traffic
+   * - hazard
+     - bursts of 10 stepped updates at each spacing from 4 to 16 cycles but
+       7, on one word, on two words alternating, in pairs and at random,
+       with the first word clean, correctable or poisoned. A poisoned word is
+       then rewritten with ``WRITE`` and stepped again. Intake makes only
+       multiples of four, and at 7 a read would meet the write before it
+   * - fences
+     - 24 ``INIT`` or ``WRITE`` commands, some of no words, each with stepped
+       updates of its region up to its own cycle and raw and range updates
+       during the fence, then the first stepped update that the fence lets
+       through, to the last word walked, and a ``READ`` among them
+   * - reads under traffic
+     - six ``READ`` commands while one word is stepped every four or five
+       cycles, 20 times
+   * - random
+     - 6,000 updates over eight words, G with zeros, subnormals, infinities,
+       NaN and negative values, with ``READ``, ``WRITE``, ``INIT`` and flips
+       between them
+   * - reset
+     - six resets in mid-traffic, one inside a walk and one inside a read,
+       with an ``INIT`` and a raw update in the first cycle after each
+
+The testbench also checks that no output is valid in reset and that a
+command ends within ``FenceDrainCycles`` + n cycles (``INIT`` of n words,
+``WRITE`` as one) or seven (``READ``). On the present design,
+``make test TESTS='ada_state*'`` passes all six runs. A seed of ``ada_state``
+checks about 8,550 rate outputs, of which about 1,300 took a forwarded m,
+900 to 1,100 were poisoned and about 60 used a corrected word, and about 620
+reads, in about 85,000 cycles and 1 CPU second.
+
 Cover points
 ------------
 
