@@ -450,7 +450,9 @@ module bzt_ada_intake
   `BZT_ASSERT(GradReadPhase,
               grad_rd_i.valid |-> (phase_q == frame_phase_t'(ScaleReadPhase + 32'(grad_rd_i.beat))))
 
-  // Ready outputs rise in the second cycle after reset and stay high
+  // Ready outputs rise in the second cycle after reset and stay high, and a
+  // request presented before is refused
+  `BZT_ASSERT(EarlyRequestRefused, (in_valid_q && !$past(req_ready_q)) |-> !accept)
   `BZT_ASSERT(ReadyStays, $past(host_req_ready_o) |-> host_req_ready_o)
   `BZT_ASSERT(ReadiesTogether, host_req_ready_o == host_pay_tready_o)
 

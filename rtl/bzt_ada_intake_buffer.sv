@@ -280,6 +280,7 @@ module bzt_ada_intake_buffer
   `BZT_ASSERT(ReleaseHasRow, release_i |-> (places_q != PlaceCountW'(AdaAdmittedRows)))
   `BZT_ASSERT(NormReadsSpaced,
               take_step_i |-> (!norm_rd_valid_q || (norm_rd_beat_q == BeatW'(LastBeat))))
+  `BZT_ASSERT(BeatTakenWhenReady, beat_valid_q |-> $past(ready_q))
   `BZT_ASSERT(LastBeatMarked, own_beat |-> (beat_last_q == (wr_beat_q == BeatW'(LastBeat))))
   `BZT_ASSERT(
       PayErrorsFieldsZero,
