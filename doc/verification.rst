@@ -1220,6 +1220,7 @@ a reset never come out. With the reference rounded toward zero instead, about
 half of the random results and none of the exact ones differ, which shows
 that the random inputs exercise the rounding.
 
+On the present design, ``make test TESTS=ada_rate`` passes its three runs.
 Each seed of ``ada_rate`` checks 220,194 results in about 268,000 cycles, all
 of them right and at the latency of 33 cycles that ``RateLatency`` gives, in
 under 2 CPU seconds.
