@@ -30,7 +30,9 @@ package bzt_ada_pkg;
   localparam int unsigned AdaFlightDepth = 64;
   localparam int unsigned AdaScalarDepth = AdaAdmittedRows;
   localparam int unsigned AdaPayQueueBeats = 16;
-  localparam int unsigned AdaBankQueueDepth = 2;
+  // A beat bank takes one payload write a frame and is never read two cycles
+  // running, so one queued write is enough
+  localparam int unsigned AdaBankQueueDepth = 1;
 
   // Upstream response credits held, saturating as in the cache
   localparam int unsigned AdaRspCreditMax = 255;
@@ -82,10 +84,11 @@ package bzt_ada_pkg;
       BeatTreeLevels * AdaAddLatency + (BeatsPerRow - 1) + RowTreeLevels * AdaAddLatency +
       AdaMulLatency;
 
-  // State step around G in cycle T = A + AdmitToG: read in T - 2, decoded
-  // word registered for T, add in T to T + 2, new value registered for
-  // T + 3 (to rate), check bits registered and word written in T + 4.
-  localparam int unsigned AdmitToStateRead = AdmitToG - 2;
+  // State step around G in cycle T = A + AdmitToG: read in T - 3, word
+  // registered for T - 1, decoded and picked into a register for T, add in T
+  // to T + 2, new value registered for T + 3 (to rate), check bits
+  // registered and word written in T + 4.
+  localparam int unsigned AdmitToStateRead = AdmitToG - 3;
   localparam int unsigned AdmitToRate = AdmitToG + AdaAddLatency;
   localparam int unsigned AdmitToStateWrite = AdmitToRate + 1;
 
