@@ -1,0 +1,3 @@
++define+BZT_LAYOUT
+-f rtl/bzt_ada.f
+-f dv/ada/tb/bench.f

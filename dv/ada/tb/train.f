@@ -1,0 +1,2 @@
+-f rtl/bzt_ada.f
+-f dv/ada/tb/bench.f
