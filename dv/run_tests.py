@@ -65,6 +65,10 @@ HARNESSES = [
     # The system tests hold engine and cache in a harness inside each test module; the cache starts random
     {"file": "dv/pool/sys/tb_pool_sys.sv", "module": None, "shared": False, "infer": "BZT_POOL_SYS_INFER",
      "blocks": ("bzt_train_top", "bzt_infer_top"), "stand_in": (), "checker": None, "build": None},
+    # The Adagrad engine has one top, so no define picks another block
+    {"file": "dv/ada/tb/tb_ada_top.sv", "module": "tb_ada_top", "shared": True, "infer": None,
+     "blocks": ("bzt_ada_top", "bzt_ada_top"), "stand_in": ("BZT_ADA_DUT",), "checker": None,
+     "build": "ada_harness"},
     # The review tests include this environment, which holds the engine, so each is a top of its own
     {"file": "dv/pool/review/pool_review_env.svh", "module": None, "shared": False, "infer": "POOL_INFER",
      "blocks": ("bzt_pool_train_top", "bzt_pool_infer_top"), "stand_in": (), "checker": None, "build": None},

@@ -833,6 +833,7 @@ module tb_ada_top
   // Wait until the host has sent everything and the model owes nothing
   task automatic wait_quiet(input longint unsigned timeout, input string what);
     longint unsigned start_cycle, last_report;
+    logic [31:0] status;
     start_cycle = cycle;
     last_report = cycle;
     while ((u_host.busy() || !ada_ref.idle()) && cycle - start_cycle < timeout) begin
@@ -852,6 +853,9 @@ module tb_ada_top
            ada_ref.payloads.size(), ada_ref.owns.size()));
     end
     repeat (8) @(posedge clk);
+
+    // Read STATUS, whose idle bit lets the model settle its store
+    reg_read(AdaRegStatus, status);
   endtask
 
   // Wait for STATUS.idle, which settles the model's store
