@@ -331,6 +331,9 @@ module tb_ada_top
   event            cmd_taken_event;
   longint unsigned fence_admissions;
 
+  // Admission cycle of the last stepped update of each state word
+  longint unsigned word_step_cycle[int unsigned];
+
   // Measurements
   longint unsigned requests_taken;
   longint unsigned requests_refused;
@@ -374,6 +377,11 @@ module tb_ada_top
         cmd_done_called = 1'b1;
         fence_admissions++;
       end
+    end
+    if (ada_ref.taken.size() > 0 && ada_ref.kind_of(ada_ref.taken[0]) == ADA_KIND_STEP) begin
+      req_t head;
+      head = ada_ref.taken[0];
+      word_step_cycle[ada_ref.tables[head.table_id].base + head.row] = cycle;
     end
     forwards_before = ada_ref.forwards.size();
     kind = ada_ref.admit();
@@ -725,22 +733,43 @@ module tb_ada_top
     end
   endtask
 
-  // Every word of the model's store read back once the engine is quiet
-  task automatic check_store(input string what, input int first, input int count);
+  // Words of the model's store read back once the engine is quiet
+  task automatic check_words(input string what, input int unsigned words[$]);
     int checked;
     checked = 0;
-    for (int word = first; word < first + count; word++) begin
+    foreach (words[index]) begin
       logic [31:0] value;
       bit [31:0] expected;
-      if (!ada_ref.store.exists(word)) continue;
-      state_read(word, value);
-      if (ada_ref.state_word(word, expected) && value !== expected)
-        fail($sformatf("%s: %s: word %0d reads %h, expected %h", test_name, what, word, value,
-                       expected));
+      if (!ada_ref.store.exists(words[index])) continue;
+      state_read(words[index], value);
+      if (ada_ref.state_word(words[index], expected) && value !== expected)
+        fail($sformatf("%s: %s: word %0d reads %h, expected %h", test_name, what, words[index],
+                       value, expected));
       checked++;
     end
     $display("%s: %s: %0d state words read back", test_name, what, checked);
   endtask
+
+  task automatic check_store(input string what, input int first, input int count);
+    int unsigned words[$];
+    for (int word = first; word < first + count; word++) words.push_back(word);
+    check_words(what, words);
+  endtask
+
+  // Every word that an update has stepped since reset
+  task automatic check_stepped_words(input string what);
+    int unsigned words[$];
+    foreach (word_step_cycle[word]) words.push_back(word);
+    check_words(what, words);
+  endtask
+
+  // No update has stepped the word lately, no command is in progress and the
+  // word holds no fault yet, so that a fault put into it now is read by the
+  // next update only and has a known outcome
+  function automatic bit word_quiet(input int unsigned word);
+    return !cmd_open && (!word_step_cycle.exists(word) || cycle > word_step_cycle[word] + 100) &&
+        !ada_ref.uncorrectable.exists(word) && !ada_ref.correctable.exists(word);
+  endfunction
 
   // Make a quiet word uncorrectable, or give it one bit in error, through the backdoor
   task automatic corrupt_word(input int word, input bit uncorrectable);
@@ -966,6 +995,7 @@ module tb_ada_top
     u_host.clear();
     u_apb.abort();
     ada_ref.reset();
+    word_step_cycle.delete();
     extra_rsp_valid = 1'b0;
     for (int table_id = 0; table_id < NumTables; table_id++)
       u_server.table_format[table_id] = FMT_FP32;
