@@ -12,3 +12,4 @@ dv/ada/tb/bzt_ada_host.sv
 dv/ada/tb/tb_ada_top.sv
 dv/ada/tb/tb_ada_rows.sv
 dv/ada/tb/tb_ada_stress.sv
+dv/ada/tb/tb_ada_fence.sv

@@ -331,8 +331,10 @@ module tb_ada_top
   event            cmd_taken_event;
   longint unsigned fence_admissions;
 
-  // Admission cycle of the last stepped update of each state word
+  // Admission cycle of the last stepped update of each state word, and of the
+  // last request of each table and row
   longint unsigned word_step_cycle[int unsigned];
+  longint unsigned key_admit_cycle[longint unsigned];
 
   // Measurements
   longint unsigned requests_taken;
@@ -378,10 +380,12 @@ module tb_ada_top
         fence_admissions++;
       end
     end
-    if (ada_ref.taken.size() > 0 && ada_ref.kind_of(ada_ref.taken[0]) == ADA_KIND_STEP) begin
+    if (ada_ref.taken.size() > 0) begin
       req_t head;
       head = ada_ref.taken[0];
-      word_step_cycle[ada_ref.tables[head.table_id].base + head.row] = cycle;
+      key_admit_cycle[{head.table_id, head.row}] = cycle;
+      if (ada_ref.kind_of(head) == ADA_KIND_STEP)
+        word_step_cycle[ada_ref.tables[head.table_id].base + head.row] = cycle;
     end
     forwards_before = ada_ref.forwards.size();
     kind = ada_ref.admit();
