@@ -282,6 +282,9 @@ module tb_ada_top
 
   int              reset_cycles;
   int              cycles_since_reset;
+  // Time at which reset was last asserted, set before rst_n falls so that a
+  // monitor running in the same time step does not check the outputs yet
+  time             reset_time;
 
   // Requests on both sides as structs
   req_t host_req_now;
@@ -462,8 +465,8 @@ module tb_ada_top
     reset_cycles = rst_n ? 0 : reset_cycles + 1;
     cycles_since_reset = rst_n ? cycles_since_reset + 1 : 0;
 
-    // Outputs low in reset
-    if (!rst_n && reset_cycles >= 1) begin
+    // Outputs low in reset, from the first clock edge after reset was asserted
+    if (!rst_n && $time > reset_time) begin
       if ({host_req_ready, host_req_credit, host_pay_tready, host_pay_credit, host_rsp_tvalid,
            row_req_valid, row_pay_tvalid, row_rsp_tready, row_rsp_credit, pready, irq} !== '0) begin
         fail($sformatf({"harness: an output is not low in reset (host_req_ready %b credit %b, ",
@@ -973,7 +976,8 @@ module tb_ada_top
     string chosen;
     if ($value$plusargs("test=%s", chosen) && chosen != name) wait (1'b0);
     test_name = name;
-    #1 rst_n = 1'b0;
+    #1 reset_time = $time;
+    rst_n = 1'b0;
     running = 1'b1;
     watchdog_cycles = cycles;
     ada_ref = new(StateRows, NumTenants, ReqCredits, PayCredits);
@@ -985,6 +989,7 @@ module tb_ada_top
 
   // Assert reset now, hold it, and release it just after a falling edge
   task automatic reset_block(input int cycles);
+    reset_time = $time;
     rst_n = 1'b0;
     repeat (cycles) @(posedge clk);
     @(negedge clk);
@@ -995,6 +1000,7 @@ module tb_ada_top
   // in reset_release, so an APB access started with it has its setup cycle in
   // the first cycle after reset.
   task automatic reset_assert(input int cycles);
+    reset_time = $time;
     rst_n = 1'b0;
     u_host.clear();
     u_apb.abort();
