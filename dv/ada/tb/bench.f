@@ -14,3 +14,4 @@ dv/ada/tb/tb_ada_rows.sv
 dv/ada/tb/tb_ada_stress.sv
 dv/ada/tb/tb_ada_fence.sv
 dv/ada/tb/tb_ada_reset.sv
+dv/ada/tb/tb_ada_perf.sv
