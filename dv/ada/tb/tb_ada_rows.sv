@@ -241,6 +241,17 @@ module tb_ada_rows;
     tb.update(StepFp32, 30, tb.random_grad(FMT_FP32));
     tb.wait_quiet(20000, "rewritten word");
 
+    $display("tb_ada_rows: two updates of a poisoned word at every spacing from 0 to 16 cycles");
+    tb.corrupt_word(33, 1'b1);
+    for (int spacing = 0; spacing <= 16; spacing++) begin
+      tb.update(StepFp32, 33, tb.random_grad(FMT_FP32), 40);
+      tb.update(StepFp32, 33, tb.random_grad(FMT_FP32), spacing);
+    end
+    tb.wait_quiet(50000, "poisoned word at every spacing");
+    tb.state_write(33, 32'h3F80_0000);
+    tb.update(StepFp32, 33, tb.random_grad(FMT_FP32));
+    tb.wait_quiet(20000, "poisoned word rewritten");
+
     $display("tb_ada_rows: a word with one bit in error");
     tb.corrupt_word(Bf16Base + 9, 1'b0);
     tb.state_read(Bf16Base + 9, value);

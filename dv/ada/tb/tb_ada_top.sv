@@ -300,6 +300,9 @@ module tb_ada_top
   // queue and payload rows in the cycle after the handshake
   bit              prev_req_seen;
   bit              prev_req_first;
+  longint unsigned prev_req_cycle;
+  // Cycles in which the requests taken and not yet admitted were presented
+  longint unsigned taken_cycles[$];
   req_t            prev_req;
   bit              prev_beat_seen;
   tenant_t         prev_beat_tid;
@@ -390,6 +393,10 @@ module tb_ada_top
       if (ada_ref.kind_of(head) == ADA_KIND_STEP)
         word_step_cycle[ada_ref.tables[head.table_id].base + head.row] = cycle;
     end
+    if (taken_cycles.size() > 0 && cycle < taken_cycles[0] + 3)
+      fail($sformatf("harness: request credit returned %0d cycles after the request was presented",
+                     cycle - taken_cycles[0]));
+    if (taken_cycles.size() > 0) void'(taken_cycles.pop_front());
     forwards_before = ada_ref.forwards.size();
     kind = ada_ref.admit();
     admissions++;
@@ -503,6 +510,7 @@ module tb_ada_top
       row_pay_beat = 0;
       cmd_open = 1'b0;
       fwd_admit_cycles.delete();
+      taken_cycles.delete();
     end else if (ada_ref != null) begin
       tenant_t tenant;
       logic [NumTenants-1:0] tenant_bit, expected_credit;
@@ -543,12 +551,14 @@ module tb_ada_top
           u_host.refused(prev_req);
         end else begin
           requests_taken++;
+          taken_cycles.push_back(prev_req_cycle);
         end
       end
       if (prev_beat_seen) begin
         void'(ada_ref.take_payload_beat(prev_beat_tid, prev_beat_data));
       end
       prev_req_seen = host_req_valid;
+      prev_req_cycle = cycle;
       prev_req_first = 1'b0;
       prev_req = host_req_now;
       if (host_req_valid) begin
