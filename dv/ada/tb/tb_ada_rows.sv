@@ -439,6 +439,18 @@ module tb_ada_rows;
     tb.wait_quiet(20000, "after the TENANT write");
   endtask
 
+  // Response credits granted beyond 255 are lost
+  task automatic credit_saturation();
+    $display("tb_ada_rows: 300 response credits granted, 255 held");
+    tb.u_host.credit_limit = 300;
+    wait (tb.u_host.granted >= 300);
+    repeat (4) @(posedge tb.clk);
+    tb.check_registers("response credits saturated");
+    for (int index = 0; index < 8; index++) tb.lookup(RawFp32, row_t'(index));
+    tb.wait_quiet(20000, "traffic with saturated credits");
+    tb.check_registers("traffic with saturated credits");
+  endtask
+
   initial begin
     tb.start("tb_ada_rows", 2_000_000);
     tb.u_server.latency_min = 20;
@@ -458,6 +470,7 @@ module tb_ada_rows;
     tb.check_store("end", 0, 128);
     same_tenant_write();
     tb.check_registers("after a TENANT write of the same tenant");
+    credit_saturation();
     tb.finish();
   end
 
