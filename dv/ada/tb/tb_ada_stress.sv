@@ -63,7 +63,18 @@ module tb_ada_stress;
   endfunction
 
   task automatic push_request();
-    int draw, table_id;
+    int draw, table_id, other;
+    draw = $urandom_range(0, 199);
+    other = (tb.ada_ref.tenant + $urandom_range(1, tb.NumTenants - 1)) % tb.NumTenants;
+    if (draw == 0) begin
+      tb.refused_request(other, $urandom_range(0, NumTablesUsed - 1), pick_row(0),
+                         opcode_e'($urandom_range(0, 1)));
+      return;
+    end
+    if (draw == 1) begin
+      tb.stray_row(other, tb.random_grad(FMT_FP32));
+      return;
+    end
     draw = $urandom_range(0, 99);
     if (draw < 25) begin
       tb.lookup($urandom_range(0, NumTablesUsed - 1), pick_row(0), pick_gap());
