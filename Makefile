@@ -8,8 +8,8 @@ BUILD ?= build
 TESTS ?=
 PYTHON ?= python3
 CORES := $(shell nproc)
-# Shipped builds: the cache's tops and the pooling engine's tops
-VARIANTS := train infer pool_train pool_infer
+# Shipped builds: the cache's tops, the pooling engine's tops and the Adagrad engine's top
+VARIANTS := train infer pool_train pool_infer ada
 
 # Modules linted and elaborated on their own until the tops close over them
 UNIT_TOPS := $(shell sed -e 's/\#.*//' rtl/standalone.txt)
