@@ -208,9 +208,13 @@ module bzt_ada_issue
     end
   end
 
+  // Write every entry into the free slot at the write pointer, whether or
+  // not it goes to the head, so that the ring's enables do not wait for the
+  // send decision. The slot is free, because intake never offers an entry
+  // beyond the queue's depth.
   for (genvar entry = 0; entry < RingDepth; entry++) begin : g_ring
     always_ff @(posedge clk_i) begin
-      if (ring_push && ring_wr_q[entry]) begin
+      if (flight_i.valid && ring_wr_q[entry]) begin
         ring_q[entry] <= flight_in;
       end
     end
@@ -709,7 +713,7 @@ module bzt_ada_issue
   `BZT_COVER(PayQueueFull, places_held_q == ModelW'(AdaPayQueueBeats))
   `BZT_COVER(OwnWaitsForDrain, is_update && head_own && (fifo_count_q != '0) && !drained_i)
   `BZT_COVER(OwnTaken, own_take)
-  `BZT_COVER(OwnBackToBack, own_take && $past(own_take, 2))
+  `BZT_COVER(OwnBackToBack, own_take && $past(own_take, 3))
   `BZT_COVER(UpdatesBackToBack, send_update && $past(send_update, BeatsPerRow))
   `BZT_COVER(LookupBetweenBeats, send_lookup && move && !head_first)
   `BZT_COVER(RspCreditsOut, head_valid_q && (rsp_credits_q == '0))

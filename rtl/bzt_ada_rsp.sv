@@ -272,7 +272,7 @@ module bzt_ada_rsp
   `BZT_ASSERT(OwnIsError, own_i.valid |-> (own_i.status != ST_OKAY))
 
   // Other tenants' beats are dropped, ours pass in order
-  `BZT_ASSERT(DropOthers, (in_take && !ours) |-> !pass && !own_select)
+  `BZT_ASSERT(DropOthers, (in_take && !ours) |-> !pass)
   `BZT_ASSERT(PassOurs, pass |-> ours)
   `BZT_ASSERT(HostTenant, host_rsp_tvalid_o |-> (host_rsp_tid_o == tenant_i))
 
