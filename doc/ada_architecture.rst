@@ -145,8 +145,10 @@ Parameters). The fixed sizes come from the package.
      - k values waiting for scale, one for each place
    * - ``AdaPayQueueBeats``
      - 16
-     - payload queue in issue, 14 in flops and two in the port's register
-       slice, counted as credits in scale
+     - payload queue places, counted as credits in scale. A beat holds its
+       place until it leaves the row payload port, and every beat can be
+       waiting for its request while the port's slice is empty, so issue
+       keeps all 16 in flops ahead of the slice
    * - ``AdaBankQueueDepth``
      - 2
      - writes waiting per beat bank
@@ -448,31 +450,55 @@ cycle after the read of beat 3, or after taking an answered update's entry.
 Issue and responses
 -------------------
 
-Issue writes ``flight_i`` into its flight queue and works on the head. A
-lookup is sent when issue holds a downstream request credit and an upstream
-response credit and the request slice has room. An update is sent when, in
-addition, beat 0 of its payload is in the payload queue and issue holds a
-payload credit. Beat 0 leaves the payload slice no earlier than the
-cycle after the request's handshake, and the beats of one payload leave in
-order. Sending a request spends the request credit, the payload credit for an
-update and the upstream response credit, and pulses ``row_rsp_credit_o`` in
-the cycle after the request's handshake.
+Issue writes ``flight_i`` into its flight queue, a head register with a ring
+of ``AdaFlightDepth`` - 1 entries behind it, and works on the head. An entry
+reaches the head in the cycle after ``flight_i`` when the ring is empty. The
+payload queue holds the entries of ``pay_i`` in the order of their updates:
+four beats for a forwarded update, one own entry for an answered one. A
+claim pointer marks the first entry of the oldest payload that no decision
+has taken yet, and that entry belongs to the head when the head is an
+update.
 
-When the head update's payload entry is an own entry, issue waits for
-``drained_i`` and an upstream response credit, spends the credit, passes the
-response on ``own_o`` and pops both entries. The flight entries behind it
-wait, so the own response leaves upstream after every response to an earlier
-request and before any response to a later one.
+A lookup is sent when issue holds a downstream request credit and an
+upstream response credit and the request slice has room. An update is sent
+when, in addition, the entry at the claim pointer is its beat 0 and issue
+holds a payload credit. Sending a request spends the request credit, the
+payload credit for an update and the upstream response credit, moves the
+claim pointer past the payload and pulses ``row_rsp_credit_o`` in the cycle
+after the request's handshake. That handshake is registered, and beat 0
+enters the payload slice in the next cycle, so it leaves the port no earlier
+than two cycles after the request's handshake. The beats of one payload
+follow in order, one a cycle while the slice has room.
 
-Rsp passes every response beat of the engine's tenant from its input slice
-to its output slice, drops beats of other tenants, and counts the responses
-owed: one more for each ``fwd_i``, one less at the last beat of each response
-taken. It keeps a bit per tag, set by a stepped ``fwd_i`` and cleared by any
-other ``fwd_i`` of that tag, and at the last beat of an update response with
-status POISON, DECERR or 3 whose tag bit is set it raises ``ROW_POISON`` or
-``ROW_DECERR`` and counts it. A response that ends while nothing is owed
-raises ``RSP_STRAY`` and is passed. An own response is put on the output
-between two responses, never inside one.
+When the entry at the claim pointer is an own entry, issue waits until it is
+at the head of the payload queue and the payload slice is empty, and for
+``drained_i``, ``own_ready_i`` and an upstream response credit. It then
+spends the credit, passes the response on ``own_o`` and pops both entries.
+The empty slice keeps the place freed by the own entry away from a cycle in
+which a beat leaves the port, so ``pay_free_o`` frees one place at a time.
+Issue makes no decision on an own response in the cycle after one, so two
+own responses are at least three cycles apart. The flight entries behind
+the answered update wait, so its response leaves upstream after every
+response to an earlier request and before any response to a later one.
+
+Rsp takes row response beats into its input slice from the second cycle
+after reset. It passes every beat of the engine's tenant to its output
+slice, drops beats of other tenants, and counts the responses owed: one more
+for each ``fwd_i``, one less at the last beat of each response passed. The
+count holds up to 255, the most upstream response credits the engine holds.
+Rsp keeps a bit per tag, set by a stepped ``fwd_i`` and cleared by any other
+``fwd_i`` of that tag. At the last beat of a response with status POISON,
+DECERR or 3 whose tag bit is set, it raises ``ROW_POISON`` or ``ROW_DECERR``
+and counts it on ``ctr_row_error_o``. The opcode in TUSER is not checked,
+because the tag alone names the request. A response that ends while nothing
+is owed raises ``RSP_STRAY``, is passed and is not counted as a row error.
+These events are raised in the cycle after the last beat passes to the
+output slice, which host backpressure can delay.
+
+An own response waits in a one-entry register and enters the output slice
+between two responses, ahead of any beat waiting in the input slice. Issue
+sends it only once every forwarded request has had its response, so such a
+beat belongs to a later request or is a stray.
 
 Unit interfaces
 ---------------
@@ -735,8 +761,8 @@ Issue
      - Meaning
    * - ``flight_i``, ``flight_pop_o``
      - from and to intake
-     - as above. Issue pops an entry in the cycle after it sends the request
-       or passes the own response
+     - as above. Issue pops an entry in the cycle after it decides to send
+       the request or pass the own response
    * - ``pay_i``, ``pay_free_o``
      - from and to scale
      - as above. A place is freed in the cycle after its beat leaves on the
@@ -745,8 +771,10 @@ Issue
      - to rsp: ``ada_fwd_t``, the cycle after the decision to send
      - one request forwarded, with its tag and whether it is stepped
    * - ``own_o``
-     - to rsp: ``ada_own_rsp_t``
-     - an own response. Sent only while ``own_ready_i`` is high
+     - to rsp: ``ada_own_rsp_t``, the cycle after the decision
+     - an own response. Decided only while ``own_ready_i`` is high and
+       ``own_o`` is not valid, so rsp's register is still empty when it
+       arrives
    * - ``own_ready_i``, ``drained_i``
      - from rsp: ``logic``
      - rsp can take an own response, and no forwarded request is owed a
@@ -757,8 +785,9 @@ Issue
        clears the upstream response credits held
    * - ``issue_status_o``
      - to csr: ``ada_issue_status_t``
-     - idle when the flight and payload queues are empty and every
-       downstream credit is back
+     - idle when the flight queue, the payload queue and both port slices
+       are empty, no own response is on ``own_o`` and every downstream
+       credit is back
    * - ``ctr_lookup_o``, ``ctr_update_o``, ``ctr_raw_o``, ``ctr_own_o``
      - to csr: ``logic``
      - lookup, stepped update or raw update accepted on the row request

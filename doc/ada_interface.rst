@@ -435,8 +435,9 @@ Response credits start at zero after reset. A pulse on ``host_rsp_credit_i``
 at the engine's tenant grants one. The engine counts the grant in the cycle
 after the pulse, and the count saturates at 255. Each request forwarded
 downstream and each response of the engine's own spends one. A ``TENANT``
-write that is taken clears the count, because those credits were granted for
-the old tenant.
+write that is taken and changes the tenant clears the count, because those
+credits were granted for the old tenant. A write of the same tenant keeps
+it.
 
 Responses to the host
 ~~~~~~~~~~~~~~~~~~~~~
@@ -528,7 +529,10 @@ The engine owes a response for each request it has sent. A response is the
 run of beats of the engine's tenant up to and including a beat with
 ``row_rsp_tlast_i`` high, and it is settled at its last beat. A response that
 ends while no response is owed is passed upstream and logged as
-``RSP_STRAY``.
+``RSP_STRAY``. A request is owed from the cycle after the engine decides to
+send it, which is at least one cycle before it is presented on the row
+request port, so a stray that ends while a request waits there settles that
+request instead.
 
 Order
 -----
@@ -819,8 +823,9 @@ highest priority is logged and the others set ``overflow``. ``ERR_CLEAR``
 zeroes the log and ``ERR_COUNT``. An event is in the log, ``ERR_COUNT``,
 ``IRQ_STATUS`` and ``irq_o`` at most three cycles after the cycle in which
 the engine sees it: the request or beat reaching its input register, the
-admission or state step of the update, or the response's last beat reaching
-the response input.
+admission or state step of the update, or the response's last beat passing
+from the row response slice toward the host. That last step waits while the
+host response path is full.
 
 .. list-table::
    :header-rows: 1

@@ -1293,6 +1293,72 @@ checks about 8,550 rate outputs, of which about 1,300 took a forwarded m,
 900 to 1,100 were poisoned and about 60 used a corrected word, and about 620
 reads, in about 85,000 cycles and 1 CPU second.
 
+Issue and response units
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_ada_issue`` (``dv/ada/issue/``, entry ``ada_issue`` on seeds 1, 2 and
+3) connects ``bzt_ada_issue`` and ``bzt_ada_rsp`` as the core does, at full
+size, and stands in for their neighbours: intake offering flight entries
+within the 64 free entries, scale sending payload beats and own entries
+within its 16 places after a random delay and with random gaps, a row
+server, and a host with its response credits and ready. The row server
+takes requests and beats with random readies, checks that it never holds
+more requests or payloads than the credits allow, returns credits after
+random delays, and answers each request out of order with a random status,
+paying each response with a credit that issue granted. It mixes in
+responses of other tenants, and now and then answers an update before its
+payload has arrived.
+
+A model in the testbench, written from the Adagrad engine interface
+specification and the issue and rsp rules of the microarchitecture page,
+checks every cycle:
+
+* the order of forwarded requests and own responses against the admission
+  order and scale's entries, the fields on ``fwd_o`` and ``own_o``, and
+  ``flight_pop_o`` and ``pay_free_o``,
+* every row request and payload beat, their stability while held, and that
+  beat 0 leaves after its request is accepted,
+* one ``row_rsp_credit_o`` pulse in the cycle after each request handshake,
+  and the request, payload and response credit counts of ``issue_status_o``
+  exactly, saturation at 255 and the clear on a tenant change included,
+* that an own response is decided only when every forwarded request has been
+  answered, and that no request behind it is presented before then,
+* every host response beat: the row server's beats of the tenant in their
+  order and each own response after the responses to every request
+  forwarded before it and ahead of any later one, a stray being free to
+  pass an own response,
+* the counters and ``err_o``, with ``ROW_POISON`` and ``ROW_DECERR`` for an
+  error response whose tag was last forwarded by a stepped update and
+  ``RSP_STRAY`` for a response sent while nothing is owed, each no earlier
+  than two cycles after its last beat on the row port and out before that
+  beat reaches the host port,
+* the idle bits, which may be set only when nothing is held.
+
+A seed runs phases of about 6,000 cycles each: random traffic, host
+backpressure, slow row ports, slow downstream credits, scarce response
+credits, many own responses, own responses back to back, full rate, a full
+flight queue, strays alone and beside own responses, saturated response
+credits, two tenant changes while idle and two resets in mid-traffic with a
+response beat and a response credit in the first cycle after each. In the
+full-rate phase the row payload port must carry a beat in at least 95
+percent of 6,000 cycles. A run fails if any of 18 listed cases, from a full
+flight queue to an update answered before its payload, is never reached.
+
+The testbench was also run on copies of the units with one deliberate test
+bug each, on seed 1 and with the units' assertions compiled out: an own
+response without the drain, an answered update forwarded, beat 0 sent
+before its request is accepted, the response credit granted at the send, an
+own response inside a response, no stray check, a tag bit never cleared,
+credits kept across a tenant change, a payload place freed when the beat
+enters the slice, an own response without a response credit, beats of
+another tenant passed, a lookup sent without a response credit, and a drain
+that ignores a forward in flight. The model reported every one of them.
+
+On the present design, ``make test TESTS=ada_issue`` passes all three runs.
+Each seed covers about 69,000 cycles, about 9,200 admitted requests and
+1,000 own responses, with the payload port at 6,000 beats in 6,000 cycles
+in the full-rate phase, in about 2 CPU seconds.
+
 Cover points
 ------------
 

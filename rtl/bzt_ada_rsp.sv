@@ -193,8 +193,8 @@ module bzt_ada_rsp
 
   assign settle = pass && in_beat.last;
   assign stray = settle && (owed_q == '0);
-  assign row_error = settle && (owed_q != '0) && (in_beat.user.opcode == OP_UPDATE) &&
-                     (in_beat.user.status != ST_OKAY) && stepped_q[in_beat.user.tag];
+  assign row_error = settle && (owed_q != '0) && (in_beat.user.status != ST_OKAY) &&
+                     stepped_q[in_beat.user.tag];
 
   // Status 3 is logged as DECERR
   always_comb begin

@@ -1132,8 +1132,7 @@ module tb_ada_issue;
                                       index: row_responses, earliest: cycle + 2});
           end else begin
             row_settled++;
-            if (beat.user.opcode == OP_UPDATE && beat.user.status != ST_OKAY &&
-                tag_stepped[beat.user.tag]) begin
+            if (beat.user.status != ST_OKAY && tag_stepped[beat.user.tag]) begin
               events_expected.push_back(
                   '{
                   code: (beat.user.status == ST_POISON) ? ADA_ERR_ROW_POISON : ADA_ERR_ROW_DECERR,
@@ -1359,6 +1358,7 @@ module tb_ada_issue;
   endtask
 
   initial begin
+    int beats_before;
     set_defaults();
     tenant = tenant_t'($urandom_range(NumTenants - 1));
     reset_models();
@@ -1441,7 +1441,14 @@ module tb_ada_issue;
     host_buffer = 200;
     rsp_gap_rate = 0;
     other_rate = 0;
+    run_phase("full rate warm-up", 200);
+    beats_before = payload_beats;
     run_phase("full rate", PhaseCycles);
+    $display("%s: full rate, %0d payload beats in %0d cycles", Name, payload_beats - beats_before,
+             PhaseCycles);
+    if ((payload_beats - beats_before) * 100 < PhaseCycles * 95) begin
+      report_error("payload port below 95 percent of cycles at full rate");
+    end
     set_defaults();
 
     // Flight queue full while the row request port is stopped
@@ -1511,6 +1518,7 @@ module tb_ada_issue;
              lookups, updates, raws, owns);
     $display("%s: %0d payload beats, %0d host beats, %0d row errors, %0d strays, %0d resets", Name,
              payload_beats, host_beats, row_errors, strays, resets);
+    $display("%s: %0d cycles", Name, cycle);
     $display(
         "%s: flight full %0d cycles, places full %0d, credits out: request %0d payload %0d response %0d",
         Name, flight_full_cycles, places_full_cycles, req_credit_out_cycles, pay_credit_out_cycles,
