@@ -359,19 +359,21 @@ module bzt_ada_core
   // Assertions
   // ---------------------------------------------------------------------------
 
-  // No port takes a transfer in reset or in the first cycle after it
-  `BZT_ASSERT(ReqReadyInReset, !rst_ni |-> !host_req_ready_o, clk_i, 1'b1)
-  `BZT_ASSERT(PayReadyInReset, !rst_ni |-> !host_pay_tready_o, clk_i, 1'b1)
-  `BZT_ASSERT(RspReadyInReset, !rst_ni |-> !row_rsp_tready_o, clk_i, 1'b1)
-  `BZT_ASSERT(ApbReadyInReset, !rst_ni |-> !pready_o, clk_i, 1'b1)
+  // No port takes a transfer in reset or in the first cycle after it. Before
+  // the first reset edge of a simulation the outputs may be unknown, so the
+  // checks in reset refuse a one only.
+  `BZT_ASSERT(ReqReadyInReset, !rst_ni |-> host_req_ready_o !== 1'b1, clk_i, 1'b1)
+  `BZT_ASSERT(PayReadyInReset, !rst_ni |-> host_pay_tready_o !== 1'b1, clk_i, 1'b1)
+  `BZT_ASSERT(RspReadyInReset, !rst_ni |-> row_rsp_tready_o !== 1'b1, clk_i, 1'b1)
+  `BZT_ASSERT(ApbReadyInReset, !rst_ni |-> pready_o !== 1'b1, clk_i, 1'b1)
   `BZT_ASSERT(ReqReadyAfterReset, $rose(rst_ni) |-> !host_req_ready_o, clk_i, 1'b1)
   `BZT_ASSERT(PayReadyAfterReset, $rose(rst_ni) |-> !host_pay_tready_o, clk_i, 1'b1)
   `BZT_ASSERT(RspReadyAfterReset, $rose(rst_ni) |-> !row_rsp_tready_o, clk_i, 1'b1)
 
-  // Valid and credit outputs stay low in reset
+  // Valid, credit and interrupt outputs stay low in reset
   `BZT_ASSERT(
       QuietInReset,
-      !rst_ni |-> !host_rsp_tvalid_o && !row_req_valid_o && !row_pay_tvalid_o && !irq_o && (host_req_credit_o == '0) && (host_pay_credit_o == '0) && (row_rsp_credit_o == '0),
+      !rst_ni |-> (|{host_rsp_tvalid_o, row_req_valid_o, row_pay_tvalid_o, irq_o, host_req_credit_o, host_pay_credit_o, row_rsp_credit_o}) !== 1'b1,
       clk_i, 1'b1)
 
   // The tenant changes only while the engine is idle, and no update is

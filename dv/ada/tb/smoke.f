@@ -1,0 +1,4 @@
+-f rtl/bzt_ada.f
+dv/ada/model/bzt_ada_ref_pkg.sv
+dv/ada/tb/tb_ada_smoke.sv
+dv/ada/tb/tb_ada_smoke_full.sv
