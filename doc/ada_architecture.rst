@@ -599,20 +599,22 @@ Csr
      - ``LR``, ``EPS``
    * - ``fence_o``
      - to intake: ``logic``
-     - from the access cycle of a writing state command to the cycle after
-       ``done_i``
+     - from the access cycle of a writing state command through the cycle
+       of ``done_i``, low from the next cycle
    * - ``cmd_o``
      - to state: ``ada_state_cmd_t``, in the access cycle
      - the state command. For ``STATE_OP_INIT`` csr resolves the table's
        region into ``addr`` and ``count`` and puts ``STATE_INIT`` in
-       ``data``
+       ``data``. ``READ`` and ``WRITE`` carry ``STATE_ADDR`` with a count of
+       one, and ``STATE_WDATA`` in ``data``
    * - ``done_i``
      - from state: ``ada_state_done_t``
      - the command has ended. Csr clears ``STATE_STATUS.busy``, stores the
-       read result and sets ``IRQ_STATUS[1]``
+       data and flags if the command was a ``READ``, and sets
+       ``IRQ_STATUS[1]``
    * - ``intake_idle_i``, ``rsp_idle_i``
      - from intake and rsp: ``logic``
-     - parts of ``STATUS.idle``
+     - ``STATUS.idle`` is set when both are and issue's idle bit is
    * - ``issue_status_i``
      - from issue: ``ada_issue_status_t``
      - issue's idle bit and the credits held, as at the start of the cycle
@@ -637,8 +639,13 @@ Csr
 Csr captures the APB inputs every cycle and answers each access in its wait
 cycle. Read data, ``PSLVERR``, the tenant check, the region check and the
 state command check come from the state in that cycle, and a write takes
-effect at its end. Csr zeroes the fields that an event's code does not name
-before it logs the event.
+effect at its end. The table registers are decoded from address bits 11:10
+and 3:0, with bits 9:4 as the table, so each check reads one table's
+settings through a 64-to-1 select. Csr keeps the op of the busy command, so
+that an ``INIT`` or ``WRITE`` leaves ``STATE_RDATA`` and its flags as the
+last ``READ`` set them. Csr zeroes the fields that an event's code does not
+name before it logs the event. Each of the six sources can raise one event
+a cycle, and all of them are counted in ``ERR_COUNT`` in that cycle.
 
 Intake
 ~~~~~~
