@@ -1469,6 +1469,122 @@ Each seed covers about 69,000 cycles, about 9,200 admitted requests and
 1,000 own responses, with the payload port at 6,000 beats in 6,000 cycles
 in the full-rate phase, in about 2 CPU seconds.
 
+Register file
+~~~~~~~~~~~~~
+
+``tb_ada_csr`` (``dv/ada/csr/``) drives ``bzt_ada_csr`` through an APB
+master, at full size as entry ``ada_csr`` on seeds 1, 2 and 3, and at the
+layout size of four tenants and 1,024 state words as ``ada_csr_layout`` on
+seeds 1 and 2. It stands in for the rest of the engine: error events on the
+five links with their own codes and random fields, counter pulses, the three
+idle inputs and the credit counts, and a state unit that ends each command
+1 to 40 cycles after it with random read data and flags. A cycle model of the
+register map, written from the interface specification, predicts every
+output in every cycle: ``pready_o``, ``prdata_o``, ``pslverr_o``, ``irq_o``,
+the settings and all 64 table outputs, ``fence_o``, and ``cmd_o`` with the
+region that an ``INIT`` resolves. The register header is compiled into a
+small C file (``ada_regs_dpi.c``) and read over DPI, and every offset, field
+shift and mask, error code, op, table address macro and the packing of
+``STATE_CMD`` is compared with the specification.
+
+.. list-table:: Register file test
+   :header-rows: 1
+
+   * - Part
+     - What it does
+   * - reset values
+     - reads every register and every table register after reset, with
+       ``CONFIG`` and ``STATUS`` also against the specification's literal
+       values for the build
+   * - read and write
+     - every writable field of every register and table, the bits above each
+       field, address bits 1:0, write-only registers, and 64 random unlisted
+       offsets, the fourth word of a table's registers among them
+   * - PSLVERR
+     - a partial write to every register and table register and to an
+       unlisted offset, and a full write to every read-only register. None
+       may change anything or log an event
+   * - region check
+     - on ten tables: a region of the whole store and one word more, the
+       last word alone, a region moved by clearing its count first, the
+       largest field values, and random pairs
+   * - tenant
+     - a write refused by each idle input alone, and logged, an idle input
+       changed between the setup and the wait cycle both ways, a tenant
+       beyond the build, and a partial write that is refused and not logged
+   * - state commands
+     - an ``INIT`` resolved to its table's region, ``fence_o`` and
+       ``STATE_STATUS.busy`` held until the end, each op refused while busy,
+       op 0, ``READ`` and ``WRITE`` at an address past the store (at the
+       layout size only, because at full size every ``STATE_ADDR`` value is a
+       word), the result of a ``READ`` kept through a later ``WRITE``, and
+       the interrupt of each end
+   * - counters
+     - each counter and ``ECC_CORRECTED`` counted and cleared, and cleared
+       in the wait cycle of an event, which still counts
+   * - error log
+     - each link and code with the fields it names, every pair of links and
+       all five in one cycle, an event on a full log, a refused tenant write
+       beside a response error, a log clear and an interrupt clear in the
+       cycle of an event, and the enable masking the level
+   * - random
+     - 20,000 accesses, back to back or spaced, to listed, table and random
+       offsets with random strobes, under random events, idle bits and
+       command ends, then 20 resets in mid-traffic, each followed by an
+       access whose setup cycle is the first cycle after reset, and 2,000
+       accesses more
+
+A run fails if the random part never refuses a tenant write, takes one,
+overflows the log, refuses a region or a command, takes each op, or clears
+the log in the cycle of an event. The saturation of ``ERR_COUNT`` and
+``ECC_CORRECTED`` is not reached, because it needs 2\ :sup:`32` events.
+
+The testbench was also run on copies of the unit with one deliberate test bug
+each, on seed 1 of ``ada_csr_layout`` with the assertions compiled in: the
+region check refusing a region that ends at the end of the store, a fence
+held past the end of its command, a write to ``ECC_CORRECTED`` that does not
+clear it, ``STATE_RDATA`` taken at the end of every command, the tag of
+``RSP_STRAY`` not kept, and the admission and state links in each other's
+priority. The model reported each of them.
+
+On the present design, ``make test TESTS='ada_csr*'`` passes all five runs,
+each in about 3 s. A seed makes about 12,000 reads and 11,900 writes, of
+which 3,700 to 4,200 get ``PSLVERR``, takes 50 to 70 commands of each op,
+and compares about 990,000 outputs with the model.
+
+Top-level smoke test
+~~~~~~~~~~~~~~~~~~~~
+
+``tb_ada_smoke`` (``dv/ada/tb/``) shows that the core connects its units. It
+is not one of the engine's top-level tests, which are written from the
+specification alone. It runs ``bzt_ada_top`` at the layout size as entry
+``ada_smoke`` on seeds 1 and 2, and at full size as ``ada_smoke_full`` on
+seed 1. A host keeps its credits, grants one response credit with each
+request and takes responses with a random ready. A row-server stand-in takes
+requests and beats with random readies, answers in order 20 cycles after a
+request with the row it holds or, for an update, with one beat after adding
+the payload to its row, and returns the credits as it answers. Every port
+event goes to ``bzt_ada_ref_model``, which checks each row request, each
+payload beat bit for bit, each host response and each ``READ`` result.
+
+The test sets the registers, initialises an FP32 and a BF16 region with
+``INIT``, writes one word and reads two back, and sends one lookup alone,
+whose latency it prints. It then sends 400 requests: lookups, stepped
+updates of both formats with runs on one row, raw updates of both formats,
+and updates beyond a region that the engine answers with DECERR. At the end
+``STATUS`` must be idle, and ``LOOKUPS``, ``UPDATES``, ``RAW_UPDATES``,
+``OWN_RSPS``, ``ROW_ERRORS``, ``ERR_COUNT``, ``ERR_STATUS``, ``ERR_ROW`` and
+``ECC_CORRECTED`` must equal the model's, and a ``READ`` of the run's most
+updated word must give the model's m. The test sends no fence under traffic,
+no error response, no reset in mid-traffic and no request of another tenant.
+
+On the present design, ``make test TESTS='ada_smoke*'`` passes all three
+runs, each in about 3 s. A seed checks 380 to 390 row requests, 291 to 322
+payloads and 401 host responses with 11 to 21 own responses, and the lone
+lookup reaches the row request port 5 cycles after it is presented. Seed 5
+also passed once when run by hand from a random register state of the top
+(the simulator's random two-state start).
+
 Cover points
 ------------
 

@@ -215,3 +215,53 @@ above. No layout of the engine has been made.
 | No layout, equivalence or gate-level run of the engine | `make pnr` takes the cache's two tops only |
 | Synthesis merges the 32 copies of a weight register in the multiply lanes of mac into one | the merged register starts the worst estimated path (+6.3 ps); if a layout misses there, the register is to be split by lane group in a way that synthesis keeps |
 | Review finding coverage has gaps | listed per finding in the design review table: a row sent only after its bag's entries, a stray response of the old tenant cut by a tenant change at the top level, and an APB access in the first cycle after reset are not run |
+
+## Adagrad engine
+
+The repository also holds an optimizer-state engine for row-wise Adagrad,
+usable alone or behind the pooling engine. It sits in the cache's host
+protocol for one tenant: upstream it presents the cache's host ports, and
+downstream it is a host of the cache or of any row server that keeps the
+protocol. It holds one FP32 state word with SECDED for every row of the
+tables that software assigns to it, 262,144 words at full size. For each
+update of such a row it adds the mean square of the gradient to the word,
+computes k = lr / (sqrt(m) + eps) with correctly rounded square root and
+divide, and forwards the update with the payload -k x g. Lookups and updates
+of other tables pass through unchanged, in acceptance order. It ships as one
+top, `bzt_ada_top`, with a registered boundary on every port.
+
+```
+ request, payload --> intake (intake queue, tenant checks, gradient buffer, admission) ---+
+                        |  row beats       | admitted updates          ^ second read      |
+                        v                  v                           |                  |
+                      norm --G--> state --m--> rate --k--> scale (scalar queue, -k x g)   |
+                      (squares,   (state RAM,  (sqrt, +eps,   | beats, own entries        |
+                       tree)       SECDED)      divide)       v                  flight   |
+                                                            issue <-----------------------+
+                                                      (flight queue, payload queue, credits)
+                                                              |      | own responses
+                           row request, payload, credits <----+      v
+ row response -----------------------------------------------------> rsp --> host response
+ APB --> csr (settings, table regions, state commands, counters, error log)
+```
+
+Every unit is in RTL with its own test, and the core connects them. The
+registers, the header `sw/bzt_ada_regs.h` and the ports are specified in the
+Adagrad engine interface specification. The engine's lint, elaboration and
+unit tests are part of the checks above. Its top-level tests, written from
+the specification, are not yet in the suite; a smoke test of the top
+(`ada_smoke`) checks the wiring against the engine's reference model.
+
+| Result | Target | Measured | Make target |
+|---|---|---|---|
+| Lint and elaboration of `bzt_ada_top` | clean | clean | `make lint elab` |
+| Register file against a cycle model of the register map and the header, full and layout size | every output as specified | pass, about 990,000 outputs compared a seed | `make test` (ada_csr, ada_csr_layout) |
+| Top with a row-server stand-in: initialised state, lookups, stepped and raw updates in both formats, updates beyond a region | every row request, payload, response and counter as the reference model | pass, 380 to 390 row requests and 401 responses a seed, layout and full size | `make test` (ada_smoke, ada_smoke_full) |
+| Lookup with nothing ahead, host request port to row request port | at most 6 cycles | 5 cycles, in the smoke test | `make test` (ada_smoke) |
+| Setup slack of the full-size top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +38.1 ps, 257,002 cells, 136 macros (commit 3a4a715) | `make synth SYNTH_TOP=bzt_ada_top SYNTH_FILES=rtl/bzt_ada.f` |
+
+| Item | Reason |
+|---|---|
+| The engine's throughput and latency targets are not measured | the top-level tests that measure them (`ada_perf_update`, `ada_perf_hot`, `ada_latency_lookup`, `ada_latency_update`) are not yet written |
+| No layout, equivalence or gate-level run of the engine, no coverage run and no deliberate faults drawn for its units | `make pnr`, `dv/coverage_runs.txt` and `dv/mutants.tsv` do not yet take the engine |
+| Two reads in the engine's units may pass the end of their arrays by the elaboration check (`bzt_ram_sp` under the 48-row beat banks, the 40-entry scalar queue of scale) | they are warnings of `make elab`, which passes; the pointers are kept in range by the units' logic, which their assertions check in simulation |
