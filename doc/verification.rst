@@ -1571,19 +1571,25 @@ The test sets the registers, initialises an FP32 and a BF16 region with
 ``INIT``, writes one word and reads two back, and sends one lookup alone,
 whose latency it prints. It then sends 400 requests: lookups, stepped
 updates of both formats with runs on one row, raw updates of both formats,
-and updates beyond a region that the engine answers with DECERR. At the end
+and updates beyond a region that the engine answers with DECERR. Under this
+traffic it writes the FP32 region with ``INIT``, the run's row with
+``WRITE``, and reads that word back. The model learns of each command's end
+from the rise of ``irq_o``, with only ``IRQ_ENABLE[1]`` set, and of each
+register write in its access cycle, after the admissions of that cycle. At
+the end
 ``STATUS`` must be idle, and ``LOOKUPS``, ``UPDATES``, ``RAW_UPDATES``,
 ``OWN_RSPS``, ``ROW_ERRORS``, ``ERR_COUNT``, ``ERR_STATUS``, ``ERR_ROW`` and
 ``ECC_CORRECTED`` must equal the model's, and a ``READ`` of the run's most
-updated word must give the model's m. The test sends no fence under traffic,
-no error response, no reset in mid-traffic and no request of another tenant.
+updated word must give the model's m. The test sends no error response, no
+reset in mid-traffic and no request of another tenant.
 
 On the present design, ``make test TESTS='ada_smoke*'`` passes all three
 runs, each in about 3 s. A seed checks 380 to 390 row requests, 291 to 322
 payloads and 401 host responses with 11 to 21 own responses, and the lone
 lookup reaches the row request port 5 cycles after it is presented. Seed 5
 also passed once when run by hand from a random register state of the top
-(the simulator's random two-state start).
+(the simulator's random two-state start). A copy of csr whose commands never raised the fence failed
+seed 1, with the model reporting updates admitted during the fence.
 
 Cover points
 ------------

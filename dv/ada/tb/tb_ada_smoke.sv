@@ -166,6 +166,7 @@ module tb_ada_smoke #(
   // Host: requests and payload rows to send, credits held
   req_t            plan_reqs                         [$];
   ada_row_t        plan_rows                         [$];
+  bit              irq_seen = 1'b0;
   int              host_req_credits = HostReqCredits;
   int              host_pay_credits = HostPayCredits;
   int              pay_beat = 0;
@@ -231,6 +232,19 @@ module tb_ada_smoke #(
         void'(model.admit());
       end
       if (host_pay_credit[Tenant]) host_pay_credits++;
+
+      // The end of a state command, seen as the rise of the interrupt, which
+      // only IRQ_ENABLE[1] enables; then a write in its access cycle, which
+      // applies to the requests admitted after this cycle
+      if (irq && !irq_seen) model.state_done();
+      irq_seen = irq;
+      if (psel && penable && pready && pwrite) begin
+        bit expected;
+        expected = model.write_register(paddr, pwdata, pstrb);
+        if (pslverr !== expected)
+          fail($sformatf("PSLVERR %0d on a write of 0x%03h, expected %0d", pslverr, paddr, expected
+               ));
+      end
 
       // Host side
       if (host_req_valid && host_req_ready) begin
@@ -390,15 +404,11 @@ module tb_ada_smoke #(
     penable = 1'b0;
   endtask
 
+  // The monitor checks PSLVERR against the model
   task automatic reg_write(bit [11:0] address, bit [31:0] data);
     bit [31:0] unused;
     bit        slave_error;
-    bit        expected;
-    expected = model.write_register(address, data);
     apb(1'b1, address, data, unused, slave_error);
-    if (slave_error !== expected)
-      fail($sformatf(
-           "PSLVERR %0d on a write of 0x%03h, expected %0d", slave_error, address, expected));
   endtask
 
   task automatic reg_read(bit [11:0] address, output bit [31:0] data);
@@ -417,13 +427,15 @@ module tb_ada_smoke #(
   task automatic state_wait(bit is_read);
     bit [31:0] status;
     bit [31:0] rdata;
-    int polls = 0;
-    do begin
-      reg_read(AdaRegStateStatus, status);
-      polls++;
-    end while (status[AdaStateStatusBusy] && polls < 2000);
-    if (status[AdaStateStatusBusy]) fail("state command did not end");
-    model.state_done();
+    int waited = 0;
+    while (model.state_busy && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (model.state_busy) fail("state command did not end");
+    reg_read(AdaRegStateStatus, status);
+    if (status[AdaStateStatusBusy]) fail("STATE_STATUS.busy set after the interrupt");
+    reg_write(AdaRegIrqStatus, 32'(1) << AdaIrqStateDone);
     if (is_read) begin
       reg_read(AdaRegStateRdata, rdata);
       model.check_state_read(rdata, status[AdaStateStatusCorrected],
@@ -495,6 +507,7 @@ module tb_ada_smoke #(
   initial begin
     bit [31:0] data;
     int        waited;
+    bit        commands_done;
 
     model = new(StateRows, NumTenants);
     $display("%s: %0d tenants, %0d state words, tenant %0d, %0d requests", Name, NumTenants,
@@ -509,6 +522,7 @@ module tb_ada_smoke #(
     reg_expect("ID", AdaRegId, AdaIdValue);
     reg_expect("STATUS after reset", AdaRegStatus, 32'h0008_1001);
     reg_write(AdaRegTenant, 32'(Tenant));
+    reg_write(AdaRegIrqEnable, 32'(1) << AdaIrqStateDone);
     reg_write(AdaRegLr, 32'h3C23_D70A);
     reg_write(AdaRegEps, 32'h3089_705F);
     for (int table_id = 0; table_id < int'(NumTestTables); table_id++) begin
@@ -556,8 +570,30 @@ module tb_ada_smoke #(
     // Mixed traffic
     $display("%s: %0d mixed requests", Name, Requests);
     plan_traffic(Requests);
+    commands_done = 1'b0;
+    fork
+      begin
+        // Fences and a read under traffic: INIT of the FP32 region, WRITE
+        // of the hot word, then READ of it
+        repeat (300) @(negedge clk);
+        $display("%s: INIT under traffic", Name);
+        reg_write(AdaRegStateInit, 32'h3E00_0000);
+        reg_write(AdaRegStateCmd, 32'(STATE_OP_INIT) << AdaStateCmdOpLsb);
+        state_wait(1'b0);
+        repeat (200) @(negedge clk);
+        $display("%s: WRITE and READ under traffic", Name);
+        reg_write(AdaRegStateAddr, 3);
+        reg_write(AdaRegStateWdata, 32'h4000_0000);
+        reg_write(AdaRegStateCmd, 32'(STATE_OP_WRITE) << AdaStateCmdOpLsb);
+        state_wait(1'b0);
+        reg_write(AdaRegStateCmd, 32'(STATE_OP_READ) << AdaStateCmdOpLsb);
+        state_wait(1'b1);
+        commands_done = 1'b1;
+      end
+    join_none
     waited = 0;
-    while ((responses_seen < Requests + 1 || !model.idle()) && waited < 100000) begin
+    while ((responses_seen < Requests + 1 || !model.idle() || !commands_done) && waited < 100000)
+    begin
       @(negedge clk);
       waited++;
     end
