@@ -705,10 +705,10 @@ module tb_ada_issue;
     own_due = (owns_expected.size() > 0) && !host_inside &&
               (host_settled >= owns_expected[0].barrier);
     take_own = own_due;
+    if (own_due && host_expected.size() > 0 && host_expected[0].stray) own_beside_stray++;
     if (own_due && host_expected.size() > 0 && host_expected[0].stray &&
         seen === host_expected[0].beat) begin
       take_own = 1'b0;
-      own_beside_stray++;
     end
 
     if (take_own) begin
@@ -1271,7 +1271,10 @@ module tb_ada_issue;
     offer_flights   = 1'b0;
     noise_credits   = 1'b0;
     host_grant_rate = 0;
-    repeat (2) step();
+    other_rate      = 0;
+    // Let a response of another tenant leave, which may carry the new tenant
+    for (int index = 0; index < DrainLimit && server_beats.size() > 0; index++) step();
+    repeat (4) step();
     tenant = tenant_t'((int'(tenant) + 1 + $urandom_range(NumTenants - 2)) % NumTenants);
     tenant_changes++;
     repeat (3) step();
@@ -1458,11 +1461,17 @@ module tb_ada_issue;
     set_defaults();
 
     // Strays while nothing is owed, alone and beside own responses
+    // Before a stray beside own responses, only answered updates are
+    // admitted and the host is slow, so that own responses wait with it
     for (int index = 0; index < 6; index++) begin
+      if (index % 2 == 1) begin
+        update_rate = 100;
+        answer_rate = 100;
+        host_ready_rate = 30;
+      end
       run_phase("before a stray", 300);
       stray_window(index % 2 == 1);
-      if (index % 2 == 1) answer_rate = 60;
-      else set_defaults();
+      set_defaults();
     end
     set_defaults();
 
