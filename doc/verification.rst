@@ -1451,7 +1451,10 @@ flight queue, strays alone and beside own responses, saturated response
 credits, two tenant changes while idle and two resets in mid-traffic with a
 response beat and a response credit in the first cycle after each. In the
 full-rate phase the row payload port must carry a beat in at least 95
-percent of 6,000 cycles. A run fails if any of 18 listed cases, from a full
+percent of 6,000 cycles. After the first phase, a lone lookup must reach the
+row request port two cycles after its flight entry and a lone raw update two
+cycles after beat 0 of its payload, which with intake's three cycles gives
+the interface's five from the host port. A run fails if any of 18 listed cases, from a full
 flight queue to an update answered before its payload, is never reached.
 
 The testbench was also run on copies of the units with one deliberate test

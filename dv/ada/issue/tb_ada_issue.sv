@@ -338,6 +338,12 @@ module tb_ada_issue;
   int          full_rate_rows;
   longint      last_own_at;
 
+  // A lone request timed from its flight entry, or an update from its beat 0
+  int unsigned lone_serial;
+  bit          lone_open;
+  longint      lone_start;
+  longint      lone_latency;
+
   function automatic void report_error(string text);
     errors++;
     if (errors <= MaxErrorsShown) $error("%s cycle %0d: %s", Name, cycle, text);
@@ -574,6 +580,10 @@ module tb_ada_issue;
                        row_settled,
                        want.barrier
                        ));
+        end
+        if (lone_open && !row_req_held_q && want.entry.serial == lone_serial) begin
+          lone_latency = cycle - lone_start;
+          lone_open = 1'b0;
         end
         if (row_req_held_q && row_req_shown_q != want)
           report_error("row request changed while held");
@@ -861,8 +871,9 @@ module tb_ada_issue;
     end else begin
       pay.own    = 1'b0;
       pay.status = ST_OKAY;
-      pay.beat   = beat_t'(scale_beat);
-      pay.data   = scale_entry.payload[scale_beat];
+      if (scale_beat == 0 && lone_open && scale_entry.serial == lone_serial) lone_start = cycle;
+      pay.beat = beat_t'(scale_beat);
+      pay.data = scale_entry.payload[scale_beat];
       scale_beat++;
       if (scale_beat == BeatsPerRow) scale_busy = 1'b0;
     end
@@ -1339,6 +1350,7 @@ module tb_ada_issue;
     row_req_held_q          = 1'b0;
     row_pay_held_q          = 1'b0;
     last_own_at             = -10;
+    lone_open               = 1'b0;
   endtask
 
   // Reset in mid-traffic, with an access on the ports in the first cycle
@@ -1353,6 +1365,35 @@ module tb_ada_issue;
     rst_n = 1'b1;
     first_cycle = 1'b1;
     resets++;
+  endtask
+
+  // A lone lookup from its flight entry, or a lone update from beat 0 of its
+  // payload, reaches the row request port two cycles later, which gives the
+  // interface's five cycles from the host port with intake's three
+  task automatic lone_request(bit update);
+    drain();
+    offer_flights = 1'b0;
+    for (int index = 0; index < 100 && model_rsp == 0; index++) step();
+    flight_rate     = 100;
+    update_rate     = update ? 100 : 0;
+    answer_rate     = 0;
+    raw_rate        = 100;
+    scale_delay_max = 0;
+    scale_gap_rate  = 0;
+    req_ready_rate  = 100;
+    lone_serial     = next_serial;
+    lone_open       = 1'b1;
+    lone_start      = cycle;
+    lone_latency    = -1;
+    offer_flights   = 1'b1;
+    step();
+    offer_flights = 1'b0;
+    if (next_serial != lone_serial + 1) report_error("lone request not offered");
+    for (int index = 0; index < 100 && lone_open; index++) step();
+    $display("%s: lone %s on the row request port %0d cycles after its %s", Name,
+             update ? "update" : "lookup", lone_latency, update ? "beat 0" : "flight entry");
+    if (lone_latency != 2) report_error($sformatf("lone request after %0d cycles", lone_latency));
+    set_defaults();
   endtask
 
   // A case that the random traffic never reached fails the test
@@ -1387,6 +1428,8 @@ module tb_ada_issue;
              ReqCredits, PayCredits);
 
     run_phase("random", PhaseCycles);
+    lone_request(1'b0);
+    lone_request(1'b1);
 
     // Host response port stalled in long stretches fills both slices
     host_ready_rate = 8;
