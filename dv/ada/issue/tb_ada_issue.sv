@@ -338,6 +338,12 @@ module tb_ada_issue;
   int          full_rate_rows;
   longint      last_own_at;
 
+  // A lone request timed from its flight entry, or an update from its beat 0
+  int unsigned lone_serial;
+  bit          lone_open;
+  longint      lone_start;
+  longint      lone_latency;
+
   function automatic void report_error(string text);
     errors++;
     if (errors <= MaxErrorsShown) $error("%s cycle %0d: %s", Name, cycle, text);
@@ -575,6 +581,10 @@ module tb_ada_issue;
                        want.barrier
                        ));
         end
+        if (lone_open && !row_req_held_q && want.entry.serial == lone_serial) begin
+          lone_latency = cycle - lone_start;
+          lone_open = 1'b0;
+        end
         if (row_req_held_q && row_req_shown_q != want)
           report_error("row request changed while held");
       end
@@ -705,10 +715,10 @@ module tb_ada_issue;
     own_due = (owns_expected.size() > 0) && !host_inside &&
               (host_settled >= owns_expected[0].barrier);
     take_own = own_due;
+    if (own_due && host_expected.size() > 0 && host_expected[0].stray) own_beside_stray++;
     if (own_due && host_expected.size() > 0 && host_expected[0].stray &&
         seen === host_expected[0].beat) begin
       take_own = 1'b0;
-      own_beside_stray++;
     end
 
     if (take_own) begin
@@ -861,8 +871,9 @@ module tb_ada_issue;
     end else begin
       pay.own    = 1'b0;
       pay.status = ST_OKAY;
-      pay.beat   = beat_t'(scale_beat);
-      pay.data   = scale_entry.payload[scale_beat];
+      if (scale_beat == 0 && lone_open && scale_entry.serial == lone_serial) lone_start = cycle;
+      pay.beat = beat_t'(scale_beat);
+      pay.data = scale_entry.payload[scale_beat];
       scale_beat++;
       if (scale_beat == BeatsPerRow) scale_busy = 1'b0;
     end
@@ -1271,7 +1282,10 @@ module tb_ada_issue;
     offer_flights   = 1'b0;
     noise_credits   = 1'b0;
     host_grant_rate = 0;
-    repeat (2) step();
+    other_rate      = 0;
+    // Let a response of another tenant leave, which may carry the new tenant
+    for (int index = 0; index < DrainLimit && server_beats.size() > 0; index++) step();
+    repeat (4) step();
     tenant = tenant_t'((int'(tenant) + 1 + $urandom_range(NumTenants - 2)) % NumTenants);
     tenant_changes++;
     repeat (3) step();
@@ -1336,6 +1350,7 @@ module tb_ada_issue;
     row_req_held_q          = 1'b0;
     row_pay_held_q          = 1'b0;
     last_own_at             = -10;
+    lone_open               = 1'b0;
   endtask
 
   // Reset in mid-traffic, with an access on the ports in the first cycle
@@ -1350,6 +1365,35 @@ module tb_ada_issue;
     rst_n = 1'b1;
     first_cycle = 1'b1;
     resets++;
+  endtask
+
+  // A lone lookup from its flight entry, or a lone update from beat 0 of its
+  // payload, reaches the row request port two cycles later, which gives the
+  // interface's five cycles from the host port with intake's three
+  task automatic lone_request(bit update);
+    drain();
+    offer_flights = 1'b0;
+    for (int index = 0; index < 100 && model_rsp == 0; index++) step();
+    flight_rate     = 100;
+    update_rate     = update ? 100 : 0;
+    answer_rate     = 0;
+    raw_rate        = 100;
+    scale_delay_max = 0;
+    scale_gap_rate  = 0;
+    req_ready_rate  = 100;
+    lone_serial     = next_serial;
+    lone_open       = 1'b1;
+    lone_start      = cycle;
+    lone_latency    = -1;
+    offer_flights   = 1'b1;
+    step();
+    offer_flights = 1'b0;
+    if (next_serial != lone_serial + 1) report_error("lone request not offered");
+    for (int index = 0; index < 100 && lone_open; index++) step();
+    $display("%s: lone %s on the row request port %0d cycles after its %s", Name,
+             update ? "update" : "lookup", lone_latency, update ? "beat 0" : "flight entry");
+    if (lone_latency != 2) report_error($sformatf("lone request after %0d cycles", lone_latency));
+    set_defaults();
   endtask
 
   // A case that the random traffic never reached fails the test
@@ -1384,6 +1428,8 @@ module tb_ada_issue;
              ReqCredits, PayCredits);
 
     run_phase("random", PhaseCycles);
+    lone_request(1'b0);
+    lone_request(1'b1);
 
     // Host response port stalled in long stretches fills both slices
     host_ready_rate = 8;
@@ -1458,11 +1504,17 @@ module tb_ada_issue;
     set_defaults();
 
     // Strays while nothing is owed, alone and beside own responses
+    // Before a stray beside own responses, only answered updates are
+    // admitted and the host is slow, so that own responses wait with it
     for (int index = 0; index < 6; index++) begin
+      if (index % 2 == 1) begin
+        update_rate = 100;
+        answer_rate = 100;
+        host_ready_rate = 30;
+      end
       run_phase("before a stray", 300);
       stray_window(index % 2 == 1);
-      if (index % 2 == 1) answer_rate = 60;
-      else set_defaults();
+      set_defaults();
     end
     set_defaults();
 
