@@ -1553,7 +1553,8 @@ priority. The model reported each of them.
 On the present design, ``make test TESTS='ada_csr*'`` passes all five runs,
 each in about 3 s. A seed makes about 12,000 reads and 11,900 writes, of
 which 3,700 to 4,200 get ``PSLVERR``, takes 50 to 70 commands of each op,
-and compares about 990,000 outputs with the model.
+and compares about 990,000 outputs with the model. ``make verilate
+TESTS=ada_csr`` passes seeds 1, 2 and 3.
 
 Top-level smoke test
 ~~~~~~~~~~~~~~~~~~~~
@@ -1591,7 +1592,8 @@ runs, each in about 3 s. A seed checks 380 to 390 row requests, 291 to 322
 payloads and 401 host responses with 11 to 21 own responses, and the lone
 lookup reaches the row request port 5 cycles after it is presented. Seed 5
 also passed once when run by hand from a random register state of the top
-(the simulator's random two-state start). A copy of csr whose commands never raised the fence failed
+(the simulator's random two-state start). ``make verilate TESTS=ada_smoke``
+passes seeds 1 and 2. A copy of csr whose commands never raised the fence failed
 seed 1, with the model reporting updates admitted during the fence.
 
 Cover points
