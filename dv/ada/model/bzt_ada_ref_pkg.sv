@@ -474,8 +474,9 @@ package bzt_ada_ref_pkg;
             log_event(ADA_ERR_TENANT);
             return 1'b1;
           end
+          // Credits granted for another tenant are dropped
+          if (data[2:0] != tenant) rsp_credits = 0;
           tenant = data[2:0];
-          rsp_credits = 0;
         end
         AdaRegLr: lr = data;
         AdaRegEps: eps = data;

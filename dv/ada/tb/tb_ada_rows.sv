@@ -422,8 +422,8 @@ module tb_ada_rows;
     tb.wait_quiet(20000, "tenant 0 again");
   endtask
 
-  // A TENANT write taken while idle clears the response credits held, also
-  // when it names the tenant already served. Bits above 2:0 are ignored.
+  // A TENANT write taken while idle keeps the response credits held when it
+  // names the tenant already served. Bits above 2:0 are ignored.
   task automatic same_tenant_write();
     logic [31:0] status;
     $display("tb_ada_rows: TENANT written with the tenant already served");

@@ -414,15 +414,16 @@ module tb_ada_top
                                   input logic [3:0] strobes, input logic error);
     bit expected;
     logic [ApbAddrW-1:0] offset;
-    int table_before;
+    tenant_t tenant_before;
     offset = {addr[ApbAddrW-1:2], 2'b00};
+    tenant_before = ada_ref.tenant;
     expected = ada_ref.write_register(offset, data, strobes);
     if (error !== expected) begin
       fail($sformatf("harness: write of %h to %h (strobes %h): PSLVERR %b, expected %b", data,
                      offset, strobes, error, expected));
     end
     if (expected) return;
-    if (offset == AdaRegTenant) u_host.set_tenant(int'(data[2:0]));
+    if (offset == AdaRegTenant && data[2:0] != tenant_before) u_host.set_tenant(int'(data[2:0]));
     if (offset >= AdaRegTableBase && (offset - AdaRegTableBase) % AdaTableStride == AdaRegTableCtrl)
       u_server.table_format[(offset-AdaRegTableBase)/AdaTableStride] =
           format_e'(data[AdaTableCtrlFormat]);
