@@ -43,8 +43,13 @@ module tb_ada_perf;
              updates);
     $display("MEASURE %s_hold_max=%0d target=%0d updates=%0d", name, tb.hold_max, HoldTarget,
              tb.hold_count);
+    $display("MEASURE %s_row_held_max=%0d rework_limit=%0d", name, tb.row_hold_max,
+             HoldCyclesRework);
     if (use_fraction < UseTarget)
       fail($sformatf("tb_ada_perf: payload-port use %0.4f under %0.2f", use_fraction, UseTarget));
+    if (tb.row_hold_max > HoldCyclesRework)
+      fail($sformatf("tb_ada_perf: a row held %0d cycles from admission to its last payload beat, over %0d",
+                     tb.row_hold_max, HoldCyclesRework));
     if (tb.hold_max > HoldTarget)
       fail($sformatf("tb_ada_perf: an update left %0d cycles after its payload credit, over %0d",
                      tb.hold_max, HoldTarget));

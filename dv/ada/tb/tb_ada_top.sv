@@ -356,7 +356,12 @@ module tb_ada_top
   longint unsigned row_req_present_cycle;
   longint unsigned last_admit_cycle;
   ada_kind_e       last_admit_kind;
+  // Admission cycles of the requests due on the row request port, and of the
+  // updates whose payloads are due; the longest time from the admission of
+  // an update to its request, and to the last beat of its payload (H)
   longint unsigned fwd_admit_cycles[$];
+  longint unsigned pay_admit_cycles[$];
+  longint unsigned row_hold_max;
   longint unsigned hold_max;
   longint unsigned hold_count;
   longint unsigned credit_mismatches;
@@ -511,6 +516,7 @@ module tb_ada_top
       row_pay_beat = 0;
       cmd_open = 1'b0;
       fwd_admit_cycles.delete();
+      pay_admit_cycles.delete();
       taken_cycles.delete();
     end else if (ada_ref != null) begin
       tenant_t tenant;
@@ -590,11 +596,13 @@ module tb_ada_top
         row_req_present_cycle = cycle;
         if (fwd_admit_cycles.size() > 0) begin
           longint unsigned held;
-          held = cycle - fwd_admit_cycles.pop_front();
+          held = cycle - fwd_admit_cycles[0];
           if (row_req_opcode) begin
             hold_count++;
             if (held > hold_max) hold_max = held;
+            pay_admit_cycles.push_back(fwd_admit_cycles[0]);
           end
+          void'(fwd_admit_cycles.pop_front());
         end
       end
       if (row_req_valid && !row_req_ready) row_stalls++;
@@ -613,6 +621,11 @@ module tb_ada_top
           if (row_payloads_started >= row_updates_taken)
             fail("harness: row payload starts before the cycle after its update request");
           row_payloads_started++;
+        end
+        if (row_pay_beat == BeatsPerRow - 1 && pay_admit_cycles.size() > 0) begin
+          longint unsigned held;
+          held = cycle - pay_admit_cycles.pop_front();
+          if (held > row_hold_max) row_hold_max = held;
         end
         row_pay_beat = (row_pay_beat + 1) % BeatsPerRow;
         row_pay_beats++;
