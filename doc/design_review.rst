@@ -419,8 +419,10 @@ engine and cache free of credit deadlock, because every forwarded request
 carries its response credit and every own response is paid from one. It
 accepted that a poisoned row that is updated often stays poisoned until
 software rewrites it, and that each of its updates waits for the responses of
-all earlier requests. The tests in the last column are planned. None has been
-written or run yet.
+all earlier requests. The engine's top-level tests named in the last column
+run in ``make test`` and pass (Verification, section Adagrad engine). The
+formal proof and the system test with the cache are planned and have not been
+written.
 
 .. list-table:: Adagrad engine review findings
    :header-rows: 1
@@ -435,27 +437,27 @@ written or run yet.
      - The engine is idle when software starts the walk of table 3's region. Ten cycles later the host, which still holds its credits, sends an update of row 900. It is admitted and reads word 900 before the walker reaches it, so it gets a false POISON from power-up bits or computes k from garbage, and the row server applies the result with OKAY. The walker then overwrites the word and the state step is lost, and the walker and the pipeline, which never stalls, both want the single port.
      - data corruption
      - ``INIT`` and ``WRITE`` are fences. From the access cycle of the command no update of an Adagrad table is admitted. The command waits until the updates admitted before it have written their words, writes the store alone, and admission resumes when it ends. The interface specification names the side of the fence of every update by its payload credit pulse.
-     - planned: ``tb_ada_review_a1``, an update presented in the cycle after the access cycle of an ``INIT``, an update of the last word walked, an update admitted just before the command, and the same three around a ``WRITE``, each checked against the model
+     - ``ada_fence``: around an ``INIT`` of 2,048 words and a ``WRITE``, a lookup and a raw update presented in the two cycles after the access cycle, which are admitted during the fence, then updates of the first and the last word written, which wait for its end, and an update presented 0 to 16 cycles before the access cycle, so that some are admitted in the access cycle or the one before and use the old state and some are held and use the new, each checked against the model and the words read back. ``ada_stress`` runs ``INIT`` and ``WRITE`` under random traffic
    * - A2
      - Word w holds a double-bit error. U1 reads it, is answered POISON and writes nothing. U2 of the same row, four cycles later, takes U1's adder output by forwarding, computes a wrong payload that the row server applies with OKAY, and writes it back with fresh check bits, so the error disappears. At eight cycles U2 would have read the store and been answered POISON.
      - data corruption
      - A poison bit travels with every forwarded or queued state value. An update that takes a poisoned value is answered POISON, writes nothing and logs ``STATE_POISON``.
-     - planned: ``tb_ada_review_a2``, the state hazard test (one row, two rows alternating, every spacing of two updates from 4 to 16 cycles) with clean and poisoned words, and the formal proof at four state words that every update reads the value, poison included, written by the last earlier update of its word or by the last fence
+     - ``ada_rows``: two updates of an uncorrectable word at every spacing from 0 to 16 cycles of the host, each answered POISON and logged, the word then rewritten and stepped, and a poisoned word shared by two tables. ``ada_stress``: words made uncorrectable or given one bit in error under traffic. ``ada_state``: the hazard sequence of the state unit, every spacing from 4 to 16 cycles but 7 with clean, correctable and poisoned words. Planned and not written: the formal proof at four state words that every update reads the value, poison included, written by the last earlier update of its word or by the last fence
    * - A3
      - A stepped update is forwarded and the cache's fill fails, so it answers POISON, meaning not applied. The engine advanced m at admission. A host that replays the update advances m twice, and the models had no rule for the case.
      - data corruption in the models, protocol meaning changed
      - For a stepped update, POISON or DECERR from the row server means the weights were not changed but the state step stays. The engine counts such responses in ``ROW_ERRORS`` and logs them by tag, the models advance m for every stepped update admitted, and the interface specification forbids hosts to replay. The next update of the word needs m within four cycles, so the step cannot wait for the response.
-     - planned: ``tb_ada_review_a3``, the engine test with POISON, DECERR and status 3 from the row-server model, and the system test of pooling engine, Adagrad engine and cache with errors injected by the AXI memory model, both checking the state and the weights by this rule
+     - ``ada_rows`` and ``ada_stress``: POISON, DECERR and status 3 from the row-server model on stepped updates, with the later updates of the same words checked against the model, which keeps every state step, and the words read back with ``READ``. Planned and not written: the system test of pooling engine, Adagrad engine and cache with errors injected by the AXI memory model
    * - A4
      - At one update in four cycles, 95% of the payload port needs 24 / H of at least 0.2375, so H of at most 101 cycles. The stage floor of the planned parts is about 105 cycles, which gives 91 to 94%.
      - missed target
      - 48 buffer rows (8 for payloads not yet admitted, 40 for admitted updates), a 64-entry flight queue and a scalar queue for every admitted update. The microarchitecture carries the depth table, with H of 108 cycles at the rate unit's placeholder depth, and a design whose H passes 150 cycles is reworked.
-     - planned: ``ada_perf_update`` and ``ada_perf_hot``, which also report the time from an update's payload credit pulse to its request on the row port
+     - ``ada_perf_update`` and ``ada_perf_hot``: every row payload cycle carries a beat over 20,000 updates, an update reaches the row request port at most 78 cycles after its payload credit pulse and a row is held at most 83 cycles (H)
    * - A5
      - An update has written its state step when a reset comes before its payload leaves. The state holds G but the weights never get p, and the cache drops its own dirty rows, so state and weights disagree. A reset asserted close to a RAM write edge can also change the RAM's control flops under the macro.
      - data corruption after reset
      - The contents of the state store are unknown after any reset. Software initialises the regions it uses, or restores state and weights together from one checkpoint, after every reset.
-     - planned: ``tb_ada_review_a5``, a reset of the engine, its host model and its row-server model in mid-traffic, re-initialisation and traffic checked against the model restarted, with an access on every port in the first cycle after the reset
+     - ``ada_reset``: seven resets of the engine, its host model and its row-server model in mid-traffic, one while stepped updates wait with their state written and their payloads not sent, one inside an ``INIT`` walk and one in a run of updates of one row. In the first cycle after each, a request, a payload beat, a response credit, a row response beat of another tenant and the setup cycle of an APB write. Then re-initialisation and traffic checked against the model restarted. The row credit inputs get no pulse in that cycle, because no credit has been spent
 
 Writing the specification changed the plan in these points, which have not
 been reviewed yet:

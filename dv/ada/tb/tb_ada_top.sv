@@ -335,7 +335,6 @@ module tb_ada_top
   bit              cmd_read_uncorrectable;
   longint unsigned cmd_longest;
   event            cmd_taken_event;
-  longint unsigned fence_admissions;
 
   // Admission cycle of the last stepped update of each state word, and of the
   // last request of each table and row
@@ -345,17 +344,13 @@ module tb_ada_top
   // Measurements
   longint unsigned requests_taken;
   longint unsigned requests_refused;
-  longint unsigned admissions;
   longint unsigned row_requests;
   longint unsigned row_pay_beats;
   longint unsigned row_pay_first_cycle;
   longint unsigned row_pay_last_cycle;
-  longint unsigned host_rsp_beats;
   longint unsigned last_req_present_cycle;
   longint unsigned last_row_end_cycle;
   longint unsigned row_req_present_cycle;
-  longint unsigned last_admit_cycle;
-  ada_kind_e       last_admit_kind;
   // Admission cycles of the requests due on the row request port, and of the
   // updates whose payloads are due; the longest time from the admission of
   // an update to its request, and to the last beat of its payload (H)
@@ -365,7 +360,6 @@ module tb_ada_top
   longint unsigned hold_max;
   longint unsigned hold_count;
   longint unsigned credit_mismatches;
-  longint unsigned host_req_credit_pulses;
   longint unsigned row_stalls;
 
   // ---------------------------------------------------------------------------
@@ -388,7 +382,6 @@ module tb_ada_top
         end
         ada_ref.state_done();
         cmd_done_called = 1'b1;
-        fence_admissions++;
       end
     end
     if (ada_ref.taken.size() > 0) begin
@@ -404,9 +397,6 @@ module tb_ada_top
     if (taken_cycles.size() > 0) void'(taken_cycles.pop_front());
     forwards_before = ada_ref.forwards.size();
     kind = ada_ref.admit();
-    admissions++;
-    last_admit_cycle = cycle;
-    last_admit_kind = kind;
     if (ada_ref.forwards.size() > forwards_before) fwd_admit_cycles.push_back(cycle);
     if (host_pay_credit[ada_ref.tenant] !== (kind != ADA_KIND_LOOKUP)) begin
       fail($sformatf("harness: payload credit %b at the admission of a request of kind %s",
@@ -539,7 +529,6 @@ module tb_ada_top
 
       // Admissions first, then a register write in its access cycle
       if (host_req_credit[tenant]) begin
-        host_req_credit_pulses++;
         admit_request();
       end else if (host_pay_credit[tenant]) begin
         fail("harness: payload credit pulse without a request credit pulse");
@@ -643,7 +632,6 @@ module tb_ada_top
                             {host_rsp_tdata, host_rsp_tid, host_rsp_tlast, host_rsp_tuser}))
         fail("harness: host response beat withdrawn or changed before host_rsp_tready_i");
       if (host_rsp_tvalid && host_rsp_tready) begin
-        host_rsp_beats++;
         ada_ref.check_host_response_beat(host_rsp_tid, host_rsp_tdata, host_rsp_tlast,
                                          host_rsp_tuser);
       end
@@ -1063,9 +1051,9 @@ module tb_ada_top
              test_name, u_host.requests_sent, u_host.rows_sent, u_host.responses,
              u_host.responses_by_status[0], u_host.responses_by_status[1],
              u_host.responses_by_status[2], u_host.responses_by_status[3]);
-    $display("%s: engine took %0d requests and refused %0d, row server took %0d, at most %0d outstanding",
+    $display("%s: engine took %0d requests and refused %0d, row server took %0d, at most %0d outstanding at the host and %0d at the row server",
              test_name, requests_taken, requests_refused, u_server.requests_taken,
-             u_server.max_outstanding);
+             u_host.max_outstanding, u_server.max_outstanding);
     errors = error_count + ada_ref.errors;
     if (errors == 0) $display("%s: PASS", test_name);
     else $display("%s: FAIL, %0d errors", test_name, errors);
