@@ -38,7 +38,7 @@ module tb_ada_fence;
       if (items[index].opcode == OP_UPDATE) rows++;
     end
     tb.u_host.payload_ahead = rows;
-    wait (tb.u_host.rows.size() == 0 && tb.u_host.early_rows == rows);
+    while (tb.u_host.rows.size() > 0 || tb.u_host.early_rows != rows) @(posedge tb.clk);
     repeat (8) @(posedge tb.clk);
   endtask
 

@@ -99,13 +99,19 @@ module tb_ada_reset;
     tb.check_registers($sformatf("after reset %0d", round));
   endtask
 
+  // Wait with a loop, because some simulators evaluate a wait condition
+  // before the process reaches it
+  task automatic wait_until_taken(input longint unsigned count);
+    while (tb.requests_taken < count) @(posedge tb.clk);
+  endtask
+
   initial begin
     tb.start("tb_ada_reset", 3_000_000);
     learning_rate = 32'h3C23_D70A;
     initialise();
 
     for (int round = 0; round < Rounds; round++) begin
-      longint unsigned start_count;
+      longint unsigned start_count, threshold;
       tb.u_server.latency_min = 20;
       tb.u_server.latency_max = $urandom_range(20, 400);
       tb.u_server.req_ready_percent = $urandom_range(50, 100);
@@ -117,33 +123,36 @@ module tb_ada_reset;
       tb.u_host.payload_ahead = $urandom_range(0, 2);
       traffic(400, round == 4);
       start_count = tb.requests_taken;
+      threshold = start_count + $urandom_range(20, 300);
       case (round)
         // Updates admitted and stepped while the row server takes nothing, so that
         // the reset falls between their state writes and their payloads
         2: begin
-          wait (tb.requests_taken >= start_count + 20);
+          wait_until_taken(start_count + 20);
           tb.u_server.req_ready_percent = 0;
-          wait (tb.ada_ref.forwards.size() >= 30 || tb.ada_ref.taken.size() >= 16);
+          while (tb.ada_ref.forwards.size() < 30 && tb.ada_ref.taken.size() < 16) @(posedge tb.clk);
           repeat (40) @(posedge tb.clk);
         end
         // A walk in progress
         3: begin
-          wait (tb.requests_taken >= start_count + $urandom_range(20, 100));
+          threshold = start_count + $urandom_range(20, 100);
+          wait_until_taken(threshold);
           fork
             tb.state_init(Bf16Table, 32'h3F80_0000);
             begin
-              wait (tb.cmd_open);
+              while (!tb.cmd_open) @(posedge tb.clk);
               repeat ($urandom_range(5, 200)) @(posedge tb.clk);
             end
           join_any
         end
         // Updates of one row back to back, the state forwarded between them
         4: begin
-          wait (tb.requests_taken >= start_count + $urandom_range(40, 150));
+          threshold = start_count + $urandom_range(40, 150);
+          wait_until_taken(threshold);
           repeat ($urandom_range(0, 5)) @(posedge tb.clk);
         end
         default: begin
-          wait (tb.requests_taken >= start_count + $urandom_range(20, 300));
+          wait_until_taken(threshold);
           repeat ($urandom_range(0, 40)) @(posedge tb.clk);
           if ($urandom_range(0, 1)) @(negedge tb.clk);
         end
