@@ -133,6 +133,20 @@ module bzt_pool_server
   // Responses sent, newest last, for injected responses that name an answered tag
   srv_req_t        answered            [         $];
 
+  // Beats that a test places on the response port as they are, between the server's own responses. A
+  // beat with hold set stays until it is taken, and one without it for one cycle only.
+  typedef struct {
+    tenant_t   tenant;
+    rsp_user_t user;
+    bit        last;
+    data_t     data;
+    bit        hold;
+  } raw_beat_t;
+
+  raw_beat_t       raw_beats           [         $];
+  bit              raw_sending;
+  longint unsigned raw_taken;
+
   // Response being sent
   bit              sending;
   bit              sending_injected;
@@ -416,6 +430,18 @@ module bzt_pool_server
     };
   endtask
 
+  // Present the first raw beat now. A test calls this as reset is released, so that the beat is on the
+  // port in the first cycle after reset.
+  task automatic present_raw_now();
+    if (raw_beats.size() == 0) return;
+    raw_sending  = 1'b1;
+    rsp_tvalid_o = 1'b1;
+    rsp_tdata_o  = raw_beats[0].data;
+    rsp_tid_o    = raw_beats[0].tenant;
+    rsp_tlast_o  = raw_beats[0].last;
+    rsp_tuser_o  = raw_beats[0].user;
+  endtask
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_ready_o <= 1'b0;
@@ -438,11 +464,13 @@ module bzt_pool_server
       credits_held = '{default: 0};
       credits_pending = '{default: 0};
       sending = 1'b0;
+      raw_sending = 1'b0;
       last_issue = 0;
       cycles_out_of_reset = 0;
     end else begin
       logic [NumTenants-1:0] req_credit, pay_credit;
       int outstanding;
+      bit port_held, own_taken;
       now++;
       cycles_out_of_reset++;
 
@@ -475,8 +503,20 @@ module bzt_pool_server
         end
       end
 
+      // Raw beats end when taken, or after one cycle without hold
+      port_held = rsp_tvalid_o && !rsp_tready_i;
+      own_taken = rsp_tvalid_o && rsp_tready_i && !raw_sending;
+      if (raw_sending) begin
+        if (rsp_tvalid_o && rsp_tready_i) raw_taken++;
+        if (!port_held || !raw_beats[0].hold) begin
+          void'(raw_beats.pop_front());
+          raw_sending = 1'b0;
+          port_held = 1'b0;
+        end
+      end
+
       // Response beats
-      if (rsp_tvalid_o && rsp_tready_i) begin
+      if (own_taken) begin
         rsp_beats++;
         if (rsp_beats == 1) rsp_first_cycle = now;
         rsp_last_cycle = now;
@@ -491,7 +531,16 @@ module bzt_pool_server
           end
         end
       end
-      if (!sending) begin
+      if (raw_sending) begin
+        // The raw beat stays on the port
+      end else if (!sending && raw_beats.size() > 0) begin
+        raw_sending  = 1'b1;
+        rsp_tvalid_o <= 1'b1;
+        rsp_tdata_o  <= raw_beats[0].data;
+        rsp_tid_o    <= raw_beats[0].tenant;
+        rsp_tlast_o  <= raw_beats[0].last;
+        rsp_tuser_o  <= raw_beats[0].user;
+      end else if (!sending) begin
         sending_injected = 1'b0;
         if ((force_inject >= 0 || chance(
                 inject_percent
@@ -506,8 +555,10 @@ module bzt_pool_server
         end
         current_beat = 0;
       end
-      if (sending && !(rsp_tvalid_o && !rsp_tready_i)) present_beat();
-      else if (!sending) rsp_tvalid_o <= 1'b0;
+      if (!raw_sending) begin
+        if (sending && !port_held) present_beat();
+        else if (!sending) rsp_tvalid_o <= 1'b0;
+      end
 
       // Issue and credit returns
       issue(req_credit, pay_credit);
