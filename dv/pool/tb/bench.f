@@ -10,6 +10,7 @@ dv/pool/tb/tb_pool_stress.sv
 dv/pool/tb/tb_pool_reset.sv
 dv/pool/tb/tb_pool_first_cycle.sv
 dv/pool/tb/tb_pool_tenant_cut.sv
+dv/pool/tb/tb_pool_grad_between.sv
 dv/pool/tb/tb_pool_perf_fwd.sv
 dv/pool/tb/tb_pool_perf_bwd.sv
 dv/pool/tb/tb_pool_latency.sv
