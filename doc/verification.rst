@@ -157,7 +157,7 @@ an APB master, and its tests instantiate it as ``tb`` unless
 (``dv/pool/tb/train.f``, ``train_layout.f``, ``infer.f`` and
 ``infer_layout.f``) also share one build. The review tests of the engine
 (``tb_pool_review_*``) include an environment of their own
-(``dv/pool/unit_v2/pool_review_env.svh``) that holds the engine inside each
+(``dv/pool/review/pool_review_env.svh``) that holds the engine inside each
 test module, selected by ``POOL_INFER``. They are tops of their own and
 share no build.
 
@@ -1129,7 +1129,7 @@ of an ``if`` or ``case`` is one branch point). A point counts as hit when any
 test hit it in any build, at any size and in either variant, unit tests
 included. The pooling engine's units are ``pool_csr``, ``pool_cmd``
 (``bzt_pool_cmd`` and ``bzt_pool_cmd_grad``), ``pool_issue``, ``pool_scale``,
-``pool_lanes`` (``bzt_pool_mul`` and ``bzt_pool_narrow``), ``pool_rob``,
+``pool_lanes`` (``bzt_fp_mul`` and ``bzt_fp_narrow``), ``pool_rob``,
 ``pool_mac`` and ``pool_out``. Its two tops and ``bzt_pool_core`` only
 connect the units and hold no line or branch point, so they form no unit. A
 point that appears in them later belongs to no unit and fails the report
@@ -1294,15 +1294,15 @@ left, in three builds, cost 172 CPU seconds in the candidate run and hit
      - Build CPU
      - Run CPU
    * - ``pool_review_p3`` seed 1
-     - ``dv/pool/unit_v2/review_train.f``, full-size training top
+     - ``dv/pool/review/train.f``, full-size training top
      - 79 s
      - 1 s
    * - ``pool_csr_infer`` seed 1
-     - ``dv/pool/unit_a/files_csr.f``
+     - ``dv/pool/csr/files.f``
      - 27 s
      - 1 s
    * - ``pool_rob`` seed 1
-     - ``dv/pool/unit_v2/rob.f``
+     - ``dv/pool/rob/files.f``
      - 57 s
      - 8 s
 
@@ -1459,7 +1459,7 @@ file of the engine reached 90 percent of its lines and branches:
    * - ``bzt_pool_issue.sv``
      - 21 of 21
      - 51 of 54
-   * - ``bzt_pool_mac.sv``, ``bzt_pool_mul.sv``, ``bzt_pool_narrow.sv``,
+   * - ``bzt_pool_mac.sv``, ``bzt_fp_mul.sv``, ``bzt_fp_narrow.sv``,
        ``bzt_pool_out.sv``, ``bzt_pool_rob.sv``, ``bzt_pool_scale.sv``
      - every point
      - every point
