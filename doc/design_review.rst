@@ -369,7 +369,8 @@ and check every request, payload beat and output beat against a reference
 model, and the tenant of every response credit. Each passed on seeds 1 and 2,
 the engine tests at full size in the training top. The engine tests also
 passed on seed 1 at the layout size and, except ``tb_pool_review_p1``, on
-seed 1 in the inference top. They are not yet listed in ``dv/tests.txt``.
+seed 1 in the inference top. They are listed in ``dv/tests.txt`` with the
+engine tests added later for the same rows.
 
 .. list-table:: Pooling engine review findings
    :header-rows: 1
@@ -384,7 +385,7 @@ seed 1 in the inference top. They are not yet listed in ``dv/tests.txt``.
      - A source sends a backward bag of 40 entries and then its gradient row. The entries wait for the row, the intake queue fills, the index port stops, and the source never reaches the gradient port.
      - hang
      - The gradient buffer takes up to four rows ahead of their bags. The interface specification forbids a source to make a gradient row wait for the entries of its own or a later bag, or entries wait for the row of a later bag.
-     - ``tb_pool_review_p1``: bags of 9 to 48 entries, longer than the intake queue, with the gradient source held 3,000 cycles behind the index source (rows after their entries) and then the index source held 2,000 cycles behind (rows before), ten rounds of bags of 1 to 64 entries with both sources held for random times up to 300 cycles (rows between), and runs with random gaps on both ports, the output ready half the time and a row server at 200 to 400 cycles. Rows come between a bag's entries only where the random holds place them. A source that sends a row only after its bag's entries, which the interface specification forbids, is not run
+     - ``tb_pool_review_p1``: bags of 9 to 48 entries, longer than the intake queue, with the gradient source held 3,000 cycles behind the index source (rows after their entries) and then the index source held 2,000 cycles behind (rows before), ten rounds of bags of 1 to 64 entries with both sources held for random times up to 300 cycles (rows between), and runs with random gaps on both ports, the output ready half the time and a row server at 200 to 400 cycles. Rows come between a bag's entries there only where the random holds place them. ``tb_pool_grad_between`` does it on purpose on the training top at full and layout size: backward bags of 9 to 200 entries, alone, back to back and around forward bags, with entry gaps, and under output and row-port backpressure with a row server at 20 to 400 cycles, each row sent 3 to 2,000 cycles after its bag's first entry is offered and never after an entry is taken. It checks that entries of each bag were taken both before and after its row, and every payload and output against the reference model. A source that sends a row only after its bag's entries, which the interface specification forbids, is not run
    * - P2
      - An empty backward bag sends no payload, so its gradient row is never freed, and after as many such bags as buffer rows every backward bag hangs. A forward bag whose last entry is refused leaves no slot with the last flag, so the next bag's rows are added into its sum and every later output is one bag off.
      - hang, data corruption
@@ -394,12 +395,12 @@ seed 1 in the inference top. They are not yet listed in ``dv/tests.txt``.
      - Ten requests of tenant 1 are in flight when software writes tenant 2. Their responses carry tenant 1 and are ignored, the oldest slot never completes, and tenant 1's credit returns are lost.
      - hang
      - A ``TENANT`` write is refused with ``PSLVERR`` and logged unless the engine holds no slot and has every request and payload credit back.
-     - ``tb_pool_review_p3``: a ``TENANT`` write with requests outstanding to a row server at 100 to 400 cycles, refused with ``PSLVERR`` and logged with the interrupt, ``TENANT`` unchanged and the traffic that follows checked. Then ``CTRL.enable`` cleared, ``STATUS.idle`` awaited, the write taken and a stream of the new tenant checked, a second refused write under it, and a return to the first tenant. Responses and credit pulses of other tenants run throughout, and at the layout size a write of a tenant above the build is refused. A stray response of the old tenant cut short by the change is not run
+     - ``tb_pool_review_p3``: a ``TENANT`` write with requests outstanding to a row server at 100 to 400 cycles, refused with ``PSLVERR`` and logged with the interrupt, ``TENANT`` unchanged and the traffic that follows checked. Then ``CTRL.enable`` cleared, ``STATUS.idle`` awaited, the write taken and a stream of the new tenant checked, a second refused write under it, and a return to the first tenant. Responses and credit pulses of other tenants run throughout, and at the layout size a write of a tenant above the build is refused. ``tb_pool_tenant_cut`` drives the cut at the top on both tops and at the layout size: with the engine idle it places two beats of an old-tenant response (dropped for its tag), writes ``TENANT``, and then sends nothing more of it, or its last beats, or beats of a new-tenant response that started before the write, or old-tenant credit pulses. It checks the log and ``ERR_COUNT`` (one ``RSP_TAG`` for the old response and one for a new-tenant response taken up again after the write), that the engine is idle with every credit, and the new tenant's traffic that follows against the reference model
    * - P4
      - A lookup with tag 0 is in flight when the engine alone is reset. The restarted engine sends a new request with tag 0 and takes the old response as its data with status OKAY. A reset between payload beats shifts the row server's beat count, so later updates carry wrong data.
      - data corruption
      - The engine and its row server share one reset. The interface specification says so and states what a reset of the engine alone does.
-     - ``tb_pool_review_p4``: engine and row server reset together under forward traffic, between two beats of a payload, with the output stopped after 64 requests, and for one cycle with gradient rows half taken. The valid, ready and credit outputs, ``pready_o`` and ``irq_o`` are checked low in reset. In the first cycle after it the index source, and the gradient source where a row is queued, present a transfer, and the readies are checked low. The traffic after each reset is checked against the model restarted. The first APB access after reset starts in the second cycle, and no credit pulse or response arrives in the first, so those rows of the first-cycle table are not exercised
+     - ``tb_pool_review_p4``: engine and row server reset together under forward traffic, between two beats of a payload, with the output stopped after 64 requests, and for one cycle with gradient rows half taken. The valid, ready and credit outputs, ``pready_o`` and ``irq_o`` are checked low in reset. In the first cycle after it the index source, and the gradient source where a row is queued, present a transfer, and the readies are checked low. The traffic after each reset is checked against the model restarted. Its first APB access starts in the second cycle, and it sends no credit pulse or response in the first. ``tb_pool_first_cycle`` runs every row of the first-cycle table on both tops and at the layout size: after a reset in mid-traffic (a response under way, a payload half sent, the output stopped for 3,000 cycles, a gradient row half taken) it offers in the first cycle an APB access (a ``STATUS`` read, a ``FORMAT_LO``, ``CTRL`` or ``TENANT`` write), an index entry, a gradient beat, a response beat (withdrawn after one cycle, held, or of another tenant) and credit pulses of the other tenants, each alone and together. It checks the three APB cycles, that the beat held is taken in the second cycle and dropped for its tag, that nothing is taken before ``CTRL.enable``, the registers, log and counters, and the traffic after against the model. A credit pulse of the engine's own tenant in the first cycle returns a credit never spent: the count stays at its start value, as the table says, but the engine's credit assertions fire, and ``pool_first_cycle_own_credit`` is a known failure
    * - P5
      - A weight of +inf times a zero element gives ``0x7FC00000`` in hardware, while NumPy on x86-64 gives ``0xFFC00000``, so a bit-for-bit compare fails.
      - minor (false test failure)

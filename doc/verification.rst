@@ -155,7 +155,11 @@ an APB master, and its tests instantiate it as ``tb`` unless
 ``BZT_SHARED_HARNESS`` is defined. Every test waits in ``tb.start()`` unless
 ``+test=`` names it, so the engine's tests of one file list
 (``dv/pool/tb/train.f``, ``train_layout.f``, ``infer.f`` and
-``infer_layout.f``) also share one build. The review tests of the engine
+``infer_layout.f``) also share one build. Besides its own responses, the
+row-server model (``dv/pool/tb/bzt_pool_server.sv``) can place beats on the
+response port that answer no request, each held until it is taken or offered
+for one cycle only, between its responses or in the first cycle after reset.
+The tests of stray responses use them. The review tests of the engine
 (``tb_pool_review_*``) include an environment of their own
 (``dv/pool/review/pool_review_env.svh``) that holds the engine inside each
 test module, selected by ``POOL_INFER``. They are tops of their own and
@@ -622,6 +626,67 @@ give their pattern::
        ``tb_pool_stress`` and ``tb_pool_reset`` on both tops, and the
        measurements of response-port use at 20 and 400 cycles, payload-port
        use, output latency and one-entry bags
+   * - first cycle after reset, tenant cut and gradient rows between
+       entries
+     - 10
+     - 16
+     - ``tb_pool_first_cycle`` on both tops and at the layout size, and on
+       both tops with credit pulses of the engine's own tenant
+       (``+own_credit``), ``tb_pool_tenant_cut`` on both tops and at the
+       layout size, and ``tb_pool_grad_between`` on the training top at full
+       and layout size
+
+The last group closes the gaps that the design review table left in rows
+P1, P3 and P4 (Design review, section Pooling engine). Each test drives the
+engine in its harness and checks every request, payload beat and output beat
+against the reference model.
+
+.. list-table:: Engine tests of the first cycle, the tenant cut and the gradient rows
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``tb_pool_first_cycle``
+     - 13 rounds (12 in the inference top), each a reset in mid-traffic with
+       a response under way, a payload half sent, the output stopped for
+       3,000 cycles or a gradient row half taken, followed by transfers in
+       the first cycle after reset: an APB access (``STATUS`` read,
+       ``FORMAT_LO``, ``CTRL`` or ``TENANT`` write), an index entry, a
+       gradient beat, a response beat (offered for one cycle, held, or of
+       another tenant) and credit pulses of the other tenants, each alone
+       and then together
+     - the APB setup, wait and access cycles, no entry taken before
+       ``CTRL.enable``, the gradient beat and a held response beat taken in
+       the second cycle, a held beat of the engine's tenant dropped and
+       logged as ``RSP_TAG``, ``STATUS``, the register written, ``ERR_COUNT``
+       and the log, then the traffic that follows, the counters and the log
+       against the model
+   * - ``tb_pool_first_cycle`` with ``+own_credit``
+     - three of the rounds above with a pulse on the engine's own bit of
+       ``req_credit_i`` and ``pay_credit_i`` in the first cycle
+     - as above, with the credits held at their start values. The engine's
+       credit assertions fire, so both entries are listed in
+       ``dv/known_failures.txt``
+   * - ``tb_pool_tenant_cut``
+     - 15 tenant changes of an idle engine, three of each case: an
+       old-tenant response cut after two beats and never ended, the same
+       ended by its last beats after the write, a new-tenant response begun
+       before the write and ended after it, both at once, and old-tenant
+       credit pulses after the write
+     - one ``RSP_TAG`` for each response of the engine's tenant taken up
+       where it stood, nothing for beats of another tenant, ``ERR_COUNT``
+       and the log, the engine idle with every credit, then the new tenant's
+       traffic against the model
+   * - ``tb_pool_grad_between``
+     - 26 bags, 24 of them backward bags of 9 to 200 entries whose rows the
+       gradient source sends 3 to 2,000 cycles after the bag's first entry
+       is offered: single bags, bags back to back and around forward bags,
+       entries with gaps, and output and row-port backpressure with a row
+       server at 20 to 400 cycles
+     - that entries of every backward bag were taken both before and after
+       its row, every payload and output against the model, the counters,
+       and the engine idle at the end
 
 ``make BUILD=build/pool_ci test TESTS='pool_*' TEST_JOBS=3`` on three of the
 machine's cores (``taskset -c 2-7``, shared with other work) passed all 86
@@ -1113,6 +1178,65 @@ answered by opcode and status and the number of per-row order checks made.
        the first cycle after reset
      - reset, memory port and reference model
      - ``tb_reset``, ``tb_reset_writes``, stress test
+
+The pooling engine's cover points are covergroups in
+``dv/pool/tb/bzt_pool_cover.sv``, written in the same way: a class of groups
+in ``bzt_pool_cover_pkg``, built at the first clock edge by a module that the
+coverage build binds into the engine's harness (``tb_pool_top``). Their
+names begin with ``pool_``. They sample the engine's ports only. From the APB
+port the module keeps the ``TENANT``, ``CTRL``, ``FORMAT_LO`` and
+``FORMAT_HI`` values written, and from the row port the requests presented
+and not answered by tag, the request and payload credits held, and the
+response it follows, by the rules of the Pooling engine interface
+specification (sections Responses and Index entries and bags). An event that
+lasts several cycles, such as a full ring, is sampled in its first cycle.
+
+.. list-table:: Pooling engine covergroups
+   :header-rows: 1
+
+   * - Group
+     - Bins
+     - Sampled from
+   * - ``pool_bag_cg``
+     - bag size (one empty entry, one entry, 2 to 8 entries, 9 to 64, over
+       64) x direction x format of the bag's first entry
+     - index entry with TLAST
+   * - ``pool_status_cg``
+     - direction x status (OKAY, POISON, DECERR)
+     - last output beat of a bag, from TUSER
+   * - ``pool_entry_cg``
+     - lookup, update, an empty bag, an empty entry in a longer bag, and
+       entries refused as ``FORMAT``, ``DIRECTION`` and ``BACKWARD``
+     - every index entry taken
+   * - ``pool_flow_cg``
+     - a full ring (``NumSlots`` requests presented and not answered), the
+       output's backpressure reaching issue, a full gradient buffer, and a
+       gradient row completed before its bag's first entry, between its
+       bag's entries or after its last
+     - row port, output, index and gradient ports
+   * - ``pool_tenant_cg``
+     - a ``TENANT`` write that changes the tenant, one that writes the same
+       tenant, one refused, and one with partial strobes
+     - access cycle of a ``TENANT`` write
+   * - ``pool_response_cg``
+     - a response taken with status OKAY, POISON, DECERR or 3, one dropped as
+       ``RSP_TAG``, ``RSP_OPCODE``, too short or too long, a response of
+       another tenant, and a response under way ended by a tenant change
+     - response port
+   * - ``pool_reset_cg``
+     - reset with requests not answered, with a payload half sent and with an
+       output beat waiting, and an APB setup, index entry, gradient beat,
+       response beat and credit pulse in the first cycle after reset
+     - reset and the ports in the first cycle after it
+
+The output's backpressure reaches issue in a cycle in which the output has
+been stalled and no request has been presented for 32 cycles, while
+``CTRL.enable`` is set, an entry waits on the index port, a request credit
+and, in the training top, a payload credit are held, and every backward bag
+taken has its gradient row. Issue is then stopped by a full ring, which the
+output holds. A gradient row counts as before its bag when its last beat is
+taken before the bag's first entry, and as after its bag when all the bag's
+entries were taken first.
 
 Coverage
 --------

@@ -12,8 +12,8 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import (COVERAGE_RUNS, ROOT, block_under_test, cores, coverage_tests, plan_builds,  # noqa: E402
-                       read_list, read_times, run_capped, run_plusargs, write_shared_top)
+from run_tests import (COVERAGE_RUNS, HARNESSES, ROOT, block_under_test, cores, coverage_tests,  # noqa: E402
+                       plan_builds, read_list, read_times, run_capped, run_plusargs, write_shared_top)
 
 TARGET = 90.0
 
@@ -187,6 +187,22 @@ def waived_by(waivers, path, line, lines, functions):
     return None
 
 
+def declared_groups():
+    """Covergroups that the harnesses' cover point files declare, by file.
+
+    Verilator writes a group's bins only from a build that binds its file, so
+    a group with no bins in the data was not measured at all.
+    """
+    groups = {}
+    for harness in HARNESSES:
+        if harness["checker"]:
+            with open(os.path.join(ROOT, harness["checker"])) as handle:
+                groups[harness["checker"]] = re.findall(r"^\s*covergroup\s+(\w+)\s*;", handle.read(), re.M)
+            if not groups[harness["checker"]]:
+                raise SystemExit(f"coverage: no covergroup found in {harness['checker']}")
+    return groups
+
+
 def percent(pair):
     return 100.0 * pair[0] / pair[1] if pair[1] else 0.0
 
@@ -267,6 +283,11 @@ def report(merged, waivers, gaps_path):
     print("\nCover bins of the test plan (hits)")
     if not bins:
         failures.append("no cover bins in the coverage data")
+    for checker, names in declared_groups().items():
+        for name in names:
+            if not any(key.startswith(f"__vlAnonCG_{name}.") for key in bins):
+                failures.append(f"cover group {name} of {checker} has no bins in the coverage data")
+                gaps.append(f"group    {name}")
     for name in sorted(bins):
         print(f"  {name:64} {bins[name]:8}{'' if bins[name] else '  NOT HIT'}")
         if not bins[name]:

@@ -61,7 +61,8 @@ HARNESSES = [
      "checker": "dv/tb/bzt_cover.sv", "build": "harness"},
     {"file": "dv/pool/tb/tb_pool_top.sv", "module": "tb_pool_top", "shared": True, "infer": "BZT_POOL_INFER",
      "blocks": ("bzt_pool_train_top", "bzt_pool_infer_top"),
-     "stand_in": ("BZT_POOL_TRAIN_DUT", "BZT_POOL_INFER_DUT"), "checker": None, "build": "pool_harness"},
+     "stand_in": ("BZT_POOL_TRAIN_DUT", "BZT_POOL_INFER_DUT"), "checker": "dv/pool/tb/bzt_pool_cover.sv",
+     "build": "pool_harness"},
     # The system tests hold engine and cache in a harness inside each test module; the cache starts random
     {"file": "dv/pool/sys/tb_pool_sys.sv", "module": None, "shared": False, "infer": "BZT_POOL_SYS_INFER",
      "blocks": ("bzt_train_top", "bzt_infer_top"), "stand_in": (), "checker": None, "build": None},
