@@ -1247,7 +1247,8 @@ line, branch and covergroup coverage, merges the data with
 of ``rtl/`` and the hits of every cover bin. Only the RTL is instrumented for
 lines and branches: ``dv/coverage.vlt`` turns that coverage off for the
 testbench, model and checker files, and the covergroups of
-``dv/tb/bzt_cover.sv`` are counted all the same. The figures count points as
+``dv/tb/bzt_cover.sv`` and ``dv/pool/tb/bzt_pool_cover.sv`` are counted all
+the same. The figures count points as
 Verilator places them (a block of statements is one line point, and each arm
 of an ``if`` or ``case`` is one branch point). A point counts as hit when any
 test hit it in any build, at any size and in either variant, unit tests
@@ -1260,7 +1261,9 @@ point that appears in them later belongs to no unit and fails the report
 until a unit is added for it.
 
 The target fails when the line or branch total is below 90 percent, when a
-cover bin is not hit, when a test fails that is not listed in
+cover bin is not hit, when a covergroup of a harness's cover point file
+(``dv/tb/bzt_cover.sv`` or ``dv/pool/tb/bzt_pool_cover.sv``) has no bins in
+the data because no run built that harness, when a test fails that is not listed in
 ``dv/known_failures.txt``, when a build fails, when a data file is missing or
 cannot be read, when a unit has no points at all, or when a file of the
 pooling engine (``rtl/bzt_pool_*.sv``) is below 90 percent of its own lines
