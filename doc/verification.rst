@@ -1396,22 +1396,35 @@ total goal::
 
 where ``TESTS`` names the candidate tests that have data.
 
-The candidates were the first seeds of the 37 engine entries, without the 10
-layout-size entries whose tests also run at full size. They ran with
-``BUILD=build/pool_ci``, one build of three compiler processes and two runs
-at a time, on cores shared with other work (load 8 to 12): 27 builds took
-1,552 CPU seconds and the runs 198. Every run passed except the three
-``pool_issue`` entries, whose build stops in Verilator 5.052 with an internal
-error (``V3Premit``) on a testbench line that copies an element of an
-associative array of unpacked arrays into another associative array. They
-pass in the simulator of ``make test``, and the selection was made from the
-other 34 candidates, given by name. These hold 170 line and 416 branch
-points and hit every bin they hold (none, since the engine has no
-covergroups). The selection took ``pool_review_p5_engine_infer``,
-``pool_cmd``, ``pool_review_p3``, ``pool_csr_infer`` and ``pool_rob``, then
-dropped the first two, which the later runs made redundant. The three runs
-left, in three builds, cost 172 CPU seconds in the candidate run and hit
-99.4 percent of the candidates' lines and 98.3 percent of their branches:
+The first selection, before the engine had cover points, took its
+candidates from the first seeds of the 34 engine entries that build in
+Verilator (the three ``pool_issue`` entries stop in Verilator 5.052 with an
+internal error, ``V3Premit``, on a testbench line that copies an element of
+an associative array of unpacked arrays). These hold 170 line and 416 branch
+points, and it chose ``pool_review_p3``, ``pool_csr_infer`` and
+``pool_rob``, which hit 99.4 percent of those lines and 98.3 percent of
+those branches.
+
+Once the engine's covergroups were bound into its harness, the engine's
+section was chosen again from 15 candidates: the three runs above, and the
+first seeds of ``pool_rows``, ``pool_stress``, ``pool_first_cycle``,
+``pool_tenant_cut``, ``pool_grad_between``, ``pool_reset`` and
+``pool_perf_fwd_slow`` in the training harness and of ``pool_rows_infer``,
+``pool_stress_infer``, ``pool_first_cycle_infer``, ``pool_tenant_cut_infer``
+and ``pool_reset_infer`` in the inference harness. They ran in two
+``--candidates`` runs, one build of two compiler processes and two runs at a
+time, on cores shared with other work (load 16 to 28), whose data, run times
+and build times were then put in one build folder for ``--select``. Every
+run passed. The candidates hold the same 170 line and 416 branch points and
+hit all 75 bins of the engine. The selection took five runs of the
+inference harness for its bins and lines, then ``pool_stress``,
+``pool_reset`` (a reset with a payload half sent) and ``pool_perf_fwd_slow``
+(the only candidate with a full ring of requests) of the training harness,
+and dropped ``pool_stress_infer`` and ``pool_reset_infer``, which the later
+runs made redundant. The six runs left, in two builds, cost 1,280 CPU
+seconds in the candidate runs, hit all 75 bins, 170 of 170 line points and
+413 of 416 branch points, and replace the three runs of the first
+selection:
 
 .. list-table:: Pooling engine runs of ``dv/coverage_runs.txt``
    :header-rows: 1
@@ -1420,18 +1433,19 @@ left, in three builds, cost 172 CPU seconds in the candidate run and hit
      - Build
      - Build CPU
      - Run CPU
-   * - ``pool_review_p3`` seed 1
-     - ``dv/pool/review/train.f``, full-size training top
-     - 79 s
-     - 1 s
-   * - ``pool_csr_infer`` seed 1
-     - ``dv/pool/csr/files.f``
-     - 27 s
-     - 1 s
-   * - ``pool_rob`` seed 1
-     - ``dv/pool/rob/files.f``
-     - 57 s
-     - 8 s
+   * - ``pool_rows_infer``, ``pool_first_cycle_infer`` and
+       ``pool_tenant_cut_infer`` seed 1
+     - ``dv/pool/tb/infer.f``, full-size inference top
+     - 312 s
+     - 1, 3 and 2 s
+   * - ``pool_stress``, ``pool_reset`` and ``pool_perf_fwd_slow`` seed 1
+     - ``dv/pool/tb/train.f``, full-size training top
+     - 937 s
+     - 8, 1 and 17 s
+
+The training harness build is the largest of the engine's and took three
+times the inference build's CPU time at that load. The unit builds of the
+first selection took 61 to 158 CPU seconds each in the same runs.
 
 Builds
 ~~~~~~
@@ -1591,7 +1605,19 @@ file of the engine reached 90 percent of its lines and branches:
      - every point
      - every point
 
-Of the six engine points not hit, four are arms that only the inference top
+The engine's six runs of the present list were reported alone
+(``make BUILD=build/sel coverage COVERAGE_ARGS=--report-only TESTS='pool_*'``)
+on the data of their candidate runs, in the same builds and seeds, with the
+cover points of commit cc97631. They hit all 75 bins of the engine's
+covergroups, every line point of the engine's build (170) and 413 of its
+416 branch points. The three not hit are the two saturation arms of the
+32-bit counters in ``bzt_pool_csr`` and the narrow rounding arm of
+``bzt_fp_add``, which only the cache's accumulator takes. The report failed
+as a partial run does, for the cache's units and covergroups that it
+holds no data of. No ``make coverage`` with both blocks' runs was made on
+this change.
+
+Of the six engine points not hit in the run above, four are arms that only the inference top
 takes (``Training`` false in ``bzt_pool_cmd`` and three in
 ``bzt_pool_issue``), since no run of the list builds the inference engine.
 The fifth is the refusal of a backward bag in ``bzt_pool_cmd``, and the
@@ -1978,7 +2004,13 @@ of the machine's cores shared with other work, with ``BUILD=build/pool_ci``:
      -
      - about 320 s
 
-On two cores this adds about three minutes to the wall time of ``.ci/run``.
+On two cores this added about three minutes to the wall time of ``.ci/run``.
+The engine's cover points replaced its three coverage runs by six runs in
+the two harness builds, which took 1,280 CPU seconds in the candidate runs
+at a load of 16 to 28, and the tests of the first cycle, the tenant cut and
+the gradient rows add 16 runs, two of which ``make coverage`` makes. The 16
+took 57 CPU seconds in ``make test`` at a load of about 20. ``.ci/run`` was
+not timed again.
 
 Review and model findings
 -------------------------
