@@ -693,7 +693,12 @@ machine's cores (``taskset -c 2-7``, shared with other work) passed all 86
 runs in 37 s of wall time and 109 CPU seconds, and an earlier pass of the
 same runs, before the engine's tests started from a random state, took 145
 CPU seconds. The longest run, ``pool_perf_fwd_slow``, took 4.6 CPU seconds.
-Its measurements were:
+With the tests of the last group, ``make BUILD=build/pool_all test
+TESTS='pool_*' TEST_JOBS=2``, on cores shared with other work (load about
+20), ran 112 runs, the system tests included: 109 passed, and the three runs
+of ``pool_first_cycle_own_credit`` and ``pool_first_cycle_own_credit_infer``
+failed as listed in ``dv/known_failures.txt``. It took 388 s of wall time
+and 453 CPU seconds, and gave the same measurements. The measurements were:
 
 .. list-table:: Pooling engine measurements of ``make test``
    :header-rows: 1
