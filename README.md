@@ -35,8 +35,10 @@ inference top (`bzt_infer_top`).
 | doc/gradacc.rst | accumulation arithmetic |
 | doc/pool_interface.rst | ports, registers, arithmetic, ordering and reset of the embedding pooling engine |
 | doc/pool_architecture.rst | units, slot ring and unit interfaces of the pooling engine |
+| doc/ada_interface.rst | ports, registers, arithmetic, state store, ordering and reset of the Adagrad engine |
+| doc/ada_architecture.rst | units, pipeline, state step and unit interfaces of the Adagrad engine |
 | syn/README.rst | synthesis constraints and results |
-| sw/bzt_regs.h, sw/bzt_pool_regs.h | register headers for software |
+| sw/bzt_regs.h, sw/bzt_pool_regs.h, sw/bzt_ada_regs.h | register headers for software |
 
 ## Building and testing
 
@@ -52,7 +54,7 @@ state drawn from its seed. Tests that fail on the design as it stands are
 listed with their reasons in `dv/known_failures.txt`; they run every time and
 do not fail the count. `make elab` reads the design for synthesis and refuses
 latches, combinational loops, undriven and multiply driven nets. `make cases`
-regenerates the trace, rounding and pooling case files of `dv/tests/cases`
+regenerates the trace, rounding, pooling and Adagrad case files of `dv/tests/cases`
 with NumPy and ml-dtypes and compares them with the committed ones. `make mutants` applies
 each deliberate one-line fault of `dv/mutants.tsv` to a copy of the tree and
 runs it against its unit's test. These faults are test bugs made on purpose
@@ -211,7 +213,6 @@ above. No layout of the engine has been made.
 | Item | Reason |
 |---|---|
 | No layout, equivalence or gate-level run of the engine | `make pnr` takes the cache's two tops only |
-| The issue unit tests do not build under Verilator 5.052 | an internal error of Verilator on a read of a two-dimensional array of rows in the testbench (`tb_pool_issue.sv`); they pass in the simulator of `make test` but cannot be coverage candidates |
 | Synthesis merges the 32 copies of a weight register in the multiply lanes of mac into one | the merged register starts the worst estimated path (+6.3 ps); if a layout misses there, the register is to be split by lane group in a way that synthesis keeps |
 | A gradient row sent only after all the entries of its bag is not run | the Pooling engine interface specification forbids a source to make a row wait for the entries of its own bag (design review, row P1). Rows before, between and after the entries of their bags are run |
 | A credit pulse of the engine's own tenant in the first cycle after reset fails its run (`pool_first_cycle_own_credit`, `pool_first_cycle_own_credit_infer`) | the counts stay at their start values, as the first-cycle table of the Pooling engine interface specification (section Reset) states, but the engine's credit assertions fire, as its section Errors gives for more credits returned than spent. The specification does not say which outcome holds in that cycle |
