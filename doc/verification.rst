@@ -1809,17 +1809,18 @@ file of the engine reached 90 percent of its lines and branches:
      - every point
      - every point
 
-The engine's six runs of the present list were reported alone
-(``make BUILD=build/sel coverage COVERAGE_ARGS=--report-only TESTS='pool_*'``)
-on the data of their candidate runs, in the same builds and seeds, with the
-cover points of commit cc97631. They hit all 75 bins of the engine's
-covergroups, every line point of the engine's build (170) and 413 of its
-416 branch points. The three not hit are the two saturation arms of the
-32-bit counters in ``bzt_pool_csr`` and the narrow rounding arm of
-``bzt_fp_add``, which only the cache's accumulator takes. The report failed
-as a partial run does, for the cache's units and covergroups that it
-holds no data of. No ``make coverage`` with both blocks' runs was made on
-this change.
+``make BUILD=build/covfinal coverage TESTS='pool_*'`` made the engine's six
+runs of the present list on commit 88064e1, with one build of two compiler
+processes and two runs at a time on cores shared with other work (load about
+30). All six passed. The two builds took 575 CPU seconds (252 for the
+inference harness, 323 for the training harness) and the runs 25, in 787 s
+of wall time. The runs hit all 75 bins of the engine's covergroups, every
+line point of the engine's build (170) and 413 of its 416 branch points. The
+three not hit are the two saturation arms of the 32-bit counters in
+``bzt_pool_csr`` and the narrow rounding arm of ``bzt_fp_add``, which only
+the cache's accumulator takes. The target failed as it does for a partial
+run, on the cache's units and covergroups, of which it held no data. No
+``make coverage`` with both blocks' runs was made on this change.
 
 Of the six engine points not hit in the run above, four are arms that only the inference top
 takes (``Training`` false in ``bzt_pool_cmd`` and three in
@@ -2210,8 +2211,9 @@ of the machine's cores shared with other work, with ``BUILD=build/pool_ci``:
 
 On two cores this added about three minutes to the wall time of ``.ci/run``.
 The engine's cover points replaced its three coverage runs by six runs in
-the two harness builds, which took 1,280 CPU seconds in the candidate runs
-at a load of 16 to 28, and the tests of the first cycle, the tenant cut and
+the two harness builds, which took 600 CPU seconds in ``make coverage`` at a
+load of about 30 (1,280 in the candidate runs, at a load of 16 to 28), and
+the tests of the first cycle, the tenant cut and
 the gradient rows add 16 runs, two of which ``make coverage`` makes. The 16
 took 57 CPU seconds in ``make test`` at a load of about 20. ``.ci/run`` was
 not timed again.
