@@ -1809,6 +1809,15 @@ file of the engine reached 90 percent of its lines and branches:
      - every point
      - every point
 
+Of the six engine points not hit, four are arms that only the inference top
+takes (``Training`` false in ``bzt_pool_cmd`` and three in
+``bzt_pool_issue``), since no run of the list builds the inference engine.
+The fifth is the refusal of a backward bag in ``bzt_pool_cmd``, and the
+sixth the saturation of a 32-bit counter in ``bzt_pool_csr``. The candidate
+runs together hit every engine point but that saturation, so none is
+waived. The ``pool_issue`` unit tests, which did not build in Verilator when
+the candidates ran, are not among them.
+
 ``make BUILD=build/covfinal coverage TESTS='pool_*'`` made the engine's six
 runs of the present list on commit 88064e1, with one build of two compiler
 processes and two runs at a time on cores shared with other work (load about
@@ -1821,15 +1830,6 @@ three not hit are the two saturation arms of the 32-bit counters in
 the cache's accumulator takes. The target failed as it does for a partial
 run, on the cache's units and covergroups, of which it held no data. No
 ``make coverage`` with both blocks' runs was made on this change.
-
-Of the six engine points not hit in the run above, four are arms that only the inference top
-takes (``Training`` false in ``bzt_pool_cmd`` and three in
-``bzt_pool_issue``), since no run of the list builds the inference engine.
-The fifth is the refusal of a backward bag in ``bzt_pool_cmd``, and the
-sixth the saturation of a 32-bit counter in ``bzt_pool_csr``. The candidate
-runs together hit every engine point but that saturation, so none is
-waived. The ``pool_issue`` unit tests, which did not build in Verilator when
-the candidates ran, are not among them.
 
 The run of ``make coverage`` inside ``.ci/run`` on commit 0b0f59c, with the
 port boundary, the split units and the waivers of section Waivers, passed
