@@ -105,8 +105,9 @@ leaves are used as below.
        ``AdaBankQueueDepth`` entries written in the bank's free cycles
    * - ``bzt_secded_enc``, ``bzt_secded_dec``
      - state
-     - at a data width of 32 bits with 7 check bits. Today's leaves are fixed
-       at 64 data bits and need that width parameter
+     - ``DataBits`` data bits, 64 by default (the data array's (72,64)
+       code), with the check bits and the Hsiao columns derived from it. State
+       uses 32 data bits, which take 7 check bits
    * - ``bzt_ram_sp``
      - state (state store), intake through ``bzt_queued_bank``
      - one access a cycle, read data in the cycle after the request
@@ -147,8 +148,10 @@ Parameters). The fixed sizes come from the package.
      - payload queue in issue, 14 in flops and two in the port's register
        slice, counted as credits in scale
    * - ``AdaBankQueueDepth``
-     - 2
-     - writes waiting per beat bank
+     - 1
+     - writes waiting per beat bank. A bank takes at most one payload write a
+       frame and is never busy two cycles running, so a queued write leaves in
+       the next cycle
    * - ``RateLatency``
      - 33
      - rate unit, ``valid_i`` to ``valid_o``: square root 14, add of eps 3,
@@ -198,15 +201,16 @@ the indirect accesses.
      - scale read
      - free
    * - state port
-     - update read (A + 32)
+     - free
      - free
      - update write (A + 38)
-     - free
+     - update read (A + 31)
 
 Payload writes into a bank wait in the bank's queue for a free phase. The
 busy phases of a bank are never adjacent, so a write waits one cycle at most.
-Indirect reads use the free phases of the state port. The walk and the
-indirect write run alone on the port, during a fence.
+Indirect reads use the free phases of the state port, which state finds as
+the cycles that no update access takes. The walk and the indirect write run
+alone on the port, during a fence.
 
 Pipeline
 --------
@@ -248,28 +252,28 @@ results at the ports.
    * - rate unit
      - 33
      - A + 70
-   * - scalar queue to scale's first read, in phase 3
-     - 2
-     - A + 72
+   * - k taken from the scalar queue, first read in phase 3
+     - 1
+     - A + 71
    * - reads of beats 0 to 3, row released
      - 4
-     - A + 76
+     - A + 75
    * - H, admission to the row's reuse
-     - 77
+     - 76
      -
    * - multiply and rounding of beat 0 (``AdaScaleLatency`` after its read)
      - 6
-     - A + 78
+     - A + 77
    * - payload queue to the row request port
      - 2
-     - A + 80
+     - A + 79
 
-At one update a frame, H cycles need H/4 places. 77 cycles need 20 of the
+At one update a frame, H cycles need H/4 places. 76 cycles need 19 of the
 40, so a short wait of scale for payload room does not slow admission. The
 rate target holds up to H of about 168. A design whose H passes
 ``HoldCyclesRework`` (150) cycles is reworked. The upstream payload's last
 beat L reaches the bank by L + 2, its row is complete from L + 3, and the
-update is admitted by L + 6, so its request reaches the row port by L + 86
+update is admitted by L + 6, so its request reaches the row port by L + 85
 against the limit of 128.
 
 An update of a table without Adagrad (``ADA_KIND_RAW``) or with its row
@@ -286,19 +290,40 @@ Gradient buffer
 Intake holds ``AdaBufferRows`` rows in four beat banks, bank k holding beat k
 of every row, each bank 48 x 512 bits in a ``bzt_queued_bank``. The rows form
 one ring with three pointers: the row written by the payload port, the next
-row to be admitted and the oldest admitted row. An update is paired with the
-next row to be admitted, so the n-th update pairs with the n-th payload row.
-A payload whose first beat comes while ``AdaPendingRows`` rows are held, from
-their first beat, and not admitted is dropped whole. A row is complete in the cycle after the
-write of its beat 3 is made.
+row to be admitted and the oldest admitted row. The ring starts at row 0
+after reset, so the n-th row kept since reset is row n mod 48. An update is
+paired with the next row to be admitted, so the n-th update pairs with the
+n-th payload row.
+
+Each payload beat is checked in its input register, in the cycle after its
+handshake. A beat of another tenant is dropped. The first beat of a row is
+dropped, and the rest of its row with it, when ``AdaPendingRows`` rows are
+held in that cycle. A row is held from the cycle after its first beat is
+checked until its update is admitted, and an admission in the checking cycle
+does not count. Beat k of a kept row is written to bank k at once, or one
+cycle later through the bank's queue when the bank is read in that cycle. A
+row is complete in the cycle after the write of its beat 3 is made. Its beats
+0 to 2 are written no later, because each bank takes at most one payload
+write a frame.
 
 Places are counted in intake. Admission of any update takes one, and
 ``release_i`` from scale returns one and frees the oldest admitted row, in
-admission order. A row is freed after scale's last read of it, or for an
-update that the engine answers when scale takes its k.
+admission order. Scale releases a row in the cycle after its last read, and
+the row of an update that the engine answers in the cycle where that read
+would have ended, so at most one row is released a frame.
 
 Admission
 ---------
+
+A request is checked in its input register, in the cycle after it is
+presented. It is refused with ``REQ_TENANT`` when its tenant is not
+``tenant_i``, and otherwise with ``NO_CREDIT`` when it was presented while
+``host_req_ready_o`` was low or when the intake queue holds
+``AdaIntakeDepth`` requests in that cycle. An admission in the same cycle
+does not make room for it, because a host within its credits never needs it.
+The queue is a head register and a ring of ``AdaIntakeDepth`` - 1 entries
+behind it. The head's table is also held one-hot, so that the table's
+settings are selected in cycle A without a decode.
 
 Intake decides the admission of the head of the intake queue in cycle A from
 registered state. The head is admitted when all of these hold:
@@ -333,7 +358,10 @@ decides the kind: ``ADA_KIND_LOOKUP``, ``ADA_KIND_RAW`` for a table without
 Adagrad, ``ADA_KIND_RANGE`` for a row at or above ``state_rows``, and
 ``ADA_KIND_STEP`` with word address ``state_base + row`` otherwise. It pulses
 the upstream request credit, and for an update the payload credit, in A + 1.
-A range update raises ``STATE_RANGE`` on ``admit_err_o`` in A + 1.
+A range update raises ``STATE_RANGE`` on ``admit_err_o`` in A + 1. The
+fields of ``flight_o``, ``admit_o`` and ``admit_err_o`` are loaded in every
+cycle and are meaningful only while their valid bit is set. ``admit_o.addr``
+is zero for kinds other than ``ADA_KIND_STEP``.
 
 State step
 ----------
@@ -346,38 +374,54 @@ until its step. For a stepped update, with T = A + 34 the cycle of its G:
 
    * - Cycle
      - Work
-   * - T - 2
+   * - T - 4
+     - the read is registered as the port command, and the update is marked
+       to forward if the last stepped update has read the same word and has
+       not yet written it
+   * - T - 3
      - read the word at the update's address
+   * - T - 2
+     - the word is registered as it leaves the RAM, because the read data
+       crosses every macro of the store
    * - T - 1
-     - decode the word (``bzt_secded_dec``) into a register with its
-       corrected and uncorrectable flags
+     - decode the word (``bzt_secded_dec``) and pick m into a register with
+       the poison bit and the corrected flag: the forwarded value if the
+       update is marked, otherwise the decoded word
    * - T
-     - pick m: the value of the update admitted in the previous frame if it
-       was a stepped update of the same word, otherwise the decoded word. The
-       add lane takes m and G
+     - the add lane takes m from the register and G from ``g_i``
    * - T + 2
-     - the sum is registered as the new m, with the poison bit
+     - the sum is registered as the new m in the rate register, with the
+       poison bit
    * - T + 3
-     - ``rate_o`` carries the new m. The check bits are encoded into a
-       register
+     - ``rate_o`` carries the new m. The check bits are encoded into the
+       port command
    * - T + 4
      - the word is written, unless the update is poisoned
 
 The next stepped update of the same word can be admitted one frame later.
-Its read in T + 2 comes before this write in T + 4, so at its pick in T + 4
-it takes the new m from the register, which holds it from T + 3 to T + 6. An
-update admitted two or more frames later reads the RAM after the write. No
-other update can be in flight on the word, so one forwarding register is
-enough, and the loop from the pick through the add back to the pick has a
-cycle to spare.
+Its read in T + 1 comes before this write in T + 4, so at its pick in T + 3
+it takes the new m from the rate register, which holds it from T + 3 until
+the next sum. An update admitted two or more frames later reads the RAM
+after the write. No other update can be in flight on the word, so one
+forwarding register is enough. The loop from the rate register through the
+pick and the add back to the rate register takes exactly one frame, and the
+add lane starts from a register.
+
+State decides forwarding by the order of the accesses rather than by the
+phase: an update forwards when the last stepped update before it is the same
+word and writes at or after its read. At one update a frame this is the
+update of the previous frame. The unit works the same at any spacing of four
+cycles or more but seven, at which a read would meet the write of the update
+before it on the port, so the unit testbench also drives spacings that
+intake cannot make.
 
 Poison travels with the value. An update is poisoned when the decoded word it
 picks is uncorrectable or when it picks a forwarded value that is poisoned.
 A poisoned update writes nothing, passes status POISON in its side band to
 rate, and raises ``STATE_POISON`` on ``err_o`` in T + 3. A correctable word
 that is picked is used corrected, written back by the update's own write,
-and counted on ``ctr_corrected_o``. A word overridden by forwarding is not
-counted, because the earlier update that read it was.
+and counted on ``ctr_corrected_o`` in T + 3. A word overridden by forwarding
+is not counted, because the earlier update that read it was.
 
 Updates of other kinds pass state without an access and leave on ``rate_o``
 in A + 37 like stepped ones, a range update with status DECERR.
@@ -385,41 +429,66 @@ in A + 37 like stepped ones, a range update with status DECERR.
 Fences, walker and indirect access
 ----------------------------------
 
-Csr raises ``fence_o`` from the access cycle F of a state command that
-writes (``STATE_OP_INIT`` or ``STATE_OP_WRITE``) and passes the command on
-``cmd_o`` in the same cycle. Intake admits no update of an Adagrad table from
-F on. The last update that can have been admitted, in F - 1, writes its word
-in F + 37. State waits ``FenceDrainCycles`` (38) cycles after ``cmd_i`` and
-then owns the port: the walker writes the encoded initial value to ``count``
-words from ``addr``, one a cycle, or the single word is written. State then
-pulses ``done_o``, and csr drops ``fence_o`` in the next cycle. Since nothing
-is admitted during the wait and the walk, the first update after the fence
-finds no forwarding candidate and reads the new word.
+Csr raises ``fence_o`` from the access cycle F of a state command that writes
+(``STATE_OP_INIT`` or ``STATE_OP_WRITE``) and passes the command on ``cmd_o``
+in the same cycle. Intake admits no update of an Adagrad table from F on. The
+last update that can have been admitted, in F - 1, writes its word in F + 37.
+State waits from the cycle after ``cmd_i`` until no stepped update is left
+that has still to write its word, which takes at most ``FenceDrainCycles``
+(38) cycles and one cycle when no stepped update is in flight, and then owns
+the port: the walker writes the encoded initial value to ``count`` words from
+``addr``, one a cycle, or the single word is written. State pulses ``done_o``
+in the cycle of the last write (in the cycle after the wait for an ``INIT`` of
+no words), at most ``FenceDrainCycles`` + n cycles after ``cmd_i`` for n
+words, and csr drops ``fence_o`` in the next cycle. Since nothing is admitted
+during the wait and the walk, the first update after the fence finds no
+forwarding candidate and reads the new word. Updates of other kinds may pass
+state during the fence, because they make no access.
 
 A read command (``STATE_OP_READ``) raises no fence. State reads the word in
-the first free port cycle after ``cmd_i``, decodes it, and returns the value
-and the flags on ``done_o`` two cycles after the read. It neither corrects the
+the first free port cycle after ``cmd_i``, registers and decodes it like an
+update's word, and returns the value and the flags on ``done_o`` three cycles
+after the read, at most seven cycles after ``cmd_i``. It neither corrects the
 word in the RAM nor counts it.
 
 Scale and the scalar queue
 --------------------------
 
 Rate delivers k and the side band of every update in A + 37 + ``RateLatency``
-into scale's scalar queue. Scale takes the oldest entry when the phase
-allows and it holds the places it needs in the payload queue: four for a
-forwarded update (``ADA_KIND_STEP`` or ``ADA_KIND_RAW`` with status OKAY) and
-one for an update that the engine answers (status POISON or DECERR). A
-forwarded row is read beat by beat in cycles of phase 3, 0, 1 and 2
-(``grad_rd_o``),
-each beat entering the 32 ``bzt_fp_mul`` lanes with -k in the cycle after its
-read, and then the 32 ``bzt_fp_narrow`` lanes and the output register, so the
-scaled beat reaches ``pay_o`` ``AdaScaleLatency`` (6) cycles after its read.
-Lane i takes element i of the beat, bits 32i+31:32i widened from FP32 (lanes
-0 to 15) or bits 16i+15:16i widened from BF16 (lanes 0 to 31). A raw row
-takes the same path and the data is passed unchanged. An answered update
-gives one entry with ``own`` set in the cycle its beat 0 would have had, so
-entries leave scale in admission order. Scale pulses ``release_o`` in the
-cycle after the read of beat 3, or after taking an answered update's entry.
+(A + 70, a cycle of phase 2) into scale's scalar queue of ``AdaScalarDepth``
+entries. Scale takes the oldest entry in a cycle of phase 2, when it holds
+the places it needs in the payload queue: four for a forwarded update
+(``ADA_KIND_STEP`` or ``ADA_KIND_RAW`` with status OKAY) and one for an
+update that the engine answers (status POISON or DECERR). When the queue is
+empty, the entry arriving from rate is taken in its own cycle, so an update
+that finds room is taken in A + 70. An entry that has to wait stays in the
+queue, and scale takes at most one entry a frame. The queue cannot overflow,
+because each entry holds a place.
+
+A forwarded row is read beat by beat in the four cycles after the take, in
+phases 3, 0, 1 and 2 (``grad_rd_o``). Each beat enters the 32 ``bzt_fp_mul``
+lanes with -k in the cycle after its read, and then the 32 ``bzt_fp_narrow``
+lanes and the output register, so the scaled beat reaches ``pay_o``
+``AdaScaleLatency`` (6) cycles after its read. Lane i takes element i of the
+beat, bits 32i+31:32i from FP32 (lanes 0 to 15) or bits 16i+15:16i widened
+from BF16 (lanes 0 to 31). The lanes form eight groups of four. Each group
+loads its own copy of the operand and the row's format from the row
+register, and the copies carry the ``keep`` attribute, so that synthesis
+does not merge them into one register that drives all 32 lanes.
+
+A raw row takes the same path and leaves unchanged, bit for bit, NaN payloads
+included. Its operand is 1.0, and each lane multiplies a carrier in [1, 2)
+with sign 0, biased exponent 127 and the raw bits in its fraction, which the
+multiply returns exactly. A BF16 element fills the upper 16 fraction bits of
+its own lane. An FP32 word puts its low 23 bits in lane i and its upper 9
+bits in lane i + 16, and the output register joins the two. A raw row
+therefore needs no delay line beside the lanes.
+
+An answered update gives one entry with ``own`` set in the cycle its beat 0
+would have had, so entries leave scale in admission order. The data of an
+own entry is not defined. Scale pulses ``release_o`` five cycles after every
+take, which is the cycle after the read of beat 3 of a forwarded row. Because
+takes come at most one a frame, so do releases.
 
 Issue and responses
 -------------------
@@ -589,8 +658,9 @@ Intake
        ``STATE_RANGE``
    * - ``ctr_stall_o``, ``intake_idle_o``
      - to csr: ``logic``
-     - stall cycle. Idle when the intake queue is empty, no place is held
-       and no payload beat or row is held
+     - stall cycle. Idle when both input registers and the intake queue are
+       empty, the payload beat count is at a row boundary, and no row or
+       place is held
    * - ``enable_i``, ``tenant_i``, ``table_cfg_i``, ``lr_i``, ``eps_i``,
        ``fence_i``
      - from csr
@@ -613,9 +683,9 @@ Norm
      - G of the update
 
 Lane i squares element i of the beat, widened as in scale. In an FP32 beat
-lanes 16 to 31 give +0.0 into the tree. Every partial sum of squares is +0.0,
-positive or NaN, and adding +0.0 to such a value leaves it unchanged, so the
-FP32 sum equals the six-level pairwise sum over 64 elements. The beat tree has
+lanes 16 to 31 are not started, and a ``bzt_fp_mul`` lane that is not
+started gives -0.0. Adding -0.0 leaves every value unchanged, so the FP32 sum
+equals the six-level pairwise sum over 64 elements. The beat tree has
 16, 8, 4, 2 and 1 add lanes in its five levels and gives beat b's partial sum
 in A + 21 + b. One add lane forms s0 + s1 and s2 + s3 in A + 22 and A + 24,
 and one more adds the two in A + 27. A ``bzt_fp_mul`` lane multiplies the sum
@@ -653,9 +723,13 @@ State
      - to csr: ``logic``
      - a corrected word was used
 
-State holds at most ten admitted updates (A + 1 to A + 38 at one a frame) in
-a small queue and asserts that each G arrives at A + 34 of the oldest stepped
-update.
+State takes ``StateRows`` as a parameter. It holds every admitted update from
+A + 1 until its sum in A + 36 in a ring of nine entries, one a frame, and the
+address of the last one until its write. It asserts that each G arrives at
+A + 34 of the oldest stepped update. ``rate_o`` carries m as +0.0 for an
+update that is not stepped, so that the rate unit never sees an unknown
+operand, and ``done_o`` carries zero data and flags for ``INIT`` and
+``WRITE``.
 
 Rate
 ~~~~
@@ -687,10 +761,11 @@ Scale
      - as above
    * - ``release_o``
      - to intake: ``logic``
-     - one row and place freed
+     - one row and place freed, five cycles after the take
    * - ``pay_o``
      - to issue: ``ada_pay_t``, ``AdaScaleLatency`` after the read
-     - payload beats and own entries, in admission order
+     - payload beats and own entries, in admission order. An own entry's
+       data is not defined
    * - ``pay_free_i``
      - from issue: ``logic``
      - one payload queue place freed. Scale counts places from
@@ -787,12 +862,11 @@ RAMs
      - 4 banks x 48 x 512 bits, ``bzt_queued_bank``
      - per bank, one write, one norm read, one scale read
 
-The kit has a 2048 x 39 macro, and the state store must be mapped onto it:
-128 macros at full size and one at layout size. Today's wrapper tiles with
-256-bit-wide macros only, which would take 1,024 macros at full size, so it
-needs this tile shape. The gradient banks go to 64 x 256 macros. The intake
-queue, flight queue, scalar queue, payload queue and the per-tag bits are
-flops.
+The kit has a 2048 x 39 macro, and the wrapper maps every array whose word is
+39 bits or narrower onto it: the state store takes 128 macros at full size and
+one at layout size. Wider arrays keep their 256-bit-wide tiles. The gradient
+banks go to 64 x 256 macros. The intake queue, flight queue, scalar queue,
+payload queue and the per-tag bits are flops.
 
 Reset
 -----

@@ -1290,10 +1290,188 @@ a reset never come out. With the reference rounded toward zero instead, about
 half of the random results and none of the exact ones differ, which shows
 that the random inputs exercise the rounding.
 
-On the present design, ``make test TESTS='ada_*'`` passes all four runs.
+On the present design, ``make test TESTS=ada_rate`` passes its three runs.
 Each seed of ``ada_rate`` checks 220,194 results in about 268,000 cycles, all
 of them right and at the latency of 33 cycles that ``RateLatency`` gives, in
 under 2 CPU seconds.
+
+State unit
+~~~~~~~~~~
+
+``tb_ada_state`` (``dv/ada/state/``) drives ``bzt_ada_state`` as intake, norm
+and csr do: each update on ``admit_i``, the G of a stepped update on ``g_i``
+33 cycles later, and state commands on ``cmd_i``, with stepped updates held
+back from a command's cycle to two cycles after its ``done_o`` as a fence
+holds them. It checks every ``rate_o``, ``err_o``, ``ctr_corrected_o`` and
+``done_o`` against a model that adds G to m in admission order with the C FP32
+add of ``dv/model/bzt_ref_fp.c`` and keeps whether each word is clean,
+correctable or poisoned. A ``READ`` must return one of the word's states from
+the last one written before the command to the last one started before it.
+Faults are flipped into a word that no update is stepping, through a backdoor
+into the RAM model: one bit for a correctable word, two for an uncorrectable
+one.
+
+.. list-table:: State unit runs
+   :header-rows: 1
+
+   * - Entry
+     - Store
+     - Seeds
+   * - ``ada_state``
+     - 1,024 words in flops (layout size)
+     - 1, 2, 3
+   * - ``ada_state_macros``
+     - 4,096 words on two ``fakeram7_2048x39`` models, through the wrapper's
+       macro tiling
+     - 1, 2
+   * - ``ada_state_full``
+     - 262,144 words in flops (full size)
+     - 1
+
+.. list-table:: State unit sequences
+   :header-rows: 1
+
+   * - Sequence
+     - Traffic
+   * - hazard
+     - bursts of 10 stepped updates at each spacing from 4 to 16 cycles but
+       7, on one word, on two words alternating, in pairs and at random,
+       with the first word clean, correctable or poisoned. A poisoned word is
+       then rewritten with ``WRITE`` and stepped again. Intake makes only
+       multiples of four, and at 7 a read would meet the write before it
+   * - fences
+     - 24 ``INIT`` or ``WRITE`` commands, some of no words, each with stepped
+       updates of its region up to its own cycle and raw and range updates
+       during the fence, then the first stepped update that the fence lets
+       through, to the last word walked, and a ``READ`` among them
+   * - reads under traffic
+     - six ``READ`` commands while one word is stepped every four or five
+       cycles, 20 times
+   * - random
+     - 6,000 updates over eight words, G with zeros, subnormals, infinities,
+       NaN and negative values, with ``READ``, ``WRITE``, ``INIT`` and flips
+       between them
+   * - reset
+     - six resets in mid-traffic, one inside a walk and one inside a read,
+       with an ``INIT`` and a raw update in the first cycle after each
+
+The testbench also checks that no output is valid in reset and that a
+command ends within ``FenceDrainCycles`` + n cycles (``INIT`` of n words,
+``WRITE`` as one) or seven (``READ``). On the present design,
+``make test TESTS='ada_state*'`` passes all six runs. A seed of ``ada_state``
+checks about 8,550 rate outputs, of which about 1,300 took a forwarded m,
+900 to 1,100 were poisoned and about 60 used a corrected word, and about 620
+reads, in about 85,000 cycles and 1 CPU second.
+
+Intake
+~~~~~~
+
+``tb_ada_intake`` (``dv/ada/intake/``, entry ``ada_intake`` on seeds 1, 2 and
+3) drives ``bzt_ada_intake`` at full size and stands in for its neighbours:
+a host, csr, issue popping flight entries and scale reading and releasing
+rows. A small model in the testbench, written from the intake's rules in the
+Adagrad engine microarchitecture page and the host side of the interface
+specification, predicts every output cycle by cycle: the admissions with
+their kind, buffer row, state word, lr and eps, the credit pulses, the
+errors with their fields, the stall and idle bits, the frame phase, the four
+norm beats of each stepped update with the data of its paired row, and the
+beat that each scale read returns.
+
+Each seed runs twelve rounds of 20,000 cycles with their own request, update,
+payload, pop and scale rates. The host keeps its credits and sends payload
+rows up to three ahead of their updates, with random gaps, while requests
+and beats of other tenants, requests beyond the credits and rows beyond the
+payload credits arrive at random. Csr changes lr, eps and the table settings
+under traffic, and windows of held pops, held scale, fences and a cleared
+enable fill the flight queue, the places and the buffer. Two resets a round
+fall in mid-traffic, and a request and a payload beat are presented at
+random in the first cycle after each. After every round the traffic drains,
+the host must hold all its credits again, and a lone lookup must return its
+credit three cycles after it is presented. The tenant changes after rounds 1, 4, 7 and 10.
+A run fails if any of 18 listed cases, from a full flight queue to a row
+beyond the credits being kept, is never reached.
+
+The intake was also run on copies with one deliberate test bug each, on
+seed 1: admitting updates in any phase, a fence that held every update, a
+state row limit one higher, the payload row limit one lower, a row completed
+by its beat 2, norm's data always from bank 0, a stall count that ignored
+places, and two faults in the queue's head. The model reported each of them,
+four of them with the unit's assertions compiled out.
+
+On the present design, ``make test TESTS=ada_intake`` passes its three
+runs. Each seed covers about 246,000 cycles and 24 resets in under 4 CPU
+seconds.
+
+Norm and scale
+~~~~~~~~~~~~~~
+
+``tb_ada_lanes`` (``dv/ada/lanes/``, entry ``ada_lanes`` on seeds 1, 2 and 3)
+drives ``bzt_ada_norm`` and ``bzt_ada_scale`` side by side, as intake, rate
+and issue would. Norm gets the four beats of a row in consecutive cycles.
+Each G is compared bit for bit, in the 32nd cycle after beat 0
+(``AdmitToG - AdmitToNormBeat``), with a pairwise sum that the testbench
+forms level by level through the C routine and scales by 2\ :sup:`-6` or
+2\ :sup:`-7`. Scale gets k and the side band of an update in a cycle of
+phase 2 whenever one of the 40 places is free. It reads its rows from a model
+of the gradient buffer, which spoils a row when it is released, and puts its
+entries into a model of issue's payload queue, which sends one a cycle at a
+random rate and frees the place in the cycle after. Every payload beat is
+compared with -(k x g) through the C routine, rounded again to BF16 for a
+BF16 row, and a raw row with its input bits.
+
+.. list-table:: Norm and scale inputs
+   :header-rows: 1
+
+   * - Set
+     - Inputs
+   * - case
+     - the 68 stepped updates of ``ada_steps.txt``, the row to norm and the
+       case's k with the row to scale. The testbench first checks its own G
+       and payload against the case's
+   * - special
+     - each of the 20 special values of the rate unit test, once among
+       mid-range elements and in every element of a row, in both formats, to
+       norm. To scale, each as k against rows with a few specials and as
+       every element of a stepped and a raw row. Then 30 BF16 rows next to
+       the largest finite value with k just above 1.0, whose products round
+       to a BF16 infinity
+   * - full rate
+     - 200 rows back to back into norm, and an update every frame into scale
+       with the payload queue drained at once
+   * - random
+     - 2,500 rows and 2,500 updates in five rounds of different update and
+       drain rates. In one round the queue drains in 5% of the cycles, so
+       that all 40 places and all 16 payload queue places fill. Updates are
+       60% stepped, 20% raw with random bits, 10% POISON and 10% DECERR.
+       Rows mix mid-range, tiny (G below the normal range), huge (squares
+       and sums that overflow), special, zero and random-bit elements
+   * - reset
+     - a reset of both units with traffic in flight, then a row into norm
+       in the first cycle after it and updates into scale from the first
+       cycle of phase 2
+
+The testbench also checks that nothing leaves either unit during reset or
+without an input, that each beat is read in its bank's slot and in order,
+that a row is released in the cycle after the read of its beat 3, and the
+row of an answered update two cycles before its own entry, that the payload
+queue never holds more than 16 entries, and that the full-rate window has a
+payload beat in every cycle. It requires a minimum count of NaN, infinite,
+zero and subnormal G, of NaN, infinite, subnormal and zero payload elements,
+BF16 ties and overflows, raw BF16 NaNs kept, own entries of each status, all
+places held and a full payload queue.
+
+On the present design, ``make test TESTS=ada_lanes`` passes all three seeds,
+each in about 6 s. Each seed checks about 2,870 values of G (143 to 164 of
+them subnormal and 569 to 660 infinite) and about 2,970 updates in 9,750 to
+9,890 payload beats, with 498 to 532 own entries, and the full-rate window
+has a beat in all of its 784 cycles. ``make verilate TESTS=ada_lanes`` passes
+the same seeds. Faults planted one at a time in copies of the units each
+failed seed 1: the final add given the pair sum of beats 0 and 1 twice, the
+scale to G of the other format, the upper squares started for FP32 beats,
+the even beat's sum held on the wrong beat, k not negated, the upper bits of
+a raw FP32 word or a raw BF16 element taken one bit off, the status of an
+own entry dropped, a forwarded row counted as three places, and the release
+one cycle early.
 
 Cover points
 ------------
