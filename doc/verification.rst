@@ -717,11 +717,12 @@ runs in 37 s of wall time and 109 CPU seconds, and an earlier pass of the
 same runs, before the engine's tests started from a random state, took 145
 CPU seconds. The longest run, ``pool_perf_fwd_slow``, took 4.6 CPU seconds.
 With the tests of the last group, ``make BUILD=build/pool_all test
-TESTS='pool_*' TEST_JOBS=2``, on cores shared with other work (load about
-20), ran 112 runs, the system tests included: 109 passed, and the three runs
-of ``pool_first_cycle_own_credit`` and ``pool_first_cycle_own_credit_infer``
-failed as listed in ``dv/known_failures.txt``. It took 388 s of wall time
-and 453 CPU seconds, and gave the same measurements. The measurements were:
+TESTS='pool_*' TEST_JOBS=2`` on commit 5c87dac, on cores shared with other
+work (load about 30), ran 112 runs, the system tests included: 109 passed,
+and the three runs of ``pool_first_cycle_own_credit`` and
+``pool_first_cycle_own_credit_infer`` failed as listed in
+``dv/known_failures.txt``. It took 300 s of wall time and 370 CPU seconds,
+and gave the same measurements. The measurements were:
 
 .. list-table:: Pooling engine measurements of ``make test``
    :header-rows: 1
@@ -1996,18 +1997,20 @@ runs together hit every engine point but that saturation, so none is
 waived. The ``pool_issue`` unit tests, which did not build in Verilator when
 the candidates ran, are not among them.
 
-``make BUILD=build/covfinal coverage TESTS='pool_*'`` made the engine's six
-runs of the present list on commit 88064e1, with one build of two compiler
+``make BUILD=build/covfinal2 coverage TESTS='pool_*'`` made the engine's six
+runs of the present list on commit 5c87dac, with one build of two compiler
 processes and two runs at a time on cores shared with other work (load about
-30). All six passed. The two builds took 575 CPU seconds (252 for the
-inference harness, 323 for the training harness) and the runs 25, in 787 s
+30). All six passed. The two builds took 555 CPU seconds (239 for the
+inference harness, 316 for the training harness) and the runs 24, in 687 s
 of wall time. The runs hit all 75 bins of the engine's covergroups, every
-line point of the engine's build (170) and 413 of its 416 branch points. The
+line point of the engine's build (168) and 409 of its 412 branch points. The
 three not hit are the two saturation arms of the 32-bit counters in
 ``bzt_pool_csr`` and the narrow rounding arm of ``bzt_fp_add``, which only
 the cache's accumulator takes. The target failed as it does for a partial
-run, on the cache's units and covergroups, of which it held no data. No
-``make coverage`` with both blocks' runs was made on this change.
+run, on the cache's units and covergroups, of which it held no data. The
+same six runs on commit 88064e1, before a change of the engine's beat
+banks, hit all 75 bins, 170 of 170 line points and 413 of 416 branch points.
+No ``make coverage`` with both blocks' runs was made on this change.
 
 The run of ``make coverage`` inside ``.ci/run`` on commit 0b0f59c, with the
 port boundary, the split units and the waivers of section Waivers, passed
@@ -2389,7 +2392,7 @@ of the machine's cores shared with other work, with ``BUILD=build/pool_ci``:
 
 On two cores this added about three minutes to the wall time of ``.ci/run``.
 The engine's cover points replaced its three coverage runs by six runs in
-the two harness builds, which took 600 CPU seconds in ``make coverage`` at a
+the two harness builds, which took 579 CPU seconds in ``make coverage`` at a
 load of about 30 (1,280 in the candidate runs, at a load of 16 to 28), and
 the tests of the first cycle, the tenant cut and
 the gradient rows add 16 runs, two of which ``make coverage`` makes. The 16
