@@ -400,7 +400,7 @@ engine tests added later for the same rows.
      - A lookup with tag 0 is in flight when the engine alone is reset. The restarted engine sends a new request with tag 0 and takes the old response as its data with status OKAY. A reset between payload beats shifts the row server's beat count, so later updates carry wrong data.
      - data corruption
      - The engine and its row server share one reset. The interface specification says so and states what a reset of the engine alone does.
-     - ``tb_pool_review_p4``: engine and row server reset together under forward traffic, between two beats of a payload, with the output stopped after 64 requests, and for one cycle with gradient rows half taken. The valid, ready and credit outputs, ``pready_o`` and ``irq_o`` are checked low in reset. In the first cycle after it the index source, and the gradient source where a row is queued, present a transfer, and the readies are checked low. The traffic after each reset is checked against the model restarted. Its first APB access starts in the second cycle, and it sends no credit pulse or response in the first. ``tb_pool_first_cycle`` runs every row of the first-cycle table on both tops and at the layout size: after a reset in mid-traffic (a response under way, a payload half sent, the output stopped for 3,000 cycles, a gradient row half taken) it offers in the first cycle an APB access (a ``STATUS`` read, a ``FORMAT_LO``, ``CTRL`` or ``TENANT`` write), an index entry, a gradient beat, a response beat (withdrawn after one cycle, held, or of another tenant) and credit pulses of the other tenants, each alone and together. It checks the three APB cycles, that the beat held is taken in the second cycle and dropped for its tag, that nothing is taken before ``CTRL.enable``, the registers, log and counters, and the traffic after against the model. A credit pulse of the engine's own tenant in the first cycle returns a credit that was never spent. The count stays at its start value, as the table says, but the engine's credit assertions fire, so ``pool_first_cycle_own_credit`` and its inference entry are known failures
+     - ``tb_pool_review_p4``: engine and row server reset together under forward traffic, between two beats of a payload, with the output stopped after 64 requests, and for one cycle with gradient rows half taken. The valid, ready and credit outputs, ``pready_o`` and ``irq_o`` are checked low in reset. In the first cycle after it the index source, and the gradient source where a row is queued, present a transfer, and the readies are checked low. The traffic after each reset is checked against the model restarted. Its first APB access starts in the second cycle, and it sends no credit pulse or response in the first. ``tb_pool_first_cycle`` runs every row of the first-cycle table on both tops and at the layout size: after a reset in mid-traffic (a response under way, a payload half sent, the output stopped for 3,000 cycles, a gradient row half taken) it offers in the first cycle an APB access (a ``STATUS`` read, a ``FORMAT_LO``, ``CTRL`` or ``TENANT`` write), an index entry, a gradient beat, a response beat (withdrawn after one cycle, held, or of another tenant) and credit pulses of the other tenants, each alone and together. It checks the three APB cycles, that the beat held is taken in the second cycle and dropped for its tag, that nothing is taken before ``CTRL.enable``, the registers, log and counters, and the traffic after against the model. A credit pulse of the engine's own tenant in the first cycle returns a credit that was never spent, which the interface specification makes a row-server error. ``pool_first_cycle_own_credit`` and its inference entry send it: the count stays at its start value and the credit assertions flag the surplus, as specified, so both are listed as known failures by design of their stimulus
    * - P5
      - A weight of +inf times a zero element gives ``0x7FC00000`` in hardware, while NumPy on x86-64 gives ``0xFFC00000``, so a bit-for-bit compare fails.
      - minor (false test failure)

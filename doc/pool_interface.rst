@@ -825,7 +825,11 @@ cycle. An access in the first cycle has the outcome below.
      - not accepted. ``rsp_tready_o`` rises in the second cycle, and a row
        server reset at the same time has nothing to send
    * - credit inputs
-     - counted, up to the start values
+     - a pulse of another tenant is ignored. A pulse at the engine's own
+       tenant returns a credit that was never spent, because the row server
+       is reset with the engine, so it is a row-server error (section
+       Errors, more credits returned than spent): the count stays at its
+       start value and the simulation assertion fires
    * - APB
      - a setup cycle is served as usual
 
