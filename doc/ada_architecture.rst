@@ -521,16 +521,18 @@ at the head of the payload queue and the payload slice is empty, and for
 spends the credit, passes the response on ``own_o`` and pops both entries.
 The empty slice keeps the place freed by the own entry away from a cycle in
 which a beat leaves the port, so ``pay_free_o`` frees one place at a time.
-Issue makes no decision on an own response in the cycle after one, so two
-own responses are at least three cycles apart. The flight entries behind
-the answered update wait, so its response leaves upstream after every
-response to an earlier request and before any response to a later one.
+Issue decides no own response in the cycle after one, and rsp's register
+holds the first for at least the cycle after that, so two own responses are
+at least three cycles apart. The flight entries behind the answered update
+wait, so its response leaves upstream after every response to an earlier
+request and before any response to a later one.
 
 Rsp takes row response beats into its input slice from the second cycle
 after reset. It passes every beat of the engine's tenant to its output
 slice, drops beats of other tenants, and counts the responses owed: one more
 for each ``fwd_i``, one less at the last beat of each response passed. The
-count holds up to 255, the most upstream response credits the engine holds.
+count holds up to 255, which a host that keeps at most 255 response credits
+outstanding never exceeds.
 Rsp keeps a bit per tag, set by a stepped ``fwd_i`` and cleared by any other
 ``fwd_i`` of that tag. At the last beat of a response with status POISON,
 DECERR or 3 whose tag bit is set, it raises ``ROW_POISON`` or ``ROW_DECERR``
