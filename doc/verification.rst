@@ -164,8 +164,12 @@ into the cache. The row-server model is connected by the cache's host port
 macros, and both harnesses connect their APB masters by the cache's APB
 macro, which takes a prefix for the engine's register signals in
 ``tb_pool_sys``. The request ready of the engine is connected by each harness
-itself, because the cache has none and ``tb_pool_sys`` holds it high. The
-review tests of the engine
+itself, because the cache has none and ``tb_pool_sys`` holds it high.
+Besides its own responses, the row-server model
+(``dv/pool/tb/bzt_pool_server.sv``) can place beats on the response port
+that answer no request, each held until it is taken or offered for one cycle
+only, between its responses or in the first cycle after reset. The tests of
+stray responses use them. The review tests of the engine
 (``tb_pool_review_*``) include an environment of their own
 (``dv/pool/review/pool_review_env.svh``) that holds the engine inside each
 test module, selected by ``POOL_INFER``. They are tops of their own and
@@ -635,6 +639,67 @@ give their pattern::
        ``tb_pool_stress`` and ``tb_pool_reset`` on both tops, and the
        measurements of response-port use at 20 and 400 cycles, payload-port
        use, output latency and one-entry bags
+   * - first cycle after reset, tenant cut and gradient rows between
+       entries
+     - 10
+     - 16
+     - ``tb_pool_first_cycle`` on both tops and at the layout size, and on
+       both tops with credit pulses of the engine's own tenant
+       (``+own_credit``), ``tb_pool_tenant_cut`` on both tops and at the
+       layout size, and ``tb_pool_grad_between`` on the training top at full
+       and layout size
+
+The last group closes the gaps that the design review table left in rows
+P1, P3 and P4 (Design review, section Pooling engine). Each test drives the
+engine in its harness and checks every request, payload beat and output beat
+against the reference model.
+
+.. list-table:: Engine tests of the first cycle, the tenant cut and the gradient rows
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``tb_pool_first_cycle``
+     - 13 rounds (12 in the inference top), each a reset in mid-traffic with
+       a response under way, a payload half sent, the output stopped for
+       3,000 cycles or a gradient row half taken, followed by transfers in
+       the first cycle after reset: an APB access (``STATUS`` read,
+       ``FORMAT_LO``, ``CTRL`` or ``TENANT`` write), an index entry, a
+       gradient beat, a response beat (offered for one cycle, held, or of
+       another tenant) and credit pulses of the other tenants, each alone
+       and then together
+     - the APB setup, wait and access cycles, no entry taken before
+       ``CTRL.enable``, the gradient beat and a held response beat taken in
+       the second cycle, a held beat of the engine's tenant dropped and
+       logged as ``RSP_TAG``, ``STATUS``, the register written, ``ERR_COUNT``
+       and the log, then the traffic that follows, the counters and the log
+       against the model
+   * - ``tb_pool_first_cycle`` with ``+own_credit``
+     - three of the rounds above with a pulse on the engine's own bit of
+       ``req_credit_i`` and ``pay_credit_i`` in the first cycle
+     - as above, with the credits held at their start values. The engine's
+       credit assertions fire, so both entries are listed in
+       ``dv/known_failures.txt``
+   * - ``tb_pool_tenant_cut``
+     - 15 tenant changes of an idle engine, three of each case: an
+       old-tenant response cut after two beats and never ended, the same
+       ended by its last beats after the write, a new-tenant response begun
+       before the write and ended after it, both at once, and old-tenant
+       credit pulses after the write
+     - one ``RSP_TAG`` for each response of the engine's tenant taken up
+       where it stood, nothing for beats of another tenant, ``ERR_COUNT``
+       and the log, the engine idle with every credit, then the new tenant's
+       traffic against the model
+   * - ``tb_pool_grad_between``
+     - 26 bags, 24 of them backward bags of 9 to 200 entries whose rows the
+       gradient source sends 3 to 2,000 cycles after the bag's first entry
+       is offered: single bags, bags back to back and around forward bags,
+       entries with gaps, and output and row-port backpressure with a row
+       server at 20 to 400 cycles
+     - that entries of every backward bag were taken both before and after
+       its row, every payload and output against the model, the counters,
+       and the engine idle at the end
 
 The engine's expected values come from the shared C routine
 (``dv/model/bzt_ref_fp.c``). The unit tests compare it, operand by operand,
@@ -651,7 +716,13 @@ machine's cores (``taskset -c 2-7``, shared with other work) passed all 86
 runs in 37 s of wall time and 109 CPU seconds, and an earlier pass of the
 same runs, before the engine's tests started from a random state, took 145
 CPU seconds. The longest run, ``pool_perf_fwd_slow``, took 4.6 CPU seconds.
-Its measurements were:
+With the tests of the last group, ``make BUILD=build/pool_all test
+TESTS='pool_*' TEST_JOBS=2`` on commit 5c87dac, on cores shared with other
+work (load about 30), ran 112 runs, the system tests included: 109 passed,
+and the three runs of ``pool_first_cycle_own_credit`` and
+``pool_first_cycle_own_credit_infer`` failed as listed in
+``dv/known_failures.txt``. It took 300 s of wall time and 370 CPU seconds,
+and gave the same measurements. The measurements were:
 
 .. list-table:: Pooling engine measurements of ``make test``
    :header-rows: 1
@@ -1557,6 +1628,65 @@ answered by opcode and status and the number of per-row order checks made.
      - reset, memory port and reference model
      - ``tb_reset``, ``tb_reset_writes``, stress test
 
+The pooling engine's cover points are covergroups in
+``dv/pool/tb/bzt_pool_cover.sv``, written in the same way: a class of groups
+in ``bzt_pool_cover_pkg``, built at the first clock edge by a module that the
+coverage build binds into the engine's harness (``tb_pool_top``). Their
+names begin with ``pool_``. They sample the engine's ports only. From the APB
+port the module keeps the ``TENANT``, ``CTRL``, ``FORMAT_LO`` and
+``FORMAT_HI`` values written, and from the row port the requests presented
+and not answered by tag, the request and payload credits held, and the
+response it follows, by the rules of the Pooling engine interface
+specification (sections Responses and Index entries and bags). An event that
+lasts several cycles, such as a full ring, is sampled in its first cycle.
+
+.. list-table:: Pooling engine covergroups
+   :header-rows: 1
+
+   * - Group
+     - Bins
+     - Sampled from
+   * - ``pool_bag_cg``
+     - bag size (one empty entry, one entry, 2 to 8 entries, 9 to 64, over
+       64) x direction x format of the bag's first entry
+     - index entry with TLAST
+   * - ``pool_status_cg``
+     - direction x status (OKAY, POISON, DECERR)
+     - last output beat of a bag, from TUSER
+   * - ``pool_entry_cg``
+     - lookup, update, an empty bag, an empty entry in a longer bag, and
+       entries refused as ``FORMAT``, ``DIRECTION`` and ``BACKWARD``
+     - every index entry taken
+   * - ``pool_flow_cg``
+     - a full ring (``NumSlots`` requests presented and not answered), the
+       output's backpressure reaching issue, a full gradient buffer, and a
+       gradient row completed before its bag's first entry, between its
+       bag's entries or after its last
+     - row port, output, index and gradient ports
+   * - ``pool_tenant_cg``
+     - a ``TENANT`` write that changes the tenant, one that writes the same
+       tenant, one refused, and one with partial strobes
+     - access cycle of a ``TENANT`` write
+   * - ``pool_response_cg``
+     - a response taken with status OKAY, POISON, DECERR or 3, one dropped as
+       ``RSP_TAG``, ``RSP_OPCODE``, too short or too long, a response of
+       another tenant, and a response under way ended by a tenant change
+     - response port
+   * - ``pool_reset_cg``
+     - reset with requests not answered, with a payload half sent and with an
+       output beat waiting, and an APB setup, index entry, gradient beat,
+       response beat and credit pulse in the first cycle after reset
+     - reset and the ports in the first cycle after it
+
+The output's backpressure reaches issue in a cycle in which the output has
+been stalled and no request has been presented for 32 cycles, while
+``CTRL.enable`` is set, an entry waits on the index port, a request credit
+and, in the training top, a payload credit are held, and every backward bag
+taken has its gradient row. Issue is then stopped by a full ring, which the
+output holds. A gradient row counts as before its bag when its last beat is
+taken before the bag's first entry, and as after its bag when all the bag's
+entries were taken first.
+
 Coverage
 --------
 
@@ -1566,7 +1696,8 @@ line, branch and covergroup coverage, merges the data with
 of ``rtl/`` and the hits of every cover bin. Only the RTL is instrumented for
 lines and branches: ``dv/coverage.vlt`` turns that coverage off for the
 testbench, model and checker files, and the covergroups of
-``dv/tb/bzt_cover.sv`` are counted all the same. The figures count points as
+``dv/tb/bzt_cover.sv`` and ``dv/pool/tb/bzt_pool_cover.sv`` are counted all
+the same. The figures count points as
 Verilator places them (a block of statements is one line point, and each arm
 of an ``if`` or ``case`` is one branch point). A point counts as hit when any
 test hit it in any build, at any size and in either variant, unit tests
@@ -1579,7 +1710,9 @@ point that appears in them later belongs to no unit and fails the report
 until a unit is added for it.
 
 The target fails when the line or branch total is below 90 percent, when a
-cover bin is not hit, when a test fails that is not listed in
+cover bin is not hit, when a covergroup of a harness's cover point file
+(``dv/tb/bzt_cover.sv`` or ``dv/pool/tb/bzt_pool_cover.sv``) has no bins in
+the data because no run built that harness, when a test fails that is not listed in
 ``dv/known_failures.txt``, when a build fails, when a data file is missing or
 cannot be read, when a unit has no points at all, or when a file of the
 pooling engine (``rtl/bzt_pool_*.sv``) is below 90 percent of its own lines
@@ -1712,24 +1845,38 @@ total goal::
 
 where ``TESTS`` names the candidate tests that have data.
 
-The candidates were the first seeds of the 37 engine entries, without the 10
-layout-size entries whose tests also run at full size. They ran with
-``BUILD=build/pool_ci``, one build of three compiler processes and two runs
-at a time, on cores shared with other work (load 8 to 12): 27 builds took
-1,552 CPU seconds and the runs 198. Every run passed except the three
-``pool_issue`` entries, whose build then stopped in Verilator 5.052 with an
-internal error (``V3Premit``) on a testbench line that copied an element of
-an associative array of unpacked arrays into another associative array, so
-the selection was made from the other 34 candidates, given by name. The
-testbench now holds each gradient row as a packed array of beats, and the
-three entries build and pass under ``make verilate``, but the selection has
-not been made again with them. These hold 170 line and 416 branch
-points and hit every bin they hold (none, since the engine has no
-covergroups). The selection took ``pool_review_p5_engine_infer``,
-``pool_cmd``, ``pool_review_p3``, ``pool_csr_infer`` and ``pool_rob``, then
-dropped the first two, which the later runs made redundant. The three runs
-left, in three builds, cost 172 CPU seconds in the candidate run and hit
-99.4 percent of the candidates' lines and 98.3 percent of their branches:
+The first selection, before the engine had cover points, took its
+candidates from the first seeds of the 34 engine entries that then built in
+Verilator. The three ``pool_issue`` entries stopped in Verilator 5.052 with
+an internal error (``V3Premit``) on a testbench line that copied an element
+of an associative array of unpacked arrays into another associative array.
+The testbench now holds each gradient row as a packed array of beats, and
+the three entries build and pass under ``make verilate``, but no selection
+has been made with them. The 34 candidates hold 170 line and 416 branch
+points, and the selection chose ``pool_review_p3``, ``pool_csr_infer`` and
+``pool_rob``, which hit 99.4 percent of those lines and 98.3 percent of
+those branches.
+
+Once the engine's covergroups were bound into its harness, the engine's
+section was chosen again from 15 candidates: the three runs above, and the
+first seeds of ``pool_rows``, ``pool_stress``, ``pool_first_cycle``,
+``pool_tenant_cut``, ``pool_grad_between``, ``pool_reset`` and
+``pool_perf_fwd_slow`` in the training harness and of ``pool_rows_infer``,
+``pool_stress_infer``, ``pool_first_cycle_infer``, ``pool_tenant_cut_infer``
+and ``pool_reset_infer`` in the inference harness. They ran in two
+``--candidates`` runs, one build of two compiler processes and two runs at a
+time, on cores shared with other work (load 16 to 28), whose data, run times
+and build times were then put in one build folder for ``--select``. Every
+run passed. The candidates hold the same 170 line and 416 branch points and
+hit all 75 bins of the engine. The selection took five runs of the
+inference harness for its bins and lines, then ``pool_stress``,
+``pool_reset`` (a reset with a payload half sent) and ``pool_perf_fwd_slow``
+(the only candidate with a full ring of requests) of the training harness,
+and dropped ``pool_stress_infer`` and ``pool_reset_infer``, which the later
+runs made redundant. The six runs left, in two builds, cost 1,280 CPU
+seconds in the candidate runs, hit all 75 bins, 170 of 170 line points and
+413 of 416 branch points, and replace the three runs of the first
+selection:
 
 .. list-table:: Pooling engine runs of ``dv/coverage_runs.txt``
    :header-rows: 1
@@ -1738,18 +1885,19 @@ left, in three builds, cost 172 CPU seconds in the candidate run and hit
      - Build
      - Build CPU
      - Run CPU
-   * - ``pool_review_p3`` seed 1
-     - ``dv/pool/review/train.f``, full-size training top
-     - 79 s
-     - 1 s
-   * - ``pool_csr_infer`` seed 1
-     - ``dv/pool/csr/files.f``
-     - 27 s
-     - 1 s
-   * - ``pool_rob`` seed 1
-     - ``dv/pool/rob/files.f``
-     - 57 s
-     - 8 s
+   * - ``pool_rows_infer``, ``pool_first_cycle_infer`` and
+       ``pool_tenant_cut_infer`` seed 1
+     - ``dv/pool/tb/infer.f``, full-size inference top
+     - 312 s
+     - 1, 3 and 2 s
+   * - ``pool_stress``, ``pool_reset`` and ``pool_perf_fwd_slow`` seed 1
+     - ``dv/pool/tb/train.f``, full-size training top
+     - 937 s
+     - 8, 1 and 17 s
+
+The training harness build is the largest of the engine's and took three
+times the inference build's CPU time at that load. The unit builds of the
+first selection took 61 to 158 CPU seconds each in the same runs.
 
 Builds
 ~~~~~~
@@ -1917,6 +2065,21 @@ sixth the saturation of a 32-bit counter in ``bzt_pool_csr``. The candidate
 runs together hit every engine point but that saturation, so none is
 waived. The ``pool_issue`` unit tests, which did not build in Verilator when
 the candidates ran, are not among them.
+
+``make BUILD=build/covfinal2 coverage TESTS='pool_*'`` made the engine's six
+runs of the present list on commit 5c87dac, with one build of two compiler
+processes and two runs at a time on cores shared with other work (load about
+30). All six passed. The two builds took 555 CPU seconds (239 for the
+inference harness, 316 for the training harness) and the runs 24, in 687 s
+of wall time. The runs hit all 75 bins of the engine's covergroups, every
+line point of the engine's build (168) and 409 of its 412 branch points. The
+three not hit are the two saturation arms of the 32-bit counters in
+``bzt_pool_csr`` and the narrow rounding arm of ``bzt_fp_add``, which only
+the cache's accumulator takes. The target failed as it does for a partial
+run, on the cache's units and covergroups, of which it held no data. The
+same six runs on commit 88064e1, before a change of the engine's beat
+banks, hit all 75 bins, 170 of 170 line points and 413 of 416 branch points.
+No ``make coverage`` with both blocks' runs was made on this change.
 
 The run of ``make coverage`` inside ``.ci/run`` on commit 0b0f59c, with the
 port boundary, the split units and the waivers of section Waivers, passed
@@ -2296,7 +2459,14 @@ of the machine's cores shared with other work, with ``BUILD=build/pool_ci``:
      -
      - about 320 s
 
-On two cores this adds about three minutes to the wall time of ``.ci/run``.
+On two cores this added about three minutes to the wall time of ``.ci/run``.
+The engine's cover points replaced its three coverage runs by six runs in
+the two harness builds, which took 579 CPU seconds in ``make coverage`` at a
+load of about 30 (1,280 in the candidate runs, at a load of 16 to 28), and
+the tests of the first cycle, the tenant cut and
+the gradient rows add 16 runs, two of which ``make coverage`` makes. The 16
+took 57 CPU seconds in ``make test`` at a load of about 20. ``.ci/run`` was
+not timed again.
 
 Review and model findings
 -------------------------

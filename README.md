@@ -142,7 +142,7 @@ Release 1.0 holds:
 | Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | unbounded by k-induction: all 8 tag rules, all 6 write-back rules, and 6 of the 9 MSHR rules (one open MSHR per key, key match, no allocation beside an open MSHR, merge into it, tenant cap, no write wait for a copy); bounded to depth 24: the MSHR's AR-after-write rule and its two fill-error rules; every cover reached | `make formal` (tagpipe:prove, mshr:prove, wbuf:prove, mshr:check) |
 | Retirement of an allocated MSHR and write-back entry, environment with memory latency 6 and no stall | within the stated bound (97 and 68 cycles at this size) | first MSHR held at most 48 cycles (depth 58, errors allowed); first write-back entry at most 40 cycles (depth 47); both environments reach the full depth | `make formal` (mshr:bound, wbuf:bound, mshr:reach, wbuf:reach) |
 | Deliberate one-line faults of the cache caught by their unit's test | 30 | 29 caught, 1 proved equivalent (M01 to M30) | `make mutants` |
-| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 99.8% of lines (816 of 818), 98.7% of branches (1,581 of 1,602), every bin hit, 8 waived points, from the eight runs of `dv/coverage_runs.txt`, each pooling engine file at least 94% (commit 67990bd); the cache alone at the release, 99.9% and 98.7% from five runs (commit a9d7ea1) | `make coverage` |
+| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 99.8% of lines (816 of 818), 98.7% of branches (1,581 of 1,602), every bin hit, 8 waived points, from the eight runs of `dv/coverage_runs.txt`, each pooling engine file at least 94% (commit 67990bd); the cache alone at the release, 99.9% and 98.7% from five runs (commit a9d7ea1); the engine's 75 cover bins all hit, with 168 of 168 engine lines and 409 of 412 branches, by its six runs of the list made alone (commit 5c87dac) | `make coverage` |
 | Protocol models | no error | both pass | `make model` |
 | `.ci/run` as CI runs it, clean clone, empty home folder | at most 75 minutes on 2 cores, about 30 on 8 | 47 minutes on 2 cores (commit a9d7ea1); 20 minutes on 8 cores (commit 67990bd, with the pooling engine's checks) | `.ci/run` |
 
@@ -214,4 +214,5 @@ above. No layout of the engine has been made.
 |---|---|
 | No layout, equivalence or gate-level run of the engine | `make pnr` takes the cache's two tops only |
 | Synthesis merges the 32 copies of a weight register in the multiply lanes of mac into one | the merged register starts the worst estimated path (+6.3 ps); if a layout misses there, the register is to be split by lane group in a way that synthesis keeps |
-| Review finding coverage has gaps | listed per finding in the design review table: a row sent only after its bag's entries, a stray response of the old tenant cut by a tenant change at the top level, and an APB access in the first cycle after reset are not run |
+| A gradient row sent only after all the entries of its bag is not run | the Pooling engine interface specification forbids a source to make a row wait for the entries of its own bag (design review, row P1). Rows before, between and after the entries of their bags are run |
+| A credit pulse of the engine's own tenant in the first cycle after reset fails its run (`pool_first_cycle_own_credit`, `pool_first_cycle_own_credit_infer`) | such a pulse returns a credit that was never spent, which the Pooling engine interface specification (sections Reset and Errors) makes a row-server error. The counts stay at their start values and the credit assertions flag the surplus, as specified, so the runs fail by design of their stimulus |
