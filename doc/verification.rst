@@ -1538,10 +1538,11 @@ enters the slice, an own response without a response credit, beats of
 another tenant passed, a lookup sent without a response credit, and a drain
 that ignores a forward in flight. The model reported every one of them.
 
-On the present design, ``make test TESTS=ada_issue`` passes all three runs.
-Each seed covers about 69,000 cycles, about 9,200 admitted requests and
-1,000 own responses, with the payload port at 6,000 beats in 6,000 cycles
-in the full-rate phase, in about 2 CPU seconds.
+On the present design, ``make test TESTS=ada_issue`` passes all three runs,
+and ``make verilate TESTS=ada_issue`` passes the same seeds. Each seed covers
+about 68,000 cycles, about 9,400 admitted requests and 1,200 own responses,
+with the payload port at 6,000 beats in 6,000 cycles in the full-rate phase,
+in under 2 CPU seconds.
 
 Cover points
 ------------
