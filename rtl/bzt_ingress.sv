@@ -118,10 +118,48 @@ module bzt_ingress
     accept_o[in_tenant] = accept;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      queue_q[in_tenant][wr_ptr_q[in_tenant]] <= in_entry;
+  // Store the opcode only where updates exist
+  if (Training) begin : g_queue_opcode
+    always_ff @(posedge clk_i) begin
+      if (accept) begin
+        queue_q[in_tenant][wr_ptr_q[in_tenant]] <= in_entry;
+      end
     end
+  end else begin : g_queue_lookup
+    typedef struct packed {
+      table_t table_id;
+      row_t   row;
+      tag_t   tag;
+      logic   epoch;
+    } lookup_entry_t;
+
+    lookup_entry_t [NumTenants-1:0][ReqQueueDepth-1:0] lookup_q;
+    logic unused_opcode;
+
+    always_ff @(posedge clk_i) begin
+      if (accept) begin
+        lookup_q[in_tenant][wr_ptr_q[in_tenant]] <= '{
+            table_id: in_entry.table_id,
+            row: in_entry.row,
+            tag: in_entry.tag,
+            epoch: in_entry.epoch
+        };
+      end
+    end
+
+    for (genvar tenant = 0; tenant < NumTenants; tenant++) begin : g_tenant
+      for (genvar entry = 0; entry < ReqQueueDepth; entry++) begin : g_entry
+        assign queue_q[tenant][entry] = '{
+                table_id: lookup_q[tenant][entry].table_id,
+                row: lookup_q[tenant][entry].row,
+                tag: lookup_q[tenant][entry].tag,
+                opcode: OP_LOOKUP,
+                epoch: lookup_q[tenant][entry].epoch
+            };
+      end
+    end
+
+    assign unused_opcode = in_entry.opcode;
   end
 
   // Find eligible queue heads
