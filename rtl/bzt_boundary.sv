@@ -163,7 +163,6 @@ module bzt_boundary
       unit_req_table_o  <= '0;
       unit_req_row_o    <= '0;
       unit_req_tag_o    <= '0;
-      unit_req_opcode_o <= 1'b0;
       unit_rsp_credit_o <= '0;
     end else begin
       unit_req_valid_o  <= req_valid_i;
@@ -171,9 +170,24 @@ module bzt_boundary
       unit_req_table_o  <= req_table_i;
       unit_req_row_o    <= req_row_i;
       unit_req_tag_o    <= req_tag_i;
-      unit_req_opcode_o <= req_opcode_i;
       unit_rsp_credit_o <= rsp_credit_i;
     end
+  end
+
+  // Register the opcode only where updates exist
+  if (Training) begin : g_req_opcode
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        unit_req_opcode_o <= 1'b0;
+      end else begin
+        unit_req_opcode_o <= req_opcode_i;
+      end
+    end
+  end else begin : g_no_req_opcode
+    logic unused_opcode;
+
+    assign unit_req_opcode_o = 1'b0;
+    assign unused_opcode     = req_opcode_i;
   end
 
   // ---------------------------------------------------------------------------
@@ -210,7 +224,11 @@ module bzt_boundary
   // Responses: register slice
   // ---------------------------------------------------------------------------
 
+  // Carry the opcode through the slice only where updates exist
+  localparam int unsigned RspSliceW = $bits(rsp_slice_t) - (Training ? 0 : $bits(opcode_e));
+
   rsp_slice_t rsp_in, rsp_out;
+  logic [RspSliceW-1:0] rsp_in_bits, rsp_out_bits;
 
   assign rsp_in = '{
           tid: unit_rsp_tid_i,
@@ -219,17 +237,50 @@ module bzt_boundary
           data: unit_rsp_tdata_i
       };
 
+  if (Training) begin : g_rsp_opcode
+    assign rsp_in_bits = rsp_in;
+    assign rsp_out     = rsp_out_bits;
+  end else begin : g_rsp_lookup
+    typedef struct packed {
+      tenant_t tid;
+      logic    last;
+      tag_t    tag;
+      status_e status;
+      data_t   data;
+    } lookup_slice_t;
+
+    lookup_slice_t lookup_in, lookup_out;
+    logic unused_opcode;
+
+    assign lookup_in = '{
+            tid: rsp_in.tid,
+            last: rsp_in.last,
+            tag: rsp_in.user.tag,
+            status: rsp_in.user.status,
+            data: rsp_in.data
+        };
+    assign rsp_in_bits = lookup_in;
+    assign lookup_out = rsp_out_bits;
+    assign rsp_out = '{
+            tid: lookup_out.tid,
+            last: lookup_out.last,
+            user: '{tag: lookup_out.tag, opcode: OP_LOOKUP, status: lookup_out.status},
+            data: lookup_out.data
+        };
+    assign unused_opcode = rsp_in.user.opcode;
+  end
+
   bzt_reg_slice #(
-      .Width($bits(rsp_slice_t))
+      .Width(RspSliceW)
   ) u_rsp_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (unit_rsp_tvalid_i),
       .in_ready_o (unit_rsp_tready_o),
-      .in_data_i  (rsp_in),
+      .in_data_i  (rsp_in_bits),
       .out_valid_o(rsp_tvalid_o),
       .out_ready_i(rsp_tready_i),
-      .out_data_o (rsp_out)
+      .out_data_o (rsp_out_bits)
   );
 
   assign rsp_tdata_o = rsp_out.data;
