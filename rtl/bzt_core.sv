@@ -644,7 +644,8 @@ module bzt_core
 
   bzt_egress #(
       .NumTenants (NumTenants),
-      .NumRespRows(NumRespRows)
+      .NumRespRows(NumRespRows),
+      .Training   (Training)
   ) u_egress (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),

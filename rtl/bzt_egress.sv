@@ -5,6 +5,7 @@ module bzt_egress
 #(
     parameter  int unsigned NumTenants  = MaxTenants,
     parameter  int unsigned NumRespRows = MaxRespRows,
+    parameter  bit          Training    = 1'b1,
     localparam int unsigned TenantIdxW  = (NumTenants > 1) ? $clog2(NumTenants) : 1
 ) (
     input logic clk_i,
@@ -331,7 +332,6 @@ module bzt_egress
       stored_q     <= '0;
       row_tenant_q <= '0;
       row_tag_q    <= '0;
-      row_opcode_q <= {NumRespRows{OP_LOOKUP}};
       row_status_q <= {NumRespRows{ST_OKAY}};
     end else begin
       free_q       <= free_d;
@@ -341,9 +341,24 @@ module bzt_egress
       stored_q     <= stored_d;
       row_tenant_q <= row_tenant_d;
       row_tag_q    <= row_tag_d;
-      row_opcode_q <= row_opcode_d;
       row_status_q <= row_status_d;
     end
+  end
+
+  // Keep each row's opcode only where updates exist
+  if (Training) begin : g_row_opcode
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        row_opcode_q <= {NumRespRows{OP_LOOKUP}};
+      end else begin
+        row_opcode_q <= row_opcode_d;
+      end
+    end
+  end else begin : g_no_row_opcode
+    logic unused_opcode;
+
+    assign row_opcode_q  = {NumRespRows{OP_LOOKUP}};
+    assign unused_opcode = ^row_opcode_d;
   end
 
   bzt_egress_order #(
@@ -492,20 +507,68 @@ module bzt_egress
     end
   end
 
+  // Queue the opcode for the port only where updates exist
+  localparam int unsigned FifoW = $bits(out_beat_t) - (Training ? 0 : $bits(opcode_e));
+
+  logic [FifoW-1:0] fifo_first;
+  logic [FifoW-1:0] fifo_second;
+  logic [FifoW-1:0] fifo_head;
+
+  if (Training) begin : g_fifo_opcode
+    assign fifo_first  = read_beat;
+    assign fifo_second = direct_out;
+    assign port_head   = fifo_head;
+  end else begin : g_fifo_lookup
+    typedef struct packed {
+      row_idx_t    row;
+      tenant_idx_t tenant;
+      logic        last;
+      tag_t        tag;
+      status_e     status;
+      data_t       data;
+    } lookup_beat_t;
+
+    lookup_beat_t lookup_head;
+    logic         unused_opcode;
+
+    function automatic lookup_beat_t lookup_beat(out_beat_t beat);
+      return '{
+          row: beat.row,
+          tenant: beat.tenant,
+          last: beat.last,
+          tag: beat.user.tag,
+          status: beat.user.status,
+          data: beat.data
+      };
+    endfunction
+
+    assign fifo_first = lookup_beat(read_beat);
+    assign fifo_second = lookup_beat(direct_out);
+    assign lookup_head = fifo_head;
+    assign port_head = '{
+            row: lookup_head.row,
+            tenant: lookup_head.tenant,
+            last: lookup_head.last,
+            user: '{tag: lookup_head.tag, opcode: OP_LOOKUP, status: lookup_head.status},
+            data: lookup_head.data
+        };
+    assign unused_opcode = read_beat.user.opcode ^ direct_out.user.opcode;
+  end
+
   // Drive the port from the output queue
   bzt_egress_fifo #(
-      .Width($bits(out_beat_t)),
+      .Width(FifoW),
       .Depth(FifoDepth)
   ) u_fifo (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .push_first_i (read_q.valid),
-      .first_i      (read_beat),
+      .first_i      (fifo_first),
       .push_second_i(issue_zero || issue_direct),
-      .second_i     (direct_out),
+      .second_i     (fifo_second),
       .valid_o      (rsp_tvalid_o),
       .ready_i      (rsp_tready_i),
-      .head_o       (port_head),
+      .head_o       (fifo_head),
       .count_o      (fifo_count)
   );
 
