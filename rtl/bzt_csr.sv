@@ -459,7 +459,8 @@ module bzt_csr
   // Counters, error log and interrupt
   bzt_csr_events #(
       .NumTenants   (NumTenants),
-      .NumErrSources(NumErrSources)
+      .NumErrSources(NumErrSources),
+      .Training     (Training)
   ) u_events (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

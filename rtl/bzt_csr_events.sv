@@ -4,7 +4,8 @@ module bzt_csr_events
   import bzt_pkg::*;
 #(
     parameter int unsigned NumTenants = MaxTenants,
-    parameter int unsigned NumErrSources = 6
+    parameter int unsigned NumErrSources = 6,
+    parameter bit Training = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -262,7 +263,6 @@ module bzt_csr_events
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      counter_q <= '0;
       irq_status_q <= '0;
       irq_enable_q <= '0;
       maint_done_q <= '0;
@@ -272,7 +272,6 @@ module bzt_csr_events
       ecc_count_q <= '0;
       irq_q <= 1'b0;
     end else begin
-      counter_q <= counter_d;
       irq_status_q <= irq_status_d;
       irq_enable_q <= irq_enable_d;
       maint_done_q <= maint_done_d;
@@ -285,6 +284,40 @@ module bzt_csr_events
   end
 
   assign irq_o = irq_q;
+
+  // Count write-back bytes only where rows are written back
+  if (Training) begin : g_counters
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        counter_q <= '0;
+      end else begin
+        counter_q <= counter_d;
+      end
+    end
+  end else begin : g_lookup_counters
+    for (genvar tenant = 0; tenant < NumTenants; tenant++) begin : g_tenant
+      for (genvar counter = 0; counter < NumCounters; counter++) begin : g_counter
+        if (counter == int'(CTR_WB_ROW)) begin : g_wb_bytes
+          logic unused_count;
+
+          assign counter_q[tenant][counter] = '0;
+          assign unused_count = ^counter_d[tenant][counter];
+        end else begin : g_count
+          logic [CounterW-1:0] count_q;
+
+          always_ff @(posedge clk_i or negedge rst_ni) begin
+            if (!rst_ni) begin
+              count_q <= '0;
+            end else begin
+              count_q <= counter_d[tenant][counter];
+            end
+          end
+
+          assign counter_q[tenant][counter] = count_q;
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
