@@ -374,13 +374,11 @@ module bzt_maint
       place_cmd_q <= '0;
       pending_q <= '0;
       before_q <= '0;
-      snapshot_q <= '0;
       done_q <= '0;
     end else begin
       state_q <= state_d;
       pending_q <= pending_d;
       before_q <= before_d;
-      snapshot_q <= snapshot_d;
       done_q <= done_d;
       for (int place = 0; place < int'(MaintPlaces); place++) begin
         if (cmd_take && cmd_place[place]) begin
@@ -396,6 +394,22 @@ module bzt_maint
   end
 
   assign done_o = done_q;
+
+  // Track the writes of a flush only where rows are written back
+  if (Training) begin : g_snapshot
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        snapshot_q <= '0;
+      end else begin
+        snapshot_q <= snapshot_d;
+      end
+    end
+  end else begin : g_no_snapshot
+    logic unused_snapshot;
+
+    assign snapshot_q      = '0;
+    assign unused_snapshot = ^snapshot_d;
+  end
 
   // Mark inputs used only by some builds or by the checks
   logic unused_inputs;
