@@ -226,13 +226,10 @@ module bzt_tagpipe
       ret_s2_q        <= '0;
       set_s2_q        <= '0;
       valid_s2_q      <= '0;
-      dirty_s2_q      <= '0;
       reserved_s2_q   <= '0;
       rrpv_s2_q       <= '0;
       mshr_match_s2_q <= '0;
-      wb_match_s2_q   <= '0;
       patch_s2_q      <= 1'b0;
-      bypass_s2_q     <= 1'b0;
     end else begin
       slot_s2_q <= slot_s1_q;
       step_s2_q <= step_s1_q;
@@ -240,16 +237,35 @@ module bzt_tagpipe
       if (read_en) begin
         set_s2_q <= set_t'(read_set);
         valid_s2_q <= valid_q[read_set];
-        dirty_s2_q <= dirty_q[read_set];
         reserved_s2_q <= reserved_q[read_set];
         rrpv_s2_q <= rrpv_q[read_set];
         mshr_match_s2_q <= mshr_match_i;
-        wb_match_s2_q <= wb_match_i;
         patch_s2_q      <= ret_s1_q.valid && (ret_s1_q.outcome == RET_ALLOCATE) &&
                            (ret_s1_q.set[SetIdxW-1:0] == read_set);
+      end
+    end
+  end
+
+  // Capture dirty state and write-back probes only where rows are written back
+  if (Training) begin : g_dirty_read
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        dirty_s2_q    <= '0;
+        wb_match_s2_q <= '0;
+        bypass_s2_q   <= 1'b0;
+      end else if (read_en) begin
+        dirty_s2_q <= dirty_q[read_set];
+        wb_match_s2_q <= wb_match_i;
         bypass_s2_q <= ret_s1_q.valid && ret_s1_q.wb_take && (ret_s1_wb_key == slot_s1_q.issue.key);
       end
     end
+  end else begin : g_no_dirty_read
+    logic unused_write_side;
+
+    assign dirty_s2_q        = '0;
+    assign wb_match_s2_q     = '0;
+    assign bypass_s2_q       = 1'b0;
+    assign unused_write_side = ^{wb_match_i, ret_s1_wb_key};
   end
 
   // ---------------------------------------------------------------------------
@@ -664,10 +680,7 @@ module bzt_tagpipe
       retire_ack_o   <= '0;
       mshr_cmd_o     <= '0;
       da_req_o       <= '0;
-      da_ret_o       <= '0;
-      da_maint_o     <= '0;
-      wb_alloc_o     <= '0;
-      wb_supersede_o <= '0;
+      da_ret_o[1]    <= '0;
       admit_req_o    <= '0;
       victim_key_o   <= '0;
       done_o         <= '0;
@@ -681,10 +694,7 @@ module bzt_tagpipe
       retire_ack_o   <= retire_ack_d;
       mshr_cmd_o     <= mshr_cmd_d;
       da_req_o       <= da_req_d;
-      da_ret_o       <= da_ret_d;
-      da_maint_o     <= da_maint_d;
-      wb_alloc_o     <= wb_alloc_d;
-      wb_supersede_o <= wb_supersede_d;
+      da_ret_o[1]    <= da_ret_d[1];
       admit_req_o    <= admit_req_d;
       victim_key_o   <= victim_key_d;
       done_o         <= done_d;
@@ -694,6 +704,31 @@ module bzt_tagpipe
       ctr_miss_o     <= ctr_miss_d;
       ctr_decerr_o   <= ctr_decerr_d;
     end
+  end
+
+  // Register victim reads and write-back entries only where rows are written back
+  if (Training) begin : g_write_back
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        da_ret_o[0]    <= '0;
+        da_maint_o     <= '0;
+        wb_alloc_o     <= '0;
+        wb_supersede_o <= '0;
+      end else begin
+        da_ret_o[0]    <= da_ret_d[0];
+        da_maint_o     <= da_maint_d;
+        wb_alloc_o     <= wb_alloc_d;
+        wb_supersede_o <= wb_supersede_d;
+      end
+    end
+  end else begin : g_no_write_back
+    logic unused_write_back;
+
+    assign da_ret_o[0]       = '0;
+    assign da_maint_o        = '0;
+    assign wb_alloc_o        = '0;
+    assign wb_supersede_o    = '0;
+    assign unused_write_back = ^{da_ret_d[0], da_maint_d, wb_alloc_d, wb_supersede_d};
   end
 
   // ---------------------------------------------------------------------------
