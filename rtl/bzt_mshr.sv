@@ -451,7 +451,6 @@ module bzt_mshr
       admit_seen_q <= '0;
       admit_q      <= '0;
       window_q     <= '0;
-      changed_q    <= '0;
       count_q      <= '0;
       retired_q    <= '0;
       outcome_q    <= '0;
@@ -468,7 +467,6 @@ module bzt_mshr
       admit_seen_q <= admit_seen_d;
       admit_q      <= admit_d;
       window_q     <= window_d;
-      changed_q    <= changed_d;
       count_q      <= count_d;
       retired_q    <= retired_d;
       outcome_q    <= outcome_d;
@@ -490,7 +488,6 @@ module bzt_mshr
       has_way_q      <= '0;
       way_q          <= '0;
       victim_valid_q <= '0;
-      victim_key_q   <= '0;
     end else if (alloc) begin
       key_q[free_id_q]          <= cmd_i.key;
       tenant_q[free_id_q]       <= cmd_i.tenant;
@@ -500,8 +497,32 @@ module bzt_mshr
       has_way_q[free_id_q]      <= cmd_i.has_way;
       way_q[free_id_q]          <= cmd_i.way;
       victim_valid_q[free_id_q] <= cmd_i.victim_valid;
-      victim_key_q[free_id_q]   <= cmd_i.victim_key;
     end
+  end
+
+  // Keep changed rows and victim keys only where rows are written back
+  if (Training) begin : g_write_back
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        changed_q <= '0;
+      end else begin
+        changed_q <= changed_d;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        victim_key_q <= '0;
+      end else if (alloc) begin
+        victim_key_q[free_id_q] <= cmd_i.victim_key;
+      end
+    end
+  end else begin : g_no_write_back
+    logic unused_write_back;
+
+    assign changed_q         = '0;
+    assign victim_key_q      = '0;
+    assign unused_write_back = ^{changed_d, cmd_i.victim_key};
   end
 
   // Offer the lowest free entry and hold it until an allocation takes it

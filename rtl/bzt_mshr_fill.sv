@@ -109,16 +109,22 @@ module bzt_mshr_fill
     early_error = early_error && waits_for_write;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      history_valid_q <= '0;
-      history_trk_q   <= '0;
-      history_error_q <= '0;
-    end else begin
-      history_valid_q <= {history_valid_q[HistoryDepth-2:0], write_done_i.valid};
-      history_trk_q   <= {history_trk_q[HistoryDepth-2:0], write_done_i.trk_id};
-      history_error_q <= {history_error_q[HistoryDepth-2:0], write_done_i.error};
+  if (Training) begin : g_history
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        history_valid_q <= '0;
+        history_trk_q   <= '0;
+        history_error_q <= '0;
+      end else begin
+        history_valid_q <= {history_valid_q[HistoryDepth-2:0], write_done_i.valid};
+        history_trk_q   <= {history_trk_q[HistoryDepth-2:0], write_done_i.trk_id};
+        history_error_q <= {history_error_q[HistoryDepth-2:0], write_done_i.error};
+      end
     end
+  end else begin : g_no_history
+    assign history_valid_q = '0;
+    assign history_trk_q   = '0;
+    assign history_error_q = '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -256,18 +262,32 @@ module bzt_mshr_fill
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_q        <= '0;
       ar_q          <= '0;
       error_q       <= '0;
       settled_q     <= '0;
       err_pending_q <= '0;
     end else begin
-      wait_q        <= wait_d;
       ar_q          <= ar_d;
       error_q       <= error_d;
       settled_q     <= settled_d;
       err_pending_q <= err_pending_d;
     end
+  end
+
+  // Wait for writes only where rows are written back
+  if (Training) begin : g_write_wait
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q <= '0;
+      end else begin
+        wait_q <= wait_d;
+      end
+    end
+  end else begin : g_no_write_wait
+    logic unused_write_wait;
+
+    assign wait_q            = '0;
+    assign unused_write_wait = ^wait_d;
   end
 
   // Fields written once at allocation

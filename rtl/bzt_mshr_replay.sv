@@ -200,10 +200,8 @@ module bzt_mshr_replay
       tail_q         <= '0;
       pending_q      <= '0;
       lead_q         <= '0;
-      lead_update_q  <= '0;
       applied_q      <= '0;
       next_q         <= '0;
-      update_q       <= '0;
       select_valid_q <= 1'b0;
       select_q       <= '0;
       select_start_q <= '0;
@@ -213,12 +211,10 @@ module bzt_mshr_replay
       tail_q    <= tail_d;
       pending_q <= pending_d;
       lead_q    <= lead_d;
-      lead_update_q <= lead_update_d;
       applied_q <= applied_d;
 
       // Link a merge behind the current tail
       if (append_i) begin
-        update_q[append_row] <= append_update;
         if (!append_new_i && pending_q[append_entry] &&
             !(pop && pop_last && (select_q == append_entry)) &&
             !(unlink && unlink_last && (take_entry == append_entry))) begin
@@ -387,19 +383,16 @@ module bzt_mshr_replay
       next_valid_q     <= 1'b0;
       next_entry_q     <= '0;
       next_rid_q       <= '0;
-      next_update_q    <= 1'b0;
       next_left_q      <= '0;
       current_valid_q  <= 1'b0;
       current_entry_q  <= '0;
       current_rid_q    <= '0;
-      current_update_q <= 1'b0;
       current_left_q   <= '0;
     end else begin
       if (pop && !pop_failed && !pop_skip) begin
         next_valid_q  <= 1'b1;
         next_entry_q  <= select_q;
         next_rid_q    <= pop_rid;
-        next_update_q <= update_q[RowIdxW'(pop_rid)];
         next_left_q   <= lead_q[select_q] ? ~applied_q[select_q] : '1;
       end else if (next_take) begin
         next_valid_q <= 1'b0;
@@ -409,7 +402,6 @@ module bzt_mshr_replay
         current_valid_q  <= 1'b1;
         current_entry_q  <= next_entry_q;
         current_rid_q    <= next_rid_q;
-        current_update_q <= next_update_q;
         current_left_q   <= next_left_q;
       end else if (issue) begin
         current_valid_q <= !current_last;
@@ -440,24 +432,65 @@ module bzt_mshr_replay
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scoreboard_q  <= '0;
-      results_q     <= '0;
-      chain_valid_q <= '0;
-      chain_entry_q <= '0;
-      chain_rid_q   <= '0;
+      results_q <= '0;
     end else begin
-      scoreboard_q <= scoreboard_d;
-      results_q    <= results_d;
-      for (int beat = 0; beat < NumBanks; beat++) begin
-        if (chain_claim && (current_beat == beat_t'(beat))) begin
-          chain_valid_q[beat] <= 1'b1;
-          chain_entry_q[beat] <= mshr_id_t'(current_entry_q);
-          chain_rid_q[beat]   <= current_rid_q;
-        end else if (chain_leaving[beat]) begin
-          chain_valid_q[beat] <= 1'b0;
+      results_q <= results_d;
+    end
+  end
+
+  // Keep opcodes, the scoreboard and the chains only where updates exist
+  if (Training) begin : g_update_state
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        update_q         <= '0;
+        lead_update_q    <= '0;
+        next_update_q    <= 1'b0;
+        current_update_q <= 1'b0;
+        fifo_update_q    <= '0;
+        scoreboard_q     <= '0;
+        chain_valid_q    <= '0;
+        chain_entry_q    <= '0;
+        chain_rid_q      <= '0;
+      end else begin
+        lead_update_q <= lead_update_d;
+        scoreboard_q  <= scoreboard_d;
+        if (append_i) begin
+          update_q[append_row] <= append_update;
+        end
+        if (pop && !pop_failed && !pop_skip) begin
+          next_update_q <= update_q[RowIdxW'(pop_rid)];
+        end
+        if (next_take) begin
+          current_update_q <= next_update_q;
+        end
+        if (push) begin
+          fifo_update_q[fifo_write_q] <= push_update;
+        end
+        for (int beat = 0; beat < NumBanks; beat++) begin
+          if (chain_claim && (current_beat == beat_t'(beat))) begin
+            chain_valid_q[beat] <= 1'b1;
+            chain_entry_q[beat] <= mshr_id_t'(current_entry_q);
+            chain_rid_q[beat]   <= current_rid_q;
+          end else if (chain_leaving[beat]) begin
+            chain_valid_q[beat] <= 1'b0;
+          end
         end
       end
     end
+  end else begin : g_no_update_state
+    logic unused_update_state;
+
+    assign update_q            = '0;
+    assign lead_update_q       = '0;
+    assign next_update_q       = 1'b0;
+    assign current_update_q    = 1'b0;
+    assign fifo_update_q       = '0;
+    assign scoreboard_q        = '0;
+    assign chain_valid_q       = '0;
+    assign chain_entry_q       = '0;
+    assign chain_rid_q         = '0;
+    assign unused_update_state = ^{lead_update_d, scoreboard_d, append_update, append_row,
+                                   next_update_q, push_update, chain_claim};
   end
 
   assign result_o = '{
@@ -556,7 +589,6 @@ module bzt_mshr_replay
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fifo_update_q      <= '0;
       fifo_entry_q       <= '0;
       fifo_rid_q         <= '0;
       fifo_beat_q        <= '0;
@@ -581,7 +613,6 @@ module bzt_mshr_replay
       end
 
       if (push) begin
-        fifo_update_q[fifo_write_q]   <= push_update;
         fifo_entry_q[fifo_write_q]    <= push_entry;
         fifo_rid_q[fifo_write_q]      <= push_rid;
         fifo_beat_q[fifo_write_q]     <= push_beat;
