@@ -261,7 +261,8 @@ module bzt_dataarr
     for (int bank = 0; bank < NumBanks; bank++) begin
       eg_request[bank]   = cand_valid[bank] && (cand_port[bank] == DA_PORT_EGRESS) &&
                            (eg_wait_q == '0);
-      wb_request[bank] = cand_valid[bank] && (cand_port[bank] == DA_PORT_WBUF) && (wb_wait_q == '0);
+      wb_request[bank] = Training && cand_valid[bank] && (cand_port[bank] == DA_PORT_WBUF) &&
+                         (wb_wait_q == '0);
       fill_request[bank] = cand_valid[bank] && (cand_port[bank] == DA_PORT_FILL) &&
                            (fill_wait_q == '0);
     end
@@ -480,12 +481,21 @@ module bzt_dataarr
   row_idx_t place_row_q;
   idx_t     place_idx_q;
 
-  always_ff @(posedge clk_i) begin
-    if (eg_start) begin
-      place_bank_q <= eg_bank;
-      place_row_q  <= eg_new.row;
-      place_idx_q  <= eg_new.idx;
+  if (Training) begin : g_place
+    always_ff @(posedge clk_i) begin
+      if (eg_start) begin
+        place_bank_q <= eg_bank;
+        place_row_q  <= eg_new.row;
+        place_idx_q  <= eg_new.idx;
+      end
     end
+  end else begin : g_no_place
+    logic unused_place;
+
+    assign unused_place = ^{eg_new.row, eg_new.idx};
+    assign place_bank_q = '0;
+    assign place_row_q  = '0;
+    assign place_idx_q  = '0;
   end
 
   always_comb begin
@@ -524,39 +534,54 @@ module bzt_dataarr
   assign wb_cur_last   = wb_cur_valid && (wb_cur_beat == LastBeat);
   assign wb_cur_poison = ((wb_cur_beat != '0) && wb_poison_q) || (wb_dec_uncorr != '0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wb_pend_valid_q <= 1'b0;
-      wb_pend_age_q   <= 1'b0;
-      wb_emit_valid_q <= 1'b0;
-      wb_emit_beat_q  <= '0;
-      wb_poison_q     <= 1'b0;
-      wb_beat_q       <= '0;
-    end else begin
-      wb_pend_valid_q <= wb_start || (wb_pend_valid_q && !wb_pend_age_q);
-      wb_pend_age_q <= !wb_start && wb_pend_valid_q && !wb_pend_age_q;
-      wb_emit_valid_q <= wb_cur_valid && !wb_cur_last;
-      wb_emit_beat_q <= wb_cur_beat + 1'b1;
-      wb_poison_q <= wb_cur_poison;
-      wb_beat_q <= '{
-          valid: wb_cur_valid,
-          wb_id: wb_cur_rec.wb_id,
-          beat: wb_cur_beat,
-          data: wb_dec_data,
-          poison: wb_cur_poison
-      };
+  // Stream victim rows only where rows are written back
+  if (Training) begin : g_write_back
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wb_pend_valid_q <= 1'b0;
+        wb_pend_age_q   <= 1'b0;
+        wb_emit_valid_q <= 1'b0;
+        wb_emit_beat_q  <= '0;
+        wb_poison_q     <= 1'b0;
+        wb_beat_q       <= '0;
+      end else begin
+        wb_pend_valid_q <= wb_start || (wb_pend_valid_q && !wb_pend_age_q);
+        wb_pend_age_q <= !wb_start && wb_pend_valid_q && !wb_pend_age_q;
+        wb_emit_valid_q <= wb_cur_valid && !wb_cur_last;
+        wb_emit_beat_q <= wb_cur_beat + 1'b1;
+        wb_poison_q <= wb_cur_poison;
+        wb_beat_q <= '{
+            valid: wb_cur_valid,
+            wb_id: wb_cur_rec.wb_id,
+            beat: wb_cur_beat,
+            data: wb_dec_data,
+            poison: wb_cur_poison
+        };
+      end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    if (wb_start) begin
-      wb_pend_q <= '{
-          wb_id: cand_op[wb_bank].wb_id,
-          tenant: cand_op[wb_bank].tenant,
-          key: cand_op[wb_bank].key
-      };
+    always_ff @(posedge clk_i) begin
+      if (wb_start) begin
+        wb_pend_q <= '{
+            wb_id: cand_op[wb_bank].wb_id,
+            tenant: cand_op[wb_bank].tenant,
+            key: cand_op[wb_bank].key
+        };
+      end
+      wb_emit_rec_q <= wb_cur_rec;
     end
-    wb_emit_rec_q <= wb_cur_rec;
+  end else begin : g_no_write_back
+    logic unused_write_back;
+
+    assign wb_pend_valid_q   = 1'b0;
+    assign wb_pend_age_q     = 1'b0;
+    assign wb_emit_valid_q   = 1'b0;
+    assign wb_emit_beat_q    = '0;
+    assign wb_poison_q       = 1'b0;
+    assign wb_beat_q         = '0;
+    assign wb_pend_q         = '0;
+    assign wb_emit_rec_q     = '0;
+    assign unused_write_back = ^{wb_start, wb_bank, wb_dec_data};
   end
 
   assign wb_beat_o = wb_beat_q;
@@ -672,28 +697,56 @@ module bzt_dataarr
   // clock after layout. Both are delayed alike to keep their order.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wb_err_q <= 1'b0;
       eg_err_q <= 1'b0;
     end else begin
-      wb_err_q <= wb_err;
       eg_err_q <= eg_err.valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    wb_err_rec_q <= '{tenant: wb_cur_rec.tenant, key: wb_cur_rec.key};
     eg_err_rec_q <= '{tenant: eg_err.tenant, key: eg_err.key};
+  end
+
+  // Log write-back reads only where rows are written back
+  localparam int unsigned ErrPorts = Training ? 2 : 1;
+
+  logic     [ErrPorts-1:0] err_push;
+  err_rec_t [ErrPorts-1:0] err_push_rec;
+
+  if (Training) begin : g_write_back_err
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wb_err_q <= 1'b0;
+      end else begin
+        wb_err_q <= wb_err;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      wb_err_rec_q <= '{tenant: wb_cur_rec.tenant, key: wb_cur_rec.key};
+    end
+
+    assign err_push     = {wb_err_q, eg_err_q};
+    assign err_push_rec = {wb_err_rec_q, eg_err_rec_q};
+  end else begin : g_no_write_back_err
+    logic unused_write_back_err;
+
+    assign wb_err_q              = 1'b0;
+    assign wb_err_rec_q          = '0;
+    assign err_push              = eg_err_q;
+    assign err_push_rec          = eg_err_rec_q;
+    assign unused_write_back_err = ^{wb_err, wb_err_q, wb_err_rec_q, wb_cur_rec};
   end
 
   bzt_dataarr_fifo #(
       .Depth    (4),
       .Width    ($bits(err_rec_t)),
-      .PushPorts(2)
+      .PushPorts(ErrPorts)
   ) u_err_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i ({wb_err_q, eg_err_q}),
-      .data_i ({wb_err_rec_q, eg_err_rec_q}),
+      .push_i (err_push),
+      .data_i (err_push_rec),
       .pop_i  (!err_empty),
       .data_o (err_head),
       .empty_o(err_empty)

@@ -66,12 +66,13 @@ module bzt_dataarr_bank
   // Schedule positions, counted in cycles from now. A read granted now
   // occupies 1 to 4, a fill write 3 to 6, and an update write 12 to 15, or
   // 13 to 16 when its egress stream slips. The write is placed two cycles
-  // after the grant, once the slip is known.
-  localparam int unsigned SchedDepth = 17;
+  // after the grant, once the slip is known. Without updates the schedule
+  // ends with the last fill write.
   localparam int unsigned ReadFirst = 1;
   localparam int unsigned FillFirst = 3;
   localparam int unsigned UpdFirst = 12;
   localparam int unsigned UpdPlaceDelay = 2;
+  localparam int unsigned SchedDepth = Training ? 17 : FillFirst + BeatsPerRow - 1;
 
   typedef logic [RowIdxW-1:0] row_idx_t;
   typedef logic [IdxW-1:0] idx_t;
@@ -201,6 +202,7 @@ module bzt_dataarr_bank
   logic [SchedDepth-1:0] busy;
   logic                  cand_ready;
   logic                  cand_reads;
+  logic                  upd_window_busy;
   logic                  window_free;
 
   always_comb begin
@@ -216,15 +218,24 @@ module bzt_dataarr_bank
   assign cand_ready     = bypass || queue_ready;
   assign cand_reads     = !is_fill(cand_op_o.op) && !cand_forward_o;
 
+  if (Training) begin : g_upd_window
+    always_comb begin
+      upd_window_busy = 1'b0;
+      for (int pos = UpdFirst; pos <= UpdFirst + BeatsPerRow; pos++) begin
+        if (busy[pos]) upd_window_busy = 1'b1;
+      end
+    end
+  end else begin : g_no_upd_window
+    assign upd_window_busy = 1'b0;
+  end
+
   always_comb begin
     window_free = 1'b1;
     for (int beat = 0; beat < BeatsPerRow; beat++) begin
       if (cand_reads && busy[ReadFirst+beat]) window_free = 1'b0;
       if (is_fill(cand_op_o.op) && busy[FillFirst+beat]) window_free = 1'b0;
     end
-    for (int pos = UpdFirst; pos <= UpdFirst + BeatsPerRow; pos++) begin
-      if (is_update(cand_op_o.op) && busy[pos]) window_free = 1'b0;
-    end
+    if (is_update(cand_op_o.op) && upd_window_busy) window_free = 1'b0;
   end
 
   assign cand_valid_o = cand_ready && window_free;
@@ -262,7 +273,7 @@ module bzt_dataarr_bank
         };
       end
     end
-    if (upd_ins_i) begin
+    if (Training && upd_ins_i) begin
       for (int beat = 0; beat < BeatsPerRow; beat++) begin
         sched_d[UpdFirst-UpdPlaceDelay-1+beat+int'(upd_ins_slip_i)] = '{
             valid: 1'b1,
@@ -344,24 +355,97 @@ module bzt_dataarr_bank
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q  <= '0;
-      hold_q  <= '0;
       final_q <= '0;
       head_q  <= '0;
       tail_q  <= '0;
     end else begin
       live_q  <= live_d;
-      hold_q  <= hold_d;
       head_q  <= head_d;
       tail_q  <= tail_d;
       final_q <= final_d;
     end
   end
 
-  // Hold entry fields without reset
-  always_ff @(posedge clk_i) begin
-    for (int port = 0; port < EnqPorts; port++) begin
-      if (enq_valid[port]) begin
-        entry_q[enq_idx[port]] <= enq_i[port];
+  // Hold update placeholders only where updates exist
+  if (Training) begin : g_hold
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_q <= '0;
+      end else begin
+        hold_q <= hold_d;
+      end
+    end
+  end else begin : g_no_hold
+    logic unused_hold;
+
+    assign hold_q      = '0;
+    assign unused_hold = ^hold_d;
+  end
+
+  // Hold entry fields without reset. Lookups and fills need neither the
+  // write-back entry nor the format.
+  if (Training) begin : g_entry
+    always_ff @(posedge clk_i) begin
+      for (int port = 0; port < EnqPorts; port++) begin
+        if (enq_valid[port]) begin
+          entry_q[enq_idx[port]] <= enq_i[port];
+        end
+      end
+    end
+  end else begin : g_lookup_entry
+    typedef struct packed {
+      logic     valid;
+      da_op_e   op;
+      set_t     set;
+      way_t     way;
+      tenant_t  tenant;
+      key_t     key;
+      rid_t     rid;
+      mshr_id_t mshr_id;
+      logic     epoch;
+    } lookup_op_t;
+
+    lookup_op_t [QueueDepth-1:0] lookup_q;
+    logic                        unused_fields;
+
+    always_ff @(posedge clk_i) begin
+      for (int port = 0; port < EnqPorts; port++) begin
+        if (enq_valid[port]) begin
+          lookup_q[enq_idx[port]] <= '{
+              valid: enq_i[port].valid,
+              op: enq_i[port].op,
+              set: enq_i[port].set,
+              way: enq_i[port].way,
+              tenant: enq_i[port].tenant,
+              key: enq_i[port].key,
+              rid: enq_i[port].rid,
+              mshr_id: enq_i[port].mshr_id,
+              epoch: enq_i[port].epoch
+          };
+        end
+      end
+    end
+
+    for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_entry_view
+      assign entry_q[entry] = '{
+              valid: lookup_q[entry].valid,
+              op: lookup_q[entry].op,
+              set: lookup_q[entry].set,
+              way: lookup_q[entry].way,
+              tenant: lookup_q[entry].tenant,
+              key: lookup_q[entry].key,
+              format: FMT_FP32,
+              rid: lookup_q[entry].rid,
+              mshr_id: lookup_q[entry].mshr_id,
+              wb_id: '0,
+              epoch: lookup_q[entry].epoch
+          };
+    end
+
+    always_comb begin
+      unused_fields = 1'b0;
+      for (int port = 0; port < EnqPorts; port++) begin
+        unused_fields ^= ^{enq_i[port].format, enq_i[port].wb_id};
       end
     end
   end

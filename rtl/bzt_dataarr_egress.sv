@@ -353,27 +353,38 @@ module bzt_dataarr_egress
   assign commit_done = commit_valid_q && (commit_beat_q == LastBeat);
   assign upd_wr_en_o = commit_valid_q && !commit_poison_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      res_poison_q    <= 1'b0;
-      commit_valid_q  <= 1'b0;
-      commit_beat_q   <= '0;
-      commit_poison_q <= 1'b0;
-      commit_rec_q    <= '0;
-    end else begin
-      if (res_fire) begin
-        res_poison_q <= res_poison;
-      end
-      if (res_last) begin
-        commit_valid_q  <= 1'b1;
+  if (Training) begin : g_commit
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        res_poison_q    <= 1'b0;
+        commit_valid_q  <= 1'b0;
         commit_beat_q   <= '0;
-        commit_poison_q <= res_poison;
-        commit_rec_q    <= upd_head;
-      end else if (commit_valid_q) begin
-        commit_valid_q <= !commit_done;
-        commit_beat_q  <= commit_beat_q + 1'b1;
+        commit_poison_q <= 1'b0;
+        commit_rec_q    <= '0;
+      end else begin
+        if (res_fire) begin
+          res_poison_q <= res_poison;
+        end
+        if (res_last) begin
+          commit_valid_q  <= 1'b1;
+          commit_beat_q   <= '0;
+          commit_poison_q <= res_poison;
+          commit_rec_q    <= upd_head;
+        end else if (commit_valid_q) begin
+          commit_valid_q <= !commit_done;
+          commit_beat_q  <= commit_beat_q + 1'b1;
+        end
       end
     end
+  end else begin : g_no_commit
+    logic unused_commit;
+
+    assign res_poison_q    = 1'b0;
+    assign commit_valid_q  = 1'b0;
+    assign commit_beat_q   = '0;
+    assign commit_poison_q = 1'b0;
+    assign commit_rec_q    = '0;
+    assign unused_commit   = ^{res_poison, upd_head, commit_done};
   end
 
 
