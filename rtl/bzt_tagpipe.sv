@@ -761,9 +761,11 @@ module bzt_tagpipe
               (ret_take && retire_i.has_way && !retire_i.victim_valid) |-> !ret_victim_valid)
   // The victim key is kept for the write-back only, so the inference build
   // relies on the reservation check above
-  `BZT_ASSERT(
-      RetireVictimKey,
-      (Training && ret_write && ret_s3_q.victim_valid) |-> (ram_rdata[ret_s3_q.way] == ret_s3_q.victim_key))
+  if (Training) begin : g_victim_key_check
+    `BZT_ASSERT(
+        RetireVictimKey,
+        (ret_write && ret_s3_q.victim_valid) |-> (ram_rdata[ret_s3_q.way] == ret_s3_q.victim_key))
+  end
   `BZT_ASSERT(OneHit, req_s2 |-> $onehot0(hit_vec))
   `BZT_ASSERT(AllocInMask, (is_alloc && victim_has_way) |-> req_mask[victim_way])
   `BZT_ASSERT(VictimNotReserved, (is_alloc && victim_has_way) |-> !reserved_s2_q[victim_way])
