@@ -924,8 +924,10 @@ module tb_mshr #(
           check(retire.has_way == e_has_way[entry], "retire has_way differs");
           if (e_has_way[entry]) check(retire.way == e_way[entry], "retire way differs");
           check(retire.victim_valid == e_victim_valid[entry], "retire victim_valid differs");
+          // The inference build keeps no victim key, because it writes nothing back
           if (e_victim_valid[entry])
-            check(retire.victim_key == e_victim_key[entry], "retire victim_key differs");
+            check(retire.victim_key == (Training ? e_victim_key[entry] : '0),
+                  "retire victim_key differs");
           check(retire.fill_error == entry_failed(entry), $sformatf(
                 "entry %0d retire fill_error %0b", entry, retire.fill_error));
           if (!entry_failed(entry)) begin

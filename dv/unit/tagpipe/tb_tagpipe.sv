@@ -1444,7 +1444,9 @@ module tb_tagpipe #(
     if ($urandom_range(99) < 5) begin
       wb_ok[$urandom_range(NumTenants-1)] = $urandom_range(99) < 75;
     end
-    if ($urandom_range(999) < 5) begin
+    // Poison keys come from the write-back buffer, which the inference build
+    // does not have, so its core ties the probe to zero
+    if (Training && ($urandom_range(999) < 5)) begin
       poison_keys.delete();
       if ($urandom_range(99) < 70) begin
         poison_keys.push_back(pool[$urandom_range(NumKeys-1)]);
@@ -1554,10 +1556,11 @@ module tb_tagpipe #(
 
     // Require enough of every kind of traffic
     if (stat_hit < 1000 || stat_merge < 200 || stat_miss < 500 ||
-        stat_decerr < 50 || stat_poison < 20 || stat_no_way < 20 || stat_aged < 50 ||
+        stat_decerr < 50 || stat_no_way < 20 || stat_aged < 50 ||
         stat_reserved_hit < 20 || stat_fill_hit < 10 || stat_outside_mask_hit < 20 || stat_ret[RET_ALLOCATE] < 300 ||
         stat_ret[RET_DROP] < 100 || stat_ret[RET_ERROR] < 20 || stat_maint_drop < 50 ||
-        (Training && (stat_update_hit < 300 || stat_ret_victim < 50 || stat_ret[RET_WRITE] < 50 ||
+        (Training && (stat_update_hit < 300 || stat_poison < 20 || stat_ret_victim < 50 ||
+                      stat_ret[RET_WRITE] < 50 ||
                       stat_maint_alloc < 50 || stat_revisit < 10 || stat_wb_hit < 20 ||
                       stat_wb_bypass < 10))) begin
       fail("too little traffic of some kind");
