@@ -577,10 +577,11 @@ module tb_csr #(
     m_ready = m_check;
     m_check = setup;
 
-    // Hardware events, after any clear in the same cycle
+    // Hardware events, after any clear in the same cycle. The inference
+    // build writes nothing back and has no WB_BYTES counter, which reads zero.
     for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
       for (int counter = 0; counter < int'(NumCounters); counter++) begin
-        if (ctr_inc[counter][tenant]) begin
+        if (ctr_inc[counter][tenant] && (Training || (counter != int'(CTR_WB_ROW)))) begin
           m_counter[tenant][counter] += (counter == int'(CTR_WB_ROW)) ? 256 : 1;
         end
       end
@@ -1277,14 +1278,16 @@ module tb_csr #(
       for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
         apb_read(12'(bzt_regs_counter_reg(tenant, 4 * counter)), data);
         check_equal($sformatf("counter %0d of tenant %0d", counter, tenant), data,
-                    (tenant + 1) * (counter + 2) * ((counter == int'(CTR_WB_ROW)) ? 256 : 1));
+                    (counter != int'(CTR_WB_ROW)) ? (tenant + 1) * (counter + 2) :
+                    Training ? (tenant + 1) * (counter + 2) * 256 : 0);
       end
     end
 
     // Preset every counter near the top, then wrap it
     for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
       for (int counter = 0; counter < int'(NumCounters); counter++) begin
-        preset[tenant][counter] = (counter == int'(CTR_WB_ROW)) ? 32'hFFFF_FE00 : 32'hFFFF_FFFE;
+        preset[tenant][counter] = (counter != int'(CTR_WB_ROW)) ? 32'hFFFF_FFFE :
+                                  Training ? 32'hFFFF_FE00 : '0;
         m_counter[tenant][counter] = preset[tenant][counter];
       end
     end
@@ -1299,7 +1302,8 @@ module tb_csr #(
     ctr_inc = '0;
     for (int tenant = 0; tenant < int'(NumTenants); tenant++) begin
       read_expect(12'(bzt_regs_counter_reg(tenant, hdr("BZT_CTR_HITS"))), 32'h1);
-      read_expect(12'(bzt_regs_counter_reg(tenant, hdr("BZT_CTR_WB_BYTES"))), 32'h100);
+      read_expect(12'(bzt_regs_counter_reg(tenant, hdr("BZT_CTR_WB_BYTES"))),
+                  Training ? 32'h100 : '0);
     end
 
     // Clear by a write of any value, with an event in the same cycle
