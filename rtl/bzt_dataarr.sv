@@ -295,19 +295,31 @@ module bzt_dataarr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       eg_wait_q   <= '0;
-      wb_wait_q   <= '0;
       fill_wait_q <= '0;
       eg_next_q   <= '0;
-      wb_next_q   <= '0;
       fill_next_q <= '0;
     end else begin
       eg_wait_q   <= eg_wait_d;
-      wb_wait_q   <= wb_start ? StreamGap : wb_wait_q - StreamWaitW'(wb_wait_q != '0);
       fill_wait_q <= fill_start ? StreamGap : fill_wait_q - StreamWaitW'(fill_wait_q != '0);
       if (eg_start) eg_next_q <= eg_bank + 1'b1;
-      if (wb_start) wb_next_q <= wb_bank + 1'b1;
       if (fill_start) fill_next_q <= fill_bank + 1'b1;
     end
+  end
+
+  // Pace the write-back port only where rows are written back
+  if (Training) begin : g_write_back_port
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wb_wait_q <= '0;
+        wb_next_q <= '0;
+      end else begin
+        wb_wait_q <= wb_start ? StreamGap : wb_wait_q - StreamWaitW'(wb_wait_q != '0);
+        if (wb_start) wb_next_q <= wb_bank + 1'b1;
+      end
+    end
+  end else begin : g_no_write_back_port
+    assign wb_wait_q = '0;
+    assign wb_next_q = '0;
   end
 
   // Remember the update that used gradacc last, for forwarding
