@@ -272,14 +272,7 @@ module bzt_ingress
   // Register the slot, the credit return, the error and the stall events
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_q.valid <= 1'b0;
-      slot_q.req_valid <= 1'b0;
-      slot_q.maint_valid <= 1'b0;
-      slot_q.issue.tenant <= '0;
-      slot_q.issue.key <= '0;
-      slot_q.issue.tag <= '0;
-      slot_q.issue.rid <= '0;
-      slot_q.issue.epoch <= 1'b0;
+      slot_q       <= '0;
       req_credit_o <= '0;
       err_o        <= '0;
       stall_o      <= '0;
@@ -291,6 +284,7 @@ module bzt_ingress
       slot_q.issue.key.table_id <= head[pick].table_id;
       slot_q.issue.key.row <= head[pick].row;
       slot_q.issue.tag <= head[pick].tag;
+      slot_q.issue.opcode <= head[pick].opcode;
       slot_q.issue.rid <= rsp_free_rid_i;
       slot_q.issue.epoch <= head[pick].epoch;
       req_credit_o <= NumTenants'(issue) << pick;
@@ -302,19 +296,6 @@ module bzt_ingress
       };
       stall_o <= head_valid & ~eligible;
     end
-  end
-
-  // Register the slot's opcode only where updates exist
-  if (Training) begin : g_slot_opcode
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        slot_q.issue.opcode <= OP_LOOKUP;
-      end else begin
-        slot_q.issue.opcode <= head[pick].opcode;
-      end
-    end
-  end else begin : g_no_slot_opcode
-    assign slot_q.issue.opcode = OP_LOOKUP;
   end
 
   assign slot_o = slot_q;
