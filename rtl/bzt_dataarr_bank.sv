@@ -229,11 +229,15 @@ module bzt_dataarr_bank
     assign upd_window_busy = 1'b0;
   end
 
+  // A fill checks one position past its own last write, where only an update
+  // write can sit, so the inference schedule leaves that position out
   always_comb begin
     window_free = 1'b1;
     for (int beat = 0; beat < BeatsPerRow; beat++) begin
       if (cand_reads && busy[ReadFirst+beat]) window_free = 1'b0;
-      if (is_fill(cand_op_o.op) && busy[FillFirst+beat]) window_free = 1'b0;
+      if (is_fill(cand_op_o.op) && (FillFirst + beat < SchedDepth) && busy[FillFirst+beat]) begin
+        window_free = 1'b0;
+      end
     end
     if (is_update(cand_op_o.op) && upd_window_busy) window_free = 1'b0;
   end
