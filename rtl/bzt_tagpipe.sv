@@ -680,7 +680,6 @@ module bzt_tagpipe
       retire_ack_o   <= '0;
       mshr_cmd_o     <= '0;
       da_req_o       <= '0;
-      da_ret_o[1]    <= '0;
       admit_req_o    <= '0;
       victim_key_o   <= '0;
       done_o         <= '0;
@@ -694,7 +693,6 @@ module bzt_tagpipe
       retire_ack_o   <= retire_ack_d;
       mshr_cmd_o     <= mshr_cmd_d;
       da_req_o       <= da_req_d;
-      da_ret_o[1]    <= da_ret_d[1];
       admit_req_o    <= admit_req_d;
       victim_key_o   <= victim_key_d;
       done_o         <= done_d;
@@ -706,25 +704,35 @@ module bzt_tagpipe
     end
   end
 
-  // Register victim reads and write-back entries only where rows are written back
+  // Register victim reads and write-back entries only where rows are written
+  // back. The retirement's fill is registered in both builds.
   if (Training) begin : g_write_back
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        da_ret_o[0]    <= '0;
+        da_ret_o       <= '0;
         da_maint_o     <= '0;
         wb_alloc_o     <= '0;
         wb_supersede_o <= '0;
       end else begin
-        da_ret_o[0]    <= da_ret_d[0];
+        da_ret_o       <= da_ret_d;
         da_maint_o     <= da_maint_d;
         wb_alloc_o     <= wb_alloc_d;
         wb_supersede_o <= wb_supersede_d;
       end
     end
   end else begin : g_no_write_back
-    logic unused_write_back;
+    da_op_t fill_op_q;
+    logic   unused_write_back;
 
-    assign da_ret_o[0]       = '0;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fill_op_q <= '0;
+      end else begin
+        fill_op_q <= da_ret_d[1];
+      end
+    end
+
+    assign da_ret_o          = {fill_op_q, da_op_t'('0)};
     assign da_maint_o        = '0;
     assign wb_alloc_o        = '0;
     assign wb_supersede_o    = '0;
