@@ -303,13 +303,17 @@ module bzt_csr_events
           assign counter_q[tenant][counter] = '0;
           assign unused_count = ^counter_d[tenant][counter];
         end else begin : g_count
+          logic [CounterW-1:0] count_q;
+
           always_ff @(posedge clk_i or negedge rst_ni) begin
             if (!rst_ni) begin
-              counter_q[tenant][counter] <= '0;
+              count_q <= '0;
             end else begin
-              counter_q[tenant][counter] <= counter_d[tenant][counter];
+              count_q <= counter_d[tenant][counter];
             end
           end
+
+          assign counter_q[tenant][counter] = count_q;
         end
       end
     end

@@ -1291,8 +1291,11 @@ module tb_csr #(
         m_counter[tenant][counter] = preset[tenant][counter];
       end
     end
+    // Hold the preset over one clock edge, so that it reaches the counter
+    // registers also where the inference build reads them through wires
     @(negedge clk);
     force u_dut.u_events.counter_q = preset;
+    @(negedge clk);
     release u_dut.u_events.counter_q;
     for (int pulse = 0; pulse < 3; pulse++) begin
       @(negedge clk);
