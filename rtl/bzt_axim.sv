@@ -189,15 +189,30 @@ module bzt_axim
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_deficit_q <= '0;
-      write_deficit_q <= '0;
       read_last_q <= '0;
-      write_last_q <= '0;
     end else begin
       read_deficit_q  <= read_deficit_d;
-      write_deficit_q <= write_deficit_d;
       if (read_pick) read_last_q <= read_tenant;
-      if (write_pick) write_last_q <= write_tenant;
     end
+  end
+
+  // Keep write deficits only where rows are written back
+  if (Training) begin : g_write_deficit
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_deficit_q <= '0;
+        write_last_q <= '0;
+      end else begin
+        write_deficit_q <= write_deficit_d;
+        if (write_pick) write_last_q <= write_tenant;
+      end
+    end
+  end else begin : g_no_write_deficit
+    logic unused_write_deficit;
+
+    assign write_deficit_q      = '0;
+    assign write_last_q         = '0;
+    assign unused_write_deficit = ^{write_deficit_d, write_pick, write_tenant};
   end
 
   // -------------------------------------------------------------------------
