@@ -487,7 +487,6 @@ module bzt_tagpipe
       way_wr_q      <= 1'b0;
       way_wr_set_q  <= '0;
       valid_wr_q    <= '0;
-      dirty_wr_q    <= '0;
       reserved_wr_q <= '0;
       rrpv_wr_q     <= '0;
     end else begin
@@ -495,11 +494,25 @@ module bzt_tagpipe
       if (req_s2 || maint_s2) begin
         way_wr_set_q  <= set_s2_q[SetIdxW-1:0];
         valid_wr_q    <= valid_wr_d;
-        dirty_wr_q    <= dirty_wr_d;
         reserved_wr_q <= reserved_wr_d;
         rrpv_wr_q     <= rrpv_wr_d;
       end
     end
+  end
+
+  if (Training) begin : g_dirty_write
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        dirty_wr_q <= '0;
+      end else if (req_s2 || maint_s2) begin
+        dirty_wr_q <= dirty_wr_d;
+      end
+    end
+  end else begin : g_no_dirty_write
+    logic unused_dirty_write;
+
+    assign dirty_wr_q         = '0;
+    assign unused_dirty_write = ^dirty_wr_d;
   end
 
   // ---------------------------------------------------------------------------
