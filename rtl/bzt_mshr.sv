@@ -308,12 +308,16 @@ module bzt_mshr
 
   assign copy_start = copy_idle && copy_any;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_next_q <= '0;
-    end else if (copy_start) begin
-      copy_next_q <= copy_pick + 1'b1;
+  if (Training) begin : g_copy_turn
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        copy_next_q <= '0;
+      end else if (copy_start) begin
+        copy_next_q <= copy_pick + 1'b1;
+      end
     end
+  end else begin : g_no_copy_turn
+    assign copy_next_q = '0;
   end
 
   always_comb begin
@@ -454,10 +458,7 @@ module bzt_mshr
       count_q      <= '0;
       retired_q    <= '0;
       outcome_q    <= '0;
-      wb_dest_q    <= '0;
       read_mask_q  <= '0;
-      copy_wait_q  <= '0;
-      copy_done_q  <= '0;
     end else begin
       valid_q      <= valid_d;
       open_q       <= open_d;
@@ -470,10 +471,7 @@ module bzt_mshr
       count_q      <= count_d;
       retired_q    <= retired_d;
       outcome_q    <= outcome_d;
-      wb_dest_q    <= wb_dest_d;
       read_mask_q  <= read_mask_d;
-      copy_wait_q  <= copy_wait_d;
-      copy_done_q  <= copy_done_d;
     end
   end
 
@@ -483,7 +481,6 @@ module bzt_mshr
       key_q          <= '0;
       tenant_q       <= '0;
       addr_q         <= '0;
-      format_q       <= '0;
       set_q          <= '0;
       has_way_q      <= '0;
       way_q          <= '0;
@@ -492,7 +489,6 @@ module bzt_mshr
       key_q[free_id_q]          <= cmd_i.key;
       tenant_q[free_id_q]       <= cmd_i.tenant;
       addr_q[free_id_q]         <= cmd_i.addr;
-      format_q[free_id_q]       <= cmd_i.format;
       set_q[free_id_q]          <= cmd_i.set;
       has_way_q[free_id_q]      <= cmd_i.has_way;
       way_q[free_id_q]          <= cmd_i.way;
@@ -500,29 +496,43 @@ module bzt_mshr
     end
   end
 
-  // Keep changed rows and victim keys only where rows are written back
+  // Keep changed rows, victim keys, formats and write-back copies only where
+  // rows are updated and written back
   if (Training) begin : g_write_back
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        changed_q <= '0;
+        changed_q   <= '0;
+        wb_dest_q   <= '0;
+        copy_wait_q <= '0;
+        copy_done_q <= '0;
       end else begin
-        changed_q <= changed_d;
+        changed_q   <= changed_d;
+        wb_dest_q   <= wb_dest_d;
+        copy_wait_q <= copy_wait_d;
+        copy_done_q <= copy_done_d;
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         victim_key_q <= '0;
+        format_q     <= '0;
       end else if (alloc) begin
         victim_key_q[free_id_q] <= cmd_i.victim_key;
+        format_q[free_id_q]     <= cmd_i.format;
       end
     end
   end else begin : g_no_write_back
     logic unused_write_back;
 
     assign changed_q         = '0;
+    assign wb_dest_q         = '0;
+    assign copy_wait_q       = '0;
+    assign copy_done_q       = '0;
     assign victim_key_q      = '0;
-    assign unused_write_back = ^{changed_d, cmd_i.victim_key};
+    assign format_q          = {NumMshrs{FMT_FP32}};
+    assign unused_write_back = ^{changed_d, wb_dest_d, copy_wait_d, copy_done_d, cmd_i.victim_key,
+                                 cmd_i.format};
   end
 
   // Offer the lowest free entry and hold it until an allocation takes it

@@ -274,7 +274,8 @@ module bzt_mshr_fill
     end
   end
 
-  // Wait for writes only where rows are written back
+  // Wait for writes and copy from write-back entries only where rows are
+  // written back
   if (Training) begin : g_write_wait
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -283,22 +284,24 @@ module bzt_mshr_fill
         wait_q <= wait_d;
       end
     end
+
+    // Fields written once at allocation
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        from_wb_q <= '0;
+        trk_q     <= '0;
+      end else if (alloc_i) begin
+        from_wb_q[alloc_id_i] <= alloc_from_wb_i;
+        trk_q[alloc_id_i]     <= alloc_trk_i;
+      end
+    end
   end else begin : g_no_write_wait
     logic unused_write_wait;
 
     assign wait_q            = '0;
-    assign unused_write_wait = ^wait_d;
-  end
-
-  // Fields written once at allocation
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      from_wb_q <= '0;
-      trk_q     <= '0;
-    end else if (alloc_i) begin
-      from_wb_q[alloc_id_i] <= alloc_from_wb_i;
-      trk_q[alloc_id_i]     <= alloc_trk_i;
-    end
+    assign from_wb_q         = '0;
+    assign trk_q             = '0;
+    assign unused_write_wait = ^{wait_d, alloc_trk_i};
   end
 
   always_comb begin

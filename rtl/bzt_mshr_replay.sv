@@ -593,20 +593,12 @@ module bzt_mshr_replay
       fifo_rid_q         <= '0;
       fifo_beat_q        <= '0;
       fifo_row_ok_q      <= '0;
-      fifo_grad_ok_q     <= '0;
-      fifo_need_pay_q    <= '0;
       fifo_last_q        <= '0;
-      fifo_forward_q     <= '0;
-      fifo_source_q      <= '0;
       fifo_read_q        <= '0;
       fifo_write_q       <= '0;
       fifo_count_q       <= '0;
       capture_q          <= 1'b0;
       capture_slot_q     <= '0;
-      pay_q              <= '0;
-      pay_slot_q         <= '0;
-      pay_capture_q      <= 1'b0;
-      pay_capture_slot_q <= '0;
     end else begin
       for (int slot = 0; slot < FifoDepth; slot++) begin
         if (fifo_catch[slot]) fifo_row_ok_q[slot] <= 1'b1;
@@ -618,10 +610,6 @@ module bzt_mshr_replay
         fifo_beat_q[fifo_write_q]     <= push_beat;
         fifo_last_q[fifo_write_q]     <= push_last;
         fifo_row_ok_q[fifo_write_q]   <= take;
-        fifo_grad_ok_q[fifo_write_q]  <= !push_update;
-        fifo_need_pay_q[fifo_write_q] <= push_pay && !(pay_free && !backlog_valid);
-        fifo_forward_q[fifo_write_q]  <= issue_forward;
-        fifo_source_q[fifo_write_q]   <= chain_rid_q[current_beat];
         fifo_write_q                  <= fifo_write_q + 1'b1;
       end
       fifo_read_q    <= fifo_read_q + FifoIdxW'(fifo_pop);
@@ -631,27 +619,6 @@ module bzt_mshr_replay
       capture_q      <= issue_read;
       capture_slot_q <= fifo_write_q;
       if (capture_q) fifo_row_ok_q[capture_slot_q] <= 1'b1;
-
-      // Payload request: backlog first, else the beat pushed now
-      if (pay_free) begin
-        if (backlog_valid) begin
-          pay_q <= '{
-              valid: 1'b1,
-              rid: fifo_rid_q[backlog_slot],
-              beat: fifo_beat_q[backlog_slot]
-          };
-          pay_slot_q <= backlog_slot;
-          fifo_need_pay_q[backlog_slot] <= 1'b0;
-        end else if (push_pay) begin
-          pay_q <= '{valid: 1'b1, rid: push_rid, beat: push_beat};
-          pay_slot_q <= fifo_write_q;
-        end else begin
-          pay_q.valid <= 1'b0;
-        end
-      end
-      pay_capture_q      <= pay_q.valid && pay_rd_ready_i;
-      pay_capture_slot_q <= pay_slot_q;
-      if (pay_capture_q) fifo_grad_ok_q[pay_capture_slot_q] <= 1'b1;
     end
   end
 
@@ -662,7 +629,82 @@ module bzt_mshr_replay
       if (fifo_catch[slot]) fifo_row_q[slot] <= acc_i.data;
     end
     if (capture_q) fifo_row_q[capture_slot_q] <= rd_data_i;
-    if (pay_capture_q) fifo_grad_q[pay_capture_slot_q] <= pay_data_i;
+  end
+
+  // Read payloads, follow results and send beats to gradacc only where
+  // updates exist
+  if (Training) begin : g_update_queue
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fifo_grad_ok_q     <= '0;
+        fifo_need_pay_q    <= '0;
+        fifo_forward_q     <= '0;
+        fifo_source_q      <= '0;
+        pay_q              <= '0;
+        pay_slot_q         <= '0;
+        pay_capture_q      <= 1'b0;
+        pay_capture_slot_q <= '0;
+      end else begin
+        if (push) begin
+          fifo_grad_ok_q[fifo_write_q]  <= !push_update;
+          fifo_need_pay_q[fifo_write_q] <= push_pay && !(pay_free && !backlog_valid);
+          fifo_forward_q[fifo_write_q]  <= issue_forward;
+          fifo_source_q[fifo_write_q]   <= chain_rid_q[current_beat];
+        end
+
+        // Payload request: backlog first, else the beat pushed now
+        if (pay_free) begin
+          if (backlog_valid) begin
+            pay_q <= '{
+                valid: 1'b1,
+                rid: fifo_rid_q[backlog_slot],
+                beat: fifo_beat_q[backlog_slot]
+            };
+            pay_slot_q <= backlog_slot;
+            fifo_need_pay_q[backlog_slot] <= 1'b0;
+          end else if (push_pay) begin
+            pay_q <= '{valid: 1'b1, rid: push_rid, beat: push_beat};
+            pay_slot_q <= fifo_write_q;
+          end else begin
+            pay_q.valid <= 1'b0;
+          end
+        end
+        pay_capture_q      <= pay_q.valid && pay_rd_ready_i;
+        pay_capture_slot_q <= pay_slot_q;
+        if (pay_capture_q) fifo_grad_ok_q[pay_capture_slot_q] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (pay_capture_q) fifo_grad_q[pay_capture_slot_q] <= pay_data_i;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        acc_sent_q <= '0;
+        acc_last_q <= '0;
+      end else begin
+        acc_sent_q <= {acc_sent_q[AccLatency-2:0], head_update && acc_ready_i};
+        acc_last_q <= {acc_last_q[AccLatency-2:0], head_last};
+      end
+    end
+  end else begin : g_no_update_queue
+    logic unused_update_queue;
+
+    assign fifo_grad_ok_q      = '0;
+    assign fifo_need_pay_q     = '0;
+    assign fifo_forward_q      = '0;
+    assign fifo_source_q       = '0;
+    assign fifo_grad_q         = '{default: '0};
+    assign pay_q               = '0;
+    assign pay_slot_q          = '0;
+    assign pay_capture_q       = 1'b0;
+    assign pay_capture_slot_q  = '0;
+    assign acc_sent_q          = '0;
+    assign acc_last_q          = '0;
+    assign unused_update_queue = ^{push_pay, pay_free, backlog_valid, backlog_slot, issue_forward,
+                                   pay_slot_q, pay_capture_q, pay_capture_slot_q, pay_rd_ready_i,
+                                   pay_data_i, acc_ready_i};
   end
 
   assign rsp_beat_o = '{
@@ -693,17 +735,6 @@ module bzt_mshr_replay
   // Completions: update results, lookup last beats, poisoned waiters
   // ---------------------------------------------------------------------------
 
-  // Follow each gradacc beat to its result to mark the waiter's last one
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_sent_q <= '0;
-      acc_last_q <= '0;
-    end else begin
-      acc_sent_q <= {acc_sent_q[AccLatency-2:0], head_update && acc_ready_i};
-      acc_last_q <= {acc_last_q[AccLatency-2:0], head_last};
-    end
-  end
 
   rsp_done_t [DoneDepth-1:0]               done_fifo_q;
   logic      [ DoneIdxW-1:0]               done_read_q;
