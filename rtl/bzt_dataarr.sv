@@ -339,19 +339,28 @@ module bzt_dataarr
     };
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_acc_valid_q <= 1'b0;
-      last_acc_bank_q  <= '0;
-      last_acc_idx_q   <= '0;
-    end else if (eg_start && eg_new.update) begin
-      last_acc_valid_q <= 1'b1;
-      last_acc_bank_q  <= eg_bank;
-      last_acc_idx_q   <= eg_new.idx;
-    end else if (hold_done[last_acc_bank_q] &&
-                 (hold_done_idx[last_acc_bank_q] == last_acc_idx_q)) begin
-      last_acc_valid_q <= 1'b0;
+  if (Training) begin : g_last_acc
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        last_acc_valid_q <= 1'b0;
+        last_acc_bank_q  <= '0;
+        last_acc_idx_q   <= '0;
+      end else if (eg_start && eg_new.update) begin
+        last_acc_valid_q <= 1'b1;
+        last_acc_bank_q  <= eg_bank;
+        last_acc_idx_q   <= eg_new.idx;
+      end else if (hold_done[last_acc_bank_q] &&
+                   (hold_done_idx[last_acc_bank_q] == last_acc_idx_q)) begin
+        last_acc_valid_q <= 1'b0;
+      end
     end
+  end else begin : g_no_last_acc
+    logic unused_last_acc;
+
+    assign last_acc_valid_q = 1'b0;
+    assign last_acc_bank_q  = '0;
+    assign last_acc_idx_q   = '0;
+    assign unused_last_acc  = ^{hold_done, hold_done_idx};
   end
 
   // ---------------------------------------------------------------------------

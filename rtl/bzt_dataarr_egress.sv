@@ -208,20 +208,34 @@ module bzt_dataarr_egress
       rsp_rid_q     <= '0;
       rsp_beat_q    <= '0;
       rsp_poison_q  <= 1'b0;
-      pay_rd_q      <= '0;
-      pay_format_q  <= FMT_FP32;
-      pay_forward_q <= 1'b0;
-      pay_poison_q  <= 1'b0;
     end else begin
       rsp_valid_q   <= cur_valid && !cur_rec.update;
       rsp_rid_q     <= cur_rec.rid;
       rsp_beat_q    <= cur_beat;
       rsp_poison_q  <= cur_poison;
-      pay_rd_q      <= '{valid: cur_valid && cur_rec.update, rid: cur_rec.rid, beat: cur_beat};
-      pay_format_q  <= cur_rec.format;
-      pay_forward_q <= cur_rec.forward;
-      pay_poison_q  <= cur_poison;
     end
+  end
+
+  // Read payloads only where updates exist
+  if (Training) begin : g_pay_read
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pay_rd_q      <= '0;
+        pay_format_q  <= FMT_FP32;
+        pay_forward_q <= 1'b0;
+        pay_poison_q  <= 1'b0;
+      end else begin
+        pay_rd_q      <= '{valid: cur_valid && cur_rec.update, rid: cur_rec.rid, beat: cur_beat};
+        pay_format_q  <= cur_rec.format;
+        pay_forward_q <= cur_rec.forward;
+        pay_poison_q  <= cur_poison;
+      end
+    end
+  end else begin : g_no_pay_read
+    assign pay_rd_q      = '0;
+    assign pay_format_q  = FMT_FP32;
+    assign pay_forward_q = 1'b0;
+    assign pay_poison_q  = 1'b0;
   end
 
   always_ff @(posedge clk_i) begin
