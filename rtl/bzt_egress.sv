@@ -250,19 +250,24 @@ module bzt_egress
   assign mshr_beat_ready_o   = !busy_mid[mshr_beat_i.beat] &&
                                !(mshr_pay_rd_i.valid && (mshr_pay_rd_i.beat == mshr_beat_i.beat));
 
-  // Return payload read data one cycle after the read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      da_read_beat_q   <= '0;
-      mshr_read_beat_q <= '0;
-    end else begin
-      if (da_pay_rd_i.valid) begin
-        da_read_beat_q <= da_pay_rd_i.beat;
-      end
-      if (mshr_pay_rd_i.valid && mshr_pay_rd_ready_o) begin
-        mshr_read_beat_q <= mshr_pay_rd_i.beat;
+  // Return payload read data one cycle after the read, where updates exist
+  if (Training) begin : g_pay_read
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        da_read_beat_q   <= '0;
+        mshr_read_beat_q <= '0;
+      end else begin
+        if (da_pay_rd_i.valid) begin
+          da_read_beat_q <= da_pay_rd_i.beat;
+        end
+        if (mshr_pay_rd_i.valid && mshr_pay_rd_ready_o) begin
+          mshr_read_beat_q <= mshr_pay_rd_i.beat;
+        end
       end
     end
+  end else begin : g_no_pay_read
+    assign da_read_beat_q   = '0;
+    assign mshr_read_beat_q = '0;
   end
 
   assign da_pay_data_o = bank_rdata[da_read_beat_q];
