@@ -47,39 +47,59 @@ pnr-layout-%: pnr-netlist-%
 PNR_EQUIV_WALL ?= 3600
 PNR_EQUIV_RSS ?= 10
 
+# Prove the netlist $(2) of bzt_$(1)_top equal to the RTL, with the synthesis
+# stages $(3) as hints, in the folder $(4)
+define pnr_equiv
+dir=$(4); rm -rf $$dir; mkdir -p $$dir/in; \
+$(call pnr_flow,$(1)) bzt-reference REFERENCE=$$dir/in/ref.v > /dev/null \
+  || { echo "pnr: reference of bzt_$(1)_top failed"; exit 1; }; \
+cp $(2) $$dir/in/net.v || exit 1; \
+cp -r $(3) $$dir/in/stages || exit 1; \
+libs="$$($(call pnr_flow,$(1)) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
+for lib in $$libs; do \
+  case $$lib in *.gz) zcat $$lib > $$dir/in/$$(basename $$lib .gz) ;; *) cp $$lib $$dir/in/ ;; esac; \
+done; \
+{ echo "input_paths:"; \
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+  echo "verilog_design1_top: 'bzt_$(1)_top'"; \
+  echo "verilog_design2_top: 'bzt_$(1)_top'"; \
+  echo "liberty_files: [$$(cd $$dir && ls in/*.lib | sed "s/.*/'&'/" | paste -sd, -)]"; \
+  echo "mode: replace"; \
+  echo "golden_x: free"; \
+  echo "coarse_cells: true"; \
+  echo "clock: ['clk_i']"; \
+  echo "hints: ['in/stages']"; \
+  echo "threads: $(PNR_THREADS)"; \
+  echo "budget_wall_s: $(PNR_EQUIV_WALL)"; \
+  echo "budget_rss_gb: $(PNR_EQUIV_RSS)"; \
+  echo "report_json: 'report.json'"; \
+  echo "log_file: 'equiv.log'"; } > $$dir/job.yaml; \
+start=$$(date +%s); \
+cd $$dir && nice $(EQUIV_CMD) --config job.yaml > equiv.out 2>&1; status=$$?; \
+tail -n 5 equiv.out; \
+echo "pnr: equivalence of bzt_$(1)_top took $$(( $$(date +%s) - start )) s, exit $$status"; \
+if [ $$status -ne 0 ]; then echo "pnr: bzt_$(1)_top is not proved equal to its RTL (exit $$status)"; exit 1; fi
+endef
+
 pnr-equiv-%:
 	@echo "pnr: equivalence of the routed bzt_$*_top to its RTL"
-	@dir=$(PNR_ROOT)/$*/equiv; rm -rf $$dir; mkdir -p $$dir/in; \
-	$(call pnr_flow,$*) bzt-reference REFERENCE=$$dir/in/ref.v > /dev/null \
-	  || { echo "pnr: reference of bzt_$*_top failed"; exit 1; }; \
-	cp $(call pnr_results,$*)/6_final.v $$dir/in/net.v; \
-	cp -r $(PNR_ROOT)/$*/synth/stages $$dir/in/stages; \
-	libs="$$($(call pnr_flow,$*) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
-	for lib in $$libs; do \
-	  case $$lib in *.gz) zcat $$lib > $$dir/in/$$(basename $$lib .gz) ;; *) cp $$lib $$dir/in/ ;; esac; \
-	done; \
-	{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: 'bzt_$*_top'"; \
-	  echo "verilog_design2_top: 'bzt_$*_top'"; \
-	  echo "liberty_files: [$$(cd $$dir && ls in/*.lib | sed "s/.*/'&'/" | paste -sd, -)]"; \
-	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
-	  echo "coarse_cells: true"; \
-	  echo "clock: ['clk_i']"; \
-	  echo "hints: ['in/stages']"; \
-	  echo "threads: $(PNR_THREADS)"; \
-	  echo "budget_wall_s: $(PNR_EQUIV_WALL)"; \
-	  echo "budget_rss_gb: $(PNR_EQUIV_RSS)"; \
-	  echo "report_json: 'report.json'"; \
-	  echo "log_file: 'equiv.log'"; } > $$dir/job.yaml; \
-	start=$$(date +%s); \
-	cd $$dir && nice $(EQUIV_CMD) --config job.yaml > equiv.out 2>&1; status=$$?; \
-	tail -n 5 equiv.out; \
-	echo "pnr: equivalence of bzt_$*_top took $$(( $$(date +%s) - start )) s, exit $$status"; \
-	if [ $$status -ne 0 ]; then echo "pnr: bzt_$*_top is not proved equal to its RTL (exit $$status)"; exit 1; fi; \
+	@$(call pnr_equiv,$*,$(call pnr_results,$*)/6_final.v,$(PNR_ROOT)/$*/synth/stages,$(PNR_ROOT)/$*/equiv); \
 	echo "pnr: bzt_$*_top equal to its RTL"
+
+# Equivalence of the RTL to a netlist synthesized earlier, to show that a
+# change of the RTL leaves a variant's logic as it was. PNR_BASE names a copy
+# of that run's synthesis folder (bzt_<variant>_top.v and stages/), kept
+# outside $(PNR_ROOT) because the next synthesis replaces it.
+PNR_BASE ?=
+
+pnr-equiv-base-%:
+	@[ -n "$(PNR_BASE)" ] || { echo "pnr: set PNR_BASE to the folder of the earlier netlist"; exit 1; }
+	@[ -f $(PNR_BASE)/bzt_$*_top.v ] && [ -d $(PNR_BASE)/stages ] \
+	  || { echo "pnr: $(PNR_BASE) holds no bzt_$*_top.v and stages/"; exit 1; }
+	@echo "pnr: equivalence of the earlier bzt_$*_top netlist in $(PNR_BASE) to the present RTL"
+	@$(call pnr_equiv,$*,$(abspath $(PNR_BASE))/bzt_$*_top.v,$(abspath $(PNR_BASE))/stages,$(PNR_ROOT)/$*/equiv-base); \
+	echo "pnr: the earlier bzt_$*_top netlist is equal to the present RTL"
 
 # Read the flow's reports
 pnr-check-%:
