@@ -19,8 +19,49 @@ array at full size. Ids in the package structs are sized for the full build.
 A smaller build leaves their upper bits at zero and synthesis removes them.
 The training and inference builds come from one core through the
 ``Training`` parameter. With it cleared, ingress never sees an update (the
-top has no opcode port), and gradacc, wbuf, dirty state and the AXI write
-channels are not built.
+top has no opcode port), and gradacc, wbuf and the AXI write channels are not
+built. The other units leave out the registers that only updates and
+write-backs use, as the table below lists. A few such fields stay in
+registers that hold a whole package struct, such as the write-back fields of
+the MSHR's retirement offer and of the tag pipeline's stages, and the two
+update completion FIFOs of dataarr stay with their push held low. The
+inference build loads these with constants, and synthesis removes them. csr
+drives its poison mark and lift outputs in both builds, and the inference
+core leaves them open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Left out of the inference build
+   * - boundary
+     - payload and AW, W and B register stages, the request opcode, and the
+       opcode in the response slice
+   * - ingress
+     - the payload buffer, and the opcode of queued requests and of the slot
+   * - csr
+     - the ``WB_BYTES`` counters, which read as zero
+   * - tagpipe
+     - dirty bits, write-back probes and bypass, victim reads, write-back
+       allocations and supersedes
+   * - maint
+     - the snapshot of writes in flight at the end of a flush
+   * - mshr
+     - changed flags, victim keys, formats, write-back copies, write waits,
+       tracker ids and the history of write completions, and in the replay
+       the waiters' opcodes, the scoreboard, the result chains, payload reads
+       and the beats sent to gradacc
+   * - dataarr
+     - update placeholders, the update part of the bank schedule, update
+       placement, forwarding and commit, payload reads, the victim read
+       stream and its port pacing, the write-back error port of the log
+       FIFO, and the write-back entry and format of queued operations
+   * - egress
+     - the opcode of response rows and of queued port beats, and payload
+       read beats
+   * - axim
+     - the write deficits and the write round robin pointer, besides AW, W
+       and B
 
 The slot
 --------

@@ -148,7 +148,6 @@ Release 1.0 holds:
 
 | Item | Reason |
 |---|---|
-| The inference RTL holds about 3,200 register bits that the read-only build leaves constant or never reads | they belong to the write side, the accumulator path and the dirty state, which the core builds in both variants. The layout synthesis keeps them (`BZT_KEEP_REGISTERS` in the inference layout config), because the equivalence checker gave no answer while synthesis removed them; this costs 1.4% of the inference top's synthesized area at the layout size. Removing them from the RTL under `Training` touches about 100 register groups in 12 units and was not done |
 | In CI five runs run under Verilator only | `make test` leaves the runs of `dv/coverage_runs.txt` to `make coverage` (`TEST_ARGS=--leave-coverage-runs`); `make test` without the setting runs every seed in the simulator |
 | Coverage in CI counts five runs in two builds, so 17 points are not hit there | the other tests run only in the simulator, which counts no coverage. The 69 candidate runs that the five were chosen from hit every point, and three of the 17 are arms of the inference variant, which has no build in the CI run. The list has to be chosen again (`COVERAGE_ARGS=--candidates`, then `--select`) when the RTL or the tests change; 21 long candidate runs were not measured (Verification, section Coverage) |
 | Four points waived | the two early-return arms of `port_of` in the data array bank (Verilator does not count them although fills and write-back reads take them) and the saturation of the two simulation-only hold counters that only their assertions read (`bzt_mshr`, `bzt_wbuf`) are waived |
