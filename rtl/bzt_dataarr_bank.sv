@@ -499,14 +499,21 @@ module bzt_dataarr_bank
   `BZT_ASSERT(OccupancyInRange, (tail_q - head_q) <= CountW'(QueueDepth))
   `BZT_ASSERT(GrantOffered, grant_i |-> cand_valid_o)
   `BZT_ASSERT(BypassOnlyWhenIdle, bypass |-> !head_found)
-  `BZT_ASSERT(HoldIsLive, (hold_q & ~live_q) == '0)
-  `BZT_ASSERT(HoldDoneWasHeld, hold_done_o |-> hold_q[hold_done_idx_o])
   `BZT_ASSERT(FillWaitsForFinal, grant_i && is_fill(cand_op_o.op) |-> final_q[cand_idx_o])
   `BZT_ASSERT(ForwardOnlyUpdates, grant_i && cand_forward_o |-> is_update(cand_op_o.op))
-  `BZT_ASSERT(
-      UpdatePlacedFree,
-      upd_ins_i |-> !busy[UpdFirst-UpdPlaceDelay+int'(upd_ins_slip_i)] && !busy[UpdFirst-UpdPlaceDelay+1+int'(upd_ins_slip_i)] && !busy[UpdFirst-UpdPlaceDelay+2+int'(upd_ins_slip_i)] && !busy[UpdFirst-UpdPlaceDelay+3+int'(upd_ins_slip_i)])
-  `BZT_ASSERT(UpdatePlacedForHold, upd_ins_i |-> hold_q[upd_ins_idx_i])
+
+  // Check placeholders and update writes where the schedule holds them, and
+  // their absence elsewhere
+  if (Training) begin : g_update_checks
+    `BZT_ASSERT(HoldIsLive, (hold_q & ~live_q) == '0)
+    `BZT_ASSERT(HoldDoneWasHeld, hold_done_o |-> hold_q[hold_done_idx_o])
+    `BZT_ASSERT(
+        UpdatePlacedFree,
+        upd_ins_i |-> !busy[UpdFirst-UpdPlaceDelay+int'(upd_ins_slip_i)] && !busy[UpdFirst-UpdPlaceDelay+1+int'(upd_ins_slip_i)] && !busy[UpdFirst-UpdPlaceDelay+2+int'(upd_ins_slip_i)] && !busy[UpdFirst-UpdPlaceDelay+3+int'(upd_ins_slip_i)])
+    `BZT_ASSERT(UpdatePlacedForHold, upd_ins_i |-> hold_q[upd_ins_idx_i])
+  end else begin : g_no_update_checks
+    `BZT_ASSERT(NoUpdateWrite, !upd_ins_i && !upd_wr_o)
+  end
 
   for (genvar port = 0; port < EnqPorts; port++) begin : g_checks
     `BZT_ASSERT(UpdateOnlyInTraining, enq_valid[port] |-> Training || enq_i[port].op != DA_UPDATE)
