@@ -208,20 +208,34 @@ module bzt_dataarr_egress
       rsp_rid_q     <= '0;
       rsp_beat_q    <= '0;
       rsp_poison_q  <= 1'b0;
-      pay_rd_q      <= '0;
-      pay_format_q  <= FMT_FP32;
-      pay_forward_q <= 1'b0;
-      pay_poison_q  <= 1'b0;
     end else begin
       rsp_valid_q   <= cur_valid && !cur_rec.update;
       rsp_rid_q     <= cur_rec.rid;
       rsp_beat_q    <= cur_beat;
       rsp_poison_q  <= cur_poison;
-      pay_rd_q      <= '{valid: cur_valid && cur_rec.update, rid: cur_rec.rid, beat: cur_beat};
-      pay_format_q  <= cur_rec.format;
-      pay_forward_q <= cur_rec.forward;
-      pay_poison_q  <= cur_poison;
     end
+  end
+
+  // Read payloads only where updates exist
+  if (Training) begin : g_pay_read
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pay_rd_q      <= '0;
+        pay_format_q  <= FMT_FP32;
+        pay_forward_q <= 1'b0;
+        pay_poison_q  <= 1'b0;
+      end else begin
+        pay_rd_q      <= '{valid: cur_valid && cur_rec.update, rid: cur_rec.rid, beat: cur_beat};
+        pay_format_q  <= cur_rec.format;
+        pay_forward_q <= cur_rec.forward;
+        pay_poison_q  <= cur_poison;
+      end
+    end
+  end else begin : g_no_pay_read
+    assign pay_rd_q      = '0;
+    assign pay_format_q  = FMT_FP32;
+    assign pay_forward_q = 1'b0;
+    assign pay_poison_q  = 1'b0;
   end
 
   always_ff @(posedge clk_i) begin
@@ -353,27 +367,38 @@ module bzt_dataarr_egress
   assign commit_done = commit_valid_q && (commit_beat_q == LastBeat);
   assign upd_wr_en_o = commit_valid_q && !commit_poison_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      res_poison_q    <= 1'b0;
-      commit_valid_q  <= 1'b0;
-      commit_beat_q   <= '0;
-      commit_poison_q <= 1'b0;
-      commit_rec_q    <= '0;
-    end else begin
-      if (res_fire) begin
-        res_poison_q <= res_poison;
-      end
-      if (res_last) begin
-        commit_valid_q  <= 1'b1;
+  if (Training) begin : g_commit
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        res_poison_q    <= 1'b0;
+        commit_valid_q  <= 1'b0;
         commit_beat_q   <= '0;
-        commit_poison_q <= res_poison;
-        commit_rec_q    <= upd_head;
-      end else if (commit_valid_q) begin
-        commit_valid_q <= !commit_done;
-        commit_beat_q  <= commit_beat_q + 1'b1;
+        commit_poison_q <= 1'b0;
+        commit_rec_q    <= '0;
+      end else begin
+        if (res_fire) begin
+          res_poison_q <= res_poison;
+        end
+        if (res_last) begin
+          commit_valid_q  <= 1'b1;
+          commit_beat_q   <= '0;
+          commit_poison_q <= res_poison;
+          commit_rec_q    <= upd_head;
+        end else if (commit_valid_q) begin
+          commit_valid_q <= !commit_done;
+          commit_beat_q  <= commit_beat_q + 1'b1;
+        end
       end
     end
+  end else begin : g_no_commit
+    logic unused_commit;
+
+    assign res_poison_q    = 1'b0;
+    assign commit_valid_q  = 1'b0;
+    assign commit_beat_q   = '0;
+    assign commit_poison_q = 1'b0;
+    assign commit_rec_q    = '0;
+    assign unused_commit   = ^{res_poison, upd_head, commit_done};
   end
 
 
