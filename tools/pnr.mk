@@ -1,6 +1,7 @@
-# Layout of both variants at the layout size, outside CI
+# Layout of the cache's and the pooling engine's tops at the layout size,
+# outside CI
 
-PNR_VARIANTS ?= train infer
+PNR_VARIANTS ?= train infer pool_train pool_infer
 PNR_THREADS ?= 4
 PNR_ROOT = $(abspath $(or $(BUILD),build))/pnr
 PNR_TOOL_EXE ?= /usr/local/bin/laypnr
@@ -29,7 +30,7 @@ pnr:
 	  done; \
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi; \
-	echo "pnr: every variant routed, met timing at both corners, proved equal and passed its gate-level tests"
+	echo "pnr: every top routed, met timing at both corners, proved equal and passed its gate-level tests"
 
 pnr-netlist-%:
 	@echo "pnr: synthesis of bzt_$*_top at the layout size"
@@ -93,8 +94,17 @@ PNR_CELL_MODELS = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
   asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 PNR_GATE_TESTS_train = tb_gate_reset tb_rows
 PNR_GATE_TESTS_infer = tb_gate_reset tb_infer_lookup
+PNR_GATE_TESTS_pool_train = tb_pool_gate_reset tb_pool_rows
+PNR_GATE_TESTS_pool_infer = tb_pool_gate_reset tb_pool_rows
 PNR_GATE_FILES_train ?= dv/tb/gate_train.f
 PNR_GATE_FILES_infer ?= dv/tb/gate_infer.f
+PNR_GATE_FILES_pool_train ?= dv/pool/tb/gate_train.f
+PNR_GATE_FILES_pool_infer ?= dv/pool/tb/gate_infer.f
+# C models of each harness
+PNR_GATE_MODELS_train = dv/model/bzt_ref_fp.c
+PNR_GATE_MODELS_infer = dv/model/bzt_ref_fp.c
+PNR_GATE_MODELS_pool_train = dv/model/bzt_ref_fp.c dv/pool/model/bzt_pool_ref_fp.c
+PNR_GATE_MODELS_pool_infer = $(PNR_GATE_MODELS_pool_train)
 PNR_GATE_SEED ?= 1
 
 # Port widths of the harness against the netlist. The simulator connects
@@ -123,16 +133,18 @@ endef
 
 pnr-gate-%:
 	@dir=$(PNR_ROOT)/$*/gate; mkdir -p $$dir; \
+	[ -n "$(PNR_GATE_TESTS_$*)" ] && [ -f "$(PNR_GATE_FILES_$*)" ] \
+	  || { echo "pnr: no gate-level tests or file list for bzt_$*_top"; exit 1; }; \
 	grep -q -w $(PNR_GATE_DUT) $$(sed -e '/^[-+]/d' $(PNR_GATE_FILES_$*)) \
 	  || { echo "pnr: no file of $(PNR_GATE_FILES_$*) instantiates $(PNR_GATE_DUT)"; exit 1; }; \
 	for test in $(PNR_GATE_TESTS_$*); do \
 	  echo "pnr: port widths of $$test against the synthesized bzt_$*_top"; \
 	  $(SIM_CMD) $(PNR_PORT_LINT_OPT) -f $(PNR_GATE_FILES_$*) $(PNR_CELL_MODELS) $(PNR_ROOT)/$*/synth/bzt_$*_top.v \
-	    dv/model/bzt_ref_fp.c -nospecify $(SIM_TOP_OPT) $$test > $$dir/$$test.ports.log 2>&1; status=$$?; \
+	    $(PNR_GATE_MODELS_$*) -nospecify $(SIM_TOP_OPT) $$test > $$dir/$$test.ports.log 2>&1; status=$$?; \
 	  $(pnr_port_check) $$dir/$$test.ports.log || { echo "pnr: $$test does not fit the ports of bzt_$*_top"; exit 1; }; \
 	  echo "pnr: gate-level $$test on the synthesized bzt_$*_top"; \
 	  $(SIM_CMD) -f $(PNR_GATE_FILES_$*) $(PNR_CELL_MODELS) $(PNR_ROOT)/$*/synth/bzt_$*_top.v \
-	    dv/model/bzt_ref_fp.c -nospecify --threads 2 $(SIM_TOP_OPT) $$test $(SIM_SEED_OPT) $(PNR_GATE_SEED) \
+	    $(PNR_GATE_MODELS_$*) -nospecify --threads 2 $(SIM_TOP_OPT) $$test $(SIM_SEED_OPT) $(PNR_GATE_SEED) \
 	    > $$dir/$$test.log 2>&1 || { grep -v warning $$dir/$$test.log | tail -n 20; echo "pnr: $$test failed"; exit 1; }; \
 	  grep -E '^tb_[a-z_]+: PASS' $$dir/$$test.log || { echo "pnr: $$test did not report a pass"; exit 1; }; \
 	done
