@@ -1,5 +1,7 @@
 // Pooling engine testbench harness
 
+`include "bzt_pool_tb_ports.svh"
+
 `ifdef BZT_LAYOUT
 `define BZT_POOL_LAYOUT_DEFAULT 1'b1
 `else
@@ -90,49 +92,20 @@ module tb_pool_top
   logic [3:0] pstrb;
   logic [2:0] pprot;
 
+  // Give a netlist no size parameters, since it has the layout size built in
+`ifdef BZT_NETLIST
+  `define BZT_POOL_INFER_SIZE
+  `define BZT_POOL_TRAIN_SIZE
+
+  initial if (!Layout) $fatal(1, "tb_pool_top: the netlist is built at the layout size only");
+`else
+  `define BZT_POOL_INFER_SIZE #(.NumSlots(NumSlots), .NumTenants(NumTenants), .ReqCredits(ReqCredits))
+  `define BZT_POOL_TRAIN_SIZE \
+    #(.NumSlots(NumSlots), .NumTenants(NumTenants), .ReqCredits(ReqCredits), .PayCredits(PayCredits))
+`endif
+
 `ifdef BZT_POOL_INFER
-  `BZT_POOL_INFER_DUT #(
-      .NumSlots  (NumSlots),
-      .NumTenants(NumTenants),
-      .ReqCredits(ReqCredits)
-  ) u_dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .idx_tvalid_i(idx_tvalid),
-      .idx_tready_o(idx_tready),
-      .idx_tdata_i (idx_tdata),
-      .idx_tlast_i (idx_tlast),
-      .out_tvalid_o(out_tvalid),
-      .out_tready_i(out_tready),
-      .out_tdata_o (out_tdata),
-      .out_tlast_o (out_tlast),
-      .out_tuser_o (out_tuser),
-      .req_valid_o (req_valid),
-      .req_ready_i (req_ready),
-      .req_tenant_o(req_tenant),
-      .req_table_o (req_table),
-      .req_row_o   (req_row),
-      .req_tag_o   (req_tag),
-      .req_credit_i(req_credit),
-      .rsp_tvalid_i(rsp_tvalid),
-      .rsp_tready_o(rsp_tready),
-      .rsp_tdata_i (rsp_tdata),
-      .rsp_tid_i   (rsp_tid),
-      .rsp_tlast_i (rsp_tlast),
-      .rsp_tuser_i (rsp_tuser),
-      .rsp_credit_o(rsp_credit),
-      .psel_i      (psel),
-      .penable_i   (penable),
-      .pwrite_i    (pwrite),
-      .paddr_i     (paddr),
-      .pwdata_i    (pwdata),
-      .pstrb_i     (pstrb),
-      .pprot_i     (pprot),
-      .pready_o    (pready),
-      .prdata_o    (prdata),
-      .pslverr_o   (pslverr),
-      .irq_o       (irq)
-  );
+  `BZT_POOL_INFER_DUT `BZT_POOL_INFER_SIZE u_dut (`BZT_POOL_PORTS_INFER_TOP);
 
   assign grad_tready = 1'b0;
   assign req_opcode = 1'b0;
@@ -141,60 +114,7 @@ module tb_pool_top
   assign pay_tid = '0;
   assign pay_tlast = 1'b0;
 `else
-  `BZT_POOL_TRAIN_DUT #(
-      .NumSlots  (NumSlots),
-      .NumTenants(NumTenants),
-      .ReqCredits(ReqCredits),
-      .PayCredits(PayCredits)
-  ) u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .idx_tvalid_i (idx_tvalid),
-      .idx_tready_o (idx_tready),
-      .idx_tdata_i  (idx_tdata),
-      .idx_tlast_i  (idx_tlast),
-      .grad_tvalid_i(grad_tvalid),
-      .grad_tready_o(grad_tready),
-      .grad_tdata_i (grad_tdata),
-      .grad_tlast_i (grad_tlast),
-      .out_tvalid_o (out_tvalid),
-      .out_tready_i (out_tready),
-      .out_tdata_o  (out_tdata),
-      .out_tlast_o  (out_tlast),
-      .out_tuser_o  (out_tuser),
-      .req_valid_o  (req_valid),
-      .req_ready_i  (req_ready),
-      .req_tenant_o (req_tenant),
-      .req_table_o  (req_table),
-      .req_row_o    (req_row),
-      .req_tag_o    (req_tag),
-      .req_opcode_o (req_opcode),
-      .req_credit_i (req_credit),
-      .pay_tvalid_o (pay_tvalid),
-      .pay_tready_i (pay_tready),
-      .pay_tdata_o  (pay_tdata),
-      .pay_tid_o    (pay_tid),
-      .pay_tlast_o  (pay_tlast),
-      .pay_credit_i (pay_credit),
-      .rsp_tvalid_i (rsp_tvalid),
-      .rsp_tready_o (rsp_tready),
-      .rsp_tdata_i  (rsp_tdata),
-      .rsp_tid_i    (rsp_tid),
-      .rsp_tlast_i  (rsp_tlast),
-      .rsp_tuser_i  (rsp_tuser),
-      .rsp_credit_o (rsp_credit),
-      .psel_i       (psel),
-      .penable_i    (penable),
-      .pwrite_i     (pwrite),
-      .paddr_i      (paddr),
-      .pwdata_i     (pwdata),
-      .pstrb_i      (pstrb),
-      .pprot_i      (pprot),
-      .pready_o     (pready),
-      .prdata_o     (prdata),
-      .pslverr_o    (pslverr),
-      .irq_o        (irq)
-  );
+  `BZT_POOL_TRAIN_DUT `BZT_POOL_TRAIN_SIZE u_dut (`BZT_POOL_PORTS_TRAIN_TOP);
 `endif
 
   bzt_pool_server #(
