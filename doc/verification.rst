@@ -161,6 +161,20 @@ an APB master, and its tests instantiate it as ``tb`` unless
 test module, selected by ``POOL_INFER``. They are tops of their own and
 share no build.
 
+The gate-level file lists of the engine (``dv/pool/tb/gate_train.f`` and
+``dv/pool/tb/gate_infer.f``) define ``BZT_NETLIST`` and ``BZT_LAYOUT``, so
+that ``tb_pool_top`` instantiates the synthesized netlist without size
+parameters, on one line that the port check of ``make pnr`` reads. They
+build ``tb_pool_rows`` and ``tb_pool_gate_reset``. The reset test starts the
+netlist from an unknown state, holds reset for 8 cycles, checks that every
+valid, ready, credit and interrupt output, ``pready_o`` and ``pslverr_o``
+are known in reset and for 200 cycles after it, and that the valid, ready
+and credit outputs and ``pready_o`` are low in reset, and then reads the
+identification register. Both tests passed on the synthesized netlists of
+both tops at the layout size (``make pnr-gate-pool_train pnr-gate-pool_infer``,
+commit ff2879b, seed 1), and the routed netlists were proved equal to the
+RTL (Synthesis, section Pooling engine layout).
+
 ``dv/run_tests.py`` keeps these three harnesses in one table (``HARNESSES``),
 with the block each instantiates, the define that selects the inference top,
 the defines of a stand-in block, the harness's cover point module and the

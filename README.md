@@ -194,7 +194,12 @@ each design review finding (P1 to P5), and driven into the cache's training
 and inference tops by the system tests, which compare every pooled row and
 the memory image after a flush with NumPy and ml-dtypes. Its tests, lint,
 elaboration, coverage runs and deliberate faults are part of the checks
-above. No layout of the engine has been made.
+above. `make pnr` also takes both of the engine's tops through layout,
+equivalence and gate-level tests at the layout size of 32 slots and four
+tenants. Each top is laid out whole, at 319,174 synthesized cells for
+training and 184,480 for inference, because its 32 lanes keep their width
+at any size and both layouts met every check that way (Synthesis, section
+Pooling engine layout).
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -206,11 +211,14 @@ above. No layout of the engine has been made.
 | Engine into the cache, Zipf bags with flushes under traffic, pooled rows and memory image | bit for bit as NumPy and ml-dtypes | pass on both tops, layout and full-size cache, 32 and 128 slots | `make test` (pool_sys_*) |
 | Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +6.3 ps, 315,461 cells, 9 macros (commit 8e498a1) | `make synth SYNTH_TOP=bzt_pool_train_top SYNTH_FILES=rtl/bzt_pool_train.f` |
 | Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +8.4 ps, 178,650 cells, 9 macros (commit 8e498a1) | `make synth SYNTH_TOP=bzt_pool_infer_top SYNTH_FILES=rtl/bzt_pool_infer.f` |
+| Training top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +233.0 and +1,053.5 ps, hold +55.6 and +14.0 ps, 0 router violations, 0 unrouted nets (commit ff2879b) | `make pnr-layout-pool_train pnr-check-pool_train` |
+| Inference top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +259.1 and +1,095.1 ps, hold +59.2 and +12.1 ps, 0 router violations, 0 unrouted nets (commit ff2879b) | `make pnr-layout-pool_infer pnr-check-pool_infer` |
+| Routed netlists equal to their RTL | proved | training proved in 1,379 s, 3,258 compare points; inference in 211 s, 2,739 compare points (commit ff2879b) | `make pnr-equiv-pool_train pnr-equiv-pool_infer` |
+| Gate-level test of the synthesized layout-size netlists, from an unknown state | passes, every control output known out of reset | both tops: the reset test and tb_pool_rows pass; the harness's ports match each netlist's widths (commit ff2879b) | `make pnr-gate-pool_train pnr-gate-pool_infer` |
 | Deliberate one-line faults of the engine caught by their unit's test | every one | 10 of 10 (M31 to M40) | `make mutants` |
 
 | Item | Reason |
 |---|---|
-| No layout, equivalence or gate-level run of the engine | `make pnr` takes the cache's two tops only |
 | The issue unit tests do not build under Verilator 5.052 | an internal error of Verilator on a read of a two-dimensional array of rows in the testbench (`tb_pool_issue.sv`); they pass in the simulator of `make test` but cannot be coverage candidates |
-| Synthesis merges the 32 copies of a weight register in the multiply lanes of mac into one | the merged register starts the worst estimated path (+6.3 ps); if a layout misses there, the register is to be split by lane group in a way that synthesis keeps |
+| Synthesis merges the 32 copies of a weight register in the multiply lanes of mac into one | the merged register starts the worst estimated path at full size (+6.3 ps). The layouts at the layout size met setup with +233.0 ps (training) and +259.1 ps (inference) at the slow corner with it merged, so it was not split |
 | Review finding coverage has gaps | listed per finding in the design review table: a row sent only after its bag's entries, a stray response of the old tenant cut by a tenant change at the top level, and an APB access in the first cycle after reset are not run |
