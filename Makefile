@@ -8,8 +8,8 @@ BUILD ?= build
 TESTS ?=
 PYTHON ?= python3
 CORES := $(shell nproc)
-# Shipped builds: the cache's tops and the pooling engine's tops
-VARIANTS := train infer pool_train pool_infer
+# Shipped builds: the cache's tops, the pooling engine's tops and the Adagrad engine's top
+VARIANTS := train infer pool_train pool_infer ada
 
 # Modules linted and elaborated on their own until the tops close over them
 UNIT_TOPS := $(shell sed -e 's/\#.*//' rtl/standalone.txt)
@@ -96,9 +96,10 @@ model:
 	done
 	@echo "model: all passed"
 
-# Regenerate the trace, rounding and pooling case files into the build folder
+# Regenerate the trace, rounding, pooling and Adagrad case files into the build folder
 # and compare. Each generator takes the output folder as its argument.
-CASE_GENERATORS := dv/gen/gen_traces.py dv/pool/gen/gen_pool_cases.py dv/pool/gen/gen_pool_sys.py
+CASE_GENERATORS := dv/gen/gen_traces.py dv/pool/gen/gen_pool_cases.py dv/pool/gen/gen_pool_sys.py \
+	dv/ada/gen/gen_ada_cases.py
 
 cases:
 	@rm -rf $(BUILD)/cases

@@ -65,7 +65,9 @@ binary runs any of its tests (see Coverage, section Builds).
        that each accepted request gets exactly one response with its tag,
        opcode, length, status and data, and that a tenant's responses to one
        row come in acceptance order. FP32 and BF16 addition runs in C over DPI
-       with rounding to nearest even, subnormals kept and canonical NaNs. It
+       with rounding to nearest even, subnormals kept and canonical NaNs. The
+       same C file holds the FP32 multiply and the rounding of FP32 to BF16
+       that the pooling engine's model uses. It
        also keeps, since the last reset, the requests each tenant had answered
        with and without DECERR and the rows answered OKAY, the values of each
        row since a maintenance command was written, and, for rows whose writes
@@ -155,9 +157,21 @@ an APB master, and its tests instantiate it as ``tb`` unless
 ``BZT_SHARED_HARNESS`` is defined. Every test waits in ``tb.start()`` unless
 ``+test=`` names it, so the engine's tests of one file list
 (``dv/pool/tb/train.f``, ``train_layout.f``, ``infer.f`` and
-``infer_layout.f``) also share one build. The review tests of the engine
+``infer_layout.f``) also share one build. The port connections of the
+engine's two tops are macros in ``dv/tb/bzt_tb_ports.svh`` too, shared with
+the system harness ``tb_pool_sys`` (``dv/pool/sys``), which drives the engine
+into the cache. The row-server model is connected by the cache's host port
+macros, and both harnesses connect their APB masters by the cache's APB
+macro, which takes a prefix for the engine's register signals in
+``tb_pool_sys``. The request ready of the engine is connected by each harness
+itself, because the cache has none and ``tb_pool_sys`` holds it high.
+Besides its own responses, the row-server model
+(``dv/pool/tb/bzt_pool_server.sv``) can place beats on the response port
+that answer no request, each held until it is taken or offered for one cycle
+only, between its responses or in the first cycle after reset. The tests of
+stray responses use them. The review tests of the engine
 (``tb_pool_review_*``) include an environment of their own
-(``dv/pool/unit_v2/pool_review_env.svh``) that holds the engine inside each
+(``dv/pool/review/pool_review_env.svh``) that holds the engine inside each
 test module, selected by ``POOL_INFER``. They are tops of their own and
 share no build.
 
@@ -207,6 +221,9 @@ lines.
    * - ``scan_trace.hex``, ``scan_image.hex``
      - 1,600 requests scanning 768 rows of a BF16 table with a hot set of 16
        rows that takes every update, and its expected image
+   * - ``ada/*.txt``
+     - cases of the Adagrad engine, written by their own generator (see
+       Adagrad engine, section Case files)
 
 Running the tests
 -----------------
@@ -636,13 +653,90 @@ give their pattern::
        ``tb_pool_stress`` and ``tb_pool_reset`` on both tops, and the
        measurements of response-port use at 20 and 400 cycles, payload-port
        use, output latency and one-entry bags
+   * - first cycle after reset, tenant cut and gradient rows between
+       entries
+     - 10
+     - 16
+     - ``tb_pool_first_cycle`` on both tops and at the layout size, and on
+       both tops with credit pulses of the engine's own tenant
+       (``+own_credit``), ``tb_pool_tenant_cut`` on both tops and at the
+       layout size, and ``tb_pool_grad_between`` on the training top at full
+       and layout size
+
+The last group closes the gaps that the design review table left in rows
+P1, P3 and P4 (Design review, section Pooling engine). Each test drives the
+engine in its harness and checks every request, payload beat and output beat
+against the reference model.
+
+.. list-table:: Engine tests of the first cycle, the tenant cut and the gradient rows
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``tb_pool_first_cycle``
+     - 13 rounds (12 in the inference top), each a reset in mid-traffic with
+       a response under way, a payload half sent, the output stopped for
+       3,000 cycles or a gradient row half taken, followed by transfers in
+       the first cycle after reset: an APB access (``STATUS`` read,
+       ``FORMAT_LO``, ``CTRL`` or ``TENANT`` write), an index entry, a
+       gradient beat, a response beat (offered for one cycle, held, or of
+       another tenant) and credit pulses of the other tenants, each alone
+       and then together
+     - the APB setup, wait and access cycles, no entry taken before
+       ``CTRL.enable``, the gradient beat and a held response beat taken in
+       the second cycle, a held beat of the engine's tenant dropped and
+       logged as ``RSP_TAG``, ``STATUS``, the register written, ``ERR_COUNT``
+       and the log, then the traffic that follows, the counters and the log
+       against the model
+   * - ``tb_pool_first_cycle`` with ``+own_credit``
+     - three of the rounds above with a pulse on the engine's own bit of
+       ``req_credit_i`` and ``pay_credit_i`` in the first cycle
+     - as above, with the credits held at their start values. The engine's
+       credit assertions fire, so both entries are listed in
+       ``dv/known_failures.txt``
+   * - ``tb_pool_tenant_cut``
+     - 15 tenant changes of an idle engine, three of each case: an
+       old-tenant response cut after two beats and never ended, the same
+       ended by its last beats after the write, a new-tenant response begun
+       before the write and ended after it, both at once, and old-tenant
+       credit pulses after the write
+     - one ``RSP_TAG`` for each response of the engine's tenant taken up
+       where it stood, nothing for beats of another tenant, ``ERR_COUNT``
+       and the log, the engine idle with every credit, then the new tenant's
+       traffic against the model
+   * - ``tb_pool_grad_between``
+     - 26 bags, 24 of them backward bags of 9 to 200 entries whose rows the
+       gradient source sends 3 to 2,000 cycles after the bag's first entry
+       is offered: single bags, bags back to back and around forward bags,
+       entries with gaps, and output and row-port backpressure with a row
+       server at 20 to 400 cycles
+     - that entries of every backward bag were taken both before and after
+       its row, every payload and output against the model, the counters,
+       and the engine idle at the end
+
+The engine's expected values come from the shared C routine
+(``dv/model/bzt_ref_fp.c``). The unit tests compare it, operand by operand,
+with the independent paths of ``dv/pool/model/bzt_pool_ref_fp.c``: the
+product taken exactly in double and rounded once, the product in integers
+alone, and the rounding to BF16 by the distances to both neighbours. That
+file also holds the operand classes that the tests count (ties, subnormal
+and overflowing products) and a check of the host's rounding mode. The
+model's self-test ``tb_pool_ref_self`` checks every path against the NumPy
+and ml-dtypes case files.
 
 ``make BUILD=build/pool_ci test TESTS='pool_*' TEST_JOBS=3`` on three of the
 machine's cores (``taskset -c 2-7``, shared with other work) passed all 86
 runs in 37 s of wall time and 109 CPU seconds, and an earlier pass of the
 same runs, before the engine's tests started from a random state, took 145
 CPU seconds. The longest run, ``pool_perf_fwd_slow``, took 4.6 CPU seconds.
-Its measurements were:
+With the tests of the last group, ``make BUILD=build/pool_all test
+TESTS='pool_*' TEST_JOBS=2`` on commit 5c87dac, on cores shared with other
+work (load about 30), ran 112 runs, the system tests included: 109 passed,
+and the three runs of ``pool_first_cycle_own_credit`` and
+``pool_first_cycle_own_credit_infer`` failed as listed in
+``dv/known_failures.txt``. It took 300 s of wall time and 370 CPU seconds,
+and gave the same measurements. The measurements were:
 
 .. list-table:: Pooling engine measurements of ``make test``
    :header-rows: 1
@@ -935,8 +1029,10 @@ The corner cases of the requirements are tested as follows.
      - ``tb_corner_flush_updates``
 
 The self-tests ``tb_axi_mem_self`` (the memory model against a simple
-manager with its own shadow image) and ``tb_ref_fp_self`` (the C rounding
-against the generated vectors) run without the block. ``tb_axi_mem_self``
+manager with its own shadow image) and ``tb_ref_fp_self`` (the C
+arithmetic against the generated vectors, and its products and BF16
+roundings against the NumPy and ml-dtypes files of the pooling engine) run
+without the block. ``tb_axi_mem_self``
 runs the default memory and then each of the three read behaviours of the
 next section, checking the data of every beat and the image in each phase.
 The harness self-tests run ``tb_rows`` and ``tb_trace`` against the uncached
@@ -1043,6 +1139,548 @@ this section passes on the present design, and none is listed in
 26,096 bursts set aside, 366,798 to 400,215 pause cycles or 11,226 to 12,606
 deferred bursts, out of 37,000 to 43,300 bursts.
 
+Adagrad engine
+--------------
+
+The Adagrad engine is checked against a transaction-level reference model
+written from the Adagrad engine interface specification. NumPy case files
+check the model, and the rate unit has a testbench of its own. The entries
+stand in their own group at the end of ``dv/tests.txt``, and you run them
+with ``make test TESTS='ada_*'``.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+``bzt_ada_ref_pkg`` (``dv/ada/model/bzt_ada_ref_pkg.sv``) holds the class
+``bzt_ada_ref_model``. It keeps the registers as software wrote them, the
+state store, the requests taken and not yet admitted, the payload rows held,
+and what the engine owes downstream and upstream. Every word of the store is
+unknown after ``reset()`` until an ``INIT`` or ``WRITE`` writes it. At each
+admission the model takes the settings then in force, steps the state word of
+a stepped update, and queues the forwarded request with its payload, or the
+engine's own DECERR or POISON response. The arithmetic of the step is done by
+the C routine ``dv/model/bzt_ref_fp.c``, which has, beside the add, the FP32
+multiply, scaling by 2\ :sup:`-6` or 2\ :sup:`-7`, square root, divide,
+negation and BF16 rounding, each rounded to nearest even with NaN results
+made canonical. ``tb_ref_fp_self`` checks these functions on 116 cases
+worked out by hand from their bit patterns.
+
+A test tells the model what happened at the engine's ports, in the order it
+happened. Within one cycle, give the admissions first, so that a register
+write or state command in its access cycle applies to the requests admitted
+after it, as the specification orders them.
+
+.. list-table:: Model calls
+   :header-rows: 1
+
+   * - Call
+     - When
+   * - ``reset()``
+     - the engine, host and row server are reset
+   * - ``write_register(addr, data, strobes)``
+     - an APB write, in its wait cycle. Returns the expected ``PSLVERR``
+   * - ``state_done()``
+     - ``STATE_STATUS.busy`` falls
+   * - ``take_request(req, first_cycle)``, ``take_payload_beat(tid, data)``
+     - a handshake on the host request or payload port. Each returns the
+       refusal that it logs
+   * - ``admit()``
+     - a pulse on ``host_req_credit_o``
+   * - ``grant_response_credit()``, ``return_row_credits(requests, rows)``
+     - credit pulses on ``host_rsp_credit_i`` and the row credit inputs
+   * - ``row_response_beat(tid, data, last, user)``
+     - a handshake on the row response port
+   * - ``check_row_request``, ``check_row_payload_beat``,
+       ``check_host_response_beat``, ``check_state_read``
+     - an output to check
+   * - ``corrupt_word(word, uncorrectable)``
+     - a fault injected into a state word
+   * - ``settle()``
+     - every admitted update has made its state write, for example once
+       ``STATUS.idle`` has been read
+
+The model checks every forwarded request and its order, every payload beat,
+the row server's beats passed upstream unchanged, and each own response
+after every response owed to an earlier forwarded request and before any
+later request is sent. It checks the request, payload and response credits,
+and accepts a ``READ`` that returns the word after any prefix of its
+updates. ``counter()``, ``ecc_corrected``, ``err_status()``, ``err_row()``,
+``irq()`` and ``state_word()`` give the expected registers and store. The
+model keeps no time. It does not predict ``STALLS``, nor which event the log
+keeps when several come in one cycle, and it decides the idle state of a
+``TENANT`` write from what it was told. A stepped update of a word that is
+still unknown counts as a mismatch, because the specification leaves its
+outcome open. Mismatches are counted in ``errors``, and the first 40 are
+reported.
+
+Case files
+~~~~~~~~~~
+
+``dv/ada/gen/gen_ada_cases.py`` writes the files in ``dv/tests/cases/ada/``
+from fixed seeds, and ``make cases`` runs it with the other generators. It
+performs row-wise Adagrad in NumPy float32 step by step, with the pairwise
+sum written out level by level, ml_dtypes for BF16 and every NaN made
+canonical after each step.
+
+.. list-table:: Adagrad case files
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``ada_rate.txt``
+     - 2,624 factors with the square root and the divisor: every special m
+       with seven values of eps, every pair of 20 special values of lr and
+       eps at m = +0 (so that the divisor is eps), exact roots and
+       quotients, quotients that tie below the normal range, and 1,800
+       random operands
+   * - ``ada_steps.txt``
+     - 68 stepped updates, half in each format, with every intermediate
+       value: squares, each level of the sum, G, m, the root, the divisor,
+       k, the products and the payload. Among them are zeros, subnormals,
+       infinities, NaN, huge gradients whose squares or sums overflow, m
+       reaching infinity, NaN and negative m, a zero divisor, lr zero and
+       payloads that overflow BF16
+   * - ``ada_seq.txt``
+     - three request sequences at 1,024 state words with 64 lookups and 129
+       stepped, 46 raw, 61 out-of-range and 7 poisoned updates. Two tables
+       share words, settings, ``INIT`` and ``WRITE`` come between requests,
+       and words are made uncorrectable or given one bit in error. Each ends
+       with the value of every word written and the count of corrected words
+
+``tb_ada_ref_self`` (entry ``ada_ref_self``) checks the model against every
+case bit for bit. It checks each factor step by step and each stepped update
+at every intermediate value, and it drives each sequence through the model
+one request at a time, as a test of the engine would, with a ``READ`` after
+every ``WRITE`` and of every word at the end. It then gives the model five
+faults that it must flag: a request sent past an own response before the
+responses ahead of it, an own response ahead of an earlier response, a
+payload beat with no update sent, an update admitted during a fence and a
+stepped update of an unknown word. Last, responses out of request order, an
+own response behind them, a stray and a POISON response to a stepped update
+must pass with the state step kept and the events logged in order. Cases
+written with a sequential sum in place of the pairwise one fail 62 of its
+checks.
+
+Rate unit
+~~~~~~~~~
+
+``tb_ada_rate`` (``dv/ada/rate/``, entry ``ada_rate`` on seeds 1, 2 and 3)
+drives ``bzt_ada_rate`` with the side band of the core, ``AdaSideW`` bits,
+and checks every k bit for bit against the C routine.
+
+.. list-table:: Rate unit inputs
+   :header-rows: 1
+
+   * - Set
+     - Inputs
+   * - special
+     - every triple of 20 special values for m, lr and eps (8,000): zeros,
+       the smallest and largest subnormals, the smallest normal, the largest
+       finite value and one, each of both signs, both infinities, and quiet
+       and signalling NaNs of both signs. With m = ±0 the divisor is eps, so
+       every pair of specials reaches the divide. Then 192 quotients that tie
+       below the normal range
+   * - exact
+     - 4,000 exact roots and quotients, from significands of 12 bits
+   * - near tie
+     - 4,000 roots and 4,000 quotients within 2\ :sup:`-12` of a unit in the
+       last place from a tie, half above and half below it. The testbench
+       first checks that the C routine rounds each away from the tie
+   * - root
+     - 100,000 random m with eps zero, one every cycle
+   * - quotient
+     - 100,000 random m, lr and eps, eps near sqrt(m), far from it or zero,
+       with random gaps
+   * - reset
+     - a reset with inputs in flight, and inputs from the first cycle after it
+
+Random operands reach subnormals, overflow and both signs of m. Because
+only k leaves the unit, half of the random roots and every near-tie root
+take lr = sqrt(m) x 2\ :sup:`j`, as the C routine rounds it, so that k is
+exactly 2\ :sup:`j` when the root is right and a root one unit off shows in
+k. The testbench checks the side band, that ``valid_o`` follows ``valid_i`` by
+exactly ``RateLatency`` cycles, that nothing comes out of an idle unit, that
+``valid_o`` falls at once when reset is asserted, and that inputs in flight at
+a reset never come out. With the reference rounded toward zero instead, about
+half of the random results and none of the exact ones differ, which shows
+that the random inputs exercise the rounding.
+
+On the present design, ``make test TESTS=ada_rate`` passes its three runs.
+Each seed of ``ada_rate`` checks 220,194 results in about 268,000 cycles, all
+of them right and at the latency of 33 cycles that ``RateLatency`` gives, in
+under 2 CPU seconds.
+
+State unit
+~~~~~~~~~~
+
+``tb_ada_state`` (``dv/ada/state/``) drives ``bzt_ada_state`` as intake, norm
+and csr do: each update on ``admit_i``, the G of a stepped update on ``g_i``
+33 cycles later, and state commands on ``cmd_i``, with stepped updates held
+back from a command's cycle to two cycles after its ``done_o`` as a fence
+holds them. It checks every ``rate_o``, ``err_o``, ``ctr_corrected_o`` and
+``done_o`` against a model that adds G to m in admission order with the C FP32
+add of ``dv/model/bzt_ref_fp.c`` and keeps whether each word is clean,
+correctable or poisoned. A ``READ`` must return one of the word's states from
+the last one written before the command to the last one started before it.
+Faults are flipped into a word that no update is stepping, through a backdoor
+into the RAM model: one bit for a correctable word, two for an uncorrectable
+one.
+
+.. list-table:: State unit runs
+   :header-rows: 1
+
+   * - Entry
+     - Store
+     - Seeds
+   * - ``ada_state``
+     - 1,024 words in flops (layout size)
+     - 1, 2, 3
+   * - ``ada_state_macros``
+     - 4,096 words on two ``fakeram7_2048x39`` models, through the wrapper's
+       macro tiling
+     - 1, 2
+   * - ``ada_state_full``
+     - 262,144 words in flops (full size)
+     - 1
+
+.. list-table:: State unit sequences
+   :header-rows: 1
+
+   * - Sequence
+     - Traffic
+   * - hazard
+     - bursts of 10 stepped updates at each spacing from 4 to 16 cycles but
+       7, on one word, on two words alternating, in pairs and at random,
+       with the first word clean, correctable or poisoned. A poisoned word is
+       then rewritten with ``WRITE`` and stepped again. Intake makes only
+       multiples of four, and at 7 a read would meet the write before it
+   * - fences
+     - 24 ``INIT`` or ``WRITE`` commands, some of no words, each with stepped
+       updates of its region up to its own cycle and raw and range updates
+       during the fence, then the first stepped update that the fence lets
+       through, to the last word walked, and a ``READ`` among them
+   * - reads under traffic
+     - six ``READ`` commands while one word is stepped every four or five
+       cycles, 20 times
+   * - random
+     - 6,000 updates over eight words, G with zeros, subnormals, infinities,
+       NaN and negative values, with ``READ``, ``WRITE``, ``INIT`` and flips
+       between them
+   * - reset
+     - six resets in mid-traffic, one inside a walk and one inside a read,
+       with an ``INIT`` and a raw update in the first cycle after each
+
+The testbench also checks that no output is valid in reset and that a
+command ends within ``FenceDrainCycles`` + n cycles (``INIT`` of n words,
+``WRITE`` as one) or seven (``READ``). On the present design,
+``make test TESTS='ada_state*'`` passes all six runs. A seed of ``ada_state``
+checks about 8,550 rate outputs, of which about 1,300 took a forwarded m,
+900 to 1,100 were poisoned and about 60 used a corrected word, and about 620
+reads, in about 85,000 cycles and 1 CPU second.
+
+Intake
+~~~~~~
+
+``tb_ada_intake`` (``dv/ada/intake/``, entry ``ada_intake`` on seeds 1, 2 and
+3) drives ``bzt_ada_intake`` at full size and stands in for its neighbours:
+a host, csr, issue popping flight entries and scale reading and releasing
+rows. A small model in the testbench, written from the intake's rules in the
+Adagrad engine microarchitecture page and the host side of the interface
+specification, predicts every output cycle by cycle: the admissions with
+their kind, buffer row, state word, lr and eps, the credit pulses, the
+errors with their fields, the stall and idle bits, the frame phase, the four
+norm beats of each stepped update with the data of its paired row, and the
+beat that each scale read returns.
+
+Each seed runs twelve rounds of 20,000 cycles with their own request, update,
+payload, pop and scale rates. The host keeps its credits and sends payload
+rows up to three ahead of their updates, with random gaps, while requests
+and beats of other tenants, requests beyond the credits and rows beyond the
+payload credits arrive at random. Csr changes lr, eps and the table settings
+under traffic, and windows of held pops, held scale, fences and a cleared
+enable fill the flight queue, the places and the buffer. Two resets a round
+fall in mid-traffic, and a request and a payload beat are presented at
+random in the first cycle after each. After every round the traffic drains,
+the host must hold all its credits again, and a lone lookup must return its
+credit three cycles after it is presented. The tenant changes after rounds 1, 4, 7 and 10.
+A run fails if any of 18 listed cases, from a full flight queue to a row
+beyond the credits being kept, is never reached.
+
+The intake was also run on copies with one deliberate test bug each, on
+seed 1: admitting updates in any phase, a fence that held every update, a
+state row limit one higher, the payload row limit one lower, a row completed
+by its beat 2, norm's data always from bank 0, a stall count that ignored
+places, and two faults in the queue's head. The model reported each of them,
+four of them with the unit's assertions compiled out.
+
+On the present design, ``make test TESTS=ada_intake`` passes its three
+runs. Each seed covers about 246,000 cycles and 24 resets in under 4 CPU
+seconds.
+
+Norm and scale
+~~~~~~~~~~~~~~
+
+``tb_ada_lanes`` (``dv/ada/lanes/``, entry ``ada_lanes`` on seeds 1, 2 and 3)
+drives ``bzt_ada_norm`` and ``bzt_ada_scale`` side by side, as intake, rate
+and issue would. Norm gets the four beats of a row in consecutive cycles.
+Each G is compared bit for bit, in the 32nd cycle after beat 0
+(``AdmitToG - AdmitToNormBeat``), with a pairwise sum that the testbench
+forms level by level through the C routine and scales by 2\ :sup:`-6` or
+2\ :sup:`-7`. Scale gets k and the side band of an update in a cycle of
+phase 2 whenever one of the 40 places is free. It reads its rows from a model
+of the gradient buffer, which spoils a row when it is released, and puts its
+entries into a model of issue's payload queue, which sends one a cycle at a
+random rate and frees the place in the cycle after. Every payload beat is
+compared with -(k x g) through the C routine, rounded again to BF16 for a
+BF16 row, and a raw row with its input bits.
+
+.. list-table:: Norm and scale inputs
+   :header-rows: 1
+
+   * - Set
+     - Inputs
+   * - case
+     - the 68 stepped updates of ``ada_steps.txt``, the row to norm and the
+       case's k with the row to scale. The testbench first checks its own G
+       and payload against the case's
+   * - special
+     - each of the 20 special values of the rate unit test, once among
+       mid-range elements and in every element of a row, in both formats, to
+       norm. To scale, each as k against rows with a few specials and as
+       every element of a stepped and a raw row. Then 30 BF16 rows next to
+       the largest finite value with k just above 1.0, whose products round
+       to a BF16 infinity
+   * - full rate
+     - 200 rows back to back into norm, and an update every frame into scale
+       with the payload queue drained at once
+   * - random
+     - 2,500 rows and 2,500 updates in five rounds of different update and
+       drain rates. In one round the queue drains in 5% of the cycles, so
+       that all 40 places and all 16 payload queue places fill. Updates are
+       60% stepped, 20% raw with random bits, 10% POISON and 10% DECERR.
+       Rows mix mid-range, tiny (G below the normal range), huge (squares
+       and sums that overflow), special, zero and random-bit elements
+   * - reset
+     - a reset of both units with traffic in flight, then a row into norm
+       in the first cycle after it and updates into scale from the first
+       cycle of phase 2
+
+The testbench also checks that nothing leaves either unit during reset or
+without an input, that each beat is read in its bank's slot and in order,
+that a row is released in the cycle after the read of its beat 3, and the
+row of an answered update two cycles before its own entry, that the payload
+queue never holds more than 16 entries, and that the full-rate window has a
+payload beat in every cycle. It requires a minimum count of NaN, infinite,
+zero and subnormal G, of NaN, infinite, subnormal and zero payload elements,
+BF16 ties and overflows, raw BF16 NaNs kept, own entries of each status, all
+places held and a full payload queue.
+
+On the present design, ``make test TESTS=ada_lanes`` passes all three seeds,
+each in about 6 s. Each seed checks about 2,870 values of G (143 to 164 of
+them subnormal and 569 to 660 infinite) and about 2,970 updates in 9,750 to
+9,890 payload beats, with 498 to 532 own entries, and the full-rate window
+has a beat in all of its 784 cycles. ``make verilate TESTS=ada_lanes`` passes
+the same seeds. Faults planted one at a time in copies of the units each
+failed seed 1: the final add given the pair sum of beats 0 and 1 twice, the
+scale to G of the other format, the upper squares started for FP32 beats,
+the even beat's sum held on the wrong beat, k not negated, the upper bits of
+a raw FP32 word or a raw BF16 element taken one bit off, the status of an
+own entry dropped, a forwarded row counted as three places, and the release
+one cycle early.
+
+Issue and response units
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_ada_issue`` (``dv/ada/issue/``, entry ``ada_issue`` on seeds 1, 2 and
+3) connects ``bzt_ada_issue`` and ``bzt_ada_rsp`` as the core does, at full
+size, and stands in for their neighbours: intake offering flight entries
+within the 64 free entries, scale sending payload beats and own entries
+within its 16 places after a random delay and with random gaps, a row
+server, and a host with its response credits and ready. The row server
+takes requests and beats with random readies, checks that it never holds
+more requests or payloads than the credits allow, returns credits after
+random delays, and answers each request out of order with a random status,
+paying each response with a credit that issue granted. It mixes in
+responses of other tenants, and now and then answers an update before its
+payload has arrived.
+
+A model in the testbench, written from the Adagrad engine interface
+specification and the issue and rsp rules of the microarchitecture page,
+checks every cycle:
+
+* the order of forwarded requests and own responses against the admission
+  order and scale's entries, the fields on ``fwd_o`` and ``own_o``, and
+  ``flight_pop_o`` and ``pay_free_o``,
+* every row request and payload beat, their stability while held, and that
+  beat 0 leaves after its request is accepted,
+* one ``row_rsp_credit_o`` pulse in the cycle after each request handshake,
+  and the request, payload and response credit counts of ``issue_status_o``
+  exactly, saturation at 255 and the clear on a tenant change included,
+* that an own response is decided only when every forwarded request has been
+  answered, and that no request behind it is presented before then,
+* every host response beat: the row server's beats of the tenant in their
+  order and each own response after the responses to every request
+  forwarded before it and ahead of any later one, a stray being free to
+  pass an own response,
+* the counters and ``err_o``, with ``ROW_POISON`` and ``ROW_DECERR`` for an
+  error response whose tag was last forwarded by a stepped update and
+  ``RSP_STRAY`` for a response sent while nothing is owed, each no earlier
+  than two cycles after its last beat on the row port and out before that
+  beat reaches the host port,
+* the idle bits, which may be set only when nothing is held.
+
+A seed runs phases of about 6,000 cycles each: random traffic, host
+backpressure, slow row ports, slow downstream credits, scarce response
+credits, many own responses, own responses back to back, full rate, a full
+flight queue, strays alone and beside own responses, saturated response
+credits, two tenant changes while idle and two resets in mid-traffic with a
+response beat and a response credit in the first cycle after each. In the
+full-rate phase the row payload port must carry a beat in at least 95
+percent of 6,000 cycles. After the first phase, a lone lookup must reach the
+row request port two cycles after its flight entry and a lone raw update two
+cycles after beat 0 of its payload, which with intake's three cycles gives
+the interface's five from the host port. A run fails if any of 18 listed cases, from a full
+flight queue to an update answered before its payload, is never reached.
+
+The testbench was also run on copies of the units with one deliberate test
+bug each, on seed 1 and with the units' assertions compiled out: an own
+response without the drain, an answered update forwarded, beat 0 sent
+before its request is accepted, the response credit granted at the send, an
+own response inside a response, no stray check, a tag bit never cleared,
+credits kept across a tenant change, a payload place freed when the beat
+enters the slice, an own response without a response credit, beats of
+another tenant passed, a lookup sent without a response credit, and a drain
+that ignores a forward in flight. The model reported every one of them.
+
+On the present design, ``make test TESTS=ada_issue`` passes all three runs.
+Each seed covers about 69,000 cycles, about 9,200 admitted requests and
+1,000 own responses, with the payload port at 6,000 beats in 6,000 cycles
+in the full-rate phase, in about 2 CPU seconds.
+
+Register file
+~~~~~~~~~~~~~
+
+``tb_ada_csr`` (``dv/ada/csr/``) drives ``bzt_ada_csr`` through an APB
+master, at full size as entry ``ada_csr`` on seeds 1, 2 and 3, and at the
+layout size of four tenants and 1,024 state words as ``ada_csr_layout`` on
+seeds 1 and 2. It stands in for the rest of the engine: error events on the
+five links with their own codes and random fields, counter pulses, the three
+idle inputs and the credit counts, and a state unit that ends each command
+1 to 40 cycles after it with random read data and flags. A cycle model of the
+register map, written from the interface specification, predicts every
+output in every cycle: ``pready_o``, ``prdata_o``, ``pslverr_o``, ``irq_o``,
+the settings and all 64 table outputs, ``fence_o``, and ``cmd_o`` with the
+region that an ``INIT`` resolves. The register header is compiled into a
+small C file (``ada_regs_dpi.c``) and read over DPI, and every offset, field
+shift and mask, error code, op, table address macro and the packing of
+``STATE_CMD`` is compared with the specification.
+
+.. list-table:: Register file test
+   :header-rows: 1
+
+   * - Part
+     - What it does
+   * - reset values
+     - reads every register and every table register after reset, with
+       ``CONFIG`` and ``STATUS`` also against the specification's literal
+       values for the build
+   * - read and write
+     - every writable field of every register and table, the bits above each
+       field, address bits 1:0, write-only registers, and 64 random unlisted
+       offsets, the fourth word of a table's registers among them
+   * - PSLVERR
+     - a partial write to every register and table register and to an
+       unlisted offset, and a full write to every read-only register. None
+       may change anything or log an event
+   * - region check
+     - on ten tables: a region of the whole store and one word more, the
+       last word alone, a region moved by clearing its count first, the
+       largest field values, and random pairs
+   * - tenant
+     - a write refused by each idle input alone, and logged, an idle input
+       changed between the setup and the wait cycle both ways, a tenant
+       beyond the build, and a partial write that is refused and not logged
+   * - state commands
+     - an ``INIT`` resolved to its table's region, ``fence_o`` and
+       ``STATE_STATUS.busy`` held until the end, each op refused while busy,
+       op 0, ``READ`` and ``WRITE`` at an address past the store (at the
+       layout size only, because at full size every ``STATE_ADDR`` value is a
+       word), the result of a ``READ`` kept through a later ``WRITE``, and
+       the interrupt of each end
+   * - counters
+     - each counter and ``ECC_CORRECTED`` counted and cleared, and cleared
+       in the wait cycle of an event, which still counts
+   * - error log
+     - each link and code with the fields it names, every pair of links and
+       all five in one cycle, an event on a full log, a refused tenant write
+       beside a response error, a log clear and an interrupt clear in the
+       cycle of an event, and the enable masking the level
+   * - random
+     - 20,000 accesses, back to back or spaced, to listed, table and random
+       offsets with random strobes, under random events, idle bits and
+       command ends, then 20 resets in mid-traffic, each followed by an
+       access whose setup cycle is the first cycle after reset, and 2,000
+       accesses more
+
+A run fails if the random part never refuses a tenant write, takes one,
+overflows the log, refuses a region or a command, takes each op, or clears
+the log in the cycle of an event. The saturation of ``ERR_COUNT`` and
+``ECC_CORRECTED`` is not reached, because it needs 2\ :sup:`32` events.
+
+The testbench was also run on copies of the unit with one deliberate test bug
+each, on seed 1 of ``ada_csr_layout`` with the assertions compiled in: the
+region check refusing a region that ends at the end of the store, a fence
+held past the end of its command, a write to ``ECC_CORRECTED`` that does not
+clear it, ``STATE_RDATA`` taken at the end of every command, the tag of
+``RSP_STRAY`` not kept, and the admission and state links in each other's
+priority. The model reported each of them.
+
+On the present design, ``make test TESTS='ada_csr*'`` passes all five runs,
+each in about 3 s. A seed makes about 12,000 reads and 11,900 writes, of
+which 3,700 to 4,200 get ``PSLVERR``, takes 50 to 70 commands of each op,
+and compares about 990,000 outputs with the model. ``make verilate
+TESTS=ada_csr`` passes seeds 1, 2 and 3.
+
+Top-level smoke test
+~~~~~~~~~~~~~~~~~~~~
+
+``tb_ada_smoke`` (``dv/ada/tb/``) shows that the core connects its units. It
+is not one of the engine's top-level tests, which are written from the
+specification alone. It runs ``bzt_ada_top`` at the layout size as entry
+``ada_smoke`` on seeds 1 and 2, and at full size as ``ada_smoke_full`` on
+seed 1. A host keeps its credits, grants one response credit with each
+request and takes responses with a random ready. A row-server stand-in takes
+requests and beats with random readies, answers in order 20 cycles after a
+request with the row it holds or, for an update, with one beat after adding
+the payload to its row, and returns the credits as it answers. Every port
+event goes to ``bzt_ada_ref_model``, which checks each row request, each
+payload beat bit for bit, each host response and each ``READ`` result.
+
+The test sets the registers, initialises an FP32 and a BF16 region with
+``INIT``, writes one word and reads two back, and sends one lookup alone,
+whose latency it prints. It then sends 400 requests: lookups, stepped
+updates of both formats with runs on one row, raw updates of both formats,
+and updates beyond a region that the engine answers with DECERR. Under this
+traffic it writes the FP32 region with ``INIT``, the run's row with
+``WRITE``, and reads that word back. The model learns of each command's end
+from the rise of ``irq_o``, with only ``IRQ_ENABLE[1]`` set, and of each
+register write in its access cycle, after the admissions of that cycle. At
+the end
+``STATUS`` must be idle, and ``LOOKUPS``, ``UPDATES``, ``RAW_UPDATES``,
+``OWN_RSPS``, ``ROW_ERRORS``, ``ERR_COUNT``, ``ERR_STATUS``, ``ERR_ROW`` and
+``ECC_CORRECTED`` must equal the model's, and a ``READ`` of the run's most
+updated word must give the model's m. The test sends no error response, no
+reset in mid-traffic and no request of another tenant.
+
+On the present design, ``make test TESTS='ada_smoke*'`` passes all three
+runs, each in about 3 s. A seed checks 380 to 390 row requests, 291 to 322
+payloads and 401 host responses with 11 to 21 own responses, and the lone
+lookup reaches the row request port 5 cycles after it is presented. Seed 5
+also passed once when run by hand from a random register state of the top
+(the simulator's random two-state start). ``make verilate TESTS=ada_smoke``
+passes seeds 1 and 2. A copy of csr whose commands never raised the fence failed
+seed 1, with the model reporting updates admitted during the fence.
+
 Cover points
 ------------
 
@@ -1128,6 +1766,65 @@ answered by opcode and status and the number of per-row order checks made.
      - reset, memory port and reference model
      - ``tb_reset``, ``tb_reset_writes``, stress test
 
+The pooling engine's cover points are covergroups in
+``dv/pool/tb/bzt_pool_cover.sv``, written in the same way: a class of groups
+in ``bzt_pool_cover_pkg``, built at the first clock edge by a module that the
+coverage build binds into the engine's harness (``tb_pool_top``). Their
+names begin with ``pool_``. They sample the engine's ports only. From the APB
+port the module keeps the ``TENANT``, ``CTRL``, ``FORMAT_LO`` and
+``FORMAT_HI`` values written, and from the row port the requests presented
+and not answered by tag, the request and payload credits held, and the
+response it follows, by the rules of the Pooling engine interface
+specification (sections Responses and Index entries and bags). An event that
+lasts several cycles, such as a full ring, is sampled in its first cycle.
+
+.. list-table:: Pooling engine covergroups
+   :header-rows: 1
+
+   * - Group
+     - Bins
+     - Sampled from
+   * - ``pool_bag_cg``
+     - bag size (one empty entry, one entry, 2 to 8 entries, 9 to 64, over
+       64) x direction x format of the bag's first entry
+     - index entry with TLAST
+   * - ``pool_status_cg``
+     - direction x status (OKAY, POISON, DECERR)
+     - last output beat of a bag, from TUSER
+   * - ``pool_entry_cg``
+     - lookup, update, an empty bag, an empty entry in a longer bag, and
+       entries refused as ``FORMAT``, ``DIRECTION`` and ``BACKWARD``
+     - every index entry taken
+   * - ``pool_flow_cg``
+     - a full ring (``NumSlots`` requests presented and not answered), the
+       output's backpressure reaching issue, a full gradient buffer, and a
+       gradient row completed before its bag's first entry, between its
+       bag's entries or after its last
+     - row port, output, index and gradient ports
+   * - ``pool_tenant_cg``
+     - a ``TENANT`` write that changes the tenant, one that writes the same
+       tenant, one refused, and one with partial strobes
+     - access cycle of a ``TENANT`` write
+   * - ``pool_response_cg``
+     - a response taken with status OKAY, POISON, DECERR or 3, one dropped as
+       ``RSP_TAG``, ``RSP_OPCODE``, too short or too long, a response of
+       another tenant, and a response under way ended by a tenant change
+     - response port
+   * - ``pool_reset_cg``
+     - reset with requests not answered, with a payload half sent and with an
+       output beat waiting, and an APB setup, index entry, gradient beat,
+       response beat and credit pulse in the first cycle after reset
+     - reset and the ports in the first cycle after it
+
+The output's backpressure reaches issue in a cycle in which the output has
+been stalled and no request has been presented for 32 cycles, while
+``CTRL.enable`` is set, an entry waits on the index port, a request credit
+and, in the training top, a payload credit are held, and every backward bag
+taken has its gradient row. Issue is then stopped by a full ring, which the
+output holds. A gradient row counts as before its bag when its last beat is
+taken before the bag's first entry, and as after its bag when all the bag's
+entries were taken first.
+
 Coverage
 --------
 
@@ -1137,20 +1834,23 @@ line, branch and covergroup coverage, merges the data with
 of ``rtl/`` and the hits of every cover bin. Only the RTL is instrumented for
 lines and branches: ``dv/coverage.vlt`` turns that coverage off for the
 testbench, model and checker files, and the covergroups of
-``dv/tb/bzt_cover.sv`` are counted all the same. The figures count points as
+``dv/tb/bzt_cover.sv`` and ``dv/pool/tb/bzt_pool_cover.sv`` are counted all
+the same. The figures count points as
 Verilator places them (a block of statements is one line point, and each arm
 of an ``if`` or ``case`` is one branch point). A point counts as hit when any
 test hit it in any build, at any size and in either variant, unit tests
 included. The pooling engine's units are ``pool_csr``, ``pool_cmd``
 (``bzt_pool_cmd`` and ``bzt_pool_cmd_grad``), ``pool_issue``, ``pool_scale``,
-``pool_lanes`` (``bzt_pool_mul`` and ``bzt_pool_narrow``), ``pool_rob``,
+``pool_lanes`` (``bzt_fp_mul`` and ``bzt_fp_narrow``), ``pool_rob``,
 ``pool_mac`` and ``pool_out``. Its two tops and ``bzt_pool_core`` only
 connect the units and hold no line or branch point, so they form no unit. A
 point that appears in them later belongs to no unit and fails the report
 until a unit is added for it.
 
 The target fails when the line or branch total is below 90 percent, when a
-cover bin is not hit, when a test fails that is not listed in
+cover bin is not hit, when a covergroup of a harness's cover point file
+(``dv/tb/bzt_cover.sv`` or ``dv/pool/tb/bzt_pool_cover.sv``) has no bins in
+the data because no run built that harness, when a test fails that is not listed in
 ``dv/known_failures.txt``, when a build fails, when a data file is missing or
 cannot be read, when a unit has no points at all, or when a file of the
 pooling engine (``rtl/bzt_pool_*.sv``) is below 90 percent of its own lines
@@ -1283,22 +1983,38 @@ total goal::
 
 where ``TESTS`` names the candidate tests that have data.
 
-The candidates were the first seeds of the 37 engine entries, without the 10
-layout-size entries whose tests also run at full size. They ran with
-``BUILD=build/pool_ci``, one build of three compiler processes and two runs
-at a time, on cores shared with other work (load 8 to 12): 27 builds took
-1,552 CPU seconds and the runs 198. Every run passed except the three
-``pool_issue`` entries, whose build stops in Verilator 5.052 with an internal
-error (``V3Premit``) on a testbench line that copies an element of an
-associative array of unpacked arrays into another associative array. They
-pass in the simulator of ``make test``, and the selection was made from the
-other 34 candidates, given by name. These hold 170 line and 416 branch
-points and hit every bin they hold (none, since the engine has no
-covergroups). The selection took ``pool_review_p5_engine_infer``,
-``pool_cmd``, ``pool_review_p3``, ``pool_csr_infer`` and ``pool_rob``, then
-dropped the first two, which the later runs made redundant. The three runs
-left, in three builds, cost 172 CPU seconds in the candidate run and hit
-99.4 percent of the candidates' lines and 98.3 percent of their branches:
+The first selection, before the engine had cover points, took its
+candidates from the first seeds of the 34 engine entries that then built in
+Verilator. The three ``pool_issue`` entries stopped in Verilator 5.052 with
+an internal error (``V3Premit``) on a testbench line that copied an element
+of an associative array of unpacked arrays into another associative array.
+The testbench now holds each gradient row as a packed array of beats, and
+the three entries build and pass under ``make verilate``, but no selection
+has been made with them. The 34 candidates hold 170 line and 416 branch
+points, and the selection chose ``pool_review_p3``, ``pool_csr_infer`` and
+``pool_rob``, which hit 99.4 percent of those lines and 98.3 percent of
+those branches.
+
+Once the engine's covergroups were bound into its harness, the engine's
+section was chosen again from 15 candidates: the three runs above, and the
+first seeds of ``pool_rows``, ``pool_stress``, ``pool_first_cycle``,
+``pool_tenant_cut``, ``pool_grad_between``, ``pool_reset`` and
+``pool_perf_fwd_slow`` in the training harness and of ``pool_rows_infer``,
+``pool_stress_infer``, ``pool_first_cycle_infer``, ``pool_tenant_cut_infer``
+and ``pool_reset_infer`` in the inference harness. They ran in two
+``--candidates`` runs, one build of two compiler processes and two runs at a
+time, on cores shared with other work (load 16 to 28), whose data, run times
+and build times were then put in one build folder for ``--select``. Every
+run passed. The candidates hold the same 170 line and 416 branch points and
+hit all 75 bins of the engine. The selection took five runs of the
+inference harness for its bins and lines, then ``pool_stress``,
+``pool_reset`` (a reset with a payload half sent) and ``pool_perf_fwd_slow``
+(the only candidate with a full ring of requests) of the training harness,
+and dropped ``pool_stress_infer`` and ``pool_reset_infer``, which the later
+runs made redundant. The six runs left, in two builds, cost 1,280 CPU
+seconds in the candidate runs, hit all 75 bins, 170 of 170 line points and
+413 of 416 branch points, and replace the three runs of the first
+selection:
 
 .. list-table:: Pooling engine runs of ``dv/coverage_runs.txt``
    :header-rows: 1
@@ -1307,18 +2023,19 @@ left, in three builds, cost 172 CPU seconds in the candidate run and hit
      - Build
      - Build CPU
      - Run CPU
-   * - ``pool_review_p3`` seed 1
-     - ``dv/pool/unit_v2/review_train.f``, full-size training top
-     - 79 s
-     - 1 s
-   * - ``pool_csr_infer`` seed 1
-     - ``dv/pool/unit_a/files_csr.f``
-     - 27 s
-     - 1 s
-   * - ``pool_rob`` seed 1
-     - ``dv/pool/unit_v2/rob.f``
-     - 57 s
-     - 8 s
+   * - ``pool_rows_infer``, ``pool_first_cycle_infer`` and
+       ``pool_tenant_cut_infer`` seed 1
+     - ``dv/pool/tb/infer.f``, full-size inference top
+     - 312 s
+     - 1, 3 and 2 s
+   * - ``pool_stress``, ``pool_reset`` and ``pool_perf_fwd_slow`` seed 1
+     - ``dv/pool/tb/train.f``, full-size training top
+     - 937 s
+     - 8, 1 and 17 s
+
+The training harness build is the largest of the engine's and took three
+times the inference build's CPU time at that load. The unit builds of the
+first selection took 61 to 158 CPU seconds each in the same runs.
 
 Builds
 ~~~~~~
@@ -1473,7 +2190,7 @@ file of the engine reached 90 percent of its lines and branches:
    * - ``bzt_pool_issue.sv``
      - 21 of 21
      - 51 of 54
-   * - ``bzt_pool_mac.sv``, ``bzt_pool_mul.sv``, ``bzt_pool_narrow.sv``,
+   * - ``bzt_pool_mac.sv``, ``bzt_fp_mul.sv``, ``bzt_fp_narrow.sv``,
        ``bzt_pool_out.sv``, ``bzt_pool_rob.sv``, ``bzt_pool_scale.sv``
      - every point
      - every point
@@ -1484,8 +2201,23 @@ takes (``Training`` false in ``bzt_pool_cmd`` and three in
 The fifth is the refusal of a backward bag in ``bzt_pool_cmd``, and the
 sixth the saturation of a 32-bit counter in ``bzt_pool_csr``. The candidate
 runs together hit every engine point but that saturation, so none is
-waived. The ``pool_issue`` unit tests, which do not build in Verilator, are
-not among them.
+waived. The ``pool_issue`` unit tests, which did not build in Verilator when
+the candidates ran, are not among them.
+
+``make BUILD=build/covfinal2 coverage TESTS='pool_*'`` made the engine's six
+runs of the present list on commit 5c87dac, with one build of two compiler
+processes and two runs at a time on cores shared with other work (load about
+30). All six passed. The two builds took 555 CPU seconds (239 for the
+inference harness, 316 for the training harness) and the runs 24, in 687 s
+of wall time. The runs hit all 75 bins of the engine's covergroups, every
+line point of the engine's build (168) and 409 of its 412 branch points. The
+three not hit are the two saturation arms of the 32-bit counters in
+``bzt_pool_csr`` and the narrow rounding arm of ``bzt_fp_add``, which only
+the cache's accumulator takes. The target failed as it does for a partial
+run, on the cache's units and covergroups, of which it held no data. The
+same six runs on commit 88064e1, before a change of the engine's beat
+banks, hit all 75 bins, 170 of 170 line points and 413 of 416 branch points.
+No ``make coverage`` with both blocks' runs was made on this change.
 
 The run of ``make coverage`` inside ``.ci/run`` on commit 0b0f59c, with the
 port boundary, the split units and the waivers of section Waivers, passed
@@ -1865,7 +2597,14 @@ of the machine's cores shared with other work, with ``BUILD=build/pool_ci``:
      -
      - about 320 s
 
-On two cores this adds about three minutes to the wall time of ``.ci/run``.
+On two cores this added about three minutes to the wall time of ``.ci/run``.
+The engine's cover points replaced its three coverage runs by six runs in
+the two harness builds, which took 579 CPU seconds in ``make coverage`` at a
+load of about 30 (1,280 in the candidate runs, at a load of 16 to 28), and
+the tests of the first cycle, the tenant cut and
+the gradient rows add 16 runs, two of which ``make coverage`` makes. The 16
+took 57 CPU seconds in ``make test`` at a load of about 20. ``.ci/run`` was
+not timed again.
 
 Review and model findings
 -------------------------

@@ -3,6 +3,7 @@
 +define+BZT_LAYOUT
 +define+BZT_NETLIST
 rtl/bzt_pkg.sv
+rtl/bzt_fp_pkg.sv
 rtl/bzt_pool_pkg.sv
 rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeram7_64x256.sv

@@ -1,6 +1,6 @@
 // Reset of the pooling engine netlist from an unknown state
 
-`include "bzt_pool_tb_ports.svh"
+`include "bzt_tb_ports.svh"
 
 module tb_pool_gate_reset;
 
@@ -57,7 +57,7 @@ module tb_pool_gate_reset;
 `ifdef BZT_POOL_INFER
   localparam string Name = "bzt_pool_infer_top";
 
-  bzt_pool_infer_top u_dut (`BZT_POOL_PORTS_INFER_TOP);
+  bzt_pool_infer_top u_dut (`BZT_POOL_PORTS_INFER_TOP(), .req_ready_i(req_ready));
 
   // Handshake, credit and interrupt outputs, and those low in reset
   wire [NumTenants+6:0] control = {
@@ -81,7 +81,7 @@ module tb_pool_gate_reset;
   logic                  pay_tlast;
   logic [NumTenants-1:0] pay_credit;
 
-  bzt_pool_train_top u_dut (`BZT_POOL_PORTS_TRAIN_TOP);
+  bzt_pool_train_top u_dut (`BZT_POOL_PORTS_TRAIN_TOP(), .req_ready_i(req_ready));
 
   // Gradient and payload inputs, held idle
   initial begin

@@ -1,6 +1,6 @@
 // Pooling engine testbench harness
 
-`include "bzt_pool_tb_ports.svh"
+`include "bzt_tb_ports.svh"
 
 `ifdef BZT_LAYOUT
 `define BZT_POOL_LAYOUT_DEFAULT 1'b1
@@ -104,8 +104,10 @@ module tb_pool_top
     #(.NumSlots(NumSlots), .NumTenants(NumTenants), .ReqCredits(ReqCredits), .PayCredits(PayCredits))
 `endif
 
+  // Keep each instance on one line, where the layout flow's port check looks
+  // for width findings
 `ifdef BZT_POOL_INFER
-  `BZT_POOL_INFER_DUT `BZT_POOL_INFER_SIZE u_dut (`BZT_POOL_PORTS_INFER_TOP);
+  `BZT_POOL_INFER_DUT `BZT_POOL_INFER_SIZE u_dut (`BZT_POOL_PORTS_INFER_TOP(), .req_ready_i(req_ready));
 
   assign grad_tready = 1'b0;
   assign req_opcode = 1'b0;
@@ -114,7 +116,7 @@ module tb_pool_top
   assign pay_tid = '0;
   assign pay_tlast = 1'b0;
 `else
-  `BZT_POOL_TRAIN_DUT `BZT_POOL_TRAIN_SIZE u_dut (`BZT_POOL_PORTS_TRAIN_TOP);
+  `BZT_POOL_TRAIN_DUT `BZT_POOL_TRAIN_SIZE u_dut (`BZT_POOL_PORTS_TRAIN_TOP(), .req_ready_i(req_ready));
 `endif
 
   bzt_pool_server #(
@@ -122,44 +124,18 @@ module tb_pool_top
       .NumSlots  (NumSlots),
       .Training  (Training)
   ) u_server (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .req_valid_i (req_valid),
-      .req_ready_o (req_ready),
-      .req_tenant_i(req_tenant),
-      .req_table_i (req_table),
-      .req_row_i   (req_row),
-      .req_tag_i   (req_tag),
-      .req_opcode_i(req_opcode),
-      .req_credit_o(req_credit),
-      .pay_tvalid_i(pay_tvalid),
-      .pay_tready_o(pay_tready),
-      .pay_tdata_i (pay_tdata),
-      .pay_tid_i   (pay_tid),
-      .pay_tlast_i (pay_tlast),
-      .pay_credit_o(pay_credit),
-      .rsp_tvalid_o(rsp_tvalid),
-      .rsp_tready_i(rsp_tready),
-      .rsp_tdata_o (rsp_tdata),
-      .rsp_tid_o   (rsp_tid),
-      .rsp_tlast_o (rsp_tlast),
-      .rsp_tuser_o (rsp_tuser),
-      .rsp_credit_i(rsp_credit)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      `BZT_PORTS_REQUEST,
+      .req_ready_o(req_ready),
+      `BZT_PORTS_UPDATE,
+      `BZT_PORTS_RESPONSE
   );
 
   bzt_apb u_apb (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .psel_i   (psel),
-      .penable_i(penable),
-      .pwrite_i (pwrite),
-      .paddr_i  (paddr),
-      .pwdata_i (pwdata),
-      .pstrb_i  (pstrb),
-      .pprot_i  (pprot),
-      .pready_o (pready),
-      .prdata_o (prdata),
-      .pslverr_o(pslverr)
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      `BZT_PORTS_APB
   );
 
   // ---------------------------------------------------------------------------

@@ -35,8 +35,10 @@ inference top (`bzt_infer_top`).
 | doc/gradacc.rst | accumulation arithmetic |
 | doc/pool_interface.rst | ports, registers, arithmetic, ordering and reset of the embedding pooling engine |
 | doc/pool_architecture.rst | units, slot ring and unit interfaces of the pooling engine |
+| doc/ada_interface.rst | ports, registers, arithmetic, state store, ordering and reset of the Adagrad engine |
+| doc/ada_architecture.rst | units, pipeline, state step and unit interfaces of the Adagrad engine |
 | syn/README.rst | synthesis constraints and results |
-| sw/bzt_regs.h, sw/bzt_pool_regs.h | register headers for software |
+| sw/bzt_regs.h, sw/bzt_pool_regs.h, sw/bzt_ada_regs.h | register headers for software |
 
 ## Building and testing
 
@@ -52,7 +54,7 @@ state drawn from its seed. Tests that fail on the design as it stands are
 listed with their reasons in `dv/known_failures.txt`; they run every time and
 do not fail the count. `make elab` reads the design for synthesis and refuses
 latches, combinational loops, undriven and multiply driven nets. `make cases`
-regenerates the trace, rounding and pooling case files of `dv/tests/cases`
+regenerates the trace, rounding, pooling and Adagrad case files of `dv/tests/cases`
 with NumPy and ml-dtypes and compares them with the committed ones. `make mutants` applies
 each deliberate one-line fault of `dv/mutants.tsv` to a copy of the tree and
 runs it against its unit's test. These faults are test bugs made on purpose
@@ -140,7 +142,7 @@ Release 1.0 holds:
 | Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | unbounded by k-induction: all 8 tag rules, all 6 write-back rules, and 6 of the 9 MSHR rules (one open MSHR per key, key match, no allocation beside an open MSHR, merge into it, tenant cap, no write wait for a copy); bounded to depth 24: the MSHR's AR-after-write rule and its two fill-error rules; every cover reached | `make formal` (tagpipe:prove, mshr:prove, wbuf:prove, mshr:check) |
 | Retirement of an allocated MSHR and write-back entry, environment with memory latency 6 and no stall | within the stated bound (97 and 68 cycles at this size) | first MSHR held at most 48 cycles (depth 58, errors allowed); first write-back entry at most 40 cycles (depth 47); both environments reach the full depth | `make formal` (mshr:bound, wbuf:bound, mshr:reach, wbuf:reach) |
 | Deliberate one-line faults of the cache caught by their unit's test | 30 | 29 caught, 1 proved equivalent (M01 to M30) | `make mutants` |
-| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 99.8% of lines (816 of 818), 98.7% of branches (1,581 of 1,602), every bin hit, 8 waived points, from the eight runs of `dv/coverage_runs.txt`, each pooling engine file at least 94% (commit 67990bd); the cache alone at the release, 99.9% and 98.7% from five runs (commit a9d7ea1) | `make coverage` |
+| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 99.8% of lines (816 of 818), 98.7% of branches (1,581 of 1,602), every bin hit, 8 waived points, from the eight runs of `dv/coverage_runs.txt`, each pooling engine file at least 94% (commit 67990bd); the cache alone at the release, 99.9% and 98.7% from five runs (commit a9d7ea1); the engine's 75 cover bins all hit, with 168 of 168 engine lines and 409 of 412 branches, by its six runs of the list made alone (commit 5c87dac) | `make coverage` |
 | Protocol models | no error | both pass | `make model` |
 | `.ci/run` as CI runs it, clean clone, empty home folder | at most 75 minutes on 2 cores, about 30 on 8 | 47 minutes on 2 cores (commit a9d7ea1); 20 minutes on 8 cores (commit 67990bd, with the pooling engine's checks) | `.ci/run` |
 
@@ -219,6 +221,56 @@ Pooling engine layout).
 
 | Item | Reason |
 |---|---|
-| The issue unit tests do not build under Verilator 5.052 | an internal error of Verilator on a read of a two-dimensional array of rows in the testbench (`tb_pool_issue.sv`); they pass in the simulator of `make test` but cannot be coverage candidates |
 | Synthesis merges the 32 copies of a weight register in the multiply lanes of mac into one | the merged register starts the worst estimated path at full size (+6.3 ps). The layouts at the layout size met setup with +233.0 ps (training) and +259.1 ps (inference) at the slow corner with it merged, so it was not split |
-| Review finding coverage has gaps | listed per finding in the design review table: a row sent only after its bag's entries, a stray response of the old tenant cut by a tenant change at the top level, and an APB access in the first cycle after reset are not run |
+| A gradient row sent only after all the entries of its bag is not run | the Pooling engine interface specification forbids a source to make a row wait for the entries of its own bag (design review, row P1). Rows before, between and after the entries of their bags are run |
+| A credit pulse of the engine's own tenant in the first cycle after reset fails its run (`pool_first_cycle_own_credit`, `pool_first_cycle_own_credit_infer`) | such a pulse returns a credit that was never spent, which the Pooling engine interface specification (sections Reset and Errors) makes a row-server error. The counts stay at their start values and the credit assertions flag the surplus, as specified, so the runs fail by design of their stimulus |
+
+## Adagrad engine
+
+The repository also holds an optimizer-state engine for row-wise Adagrad,
+usable alone or behind the pooling engine. It sits in the cache's host
+protocol for one tenant: upstream it presents the cache's host ports, and
+downstream it is a host of the cache or of any row server that keeps the
+protocol. It holds one FP32 state word with SECDED for every row of the
+tables that software assigns to it, 262,144 words at full size. For each
+update of such a row it adds the mean square of the gradient to the word,
+computes k = lr / (sqrt(m) + eps) with correctly rounded square root and
+divide, and forwards the update with the payload -k x g. Lookups and updates
+of other tables pass through unchanged, in acceptance order. It ships as one
+top, `bzt_ada_top`, with a registered boundary on every port.
+
+```
+ request, payload --> intake (intake queue, tenant checks, gradient buffer, admission) ---+
+                        |  row beats       | admitted updates          ^ second read      |
+                        v                  v                           |                  |
+                      norm --G--> state --m--> rate --k--> scale (scalar queue, -k x g)   |
+                      (squares,   (state RAM,  (sqrt, +eps,   | beats, own entries        |
+                       tree)       SECDED)      divide)       v                  flight   |
+                                                            issue <-----------------------+
+                                                      (flight queue, payload queue, credits)
+                                                              |      | own responses
+                           row request, payload, credits <----+      v
+ row response -----------------------------------------------------> rsp --> host response
+ APB --> csr (settings, table regions, state commands, counters, error log)
+```
+
+Every unit is in RTL with its own test, and the core connects them. The
+registers, the header `sw/bzt_ada_regs.h` and the ports are specified in the
+Adagrad engine interface specification. The engine's lint, elaboration and
+unit tests are part of the checks above. Its top-level tests, written from
+the specification, are not yet in the suite; a smoke test of the top
+(`ada_smoke`) checks the wiring against the engine's reference model.
+
+| Result | Target | Measured | Make target |
+|---|---|---|---|
+| Lint and elaboration of `bzt_ada_top` | clean | clean | `make lint elab` |
+| Register file against a cycle model of the register map and the header, full and layout size | every output as specified | pass, about 990,000 outputs compared a seed | `make test` (ada_csr, ada_csr_layout) |
+| Top with a row-server stand-in: initialised state, lookups, stepped and raw updates in both formats, updates beyond a region, INIT, WRITE and READ under traffic | every row request, payload, response and counter as the reference model | pass, 380 to 390 row requests and 401 responses a seed, layout and full size | `make test` (ada_smoke, ada_smoke_full) |
+| Lookup with nothing ahead, host request port to row request port | at most 6 cycles | 5 cycles, in the smoke test | `make test` (ada_smoke) |
+| Setup slack of the full-size top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +38.1 ps, 257,002 cells, 136 macros (commit 3a4a715) | `make synth SYNTH_TOP=bzt_ada_top SYNTH_FILES=rtl/bzt_ada.f` |
+
+| Item | Reason |
+|---|---|
+| The engine's throughput and latency targets are not measured | the top-level tests that measure them (`ada_perf_update`, `ada_perf_hot`, `ada_latency_lookup`, `ada_latency_update`) are not yet written |
+| No layout, equivalence or gate-level run of the engine, no coverage run and no deliberate faults drawn for its units | `make pnr`, `dv/coverage_runs.txt` and `dv/mutants.tsv` do not yet take the engine |
+| Two reads in the engine's units may pass the end of their arrays by the elaboration check (`bzt_ram_sp` under the 48-row beat banks, the 40-entry scalar queue of scale) | they are warnings of `make elab`, which passes; the pointers are kept in range by the units' logic, which their assertions check in simulation |
