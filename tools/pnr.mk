@@ -103,7 +103,7 @@ PNR_GATE_FILES_pool_infer ?= dv/pool/tb/gate_infer.f
 # C models of each harness
 PNR_GATE_MODELS_train = dv/model/bzt_ref_fp.c
 PNR_GATE_MODELS_infer = dv/model/bzt_ref_fp.c
-PNR_GATE_MODELS_pool_train = dv/model/bzt_ref_fp.c dv/pool/model/bzt_pool_ref_fp.c
+PNR_GATE_MODELS_pool_train = dv/model/bzt_ref_fp.c
 PNR_GATE_MODELS_pool_infer = $(PNR_GATE_MODELS_pool_train)
 PNR_GATE_SEED ?= 1
 
