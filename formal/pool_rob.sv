@@ -352,13 +352,28 @@ module bzt_pool_rob_formal
   // Reachability
   // ---------------------------------------------------------------------------
 
+  logic [3:0] allocs_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      allocs_q <= '0;
+    end else if (alloc.valid && (allocs_q != '1)) begin
+      allocs_q <= allocs_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       FullDepth: cover (cycle_q == 8'(`COVER_DEPTH - 2));
       cover (drain.valid && drain.has_data && (drain.beat == 2'd3));
       cover (slot_free && (u_rob.u_rules.held_q == count_t'(NumSlots)));
-      cover (drain.valid && drain.last && (drain.direction == DIR_BACKWARD));
-      cover (u_rob.u_rules.wait_q != '0);
+      cover (drain.valid && drain.last && (drain.direction == DIR_BACKWARD) && (drain.status != ST_OKAY));
+      cover (u_rob.u_rules.wait_q == 2'(DrainBound));
+      cover (queue_count != '0);
+      cover (alloc.valid && (allocs_q >= 4'd4));
+      cover (rsp_err.valid && (rsp_err.code == POOL_ERR_RSP_LENGTH));
+      cover (row_err.valid && (row_err.code == POOL_ERR_ROW_POISON));
+      cover ((u_rob.tenant_q != tenant_q) && (allocs_q != '0));
     end
   end
 
