@@ -330,10 +330,12 @@ module bzt_pool_rob_rules
   // Rules
   // ---------------------------------------------------------------------------
 
-  // Slots are taken in ring order, each only once freed
+  // Slots are taken in ring order, each only once freed. The free pulse
+  // itself may meet the allocation of its slot.
   `BZT_RULE(PoolRobAllocFree, !alloc_i.valid ||
-                              ((alloc_slot == tail_q) && (ring_q[alloc_slot] == RING_FREE) &&
-                               (slot_q[alloc_slot].state == SLOT_FREE) &&
+                              ((alloc_slot == tail_q) && (slot_q[alloc_slot].state == SLOT_FREE) &&
+                               ((ring_q[alloc_slot] == RING_FREE) ||
+                                (slot_free_o && (drain_slot_q == alloc_slot))) &&
                                (32'(alloc_i.slot) < NumSlots)))
   `BZT_RULE(PoolRobHeldInRing, 32'(held_q) <= NumSlots)
   `BZT_RULE(PoolRobRecordPortFree, !(alloc_i.valid && rec_block_q))

@@ -11,6 +11,9 @@ rtl/bzt_pool_mac.sv
 rtl/bzt_pool_out.sv
 rtl/bzt_pool_core.sv
 rtl/bzt_pool_infer_top.sv
+-Idv/checkers
+dv/checkers/bzt_pool_rob_rules.sv
+dv/checkers/bzt_pool_rob_bind.sv
 +define+BZT_POOL_SYS_FULL
 +define+BZT_POOL_SYS_INFER
 -Idv/tb

@@ -12,6 +12,11 @@ rtl/bzt_pool_mac.sv
 rtl/bzt_pool_out.sv
 rtl/bzt_pool_core.sv
 rtl/bzt_pool_train_top.sv
+-Idv/checkers
+dv/checkers/bzt_pool_rob_rules.sv
+dv/checkers/bzt_pool_rob_bind.sv
+dv/checkers/bzt_pool_grad_rules.sv
+dv/checkers/bzt_pool_grad_bind.sv
 -Idv/tb
 dv/model/bzt_ref_pkg.sv
 dv/tb/bzt_tb_pkg.sv

@@ -1,4 +1,7 @@
 -Idv/tb
+-Idv/checkers
+dv/checkers/bzt_pool_rob_rules.sv
+dv/checkers/bzt_pool_rob_bind.sv
 dv/model/bzt_ref_pkg.sv
 dv/tb/bzt_tb_pkg.sv
 dv/tb/bzt_apb.sv

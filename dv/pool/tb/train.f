@@ -1,2 +1,5 @@
 -f rtl/bzt_pool_train.f
+-Idv/checkers
+dv/checkers/bzt_pool_grad_rules.sv
+dv/checkers/bzt_pool_grad_bind.sv
 -f dv/pool/tb/bench.f

@@ -1,4 +1,7 @@
 -f rtl/bzt_pool_infer.f
+-Idv/checkers
+dv/checkers/bzt_pool_rob_rules.sv
+dv/checkers/bzt_pool_rob_bind.sv
 -Idv/pool/unit_v2
 +define+POOL_INFER
 dv/pool/unit_v2/tb_pool_review_p2.sv

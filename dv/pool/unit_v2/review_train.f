@@ -1,4 +1,9 @@
 -f rtl/bzt_pool_train.f
+-Idv/checkers
+dv/checkers/bzt_pool_rob_rules.sv
+dv/checkers/bzt_pool_rob_bind.sv
+dv/checkers/bzt_pool_grad_rules.sv
+dv/checkers/bzt_pool_grad_bind.sv
 -Idv/pool/unit_v2
 dv/pool/unit_v2/tb_pool_review_p1.sv
 dv/pool/unit_v2/tb_pool_review_p2.sv

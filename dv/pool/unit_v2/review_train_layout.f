@@ -1,4 +1,9 @@
 -f rtl/bzt_pool_train.f
+-Idv/checkers
+dv/checkers/bzt_pool_rob_rules.sv
+dv/checkers/bzt_pool_rob_bind.sv
+dv/checkers/bzt_pool_grad_rules.sv
+dv/checkers/bzt_pool_grad_bind.sv
 -Idv/pool/unit_v2
 +define+POOL_SLOTS=32
 +define+POOL_TENANTS=4
