@@ -65,7 +65,9 @@ binary runs any of its tests (see Coverage, section Builds).
        that each accepted request gets exactly one response with its tag,
        opcode, length, status and data, and that a tenant's responses to one
        row come in acceptance order. FP32 and BF16 addition runs in C over DPI
-       with rounding to nearest even, subnormals kept and canonical NaNs. It
+       with rounding to nearest even, subnormals kept and canonical NaNs. The
+       same C file holds the FP32 multiply and the rounding of FP32 to BF16
+       that the pooling engine's model uses. It
        also keeps, since the last reset, the requests each tenant had answered
        with and without DECERR and the rows answered OKAY, the values of each
        row since a maintenance command was written, and, for rows whose writes
@@ -155,9 +157,17 @@ an APB master, and its tests instantiate it as ``tb`` unless
 ``BZT_SHARED_HARNESS`` is defined. Every test waits in ``tb.start()`` unless
 ``+test=`` names it, so the engine's tests of one file list
 (``dv/pool/tb/train.f``, ``train_layout.f``, ``infer.f`` and
-``infer_layout.f``) also share one build. The review tests of the engine
+``infer_layout.f``) also share one build. The port connections of the
+engine's two tops are macros in ``dv/tb/bzt_tb_ports.svh`` too, shared with
+the system harness ``tb_pool_sys`` (``dv/pool/sys``), which drives the engine
+into the cache. The row-server model is connected by the cache's host port
+macros, and both harnesses connect their APB masters by the cache's APB
+macro, which takes a prefix for the engine's register signals in
+``tb_pool_sys``. The request ready of the engine is connected by each harness
+itself, because the cache has none and ``tb_pool_sys`` holds it high. The
+review tests of the engine
 (``tb_pool_review_*``) include an environment of their own
-(``dv/pool/unit_v2/pool_review_env.svh``) that holds the engine inside each
+(``dv/pool/review/pool_review_env.svh``) that holds the engine inside each
 test module, selected by ``POOL_INFER``. They are tops of their own and
 share no build.
 
@@ -193,6 +203,9 @@ lines.
    * - ``scan_trace.hex``, ``scan_image.hex``
      - 1,600 requests scanning 768 rows of a BF16 table with a hot set of 16
        rows that takes every update, and its expected image
+   * - ``ada/*.txt``
+     - cases of the Adagrad engine, written by their own generator (see
+       Adagrad engine, section Case files)
 
 Running the tests
 -----------------
@@ -623,6 +636,16 @@ give their pattern::
        measurements of response-port use at 20 and 400 cycles, payload-port
        use, output latency and one-entry bags
 
+The engine's expected values come from the shared C routine
+(``dv/model/bzt_ref_fp.c``). The unit tests compare it, operand by operand,
+with the independent paths of ``dv/pool/model/bzt_pool_ref_fp.c``: the
+product taken exactly in double and rounded once, the product in integers
+alone, and the rounding to BF16 by the distances to both neighbours. That
+file also holds the operand classes that the tests count (ties, subnormal
+and overflowing products) and a check of the host's rounding mode. The
+model's self-test ``tb_pool_ref_self`` checks every path against the NumPy
+and ml-dtypes case files.
+
 ``make BUILD=build/pool_ci test TESTS='pool_*' TEST_JOBS=3`` on three of the
 machine's cores (``taskset -c 2-7``, shared with other work) passed all 86
 runs in 37 s of wall time and 109 CPU seconds, and an earlier pass of the
@@ -921,8 +944,10 @@ The corner cases of the requirements are tested as follows.
      - ``tb_corner_flush_updates``
 
 The self-tests ``tb_axi_mem_self`` (the memory model against a simple
-manager with its own shadow image) and ``tb_ref_fp_self`` (the C rounding
-against the generated vectors) run without the block. ``tb_axi_mem_self``
+manager with its own shadow image) and ``tb_ref_fp_self`` (the C
+arithmetic against the generated vectors, and its products and BF16
+roundings against the NumPy and ml-dtypes files of the pooling engine) run
+without the block. ``tb_axi_mem_self``
 runs the default memory and then each of the three read behaviours of the
 next section, checking the data of every beat and the image in each phase.
 The harness self-tests run ``tb_rows`` and ``tb_trace`` against the uncached
@@ -1029,6 +1054,177 @@ this section passes on the present design, and none is listed in
 26,096 bursts set aside, 366,798 to 400,215 pause cycles or 11,226 to 12,606
 deferred bursts, out of 37,000 to 43,300 bursts.
 
+Adagrad engine
+--------------
+
+The Adagrad engine is checked against a transaction-level reference model
+written from the Adagrad engine interface specification. NumPy case files
+check the model, and the rate unit has a testbench of its own. The entries
+stand in their own group at the end of ``dv/tests.txt``, and you run them
+with ``make test TESTS='ada_*'``.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+``bzt_ada_ref_pkg`` (``dv/ada/model/bzt_ada_ref_pkg.sv``) holds the class
+``bzt_ada_ref_model``. It keeps the registers as software wrote them, the
+state store, the requests taken and not yet admitted, the payload rows held,
+and what the engine owes downstream and upstream. Every word of the store is
+unknown after ``reset()`` until an ``INIT`` or ``WRITE`` writes it. At each
+admission the model takes the settings then in force, steps the state word of
+a stepped update, and queues the forwarded request with its payload, or the
+engine's own DECERR or POISON response. The arithmetic of the step is done by
+the C routine ``dv/model/bzt_ref_fp.c``, which has, beside the add, the FP32
+multiply, scaling by 2\ :sup:`-6` or 2\ :sup:`-7`, square root, divide,
+negation and BF16 rounding, each rounded to nearest even with NaN results
+made canonical. ``tb_ref_fp_self`` checks these functions on 116 cases
+worked out by hand from their bit patterns.
+
+A test tells the model what happened at the engine's ports, in the order it
+happened. Within one cycle, give the admissions first, so that a register
+write or state command in its access cycle applies to the requests admitted
+after it, as the specification orders them.
+
+.. list-table:: Model calls
+   :header-rows: 1
+
+   * - Call
+     - When
+   * - ``reset()``
+     - the engine, host and row server are reset
+   * - ``write_register(addr, data, strobes)``
+     - an APB write, in its wait cycle. Returns the expected ``PSLVERR``
+   * - ``state_done()``
+     - ``STATE_STATUS.busy`` falls
+   * - ``take_request(req, first_cycle)``, ``take_payload_beat(tid, data)``
+     - a handshake on the host request or payload port. Each returns the
+       refusal that it logs
+   * - ``admit()``
+     - a pulse on ``host_req_credit_o``
+   * - ``grant_response_credit()``, ``return_row_credits(requests, rows)``
+     - credit pulses on ``host_rsp_credit_i`` and the row credit inputs
+   * - ``row_response_beat(tid, data, last, user)``
+     - a handshake on the row response port
+   * - ``check_row_request``, ``check_row_payload_beat``,
+       ``check_host_response_beat``, ``check_state_read``
+     - an output to check
+   * - ``corrupt_word(word, uncorrectable)``
+     - a fault injected into a state word
+   * - ``settle()``
+     - every admitted update has made its state write, for example once
+       ``STATUS.idle`` has been read
+
+The model checks every forwarded request and its order, every payload beat,
+the row server's beats passed upstream unchanged, and each own response
+after every response owed to an earlier forwarded request and before any
+later request is sent. It checks the request, payload and response credits,
+and accepts a ``READ`` that returns the word after any prefix of its
+updates. ``counter()``, ``ecc_corrected``, ``err_status()``, ``err_row()``,
+``irq()`` and ``state_word()`` give the expected registers and store. The
+model keeps no time. It does not predict ``STALLS``, nor which event the log
+keeps when several come in one cycle, and it decides the idle state of a
+``TENANT`` write from what it was told. A stepped update of a word that is
+still unknown counts as a mismatch, because the specification leaves its
+outcome open. Mismatches are counted in ``errors``, and the first 40 are
+reported.
+
+Case files
+~~~~~~~~~~
+
+``dv/ada/gen/gen_ada_cases.py`` writes the files in ``dv/tests/cases/ada/``
+from fixed seeds, and ``make cases`` runs it with the other generators. It
+performs row-wise Adagrad in NumPy float32 step by step, with the pairwise
+sum written out level by level, ml_dtypes for BF16 and every NaN made
+canonical after each step.
+
+.. list-table:: Adagrad case files
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``ada_rate.txt``
+     - 2,624 factors with the square root and the divisor: every special m
+       with seven values of eps, every pair of 20 special values of lr and
+       eps at m = +0 (so that the divisor is eps), exact roots and
+       quotients, quotients that tie below the normal range, and 1,800
+       random operands
+   * - ``ada_steps.txt``
+     - 68 stepped updates, half in each format, with every intermediate
+       value: squares, each level of the sum, G, m, the root, the divisor,
+       k, the products and the payload. Among them are zeros, subnormals,
+       infinities, NaN, huge gradients whose squares or sums overflow, m
+       reaching infinity, NaN and negative m, a zero divisor, lr zero and
+       payloads that overflow BF16
+   * - ``ada_seq.txt``
+     - three request sequences at 1,024 state words with 64 lookups and 129
+       stepped, 46 raw, 61 out-of-range and 7 poisoned updates. Two tables
+       share words, settings, ``INIT`` and ``WRITE`` come between requests,
+       and words are made uncorrectable or given one bit in error. Each ends
+       with the value of every word written and the count of corrected words
+
+``tb_ada_ref_self`` (entry ``ada_ref_self``) checks the model against every
+case bit for bit. It checks each factor step by step and each stepped update
+at every intermediate value, and it drives each sequence through the model
+one request at a time, as a test of the engine would, with a ``READ`` after
+every ``WRITE`` and of every word at the end. It then gives the model five
+faults that it must flag: a request sent past an own response before the
+responses ahead of it, an own response ahead of an earlier response, a
+payload beat with no update sent, an update admitted during a fence and a
+stepped update of an unknown word. Last, responses out of request order, an
+own response behind them, a stray and a POISON response to a stepped update
+must pass with the state step kept and the events logged in order. Cases
+written with a sequential sum in place of the pairwise one fail 62 of its
+checks.
+
+Rate unit
+~~~~~~~~~
+
+``tb_ada_rate`` (``dv/ada/rate/``, entry ``ada_rate`` on seeds 1, 2 and 3)
+drives ``bzt_ada_rate`` with the side band of the core, ``AdaSideW`` bits,
+and checks every k bit for bit against the C routine.
+
+.. list-table:: Rate unit inputs
+   :header-rows: 1
+
+   * - Set
+     - Inputs
+   * - special
+     - every triple of 20 special values for m, lr and eps (8,000): zeros,
+       the smallest and largest subnormals, the smallest normal, the largest
+       finite value and one, each of both signs, both infinities, and quiet
+       and signalling NaNs of both signs. With m = ±0 the divisor is eps, so
+       every pair of specials reaches the divide. Then 192 quotients that tie
+       below the normal range
+   * - exact
+     - 4,000 exact roots and quotients, from significands of 12 bits
+   * - near tie
+     - 4,000 roots and 4,000 quotients within 2\ :sup:`-12` of a unit in the
+       last place from a tie, half above and half below it. The testbench
+       first checks that the C routine rounds each away from the tie
+   * - root
+     - 100,000 random m with eps zero, one every cycle
+   * - quotient
+     - 100,000 random m, lr and eps, eps near sqrt(m), far from it or zero,
+       with random gaps
+   * - reset
+     - a reset with inputs in flight, and inputs from the first cycle after it
+
+Random operands reach subnormals, overflow and both signs of m. Because
+only k leaves the unit, half of the random roots and every near-tie root
+take lr = sqrt(m) x 2\ :sup:`j`, as the C routine rounds it, so that k is
+exactly 2\ :sup:`j` when the root is right and a root one unit off shows in
+k. The testbench checks the side band, that ``valid_o`` follows ``valid_i`` by
+exactly ``RateLatency`` cycles, that nothing comes out of an idle unit, that
+``valid_o`` falls at once when reset is asserted, and that inputs in flight at
+a reset never come out. With the reference rounded toward zero instead, about
+half of the random results and none of the exact ones differ, which shows
+that the random inputs exercise the rounding.
+
+On the present design, ``make test TESTS='ada_*'`` passes all four runs.
+Each seed of ``ada_rate`` checks 220,194 results in about 268,000 cycles, all
+of them right and at the latency of 33 cycles that ``RateLatency`` gives, in
+under 2 CPU seconds.
+
 Cover points
 ------------
 
@@ -1129,7 +1325,7 @@ of an ``if`` or ``case`` is one branch point). A point counts as hit when any
 test hit it in any build, at any size and in either variant, unit tests
 included. The pooling engine's units are ``pool_csr``, ``pool_cmd``
 (``bzt_pool_cmd`` and ``bzt_pool_cmd_grad``), ``pool_issue``, ``pool_scale``,
-``pool_lanes`` (``bzt_pool_mul`` and ``bzt_pool_narrow``), ``pool_rob``,
+``pool_lanes`` (``bzt_fp_mul`` and ``bzt_fp_narrow``), ``pool_rob``,
 ``pool_mac`` and ``pool_out``. Its two tops and ``bzt_pool_core`` only
 connect the units and hold no line or branch point, so they form no unit. A
 point that appears in them later belongs to no unit and fails the report
@@ -1274,11 +1470,13 @@ layout-size entries whose tests also run at full size. They ran with
 ``BUILD=build/pool_ci``, one build of three compiler processes and two runs
 at a time, on cores shared with other work (load 8 to 12): 27 builds took
 1,552 CPU seconds and the runs 198. Every run passed except the three
-``pool_issue`` entries, whose build stops in Verilator 5.052 with an internal
-error (``V3Premit``) on a testbench line that copies an element of an
-associative array of unpacked arrays into another associative array. They
-pass in the simulator of ``make test``, and the selection was made from the
-other 34 candidates, given by name. These hold 170 line and 416 branch
+``pool_issue`` entries, whose build then stopped in Verilator 5.052 with an
+internal error (``V3Premit``) on a testbench line that copied an element of
+an associative array of unpacked arrays into another associative array, so
+the selection was made from the other 34 candidates, given by name. The
+testbench now holds each gradient row as a packed array of beats, and the
+three entries build and pass under ``make verilate``, but the selection has
+not been made again with them. These hold 170 line and 416 branch
 points and hit every bin they hold (none, since the engine has no
 covergroups). The selection took ``pool_review_p5_engine_infer``,
 ``pool_cmd``, ``pool_review_p3``, ``pool_csr_infer`` and ``pool_rob``, then
@@ -1294,15 +1492,15 @@ left, in three builds, cost 172 CPU seconds in the candidate run and hit
      - Build CPU
      - Run CPU
    * - ``pool_review_p3`` seed 1
-     - ``dv/pool/unit_v2/review_train.f``, full-size training top
+     - ``dv/pool/review/train.f``, full-size training top
      - 79 s
      - 1 s
    * - ``pool_csr_infer`` seed 1
-     - ``dv/pool/unit_a/files_csr.f``
+     - ``dv/pool/csr/files.f``
      - 27 s
      - 1 s
    * - ``pool_rob`` seed 1
-     - ``dv/pool/unit_v2/rob.f``
+     - ``dv/pool/rob/files.f``
      - 57 s
      - 8 s
 
@@ -1459,7 +1657,7 @@ file of the engine reached 90 percent of its lines and branches:
    * - ``bzt_pool_issue.sv``
      - 21 of 21
      - 51 of 54
-   * - ``bzt_pool_mac.sv``, ``bzt_pool_mul.sv``, ``bzt_pool_narrow.sv``,
+   * - ``bzt_pool_mac.sv``, ``bzt_fp_mul.sv``, ``bzt_fp_narrow.sv``,
        ``bzt_pool_out.sv``, ``bzt_pool_rob.sv``, ``bzt_pool_scale.sv``
      - every point
      - every point
@@ -1470,8 +1668,8 @@ takes (``Training`` false in ``bzt_pool_cmd`` and three in
 The fifth is the refusal of a backward bag in ``bzt_pool_cmd``, and the
 sixth the saturation of a 32-bit counter in ``bzt_pool_csr``. The candidate
 runs together hit every engine point but that saturation, so none is
-waived. The ``pool_issue`` unit tests, which do not build in Verilator, are
-not among them.
+waived. The ``pool_issue`` unit tests, which did not build in Verilator when
+the candidates ran, are not among them.
 
 The run of ``make coverage`` inside ``.ci/run`` on commit 0b0f59c, with the
 port boundary, the split units and the waivers of section Waivers, passed

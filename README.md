@@ -35,8 +35,10 @@ inference top (`bzt_infer_top`).
 | doc/gradacc.rst | accumulation arithmetic |
 | doc/pool_interface.rst | ports, registers, arithmetic, ordering and reset of the embedding pooling engine |
 | doc/pool_architecture.rst | units, slot ring and unit interfaces of the pooling engine |
+| doc/ada_interface.rst | ports, registers, arithmetic, state store, ordering and reset of the Adagrad engine |
+| doc/ada_architecture.rst | units, pipeline, state step and unit interfaces of the Adagrad engine |
 | syn/README.rst | synthesis constraints and results |
-| sw/bzt_regs.h, sw/bzt_pool_regs.h | register headers for software |
+| sw/bzt_regs.h, sw/bzt_pool_regs.h, sw/bzt_ada_regs.h | register headers for software |
 
 ## Building and testing
 
@@ -52,7 +54,7 @@ state drawn from its seed. Tests that fail on the design as it stands are
 listed with their reasons in `dv/known_failures.txt`; they run every time and
 do not fail the count. `make elab` reads the design for synthesis and refuses
 latches, combinational loops, undriven and multiply driven nets. `make cases`
-regenerates the trace, rounding and pooling case files of `dv/tests/cases`
+regenerates the trace, rounding, pooling and Adagrad case files of `dv/tests/cases`
 with NumPy and ml-dtypes and compares them with the committed ones. `make mutants` applies
 each deliberate one-line fault of `dv/mutants.tsv` to a copy of the tree and
 runs it against its unit's test. These faults are test bugs made on purpose
@@ -211,6 +213,5 @@ above. No layout of the engine has been made.
 | Item | Reason |
 |---|---|
 | No layout, equivalence or gate-level run of the engine | `make pnr` takes the cache's two tops only |
-| The issue unit tests do not build under Verilator 5.052 | an internal error of Verilator on a read of a two-dimensional array of rows in the testbench (`tb_pool_issue.sv`); they pass in the simulator of `make test` but cannot be coverage candidates |
 | Synthesis merges the 32 copies of a weight register in the multiply lanes of mac into one | the merged register starts the worst estimated path (+6.3 ps); if a layout misses there, the register is to be split by lane group in a way that synthesis keeps |
 | Review finding coverage has gaps | listed per finding in the design review table: a row sent only after its bag's entries, a stray response of the old tenant cut by a tenant change at the top level, and an APB access in the first cycle after reset are not run |
