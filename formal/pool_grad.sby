@@ -13,7 +13,7 @@ prove: mode prove
 prove: depth 3
 
 [engines]
-check: smtbmc bitwuzla
+check: abc bmc3
 cover: smtbmc bitwuzla
 prove: smtbmc bitwuzla
 

@@ -13,8 +13,8 @@ prove: mode prove
 prove: depth 3
 
 [engines]
-check: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+check: abc bmc3
+cover: smtbmc yices
 prove: smtbmc bitwuzla
 
 [script]
