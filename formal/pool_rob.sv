@@ -369,6 +369,7 @@ module bzt_pool_rob_formal
       cover (slot_free && (u_rob.u_rules.held_q == count_t'(NumSlots)));
       cover (drain.valid && drain.last && (drain.direction == DIR_BACKWARD) && (drain.status != ST_OKAY));
       cover (u_rob.u_rules.wait_q == 2'(DrainBound));
+      cover (u_rob.rec_valid_q && u_rob.rec_q.last && !u_rob.credits_ok);
       cover (queue_count != '0);
       cover (alloc.valid && (allocs_q >= 4'd4));
       cover (rsp_err.valid && (rsp_err.code == POOL_ERR_RSP_LENGTH));
