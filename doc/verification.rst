@@ -636,6 +636,10 @@ give their pattern::
        measurements of response-port use at 20 and 400 cycles, payload-port
        use, output latency and one-entry bags
 
+The rules of the reorder ring and the gradient buffer (section Pooling
+engine rules) are bound into every one of these tests that builds rob or
+cmd, and into the system tests.
+
 The engine's expected values come from the shared C routine
 (``dv/model/bzt_ref_fp.c``). The unit tests compare it, operand by operand,
 with the independent paths of ``dv/pool/model/bzt_pool_ref_fp.c``: the
@@ -2381,6 +2385,9 @@ reason, except the three error assertions of the MSHR below
 immediate assertions, and ``NoErrorAfterTaken``, which compares two cycles,
 takes its antecedent from a register.
 
+The pooling engine's reorder ring and gradient row buffer are proved in the
+same way, at four slots and four rows (section Pooling engine rules).
+
 Each unit has a harness in ``formal/`` with its ``.sby`` file. The harness
 instantiates the unit, drives every input from a free value, and constrains
 the free values by assumptions that follow the unit interfaces of the
@@ -2445,6 +2452,20 @@ FORMAL_JOBS=mshr:check``.
        cover points by step 22 and stopped at step 50 without reaching the
        hold close to the bound or the full depth, so it failed.
        ``wbuf:boundcover`` was not run
+   * - ``pool_rob:prove``, ``pool_grad:prove``
+     - ``smtbmc bitwuzla``
+     - the reorder ring's and the gradient buffer's rules and invariants by
+       k-induction, without a bound (section Pooling engine rules)
+   * - ``pool_rob:cover``
+     - ``smtbmc yices``
+     - cover points of the reorder ring harness and its full depth
+   * - ``pool_grad:cover``
+     - ``smtbmc bitwuzla``
+     - cover points of the gradient buffer harness and its full depth
+   * - ``pool_rob:check``, ``pool_grad:check``
+     - ``abc bmc3``
+     - the same rules and invariants as BMC from reset to depth 24. Not in the
+       default jobs, because the prove jobs decide them without a bound
 
 A rule marked unbounded holds in every state reachable from reset. The prove
 job of depth k checks the rules and invariants by BMC for k steps from reset
@@ -3149,6 +3170,397 @@ beats out of order 3 to 40 cycles apart, and the top-level memory takes 80 to
 bound is therefore checked only by the proofs. The harnesses bind the same
 checkers with L, K and the bound of the job.
 
+Pooling engine rules
+~~~~~~~~~~~~~~~~~~~~
+
+The reorder ring (``bzt_pool_rob``) and the gradient row buffer
+(``bzt_pool_cmd_grad``) of the pooling engine each have a checker in
+``dv/checkers/``, ``bzt_pool_rob_rules`` and ``bzt_pool_grad_rules``. The
+bind files ``bzt_pool_rob_bind.sv`` and ``bzt_pool_grad_bind.sv`` bind them to
+every instance, and their port lists ``bzt_pool_rob_ports.svh`` and
+``bzt_pool_grad_ports.svh`` are shared with the harnesses
+``formal/pool_rob.sv`` and ``formal/pool_grad.sv``. In the simulator the ring's
+rules run in the rob and lane chain unit tests, the review tests, the engine
+tests, the measurement tests and the system tests ``pool_sys_*``, and the
+buffer's rules in the cmd unit tests and in the same tests of the training
+top. The inference top has no gradient buffer, so its file lists bind the
+ring's rules alone.
+
+Each checker keeps its own copy of the ring or the buffer, built from the
+unit's ports and from the unit's decisions (a response taken, a beat written,
+a drain started, a row freed), and compares the unit with it. Every rule
+below is proved without a bound by ``pool_rob:prove`` or ``pool_grad:prove``,
+by k-induction of depth 3, with the ring at four slots (``NumSlots`` 4) and
+the buffer at its four rows. The two bounds of the table, three cycles each,
+are proved without a depth limit too, because an invariant bounds each wait
+counter by the cycles left of the work that holds it up.
+
+.. list-table:: Reorder ring and gradient buffer rules (``make formal``)
+   :header-rows: 1
+
+   * - Rule
+     - Unit
+     - SVA name
+   * - A slot is allocated at the tail of the ring, only once rob and the
+       rules hold it free or in the cycle of its own free pulse, and with an
+       id inside the ring
+     - rob
+     - ``PoolRobAllocFree``
+   * - The ring holds at most ``NumSlots`` slots
+     - rob
+     - ``PoolRobHeldInRing``
+   * - No allocation in the cycle after ``rec_block_o``
+     - rob
+     - ``PoolRobRecordPortFree``
+   * - A lookup response is taken only by a lookup slot waiting for its
+       response, and an update response only by a waiting update slot, so
+       that every issued slot takes at most one response
+     - rob
+     - ``PoolRobTakeWaiting``, ``PoolRobUpdateTakeWaiting``
+   * - At most one response is taken in a cycle
+     - rob
+     - ``PoolRobOneTake``
+   * - A response beat is written only into a lookup slot waiting for its
+       response
+     - rob
+     - ``PoolRobWriteWaiting``
+   * - Rob's state of every slot agrees with the rules' copy. A slot is issued
+       only while it waits or its taken response completes, and complete only
+       after its response was taken, or from its allocation for an empty or
+       refused entry, so that no slot completes twice
+     - rob
+     - ``PoolRobStatesAgree``
+   * - Slots drain in ring order, each only once complete
+     - rob
+     - ``PoolRobDrainInOrder``
+   * - A drain gives four beats in a row, each with its slot's record, the
+       bag's status so far and, for a lookup, the data of the response taken
+     - rob
+     - ``PoolRobDrainBeats``
+   * - A slot is freed only after the last bank read of its drain, in the
+       cycle of its fourth drain beat, and ``slot_free_o`` pulses once for
+       each drain
+     - rob
+     - ``PoolRobFreeAfterDrain``, ``PoolRobFreePulse``
+   * - ``row_err_o`` reports the row error of each lookup or update slot
+       drained, with its tag, table, row and bag id, in the cycle after the
+       drain starts
+     - rob
+     - ``PoolRobRowError``
+   * - A complete head slot whose output credits are at hand starts its
+       drain within 3 cycles
+     - rob
+     - ``PoolRobDrainWithin``
+   * - Output credits stay between zero and their start value
+       (``OutQueueBeats``, 20), and the credits held plus those spent and not
+       yet returned make up the start value
+     - rob
+     - ``PoolRobCreditsInRange``, ``PoolRobCreditsCounted``
+   * - The buffer takes no beat beyond its 16, and ``grad_rows_o`` counts the
+       rows begun and not yet freed
+     - cmd
+     - ``PoolGradRoom``, ``PoolGradRowsReported``
+   * - ``grad_present_o`` is high only while the next backward bag's row has
+       all four beats taken on the port and fewer than four bags wait for
+       their release
+     - cmd
+     - ``PoolGradPresentWhole``
+   * - Rows are freed in order, from the head row
+     - cmd
+     - ``PoolGradFreeInOrder``
+   * - A row is freed only for a release not yet used, only after its bag's
+       last entry, and only after the last payload read of the bag's last
+       update, never in the cycle in which an update of its bag is taken
+     - cmd
+     - ``PoolGradFreeAfterRelease``, ``PoolGradFreeAfterBag``,
+       ``PoolGradFreeAfterReads``
+   * - A release frees its row within 3 cycles
+     - cmd
+     - ``PoolGradFreeWithin``
+   * - A payload read returns the beat that the gradient port gave for that
+       row and beat
+     - cmd
+     - ``PoolGradReadData``
+
+Together the release rules free each row exactly once: never without a
+release that has not yet freed a row, and within three cycles of each
+release. The checkers also state three rules of the environment, which the
+harnesses assume and the simulator checks: out returns an output credit only
+for a beat already spent for (``PoolRobCreditReturnOwed``), issue takes a
+backward entry only with ``grad_present_o`` high (``PoolGradTakenPresent``),
+and it sends a release only for a bag whose last entry it has taken
+(``PoolGradReleaseForBag``).
+
+The data rules compare 512 bits in the simulator and the low two bits of each
+beat in the proofs (``DataCheckW``). Two bits tell a beat apart from the one
+it should have replaced, and the other bits take the same path. The harnesses
+bind the checkers with that width and with the bounds of 3 cycles, which are
+also the defaults of the bind files.
+
+The harnesses drive every input from a free value and assume only what the
+Pooling engine interface specification and the Pooling engine
+microarchitecture state of the unit's neighbours.
+
+.. list-table:: Assumptions of the pooling engine harnesses
+   :header-rows: 1
+
+   * - Harness
+     - Assumption
+   * - both
+     - reset in the first cycle only
+   * - rob
+     - issue allocates in ring order, at most one slot a cycle, in the cycle
+       after its decision. It counts a slot held from its decision to the
+       cycle after the slot's free pulse, decides nothing while it holds
+       ``NumSlots`` slots, and decides nothing in a cycle in which
+       ``rec_block_o`` is high
+   * - rob
+     - a record is a lookup, an update or an empty or refused entry. A lookup
+       is forward and an update backward, a lookup or update has status OKAY
+       and an empty or refused entry OKAY or DECERR. ``first`` is set on the
+       entry after a ``last``, and the later entries of a bag keep its
+       direction, format and bag id
+   * - rob
+     - every response beat is free: valid, tenant, tag, opcode, TLAST,
+       status and data in every cycle
+   * - rob
+     - the tenant changes only while issue holds no slot, and not in a cycle
+       in which issue decides an allocation, as csr takes a ``TENANT`` write
+       only while the engine is idle
+   * - rob
+     - out returns an output credit only for a beat already spent for
+   * - cmd
+     - the gradient source holds a beat until it is taken, and TLAST marks
+       every fourth beat
+   * - cmd
+     - issue takes an update or a bag's last entry only while
+       ``grad_present_o`` is high, reads beats 0 to 3 of the update's row in
+       the four cycles after it, and takes the next update no sooner than the
+       cycle of the last read
+   * - cmd
+     - a release comes only while fewer releases than backward bags have
+       been sent. This allows a release in any cycle after the bag's last
+       entry, which includes the cycles that issue uses
+
+The rob unit test and the lane chain test allocate a slot in the cycle of
+its free pulse, one cycle earlier than issue can, and rob takes it. The rule
+``PoolRobAllocFree`` accepts this, but the proof's issue does not allocate so
+early, so the proof does not cover it.
+
+The invariants below make the rules inductive. Each is an assertion, proved
+in the same job, and none restricts the environment. Those of the checkers
+also run in the simulator. The harness invariants name rob's and cmd's
+registers, bank queues and RAMs, and are proved only.
+
+.. list-table:: Invariants of the pooling engine checkers (simulator and proofs)
+   :header-rows: 1
+
+   * - Invariant
+     - Unit
+     - SVA name
+   * - The held slots run from the oldest to the tail. The slot draining is
+       the oldest, the next slot to drain follows it, and rob's head is that
+       next slot
+     - rob
+     - ``PoolRobRingWindow``
+   * - Every held slot has in rob the kind and status of the rules' copy, and
+       a waiting slot is a lookup or update, a taken one a lookup
+     - rob
+     - ``PoolRobHeldAgree``
+   * - A head slot counted as waiting is still complete with its credits at
+       hand
+     - rob
+     - ``PoolRobWaitReady``
+
+.. list-table:: Harness invariants of the pooling engine (proofs only)
+   :header-rows: 1
+
+   * - Harness
+     - Invariant
+   * - rob
+     - issue's count and tail are the checker's, plus an allocation on its way
+   * - rob
+     - rob's drain registers, head pointers, bag status, row error and free
+       pulse agree with the checker's drain, and the drain register holds the
+       draining slot's record and bag status
+   * - rob
+     - the record register holds the head's record, and a record read under
+       way is of the head. The record RAM holds the record of every held slot,
+       and the head is held exactly when its record is in the register or
+       being read
+   * - rob
+     - a complete head waits no longer than the rest of the drain before it
+       and of its record read
+   * - rob
+     - a response under way belongs to a waiting lookup slot whose earlier
+       beats were written, and rob's input register holds the beat the
+       checker took
+   * - rob
+     - a bank queue holds at most one write, only in the cycle after a drain
+       read of its bank, for a waiting or taken lookup slot, with the
+       response under way past that beat. A taken lookup that is not yet
+       complete has its beat 3 in the queue
+   * - rob
+     - every beat written holds the checker's data in its bank or queue, a
+       taken lookup had all four beats written, and the drain's bank reads
+       so far hold the draining slot's beats
+   * - rob
+     - the tenant differs from rob's registered tenant only while issue holds
+       no slot
+   * - cmd
+     - the write position, head row, beat count, row count, open bags, held
+       releases and next row follow the checker's counts of port beats, bags,
+       releases and rows freed
+   * - cmd
+     - ``grad_present_o`` is its registered condition, the read row and read
+       state follow the last update, and the row being read is whole
+   * - cmd
+     - a release waits no longer than the reads of the head row still to
+       come
+   * - cmd
+     - a bank queue holds at most one write, only in the cycle after a read
+       of its bank, with no write for that bank behind it
+   * - cmd
+     - a beat is marked written exactly when it was taken on the port and is
+       neither in the input register nor in a queue. Every beat written holds
+       the port's data, and a read's bank output holds the beat read
+
+``pool_rob:cover`` reaches a lookup drained to its fourth beat, a slot freed
+from a full ring, a backward bag with an error status, a head waiting the
+full 3 cycles, a write waiting in a bank queue, a fifth allocation, a length
+error, a poisoned row, a drain held back for output credits (step 21) and a
+tenant change after traffic. ``pool_grad:cover`` reaches a row freed from a
+full buffer, a beat of the second lap, a release waiting the full 3 cycles, a
+write waiting in a bank queue, two releases held back and a bag done before
+the previous bag's release. Both reach their full depth of 24.
+
+To see that the proofs can fail, three copies of rob or cmd with a planted
+fault were checked once with ``abc bmc3``. These faults were made on copies
+and never in the product. Freeing a slot one beat early in its drain failed
+at step 6, reading the drain's later banks from the head slot instead of the
+draining one failed at step 9, and freeing a gradient row without holding it
+back for an update's reads failed ``PoolGradFreeAfterReads`` at step 9. The
+first two stopped on harness invariants before the rules.
+
+Yosys keeps every bit of a word register or RAM that any bit of it feeds, so
+the 512-bit beats of the banks, queues and input registers stayed in the
+model although the rules read two bits of them. Both ``.sby`` files therefore
+flatten the design, map the RAMs to registers and map the design to gates
+(``techmap``) before the model is written, and the bits that no assertion
+reads are then dropped. Before this step a BMC of the ring under ``smtbmc
+bitwuzla`` took more than two minutes for step 15.
+
+.. list-table:: Pooling engine engine trials (CPU seconds, one job at a time
+                or two side by side, load average 19 to 38)
+   :header-rows: 1
+
+   * - Job
+     - Engine and model
+     - Result
+     - CPU seconds
+   * - ``pool_rob:prove``
+     - ``smtbmc bitwuzla``, gates
+     - pass
+     - 36, and 29 in ``make formal``
+   * - ``pool_rob:prove``
+     - ``smtbmc yices``, gates
+     - pass
+     - 40 and 34
+   * - ``pool_rob:prove``
+     - ``smtbmc boolector``, gates
+     - pass
+     - 113
+   * - ``pool_rob:prove``
+     - ``smtbmc bitwuzla``, words
+     - pass
+     - 86
+   * - ``pool_rob:prove``
+     - ``abc pdr``, gates
+     - stopped after 600 s of wall time, not decided
+     - not counted
+   * - ``pool_grad:prove``
+     - ``smtbmc bitwuzla``, gates
+     - pass
+     - 13 and 12
+   * - ``pool_grad:prove``
+     - ``smtbmc yices``, gates
+     - pass
+     - 10 and 11
+   * - ``pool_grad:prove``
+     - ``smtbmc boolector``, gates
+     - pass
+     - 12
+   * - ``pool_grad:prove``
+     - ``smtbmc bitwuzla``, words
+     - pass
+     - 84
+   * - ``pool_rob:cover``
+     - ``smtbmc bitwuzla``, gates
+     - pass
+     - 26
+   * - ``pool_rob:cover``
+     - ``smtbmc yices``, gates
+     - pass
+     - 12 and 12
+   * - ``pool_rob:cover``
+     - ``smtbmc bitwuzla``, words
+     - pass
+     - 25
+   * - ``pool_grad:cover``
+     - ``smtbmc bitwuzla``, gates
+     - pass
+     - 13 and 14
+   * - ``pool_grad:cover``
+     - ``smtbmc yices``, gates
+     - pass
+     - 10 and 11
+   * - ``pool_rob:check``
+     - ``abc bmc3``, gates
+     - pass, depth 24
+     - 213
+   * - ``pool_grad:check``
+     - ``abc bmc3``, gates
+     - pass, depth 24
+     - 14
+
+Yices halves the CPU time of ``pool_rob:cover``, so that job uses it. Its
+gains on ``pool_grad:prove`` and ``pool_grad:cover`` are below a quarter, and
+those jobs keep Bitwuzla with the other prove and cover jobs. The gate-level
+model takes the prove jobs from 86 and 84 CPU seconds to 36 and 13.
+
+``make formal FORMAL_JOBS="pool_rob:prove pool_grad:prove pool_grad:cover
+pool_rob:cover" FORMAL_PARALLEL=2`` passed the four jobs in 59 s of wall time
+and 63 CPU seconds, at a load average of 38 on the eight cores.
+
+.. list-table:: Pooling engine run times (``make formal``, two jobs at a time)
+   :header-rows: 1
+
+   * - Job
+     - Engine
+     - Depth
+     - Seconds
+     - CPU seconds
+   * - ``pool_rob:prove``
+     - ``smtbmc bitwuzla``
+     - 3
+     - 49
+     - 29
+   * - ``pool_grad:prove``
+     - ``smtbmc bitwuzla``
+     - 3
+     - 14
+     - 10
+   * - ``pool_grad:cover``
+     - ``smtbmc bitwuzla``
+     - 24
+     - 23
+     - 12
+   * - ``pool_rob:cover``
+     - ``smtbmc yices``
+     - 24
+     - 21
+     - 12
+
 Limits
 ------
 
@@ -3228,3 +3640,11 @@ later allocation plus the bound lies beyond the depth. The MSHR bound
 includes failed fills, poisoned forwards and failed writes. The write-back
 bound does not include poisoned copy-in beats, B errors or the poison store,
 so the hold of an entry whose write fails is not bounded by a proof.
+
+The pooling engine's rules are proved at four slots and four gradient rows
+only, and the larger rings of the layout and full sizes are not proved. The
+proofs compare two bits of each data beat. They cover a tenant change only
+while issue holds no slot, and no allocation in the cycle of its slot's free
+pulse. The rob and lane chain tests make such early allocations, and only the
+rules in the simulator check them. The rules do not check ``rsp_err_o``, the
+error events of the response checks.
