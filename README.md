@@ -62,7 +62,8 @@ and never touch the product. `make formal` runs the SymbiYosys proofs of the
 tag, MSHR and write-back rules in `formal/` at two tenants, four sets, four
 ways and four MSHRs, by k-induction where the rules with their invariants
 are inductive and by bounded checks otherwise, with the retirement bounds,
-and fails on any job that is not decided. `make coverage` builds the tests under Verilator with line,
+and the pooling engine's reorder ring and gradient buffer rules at four
+slots, and fails on any job that is not decided. `make coverage` builds the tests under Verilator with line,
 branch and covergroup coverage, reports each unit's figures and every cover
 bin of the test plan, and fails below 90% of lines or branches or on a bin
 not hit. In CI it makes the runs listed in `dv/coverage_runs.txt`, which
@@ -195,8 +196,8 @@ and a reference model written from its specification, unit by unit, for
 each design review finding (P1 to P5), and driven into the cache's training
 and inference tops by the system tests, which compare every pooled row and
 the memory image after a flush with NumPy and ml-dtypes. Its tests, lint,
-elaboration, coverage runs and deliberate faults are part of the checks
-above. No layout of the engine has been made.
+elaboration, coverage runs, deliberate faults and the formal proofs of its
+reorder ring and gradient buffer are part of the checks above. No layout of the engine has been made.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -209,6 +210,7 @@ above. No layout of the engine has been made.
 | Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +6.3 ps, 315,461 cells, 9 macros (commit 8e498a1) | `make synth SYNTH_TOP=bzt_pool_train_top SYNTH_FILES=rtl/bzt_pool_train.f` |
 | Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +8.4 ps, 178,650 cells, 9 macros (commit 8e498a1) | `make synth SYNTH_TOP=bzt_pool_infer_top SYNTH_FILES=rtl/bzt_pool_infer.f` |
 | Deliberate one-line faults of the engine caught by their unit's test | every one | 10 of 10 (M31 to M40) | `make mutants` |
+| Reorder ring and gradient buffer rules at four slots and four rows | proved | unbounded by k-induction: all 16 ring rules (one response taken per issued slot and only by a waiting slot, beats written only into a waiting lookup, freed only after its drain, drained in ring order with its record, data and bag status, row errors, drain within 3 cycles of complete with credits, output credits within 0 to 20) and all 9 buffer rules (each row freed once, in order, after a release, its bag's last entry and its last payload read, within 3 cycles of the release, reads return the port's beats, room and present); every cover reached | `make formal` (pool_rob:prove, pool_grad:prove, pool_rob:cover, pool_grad:cover) |
 
 | Item | Reason |
 |---|---|
