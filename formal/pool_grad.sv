@@ -147,12 +147,12 @@ module bzt_pool_grad_formal
 
   for (genvar bank = 0; bank < BeatsPerRow; bank++) begin : g_bank_view
     for (genvar row = 0; row < GradRows; row++) begin : g_rows
-      assign bank_data[bank][row] = u_grad.g_banks[bank].u_bank.g_flops.mem_q[row][1:0];
+      assign bank_data[bank][row] = u_grad.g_banks[bank].u_bank.u_ram.g_flops.mem_q[row][1:0];
     end
-    assign bank_rdata[bank]  = u_grad.g_banks[bank].u_bank.g_flops.rdata_q[1:0];
-    assign queue_count[bank] = u_grad.queue_count_q[bank];
-    assign queue_row[bank]   = u_grad.queue_q[bank][0].row;
-    assign queue_data[bank]  = u_grad.queue_q[bank][0].data[1:0];
+    assign bank_rdata[bank]  = u_grad.g_banks[bank].u_bank.u_ram.g_flops.rdata_q[1:0];
+    assign queue_count[bank] = u_grad.g_banks[bank].u_bank.queue_count_q;
+    assign queue_row[bank]   = u_grad.g_banks[bank].u_bank.queue_q[0].addr;
+    assign queue_data[bank]  = u_grad.g_banks[bank].u_bank.queue_q[0].data[1:0];
   end
 
   // Beats of the rows not yet freed, taken on the port, and those still on

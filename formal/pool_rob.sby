@@ -18,7 +18,7 @@ cover: smtbmc yices
 prove: smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=24 -I rtl -I checkers --top bzt_pool_rob_formal rtl/bzt_pkg.sv rtl/bzt_fp_pkg.sv rtl/bzt_pool_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_pool_rob.sv checkers/bzt_pool_rob_rules.sv pool_rob.sv
+read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=24 -I rtl -I checkers --top bzt_pool_rob_formal rtl/bzt_pkg.sv rtl/bzt_fp_pkg.sv rtl/bzt_pool_pkg.sv rtl/bzt_ram_sp.sv rtl/bzt_queued_bank.sv rtl/bzt_pool_rob.sv checkers/bzt_pool_rob_rules.sv pool_rob.sv
 prep -top bzt_pool_rob_formal
 flatten
 memory_map

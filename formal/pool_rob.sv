@@ -205,12 +205,12 @@ module bzt_pool_rob_formal
 
   for (genvar bank = 0; bank < BeatsPerRow; bank++) begin : g_bank_view
     for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slots
-      assign bank_data[bank][slot] = u_rob.g_banks[bank].u_bank.g_flops.mem_q[slot][1:0];
+      assign bank_data[bank][slot] = u_rob.g_banks[bank].u_bank.u_ram.g_flops.mem_q[slot][1:0];
     end
-    assign bank_rdata[bank]  = u_rob.g_banks[bank].u_bank.g_flops.rdata_q[1:0];
-    assign queue_count[bank] = u_rob.queue_count_q[bank];
-    assign queue_slot[bank]  = u_rob.queue_q[bank][0].slot;
-    assign queue_data[bank]  = u_rob.queue_q[bank][0].data[1:0];
+    assign bank_rdata[bank]  = u_rob.g_banks[bank].u_bank.u_ram.g_flops.rdata_q[1:0];
+    assign queue_count[bank] = u_rob.g_banks[bank].u_bank.queue_count_q;
+    assign queue_slot[bank]  = u_rob.g_banks[bank].u_bank.queue_q[0].addr;
+    assign queue_data[bank]  = u_rob.g_banks[bank].u_bank.queue_q[0].data[1:0];
   end
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_record_view
