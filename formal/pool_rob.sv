@@ -14,7 +14,7 @@ module bzt_pool_rob_formal
     input logic      rsp_last_any,
     input rsp_user_t rsp_user_any,
     input tenant_t   tenant_any,
-    input logic      decide_any,
+    input logic      alloc_any,
     input pool_cmd_t entry_any,
     input logic      out_free_any
 );
@@ -43,14 +43,14 @@ module bzt_pool_rob_formal
   end
 
   // ---------------------------------------------------------------------------
-  // Issue: allocation in ring order, counted held until the cycle after each
-  // free pulse, never decided while rob announces a record read
+  // Issue: allocation in ring order while a slot is free, counting a slot
+  // free from the cycle of its free pulse, which is a cycle sooner than issue
+  // allocates, and never in the cycle after rob announces a record read
   // ---------------------------------------------------------------------------
 
   logic        rec_block;
   logic        slot_free;
-  logic        decide;
-  logic        decide_q;
+  logic        rec_block_q;
   count_t      issue_held_q;
   slot_idx_t   issue_tail_q;
   logic        first_q;
@@ -59,18 +59,17 @@ module bzt_pool_rob_formal
   bag_id_t     bag_id_q;
   pool_alloc_t alloc;
 
-  assign decide = decide_any && !init_q && (32'(issue_held_q) < NumSlots) && !rec_block;
-
   always_comb begin
     alloc       = '0;
-    alloc.valid = decide_q;
+    alloc.valid = alloc_any && !init_q && !rec_block_q &&
+                  (32'(issue_held_q) - 32'(slot_free) < NumSlots);
     alloc.slot  = slot_id_t'(issue_tail_q);
     alloc.entry = entry_any;
   end
 
   // Frame entries into bags as cmd does
   always_comb begin
-    if (decide_q) begin
+    if (alloc.valid) begin
       assume (entry_any.kind != 2'd3);
       assume (entry_any.first == first_q);
       if (!first_q) begin
@@ -90,7 +89,7 @@ module bzt_pool_rob_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      decide_q        <= 1'b0;
+      rec_block_q     <= 1'b0;
       issue_held_q    <= '0;
       issue_tail_q    <= '0;
       first_q         <= 1'b1;
@@ -98,8 +97,8 @@ module bzt_pool_rob_formal
       bag_format_q    <= FMT_FP32;
       bag_id_q        <= '0;
     end else begin
-      decide_q     <= decide;
-      issue_held_q <= issue_held_q + count_t'(decide) - count_t'(slot_free);
+      rec_block_q  <= rec_block;
+      issue_held_q <= issue_held_q + count_t'(alloc.valid) - count_t'(slot_free);
       if (alloc.valid) begin
         issue_tail_q    <= issue_tail_q + 1'b1;
         first_q         <= entry_any.last;
@@ -111,8 +110,7 @@ module bzt_pool_rob_formal
   end
 
   // ---------------------------------------------------------------------------
-  // Tenant: written only while no slot is held, and no allocation is decided
-  // in the cycle of the write
+  // Tenant: written only while no slot is held and none is allocated
   // ---------------------------------------------------------------------------
 
   tenant_t tenant_q;
@@ -120,7 +118,7 @@ module bzt_pool_rob_formal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tenant_q <= '0;
-    end else if ((issue_held_q == '0) && !decide) begin
+    end else if ((issue_held_q == '0) && !alloc.valid) begin
       tenant_q <= tenant_any;
     end
   end
@@ -231,9 +229,9 @@ module bzt_pool_rob_formal
   always_comb begin
     if (rst_ni) begin
       // Issue's count and tail are the rules' own
-      assert (32'(issue_held_q) == 32'(u_rob.u_rules.held_q) + 32'(alloc.valid));
+      assert (issue_held_q == u_rob.u_rules.held_q);
       assert (issue_tail_q == u_rob.u_rules.tail_q);
-      assert (!(decide_q && u_rob.read_stage_q[1]));
+      assert (rec_block_q == u_rob.read_stage_q[1]);
       assert (u_rob.u_rules.rec_block_q == u_rob.read_stage_q[1]);
 
       // Check the drain against the rules' copy of it
@@ -370,6 +368,7 @@ module bzt_pool_rob_formal
       cover (drain.valid && drain.last && (drain.direction == DIR_BACKWARD) && (drain.status != ST_OKAY));
       cover (u_rob.u_rules.wait_q == 2'(DrainBound));
       cover (u_rob.rec_valid_q && u_rob.rec_q.last && !u_rob.credits_ok);
+      cover (alloc.valid && slot_free && (alloc.slot == slot_id_t'(u_rob.drain_slot_q)));
       cover (queue_count != '0);
       cover (alloc.valid && (allocs_q >= 4'd4));
       cover (rsp_err.valid && (rsp_err.code == POOL_ERR_RSP_LENGTH));
