@@ -3366,7 +3366,8 @@ ring's rules alone.
 
 Each checker keeps its own copy of the ring or the buffer, built from the
 unit's ports and from the unit's decisions (a response taken, a beat written,
-a drain started, a row freed), and compares the unit with it. Every rule
+a drain started, a row freed), and compares the unit with it. The proofs take
+each unit with its beat banks, which are the shared ``bzt_queued_bank``. Every rule
 below is proved without a bound by ``pool_rob:prove`` or ``pool_grad:prove``,
 by k-induction of depth 3, with the ring at four slots (``NumSlots`` 4) and
 the buffer at its four rows. The two bounds of the table, three cycles each,
@@ -3487,11 +3488,12 @@ microarchitecture state of the unit's neighbours.
    * - both
      - reset in the first cycle only
    * - rob
-     - issue allocates in ring order, at most one slot a cycle, in the cycle
-       after its decision. It counts a slot held from its decision to the
-       cycle after the slot's free pulse, decides nothing while it holds
-       ``NumSlots`` slots, and decides nothing in a cycle in which
-       ``rec_block_o`` is high
+     - issue allocates in ring order, at most one slot a cycle, while it holds
+       fewer than ``NumSlots`` slots, and never in the cycle after
+       ``rec_block_o`` is high. It counts a slot free from the cycle of the
+       slot's free pulse. Issue itself counts it free only a cycle later and
+       allocates a cycle after its decision, so the harness also allows the
+       earlier allocations that the rob and lane chain unit tests make
    * - rob
      - a record is a lookup, an update or an empty or refused entry. A lookup
        is forward and an update backward, a lookup or update has status OKAY
@@ -3519,11 +3521,6 @@ microarchitecture state of the unit's neighbours.
      - a release comes only while fewer releases than backward bags have
        been sent. This allows a release in any cycle after the bag's last
        entry, which includes the cycles that issue uses
-
-The rob unit test and the lane chain test allocate a slot in the cycle of
-its free pulse, one cycle earlier than issue can, and rob takes it. The rule
-``PoolRobAllocFree`` accepts this, but the proof's issue does not allocate so
-early, so the proof does not cover it.
 
 The invariants below make the rules inductive. Each is an assertion, proved
 in the same job, and none restricts the environment. Those of the checkers
@@ -3556,7 +3553,7 @@ registers, bank queues and RAMs, and are proved only.
    * - Harness
      - Invariant
    * - rob
-     - issue's count and tail are the checker's, plus an allocation on its way
+     - issue's count and tail are the checker's
    * - rob
      - rob's drain registers, head pointers, bag status, row error and free
        pulse agree with the checker's drain, and the drain register holds the
@@ -3603,11 +3600,15 @@ registers, bank queues and RAMs, and are proved only.
        neither in the input register nor in a queue. Every beat written holds
        the port's data, and a read's bank output holds the beat read
 
+The bank queue invariants show, under these assumptions, that neither unit
+ever holds a second write in a bank queue, although ``BankQueueDepth`` is 2.
+
 ``pool_rob:cover`` reaches a lookup drained to its fourth beat, a slot freed
 from a full ring, a backward bag with an error status, a head waiting the
 full 3 cycles, a write waiting in a bank queue, a fifth allocation, a length
-error, a poisoned row, a drain held back for output credits (step 21) and a
-tenant change after traffic. ``pool_grad:cover`` reaches a row freed from a
+error, a poisoned row, a drain held back for output credits (step 21), a
+tenant change after traffic and a slot allocated in the cycle of its own free
+pulse. ``pool_grad:cover`` reaches a row freed from a
 full buffer, a beat of the second lap, a release waiting the full 3 cycles, a
 write waiting in a bank queue, two releases held back and a bag done before
 the previous bag's release. Both reach their full depth of 24.
@@ -3707,8 +3708,8 @@ those jobs keep Bitwuzla with the other prove and cover jobs. The gate-level
 model takes the prove jobs from 86 and 84 CPU seconds to 36 and 13.
 
 ``make formal FORMAL_JOBS="pool_rob:prove pool_grad:prove pool_grad:cover
-pool_rob:cover" FORMAL_PARALLEL=2`` passed the four jobs in 59 s of wall time
-and 63 CPU seconds, at a load average of 38 on the eight cores.
+pool_rob:cover" FORMAL_PARALLEL=2`` passed the four jobs in 60 s of wall time
+and 62 CPU seconds, at a load average of about 30 on the eight cores.
 
 .. list-table:: Pooling engine run times (``make formal``, two jobs at a time)
    :header-rows: 1
@@ -3721,23 +3722,38 @@ and 63 CPU seconds, at a load average of 38 on the eight cores.
    * - ``pool_rob:prove``
      - ``smtbmc bitwuzla``
      - 3
-     - 49
-     - 29
+     - 41
+     - 27
    * - ``pool_grad:prove``
      - ``smtbmc bitwuzla``
      - 3
-     - 14
-     - 10
+     - 15
+     - 9
    * - ``pool_grad:cover``
      - ``smtbmc bitwuzla``
      - 24
-     - 23
-     - 12
+     - 24
+     - 15
    * - ``pool_rob:cover``
      - ``smtbmc yices``
      - 24
-     - 21
-     - 12
+     - 19
+     - 11
+
+The engine trials ran on rob and cmd with their own bank queues, before the
+shared ``bzt_queued_bank`` replaced them. The run times above are those of the
+shared bank.
+
+With the checkers bound, the 69 runs of the 42 pooling engine tests that
+build rob or cmd, the system tests included, passed in ``make test
+TESTS='pool_rob* pool_cmd* pool_chain* pool_rows* pool_stress* pool_reset*
+pool_perf_* pool_latency pool_review_p1* pool_review_p2* pool_review_p3*
+pool_review_p4* pool_review_p5_engine* pool_sys_*' TEST_JOBS=2``, in 202 s of
+wall time and 363 CPU seconds at a load average of about 30. The cost of the
+checkers in the simulator was not told apart from the load. Two runs of
+``pool_stress``, ``pool_perf_fwd_slow`` and ``pool_chain`` on seed 1 took 6.5
+and 5.4, 6.3 and 5.7, and 5.6 and 6.3 CPU seconds with the checkers, and 4.5
+and 4.0, 6.8 and 6.6, and 7.5 and 4.5 without them.
 
 Limits
 ------
@@ -3821,8 +3837,6 @@ so the hold of an entry whose write fails is not bounded by a proof.
 
 The pooling engine's rules are proved at four slots and four gradient rows
 only, and the larger rings of the layout and full sizes are not proved. The
-proofs compare two bits of each data beat. They cover a tenant change only
-while issue holds no slot, and no allocation in the cycle of its slot's free
-pulse. The rob and lane chain tests make such early allocations, and only the
-rules in the simulator check them. The rules do not check ``rsp_err_o``, the
-error events of the response checks.
+proofs compare two bits of each data beat, and cover a tenant change only
+while issue holds no slot. The rules do not check ``rsp_err_o``, the error
+events of the response checks.
