@@ -147,8 +147,7 @@ module bzt_pool_grad_rules
   // ---------------------------------------------------------------------------
 
   // The buffer takes no beat beyond its rows and reports the rows begun
-  `BZT_RULE(PoolGradRoom, 32'(beat_count_t'(port_beats_q - beat_count_t'(freed_q) * BeatsPerRow)) <=
-                          BufferBeats)
+  `BZT_RULE(PoolGradRoom, 32'(beat_count_t'(port_beats_q - (beat_count_t'(freed_q) << BeatW))) <= BufferBeats)
   `BZT_RULE(PoolGradRowsReported,
             32'(grad_rows_o) == 32'(count_t'(started_q - count_t'(start_pending_q) - freed_q)))
 
