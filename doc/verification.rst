@@ -4072,8 +4072,10 @@ those jobs keep Bitwuzla with the other prove and cover jobs. The gate-level
 model takes the prove jobs from 86 and 84 CPU seconds to 36 and 13.
 
 ``make formal FORMAL_JOBS="pool_rob:prove pool_grad:prove pool_grad:cover
-pool_rob:cover" FORMAL_PARALLEL=2`` passed the four jobs in 60 s of wall time
-and 62 CPU seconds, at a load average of about 30 on the eight cores.
+pool_rob:cover" FORMAL_PARALLEL=2`` passed the four jobs in 46 s of wall time
+and 76 CPU seconds, at a load average of about 20 on the eight cores. The
+default jobs of ``make formal`` grow by these four jobs, about a tenth of the
+CPU time of the others.
 
 .. list-table:: Pooling engine run times (``make formal``, two jobs at a time)
    :header-rows: 1
@@ -4086,34 +4088,36 @@ and 62 CPU seconds, at a load average of about 30 on the eight cores.
    * - ``pool_rob:prove``
      - ``smtbmc bitwuzla``
      - 3
-     - 41
-     - 27
+     - 32
+     - 34
    * - ``pool_grad:prove``
      - ``smtbmc bitwuzla``
      - 3
-     - 15
-     - 9
+     - 14
+     - 13
    * - ``pool_grad:cover``
      - ``smtbmc bitwuzla``
      - 24
-     - 24
-     - 15
+     - 14
+     - 13
    * - ``pool_rob:cover``
      - ``smtbmc yices``
      - 24
-     - 19
-     - 11
+     - 17
+     - 16
 
 The engine trials ran on rob and cmd with their own bank queues, before the
-shared ``bzt_queued_bank`` replaced them. The run times above are those of the
-shared bank.
+shared ``bzt_queued_bank`` replaced them, and on a harness whose issue
+allocated a cycle later. The run times above are those of the shared bank and
+the present harnesses.
 
-With the checkers bound, the 69 runs of the 42 pooling engine tests that
-build rob or cmd, the system tests included, passed in ``make test
-TESTS='pool_rob* pool_cmd* pool_chain* pool_rows* pool_stress* pool_reset*
-pool_perf_* pool_latency pool_review_p1* pool_review_p2* pool_review_p3*
-pool_review_p4* pool_review_p5_engine* pool_sys_*' TEST_JOBS=2``, in 202 s of
-wall time and 363 CPU seconds at a load average of about 30. The cost of the
+With the checkers bound, ``make test TESTS='pool_*' TEST_JOBS=2`` ran the 112
+runs of the 63 pooling engine tests, the system tests included, in 208 s of
+wall time and 544 CPU seconds at a load average of about 20. 109 passed, and
+the three runs of ``pool_first_cycle_own_credit`` failed as listed in
+``dv/known_failures.txt``, on the issue unit's credit assertions alone. The
+rob and review p3 tests also passed under Verilator (``make verilate``), as
+``make coverage`` builds them. The cost of the
 checkers in the simulator was not told apart from the load. Two runs of
 ``pool_stress``, ``pool_perf_fwd_slow`` and ``pool_chain`` on seed 1 took 6.5
 and 5.4, 6.3 and 5.7, and 5.6 and 6.3 CPU seconds with the checkers, and 4.5
