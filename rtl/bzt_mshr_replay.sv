@@ -200,10 +200,8 @@ module bzt_mshr_replay
       tail_q         <= '0;
       pending_q      <= '0;
       lead_q         <= '0;
-      lead_update_q  <= '0;
       applied_q      <= '0;
       next_q         <= '0;
-      update_q       <= '0;
       select_valid_q <= 1'b0;
       select_q       <= '0;
       select_start_q <= '0;
@@ -213,12 +211,10 @@ module bzt_mshr_replay
       tail_q    <= tail_d;
       pending_q <= pending_d;
       lead_q    <= lead_d;
-      lead_update_q <= lead_update_d;
       applied_q <= applied_d;
 
       // Link a merge behind the current tail
       if (append_i) begin
-        update_q[append_row] <= append_update;
         if (!append_new_i && pending_q[append_entry] &&
             !(pop && pop_last && (select_q == append_entry)) &&
             !(unlink && unlink_last && (take_entry == append_entry))) begin
@@ -387,19 +383,16 @@ module bzt_mshr_replay
       next_valid_q     <= 1'b0;
       next_entry_q     <= '0;
       next_rid_q       <= '0;
-      next_update_q    <= 1'b0;
       next_left_q      <= '0;
       current_valid_q  <= 1'b0;
       current_entry_q  <= '0;
       current_rid_q    <= '0;
-      current_update_q <= 1'b0;
       current_left_q   <= '0;
     end else begin
       if (pop && !pop_failed && !pop_skip) begin
         next_valid_q  <= 1'b1;
         next_entry_q  <= select_q;
         next_rid_q    <= pop_rid;
-        next_update_q <= update_q[RowIdxW'(pop_rid)];
         next_left_q   <= lead_q[select_q] ? ~applied_q[select_q] : '1;
       end else if (next_take) begin
         next_valid_q <= 1'b0;
@@ -409,7 +402,6 @@ module bzt_mshr_replay
         current_valid_q  <= 1'b1;
         current_entry_q  <= next_entry_q;
         current_rid_q    <= next_rid_q;
-        current_update_q <= next_update_q;
         current_left_q   <= next_left_q;
       end else if (issue) begin
         current_valid_q <= !current_last;
@@ -440,24 +432,65 @@ module bzt_mshr_replay
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scoreboard_q  <= '0;
-      results_q     <= '0;
-      chain_valid_q <= '0;
-      chain_entry_q <= '0;
-      chain_rid_q   <= '0;
+      results_q <= '0;
     end else begin
-      scoreboard_q <= scoreboard_d;
-      results_q    <= results_d;
-      for (int beat = 0; beat < NumBanks; beat++) begin
-        if (chain_claim && (current_beat == beat_t'(beat))) begin
-          chain_valid_q[beat] <= 1'b1;
-          chain_entry_q[beat] <= mshr_id_t'(current_entry_q);
-          chain_rid_q[beat]   <= current_rid_q;
-        end else if (chain_leaving[beat]) begin
-          chain_valid_q[beat] <= 1'b0;
+      results_q <= results_d;
+    end
+  end
+
+  // Keep opcodes, the scoreboard and the chains only where updates exist
+  if (Training) begin : g_update_state
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        update_q         <= '0;
+        lead_update_q    <= '0;
+        next_update_q    <= 1'b0;
+        current_update_q <= 1'b0;
+        fifo_update_q    <= '0;
+        scoreboard_q     <= '0;
+        chain_valid_q    <= '0;
+        chain_entry_q    <= '0;
+        chain_rid_q      <= '0;
+      end else begin
+        lead_update_q <= lead_update_d;
+        scoreboard_q  <= scoreboard_d;
+        if (append_i) begin
+          update_q[append_row] <= append_update;
+        end
+        if (pop && !pop_failed && !pop_skip) begin
+          next_update_q <= update_q[RowIdxW'(pop_rid)];
+        end
+        if (next_take) begin
+          current_update_q <= next_update_q;
+        end
+        if (push) begin
+          fifo_update_q[fifo_write_q] <= push_update;
+        end
+        for (int beat = 0; beat < NumBanks; beat++) begin
+          if (chain_claim && (current_beat == beat_t'(beat))) begin
+            chain_valid_q[beat] <= 1'b1;
+            chain_entry_q[beat] <= mshr_id_t'(current_entry_q);
+            chain_rid_q[beat]   <= current_rid_q;
+          end else if (chain_leaving[beat]) begin
+            chain_valid_q[beat] <= 1'b0;
+          end
         end
       end
     end
+  end else begin : g_no_update_state
+    logic unused_update_state;
+
+    assign update_q            = '0;
+    assign lead_update_q       = '0;
+    assign next_update_q       = 1'b0;
+    assign current_update_q    = 1'b0;
+    assign fifo_update_q       = '0;
+    assign scoreboard_q        = '0;
+    assign chain_valid_q       = '0;
+    assign chain_entry_q       = '0;
+    assign chain_rid_q         = '0;
+    assign unused_update_state = ^{lead_update_d, scoreboard_d, append_update, append_row,
+                                   next_update_q, push_update, chain_claim};
   end
 
   assign result_o = '{
@@ -556,41 +589,27 @@ module bzt_mshr_replay
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fifo_update_q      <= '0;
       fifo_entry_q       <= '0;
       fifo_rid_q         <= '0;
       fifo_beat_q        <= '0;
       fifo_row_ok_q      <= '0;
-      fifo_grad_ok_q     <= '0;
-      fifo_need_pay_q    <= '0;
       fifo_last_q        <= '0;
-      fifo_forward_q     <= '0;
-      fifo_source_q      <= '0;
       fifo_read_q        <= '0;
       fifo_write_q       <= '0;
       fifo_count_q       <= '0;
       capture_q          <= 1'b0;
       capture_slot_q     <= '0;
-      pay_q              <= '0;
-      pay_slot_q         <= '0;
-      pay_capture_q      <= 1'b0;
-      pay_capture_slot_q <= '0;
     end else begin
       for (int slot = 0; slot < FifoDepth; slot++) begin
         if (fifo_catch[slot]) fifo_row_ok_q[slot] <= 1'b1;
       end
 
       if (push) begin
-        fifo_update_q[fifo_write_q]   <= push_update;
         fifo_entry_q[fifo_write_q]    <= push_entry;
         fifo_rid_q[fifo_write_q]      <= push_rid;
         fifo_beat_q[fifo_write_q]     <= push_beat;
         fifo_last_q[fifo_write_q]     <= push_last;
         fifo_row_ok_q[fifo_write_q]   <= take;
-        fifo_grad_ok_q[fifo_write_q]  <= !push_update;
-        fifo_need_pay_q[fifo_write_q] <= push_pay && !(pay_free && !backlog_valid);
-        fifo_forward_q[fifo_write_q]  <= issue_forward;
-        fifo_source_q[fifo_write_q]   <= chain_rid_q[current_beat];
         fifo_write_q                  <= fifo_write_q + 1'b1;
       end
       fifo_read_q    <= fifo_read_q + FifoIdxW'(fifo_pop);
@@ -600,27 +619,6 @@ module bzt_mshr_replay
       capture_q      <= issue_read;
       capture_slot_q <= fifo_write_q;
       if (capture_q) fifo_row_ok_q[capture_slot_q] <= 1'b1;
-
-      // Payload request: backlog first, else the beat pushed now
-      if (pay_free) begin
-        if (backlog_valid) begin
-          pay_q <= '{
-              valid: 1'b1,
-              rid: fifo_rid_q[backlog_slot],
-              beat: fifo_beat_q[backlog_slot]
-          };
-          pay_slot_q <= backlog_slot;
-          fifo_need_pay_q[backlog_slot] <= 1'b0;
-        end else if (push_pay) begin
-          pay_q <= '{valid: 1'b1, rid: push_rid, beat: push_beat};
-          pay_slot_q <= fifo_write_q;
-        end else begin
-          pay_q.valid <= 1'b0;
-        end
-      end
-      pay_capture_q      <= pay_q.valid && pay_rd_ready_i;
-      pay_capture_slot_q <= pay_slot_q;
-      if (pay_capture_q) fifo_grad_ok_q[pay_capture_slot_q] <= 1'b1;
     end
   end
 
@@ -631,7 +629,82 @@ module bzt_mshr_replay
       if (fifo_catch[slot]) fifo_row_q[slot] <= acc_i.data;
     end
     if (capture_q) fifo_row_q[capture_slot_q] <= rd_data_i;
-    if (pay_capture_q) fifo_grad_q[pay_capture_slot_q] <= pay_data_i;
+  end
+
+  // Read payloads, follow results and send beats to gradacc only where
+  // updates exist
+  if (Training) begin : g_update_queue
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fifo_grad_ok_q     <= '0;
+        fifo_need_pay_q    <= '0;
+        fifo_forward_q     <= '0;
+        fifo_source_q      <= '0;
+        pay_q              <= '0;
+        pay_slot_q         <= '0;
+        pay_capture_q      <= 1'b0;
+        pay_capture_slot_q <= '0;
+      end else begin
+        if (push) begin
+          fifo_grad_ok_q[fifo_write_q]  <= !push_update;
+          fifo_need_pay_q[fifo_write_q] <= push_pay && !(pay_free && !backlog_valid);
+          fifo_forward_q[fifo_write_q]  <= issue_forward;
+          fifo_source_q[fifo_write_q]   <= chain_rid_q[current_beat];
+        end
+
+        // Payload request: backlog first, else the beat pushed now
+        if (pay_free) begin
+          if (backlog_valid) begin
+            pay_q <= '{
+                valid: 1'b1,
+                rid: fifo_rid_q[backlog_slot],
+                beat: fifo_beat_q[backlog_slot]
+            };
+            pay_slot_q <= backlog_slot;
+            fifo_need_pay_q[backlog_slot] <= 1'b0;
+          end else if (push_pay) begin
+            pay_q <= '{valid: 1'b1, rid: push_rid, beat: push_beat};
+            pay_slot_q <= fifo_write_q;
+          end else begin
+            pay_q.valid <= 1'b0;
+          end
+        end
+        pay_capture_q      <= pay_q.valid && pay_rd_ready_i;
+        pay_capture_slot_q <= pay_slot_q;
+        if (pay_capture_q) fifo_grad_ok_q[pay_capture_slot_q] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (pay_capture_q) fifo_grad_q[pay_capture_slot_q] <= pay_data_i;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        acc_sent_q <= '0;
+        acc_last_q <= '0;
+      end else begin
+        acc_sent_q <= {acc_sent_q[AccLatency-2:0], head_update && acc_ready_i};
+        acc_last_q <= {acc_last_q[AccLatency-2:0], head_last};
+      end
+    end
+  end else begin : g_no_update_queue
+    logic unused_update_queue;
+
+    assign fifo_grad_ok_q      = '0;
+    assign fifo_need_pay_q     = '0;
+    assign fifo_forward_q      = '0;
+    assign fifo_source_q       = '0;
+    assign fifo_grad_q         = '{default: '0};
+    assign pay_q               = '0;
+    assign pay_slot_q          = '0;
+    assign pay_capture_q       = 1'b0;
+    assign pay_capture_slot_q  = '0;
+    assign acc_sent_q          = '0;
+    assign acc_last_q          = '0;
+    assign unused_update_queue = ^{push_pay, pay_free, backlog_valid, backlog_slot, issue_forward,
+                                   pay_slot_q, pay_capture_q, pay_capture_slot_q, pay_rd_ready_i,
+                                   pay_data_i, acc_ready_i};
   end
 
   assign rsp_beat_o = '{
@@ -662,17 +735,6 @@ module bzt_mshr_replay
   // Completions: update results, lookup last beats, poisoned waiters
   // ---------------------------------------------------------------------------
 
-  // Follow each gradacc beat to its result to mark the waiter's last one
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_sent_q <= '0;
-      acc_last_q <= '0;
-    end else begin
-      acc_sent_q <= {acc_sent_q[AccLatency-2:0], head_update && acc_ready_i};
-      acc_last_q <= {acc_last_q[AccLatency-2:0], head_last};
-    end
-  end
 
   rsp_done_t [DoneDepth-1:0]               done_fifo_q;
   logic      [ DoneIdxW-1:0]               done_read_q;
