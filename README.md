@@ -62,7 +62,8 @@ and never touch the product. `make formal` runs the SymbiYosys proofs of the
 tag, MSHR and write-back rules in `formal/` at two tenants, four sets, four
 ways and four MSHRs, by k-induction where the rules with their invariants
 are inductive and by bounded checks otherwise, with the retirement bounds,
-and fails on any job that is not decided. `make coverage` builds the tests under Verilator with line,
+and the pooling engine's reorder ring and gradient buffer rules at four
+slots, and fails on any job that is not decided. `make coverage` builds the tests under Verilator with line,
 branch and covergroup coverage, reports each unit's figures and every cover
 bin of the test plan, and fails below 90% of lines or branches or on a bin
 not hit. In CI it makes the runs listed in `dv/coverage_runs.txt`, which
@@ -194,13 +195,13 @@ and a reference model written from its specification, unit by unit, for
 each design review finding (P1 to P5), and driven into the cache's training
 and inference tops by the system tests, which compare every pooled row and
 the memory image after a flush with NumPy and ml-dtypes. Its tests, lint,
-elaboration, coverage runs and deliberate faults are part of the checks
-above. `make pnr` also takes both of the engine's tops through layout,
-equivalence and gate-level tests at the layout size of 32 slots and four
-tenants. Each top is laid out whole, at 319,174 synthesized cells for
-training and 184,480 for inference, because its 32 lanes keep their width
-at any size and both layouts met every check that way (Synthesis, section
-Pooling engine layout).
+elaboration, coverage runs, deliberate faults and the formal proofs of its
+reorder ring and gradient buffer are part of the checks above. `make pnr`
+also takes both of the engine's tops through layout, equivalence and
+gate-level tests at the layout size of 32 slots and four tenants. Each top is
+laid out whole, at 319,174 synthesized cells for training and 184,480 for
+inference, because its 32 lanes keep their width at any size and both
+layouts met every check that way (Synthesis, section Pooling engine layout).
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -217,6 +218,7 @@ Pooling engine layout).
 | Routed netlists equal to their RTL | proved | training proved in 1,379 s, 3,258 compare points; inference in 211 s, 2,739 compare points (commit ff2879b) | `make pnr-equiv-pool_train pnr-equiv-pool_infer` |
 | Gate-level test of the synthesized layout-size netlists, from an unknown state | passes, every control output known out of reset | both tops: the reset test and tb_pool_rows pass; the harness's ports match each netlist's widths (commit ff2879b) | `make pnr-gate-pool_train pnr-gate-pool_infer` |
 | Deliberate one-line faults of the engine caught by their unit's test | every one | 10 of 10 (M31 to M40) | `make mutants` |
+| Reorder ring and gradient buffer rules at four slots and four rows | proved | unbounded by k-induction: all 16 ring rules (one response taken per issued slot and only by a waiting slot, beats written only into a waiting lookup, freed only after its drain, drained in ring order with its record, data and bag status, row errors, drain within 3 cycles of complete with credits, output credits within 0 to 20) and all 9 buffer rules (each row freed once, in order, after a release, its bag's last entry and its last payload read, within 3 cycles of the release, reads return the port's beats, room and present); every cover reached | `make formal` (pool_rob:prove, pool_grad:prove, pool_rob:cover, pool_grad:cover) |
 
 | Item | Reason |
 |---|---|
