@@ -99,6 +99,16 @@ module tb_ingress;
 
   always #5 clk = ~clk;
 
+  // Payload buffer at eight tenants, run beside the unit
+  logic full_done;
+  int   full_errors;
+
+  tb_ingress_payload_full full_size (
+      .clk_i   (clk),
+      .done_o  (full_done),
+      .errors_o(full_errors)
+  );
+
   // Model of the unit, from the port-level rules
   int                         cycle = 0;
   int                         errors = 0;
@@ -917,6 +927,8 @@ module tb_ingress;
         retire_slots < 100) begin
       fail("too little traffic exercised the unit");
     end
+    check(full_done, "payload buffer at eight tenants did not finish");
+    errors += full_errors;
     if (errors == 0) $display("tb_ingress: PASS");
     else $fatal(1, "tb_ingress: FAIL with %0d errors", errors);
     $finish;
