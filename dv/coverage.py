@@ -18,7 +18,7 @@ from run_tests import (COVERAGE_RUNS, ROOT, block_under_test, cores, coverage_te
 TARGET = 90.0
 
 # Files that must each reach the target in lines and branches
-FILE_TARGETS = ["rtl/bzt_pool_*.sv"]
+FILE_TARGETS = ["rtl/bzt_pool_*.sv", "rtl/bzt_fp_mul.sv", "rtl/bzt_fp_narrow.sv"]
 CONTROL = "dv/coverage.vlt"
 WAIVERS = "dv/coverage_waivers.txt"
 
