@@ -164,12 +164,30 @@ into the cache. The row-server model is connected by the cache's host port
 macros, and both harnesses connect their APB masters by the cache's APB
 macro, which takes a prefix for the engine's register signals in
 ``tb_pool_sys``. The request ready of the engine is connected by each harness
-itself, because the cache has none and ``tb_pool_sys`` holds it high. The
-review tests of the engine
+itself, because the cache has none and ``tb_pool_sys`` holds it high.
+Besides its own responses, the row-server model
+(``dv/pool/tb/bzt_pool_server.sv``) can place beats on the response port
+that answer no request, each held until it is taken or offered for one cycle
+only, between its responses or in the first cycle after reset. The tests of
+stray responses use them. The review tests of the engine
 (``tb_pool_review_*``) include an environment of their own
 (``dv/pool/review/pool_review_env.svh``) that holds the engine inside each
 test module, selected by ``POOL_INFER``. They are tops of their own and
 share no build.
+
+The gate-level file lists of the engine (``dv/pool/tb/gate_train.f`` and
+``dv/pool/tb/gate_infer.f``) define ``BZT_NETLIST`` and ``BZT_LAYOUT``, so
+that ``tb_pool_top`` instantiates the synthesized netlist without size
+parameters, on one line that the port check of ``make pnr`` reads. They
+build ``tb_pool_rows`` and ``tb_pool_gate_reset``. The reset test starts the
+netlist from an unknown state, holds reset for 8 cycles, checks that every
+valid, ready, credit and interrupt output, ``pready_o`` and ``pslverr_o``
+are known in reset and for 200 cycles after it, and that the valid, ready
+and credit outputs and ``pready_o`` are low in reset, and then reads the
+identification register. Both tests passed on the synthesized netlists of
+both tops at the layout size (``make pnr-gate-pool_train pnr-gate-pool_infer``,
+commit ff2879b, seed 1), and the routed netlists were proved equal to the
+RTL (Synthesis, section Pooling engine layout).
 
 ``dv/run_tests.py`` keeps these three harnesses in one table (``HARNESSES``),
 with the block each instantiates, the define that selects the inference top,
@@ -635,6 +653,71 @@ give their pattern::
        ``tb_pool_stress`` and ``tb_pool_reset`` on both tops, and the
        measurements of response-port use at 20 and 400 cycles, payload-port
        use, output latency and one-entry bags
+   * - first cycle after reset, tenant cut and gradient rows between
+       entries
+     - 10
+     - 16
+     - ``tb_pool_first_cycle`` on both tops and at the layout size, and on
+       both tops with credit pulses of the engine's own tenant
+       (``+own_credit``), ``tb_pool_tenant_cut`` on both tops and at the
+       layout size, and ``tb_pool_grad_between`` on the training top at full
+       and layout size
+
+The last group closes the gaps that the design review table left in rows
+P1, P3 and P4 (Design review, section Pooling engine). Each test drives the
+engine in its harness and checks every request, payload beat and output beat
+against the reference model.
+
+.. list-table:: Engine tests of the first cycle, the tenant cut and the gradient rows
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``tb_pool_first_cycle``
+     - 13 rounds (12 in the inference top), each a reset in mid-traffic with
+       a response under way, a payload half sent, the output stopped for
+       3,000 cycles or a gradient row half taken, followed by transfers in
+       the first cycle after reset: an APB access (``STATUS`` read,
+       ``FORMAT_LO``, ``CTRL`` or ``TENANT`` write), an index entry, a
+       gradient beat, a response beat (offered for one cycle, held, or of
+       another tenant) and credit pulses of the other tenants, each alone
+       and then together
+     - the APB setup, wait and access cycles, no entry taken before
+       ``CTRL.enable``, the gradient beat and a held response beat taken in
+       the second cycle, a held beat of the engine's tenant dropped and
+       logged as ``RSP_TAG``, ``STATUS``, the register written, ``ERR_COUNT``
+       and the log, then the traffic that follows, the counters and the log
+       against the model
+   * - ``tb_pool_first_cycle`` with ``+own_credit``
+     - three of the rounds above with a pulse on the engine's own bit of
+       ``req_credit_i`` and ``pay_credit_i`` in the first cycle
+     - as above, with the credits held at their start values. The engine's
+       credit assertions fire, so both entries are listed in
+       ``dv/known_failures.txt``
+   * - ``tb_pool_tenant_cut``
+     - 15 tenant changes of an idle engine, three of each case: an
+       old-tenant response cut after two beats and never ended, the same
+       ended by its last beats after the write, a new-tenant response begun
+       before the write and ended after it, both at once, and old-tenant
+       credit pulses after the write
+     - one ``RSP_TAG`` for each response of the engine's tenant taken up
+       where it stood, nothing for beats of another tenant, ``ERR_COUNT``
+       and the log, the engine idle with every credit, then the new tenant's
+       traffic against the model
+   * - ``tb_pool_grad_between``
+     - 26 bags, 24 of them backward bags of 9 to 200 entries whose rows the
+       gradient source sends 3 to 2,000 cycles after the bag's first entry
+       is offered: single bags, bags back to back and around forward bags,
+       entries with gaps, and output and row-port backpressure with a row
+       server at 20 to 400 cycles
+     - that entries of every backward bag were taken both before and after
+       its row, every payload and output against the model, the counters,
+       and the engine idle at the end
+
+The rules of the reorder ring and the gradient buffer (section Pooling
+engine rules) are bound into every one of these tests that builds rob or
+cmd, and into the system tests.
 
 The engine's expected values come from the shared C routine
 (``dv/model/bzt_ref_fp.c``). The unit tests compare it, operand by operand,
@@ -651,7 +734,13 @@ machine's cores (``taskset -c 2-7``, shared with other work) passed all 86
 runs in 37 s of wall time and 109 CPU seconds, and an earlier pass of the
 same runs, before the engine's tests started from a random state, took 145
 CPU seconds. The longest run, ``pool_perf_fwd_slow``, took 4.6 CPU seconds.
-Its measurements were:
+With the tests of the last group, ``make BUILD=build/pool_all test
+TESTS='pool_*' TEST_JOBS=2`` on commit 5c87dac, on cores shared with other
+work (load about 30), ran 112 runs, the system tests included: 109 passed,
+and the three runs of ``pool_first_cycle_own_credit`` and
+``pool_first_cycle_own_credit_infer`` failed as listed in
+``dv/known_failures.txt``. It took 300 s of wall time and 370 CPU seconds,
+and gave the same measurements. The measurements were:
 
 .. list-table:: Pooling engine measurements of ``make test``
    :header-rows: 1
@@ -1467,10 +1556,11 @@ enters the slice, an own response without a response credit, beats of
 another tenant passed, a lookup sent without a response credit, and a drain
 that ignores a forward in flight. The model reported every one of them.
 
-On the present design, ``make test TESTS=ada_issue`` passes all three runs.
-Each seed covers about 69,000 cycles, about 9,200 admitted requests and
-1,000 own responses, with the payload port at 6,000 beats in 6,000 cycles
-in the full-rate phase, in about 2 CPU seconds.
+On the present design, ``make test TESTS=ada_issue`` passes all three runs,
+and ``make verilate TESTS=ada_issue`` passes the same seeds. Each seed covers
+about 68,000 cycles, about 9,400 admitted requests and 1,200 own responses,
+with the payload port at 6,000 beats in 6,000 cycles in the full-rate phase,
+in under 2 CPU seconds.
 
 Register file
 ~~~~~~~~~~~~~
@@ -1681,6 +1771,65 @@ answered by opcode and status and the number of per-row order checks made.
      - reset, memory port and reference model
      - ``tb_reset``, ``tb_reset_writes``, stress test
 
+The pooling engine's cover points are covergroups in
+``dv/pool/tb/bzt_pool_cover.sv``, written in the same way: a class of groups
+in ``bzt_pool_cover_pkg``, built at the first clock edge by a module that the
+coverage build binds into the engine's harness (``tb_pool_top``). Their
+names begin with ``pool_``. They sample the engine's ports only. From the APB
+port the module keeps the ``TENANT``, ``CTRL``, ``FORMAT_LO`` and
+``FORMAT_HI`` values written, and from the row port the requests presented
+and not answered by tag, the request and payload credits held, and the
+response it follows, by the rules of the Pooling engine interface
+specification (sections Responses and Index entries and bags). An event that
+lasts several cycles, such as a full ring, is sampled in its first cycle.
+
+.. list-table:: Pooling engine covergroups
+   :header-rows: 1
+
+   * - Group
+     - Bins
+     - Sampled from
+   * - ``pool_bag_cg``
+     - bag size (one empty entry, one entry, 2 to 8 entries, 9 to 64, over
+       64) x direction x format of the bag's first entry
+     - index entry with TLAST
+   * - ``pool_status_cg``
+     - direction x status (OKAY, POISON, DECERR)
+     - last output beat of a bag, from TUSER
+   * - ``pool_entry_cg``
+     - lookup, update, an empty bag, an empty entry in a longer bag, and
+       entries refused as ``FORMAT``, ``DIRECTION`` and ``BACKWARD``
+     - every index entry taken
+   * - ``pool_flow_cg``
+     - a full ring (``NumSlots`` requests presented and not answered), the
+       output's backpressure reaching issue, a full gradient buffer, and a
+       gradient row completed before its bag's first entry, between its
+       bag's entries or after its last
+     - row port, output, index and gradient ports
+   * - ``pool_tenant_cg``
+     - a ``TENANT`` write that changes the tenant, one that writes the same
+       tenant, one refused, and one with partial strobes
+     - access cycle of a ``TENANT`` write
+   * - ``pool_response_cg``
+     - a response taken with status OKAY, POISON, DECERR or 3, one dropped as
+       ``RSP_TAG``, ``RSP_OPCODE``, too short or too long, a response of
+       another tenant, and a response under way ended by a tenant change
+     - response port
+   * - ``pool_reset_cg``
+     - reset with requests not answered, with a payload half sent and with an
+       output beat waiting, and an APB setup, index entry, gradient beat,
+       response beat and credit pulse in the first cycle after reset
+     - reset and the ports in the first cycle after it
+
+The output's backpressure reaches issue in a cycle in which the output has
+been stalled and no request has been presented for 32 cycles, while
+``CTRL.enable`` is set, an entry waits on the index port, a request credit
+and, in the training top, a payload credit are held, and every backward bag
+taken has its gradient row. Issue is then stopped by a full ring, which the
+output holds. A gradient row counts as before its bag when its last beat is
+taken before the bag's first entry, and as after its bag when all the bag's
+entries were taken first.
+
 Coverage
 --------
 
@@ -1690,7 +1839,8 @@ line, branch and covergroup coverage, merges the data with
 of ``rtl/`` and the hits of every cover bin. Only the RTL is instrumented for
 lines and branches: ``dv/coverage.vlt`` turns that coverage off for the
 testbench, model and checker files, and the covergroups of
-``dv/tb/bzt_cover.sv`` are counted all the same. The figures count points as
+``dv/tb/bzt_cover.sv`` and ``dv/pool/tb/bzt_pool_cover.sv`` are counted all
+the same. The figures count points as
 Verilator places them (a block of statements is one line point, and each arm
 of an ``if`` or ``case`` is one branch point). A point counts as hit when any
 test hit it in any build, at any size and in either variant, unit tests
@@ -1703,7 +1853,9 @@ point that appears in them later belongs to no unit and fails the report
 until a unit is added for it.
 
 The target fails when the line or branch total is below 90 percent, when a
-cover bin is not hit, when a test fails that is not listed in
+cover bin is not hit, when a covergroup of a harness's cover point file
+(``dv/tb/bzt_cover.sv`` or ``dv/pool/tb/bzt_pool_cover.sv``) has no bins in
+the data because no run built that harness, when a test fails that is not listed in
 ``dv/known_failures.txt``, when a build fails, when a data file is missing or
 cannot be read, when a unit has no points at all, or when a file of the
 pooling engine (``rtl/bzt_pool_*.sv``) is below 90 percent of its own lines
@@ -1836,24 +1988,38 @@ total goal::
 
 where ``TESTS`` names the candidate tests that have data.
 
-The candidates were the first seeds of the 37 engine entries, without the 10
-layout-size entries whose tests also run at full size. They ran with
-``BUILD=build/pool_ci``, one build of three compiler processes and two runs
-at a time, on cores shared with other work (load 8 to 12): 27 builds took
-1,552 CPU seconds and the runs 198. Every run passed except the three
-``pool_issue`` entries, whose build then stopped in Verilator 5.052 with an
-internal error (``V3Premit``) on a testbench line that copied an element of
-an associative array of unpacked arrays into another associative array, so
-the selection was made from the other 34 candidates, given by name. The
-testbench now holds each gradient row as a packed array of beats, and the
-three entries build and pass under ``make verilate``, but the selection has
-not been made again with them. These hold 170 line and 416 branch
-points and hit every bin they hold (none, since the engine has no
-covergroups). The selection took ``pool_review_p5_engine_infer``,
-``pool_cmd``, ``pool_review_p3``, ``pool_csr_infer`` and ``pool_rob``, then
-dropped the first two, which the later runs made redundant. The three runs
-left, in three builds, cost 172 CPU seconds in the candidate run and hit
-99.4 percent of the candidates' lines and 98.3 percent of their branches:
+The first selection, before the engine had cover points, took its
+candidates from the first seeds of the 34 engine entries that then built in
+Verilator. The three ``pool_issue`` entries stopped in Verilator 5.052 with
+an internal error (``V3Premit``) on a testbench line that copied an element
+of an associative array of unpacked arrays into another associative array.
+The testbench now holds each gradient row as a packed array of beats, and
+the three entries build and pass under ``make verilate``, but no selection
+has been made with them. The 34 candidates hold 170 line and 416 branch
+points, and the selection chose ``pool_review_p3``, ``pool_csr_infer`` and
+``pool_rob``, which hit 99.4 percent of those lines and 98.3 percent of
+those branches.
+
+Once the engine's covergroups were bound into its harness, the engine's
+section was chosen again from 15 candidates: the three runs above, and the
+first seeds of ``pool_rows``, ``pool_stress``, ``pool_first_cycle``,
+``pool_tenant_cut``, ``pool_grad_between``, ``pool_reset`` and
+``pool_perf_fwd_slow`` in the training harness and of ``pool_rows_infer``,
+``pool_stress_infer``, ``pool_first_cycle_infer``, ``pool_tenant_cut_infer``
+and ``pool_reset_infer`` in the inference harness. They ran in two
+``--candidates`` runs, one build of two compiler processes and two runs at a
+time, on cores shared with other work (load 16 to 28), whose data, run times
+and build times were then put in one build folder for ``--select``. Every
+run passed. The candidates hold the same 170 line and 416 branch points and
+hit all 75 bins of the engine. The selection took five runs of the
+inference harness for its bins and lines, then ``pool_stress``,
+``pool_reset`` (a reset with a payload half sent) and ``pool_perf_fwd_slow``
+(the only candidate with a full ring of requests) of the training harness,
+and dropped ``pool_stress_infer`` and ``pool_reset_infer``, which the later
+runs made redundant. The six runs left, in two builds, cost 1,280 CPU
+seconds in the candidate runs, hit all 75 bins, 170 of 170 line points and
+413 of 416 branch points, and replace the three runs of the first
+selection:
 
 .. list-table:: Pooling engine runs of ``dv/coverage_runs.txt``
    :header-rows: 1
@@ -1862,18 +2028,19 @@ left, in three builds, cost 172 CPU seconds in the candidate run and hit
      - Build
      - Build CPU
      - Run CPU
-   * - ``pool_review_p3`` seed 1
-     - ``dv/pool/review/train.f``, full-size training top
-     - 79 s
-     - 1 s
-   * - ``pool_csr_infer`` seed 1
-     - ``dv/pool/csr/files.f``
-     - 27 s
-     - 1 s
-   * - ``pool_rob`` seed 1
-     - ``dv/pool/rob/files.f``
-     - 57 s
-     - 8 s
+   * - ``pool_rows_infer``, ``pool_first_cycle_infer`` and
+       ``pool_tenant_cut_infer`` seed 1
+     - ``dv/pool/tb/infer.f``, full-size inference top
+     - 312 s
+     - 1, 3 and 2 s
+   * - ``pool_stress``, ``pool_reset`` and ``pool_perf_fwd_slow`` seed 1
+     - ``dv/pool/tb/train.f``, full-size training top
+     - 937 s
+     - 8, 1 and 17 s
+
+The training harness build is the largest of the engine's and took three
+times the inference build's CPU time at that load. The unit builds of the
+first selection took 61 to 158 CPU seconds each in the same runs.
 
 Builds
 ~~~~~~
@@ -2041,6 +2208,21 @@ sixth the saturation of a 32-bit counter in ``bzt_pool_csr``. The candidate
 runs together hit every engine point but that saturation, so none is
 waived. The ``pool_issue`` unit tests, which did not build in Verilator when
 the candidates ran, are not among them.
+
+``make BUILD=build/covfinal2 coverage TESTS='pool_*'`` made the engine's six
+runs of the present list on commit 5c87dac, with one build of two compiler
+processes and two runs at a time on cores shared with other work (load about
+30). All six passed. The two builds took 555 CPU seconds (239 for the
+inference harness, 316 for the training harness) and the runs 24, in 687 s
+of wall time. The runs hit all 75 bins of the engine's covergroups, every
+line point of the engine's build (168) and 409 of its 412 branch points. The
+three not hit are the two saturation arms of the 32-bit counters in
+``bzt_pool_csr`` and the narrow rounding arm of ``bzt_fp_add``, which only
+the cache's accumulator takes. The target failed as it does for a partial
+run, on the cache's units and covergroups, of which it held no data. The
+same six runs on commit 88064e1, before a change of the engine's beat
+banks, hit all 75 bins, 170 of 170 line points and 413 of 416 branch points.
+No ``make coverage`` with both blocks' runs was made on this change.
 
 The run of ``make coverage`` inside ``.ci/run`` on commit 0b0f59c, with the
 port boundary, the split units and the waivers of section Waivers, passed
@@ -2420,7 +2602,14 @@ of the machine's cores shared with other work, with ``BUILD=build/pool_ci``:
      -
      - about 320 s
 
-On two cores this adds about three minutes to the wall time of ``.ci/run``.
+On two cores this added about three minutes to the wall time of ``.ci/run``.
+The engine's cover points replaced its three coverage runs by six runs in
+the two harness builds, which took 579 CPU seconds in ``make coverage`` at a
+load of about 30 (1,280 in the candidate runs, at a load of 16 to 28), and
+the tests of the first cycle, the tenant cut and
+the gradient rows add 16 runs, two of which ``make coverage`` makes. The 16
+took 57 CPU seconds in ``make test`` at a load of about 20. ``.ci/run`` was
+not timed again.
 
 Review and model findings
 -------------------------
@@ -2752,6 +2941,9 @@ reason, except the three error assertions of the MSHR below
 immediate assertions, and ``NoErrorAfterTaken``, which compares two cycles,
 takes its antecedent from a register.
 
+The pooling engine's reorder ring and gradient row buffer are proved in the
+same way, at four slots and four rows (section Pooling engine rules).
+
 Each unit has a harness in ``formal/`` with its ``.sby`` file. The harness
 instantiates the unit, drives every input from a free value, and constrains
 the free values by assumptions that follow the unit interfaces of the
@@ -2816,6 +3008,20 @@ FORMAL_JOBS=mshr:check``.
        cover points by step 22 and stopped at step 50 without reaching the
        hold close to the bound or the full depth, so it failed.
        ``wbuf:boundcover`` was not run
+   * - ``pool_rob:prove``, ``pool_grad:prove``
+     - ``smtbmc bitwuzla``
+     - the reorder ring's and the gradient buffer's rules and invariants by
+       k-induction, without a bound (section Pooling engine rules)
+   * - ``pool_rob:cover``
+     - ``smtbmc yices``
+     - cover points of the reorder ring harness and its full depth
+   * - ``pool_grad:cover``
+     - ``smtbmc bitwuzla``
+     - cover points of the gradient buffer harness and its full depth
+   * - ``pool_rob:check``, ``pool_grad:check``
+     - ``abc bmc3``
+     - the same rules and invariants as BMC from reset to depth 24. Not in the
+       default jobs, because the prove jobs decide them without a bound
 
 A rule marked unbounded holds in every state reachable from reset. The prove
 job of depth k checks the rules and invariants by BMC for k steps from reset
@@ -3520,6 +3726,417 @@ beats out of order 3 to 40 cycles apart, and the top-level memory takes 80 to
 bound is therefore checked only by the proofs. The harnesses bind the same
 checkers with L, K and the bound of the job.
 
+Pooling engine rules
+~~~~~~~~~~~~~~~~~~~~
+
+The reorder ring (``bzt_pool_rob``) and the gradient row buffer
+(``bzt_pool_cmd_grad``) of the pooling engine each have a checker in
+``dv/checkers/``, ``bzt_pool_rob_rules`` and ``bzt_pool_grad_rules``. The
+bind files ``bzt_pool_rob_bind.sv`` and ``bzt_pool_grad_bind.sv`` bind them to
+every instance, and their port lists ``bzt_pool_rob_ports.svh`` and
+``bzt_pool_grad_ports.svh`` are shared with the harnesses
+``formal/pool_rob.sv`` and ``formal/pool_grad.sv``. In the simulator the ring's
+rules run in the rob and lane chain unit tests, the review tests, the engine
+tests, the measurement tests and the system tests ``pool_sys_*``, and the
+buffer's rules in the cmd unit tests and in the same tests of the training
+top. The inference top has no gradient buffer, so its file lists bind the
+ring's rules alone.
+
+Each checker keeps its own copy of the ring or the buffer, built from the
+unit's ports and from the unit's decisions (a response taken, a beat written,
+a drain started, a row freed), and compares the unit with it. The proofs take
+each unit with its beat banks, which are the shared ``bzt_queued_bank``. Every rule
+below is proved without a bound by ``pool_rob:prove`` or ``pool_grad:prove``,
+by k-induction of depth 3, with the ring at four slots (``NumSlots`` 4) and
+the buffer at its four rows. The two bounds of the table, three cycles each,
+are proved without a depth limit too, because an invariant bounds each wait
+counter by the cycles left of the work that holds it up.
+
+.. list-table:: Reorder ring and gradient buffer rules (``make formal``)
+   :header-rows: 1
+
+   * - Rule
+     - Unit
+     - SVA name
+   * - A slot is allocated at the tail of the ring, only once rob and the
+       rules hold it free or in the cycle of its own free pulse, and with an
+       id inside the ring
+     - rob
+     - ``PoolRobAllocFree``
+   * - The ring holds at most ``NumSlots`` slots
+     - rob
+     - ``PoolRobHeldInRing``
+   * - No allocation in the cycle after ``rec_block_o``
+     - rob
+     - ``PoolRobRecordPortFree``
+   * - A lookup response is taken only by a lookup slot waiting for its
+       response, and an update response only by a waiting update slot, so
+       that every issued slot takes at most one response
+     - rob
+     - ``PoolRobTakeWaiting``, ``PoolRobUpdateTakeWaiting``
+   * - At most one response is taken in a cycle
+     - rob
+     - ``PoolRobOneTake``
+   * - A response beat is written only into a lookup slot waiting for its
+       response
+     - rob
+     - ``PoolRobWriteWaiting``
+   * - Rob's state of every slot agrees with the rules' copy. A slot is issued
+       only while it waits or its taken response completes, and complete only
+       after its response was taken, or from its allocation for an empty or
+       refused entry, so that no slot completes twice
+     - rob
+     - ``PoolRobStatesAgree``
+   * - Slots drain in ring order, each only once complete
+     - rob
+     - ``PoolRobDrainInOrder``
+   * - A drain gives four beats in a row, each with its slot's record, the
+       bag's status so far and, for a lookup, the data of the response taken
+     - rob
+     - ``PoolRobDrainBeats``
+   * - A slot is freed only after the last bank read of its drain, in the
+       cycle of its fourth drain beat, and ``slot_free_o`` pulses once for
+       each drain
+     - rob
+     - ``PoolRobFreeAfterDrain``, ``PoolRobFreePulse``
+   * - ``row_err_o`` reports the row error of each lookup or update slot
+       drained, with its tag, table, row and bag id, in the cycle after the
+       drain starts
+     - rob
+     - ``PoolRobRowError``
+   * - A complete head slot whose output credits are at hand starts its
+       drain within 3 cycles
+     - rob
+     - ``PoolRobDrainWithin``
+   * - Output credits stay between zero and their start value
+       (``OutQueueBeats``, 20), and the credits held plus those spent and not
+       yet returned make up the start value
+     - rob
+     - ``PoolRobCreditsInRange``, ``PoolRobCreditsCounted``
+   * - The buffer takes no beat beyond its 16, and ``grad_rows_o`` counts the
+       rows begun and not yet freed
+     - cmd
+     - ``PoolGradRoom``, ``PoolGradRowsReported``
+   * - ``grad_present_o`` is high only while the next backward bag's row has
+       all four beats taken on the port and fewer than four bags wait for
+       their release
+     - cmd
+     - ``PoolGradPresentWhole``
+   * - Rows are freed in order, from the head row
+     - cmd
+     - ``PoolGradFreeInOrder``
+   * - A row is freed only for a release not yet used, only after its bag's
+       last entry, and only after the last payload read of the bag's last
+       update, never in the cycle in which an update of its bag is taken
+     - cmd
+     - ``PoolGradFreeAfterRelease``, ``PoolGradFreeAfterBag``,
+       ``PoolGradFreeAfterReads``
+   * - A release frees its row within 3 cycles
+     - cmd
+     - ``PoolGradFreeWithin``
+   * - A payload read returns the beat that the gradient port gave for that
+       row and beat
+     - cmd
+     - ``PoolGradReadData``
+
+Together the release rules free each row exactly once: never without a
+release that has not yet freed a row, and within three cycles of each
+release. The checkers also state three rules of the environment, which the
+harnesses assume and the simulator checks: out returns an output credit only
+for a beat already spent for (``PoolRobCreditReturnOwed``), issue takes a
+backward entry only with ``grad_present_o`` high (``PoolGradTakenPresent``),
+and it sends a release only for a bag whose last entry it has taken
+(``PoolGradReleaseForBag``).
+
+The data rules compare 512 bits in the simulator and the low two bits of each
+beat in the proofs (``DataCheckW``). Two bits tell a beat apart from the one
+it should have replaced, and the other bits take the same path. The harnesses
+bind the checkers with that width and with the bounds of 3 cycles, which are
+also the defaults of the bind files.
+
+The harnesses drive every input from a free value and assume only what the
+Pooling engine interface specification and the Pooling engine
+microarchitecture state of the unit's neighbours.
+
+.. list-table:: Assumptions of the pooling engine harnesses
+   :header-rows: 1
+
+   * - Harness
+     - Assumption
+   * - both
+     - reset in the first cycle only
+   * - rob
+     - issue allocates in ring order, at most one slot a cycle, while it holds
+       fewer than ``NumSlots`` slots, and never in the cycle after
+       ``rec_block_o`` is high. It counts a slot free from the cycle of the
+       slot's free pulse. Issue itself counts it free only a cycle later and
+       allocates a cycle after its decision, so the harness also allows the
+       earlier allocations that the rob and lane chain unit tests make
+   * - rob
+     - a record is a lookup, an update or an empty or refused entry. A lookup
+       is forward and an update backward, a lookup or update has status OKAY
+       and an empty or refused entry OKAY or DECERR. ``first`` is set on the
+       entry after a ``last``, and the later entries of a bag keep its
+       direction, format and bag id
+   * - rob
+     - every response beat is free: valid, tenant, tag, opcode, TLAST,
+       status and data in every cycle
+   * - rob
+     - the tenant changes only while issue holds no slot, and not in a cycle
+       in which issue decides an allocation, as csr takes a ``TENANT`` write
+       only while the engine is idle
+   * - rob
+     - out returns an output credit only for a beat already spent for
+   * - cmd
+     - the gradient source holds a beat until it is taken, and TLAST marks
+       every fourth beat
+   * - cmd
+     - issue takes an update or a bag's last entry only while
+       ``grad_present_o`` is high, reads beats 0 to 3 of the update's row in
+       the four cycles after it, and takes the next update no sooner than the
+       cycle of the last read
+   * - cmd
+     - a release comes only while fewer releases than backward bags have
+       been sent. This allows a release in any cycle after the bag's last
+       entry, which includes the cycles that issue uses
+
+The invariants below make the rules inductive. Each is an assertion, proved
+in the same job, and none restricts the environment. Those of the checkers
+also run in the simulator. The harness invariants name rob's and cmd's
+registers, bank queues and RAMs, and are proved only.
+
+.. list-table:: Invariants of the pooling engine checkers (simulator and proofs)
+   :header-rows: 1
+
+   * - Invariant
+     - Unit
+     - SVA name
+   * - The held slots run from the oldest to the tail. The slot draining is
+       the oldest, the next slot to drain follows it, and rob's head is that
+       next slot
+     - rob
+     - ``PoolRobRingWindow``
+   * - Every held slot has in rob the kind and status of the rules' copy, and
+       a waiting slot is a lookup or update, a taken one a lookup
+     - rob
+     - ``PoolRobHeldAgree``
+   * - A head slot counted as waiting is still complete with its credits at
+       hand
+     - rob
+     - ``PoolRobWaitReady``
+
+.. list-table:: Harness invariants of the pooling engine (proofs only)
+   :header-rows: 1
+
+   * - Harness
+     - Invariant
+   * - rob
+     - issue's count and tail are the checker's
+   * - rob
+     - rob's drain registers, head pointers, bag status, row error and free
+       pulse agree with the checker's drain, and the drain register holds the
+       draining slot's record and bag status
+   * - rob
+     - the record register holds the head's record, and a record read under
+       way is of the head. The record RAM holds the record of every held slot,
+       and the head is held exactly when its record is in the register or
+       being read
+   * - rob
+     - a complete head waits no longer than the rest of the drain before it
+       and of its record read
+   * - rob
+     - a response under way belongs to a waiting lookup slot whose earlier
+       beats were written, and rob's input register holds the beat the
+       checker took
+   * - rob
+     - a bank queue holds at most one write, only in the cycle after a drain
+       read of its bank, for a waiting or taken lookup slot, with the
+       response under way past that beat. A taken lookup that is not yet
+       complete has its beat 3 in the queue
+   * - rob
+     - every beat written holds the checker's data in its bank or queue, a
+       taken lookup had all four beats written, and the drain's bank reads
+       so far hold the draining slot's beats
+   * - rob
+     - the tenant differs from rob's registered tenant only while issue holds
+       no slot
+   * - cmd
+     - the write position, head row, beat count, row count, open bags, held
+       releases and next row follow the checker's counts of port beats, bags,
+       releases and rows freed
+   * - cmd
+     - ``grad_present_o`` is its registered condition, the read row and read
+       state follow the last update, and the row being read is whole
+   * - cmd
+     - a release waits no longer than the reads of the head row still to
+       come
+   * - cmd
+     - a bank queue holds at most one write, only in the cycle after a read
+       of its bank, with no write for that bank behind it
+   * - cmd
+     - a beat is marked written exactly when it was taken on the port and is
+       neither in the input register nor in a queue. Every beat written holds
+       the port's data, and a read's bank output holds the beat read
+
+The bank queue invariants show, under these assumptions, that neither unit
+ever holds a second write in a bank queue, although ``BankQueueDepth`` is 2.
+
+``pool_rob:cover`` reaches a lookup drained to its fourth beat, a slot freed
+from a full ring, a backward bag with an error status, a head waiting the
+full 3 cycles, a write waiting in a bank queue, a fifth allocation, a length
+error, a poisoned row, a drain held back for output credits (step 21), a
+tenant change after traffic and a slot allocated in the cycle of its own free
+pulse. ``pool_grad:cover`` reaches a row freed from a
+full buffer, a beat of the second lap, a release waiting the full 3 cycles, a
+write waiting in a bank queue, two releases held back and a bag done before
+the previous bag's release. Both reach their full depth of 24.
+
+To see that the proofs can fail, three copies of rob or cmd with a planted
+fault were checked once with ``abc bmc3``. These faults were made on copies
+and never in the product. Freeing a slot one beat early in its drain failed
+at step 6, reading the drain's later banks from the head slot instead of the
+draining one failed at step 9, and freeing a gradient row without holding it
+back for an update's reads failed ``PoolGradFreeAfterReads`` at step 9. The
+first two stopped on harness invariants before the rules.
+
+Yosys keeps every bit of a word register or RAM that any bit of it feeds, so
+the 512-bit beats of the banks, queues and input registers stayed in the
+model although the rules read two bits of them. Both ``.sby`` files therefore
+flatten the design, map the RAMs to registers and map the design to gates
+(``techmap``) before the model is written, and the bits that no assertion
+reads are then dropped. Before this step a BMC of the ring under ``smtbmc
+bitwuzla`` took more than two minutes for step 15.
+
+.. list-table:: Pooling engine engine trials (CPU seconds, one job at a time
+                or two side by side, load average 19 to 38)
+   :header-rows: 1
+
+   * - Job
+     - Engine and model
+     - Result
+     - CPU seconds
+   * - ``pool_rob:prove``
+     - ``smtbmc bitwuzla``, gates
+     - pass
+     - 36, and 29 in ``make formal``
+   * - ``pool_rob:prove``
+     - ``smtbmc yices``, gates
+     - pass
+     - 40 and 34
+   * - ``pool_rob:prove``
+     - ``smtbmc boolector``, gates
+     - pass
+     - 113
+   * - ``pool_rob:prove``
+     - ``smtbmc bitwuzla``, words
+     - pass
+     - 86
+   * - ``pool_rob:prove``
+     - ``abc pdr``, gates
+     - stopped after 600 s of wall time, not decided
+     - not counted
+   * - ``pool_grad:prove``
+     - ``smtbmc bitwuzla``, gates
+     - pass
+     - 13 and 12
+   * - ``pool_grad:prove``
+     - ``smtbmc yices``, gates
+     - pass
+     - 10 and 11
+   * - ``pool_grad:prove``
+     - ``smtbmc boolector``, gates
+     - pass
+     - 12
+   * - ``pool_grad:prove``
+     - ``smtbmc bitwuzla``, words
+     - pass
+     - 84
+   * - ``pool_rob:cover``
+     - ``smtbmc bitwuzla``, gates
+     - pass
+     - 26
+   * - ``pool_rob:cover``
+     - ``smtbmc yices``, gates
+     - pass
+     - 12 and 12
+   * - ``pool_rob:cover``
+     - ``smtbmc bitwuzla``, words
+     - pass
+     - 25
+   * - ``pool_grad:cover``
+     - ``smtbmc bitwuzla``, gates
+     - pass
+     - 13 and 14
+   * - ``pool_grad:cover``
+     - ``smtbmc yices``, gates
+     - pass
+     - 10 and 11
+   * - ``pool_rob:check``
+     - ``abc bmc3``, gates
+     - pass, depth 24
+     - 213
+   * - ``pool_grad:check``
+     - ``abc bmc3``, gates
+     - pass, depth 24
+     - 14
+
+Yices halves the CPU time of ``pool_rob:cover``, so that job uses it. Its
+gains on ``pool_grad:prove`` and ``pool_grad:cover`` are below a quarter, and
+those jobs keep Bitwuzla with the other prove and cover jobs. The gate-level
+model takes the prove jobs from 86 and 84 CPU seconds to 36 and 13.
+
+``make formal FORMAL_JOBS="pool_rob:prove pool_grad:prove pool_grad:cover
+pool_rob:cover" FORMAL_PARALLEL=2`` passed the four jobs in 46 s of wall time
+and 76 CPU seconds, at a load average of about 20 on the eight cores. The
+default jobs of ``make formal`` grow by these four jobs, about a tenth of the
+CPU time of the others.
+
+.. list-table:: Pooling engine run times (``make formal``, two jobs at a time)
+   :header-rows: 1
+
+   * - Job
+     - Engine
+     - Depth
+     - Seconds
+     - CPU seconds
+   * - ``pool_rob:prove``
+     - ``smtbmc bitwuzla``
+     - 3
+     - 32
+     - 34
+   * - ``pool_grad:prove``
+     - ``smtbmc bitwuzla``
+     - 3
+     - 14
+     - 13
+   * - ``pool_grad:cover``
+     - ``smtbmc bitwuzla``
+     - 24
+     - 14
+     - 13
+   * - ``pool_rob:cover``
+     - ``smtbmc yices``
+     - 24
+     - 17
+     - 16
+
+The engine trials ran on rob and cmd with their own bank queues, before the
+shared ``bzt_queued_bank`` replaced them, and on a harness whose issue
+allocated a cycle later. The run times above are those of the shared bank and
+the present harnesses.
+
+With the checkers bound, ``make test TESTS='pool_*' TEST_JOBS=2`` ran the 112
+runs of the 63 pooling engine tests, the system tests included, in 208 s of
+wall time and 544 CPU seconds at a load average of about 20. 109 passed, and
+the three runs of ``pool_first_cycle_own_credit`` failed as listed in
+``dv/known_failures.txt``, on the issue unit's credit assertions alone. The
+rob and review p3 tests also passed under Verilator (``make verilate``), as
+``make coverage`` builds them. The cost of the
+checkers in the simulator was not told apart from the load. Two runs of
+``pool_stress``, ``pool_perf_fwd_slow`` and ``pool_chain`` on seed 1 took 6.5
+and 5.4, 6.3 and 5.7, and 5.6 and 6.3 CPU seconds with the checkers, and 4.5
+and 4.0, 6.8 and 6.6, and 7.5 and 4.5 without them.
+
 Limits
 ------
 
@@ -3599,3 +4216,9 @@ later allocation plus the bound lies beyond the depth. The MSHR bound
 includes failed fills, poisoned forwards and failed writes. The write-back
 bound does not include poisoned copy-in beats, B errors or the poison store,
 so the hold of an entry whose write fails is not bounded by a proof.
+
+The pooling engine's rules are proved at four slots and four gradient rows
+only, and the larger rings of the layout and full sizes are not proved. The
+proofs compare two bits of each data beat, and cover a tenant change only
+while issue holds no slot. The rules do not check ``rsp_err_o``, the error
+events of the response checks.

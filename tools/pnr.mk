@@ -1,6 +1,7 @@
-# Layout of both variants at the layout size, outside CI
+# Layout of the cache's and the pooling engine's tops at the layout size,
+# outside CI
 
-PNR_VARIANTS ?= train infer
+PNR_VARIANTS ?= train infer pool_train pool_infer
 PNR_THREADS ?= 4
 PNR_ROOT = $(abspath $(or $(BUILD),build))/pnr
 PNR_TOOL_EXE ?= /usr/local/bin/laypnr
@@ -29,7 +30,7 @@ pnr:
 	  done; \
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi; \
-	echo "pnr: every variant routed, met timing at both corners, proved equal and passed its gate-level tests"
+	echo "pnr: every top routed, met timing at both corners, proved equal and passed its gate-level tests"
 
 pnr-netlist-%:
 	@echo "pnr: synthesis of bzt_$*_top at the layout size"
@@ -47,39 +48,59 @@ pnr-layout-%: pnr-netlist-%
 PNR_EQUIV_WALL ?= 3600
 PNR_EQUIV_RSS ?= 10
 
+# Prove the netlist $(2) of bzt_$(1)_top equal to the RTL, with the synthesis
+# stages $(3) as hints, in the folder $(4)
+define pnr_equiv
+dir=$(4); rm -rf $$dir; mkdir -p $$dir/in; \
+$(call pnr_flow,$(1)) bzt-reference REFERENCE=$$dir/in/ref.v > /dev/null \
+  || { echo "pnr: reference of bzt_$(1)_top failed"; exit 1; }; \
+cp $(2) $$dir/in/net.v || exit 1; \
+cp -r $(3) $$dir/in/stages || exit 1; \
+libs="$$($(call pnr_flow,$(1)) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
+for lib in $$libs; do \
+  case $$lib in *.gz) zcat $$lib > $$dir/in/$$(basename $$lib .gz) ;; *) cp $$lib $$dir/in/ ;; esac; \
+done; \
+{ echo "input_paths:"; \
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+  echo "verilog_design1_top: 'bzt_$(1)_top'"; \
+  echo "verilog_design2_top: 'bzt_$(1)_top'"; \
+  echo "liberty_files: [$$(cd $$dir && ls in/*.lib | sed "s/.*/'&'/" | paste -sd, -)]"; \
+  echo "mode: replace"; \
+  echo "golden_x: free"; \
+  echo "coarse_cells: true"; \
+  echo "clock: ['clk_i']"; \
+  echo "hints: ['in/stages']"; \
+  echo "threads: $(PNR_THREADS)"; \
+  echo "budget_wall_s: $(PNR_EQUIV_WALL)"; \
+  echo "budget_rss_gb: $(PNR_EQUIV_RSS)"; \
+  echo "report_json: 'report.json'"; \
+  echo "log_file: 'equiv.log'"; } > $$dir/job.yaml; \
+start=$$(date +%s); \
+cd $$dir && nice $(EQUIV_CMD) --config job.yaml > equiv.out 2>&1; status=$$?; \
+tail -n 5 equiv.out; \
+echo "pnr: equivalence of bzt_$(1)_top took $$(( $$(date +%s) - start )) s, exit $$status"; \
+if [ $$status -ne 0 ]; then echo "pnr: bzt_$(1)_top is not proved equal to its RTL (exit $$status)"; exit 1; fi
+endef
+
 pnr-equiv-%:
 	@echo "pnr: equivalence of the routed bzt_$*_top to its RTL"
-	@dir=$(PNR_ROOT)/$*/equiv; rm -rf $$dir; mkdir -p $$dir/in; \
-	$(call pnr_flow,$*) bzt-reference REFERENCE=$$dir/in/ref.v > /dev/null \
-	  || { echo "pnr: reference of bzt_$*_top failed"; exit 1; }; \
-	cp $(call pnr_results,$*)/6_final.v $$dir/in/net.v; \
-	cp -r $(PNR_ROOT)/$*/synth/stages $$dir/in/stages; \
-	libs="$$($(call pnr_flow,$*) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
-	for lib in $$libs; do \
-	  case $$lib in *.gz) zcat $$lib > $$dir/in/$$(basename $$lib .gz) ;; *) cp $$lib $$dir/in/ ;; esac; \
-	done; \
-	{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: 'bzt_$*_top'"; \
-	  echo "verilog_design2_top: 'bzt_$*_top'"; \
-	  echo "liberty_files: [$$(cd $$dir && ls in/*.lib | sed "s/.*/'&'/" | paste -sd, -)]"; \
-	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
-	  echo "coarse_cells: true"; \
-	  echo "clock: ['clk_i']"; \
-	  echo "hints: ['in/stages']"; \
-	  echo "threads: $(PNR_THREADS)"; \
-	  echo "budget_wall_s: $(PNR_EQUIV_WALL)"; \
-	  echo "budget_rss_gb: $(PNR_EQUIV_RSS)"; \
-	  echo "report_json: 'report.json'"; \
-	  echo "log_file: 'equiv.log'"; } > $$dir/job.yaml; \
-	start=$$(date +%s); \
-	cd $$dir && nice $(EQUIV_CMD) --config job.yaml > equiv.out 2>&1; status=$$?; \
-	tail -n 5 equiv.out; \
-	echo "pnr: equivalence of bzt_$*_top took $$(( $$(date +%s) - start )) s, exit $$status"; \
-	if [ $$status -ne 0 ]; then echo "pnr: bzt_$*_top is not proved equal to its RTL (exit $$status)"; exit 1; fi; \
+	@$(call pnr_equiv,$*,$(call pnr_results,$*)/6_final.v,$(PNR_ROOT)/$*/synth/stages,$(PNR_ROOT)/$*/equiv); \
 	echo "pnr: bzt_$*_top equal to its RTL"
+
+# Equivalence of the RTL to a netlist synthesized earlier, to show that a
+# change of the RTL leaves a variant's logic as it was. PNR_BASE names a copy
+# of that run's synthesis folder (bzt_<variant>_top.v and stages/), kept
+# outside $(PNR_ROOT) because the next synthesis replaces it.
+PNR_BASE ?=
+
+pnr-equiv-base-%:
+	@[ -n "$(PNR_BASE)" ] || { echo "pnr: set PNR_BASE to the folder of the earlier netlist"; exit 1; }
+	@[ -f $(PNR_BASE)/bzt_$*_top.v ] && [ -d $(PNR_BASE)/stages ] \
+	  || { echo "pnr: $(PNR_BASE) holds no bzt_$*_top.v and stages/"; exit 1; }
+	@echo "pnr: equivalence of the earlier bzt_$*_top netlist in $(PNR_BASE) to the present RTL"
+	@$(call pnr_equiv,$*,$(abspath $(PNR_BASE))/bzt_$*_top.v,$(abspath $(PNR_BASE))/stages,$(PNR_ROOT)/$*/equiv-base); \
+	echo "pnr: the earlier bzt_$*_top netlist is equal to the present RTL"
 
 # Read the flow's reports
 pnr-check-%:
@@ -93,8 +114,17 @@ PNR_CELL_MODELS = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
   asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 PNR_GATE_TESTS_train = tb_gate_reset tb_rows
 PNR_GATE_TESTS_infer = tb_gate_reset tb_infer_lookup
+PNR_GATE_TESTS_pool_train = tb_pool_gate_reset tb_pool_rows
+PNR_GATE_TESTS_pool_infer = tb_pool_gate_reset tb_pool_rows
 PNR_GATE_FILES_train ?= dv/tb/gate_train.f
 PNR_GATE_FILES_infer ?= dv/tb/gate_infer.f
+PNR_GATE_FILES_pool_train ?= dv/pool/tb/gate_train.f
+PNR_GATE_FILES_pool_infer ?= dv/pool/tb/gate_infer.f
+# C models of each harness
+PNR_GATE_MODELS_train = dv/model/bzt_ref_fp.c
+PNR_GATE_MODELS_infer = dv/model/bzt_ref_fp.c
+PNR_GATE_MODELS_pool_train = dv/model/bzt_ref_fp.c
+PNR_GATE_MODELS_pool_infer = $(PNR_GATE_MODELS_pool_train)
 PNR_GATE_SEED ?= 1
 
 # Port widths of the harness against the netlist. The simulator connects
@@ -123,16 +153,18 @@ endef
 
 pnr-gate-%:
 	@dir=$(PNR_ROOT)/$*/gate; mkdir -p $$dir; \
+	[ -n "$(PNR_GATE_TESTS_$*)" ] && [ -f "$(PNR_GATE_FILES_$*)" ] \
+	  || { echo "pnr: no gate-level tests or file list for bzt_$*_top"; exit 1; }; \
 	grep -q -w $(PNR_GATE_DUT) $$(sed -e '/^[-+]/d' $(PNR_GATE_FILES_$*)) \
 	  || { echo "pnr: no file of $(PNR_GATE_FILES_$*) instantiates $(PNR_GATE_DUT)"; exit 1; }; \
 	for test in $(PNR_GATE_TESTS_$*); do \
 	  echo "pnr: port widths of $$test against the synthesized bzt_$*_top"; \
 	  $(SIM_CMD) $(PNR_PORT_LINT_OPT) -f $(PNR_GATE_FILES_$*) $(PNR_CELL_MODELS) $(PNR_ROOT)/$*/synth/bzt_$*_top.v \
-	    dv/model/bzt_ref_fp.c -nospecify $(SIM_TOP_OPT) $$test > $$dir/$$test.ports.log 2>&1; status=$$?; \
+	    $(PNR_GATE_MODELS_$*) -nospecify $(SIM_TOP_OPT) $$test > $$dir/$$test.ports.log 2>&1; status=$$?; \
 	  $(pnr_port_check) $$dir/$$test.ports.log || { echo "pnr: $$test does not fit the ports of bzt_$*_top"; exit 1; }; \
 	  echo "pnr: gate-level $$test on the synthesized bzt_$*_top"; \
 	  $(SIM_CMD) -f $(PNR_GATE_FILES_$*) $(PNR_CELL_MODELS) $(PNR_ROOT)/$*/synth/bzt_$*_top.v \
-	    dv/model/bzt_ref_fp.c -nospecify --threads 2 $(SIM_TOP_OPT) $$test $(SIM_SEED_OPT) $(PNR_GATE_SEED) \
+	    $(PNR_GATE_MODELS_$*) -nospecify --threads 2 $(SIM_TOP_OPT) $$test $(SIM_SEED_OPT) $(PNR_GATE_SEED) \
 	    > $$dir/$$test.log 2>&1 || { grep -v warning $$dir/$$test.log | tail -n 20; echo "pnr: $$test failed"; exit 1; }; \
 	  grep -E '^tb_[a-z_]+: PASS' $$dir/$$test.log || { echo "pnr: $$test did not report a pass"; exit 1; }; \
 	done
