@@ -48,6 +48,8 @@ module bzt_ada_host
   int              payload_ahead = 0;
   int              payload_delay = 0;
   bit              paused;
+  // Responses to no request of this host, which the row server sends unasked
+  int              strays_expected;
 
   // Work
   ada_host_item_t  items                [$];
@@ -231,6 +233,10 @@ module bzt_ada_host
       return;
     end
     request = outstanding[rsp_tag];
+    if (!request.busy && strays_expected > 0) begin
+      strays_expected--;
+      return;
+    end
     if (!request.busy) begin
       fail($sformatf("host: response tag %0d with no request outstanding", rsp_tag));
       return;

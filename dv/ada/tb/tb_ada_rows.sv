@@ -391,6 +391,27 @@ module tb_ada_rows;
     tb.u_host.payload_ahead = 0;
   endtask
 
+  // Responses from the row server while none is owed, of the engine's tenant
+  // and of another. The first passes to the host and is logged, the second is
+  // dropped.
+  task automatic strays();
+    rsp_user_t user;
+    $display("tb_ada_rows: responses from the row server while none is owed");
+    tb.clear_errors();
+    user = '{tag: 7'd93, opcode: OP_LOOKUP, status: ST_OKAY};
+    tb.u_host.strays_expected = 1;
+    tb.u_server.raw_beats.push_back('{tb.ada_ref.tenant, user, 1'b1, {16{$urandom()}}, 1'b1});
+    user.tag = 7'd94;
+    tb.u_server.raw_beats.push_back('{tenant_t'((tb.ada_ref.tenant + 1) % tb.NumTenants), user,
+                                      1'b1, '0, 1'b1});
+    while (tb.u_server.raw_beats.size() > 0) @(posedge tb.clk);
+    repeat (10) @(posedge tb.clk);
+    if (tb.u_host.strays_expected != 0) fail("tb_ada_rows: the stray response did not reach the host");
+    tb.check_registers("stray responses");
+    tb.lookup(RawFp32, 93);
+    tb.wait_quiet(20000, "lookup after the strays");
+  endtask
+
   task automatic tenant_change();
     int other;
     other = tb.NumTenants - 1;
@@ -465,6 +486,7 @@ module tb_ada_rows;
     state_commands();
     counters_and_log();
     refused_traffic();
+    strays();
     tenant_change();
     tb.check_registers("end");
     tb.check_store("end", 0, 128);
