@@ -1686,6 +1686,263 @@ also passed once when run by hand from a random register state of the top
 passes seeds 1 and 2. A copy of csr whose commands never raised the fence failed
 seed 1, with the model reporting updates admitted during the fence.
 
+Engine harness
+~~~~~~~~~~~~~~
+
+The engine's top-level tests run in the harness ``tb_ada_top``
+(``dv/ada/tb/tb_ada_top.sv``), which is built like the pooling engine's. It
+instantiates ``bzt_ada_top`` with a host model on the host ports, the pooling
+tests' row-server model on the row ports, the cache's APB master and the
+engine's reference model, and its tests instantiate it as ``tb`` through the
+macro ``BZT_ADA_HARNESS``. With ``BZT_SHARED_HARNESS`` defined the tests of
+one file list share one build. ``dv/ada/tb/train.f`` builds the full size,
+and ``dv/ada/tb/layout.f`` the layout size of four tenants and 1,024 state
+words. The harness has its own row in the ``HARNESSES`` table of
+``dv/run_tests.py``, so every run starts ``bzt_ada_top`` from a random
+two-state register state drawn from its seed, and its shared builds are
+named ``ada_harness_*``.
+
+.. list-table:: Adagrad engine harness components
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/ada/tb/bzt_ada_host.sv``
+     - host of the cache for the engine's tenant. It presents each request
+       for one cycle, as to the cache, within its 16 request credits, one a
+       cycle at full rate, with tags kept distinct among its outstanding
+       requests. It sends each payload row within its 8 payload credits,
+       after its request or up to ``payload_ahead`` rows ahead of it, with a
+       random delay, and it grants response credits up to a limit and drives
+       the response ready at random rates. A test can also queue requests
+       and payload rows of another tenant, a request beyond the credits, a
+       payload row beyond them, and present a request or a first beat by
+       hand in a chosen cycle
+   * - ``dv/pool/tb/bzt_pool_server.sv``
+     - the pooling tests' row server: fixed or random latency, responses in
+       completion order with the order of each row kept, POISON by row,
+       DECERR by table or at random, status 3 for DECERR on every other
+       request, credit returns after a random delay, random readies on
+       requests and payloads, and beats that a test places on the response
+       port
+   * - ``dv/tb/bzt_apb.sv``
+     - the cache's APB master
+   * - ``dv/ada/tb/bzt_ada_backdoor.sv``
+     - a module bound into ``bzt_ada_state``, through which a test reads and
+       writes a word of the state store with its check bits. It reaches the
+       flop store of the RAM wrapper and stops a test that builds the store
+       from macros
+   * - ``dv/ada/model/bzt_ada_ref_pkg.sv``
+     - the reference model
+
+The harness tells the model every port event in its cycle: first the
+admissions, each at a pulse of ``host_req_credit_o``, then a register write
+in its access cycle, then the requests and payload beats taken in the cycle
+before, because the engine counts its intake queue and its payload rows in
+the cycle after the handshake. Row requests, row payload beats, host
+response beats and row response beats follow, and the credit pulses that
+the engine receives come last, because the engine counts them in the next
+cycle. The model checks every forwarded request, every payload beat bit for
+bit and every response. The harness itself checks that:
+
+* every valid, ready and credit output, ``pready_o`` and ``irq_o`` are low in
+  reset from the first clock edge after reset asserts, that the host ready
+  outputs and ``row_rsp_tready_o`` are low in the first cycle after reset,
+  that the host readies are high from the second on and ``row_rsp_tready_o``
+  in the second, and that no output is unknown,
+* a row request stays unchanged until it is taken, and so do a row payload
+  beat and a host response beat,
+* ``row_rsp_credit_o`` pulses in exactly the cycle after each row request
+  handshake, credit outputs pulse at the engine's tenant only, a payload
+  credit pulses with the request credit of each update and never alone, and
+  a request credit comes no earlier than three cycles after the request was
+  presented,
+* beat 0 of a row payload leaves after the cycle in which its update request
+  was taken,
+* no update of an Adagrad table is admitted before a ``STATE_STATUS`` read
+  has shown that the ``INIT`` or ``WRITE`` in progress ended, and no command
+  is still busy past its limit (n + 40 cycles for an ``INIT`` of n words, 41
+  for a ``WRITE``, 8 for a ``READ``).
+
+The harness learns that a command ended from the first ``STATE_STATUS`` read
+that shows it idle, or from the first update of an Adagrad table admitted
+after it. The host model checks that each response was paid with a credit,
+names an outstanding tag with its opcode and length, and overtakes no earlier
+request of its row. The row server checks the request and payload credits of
+the row side, and that no payload starts before its request.
+``tb.corrupt_word()`` flips one or two bits of a word through the backdoor and
+tells the model. A test flips a word only while it holds no fault, no update
+has stepped it for 100 cycles and no command is busy, so that the next update
+is the first to read it. ``tb.check_registers()`` compares ``STATUS``, the
+counters but ``STALLS``, ``ECC_CORRECTED``, ``ERR_COUNT``, ``IRQ_STATUS``,
+``irq_o`` and the error log with the model at a quiet point. Where the model
+counted several events since the log was cleared, the log must hold one of
+them with ``overflow`` set, because the model does not order events of one
+cycle.
+
+Engine tests
+~~~~~~~~~~~~
+
+.. list-table:: Adagrad engine top-level tests
+   :header-rows: 1
+
+   * - Entries
+     - Test
+     - What it runs
+   * - ``ada_rows`` (seeds 1, 2), ``ada_rows_layout`` (1)
+     - ``tb_ada_rows``
+     - every register after reset, then writes that must be refused
+       (partial strobes, read-only registers, regions past the store, a
+       ``TENANT`` beyond the build, ``STATE_CMD`` op 0 and addresses past the
+       store) and unlisted offsets. Lookups, stepped updates of FP32 and
+       BF16 tables, back to back and two of one row at every spacing from 0
+       to 24 cycles, tables that share state words, zero, subnormal and
+       overflowing gradients, raw updates with NaN bit patterns, rows past
+       the region, an uncorrectable word stepped at every spacing from 0 to
+       16 cycles and then rewritten, a word with one bit in error read
+       twice and stepped, POISON, DECERR and status 3 from the row server on
+       stepped updates, ``WRITE``, ``READ`` and ``INIT`` with a command
+       refused while an ``INIT`` walks, counters and the log cleared,
+       requests and payload beats of another tenant, a request beyond the
+       intake credits, a payload row beyond the payload credits, payloads
+       ahead of their requests, responses from the row server while none is
+       owed, of the engine's tenant and of another, a ``TENANT`` write refused under traffic and
+       taken when idle, a ``TENANT`` write of the tenant already served,
+       which keeps the response credits, and 300 response credits granted,
+       of which 255 are held
+   * - ``ada_stress`` (1, 2, 3), ``ada_stress_layout`` (1, 2)
+     - ``tb_ada_stress``
+     - eight rounds of 1,500 requests over twelve tables: lookups, stepped
+       and raw updates of both formats and updates beyond small regions, at
+       random host rates, response credit limits from 2 to 128, payloads up
+       to three rows ahead, row-server latencies from 20 to 400 cycles,
+       readies down to 40%, credit returns up to 40 cycles late and up to 3%
+       each of POISON and DECERR. One round in four runs at full rate. Under
+       the traffic ``LR``, ``EPS``, the Adagrad bit of two tables and the
+       region of two more are written, ``READ``, ``WRITE`` and ``INIT`` run,
+       words of the busiest rows get one or two bits in error, ``TENANT`` is
+       written while busy and ``CTRL.enable`` is cleared for up to 600
+       cycles. Every state word that an update stepped is read back at the
+       end
+   * - ``ada_fence`` (1, 2), ``ada_fence_layout`` (1)
+     - ``tb_ada_fence``
+     - for an ``INIT`` of a 2,048-word region (512 at the layout size) and a
+       ``WRITE``: a lookup and a raw update presented in the two cycles after
+       the command's access cycle, then updates of the first and the last
+       word written, an update of an Adagrad table with no region and a
+       lookup behind them. Then an update presented 0 to 16 cycles before
+       the access cycle of a ``WRITE`` of its word and of an ``INIT`` of its
+       region, and ``READ`` commands while one word is stepped back to back
+   * - ``ada_reset`` (1, 2), ``ada_reset_layout`` (1)
+     - ``tb_ada_reset``
+     - seven resets of the engine, the host model and the row server in
+       mid-traffic, one while the row server takes no request so that
+       stepped updates wait with their state written, one inside an
+       ``INIT`` walk and one in a run of updates of one row. In the first
+       cycle after each, the host presents a lookup and the first beat of a
+       payload, grants a response credit, a row response beat of another
+       tenant is offered and an APB write of ``LR`` has its setup cycle.
+       Software then sets the tables and initialises the regions again, and
+       traffic is checked against the model, restarted at the reset
+   * - ``ada_perf_update``, ``ada_perf_hot``, ``ada_latency_lookup``,
+       ``ada_latency_update`` (1)
+     - ``tb_ada_perf``, with ``+measure=update``, ``hot``, ``lookup`` and
+       ``latency``
+     - the targets of the interface specification, at full size, with the
+       row server at a fixed 20-cycle latency and the cache's credits and
+       the host at full rate: 20,000 stepped updates of an FP32 and a BF16
+       table over the rows of ``ada_zipf_rows.txt``, 20,000 stepped updates
+       of one FP32 row, and 64 lone lookups and 64 lone updates of both
+       formats, each after the engine is idle and a random wait
+
+The checks of the tests themselves go beyond the model's in a few places.
+``tb_ada_rows`` reads every register after reset, and checks that a command
+is refused while an ``INIT`` walks, that ``STATUS.fence`` is set during the
+walk, that a refused write changes nothing and that ``irq_o`` follows
+``IRQ_STATUS`` and ``IRQ_ENABLE``. ``tb_ada_fence`` checks that the lookup
+and the raw update were admitted before the fenced update and the lookup
+behind it after. It requires at least one update admitted in the access
+cycle or the cycle before it, and one presented before the access cycle and
+held by the fence. ``tb_ada_reset`` checks the registers after each reset,
+that the lookup of the first cycle was refused and logged as ``NO_CREDIT``
+with its fields, and that the payload beat of that cycle and the update
+behind the lookup were taken.
+
+``ada_zipf_rows.txt`` in ``dv/tests/cases/ada/`` holds 20,000 rows drawn by
+``dv/ada/gen/gen_ada_zipf.py`` from a Zipf law of exponent 1.2 over 4,096
+rows, half of them in each table, mapped to rows by a fixed permutation. It
+names 2,602 rows, and the two hottest take 2,164 and 2,163 updates. ``make
+cases`` runs the generator with the others.
+
+Some cases are not run, because the specification makes them no test of the
+engine or leaves their outcome open:
+
+* The row credit inputs are not pulsed in the first cycle after reset. A
+  pulse there returns a credit that was never spent, which a row server must
+  not do and which the engine checks with an assertion.
+* A response while none is owed is sent only when the engine is idle, in
+  ``tb_ada_rows``. The interface specification lets such a response settle
+  a request that is waiting on the row request port, and the model does not
+  follow that rule yet.
+* In ``tb_ada_stress`` the counters, ``ECC_CORRECTED`` and the error log are
+  cleared only at quiet points. The specification orders a clear against an
+  event in the same cycle, but it does not give the cycle in which a port
+  event reaches a counter, and the error log may take three cycles.
+* ``STALLS`` is not checked, because the model does not keep time.
+
+On the present design, ``make test TEST_JOBS=2 TESTS='ada_rows* ada_stress*
+ada_fence* ada_reset* ada_perf_* ada_latency_*'`` passes all 18 runs in 105
+CPU seconds, and no entry is listed in ``dv/known_failures.txt``. The
+longest run, seed 2 of ``ada_stress``, took 11.6 CPU seconds. A seed
+of ``ada_stress`` checks about 11,000 row requests, 8,000 payloads and
+11,900 host responses, of which 390 to 480 are POISON and 650 to 790
+DECERR or status 3, and the engine refuses about 60 requests of other
+tenants. A seed of ``ada_reset`` checks 2,800 to 3,000 row requests and
+2,600 to 2,800 host responses. The measurements were:
+
+.. list-table:: Adagrad engine measurements of ``make test``
+   :header-rows: 1
+
+   * - Measurement
+     - Target
+     - Result
+     - Entry
+   * - row payload cycles that carry a beat, 20,000 stepped updates of the
+       Zipf row list, FP32 and BF16 mixed
+     - at least 95%
+     - 100% (80,000 beats in 80,000 cycles)
+     - ``ada_perf_update``
+   * - the same with every update of one FP32 row
+     - at least 95%
+     - 100%
+     - ``ada_perf_hot``
+   * - lone lookup, host request port to row request port, 64 samples
+     - at most 6 cycles
+     - 5 cycles in every sample
+     - ``ada_latency_lookup``
+   * - lone update with every credit held, last payload beat on the host
+       port to the row request port, 64 samples of both formats
+     - at most 128 cycles
+     - at most 84 cycles, 82.1 on average
+     - ``ada_latency_update``
+   * - update, payload credit pulse to the row request port, over the run of
+       ``ada_perf_update``
+     - at most 152 cycles
+     - at most 78 cycles (also 78 in ``ada_perf_hot``)
+     - ``ada_perf_update``
+   * - row held from its update's payload credit pulse to the last beat of
+       its payload on the row port (H)
+     - at most 150 cycles
+     - at most 83 cycles, in both rate runs
+     - ``ada_perf_update``, ``ada_perf_hot``
+
+Under Verilator, ``make verilate VERILATE_JOBS=2 TESTS='ada_rows ada_stress
+ada_fence ada_reset ada_perf_* ada_latency_*'`` passed the 13 runs of the
+full-size entries on commit ee74140, before the responses sent while none is
+owed were added to ``tb_ada_rows``, with the same measurements but a mean of
+82.5 cycles for the lone updates. Its one shared build took 12 minutes on four
+threads. The layout-size entries were not run under Verilator.
+
 Cover points
 ------------
 

@@ -259,19 +259,26 @@ Every unit is in RTL with its own test, and the core connects them. The
 registers, the header `sw/bzt_ada_regs.h` and the ports are specified in the
 Adagrad engine interface specification. The engine's lint, elaboration and
 unit tests are part of the checks above. Its top-level tests, written from
-the specification, are not yet in the suite; a smoke test of the top
-(`ada_smoke`) checks the wiring against the engine's reference model.
+the specification alone, drive the top with a host model, the pooling tests'
+row-server model and the APB model from a random register state, check every
+row request, payload beat and response against the engine's reference model,
+and measure the targets (Verification, section Adagrad engine). A smoke test
+of the top (`ada_smoke`) also checks the wiring.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
 | Lint and elaboration of `bzt_ada_top` | clean | clean | `make lint elab` |
 | Register file against a cycle model of the register map and the header, full and layout size | every output as specified | pass, about 990,000 outputs compared a seed | `make test` (ada_csr, ada_csr_layout) |
 | Top with a row-server stand-in: initialised state, lookups, stepped and raw updates in both formats, updates beyond a region, INIT, WRITE and READ under traffic | every row request, payload, response and counter as the reference model | pass, 380 to 390 row requests and 401 responses a seed, layout and full size | `make test` (ada_smoke, ada_smoke_full) |
-| Lookup with nothing ahead, host request port to row request port | at most 6 cycles | 5 cycles, in the smoke test | `make test` (ada_smoke) |
+| Directed, random, fence and reset tests against the reference model, from a random register state | every row request, payload, response, register and state word as the model | pass, 18 runs at full and layout size | `make test` (ada_rows, ada_stress, ada_fence, ada_reset and their layout entries) |
+| Row payload cycles that carry a beat, 20,000 stepped updates of a fixed-seed Zipf row list, FP32 and BF16 mixed | at least 95% | 100% | `make test` (ada_perf_update) |
+| The same with every update of one row | at least 95% | 100% | `make test` (ada_perf_hot) |
+| Lookup with nothing ahead, host request port to row request port | at most 6 cycles | 5 cycles | `make test` (ada_latency_lookup) |
+| Update with nothing ahead and every credit held, last payload beat to the row request port | at most 128 cycles | 84 cycles | `make test` (ada_latency_update) |
+| Update, payload credit pulse to the row request port, and to its last payload beat (H) | at most 152 and 150 cycles | 78 and 83 cycles | `make test` (ada_perf_update, ada_perf_hot) |
 | Setup slack of the full-size top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +38.1 ps, 257,002 cells, 136 macros (commit 3a4a715) | `make synth SYNTH_TOP=bzt_ada_top SYNTH_FILES=rtl/bzt_ada.f` |
 
 | Item | Reason |
 |---|---|
-| The engine's throughput and latency targets are not measured | the top-level tests that measure them (`ada_perf_update`, `ada_perf_hot`, `ada_latency_lookup`, `ada_latency_update`) are not yet written |
 | No layout, equivalence or gate-level run of the engine, no coverage run and no deliberate faults drawn for its units | `make pnr`, `dv/coverage_runs.txt` and `dv/mutants.tsv` do not yet take the engine |
 | Two reads in the engine's units may pass the end of their arrays by the elaboration check (`bzt_ram_sp` under the 48-row beat banks, the 40-entry scalar queue of scale) | they are warnings of `make elab`, which passes; the pointers are kept in range by the units' logic, which their assertions check in simulation |
