@@ -1937,11 +1937,11 @@ tenants. A seed of ``ada_reset`` checks 2,800 to 3,000 row requests and
      - ``ada_perf_update``, ``ada_perf_hot``
 
 Under Verilator, ``make verilate VERILATE_JOBS=2 TESTS='ada_rows ada_stress
-ada_fence ada_reset ada_perf_* ada_latency_*'`` passed the 13 runs of the
-full-size entries on commit ee74140, before the responses sent while none is
-owed were added to ``tb_ada_rows``, with the same measurements but a mean of
-82.5 cycles for the lone updates. Its one shared build took 12 minutes on four
-threads. The layout-size entries were not run under Verilator.
+ada_fence ada_reset ada_perf_* ada_latency_*'`` passes the 13 runs of the
+full-size entries, with the same measurements but a mean of 82.5 cycles for
+the lone updates, whose random waits differ. Its one shared build took 7
+minutes on four threads. The layout-size entries were not run under
+Verilator.
 
 Cover points
 ------------
