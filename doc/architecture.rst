@@ -634,7 +634,50 @@ Ingress
 The payload buffer holds the rows of every tenant in four beat banks. The move
 reads beat k in S+k and writes it into the response row in S+1+k. A payload
 beat that meets the move's read in its bank waits in a two-entry queue for
-that bank, so ``pay_tready_o`` stays high.
+that bank, so ``pay_tready_o`` stays high. The second entry is needed only
+at eight tenants, when beat k of five tenants arrives in the five cycles from
+one move's read of bank k to the next one's.
+
+Each beat bank is a ``bzt_queued_bank``, a single-port RAM behind
+``bzt_ram_sp`` with a short queue of writes that yields to reads. The pooling
+engine's reorder ring and gradient buffer use the same module. One instance
+is one bank, and its parameters are ``Depth`` (words), ``Width`` (bits) and
+``QueueDepth`` (writes that can wait).
+
+.. list-table:: Ports of ``bzt_queued_bank``
+   :header-rows: 1
+
+   * - Signal
+     - Direction and type
+     - Meaning
+   * - ``rd_req_i``, ``rd_addr_i``
+     - in: bit, address
+     - a read, which takes the RAM in this cycle
+   * - ``rd_data_o``
+     - out: ``Width`` bits
+     - the word read, valid only in the cycle after the read
+   * - ``wr_req_i``, ``wr_addr_i``, ``wr_data_i``
+     - in: bit, address, ``Width`` bits
+     - a write, made in this cycle or queued
+   * - ``wr_done_o``, ``wr_done_addr_o``
+     - out: bit, address, combinational
+     - a write is made in the RAM in this cycle, at this address
+
+A read is never delayed. A write is made in its own cycle when there is no
+read and the queue is empty, and otherwise joins the queue. The head of the
+queue is written in every cycle without a read, so every write reaches the
+RAM exactly once, in the order the writes arrived, and a word can be read
+from the cycle after its ``wr_done_o``. You must keep to two rules:
+
+* A write must not arrive in a cycle with a read while ``QueueDepth`` writes
+  are waiting.
+* A read must not name an address whose write is still queued. A write that
+  arrives in the cycle of a read to the same address is made after it, so the
+  read returns the old word.
+
+The module asserts both rules, and checks against a reference list of the
+writes taken that each is made once, in order, in the first cycle without a
+read. Only the queue count is reset. Queued words and RAM contents are not.
 
 Keyhash
 ~~~~~~~

@@ -76,6 +76,10 @@ specification, and this page does not repeat it.
    * - ``bzt_fp_narrow``
      - one FP32 to BF16 rounding lane, shared by scale and out
      - leaf
+   * - ``bzt_queued_bank``
+     - one RAM bank with a write queue that yields to reads, shared by rob,
+       cmd's gradient buffer and the cache's payload buffer
+     - leaf
 
 Mac's add lanes are ``bzt_fp_add``, the cache's accumulator lane, with
 ``ManW`` 23 and ``NarrowRound`` clear. The core ``bzt_pool_core`` takes the
@@ -261,12 +265,13 @@ The gradient buffer
 -------------------
 
 The buffer holds ``GradRows`` rows in four beat banks in cmd, bank k holding
-beat k of every row, each bank ``GradRows`` x 512 bits through
-``bzt_ram_sp``. Cmd counts the beats of the gradient port in fours and writes
-beat k of the tail row into bank k. Issue's reads take priority. A write that
-meets a read in its bank waits in a two-entry queue for that bank and is
-written in the bank's next free cycle. A row is complete once the write of
-its beat 3 has been made.
+beat k of every row, each bank a ``bzt_queued_bank`` of ``GradRows`` x 512
+bits, the cache's bank with a write queue (the cache's microarchitecture,
+section Ingress, gives its ports and rules). Cmd counts the beats of the
+gradient port in fours and writes beat k of the tail row into bank k. Issue's
+reads take priority. A write that meets a read in its bank waits in a
+two-entry queue for that bank and is written in the bank's next free cycle.
+A row is complete once the bank reports the write of its beat 3 as made.
 
 Rows are used in order, because backward bags leave cmd in order. Cmd keeps
 two row pointers: the head row, which is the oldest row not yet freed, and
@@ -322,8 +327,8 @@ Rob compares ``tenant_i`` with its value in the cycle before. A change ends
 the response that rob follows, so the new tenant's first beat is checked as
 the first beat of a response.
 
-Rob owns four beat banks, bank k holding beat k of every slot, each
-``NumSlots`` x 512 bits through ``bzt_ram_sp``. The drain's reads take
+Rob owns four beat banks, bank k holding beat k of every slot, each a
+``bzt_queued_bank`` of ``NumSlots`` x 512 bits. The drain's reads take
 priority. A response write that meets a drain read in its bank waits in a
 two-entry queue for that bank. Each bank receives at most one response write
 in two cycles, because a lookup response has its beats in order and a

@@ -1127,7 +1127,10 @@ testbench, model and checker files, and the covergroups of
 Verilator places them (a block of statements is one line point, and each arm
 of an ``if`` or ``case`` is one branch point). A point counts as hit when any
 test hit it in any build, at any size and in either variant, unit tests
-included. The pooling engine's units are ``pool_csr``, ``pool_cmd``
+included. The ``gradacc`` unit holds ``bzt_fp_add`` beside the
+accumulator, and the ``shared`` unit the packages, ``bzt_quota``,
+``bzt_ram_sp`` and ``bzt_queued_bank``. The pooling engine's units are
+``pool_csr``, ``pool_cmd``
 (``bzt_pool_cmd`` and ``bzt_pool_cmd_grad``), ``pool_issue``, ``pool_scale``,
 ``pool_lanes`` (``bzt_fp_mul`` and ``bzt_fp_narrow``), ``pool_rob``,
 ``pool_mac`` and ``pool_out``. Its two tops and ``bzt_pool_core`` only
@@ -1139,8 +1142,8 @@ The target fails when the line or branch total is below 90 percent, when a
 cover bin is not hit, when a test fails that is not listed in
 ``dv/known_failures.txt``, when a build fails, when a data file is missing or
 cannot be read, when a unit has no points at all, or when a file of the
-pooling engine (``rtl/bzt_pool_*.sv``) is below 90 percent of its own lines
-or branches. Each of these was made
+pooling engine (``rtl/bzt_pool_*.sv`` and the lanes ``bzt_fp_mul`` and
+``bzt_fp_narrow``) is below 90 percent of its own lines or branches. Each of these was made
 to happen once and failed the target: a build command that fails, a test with
 a planted ``$error`` in a copy of the tree, a data file removed before a
 report, a report of ``tb_review_rmw`` alone (88.7 percent of branches), and
@@ -1548,6 +1551,11 @@ of that run.
      - 667 of 668 (99.9 percent)
      - 1,230 of 1,246 (98.7 percent)
 
+These figures and the engine's below were measured while ingress, rob and
+cmd's gradient buffer still held their own bank queues, which now count in
+the ``shared`` unit as ``bzt_queued_bank``. They have not been measured
+again since.
+
 Known limits of these figures:
 
 - Verilator 5.052 never counts the taken arm of an ``if`` whose body is a
@@ -1617,22 +1625,49 @@ the wall-clock limit, is not a catch and fails the target, as does a
 survivor that ``dv/mutants_waived.txt`` does not settle. The units run in CI
 are those of ``dv/mutant_units.txt``.
 
-The rows are drawn once per unit by ``scripts/mutants.py draw UNIT TEST``,
-which takes the unit's share of lines with ``shuf`` from a fixed random
-stream, half of them from control logic and half from data, and applies the
-first operator of a fixed list that fits the line. Rows are only added. A row
-leaves the table only when it no longer builds or its line is gone.
+The rows are drawn by ``scripts/mutants.py draw UNIT TEST``, which takes
+the lines that the unit's share lacks with ``shuf`` from a fixed random
+stream, half of the share from control logic and half from data, and
+applies the first operator of a fixed list that fits the line. Assertions,
+simulation-only code and lines already in the table are never drawn. Rows
+are only added, and a new row takes the number after the highest. A row
+leaves the table only when it no longer builds or its line is gone. A row
+whose line moved keeps its place, because the run takes the nearest line of
+the same text, and one whose line moved unchanged into another file follows
+it there. A draw after a row has left adds only its replacement, and
+``--file PATH`` draws it from the module that took over the unit's lines.
 
-The pooling engine's share is 10 rows (M31 to M40), drawn for its units with
-their unit tests: two each for cmd (``pool_cmd``), issue (``pool_issue``),
-rob (``pool_rob``) and mac (``pool_mac``), and one each for csr
-(``pool_csr``) and out (``pool_out``). Six rows are in control logic and
+M11 (ingress) and M31 (pool_cmd) faulted the queue count of their unit's own
+bank queues. That logic is now ``bzt_queued_bank``, where the line reads
+differently, so both rows left. Their replacements were drawn from that
+module::
+
+    scripts/mutants.py draw ingress ingress --file rtl/bzt_queued_bank.sv
+    scripts/mutants.py draw pool_cmd pool_cmd --file rtl/bzt_queued_bank.sv
+
+M41 (ingress, data) takes the queue's second entry from outside the queue
+when the head is written. Only the payload buffer at eight tenants ever
+fills that entry (Microarchitecture, section Ingress), so the ingress unit
+test, whose block has four tenants, also runs the payload buffer at eight
+tenants. Five tenants send beat 0 while one tenant's two rows move back to
+back, which fills both places of bank 0's queue, and the check requires it.
+M41 is caught there by the assertion ``WriteInOrder`` of the bank. The cache
+keeps 30 rows (M01 to M10, M12 to M30 and M41).
+
+The pooling engine's share is 10 rows (M32 to M40 and M42), drawn for its
+units with their unit tests: two each for cmd (``pool_cmd``), issue
+(``pool_issue``), rob (``pool_rob``) and mac (``pool_mac``), and one each for
+csr (``pool_csr``) and out (``pool_out``). Six rows are in control logic and
 four in data. ``make BUILD=build/pool_ci mutants MUTANT_UNITS='pool_cmd
-pool_issue pool_rob pool_mac pool_csr pool_out' MUTANT_JOBS=1`` caught all
-10 on their first seed, in 20 s of wall time and 21 CPU seconds, and the
-whole table (``make BUILD=build/pool_ci mutants MUTANT_JOBS=3``) caught 39
-of 40, with M16 proved equivalent as before, in 25 s and 75 CPU seconds. Each engine
-fault was run again by hand on seed 1 to read the check that failed.
+pool_issue pool_rob pool_mac pool_csr pool_out' MUTANT_JOBS=1`` caught all 10
+on their first seed, in 20 s of wall time and 21 CPU seconds, and the whole
+table (``make BUILD=build/pool_ci mutants MUTANT_JOBS=3``) caught 39 of 40,
+with M16 proved equivalent as before, in 25 s and 75 CPU seconds. These two
+runs were made with M31, before it was replaced by M42. With M41 and M42 in
+the table, ``make BUILD=build/mut_all mutants MUTANT_JOBS=2`` caught 39 of 40
+on their first seed, with M16 proved equivalent, in 385 s of wall time on a
+machine shared with other work. Each engine fault was run again by hand on
+seed 1 to read the check that failed.
 
 .. list-table:: Pooling engine rows of ``dv/mutants.tsv``
    :header-rows: 1
@@ -1642,11 +1677,6 @@ fault was run again by hand on seed 1 to read the check that failed.
      - Class
      - Fault
      - Caught by, first failing check on seed 1
-   * - M31
-     - ``bzt_pool_cmd_grad.sv``
-     - control
-     - a queue count that is no longer decremented
-     - ``pool_cmd``, assertion ``AddrInRange`` of the RAM wrapper
    * - M32
      - ``bzt_pool_cmd_grad.sv``
      - data
@@ -1692,6 +1722,11 @@ fault was run again by hand on seed 1 to read the check that failed.
      - control
      - the backward-bag flag set on forward bags
      - ``pool_out``, bag counters
+   * - M42
+     - ``bzt_queued_bank.sv``
+     - control
+     - the queue head written while the queue is empty
+     - ``pool_cmd``, assertion ``WriteHasSource`` of the queued bank
 
 Continuous integration
 ----------------------

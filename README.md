@@ -139,7 +139,7 @@ Release 1.0 holds:
 | Gate-level test of the synthesized layout-size netlists, from an unknown state | passes, every control output known out of reset | training: the reset test and tb_rows pass; inference: the reset test and tb_infer_lookup pass; the harness's ports match each netlist's widths (commit a9d7ea1) | `make pnr-gate-train pnr-gate-infer` |
 | Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | unbounded by k-induction: all 8 tag rules, all 6 write-back rules, and 6 of the 9 MSHR rules (one open MSHR per key, key match, no allocation beside an open MSHR, merge into it, tenant cap, no write wait for a copy); bounded to depth 24: the MSHR's AR-after-write rule and its two fill-error rules; every cover reached | `make formal` (tagpipe:prove, mshr:prove, wbuf:prove, mshr:check) |
 | Retirement of an allocated MSHR and write-back entry, environment with memory latency 6 and no stall | within the stated bound (97 and 68 cycles at this size) | first MSHR held at most 48 cycles (depth 58, errors allowed); first write-back entry at most 40 cycles (depth 47); both environments reach the full depth | `make formal` (mshr:bound, wbuf:bound, mshr:reach, wbuf:reach) |
-| Deliberate one-line faults of the cache caught by their unit's test | 30 | 29 caught, 1 proved equivalent (M01 to M30) | `make mutants` |
+| Deliberate one-line faults of the cache caught by their unit's test | 30 | 29 caught, 1 proved equivalent (M01 to M10, M12 to M30, M41) | `make mutants` |
 | Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 99.8% of lines (816 of 818), 98.7% of branches (1,581 of 1,602), every bin hit, 8 waived points, from the eight runs of `dv/coverage_runs.txt`, each pooling engine file at least 94% (commit 67990bd); the cache alone at the release, 99.9% and 98.7% from five runs (commit a9d7ea1) | `make coverage` |
 | Protocol models | no error | both pass | `make model` |
 | `.ci/run` as CI runs it, clean clone, empty home folder | at most 75 minutes on 2 cores, about 30 on 8 | 47 minutes on 2 cores (commit a9d7ea1); 20 minutes on 8 cores (commit 67990bd, with the pooling engine's checks) | `.ci/run` |
@@ -206,7 +206,7 @@ above. No layout of the engine has been made.
 | Engine into the cache, Zipf bags with flushes under traffic, pooled rows and memory image | bit for bit as NumPy and ml-dtypes | pass on both tops, layout and full-size cache, 32 and 128 slots | `make test` (pool_sys_*) |
 | Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +6.3 ps, 315,461 cells, 9 macros (commit 8e498a1) | `make synth SYNTH_TOP=bzt_pool_train_top SYNTH_FILES=rtl/bzt_pool_train.f` |
 | Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +8.4 ps, 178,650 cells, 9 macros (commit 8e498a1) | `make synth SYNTH_TOP=bzt_pool_infer_top SYNTH_FILES=rtl/bzt_pool_infer.f` |
-| Deliberate one-line faults of the engine caught by their unit's test | every one | 10 of 10 (M31 to M40) | `make mutants` |
+| Deliberate one-line faults of the engine caught by their unit's test | every one | 10 of 10 (M32 to M40, M42) | `make mutants` |
 
 | Item | Reason |
 |---|---|
