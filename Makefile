@@ -8,8 +8,8 @@ BUILD ?= build
 TESTS ?=
 PYTHON ?= python3
 CORES := $(shell nproc)
-# Shipped builds: the cache's tops and the pooling engine's tops
-VARIANTS := train infer pool_train pool_infer
+# Shipped builds: the cache's tops, the pooling engine's tops and the Adagrad engine's top
+VARIANTS := train infer pool_train pool_infer ada
 
 # Modules linted and elaborated on their own until the tops close over them
 UNIT_TOPS := $(shell sed -e 's/\#.*//' rtl/standalone.txt)
@@ -72,11 +72,13 @@ elab:
 	done
 	@echo "elab: clean"
 
-# SymbiYosys proofs of the MSHR, write-back and tag rules and the retirement
-# bounds, one job a core. Jobs start longest first, so that the two long
-# bounded checks do not end the run alone on a machine with few cores.
-FORMAL_JOBS ?= mshr:check wbuf:bound wbuf:reach wbuf:cover mshr:cover tagpipe:cover \
-	wbuf:prove tagpipe:prove mshr:reach mshr:prove mshr:bound
+# SymbiYosys proofs of the MSHR, write-back and tag rules, the retirement
+# bounds and the pooling engine's reorder ring and gradient buffer rules, one
+# job a core. Jobs start longest first, so that the two long bounded checks do
+# not end the run alone on a machine with few cores.
+FORMAL_JOBS ?= mshr:check wbuf:bound wbuf:reach wbuf:cover pool_rob:prove mshr:cover tagpipe:cover \
+	wbuf:prove tagpipe:prove mshr:reach mshr:prove pool_grad:prove pool_grad:cover mshr:bound \
+	pool_rob:cover
 FORMAL_PARALLEL ?= $(CORES)
 FORMAL_TIMEOUT ?= 1200
 
@@ -96,9 +98,10 @@ model:
 	done
 	@echo "model: all passed"
 
-# Regenerate the trace, rounding and pooling case files into the build folder
+# Regenerate the trace, rounding, pooling and Adagrad case files into the build folder
 # and compare. Each generator takes the output folder as its argument.
-CASE_GENERATORS := dv/gen/gen_traces.py dv/pool/gen/gen_pool_cases.py dv/pool/gen/gen_pool_sys.py
+CASE_GENERATORS := dv/gen/gen_traces.py dv/pool/gen/gen_pool_cases.py dv/pool/gen/gen_pool_sys.py \
+	dv/ada/gen/gen_ada_cases.py
 
 cases:
 	@rm -rf $(BUILD)/cases

@@ -369,7 +369,8 @@ and check every request, payload beat and output beat against a reference
 model, and the tenant of every response credit. Each passed on seeds 1 and 2,
 the engine tests at full size in the training top. The engine tests also
 passed on seed 1 at the layout size and, except ``tb_pool_review_p1``, on
-seed 1 in the inference top. They are not yet listed in ``dv/tests.txt``.
+seed 1 in the inference top. They are listed in ``dv/tests.txt`` with the
+engine tests added later for the same rows.
 
 .. list-table:: Pooling engine review findings
    :header-rows: 1
@@ -384,7 +385,7 @@ seed 1 in the inference top. They are not yet listed in ``dv/tests.txt``.
      - A source sends a backward bag of 40 entries and then its gradient row. The entries wait for the row, the intake queue fills, the index port stops, and the source never reaches the gradient port.
      - hang
      - The gradient buffer takes up to four rows ahead of their bags. The interface specification forbids a source to make a gradient row wait for the entries of its own or a later bag, or entries wait for the row of a later bag.
-     - ``tb_pool_review_p1``: bags of 9 to 48 entries, longer than the intake queue, with the gradient source held 3,000 cycles behind the index source (rows after their entries) and then the index source held 2,000 cycles behind (rows before), ten rounds of bags of 1 to 64 entries with both sources held for random times up to 300 cycles (rows between), and runs with random gaps on both ports, the output ready half the time and a row server at 200 to 400 cycles. Rows come between a bag's entries only where the random holds place them. A source that sends a row only after its bag's entries, which the interface specification forbids, is not run
+     - ``tb_pool_review_p1``: bags of 9 to 48 entries, longer than the intake queue, with the gradient source held 3,000 cycles behind the index source (rows after their entries) and then the index source held 2,000 cycles behind (rows before), ten rounds of bags of 1 to 64 entries with both sources held for random times up to 300 cycles (rows between), and runs with random gaps on both ports, the output ready half the time and a row server at 200 to 400 cycles. Rows come between a bag's entries there only where the random holds place them. ``tb_pool_grad_between`` does it on purpose on the training top at full and layout size: backward bags of 9 to 200 entries, alone, back to back and around forward bags, with entry gaps, and under output and row-port backpressure with a row server at 20 to 400 cycles, each row sent 3 to 2,000 cycles after its bag's first entry is offered and never after an entry is taken. It checks that entries of each bag were taken both before and after its row, and every payload and output against the reference model. A source that sends a row only after its bag's entries, which the interface specification forbids, is not run
    * - P2
      - An empty backward bag sends no payload, so its gradient row is never freed, and after as many such bags as buffer rows every backward bag hangs. A forward bag whose last entry is refused leaves no slot with the last flag, so the next bag's rows are added into its sum and every later output is one bag off.
      - hang, data corruption
@@ -394,14 +395,85 @@ seed 1 in the inference top. They are not yet listed in ``dv/tests.txt``.
      - Ten requests of tenant 1 are in flight when software writes tenant 2. Their responses carry tenant 1 and are ignored, the oldest slot never completes, and tenant 1's credit returns are lost.
      - hang
      - A ``TENANT`` write is refused with ``PSLVERR`` and logged unless the engine holds no slot and has every request and payload credit back.
-     - ``tb_pool_review_p3``: a ``TENANT`` write with requests outstanding to a row server at 100 to 400 cycles, refused with ``PSLVERR`` and logged with the interrupt, ``TENANT`` unchanged and the traffic that follows checked. Then ``CTRL.enable`` cleared, ``STATUS.idle`` awaited, the write taken and a stream of the new tenant checked, a second refused write under it, and a return to the first tenant. Responses and credit pulses of other tenants run throughout, and at the layout size a write of a tenant above the build is refused. A stray response of the old tenant cut short by the change is not run
+     - ``tb_pool_review_p3``: a ``TENANT`` write with requests outstanding to a row server at 100 to 400 cycles, refused with ``PSLVERR`` and logged with the interrupt, ``TENANT`` unchanged and the traffic that follows checked. Then ``CTRL.enable`` cleared, ``STATUS.idle`` awaited, the write taken and a stream of the new tenant checked, a second refused write under it, and a return to the first tenant. Responses and credit pulses of other tenants run throughout, and at the layout size a write of a tenant above the build is refused. ``tb_pool_tenant_cut`` drives the cut at the top on both tops and at the layout size: with the engine idle it places two beats of an old-tenant response (dropped for its tag), writes ``TENANT``, and then sends nothing more of it, or its last beats, or beats of a new-tenant response that started before the write, or old-tenant credit pulses. It checks the log and ``ERR_COUNT`` (one ``RSP_TAG`` for the old response and one for a new-tenant response taken up again after the write), that the engine is idle with every credit, and the new tenant's traffic that follows against the reference model
    * - P4
      - A lookup with tag 0 is in flight when the engine alone is reset. The restarted engine sends a new request with tag 0 and takes the old response as its data with status OKAY. A reset between payload beats shifts the row server's beat count, so later updates carry wrong data.
      - data corruption
      - The engine and its row server share one reset. The interface specification says so and states what a reset of the engine alone does.
-     - ``tb_pool_review_p4``: engine and row server reset together under forward traffic, between two beats of a payload, with the output stopped after 64 requests, and for one cycle with gradient rows half taken. The valid, ready and credit outputs, ``pready_o`` and ``irq_o`` are checked low in reset. In the first cycle after it the index source, and the gradient source where a row is queued, present a transfer, and the readies are checked low. The traffic after each reset is checked against the model restarted. The first APB access after reset starts in the second cycle, and no credit pulse or response arrives in the first, so those rows of the first-cycle table are not exercised
+     - ``tb_pool_review_p4``: engine and row server reset together under forward traffic, between two beats of a payload, with the output stopped after 64 requests, and for one cycle with gradient rows half taken. The valid, ready and credit outputs, ``pready_o`` and ``irq_o`` are checked low in reset. In the first cycle after it the index source, and the gradient source where a row is queued, present a transfer, and the readies are checked low. The traffic after each reset is checked against the model restarted. Its first APB access starts in the second cycle, and it sends no credit pulse or response in the first. ``tb_pool_first_cycle`` runs every row of the first-cycle table on both tops and at the layout size: after a reset in mid-traffic (a response under way, a payload half sent, the output stopped for 3,000 cycles, a gradient row half taken) it offers in the first cycle an APB access (a ``STATUS`` read, a ``FORMAT_LO``, ``CTRL`` or ``TENANT`` write), an index entry, a gradient beat, a response beat (withdrawn after one cycle, held, or of another tenant) and credit pulses of the other tenants, each alone and together. It checks the three APB cycles, that the beat held is taken in the second cycle and dropped for its tag, that nothing is taken before ``CTRL.enable``, the registers, log and counters, and the traffic after against the model. A credit pulse of the engine's own tenant in the first cycle returns a credit that was never spent, which the interface specification makes a row-server error. ``pool_first_cycle_own_credit`` and its inference entry send it: the count stays at its start value and the credit assertions flag the surplus, as specified, so both are listed as known failures by design of their stimulus
    * - P5
      - A weight of +inf times a zero element gives ``0x7FC00000`` in hardware, while NumPy on x86-64 gives ``0xFFC00000``, so a bit-for-bit compare fails.
      - minor (false test failure)
      - The reference model maps every NaN to the canonical one after each multiply, add and cast, as the interface specification states.
      - ``tb_pool_review_p5``: every pair of 22 special operands (zeros of both signs, subnormals, largest finite values, infinities, quiet and signalling NaN of both signs) and 20,000 random pairs through the multiply lane, NaN payloads, overflow, ties and subnormals through the rounding lane, special weights and gradients through scale and special weights and rows through mac in both formats, each compared bit for bit with a reference that maps every NaN to the canonical one and whose host multiply is checked against an integer one, +inf times zero included. ``tb_pool_review_p5_engine``: 300 bags of both directions and formats whose rows, gradients and weights carry these values, through the whole engine. The NumPy and ml-dtypes case files are not read by either test
+
+Adagrad engine
+--------------
+
+The plan of the Adagrad engine was reviewed before any of its RTL by working
+concrete cases through it, with the requirements, the plan and the host and
+row port sections of the cache's and the pooling engine's interface
+specifications in hand. Rows A1 to A5 are the faults found, and the fixes are
+in the Adagrad engine interface specification and the Adagrad engine
+microarchitecture. The review also found the chain of pooling engine, Adagrad
+engine and cache free of credit deadlock, because every forwarded request
+carries its response credit and every own response is paid from one. It
+accepted that a poisoned row that is updated often stays poisoned until
+software rewrites it, and that each of its updates waits for the responses of
+all earlier requests. The tests in the last column are planned. None has been
+written or run yet.
+
+.. list-table:: Adagrad engine review findings
+   :header-rows: 1
+   :widths: 4 30 10 32 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - A1
+     - The engine is idle when software starts the walk of table 3's region. Ten cycles later the host, which still holds its credits, sends an update of row 900. It is admitted and reads word 900 before the walker reaches it, so it gets a false POISON from power-up bits or computes k from garbage, and the row server applies the result with OKAY. The walker then overwrites the word and the state step is lost, and the walker and the pipeline, which never stalls, both want the single port.
+     - data corruption
+     - ``INIT`` and ``WRITE`` are fences. From the access cycle of the command no update of an Adagrad table is admitted. The command waits until the updates admitted before it have written their words, writes the store alone, and admission resumes when it ends. The interface specification names the side of the fence of every update by its payload credit pulse.
+     - planned: ``tb_ada_review_a1``, an update presented in the cycle after the access cycle of an ``INIT``, an update of the last word walked, an update admitted just before the command, and the same three around a ``WRITE``, each checked against the model
+   * - A2
+     - Word w holds a double-bit error. U1 reads it, is answered POISON and writes nothing. U2 of the same row, four cycles later, takes U1's adder output by forwarding, computes a wrong payload that the row server applies with OKAY, and writes it back with fresh check bits, so the error disappears. At eight cycles U2 would have read the store and been answered POISON.
+     - data corruption
+     - A poison bit travels with every forwarded or queued state value. An update that takes a poisoned value is answered POISON, writes nothing and logs ``STATE_POISON``.
+     - planned: ``tb_ada_review_a2``, the state hazard test (one row, two rows alternating, every spacing of two updates from 4 to 16 cycles) with clean and poisoned words, and the formal proof at four state words that every update reads the value, poison included, written by the last earlier update of its word or by the last fence
+   * - A3
+     - A stepped update is forwarded and the cache's fill fails, so it answers POISON, meaning not applied. The engine advanced m at admission. A host that replays the update advances m twice, and the models had no rule for the case.
+     - data corruption in the models, protocol meaning changed
+     - For a stepped update, POISON or DECERR from the row server means the weights were not changed but the state step stays. The engine counts such responses in ``ROW_ERRORS`` and logs them by tag, the models advance m for every stepped update admitted, and the interface specification forbids hosts to replay. The next update of the word needs m within four cycles, so the step cannot wait for the response.
+     - planned: ``tb_ada_review_a3``, the engine test with POISON, DECERR and status 3 from the row-server model, and the system test of pooling engine, Adagrad engine and cache with errors injected by the AXI memory model, both checking the state and the weights by this rule
+   * - A4
+     - At one update in four cycles, 95% of the payload port needs 24 / H of at least 0.2375, so H of at most 101 cycles. The stage floor of the planned parts is about 105 cycles, which gives 91 to 94%.
+     - missed target
+     - 48 buffer rows (8 for payloads not yet admitted, 40 for admitted updates), a 64-entry flight queue and a scalar queue for every admitted update. The microarchitecture carries the depth table, with H of 108 cycles at the rate unit's placeholder depth, and a design whose H passes 150 cycles is reworked.
+     - planned: ``ada_perf_update`` and ``ada_perf_hot``, which also report the time from an update's payload credit pulse to its request on the row port
+   * - A5
+     - An update has written its state step when a reset comes before its payload leaves. The state holds G but the weights never get p, and the cache drops its own dirty rows, so state and weights disagree. A reset asserted close to a RAM write edge can also change the RAM's control flops under the macro.
+     - data corruption after reset
+     - The contents of the state store are unknown after any reset. Software initialises the regions it uses, or restores state and weights together from one checkpoint, after every reset.
+     - planned: ``tb_ada_review_a5``, a reset of the engine, its host model and its row-server model in mid-traffic, re-initialisation and traffic checked against the model restarted, with an access on every port in the first cycle after the reset
+
+Writing the specification changed the plan in these points, which have not
+been reviewed yet:
+
+* Updates are admitted only in the first cycle of a four-cycle frame. With
+  admission at any spacing of four or more cycles, an update five cycles
+  behind another would need the state port for its read in the cycle of the
+  other's write.
+* Every update answered POISON for its state word is one ``STATE_POISON``
+  event, where the plan logged once per word. Whether an update takes the
+  poison from the store or by forwarding depends on its spacing, which the
+  ports do not show, so the count would not be predictable.
+* An update of an Adagrad table whose row is outside the state region still
+  takes a place and a buffer row, so rows are freed in admission order.
+* A request presented in the first cycle after reset is refused, because the
+  host request port now has a ready that is low in that cycle. The cache
+  accepts such a request.
+* A ``TENANT`` write that is taken clears the upstream response credits held.
+* The state store needs the kit's 2048 x 39 macro in the RAM wrapper, and the
+  SECDED leaves need a 32-bit data width.

@@ -35,8 +35,10 @@ inference top (`bzt_infer_top`).
 | doc/gradacc.rst | accumulation arithmetic |
 | doc/pool_interface.rst | ports, registers, arithmetic, ordering and reset of the embedding pooling engine |
 | doc/pool_architecture.rst | units, slot ring and unit interfaces of the pooling engine |
+| doc/ada_interface.rst | ports, registers, arithmetic, state store, ordering and reset of the Adagrad engine |
+| doc/ada_architecture.rst | units, pipeline, state step and unit interfaces of the Adagrad engine |
 | syn/README.rst | synthesis constraints and results |
-| sw/bzt_regs.h, sw/bzt_pool_regs.h | register headers for software |
+| sw/bzt_regs.h, sw/bzt_pool_regs.h, sw/bzt_ada_regs.h | register headers for software |
 
 ## Building and testing
 
@@ -52,7 +54,7 @@ state drawn from its seed. Tests that fail on the design as it stands are
 listed with their reasons in `dv/known_failures.txt`; they run every time and
 do not fail the count. `make elab` reads the design for synthesis and refuses
 latches, combinational loops, undriven and multiply driven nets. `make cases`
-regenerates the trace, rounding and pooling case files of `dv/tests/cases`
+regenerates the trace, rounding, pooling and Adagrad case files of `dv/tests/cases`
 with NumPy and ml-dtypes and compares them with the committed ones. `make mutants` applies
 each deliberate one-line fault of `dv/mutants.tsv` to a copy of the tree and
 runs it against its unit's test. These faults are test bugs made on purpose
@@ -60,7 +62,8 @@ and never touch the product. `make formal` runs the SymbiYosys proofs of the
 tag, MSHR and write-back rules in `formal/` at two tenants, four sets, four
 ways and four MSHRs, by k-induction where the rules with their invariants
 are inductive and by bounded checks otherwise, with the retirement bounds,
-and fails on any job that is not decided. `make coverage` builds the tests under Verilator with line,
+and the pooling engine's reorder ring and gradient buffer rules at four
+slots, and fails on any job that is not decided. `make coverage` builds the tests under Verilator with line,
 branch and covergroup coverage, reports each unit's figures and every cover
 bin of the test plan, and fails below 90% of lines or branches or on a bin
 not hit. In CI it makes the runs listed in `dv/coverage_runs.txt`, which
@@ -140,7 +143,7 @@ Release 1.0 holds:
 | Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | unbounded by k-induction: all 8 tag rules, all 6 write-back rules, and 6 of the 9 MSHR rules (one open MSHR per key, key match, no allocation beside an open MSHR, merge into it, tenant cap, no write wait for a copy); bounded to depth 24: the MSHR's AR-after-write rule and its two fill-error rules; every cover reached | `make formal` (tagpipe:prove, mshr:prove, wbuf:prove, mshr:check) |
 | Retirement of an allocated MSHR and write-back entry, environment with memory latency 6 and no stall | within the stated bound (97 and 68 cycles at this size) | first MSHR held at most 48 cycles (depth 58, errors allowed); first write-back entry at most 40 cycles (depth 47); both environments reach the full depth | `make formal` (mshr:bound, wbuf:bound, mshr:reach, wbuf:reach) |
 | Deliberate one-line faults of the cache caught by their unit's test | 30 | 29 caught, 1 proved equivalent (M01 to M10, M12 to M30, M41) | `make mutants` |
-| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 99.8% of lines (816 of 818), 98.7% of branches (1,581 of 1,602), every bin hit, 8 waived points, from the eight runs of `dv/coverage_runs.txt`, each pooling engine file at least 94% (commit 67990bd); the cache alone at the release, 99.9% and 98.7% from five runs (commit a9d7ea1) | `make coverage` |
+| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 99.8% of lines (816 of 818), 98.7% of branches (1,581 of 1,602), every bin hit, 8 waived points, from the eight runs of `dv/coverage_runs.txt`, each pooling engine file at least 94% (commit 67990bd); the cache alone at the release, 99.9% and 98.7% from five runs (commit a9d7ea1); the engine's 75 cover bins all hit, with 168 of 168 engine lines and 409 of 412 branches, by its six runs of the list made alone (commit 5c87dac) | `make coverage` |
 | Protocol models | no error | both pass | `make model` |
 | `.ci/run` as CI runs it, clean clone, empty home folder | at most 75 minutes on 2 cores, about 30 on 8 | 47 minutes on 2 cores (commit a9d7ea1); 20 minutes on 8 cores (commit 67990bd, with the pooling engine's checks) | `.ci/run` |
 
@@ -148,7 +151,6 @@ Release 1.0 holds:
 
 | Item | Reason |
 |---|---|
-| The inference RTL holds about 3,200 register bits that the read-only build leaves constant or never reads | they belong to the write side, the accumulator path and the dirty state, which the core builds in both variants. The layout synthesis keeps them (`BZT_KEEP_REGISTERS` in the inference layout config), because the equivalence checker gave no answer while synthesis removed them; this costs 1.4% of the inference top's synthesized area at the layout size. Removing them from the RTL under `Training` touches about 100 register groups in 12 units and was not done |
 | In CI five runs run under Verilator only | `make test` leaves the runs of `dv/coverage_runs.txt` to `make coverage` (`TEST_ARGS=--leave-coverage-runs`); `make test` without the setting runs every seed in the simulator |
 | Coverage in CI counts five runs in two builds, so 17 points are not hit there | the other tests run only in the simulator, which counts no coverage. The 69 candidate runs that the five were chosen from hit every point, and three of the 17 are arms of the inference variant, which has no build in the CI run. The list has to be chosen again (`COVERAGE_ARGS=--candidates`, then `--select`) when the RTL or the tests change; 21 long candidate runs were not measured (Verification, section Coverage) |
 | Four points waived | the two early-return arms of `port_of` in the data array bank (Verilator does not count them although fills and write-back reads take them) and the saturation of the two simulation-only hold counters that only their assertions read (`bzt_mshr`, `bzt_wbuf`) are waived |
@@ -193,8 +195,13 @@ and a reference model written from its specification, unit by unit, for
 each design review finding (P1 to P5), and driven into the cache's training
 and inference tops by the system tests, which compare every pooled row and
 the memory image after a flush with NumPy and ml-dtypes. Its tests, lint,
-elaboration, coverage runs and deliberate faults are part of the checks
-above. No layout of the engine has been made.
+elaboration, coverage runs, deliberate faults and the formal proofs of its
+reorder ring and gradient buffer are part of the checks above. `make pnr`
+also takes both of the engine's tops through layout, equivalence and
+gate-level tests at the layout size of 32 slots and four tenants. Each top is
+laid out whole, at 319,174 synthesized cells for training and 184,480 for
+inference, because its 32 lanes keep their width at any size and both
+layouts met every check that way (Synthesis, section Pooling engine layout).
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -206,11 +213,65 @@ above. No layout of the engine has been made.
 | Engine into the cache, Zipf bags with flushes under traffic, pooled rows and memory image | bit for bit as NumPy and ml-dtypes | pass on both tops, layout and full-size cache, 32 and 128 slots | `make test` (pool_sys_*) |
 | Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +6.3 ps, 315,461 cells, 9 macros (commit 8e498a1) | `make synth SYNTH_TOP=bzt_pool_train_top SYNTH_FILES=rtl/bzt_pool_train.f` |
 | Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +8.4 ps, 178,650 cells, 9 macros (commit 8e498a1) | `make synth SYNTH_TOP=bzt_pool_infer_top SYNTH_FILES=rtl/bzt_pool_infer.f` |
+| Training top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +233.0 and +1,053.5 ps, hold +55.6 and +14.0 ps, 0 router violations, 0 unrouted nets (commit ff2879b) | `make pnr-layout-pool_train pnr-check-pool_train` |
+| Inference top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +259.1 and +1,095.1 ps, hold +59.2 and +12.1 ps, 0 router violations, 0 unrouted nets (commit ff2879b) | `make pnr-layout-pool_infer pnr-check-pool_infer` |
+| Routed netlists equal to their RTL | proved | training proved in 1,379 s, 3,258 compare points; inference in 211 s, 2,739 compare points (commit ff2879b) | `make pnr-equiv-pool_train pnr-equiv-pool_infer` |
+| Gate-level test of the synthesized layout-size netlists, from an unknown state | passes, every control output known out of reset | both tops: the reset test and tb_pool_rows pass; the harness's ports match each netlist's widths (commit ff2879b) | `make pnr-gate-pool_train pnr-gate-pool_infer` |
 | Deliberate one-line faults of the engine caught by their unit's test | every one | 10 of 10 (M32 to M40, M42) | `make mutants` |
+| Reorder ring and gradient buffer rules at four slots and four rows | proved | unbounded by k-induction: all 16 ring rules (one response taken per issued slot and only by a waiting slot, beats written only into a waiting lookup, freed only after its drain, drained in ring order with its record, data and bag status, row errors, drain within 3 cycles of complete with credits, output credits within 0 to 20) and all 9 buffer rules (each row freed once, in order, after a release, its bag's last entry and its last payload read, within 3 cycles of the release, reads return the port's beats, room and present); every cover reached | `make formal` (pool_rob:prove, pool_grad:prove, pool_rob:cover, pool_grad:cover) |
 
 | Item | Reason |
 |---|---|
-| No layout, equivalence or gate-level run of the engine | `make pnr` takes the cache's two tops only |
-| The issue unit tests do not build under Verilator 5.052 | an internal error of Verilator on a read of a two-dimensional array of rows in the testbench (`tb_pool_issue.sv`); they pass in the simulator of `make test` but cannot be coverage candidates |
-| Synthesis merges the 32 copies of a weight register in the multiply lanes of mac into one | the merged register starts the worst estimated path (+6.3 ps); if a layout misses there, the register is to be split by lane group in a way that synthesis keeps |
-| Review finding coverage has gaps | listed per finding in the design review table: a row sent only after its bag's entries, a stray response of the old tenant cut by a tenant change at the top level, and an APB access in the first cycle after reset are not run |
+| Synthesis merges the 32 copies of a weight register in the multiply lanes of mac into one | the merged register starts the worst estimated path at full size (+6.3 ps). The layouts at the layout size met setup with +233.0 ps (training) and +259.1 ps (inference) at the slow corner with it merged, so it was not split |
+| A gradient row sent only after all the entries of its bag is not run | the Pooling engine interface specification forbids a source to make a row wait for the entries of its own bag (design review, row P1). Rows before, between and after the entries of their bags are run |
+| A credit pulse of the engine's own tenant in the first cycle after reset fails its run (`pool_first_cycle_own_credit`, `pool_first_cycle_own_credit_infer`) | such a pulse returns a credit that was never spent, which the Pooling engine interface specification (sections Reset and Errors) makes a row-server error. The counts stay at their start values and the credit assertions flag the surplus, as specified, so the runs fail by design of their stimulus |
+
+## Adagrad engine
+
+The repository also holds an optimizer-state engine for row-wise Adagrad,
+usable alone or behind the pooling engine. It sits in the cache's host
+protocol for one tenant: upstream it presents the cache's host ports, and
+downstream it is a host of the cache or of any row server that keeps the
+protocol. It holds one FP32 state word with SECDED for every row of the
+tables that software assigns to it, 262,144 words at full size. For each
+update of such a row it adds the mean square of the gradient to the word,
+computes k = lr / (sqrt(m) + eps) with correctly rounded square root and
+divide, and forwards the update with the payload -k x g. Lookups and updates
+of other tables pass through unchanged, in acceptance order. It ships as one
+top, `bzt_ada_top`, with a registered boundary on every port.
+
+```
+ request, payload --> intake (intake queue, tenant checks, gradient buffer, admission) ---+
+                        |  row beats       | admitted updates          ^ second read      |
+                        v                  v                           |                  |
+                      norm --G--> state --m--> rate --k--> scale (scalar queue, -k x g)   |
+                      (squares,   (state RAM,  (sqrt, +eps,   | beats, own entries        |
+                       tree)       SECDED)      divide)       v                  flight   |
+                                                            issue <-----------------------+
+                                                      (flight queue, payload queue, credits)
+                                                              |      | own responses
+                           row request, payload, credits <----+      v
+ row response -----------------------------------------------------> rsp --> host response
+ APB --> csr (settings, table regions, state commands, counters, error log)
+```
+
+Every unit is in RTL with its own test, and the core connects them. The
+registers, the header `sw/bzt_ada_regs.h` and the ports are specified in the
+Adagrad engine interface specification. The engine's lint, elaboration and
+unit tests are part of the checks above. Its top-level tests, written from
+the specification, are not yet in the suite; a smoke test of the top
+(`ada_smoke`) checks the wiring against the engine's reference model.
+
+| Result | Target | Measured | Make target |
+|---|---|---|---|
+| Lint and elaboration of `bzt_ada_top` | clean | clean | `make lint elab` |
+| Register file against a cycle model of the register map and the header, full and layout size | every output as specified | pass, about 990,000 outputs compared a seed | `make test` (ada_csr, ada_csr_layout) |
+| Top with a row-server stand-in: initialised state, lookups, stepped and raw updates in both formats, updates beyond a region, INIT, WRITE and READ under traffic | every row request, payload, response and counter as the reference model | pass, 380 to 390 row requests and 401 responses a seed, layout and full size | `make test` (ada_smoke, ada_smoke_full) |
+| Lookup with nothing ahead, host request port to row request port | at most 6 cycles | 5 cycles, in the smoke test | `make test` (ada_smoke) |
+| Setup slack of the full-size top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +38.1 ps, 257,002 cells, 136 macros (commit 3a4a715) | `make synth SYNTH_TOP=bzt_ada_top SYNTH_FILES=rtl/bzt_ada.f` |
+
+| Item | Reason |
+|---|---|
+| The engine's throughput and latency targets are not measured | the top-level tests that measure them (`ada_perf_update`, `ada_perf_hot`, `ada_latency_lookup`, `ada_latency_update`) are not yet written |
+| No layout, equivalence or gate-level run of the engine, no coverage run and no deliberate faults drawn for its units | `make pnr`, `dv/coverage_runs.txt` and `dv/mutants.tsv` do not yet take the engine |
+| Two reads in the engine's units may pass the end of their arrays by the elaboration check (`bzt_ram_sp` under the 48-row beat banks, the 40-entry scalar queue of scale) | they are warnings of `make elab`, which passes; the pointers are kept in range by the units' logic, which their assertions check in simulation |
