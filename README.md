@@ -211,7 +211,7 @@ layouts met every check that way (Synthesis, section Pooling engine layout).
 | Output latency, last response beat to first output beat | at most 16 cycles | 12 cycles | `make test` (pool_latency) |
 | One-entry bags, forward and backward, 2,000 of each | one bag every four cycles | 4.0 cycles a bag, both | `make test` (pool_perf_bags) |
 | Engine into the cache, Zipf bags with flushes under traffic, pooled rows and memory image | bit for bit as NumPy and ml-dtypes | pass on both tops, layout and full-size cache, 32 and 128 slots | `make test` (pool_sys_*) |
-| Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +6.3 ps, 315,461 cells, 9 macros (commit 8e498a1) | `make synth SYNTH_TOP=bzt_pool_train_top SYNTH_FILES=rtl/bzt_pool_train.f` |
+| Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +8.1 ps, 313,443 cells, 9 macros (commit d9cb5b9) | `make synth SYNTH_TOP=bzt_pool_train_top SYNTH_FILES=rtl/bzt_pool_train.f` |
 | Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +8.4 ps, 178,650 cells, 9 macros (commit 8e498a1) | `make synth SYNTH_TOP=bzt_pool_infer_top SYNTH_FILES=rtl/bzt_pool_infer.f` |
 | Training top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +233.0 and +1,053.5 ps, hold +55.6 and +14.0 ps, 0 router violations, 0 unrouted nets (commit ff2879b) | `make pnr-layout-pool_train pnr-check-pool_train` |
 | Inference top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +259.1 and +1,095.1 ps, hold +59.2 and +12.1 ps, 0 router violations, 0 unrouted nets (commit ff2879b) | `make pnr-layout-pool_infer pnr-check-pool_infer` |
