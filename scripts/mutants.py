@@ -20,12 +20,19 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest\n"
 
-# Share of the faults per unit, 30 in the cache and 10 in the pooling engine,
-# half of each share in control logic
+# Share of the faults per unit, 30 in the cache, 10 in the pooling engine and
+# 12 in the Adagrad engine, half of each share in control logic
 SHARES = {
     "tagpipe": 3, "mshr": 3, "wbuf": 3, "dataarr": 3, "egress": 3, "ingress": 3,
     "gradacc": 2, "keyhash": 2, "csr": 2, "axim": 2, "sketch": 2, "maint": 2,
     "pool_cmd": 2, "pool_issue": 2, "pool_rob": 2, "pool_mac": 2, "pool_csr": 1, "pool_out": 1,
+    "ada_rate": 2, "ada_state": 2, "ada_intake": 2, "ada_lanes": 2, "ada_issue": 2, "ada_csr": 2,
+}
+
+# Adagrad units whose modules do not carry the unit's name
+UNIT_MODULES = {
+    "ada_lanes": ["bzt_ada_norm.sv", "bzt_ada_scale.sv"],
+    "ada_issue": ["bzt_ada_issue.sv", "bzt_ada_rsp.sv"],
 }
 
 # Fixed operator list, tried in this order on a drawn line
@@ -48,6 +55,8 @@ SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|package|localparam|paramet
 def unit_files(unit):
     files = sorted(f for f in os.listdir(os.path.join(ROOT, "rtl"))
                    if re.fullmatch(rf"bzt_{unit}(_\w+)?\.sv", f))
+    if unit in UNIT_MODULES:
+        files = UNIT_MODULES[unit]
     if unit == "dataarr":
         files += ["bzt_secded_enc.sv", "bzt_secded_dec.sv"]
     return [os.path.join("rtl", f) for f in files if os.path.exists(os.path.join(ROOT, "rtl", f))]
@@ -143,12 +152,12 @@ def draw(unit, test, build, path=None):
         pool = candidates(unit, ops, [path] if path else None, taken)
         seed = sum(ord(c) for c in unit + kind)
         for item in shuf(pool, count, seed, build):
-            path, number = item.rsplit(":", 1)
-            with open(os.path.join(ROOT, path)) as handle:
+            drawn, number = item.rsplit(":", 1)
+            with open(os.path.join(ROOT, drawn)) as handle:
                 text = handle.readlines()[int(number) - 1].rstrip("\n")
             mutated = apply_first(code_part(text), ops)
             new_text = mutated + text[len(code_part(text)):]
-            new_rows.append([unit, path, number, kind, text.strip(), new_text.strip(), test])
+            new_rows.append([unit, drawn, number, kind, text.strip(), new_text.strip(), test])
     if not new_rows:
         print(f"mutants: {unit} holds its share, nothing added")
         return 0
