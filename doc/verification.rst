@@ -2479,6 +2479,90 @@ seed 1 to read the check that failed.
      - the queue head written while the queue is empty
      - ``pool_cmd``, assertion ``WriteHasSource`` of the queued bank
 
+The Adagrad engine's share is 12 rows (M43 to M54), two for each unit,
+drawn with the unit's own test: rate (``ada_rate``), state (``ada_state``),
+intake (``ada_intake``, drawn from ``bzt_ada_intake.sv`` and
+``bzt_ada_intake_buffer.sv``), lanes (``ada_lanes``, from ``bzt_ada_norm.sv``
+and ``bzt_ada_scale.sv``), issue (``ada_issue``, from ``bzt_ada_issue.sv``
+and ``bzt_ada_rsp.sv``) and csr (``ada_csr``). In each pair one row comes
+from the control operators and one from the data operators. Both lanes rows
+fell in norm and both issue rows in issue, so scale and rsp carry none.
+``make mutants MUTANT_UNITS='ada_rate ada_state ada_intake ada_lanes
+ada_issue ada_csr' MUTANT_JOBS=2`` caught all 12 on their first seed, in
+15 s of wall time and 19 CPU seconds, with no survivor, so no test was
+added and no row was proved equivalent. The six tests had passed all their
+seeds on the unchanged tree just before. Each fault was run again by hand
+on seed 1 to read the check that failed.
+
+.. list-table:: Adagrad engine rows of ``dv/mutants.tsv``
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Class
+     - Fault
+     - Caught by, first failing check on seed 1
+   * - M43
+     - ``bzt_ada_rate.sv``
+     - control
+     - the dividend's leading-zero count extended with a one in the quotient exponent
+     - ``ada_rate``, special case k = lr / eps, k 2f800000 for 3f800000
+   * - M44
+     - ``bzt_ada_rate.sv``
+     - data
+     - the square root of zero built two bits too wide, so its sign is dropped
+     - ``ada_rate``, special case with m of -0, k 7f800000 for ff800000
+   * - M45
+     - ``bzt_ada_state.sv``
+     - control
+     - the row address of a state command never stepped
+     - ``ada_state``, state word m unknown where a value was expected
+   * - M46
+     - ``bzt_ada_state.sv``
+     - data
+     - the state RAM's port request defaulting high
+     - ``ada_state``, assertions ``PortKnown`` of the unit and ``AddrInRange`` of the RAM
+   * - M47
+     - ``bzt_ada_intake_buffer.sv``
+     - control
+     - every beat of the own tenant refused, not only a first beat without room
+     - ``ada_intake``, payload error valid where none was expected
+   * - M48
+     - ``bzt_ada_intake.sv``
+     - data
+     - the flight entry's valid set where it is cleared
+     - ``ada_intake``, valid output high in reset
+   * - M49
+     - ``bzt_ada_norm.sv``
+     - control
+     - the lane valid taken on a valid beat or a BF16 format, where both are required
+     - ``ada_lanes``, assertion ``UpperSquaresBf16``
+   * - M50
+     - ``bzt_ada_norm.sv``
+     - data
+     - a pipeline stage taking the valid of the stage four places earlier
+     - ``ada_lanes``, G of an FP32 row
+   * - M51
+     - ``bzt_ada_issue.sv``
+     - control
+     - the started flag set where it is cleared
+     - ``ada_issue``, payload started before its update was accepted
+   * - M52
+     - ``bzt_ada_issue.sv``
+     - data
+     - the forward register's valid set where it is cleared
+     - ``ada_issue``, request forwarded with no flight entry
+   * - M53
+     - ``bzt_ada_csr.sv``
+     - control
+     - the error log's overflow bit never set
+     - ``ada_csr``, ERR_STATUS of refused tenant writes
+   * - M54
+     - ``bzt_ada_csr.sv``
+     - data
+     - the APB slave error set where it is cleared
+     - ``ada_csr``, pslverr in reset
+
 Continuous integration
 ----------------------
 

@@ -257,8 +257,8 @@ top, `bzt_ada_top`, with a registered boundary on every port.
 
 Every unit is in RTL with its own test, and the core connects them. The
 registers, the header `sw/bzt_ada_regs.h` and the ports are specified in the
-Adagrad engine interface specification. The engine's lint, elaboration and
-unit tests are part of the checks above. Its top-level tests, written from
+Adagrad engine interface specification. The engine's lint, elaboration,
+unit tests and deliberate faults are part of the checks above. Its top-level tests, written from
 the specification, are not yet in the suite; a smoke test of the top
 (`ada_smoke`) checks the wiring against the engine's reference model.
 
@@ -269,9 +269,10 @@ the specification, are not yet in the suite; a smoke test of the top
 | Top with a row-server stand-in: initialised state, lookups, stepped and raw updates in both formats, updates beyond a region, INIT, WRITE and READ under traffic | every row request, payload, response and counter as the reference model | pass, 380 to 390 row requests and 401 responses a seed, layout and full size | `make test` (ada_smoke, ada_smoke_full) |
 | Lookup with nothing ahead, host request port to row request port | at most 6 cycles | 5 cycles, in the smoke test | `make test` (ada_smoke) |
 | Setup slack of the full-size top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +38.1 ps, 257,002 cells, 136 macros (commit 3a4a715) | `make synth SYNTH_TOP=bzt_ada_top SYNTH_FILES=rtl/bzt_ada.f` |
+| Deliberate one-line faults of the engine caught by their unit's test | every one | 12 of 12 (M43 to M54) | `make mutants` |
 
 | Item | Reason |
 |---|---|
 | The engine's throughput and latency targets are not measured | the top-level tests that measure them (`ada_perf_update`, `ada_perf_hot`, `ada_latency_lookup`, `ada_latency_update`) are not yet written |
-| No layout, equivalence or gate-level run of the engine, no coverage run and no deliberate faults drawn for its units | `make pnr`, `dv/coverage_runs.txt` and `dv/mutants.tsv` do not yet take the engine |
+| No layout, equivalence or gate-level run of the engine and no coverage run | `make pnr` and `dv/coverage_runs.txt` do not yet take the engine |
 | Two reads in the engine's units may pass the end of their arrays by the elaboration check (`bzt_ram_sp` under the 48-row beat banks, the 40-entry scalar queue of scale) | they are warnings of `make elab`, which passes; the pointers are kept in range by the units' logic, which their assertions check in simulation |
