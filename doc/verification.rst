@@ -2485,7 +2485,10 @@ intake (``ada_intake``, drawn from ``bzt_ada_intake.sv`` and
 ``bzt_ada_intake_buffer.sv``), lanes (``ada_lanes``, from ``bzt_ada_norm.sv``
 and ``bzt_ada_scale.sv``), issue (``ada_issue``, from ``bzt_ada_issue.sv``
 and ``bzt_ada_rsp.sv``) and csr (``ada_csr``). In each pair one row comes
-from the control operators and one from the data operators. Both lanes rows
+from the control operators and one from the data operators. The script
+lists the files of lanes and issue, whose modules do not carry the unit's
+name, and draws a unit's data row from all of its files, not only from the
+file of its control row. Both lanes rows
 fell in norm and both issue rows in issue, so scale and rsp carry none.
 ``make mutants MUTANT_UNITS='ada_rate ada_state ada_intake ada_lanes
 ada_issue ada_csr' MUTANT_JOBS=2`` caught all 12 on their first seed, in
