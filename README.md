@@ -211,8 +211,8 @@ Pooling engine layout).
 | Output latency, last response beat to first output beat | at most 16 cycles | 12 cycles | `make test` (pool_latency) |
 | One-entry bags, forward and backward, 2,000 of each | one bag every four cycles | 4.0 cycles a bag, both | `make test` (pool_perf_bags) |
 | Engine into the cache, Zipf bags with flushes under traffic, pooled rows and memory image | bit for bit as NumPy and ml-dtypes | pass on both tops, layout and full-size cache, 32 and 128 slots | `make test` (pool_sys_*) |
-| Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +6.3 ps, 315,461 cells, 9 macros (commit 8e498a1) | `make synth SYNTH_TOP=bzt_pool_train_top SYNTH_FILES=rtl/bzt_pool_train.f` |
-| Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +8.4 ps, 178,650 cells, 9 macros (commit 8e498a1) | `make synth SYNTH_TOP=bzt_pool_infer_top SYNTH_FILES=rtl/bzt_pool_infer.f` |
+| Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +8.1 ps, 313,443 cells, 9 macros (commit af3e001) | `make synth SYNTH_TOP=bzt_pool_train_top SYNTH_FILES=rtl/bzt_pool_train.f` |
+| Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +5.0 ps, 178,735 cells, 9 macros (commit af3e001) | `make synth SYNTH_TOP=bzt_pool_infer_top SYNTH_FILES=rtl/bzt_pool_infer.f` |
 | Training top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +233.0 and +1,053.5 ps, hold +55.6 and +14.0 ps, 0 router violations, 0 unrouted nets (commit ff2879b) | `make pnr-layout-pool_train pnr-check-pool_train` |
 | Inference top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +259.1 and +1,095.1 ps, hold +59.2 and +12.1 ps, 0 router violations, 0 unrouted nets (commit ff2879b) | `make pnr-layout-pool_infer pnr-check-pool_infer` |
 | Routed netlists equal to their RTL | proved | training proved in 1,379 s, 3,258 compare points; inference in 211 s, 2,739 compare points (commit ff2879b) | `make pnr-equiv-pool_train pnr-equiv-pool_infer` |
@@ -221,7 +221,7 @@ Pooling engine layout).
 
 | Item | Reason |
 |---|---|
-| Synthesis merges the 32 copies of a weight register in the multiply lanes of mac into one | the merged register starts the worst estimated path at full size (+6.3 ps). The layouts at the layout size met setup with +233.0 ps (training) and +259.1 ps (inference) at the slow corner with it merged, so it was not split |
+| Synthesis merges the 32 copies of a weight register in the multiply lanes of mac into one | the merged register starts the worst estimated path at full size (+8.1 ps training, +5.0 ps inference, commit af3e001). The layouts at the layout size met setup with +233.0 ps (training) and +259.1 ps (inference) at the slow corner with it merged, so it was not split |
 | A gradient row sent only after all the entries of its bag is not run | the Pooling engine interface specification forbids a source to make a row wait for the entries of its own bag (design review, row P1). Rows before, between and after the entries of their bags are run |
 | A credit pulse of the engine's own tenant in the first cycle after reset fails its run (`pool_first_cycle_own_credit`, `pool_first_cycle_own_credit_infer`) | such a pulse returns a credit that was never spent, which the Pooling engine interface specification (sections Reset and Errors) makes a row-server error. The counts stay at their start values and the credit assertions flag the surplus, as specified, so the runs fail by design of their stimulus |
 
