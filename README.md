@@ -270,7 +270,7 @@ Adagrad engine). A smoke test of the top (`ada_smoke`) also checks the wiring.
 | Lint and elaboration of `bzt_ada_top` | clean | clean | `make lint elab` |
 | Register file against a cycle model of the register map and the header, full and layout size | every output as specified | pass, about 990,000 outputs compared a seed | `make test` (ada_csr, ada_csr_layout) |
 | Top with a row-server stand-in: initialised state, lookups, stepped and raw updates in both formats, updates beyond a region, INIT, WRITE and READ under traffic | every row request, payload, response and counter as the reference model | pass, 380 to 390 row requests and 401 responses a seed, layout and full size | `make test` (ada_smoke, ada_smoke_full) |
-| Directed, random, fence and reset tests against the reference model, from a random register state | every row request, payload, response, register and state word as the model | pass, 18 runs at full and layout size | `make test` (ada_rows, ada_stress, ada_fence, ada_reset and their layout entries) |
+| Directed, random, fence and reset tests against the reference model, from a random register state | every row request, payload, response, register and state word as the model | pass, 14 runs at full and layout size, 114 CPU seconds in all | `make test` (ada_rows, ada_stress, ada_fence, ada_reset and their layout entries) |
 | Row payload cycles that carry a beat, 20,000 stepped updates of a fixed-seed Zipf row list, FP32 and BF16 mixed | at least 95% | 100% | `make test` (ada_perf_update) |
 | The same with every update of one row | at least 95% | 100% | `make test` (ada_perf_hot) |
 | Lookup with nothing ahead, host request port to row request port | at most 6 cycles | 5 cycles | `make test` (ada_latency_lookup) |
@@ -282,4 +282,5 @@ Adagrad engine). A smoke test of the top (`ada_smoke`) also checks the wiring.
 | Item | Reason |
 |---|---|
 | No layout, equivalence or gate-level run of the engine | `make pnr`, which makes all three for the other tops, does not yet take the engine |
+| No coverage figures of the engine | `dv/coverage_runs.txt` lists three of its runs (ada_issue, ada_rate, ada_smoke_full), but the report of `make coverage` has no unit for `rtl/bzt_ada_*.sv` and fails on every point of those files (seen with `make coverage TESTS=ada_rate`). The top-level tests were not among the candidate runs |
 | Two reads in the engine's units may pass the end of their arrays by the elaboration check (`bzt_ram_sp` under the 48-row beat banks, the 40-entry scalar queue of scale) | they are warnings of `make elab`, which passes; the pointers are kept in range by the units' logic, which their assertions check in simulation |
