@@ -1890,15 +1890,21 @@ engine or leaves their outcome open:
   event reaches a counter, and the error log may take three cycles.
 * ``STALLS`` is not checked, because the model does not keep time.
 
-On the present design, ``make test TEST_JOBS=2 TESTS='ada_rows* ada_stress*
-ada_fence* ada_reset* ada_perf_* ada_latency_*'`` passes all 18 runs in 105
-CPU seconds, and no entry is listed in ``dv/known_failures.txt``. The
-longest run, seed 2 of ``ada_stress``, took 11.6 CPU seconds. A seed
-of ``ada_stress`` checks about 11,000 row requests, 8,000 payloads and
-11,900 host responses, of which 390 to 480 are POISON and 650 to 790
-DECERR or status 3, and the engine refuses about 60 requests of other
-tenants. A seed of ``ada_reset`` checks 2,800 to 3,000 row requests and
-2,600 to 2,800 host responses. The measurements were:
+On the present design, ``make test TEST_JOBS=2 TESTS='ada_smoke ada_rows
+ada_rows_layout ada_stress ada_stress_layout ada_fence ada_fence_layout
+ada_reset ada_reset_layout ada_perf_update ada_perf_hot ada_latency_lookup
+ada_latency_update'`` passes all 20 runs, and no entry is listed in
+``dv/known_failures.txt``. The 18 runs of the top-level tests took 138 CPU
+seconds, on cores shared with other work, and the longest, seed 2 of
+``ada_stress_layout``, took 15.3. A seed of ``ada_stress`` checks 10,997 to
+11,157 row requests, 8,024 to 8,129 payloads and 11,865 to 11,888 host
+responses, of which 387 to 481 are POISON and 650 to 785 DECERR or status 3,
+and the engine refuses 59 to 65 requests of other tenants. A seed of
+``ada_reset`` checks 2,799 to 3,015 row requests and 2,630 to 2,823 host
+responses. A seed of ``ada_fence`` admits 25 to 27 of the swept updates up to
+the access cycle, one of them in the access cycle itself, and holds 7 to 9
+by the fence, 5 to 7 of which were presented before the access cycle.
+The measurements were:
 
 .. list-table:: Adagrad engine measurements of ``make test``
    :header-rows: 1
@@ -2989,6 +2995,44 @@ the tests of the first cycle, the tenant cut and
 the gradient rows add 16 runs, two of which ``make coverage`` makes. The 16
 took 57 CPU seconds in ``make test`` at a load of about 20. ``.ci/run`` was
 not timed again.
+
+The Adagrad engine's top-level tests add 18 runs to ``make test`` and the
+Zipf generator to ``make cases``. They were measured on their own, on
+cores shared with other work:
+
+.. list-table:: CPU time added by the Adagrad engine's top-level tests (user plus system)
+   :header-rows: 1
+
+   * - Entry
+     - Seeds
+     - CPU time
+   * - ``ada_rows``, ``ada_rows_layout``
+     - 1, 2 and 1
+     - 3.1, 2.9 and 2.5 s
+   * - ``ada_stress``, ``ada_stress_layout``
+     - 1, 2, 3 and 1, 2
+     - 11.4, 15.1, 12.9 and 14.4, 15.3 s
+   * - ``ada_fence``, ``ada_fence_layout``
+     - 1, 2 and 1
+     - 4.8, 4.1 and 4.0 s
+   * - ``ada_reset``, ``ada_reset_layout``
+     - 1, 2 and 1
+     - 7.9, 8.2 and 7.8 s
+   * - ``ada_perf_update``, ``ada_perf_hot``
+     - 1
+     - 9.6 and 8.6 s
+   * - ``ada_latency_lookup``, ``ada_latency_update``
+     - 1
+     - 2.7 and 3.1 s
+   * - ``dv/ada/gen/gen_ada_zipf.py`` in ``make cases``
+     -
+     - under 1 s
+   * - total
+     -
+     - about 139 s
+
+None of these entries is in ``dv/coverage_runs.txt``, so CI runs all of them
+in the simulator. ``.ci/run`` was not timed with them.
 
 Review and model findings
 -------------------------
