@@ -420,10 +420,10 @@ engine and cache free of credit deadlock, because every forwarded request
 carries its response credit and every own response is paid from one. It
 accepted that a poisoned row that is updated often stays poisoned until
 software rewrites it, and that each of its updates waits for the responses of
-all earlier requests. The engine's top-level tests named in the last column
-run in ``make test`` and pass (Verification, section Adagrad engine). The
-formal proof and the system test with the cache are planned and have not been
-written.
+all earlier requests. Every entry and seed of the tests named in the last
+column was run with ``make test`` and passes (Verification, section Adagrad
+engine). The formal proof and the system test with the cache are planned and
+have not been written.
 
 .. list-table:: Adagrad engine review findings
    :header-rows: 1
@@ -438,7 +438,7 @@ written.
      - The engine is idle when software starts the walk of table 3's region. Ten cycles later the host, which still holds its credits, sends an update of row 900. It is admitted and reads word 900 before the walker reaches it, so it gets a false POISON from power-up bits or computes k from garbage, and the row server applies the result with OKAY. The walker then overwrites the word and the state step is lost, and the walker and the pipeline, which never stalls, both want the single port.
      - data corruption
      - ``INIT`` and ``WRITE`` are fences. From the access cycle of the command no update of an Adagrad table is admitted. The command waits until the updates admitted before it have written their words, writes the store alone, and admission resumes when it ends. The interface specification names the side of the fence of every update by its payload credit pulse.
-     - ``ada_fence``: around an ``INIT`` of 2,048 words and a ``WRITE``, a lookup and a raw update presented in the two cycles after the access cycle, which are admitted during the fence, then updates of the first and the last word written, which wait for its end, and an update presented 0 to 16 cycles before the access cycle, so that some are admitted in the access cycle or the one before and use the old state and some are held and use the new, each checked against the model and the words read back. ``ada_stress`` runs ``INIT`` and ``WRITE`` under random traffic
+     - ``ada_fence``: around an ``INIT`` of 2,048 words (512 at the layout size) and a ``WRITE``, a lookup and a raw update presented in the two cycles after the access cycle, which must be admitted ahead of the fenced updates, then updates of the first and the last word written, which the harness requires to be admitted only after the command has ended, and a lookup behind them, which must be admitted after them. Then an update presented 0 to 16 cycles before the access cycle of a ``WRITE`` of its word and of an ``INIT`` of its region, where the test requires one admitted within a cycle of the access cycle and one presented before it and held by the fence (in ``make test`` a seed admitted 25 to 27 of the 34 up to the access cycle, one in the access cycle itself, and held 7 to 9). Every response and the words read back are checked against the model. ``ada_stress`` runs ``INIT`` and ``WRITE`` under random traffic
    * - A2
      - Word w holds a double-bit error. U1 reads it, is answered POISON and writes nothing. U2 of the same row, four cycles later, takes U1's adder output by forwarding, computes a wrong payload that the row server applies with OKAY, and writes it back with fresh check bits, so the error disappears. At eight cycles U2 would have read the store and been answered POISON.
      - data corruption
@@ -453,7 +453,7 @@ written.
      - At one update in four cycles, 95% of the payload port needs 24 / H of at least 0.2375, so H of at most 101 cycles. The stage floor of the planned parts is about 105 cycles, which gives 91 to 94%.
      - missed target
      - 48 buffer rows (8 for payloads not yet admitted, 40 for admitted updates), a 64-entry flight queue and a scalar queue for every admitted update. The microarchitecture carries the depth table, with H of 108 cycles at the rate unit's placeholder depth, and a design whose H passes 150 cycles is reworked.
-     - ``ada_perf_update`` and ``ada_perf_hot``: every row payload cycle carries a beat over 20,000 updates, an update reaches the row request port at most 78 cycles after its payload credit pulse and a row is held at most 83 cycles (H)
+     - ``ada_perf_update`` and ``ada_perf_hot``: 80,000 row payload beats in 80,000 cycles over 20,000 updates (100% against 95%) in ``make test``, an update reaches the row request port at most 78 cycles after its payload credit pulse (target 152) and a row is held at most 83 cycles (H, rework limit 150)
    * - A5
      - An update has written its state step when a reset comes before its payload leaves. The state holds G but the weights never get p, and the cache drops its own dirty rows, so state and weights disagree. A reset asserted close to a RAM write edge can also change the RAM's control flops under the macro.
      - data corruption after reset
