@@ -1152,7 +1152,7 @@ Targets
 The targets below hold at the top level at full size, measured against the
 row-server model with the cache's credit sizes, a fixed 20-cycle latency and
 no backpressure, and a host model at full rate with the cache's credits. The
-tests named measure them. No result is recorded here yet.
+tests named measure them, and the README gives their figures.
 
 .. list-table::
    :header-rows: 1
