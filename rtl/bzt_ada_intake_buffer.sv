@@ -43,6 +43,11 @@ module bzt_ada_intake_buffer
   localparam int unsigned LastRow = AdaBufferRows - 1;
   localparam int unsigned LastBeat = BeatsPerRow - 1;
 
+  // Size each bank to every value of a buffer row index, so that no read
+  // can pass the end of the array. The macro build already maps the 48 rows
+  // to a 64-row macro, so only the flop model grows.
+  localparam int unsigned BankRows = 2 ** BufRowW;
+
   // ---------------------------------------------------------------------------
   // Payload input register
   // ---------------------------------------------------------------------------
@@ -205,7 +210,7 @@ module bzt_ada_intake_buffer
     assign bank_wr_req[bank] = keep && (wr_beat_q == BeatW'(bank));
 
     bzt_queued_bank #(
-        .Depth     (AdaBufferRows),
+        .Depth     (BankRows),
         .Width     (DataW),
         .QueueDepth(AdaBankQueueDepth)
     ) u_bank (
@@ -291,6 +296,10 @@ module bzt_ada_intake_buffer
   `BZT_ASSERT_KNOWN(GradReadKnown, grad_rd_i.valid)
   `BZT_ASSERT_KNOWN(ReleaseKnown, release_i)
   `BZT_ASSERT(GradRowInRange, grad_rd_i.valid |-> (32'(grad_rd_i.buf_row) < AdaBufferRows))
+  `BZT_ASSERT(RowPointersInRange, (32'(wr_row_q) < AdaBufferRows) && (32'(admit_row_q) < AdaBufferRows) &&
+                                  (32'(release_row_q) < AdaBufferRows))
+  `BZT_ASSERT(NormRowInRange, norm_rd_valid_q |-> (32'(norm_rd_row_q) < AdaBufferRows))
+  `BZT_ASSERT_INIT(BanksCoverRows, BankRows >= AdaBufferRows)
 
 `ifndef SYNTHESIS
   // Reference state of every buffer row, from the payload, the admissions and

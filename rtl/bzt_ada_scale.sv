@@ -90,9 +90,23 @@ module bzt_ada_scale
   logic          push;
   logic          pop;
 
+  scalar_t       oldest;
+
   assign queue_empty = (count_q == '0);
   assign arriving = '{k: rate_i.k, side: rate_i.side};
-  assign head = queue_empty ? arriving : queue_q[rd_ptr_q];
+
+  // Read the oldest entry by comparing the pointer with each index, because
+  // the pointer's width reaches past the queue's 40 entries
+  always_comb begin
+    oldest = '0;
+    for (int entry = 0; entry < int'(AdaScalarDepth); entry++) begin
+      if (rd_ptr_q == scalar_ptr_t'(entry)) begin
+        oldest = queue_q[entry];
+      end
+    end
+  end
+
+  assign head = queue_empty ? arriving : oldest;
   assign head_valid = !queue_empty || rate_i.valid;
   assign head_own = (head.side.status != ST_OKAY);
   assign head_raw = (head.side.kind == ADA_KIND_RAW);
