@@ -420,6 +420,7 @@ module bzt_ada_intake
   `BZT_ASSERT(QueueNoOverflow, accept |-> !queue_full)
   `BZT_ASSERT(AdmitHasHead, admit |-> head_valid)
   `BZT_ASSERT(BodyCountInRange, body_count_q <= QueueCountW'(BodyDepth))
+  `BZT_ASSERT(BodyPointersInRange, (32'(body_wr_q) < BodyDepth) && (32'(body_rd_q) < BodyDepth))
   `BZT_ASSERT(CountMatchesParts, count_q == body_count_q + QueueCountW'(head_valid_q))
   `BZT_ASSERT(HeadFilledFirst, !head_valid_q |-> body_empty)
   `BZT_ASSERT(HeadTableOneHot,

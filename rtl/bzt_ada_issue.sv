@@ -644,6 +644,11 @@ module bzt_ada_issue
   `BZT_ASSERT(ClaimAtUnitStart, unit_ready |-> (claim_beat == '0))
   `BZT_ASSERT(OwnAtClaim, own_take |-> (fifo_claim_q == fifo_rd_q))
   `BZT_ASSERT(StartsNoOverflow, started_q |-> (starts_q != '1))
+  `BZT_ASSERT(StartsWithinPayCredits, 32'(starts_q) <= PayCredits)
+  `BZT_ASSERT(RingPointersMeetEmptyOrFull,
+              (ring_wr_q == ring_rd_q) == (ring_empty || (ring_count_q == RingCountW'(RingDepth))))
+  `BZT_ASSERT(FifoPointersMeetEmptyOrFull,
+              (fifo_wr_q == fifo_rd_q) == ((fifo_count_q == '0) || (fifo_count_q == places_t'(FifoDepth))))
   `BZT_ASSERT(BeatZeroAfterRequest,
               (pay_accept && (port_next_q == '0)) |-> (payloads_started_q < updates_accepted_q))
   `BZT_ASSERT(PortBeatsInOrder, pay_accept |-> (row_pay_tlast_o == (port_next_q == LastBeat)))

@@ -291,6 +291,10 @@ module bzt_ada_rsp
   `BZT_ASSERT(HostStable, (host_rsp_tvalid_o && !host_rsp_tready_i) |=> host_rsp_tvalid_o && $stable
                           ({host_rsp_tdata_o, host_rsp_tid_o, host_rsp_tlast_o, host_rsp_tuser_o}))
   `BZT_ASSERT_KNOWN(RowValidKnown, row_rsp_tvalid_i)
+  `BZT_ASSERT(RowBeatHeld, (row_rsp_tvalid_i && !row_rsp_tready_o && open_q) |=> row_rsp_tvalid_i && $stable
+              ({row_rsp_tid_i, row_rsp_tlast_i, row_rsp_tuser_i, row_rsp_tdata_i}))
+  `BZT_ASSERT(InSliceTakesBeat, in_take |-> in_valid)
+  `BZT_ASSERT(OutSliceLoads, (own_select || pass) |-> out_room)
   `BZT_ASSERT(RowBeatKnown, (row_rsp_tvalid_i && row_rsp_tready_o) |-> !$isunknown
                             ({row_rsp_tid_i, row_rsp_tlast_i, row_rsp_tuser_i}))
   `BZT_ASSERT_KNOWN(HostReadyKnown, host_rsp_tready_i)

@@ -465,6 +465,9 @@ module bzt_ada_scale
   `BZT_ASSERT(QueueNoOverflow, push && !pop |-> count_q < scalar_count_t'(AdaScalarDepth))
   `BZT_ASSERT(QueueNoUnderflow, pop |-> !queue_empty)
   `BZT_ASSERT(QueueCount, count_q <= scalar_count_t'(AdaScalarDepth))
+  `BZT_ASSERT(CountMatchesPointers,
+              32'(count_q) == ((32'(wr_ptr_q) + AdaScalarDepth - 32'(rd_ptr_q)) % AdaScalarDepth) ||
+              (32'(count_q) == AdaScalarDepth) && (wr_ptr_q == rd_ptr_q))
   `BZT_ASSERT(
       PointersInQueue,
       (rd_ptr_q < scalar_ptr_t'(AdaScalarDepth)) && (wr_ptr_q < scalar_ptr_t'(AdaScalarDepth)))

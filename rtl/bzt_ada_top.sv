@@ -80,6 +80,8 @@ module bzt_ada_top
     output logic                irq_o
 );
 
+  `include "bzt_assert.svh"
+
   rsp_user_t host_rsp_tuser;
 
   bzt_ada_core #(
@@ -146,5 +148,11 @@ module bzt_ada_top
   );
 
   assign host_rsp_tuser_o = host_rsp_tuser;
+
+  `BZT_ASSERT_INIT(TenantsFit, (NumTenants >= 1) && (NumTenants <= MaxTenants))
+  `BZT_ASSERT_INIT(StateRowsFit, (StateRows >= 2) && (StateRows <= MaxStateRows))
+  `BZT_ASSERT(RspUserKnown, host_rsp_tvalid_o |-> !$isunknown({host_rsp_tuser_o, host_rsp_tid_o, host_rsp_tlast_o}))
+  `BZT_ASSERT(RowReqKnown, row_req_valid_o |-> !$isunknown({row_req_tenant_o, row_req_table_o, row_req_row_o,
+                                                           row_req_tag_o, row_req_opcode_o}))
 
 endmodule
