@@ -181,7 +181,9 @@ module bzt_ada_rsp
   // ---------------------------------------------------------------------------
 
   // A response settles at its last beat. One that ends while nothing is owed
-  // is a stray, passed and logged.
+  // is a stray, passed and logged. A request is owed from the cycle of its
+  // fwd_i, in which it is already on the row request port, so a response
+  // ending then settles it.
   owed_t                      owed_q;
   logic         [NumTags-1:0] stepped_q;
   logic                       settle;
@@ -192,8 +194,8 @@ module bzt_ada_rsp
   logic                       ctr_row_error_q;
 
   assign settle = pass && in_beat.last;
-  assign stray = settle && (owed_q == '0);
-  assign row_error = settle && (owed_q != '0) && (in_beat.user.status != ST_OKAY) &&
+  assign stray = settle && (owed_q == '0) && !fwd_i.valid;
+  assign row_error = settle && !stray && (in_beat.user.status != ST_OKAY) &&
                      stepped_q[in_beat.user.tag];
 
   // Status 3 is logged as DECERR
