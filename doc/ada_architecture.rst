@@ -290,7 +290,10 @@ Gradient buffer
 ---------------
 
 Intake holds ``AdaBufferRows`` rows in four beat banks, bank k holding beat k
-of every row, each bank 48 x 512 bits in a ``bzt_queued_bank``. The rows form
+of every row, each bank a ``bzt_queued_bank`` of 64 x 512 bits of which the
+ring uses 48. The bank is sized to every value of the 6-bit row index, so that
+no read can pass its end, and the macro build maps it to the same 64-row
+macros as a 48-row bank. The rows form
 one ring with three pointers: the row written by the payload port, the next
 row to be admitted and the oldest admitted row. The ring starts at row 0
 after reset, so the n-th row kept since reset is row n mod 48. An update is
@@ -539,6 +542,8 @@ DECERR or 3 whose tag bit is set, it raises ``ROW_POISON`` or ``ROW_DECERR``
 and counts it on ``ctr_row_error_o``. The opcode in TUSER is not checked,
 because the tag alone names the request. A response that ends while nothing
 is owed raises ``RSP_STRAY``, is passed and is not counted as a row error.
+A request whose ``fwd_i`` is valid in that cycle counts as owed, because it
+is already on the row request port.
 These events are raised in the cycle after the last beat passes to the
 output slice, which host backpressure can delay.
 
@@ -897,7 +902,7 @@ RAMs
      - one read, one write
    * - gradient buffer
      - intake
-     - 4 banks x 48 x 512 bits, ``bzt_queued_bank``
+     - 4 banks x 64 x 512 bits (48 rows used), ``bzt_queued_bank``
      - per bank, one write, one norm read, one scale read
 
 The kit has a 2048 x 39 macro, and the wrapper maps every array whose word is

@@ -537,7 +537,7 @@ run of beats of the engine's tenant up to and including a beat with
 ``row_rsp_tlast_i`` high, and it is settled at its last beat. A response that
 ends while no response is owed is passed upstream and logged as
 ``RSP_STRAY``. A request is owed from the cycle after the engine decides to
-send it, which is at least one cycle before it is presented on the row
+send it, which is the first cycle in which it is presented on the row
 request port, so a stray that ends while a request waits there settles that
 request instead.
 

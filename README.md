@@ -268,6 +268,7 @@ the specification, are not yet in the suite; a smoke test of the top
 | Register file against a cycle model of the register map and the header, full and layout size | every output as specified | pass, about 990,000 outputs compared a seed | `make test` (ada_csr, ada_csr_layout) |
 | Top with a row-server stand-in: initialised state, lookups, stepped and raw updates in both formats, updates beyond a region, INIT, WRITE and READ under traffic | every row request, payload, response and counter as the reference model | pass, 380 to 390 row requests and 401 responses a seed, layout and full size | `make test` (ada_smoke, ada_smoke_full) |
 | Lookup with nothing ahead, host request port to row request port | at most 6 cycles | 5 cycles, in the smoke test | `make test` (ada_smoke) |
+| Stray response ending in the cycle a request is forwarded | settles that request, the request's own response is the stray | pass | `make test` (ada_rsp_stray) |
 | Setup slack of the full-size top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +38.1 ps, 257,002 cells, 136 macros (commit 3a4a715) | `make synth SYNTH_TOP=bzt_ada_top SYNTH_FILES=rtl/bzt_ada.f` |
 | Deliberate one-line faults of the engine caught by their unit's test | every one | 12 of 12 (M43 to M54) | `make mutants` |
 
@@ -275,4 +276,5 @@ the specification, are not yet in the suite; a smoke test of the top
 |---|---|
 | The engine's throughput and latency targets are not measured | the top-level tests that measure them (`ada_perf_update`, `ada_perf_hot`, `ada_latency_lookup`, `ada_latency_update`) are not yet written |
 | No layout, equivalence or gate-level run of the engine and no coverage run | `make pnr` and `dv/coverage_runs.txt` do not yet take the engine |
-| Two reads in the engine's units may pass the end of their arrays by the elaboration check (`bzt_ram_sp` under the 48-row beat banks, the 40-entry scalar queue of scale) | they are warnings of `make elab`, which passes; the pointers are kept in range by the units' logic, which their assertions check in simulation |
+| A stray that ends in the cycle a request is forwarded is tested by one directed case only (`ada_rsp_stray`) | the random traffic of `ada_issue` sends strays only while nothing is owed, so it never reaches that cycle |
+| The package's port limits (`LookupLatencyLimit`, `UpdateLatencyLimit`, `HoldCyclesRework`) and `RateLatency` are read by no RTL | the limits wait for the top-level timing tests; the rate unit's latency is checked at the top only through scale's assertion that rate results arrive in its take phase |
