@@ -276,6 +276,7 @@ Adagrad engine). A smoke test of the top (`ada_smoke`) also checks the wiring.
 | Lookup with nothing ahead, host request port to row request port | at most 6 cycles | 5 cycles | `make test` (ada_latency_lookup) |
 | Update with nothing ahead and every credit held, last payload beat to the row request port | at most 128 cycles | 84 cycles | `make test` (ada_latency_update) |
 | Update, payload credit pulse to the row request port, and to its last payload beat (H) | at most 152 and 150 cycles | 78 and 83 cycles | `make test` (ada_perf_update, ada_perf_hot) |
+| Stray response ending in the cycle a request is forwarded | settles that request, the request's own response is the stray | pass | `make test` (ada_rsp_stray) |
 | Setup slack of the full-size top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +38.1 ps, 257,002 cells, 136 macros (commit 3a4a715) | `make synth SYNTH_TOP=bzt_ada_top SYNTH_FILES=rtl/bzt_ada.f` |
 | Deliberate one-line faults of the engine caught by their unit's test | every one | 12 of 12 (M43 to M54) | `make mutants` |
 
@@ -283,4 +284,5 @@ Adagrad engine). A smoke test of the top (`ada_smoke`) also checks the wiring.
 |---|---|
 | No layout, equivalence or gate-level run of the engine | `make pnr`, which makes all three for the other tops, does not yet take the engine |
 | No coverage figures of the engine | `dv/coverage_runs.txt` lists three of its runs (ada_issue, ada_rate, ada_smoke_full), but the report of `make coverage` has no unit for `rtl/bzt_ada_*.sv` and fails on every point of those files (seen with `make coverage TESTS=ada_rate`). The top-level tests were not among the candidate runs |
-| Two reads in the engine's units may pass the end of their arrays by the elaboration check (`bzt_ram_sp` under the 48-row beat banks, the 40-entry scalar queue of scale) | they are warnings of `make elab`, which passes; the pointers are kept in range by the units' logic, which their assertions check in simulation |
+| A stray that ends in the cycle a request is forwarded is tested by one directed case only (`ada_rsp_stray`) | the random traffic of `ada_issue` sends strays only while nothing is owed, so it never reaches that cycle |
+| The rate unit's latency (`RateLatency`) is checked only through scale's assertion that rate results arrive in its take phase | the rate unit's file list does not read the package, so the unit holds no check of its own latency |
