@@ -99,7 +99,7 @@ model:
 # Regenerate the trace, rounding, pooling and Adagrad case files into the build folder
 # and compare. Each generator takes the output folder as its argument.
 CASE_GENERATORS := dv/gen/gen_traces.py dv/pool/gen/gen_pool_cases.py dv/pool/gen/gen_pool_sys.py \
-	dv/ada/gen/gen_ada_cases.py
+	dv/ada/gen/gen_ada_cases.py dv/ada/gen/gen_ada_sys.py
 
 cases:
 	@rm -rf $(BUILD)/cases

@@ -66,6 +66,9 @@ HARNESSES = [
     # The system tests hold engine and cache in a harness inside each test module; the cache starts random
     {"file": "dv/pool/sys/tb_pool_sys.sv", "module": None, "shared": False, "infer": "BZT_POOL_SYS_INFER",
      "blocks": ("bzt_train_top", "bzt_infer_top"), "stand_in": (), "checker": None, "build": None},
+    # The chain of pooling engine, Adagrad engine and cache is one module; the Adagrad engine starts random
+    {"file": "dv/ada/sys/tb_ada_sys.sv", "module": None, "shared": False, "infer": None,
+     "blocks": ("bzt_ada_top", "bzt_ada_top"), "stand_in": (), "checker": None, "build": None},
     # The review tests include this environment, which holds the engine, so each is a top of its own
     {"file": "dv/pool/review/pool_review_env.svh", "module": None, "shared": False, "infer": "POOL_INFER",
      "blocks": ("bzt_pool_train_top", "bzt_pool_infer_top"), "stand_in": (), "checker": None, "build": None},
