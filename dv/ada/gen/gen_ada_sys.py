@@ -38,6 +38,7 @@ LAYOUT = [
     "during <bags out> init <table> <value>: an INIT once that many bags of the run are out, under traffic",
     "during <bags out> flush <scope> <table>, during <bags out> invalidate <scope> <table>: cache",
     "maintenance under traffic, scope 0 table and 1 tenant",
+    "during <bags out> pause <cycles>: CTRL.enable of the Adagrad engine cleared for that many cycles",
     "bag <direction> <bag id> <entries>: direction 0 forward and 1 backward, bag id in hex",
     "ent <empty> <table> <row> <weight>: one entry, row and weight in hex",
     "pay <row>: after each stepped update entry, the payload that the Adagrad engine forwards to the cache.",
@@ -275,9 +276,10 @@ def main():
     run(bags, [f"during 24 init 40 {init_value:08x}", "during 60 flush 1 0"])
     chain.init(40, init_value)
 
-    # Run 3: every table again, and a table invalidate under traffic
+    # Run 3: every table again, the Adagrad engine disabled for a while, and a table invalidate,
+    # both under traffic
     bags = make_bags(rng, tables, 224, 128, 0.45, 32)
-    run(bags, ["during 64 invalidate 0 40"])
+    run(bags, ["during 32 pause 3000", "during 64 invalidate 0 40"])
 
     # Expected counters, image and state
     lines.append(f"counts {chain.counts['lookups']} {chain.counts['stepped']} {chain.counts['raw']}")

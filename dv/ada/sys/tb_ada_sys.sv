@@ -389,7 +389,8 @@ module tb_ada_sys;
     ACT_INIT,
     ACT_WRITE,
     ACT_FLUSH,
-    ACT_INVALIDATE
+    ACT_INVALIDATE,
+    ACT_PAUSE
   } action_e;
 
   typedef struct {
@@ -509,6 +510,9 @@ module tb_ada_sys;
         if (kind == "init") begin
           action.kind = ACT_INIT;
           count = count && $sscanf(line, "during %d init %d %h", action.bags, action.target, action.value) == 3;
+        end else if (kind == "pause") begin
+          action.kind = ACT_PAUSE;
+          count = count && $sscanf(line, "during %d pause %d", action.bags, action.target) == 2;
         end else if (kind == "flush" || kind == "invalidate") begin
           action.kind = kind == "flush" ? ACT_FLUSH : ACT_INVALIDATE;
           count = count && $sscanf(line, "during %d %s %d %d", action.bags, kind, scope, action.target) == 4;
@@ -634,6 +638,59 @@ module tb_ada_sys;
                      request.update ? "update" : "lookup");
   endfunction
 
+  // Admissions, each a request credit pulse that belongs to the oldest request taken and not yet admitted
+  typedef struct {
+    longint unsigned cycle;
+    bit              stepped;
+  } admission_t;
+
+  request_t        host_taken       [$];
+  admission_t      admissions       [$];
+  bit              row_req_seen;
+
+  function automatic void check_admission();
+    bit credit, pay;
+    request_t admitted;
+    credit = req_credit[tenant];
+    pay = pay_credit[tenant];
+    if ((req_credit | pay_credit | row_rsp_credit) & ~(NumTenants'(1) << tenant))
+      link_error($sformatf("credit pulse at another tenant's bit (request %b, payload %b, row response %b)",
+                           req_credit, pay_credit, row_rsp_credit));
+    if (row_rsp_credit[tenant] != row_req_seen)
+      link_error($sformatf("row response credit %b in the cycle after a row request handshake %b",
+                           row_rsp_credit[tenant], row_req_seen));
+    row_req_seen = row_req_valid;
+    if (!credit) begin
+      if (pay) link_error("host link: payload credit without a request credit");
+      return;
+    end
+    if (host_taken.size() == 0) begin
+      link_error("host link: request credit with no request taken");
+      return;
+    end
+    admitted = host_taken.pop_front();
+    if (pay != admitted.update)
+      link_error($sformatf("host link: admission of a %s with payload credit %b", admitted.update ? "update" : "lookup",
+                           pay));
+    admissions.push_back('{cycle, admitted.update && stepped(int'(admitted.table_id), admitted.row)});
+  endfunction
+
+  // No admission of the kind named in the cycles after first up to last, both counted in the monitor's numbering
+  function automatic void check_no_admission(input longint unsigned first, input longint unsigned last,
+                                             input bit stepped_only, input string what);
+    int seen;
+    foreach (admissions[index]) begin
+      if (admissions[index].cycle > first && admissions[index].cycle <= last &&
+          (admissions[index].stepped || !stepped_only)) begin
+        seen++;
+        if (seen <= 2)
+          fail($sformatf("%s: %s admitted in cycle %0d, during %s (cycles %0d to %0d)", Name,
+                         stepped_only ? "stepped update" : "request", admissions[index].cycle, what, first + 1,
+                         last));
+      end
+    end
+  endfunction
+
   function automatic void check_host_request();
     request_t seen, expected;
     seen = '{req_table, req_row, req_opcode};
@@ -645,6 +702,7 @@ module tb_ada_sys;
     if (seen != expected || req_tenant != tenant_t'(tenant))
       link_error($sformatf("host link: request %s, expected %s", request_text(req_tenant, seen),
                            request_text(tenant_t'(tenant), expected)));
+    host_taken.push_back(seen);
     if (tag_waiting[req_tag]) link_error($sformatf("host link: tag %0d sent again before its response", req_tag));
     tag_waiting[req_tag] = 1'b1;
     tag_update[req_tag] = req_opcode;
@@ -794,6 +852,7 @@ module tb_ada_sys;
   always @(posedge clk) begin
     if (rst_n && running) begin
       if (req_valid && req_ready) check_host_request();
+      check_admission();
       if (pay_tvalid && pay_tready) take_host_beat();
       if (rsp_tvalid && rsp_tready) check_host_response();
       if (row_req_valid) check_row_request();
@@ -884,28 +943,43 @@ module tb_ada_sys;
     if (error) fail($sformatf("%s: table %0d register %h write of %h refused", Name, table_id, offset, value));
   endtask
 
-  // Start a state command and wait for its end. A busy reading more than one cycle past the
-  // specification's bound fails, the cycle allowing for where the harness samples the two accesses.
+  // Start a state command and wait for its end. A busy reading whose wait cycle lies more than the
+  // specification's bound after the command's access cycle fails. INIT and WRITE are fences, so no
+  // stepped update may be admitted after the access cycle up to the wait cycle of the last busy reading.
   task automatic state_command(input int op, input int table_id, input int address, input int words,
                                output logic [31:0] status);
     logic [31:0] unused;
     logic error;
-    longint unsigned issued, limit, elapsed;
+    longint unsigned issued, limit, elapsed, last_busy;
     if (op != 1) u_apb_ada.write(AdaRegStateAddr, 32'(address));
     u_apb_ada.transfer(1'b1, AdaRegStateCmd, (32'(table_id) << AdaStateCmdTableLsb) | 32'(op), 4'hF, unused, error);
     issued = cycle;
+    last_busy = issued;
     if (error) fail($sformatf("%s: STATE_CMD op %0d refused", Name, op));
     limit = op == 1 ? longint'(words) + 40 : op == 3 ? 41 : 8;
     forever begin
       u_apb_ada.read(AdaRegStateStatus, status);
-      elapsed = cycle - issued - 1;
+      elapsed = cycle - 1 - issued;
       if (!status[AdaStateStatusBusy]) break;
+      last_busy = cycle - 1;
       if (elapsed > limit) begin
         fail($sformatf("%s: state command op %0d busy %0d cycles after its access cycle, the bound is %0d", Name,
                        op, elapsed, limit));
         break;
       end
     end
+    if (op != 2) check_no_admission(issued, last_busy, 1'b1, $sformatf("the fence of state command op %0d", op));
+  endtask
+
+  // Clear CTRL.enable for a while under traffic. No request may be admitted after the access cycle
+  // of the clear up to the wait cycle of the write that sets the bit again.
+  task automatic pause(input int cycles);
+    longint unsigned cleared;
+    u_apb_ada.write(AdaRegCtrl, 32'h0);
+    cleared = cycle;
+    repeat (cycles) @(posedge clk);
+    u_apb_ada.write(AdaRegCtrl, 32'h1);
+    check_no_admission(cleared, cycle - 1, 1'b0, "a clear of CTRL.enable");
   endtask
 
   task automatic run_action(input action_t action);
@@ -924,6 +998,7 @@ module tb_ada_sys;
         u_apb_ada.write(AdaRegStateWdata, action.value);
         state_command(3, 0, action.target, 1, status);
       end
+      ACT_PAUSE: pause(action.target);
       ACT_FLUSH, ACT_INVALIDATE: begin
         u_apb_cache.maintain(action.kind == ACT_FLUSH ? MAINT_FLUSH : MAINT_INVALIDATE,
                              maint_scope_e'(action.value), action.target, tenant, 400000);
@@ -948,6 +1023,7 @@ module tb_ada_sys;
       ACT_EPS: return $sformatf("EPS %h", action.value);
       ACT_INIT: return $sformatf("INIT of table %0d to %h", action.target, action.value);
       ACT_WRITE: return $sformatf("WRITE of word %h to %h", action.target, action.value);
+      ACT_PAUSE: return $sformatf("CTRL.enable cleared for %0d cycles", action.target);
       ACT_FLUSH: return $sformatf("cache flush of scope %s, table %0d", scope.name(), action.target);
       default: return $sformatf("cache invalidate of scope %s, table %0d", scope.name(), action.target);
     endcase
