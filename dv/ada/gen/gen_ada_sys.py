@@ -51,6 +51,7 @@ LAYOUT = [
     "A row is 512 hex digits, element 0 in the last ones. Other rows keep the memory default.",
 ]
 
+MAIN_TABLES = (5, 6, 17, 40, 45)
 LR_START = 0x3DCCCCCD  # 0.1
 EPS_START = 0x322BCC77  # 1e-8
 LR_LATER = 0x3D4CCCCD  # 0.05
@@ -125,14 +126,41 @@ def gradient_row(rng, fmt):
     return pool.row_of(fmt, pool.random_bf16(rng, 128, 115, 124))
 
 
-def make_bags(rng, tables, first_id, count, backward_share, max_entries, no_update=()):
+# Zeros and subnormals, values whose squares or products overflow, infinities and NaNs
+FP32_SMALL = [0x00000000, 0x80000000, 0x00000001, 0x807FFFFF, 0x00400000]
+BF16_SMALL = [0x0000, 0x8000, 0x0001, 0x807F, 0x0040]
+FP32_HUGE = [0x7F7FFFFF, 0xFF7FFFFF, 0x7F000000, 0x5F800000]
+BF16_HUGE = [0x7F7F, 0xFF7F, 0x7F00, 0x5F80]
+FP32_NONFINITE = [0x7F800000, 0xFF800000, 0x7FC00000, 0xFFA00000]
+BF16_NONFINITE = [0x7F80, 0xFF80, 0x7FC0, 0xFFA0]
+
+
+def special_gradient_row(rng, fmt):
+    """A gradient row with a few zeros and subnormals, and now and then a huge or non-finite element."""
+    values = pool.elements(fmt, gradient_row(rng, fmt))
+    if fmt == FMT_FP32:
+        small, huge, nonfinite = FP32_SMALL, FP32_HUGE, FP32_NONFINITE
+    else:
+        values >>= 16
+        small, huge, nonfinite = BF16_SMALL, BF16_HUGE, BF16_NONFINITE
+    mask = rng.random(len(values)) < 0.04
+    values[mask] = rng.choice(np.array(small, dtype=np.uint32), int(mask.sum()))
+    if rng.random() < 0.12:
+        values[int(rng.integers(len(values)))] = int(rng.choice(huge))
+    if rng.random() < 0.06:
+        values[int(rng.integers(len(values)))] = int(rng.choice(nonfinite))
+    return pool.row_of(fmt, values)
+
+
+def make_bags(rng, tables, first_id, count, backward_share, max_entries, no_update=(), only=None, specials=False):
     """Bags of one run, each (direction, format, bag id, entries, gradient row)."""
     bags = []
     for bag_id in range(first_id, first_id + count):
         direction = BACKWARD if rng.random() < backward_share else FORWARD
         fmt = FMT_BF16 if rng.random() < 0.45 else FMT_FP32
         choices = [table for table in tables if table.fmt == fmt and
-                   (direction == FORWARD or table.table_id not in no_update)]
+                   (direction == FORWARD or table.table_id not in no_update) and
+                   (only is None or table.table_id in only)]
         entries = []
         if rng.random() < 0.03:
             entries.append((1, choices[0].table_id, 0, 0))
@@ -142,7 +170,9 @@ def make_bags(rng, tables, first_id, count, backward_share, max_entries, no_upda
                 empty = 1 if rng.random() < 0.02 else 0
                 weight = int(pool.random_fp32(rng, 1, 121, 129)[0])
                 entries.append((empty, table.table_id, 0 if empty else table.zipf_row(rng), weight))
-        grad = gradient_row(rng, fmt) if direction == BACKWARD else None
+        grad = None
+        if direction == BACKWARD:
+            grad = special_gradient_row(rng, fmt) if specials else gradient_row(rng, fmt)
         bags.append((direction, fmt, bag_id % 0x10000, entries, grad))
     return bags
 
@@ -215,10 +245,12 @@ def main():
     rng = np.random.default_rng(0xADA5)
 
     # Two FP32 Adagrad tables whose regions share their last 64 words, a BF16 Adagrad table past
-    # table 31, and a raw table of each format. The cache base is in bytes, the state base in words.
+    # table 31, a raw table of each format, and two small Adagrad tables for the gradients with
+    # edge values. The cache base is in bytes, the state base in words.
     specs = [(5, FMT_FP32, 0x1050000000, 512, 1, 0x000), (6, FMT_FP32, 0x1060000000, 64, 1, 0x1C0),
              (17, FMT_FP32, 0x1170000000, 1024, 0, 0), (40, FMT_BF16, 0x1400000000, 384, 1, 0x200),
-             (45, FMT_BF16, 0x1450000000, 1024, 0, 0)]
+             (45, FMT_BF16, 0x1450000000, 1024, 0, 0), (50, FMT_FP32, 0x1500000000, 32, 1, 0x380),
+             (51, FMT_BF16, 0x1510000000, 32, 1, 0x3A0)]
     tables = [Table(*spec, rng) for spec in specs]
     chain = Chain(tables)
     lines = ["tenant 2"]
@@ -260,7 +292,7 @@ def main():
     init(5, 0x3DCCCCCD)
     init(6, 0x3F800000)
     init(40, 0x00000000)
-    bags = make_bags(rng, tables, 0, 128, 0.45, 32)
+    bags = make_bags(rng, tables, 0, 128, 0.45, 32, only=MAIN_TABLES)
     run(bags, ["during 64 flush 0 5"])
 
     # With the chain drained, new lr and eps, and the hottest words of tables 5 and 40 rewritten
@@ -271,15 +303,22 @@ def main():
 
     # Run 2: no update of table 40, whose region an INIT rewrites under traffic, which fences the
     # updates of tables 5 and 6 for the walk, and a tenant flush
-    bags = make_bags(rng, tables, 128, 96, 0.45, 32, no_update=(40,))
+    bags = make_bags(rng, tables, 128, 96, 0.45, 32, no_update=(40,), only=MAIN_TABLES)
     init_value = 0x3C23D70A
     run(bags, [f"during 24 init 40 {init_value:08x}", "during 60 flush 1 0"])
     chain.init(40, init_value)
 
     # Run 3: every table again, the Adagrad engine disabled for a while, and a table invalidate,
     # both under traffic
-    bags = make_bags(rng, tables, 224, 128, 0.45, 32)
+    bags = make_bags(rng, tables, 224, 128, 0.45, 32, only=MAIN_TABLES)
     run(bags, ["during 32 pause 3000", "during 64 invalidate 0 40"])
+
+    # Run 4: gradients with zeros, subnormals, overflowing values, infinities and NaNs, stepped on
+    # tables of their own so that the rows and words they reach stay apart from the other runs
+    init(50, 0x3F800000)
+    init(51, 0x00000000)
+    bags = make_bags(rng, tables, 352, 64, 0.6, 16, only=(50, 51, 17, 45), specials=True)
+    run(bags, ["during 32 flush 0 51"])
 
     # Expected counters, image and state
     lines.append(f"counts {chain.counts['lookups']} {chain.counts['stepped']} {chain.counts['raw']}")
@@ -295,7 +334,7 @@ def main():
     entries = sum(1 for line in lines if line.startswith("ent "))
     bag_lines = sum(1 for line in lines if line.startswith("bag "))
     backward = sum(1 for line in lines if line.startswith("bag 1 "))
-    what = (f"{bag_lines} bags ({backward} backward) in 3 runs, {entries} entries, {chain.counts['lookups']} "
+    what = (f"{bag_lines} bags ({backward} backward) in 4 runs, {entries} entries, {chain.counts['lookups']} "
             f"lookups ({chain.counts['reads_after_update']} of updated rows), {chain.counts['stepped']} stepped "
             f"updates of {len(chain.steps_per_word)} words (table 5 stepping {chain.counts['shared']} times on words that table 6 shares), {chain.counts['raw']} raw "
             f"updates, {len(image)} rows updated.")
