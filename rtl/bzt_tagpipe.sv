@@ -226,13 +226,10 @@ module bzt_tagpipe
       ret_s2_q        <= '0;
       set_s2_q        <= '0;
       valid_s2_q      <= '0;
-      dirty_s2_q      <= '0;
       reserved_s2_q   <= '0;
       rrpv_s2_q       <= '0;
       mshr_match_s2_q <= '0;
-      wb_match_s2_q   <= '0;
       patch_s2_q      <= 1'b0;
-      bypass_s2_q     <= 1'b0;
     end else begin
       slot_s2_q <= slot_s1_q;
       step_s2_q <= step_s1_q;
@@ -240,16 +237,35 @@ module bzt_tagpipe
       if (read_en) begin
         set_s2_q <= set_t'(read_set);
         valid_s2_q <= valid_q[read_set];
-        dirty_s2_q <= dirty_q[read_set];
         reserved_s2_q <= reserved_q[read_set];
         rrpv_s2_q <= rrpv_q[read_set];
         mshr_match_s2_q <= mshr_match_i;
-        wb_match_s2_q <= wb_match_i;
         patch_s2_q      <= ret_s1_q.valid && (ret_s1_q.outcome == RET_ALLOCATE) &&
                            (ret_s1_q.set[SetIdxW-1:0] == read_set);
+      end
+    end
+  end
+
+  // Capture dirty state and write-back probes only where rows are written back
+  if (Training) begin : g_dirty_read
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        dirty_s2_q    <= '0;
+        wb_match_s2_q <= '0;
+        bypass_s2_q   <= 1'b0;
+      end else if (read_en) begin
+        dirty_s2_q <= dirty_q[read_set];
+        wb_match_s2_q <= wb_match_i;
         bypass_s2_q <= ret_s1_q.valid && ret_s1_q.wb_take && (ret_s1_wb_key == slot_s1_q.issue.key);
       end
     end
+  end else begin : g_no_dirty_read
+    logic unused_write_side;
+
+    assign dirty_s2_q        = '0;
+    assign wb_match_s2_q     = '0;
+    assign bypass_s2_q       = 1'b0;
+    assign unused_write_side = ^{wb_match_i, ret_s1_wb_key};
   end
 
   // ---------------------------------------------------------------------------
@@ -471,7 +487,6 @@ module bzt_tagpipe
       way_wr_q      <= 1'b0;
       way_wr_set_q  <= '0;
       valid_wr_q    <= '0;
-      dirty_wr_q    <= '0;
       reserved_wr_q <= '0;
       rrpv_wr_q     <= '0;
     end else begin
@@ -479,11 +494,25 @@ module bzt_tagpipe
       if (req_s2 || maint_s2) begin
         way_wr_set_q  <= set_s2_q[SetIdxW-1:0];
         valid_wr_q    <= valid_wr_d;
-        dirty_wr_q    <= dirty_wr_d;
         reserved_wr_q <= reserved_wr_d;
         rrpv_wr_q     <= rrpv_wr_d;
       end
     end
+  end
+
+  if (Training) begin : g_dirty_write
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        dirty_wr_q <= '0;
+      end else if (req_s2 || maint_s2) begin
+        dirty_wr_q <= dirty_wr_d;
+      end
+    end
+  end else begin : g_no_dirty_write
+    logic unused_dirty_write;
+
+    assign dirty_wr_q         = '0;
+    assign unused_dirty_write = ^dirty_wr_d;
   end
 
   // ---------------------------------------------------------------------------
@@ -664,10 +693,6 @@ module bzt_tagpipe
       retire_ack_o   <= '0;
       mshr_cmd_o     <= '0;
       da_req_o       <= '0;
-      da_ret_o       <= '0;
-      da_maint_o     <= '0;
-      wb_alloc_o     <= '0;
-      wb_supersede_o <= '0;
       admit_req_o    <= '0;
       victim_key_o   <= '0;
       done_o         <= '0;
@@ -681,10 +706,6 @@ module bzt_tagpipe
       retire_ack_o   <= retire_ack_d;
       mshr_cmd_o     <= mshr_cmd_d;
       da_req_o       <= da_req_d;
-      da_ret_o       <= da_ret_d;
-      da_maint_o     <= da_maint_d;
-      wb_alloc_o     <= wb_alloc_d;
-      wb_supersede_o <= wb_supersede_d;
       admit_req_o    <= admit_req_d;
       victim_key_o   <= victim_key_d;
       done_o         <= done_d;
@@ -694,6 +715,41 @@ module bzt_tagpipe
       ctr_miss_o     <= ctr_miss_d;
       ctr_decerr_o   <= ctr_decerr_d;
     end
+  end
+
+  // Register victim reads and write-back entries only where rows are written
+  // back. The retirement's fill is registered in both builds.
+  if (Training) begin : g_write_back
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        da_ret_o       <= '0;
+        da_maint_o     <= '0;
+        wb_alloc_o     <= '0;
+        wb_supersede_o <= '0;
+      end else begin
+        da_ret_o       <= da_ret_d;
+        da_maint_o     <= da_maint_d;
+        wb_alloc_o     <= wb_alloc_d;
+        wb_supersede_o <= wb_supersede_d;
+      end
+    end
+  end else begin : g_no_write_back
+    da_op_t fill_op_q;
+    logic   unused_write_back;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fill_op_q <= '0;
+      end else begin
+        fill_op_q <= da_ret_d[1];
+      end
+    end
+
+    assign da_ret_o          = {fill_op_q, da_op_t'('0)};
+    assign da_maint_o        = '0;
+    assign wb_alloc_o        = '0;
+    assign wb_supersede_o    = '0;
+    assign unused_write_back = ^{da_ret_d[0], da_maint_d, wb_alloc_d, wb_supersede_d};
   end
 
   // ---------------------------------------------------------------------------
@@ -724,9 +780,13 @@ module bzt_tagpipe
               (ret_take && retire_i.has_way) |-> reserved_q[ret_set][retire_i.way])
   `BZT_ASSERT(RetireFreeWayStaysFree,
               (ret_take && retire_i.has_way && !retire_i.victim_valid) |-> !ret_victim_valid)
-  `BZT_ASSERT(
-      RetireVictimKey,
-      (ret_write && ret_s3_q.victim_valid) |-> (ram_rdata[ret_s3_q.way] == ret_s3_q.victim_key))
+  // The victim key is kept for the write-back only, so the inference build
+  // relies on the reservation check above
+  if (Training) begin : g_victim_key_check
+    `BZT_ASSERT(
+        RetireVictimKey,
+        (ret_write && ret_s3_q.victim_valid) |-> (ram_rdata[ret_s3_q.way] == ret_s3_q.victim_key))
+  end
   `BZT_ASSERT(OneHit, req_s2 |-> $onehot0(hit_vec))
   `BZT_ASSERT(AllocInMask, (is_alloc && victim_has_way) |-> req_mask[victim_way])
   `BZT_ASSERT(VictimNotReserved, (is_alloc && victim_has_way) |-> !reserved_s2_q[victim_way])

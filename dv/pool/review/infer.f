@@ -1,4 +1,7 @@
 -f rtl/bzt_pool_infer.f
+-Idv/checkers
+dv/checkers/bzt_pool_rob_rules.sv
+dv/checkers/bzt_pool_rob_bind.sv
 -Idv/pool/review
 +define+POOL_INFER
 dv/pool/review/tb_pool_review_p2.sv

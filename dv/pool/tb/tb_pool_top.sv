@@ -92,15 +92,22 @@ module tb_pool_top
   logic [3:0] pstrb;
   logic [2:0] pprot;
 
+  // Give a netlist no size parameters, since it has the layout size built in
+`ifdef BZT_NETLIST
+  `define BZT_POOL_INFER_SIZE
+  `define BZT_POOL_TRAIN_SIZE
+
+  initial if (!Layout) $fatal(1, "tb_pool_top: the netlist is built at the layout size only");
+`else
+  `define BZT_POOL_INFER_SIZE #(.NumSlots(NumSlots), .NumTenants(NumTenants), .ReqCredits(ReqCredits))
+  `define BZT_POOL_TRAIN_SIZE \
+    #(.NumSlots(NumSlots), .NumTenants(NumTenants), .ReqCredits(ReqCredits), .PayCredits(PayCredits))
+`endif
+
+  // Keep each instance on one line, where the layout flow's port check looks
+  // for width findings
 `ifdef BZT_POOL_INFER
-  `BZT_POOL_INFER_DUT #(
-      .NumSlots  (NumSlots),
-      .NumTenants(NumTenants),
-      .ReqCredits(ReqCredits)
-  ) u_dut (
-      `BZT_POOL_PORTS_INFER_TOP(),
-      .req_ready_i(req_ready)
-  );
+  `BZT_POOL_INFER_DUT `BZT_POOL_INFER_SIZE u_dut (`BZT_POOL_PORTS_INFER_TOP(), .req_ready_i(req_ready));
 
   assign grad_tready = 1'b0;
   assign req_opcode = 1'b0;
@@ -109,15 +116,7 @@ module tb_pool_top
   assign pay_tid = '0;
   assign pay_tlast = 1'b0;
 `else
-  `BZT_POOL_TRAIN_DUT #(
-      .NumSlots  (NumSlots),
-      .NumTenants(NumTenants),
-      .ReqCredits(ReqCredits),
-      .PayCredits(PayCredits)
-  ) u_dut (
-      `BZT_POOL_PORTS_TRAIN_TOP(),
-      .req_ready_i(req_ready)
-  );
+  `BZT_POOL_TRAIN_DUT `BZT_POOL_TRAIN_SIZE u_dut (`BZT_POOL_PORTS_TRAIN_TOP(), .req_ready_i(req_ready));
 `endif
 
   bzt_pool_server #(
