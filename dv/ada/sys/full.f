@@ -25,6 +25,18 @@ rtl/bzt_ada_rsp.sv
 rtl/bzt_ada_core.sv
 rtl/bzt_ada_top.sv
 +define+BZT_ADA_SYS_FULL
+-Idv/checkers
+dv/checkers/bzt_tagpipe_rules.sv
+dv/checkers/bzt_tagpipe_bind.sv
+dv/checkers/bzt_held_limit.sv
+dv/checkers/bzt_mshr_rules.sv
+dv/checkers/bzt_mshr_bind.sv
+dv/checkers/bzt_wbuf_rules.sv
+dv/checkers/bzt_wbuf_bind.sv
+dv/checkers/bzt_pool_rob_rules.sv
+dv/checkers/bzt_pool_rob_bind.sv
+dv/checkers/bzt_pool_grad_rules.sv
+dv/checkers/bzt_pool_grad_bind.sv
 -Idv/tb
 dv/model/bzt_ref_pkg.sv
 dv/tb/bzt_tb_pkg.sv
