@@ -222,8 +222,8 @@ lines.
      - 1,600 requests scanning 768 rows of a BF16 table with a hot set of 16
        rows that takes every update, and its expected image
    * - ``ada/*.txt``
-     - cases of the Adagrad engine, written by their own generator (see
-       Adagrad engine, section Case files)
+     - cases of the Adagrad engine, written by their own generators (see
+       Adagrad engine, sections Case files and System test)
 
 Running the tests
 -----------------
@@ -1685,6 +1685,176 @@ also passed once when run by hand from a random register state of the top
 (the simulator's random two-state start). ``make verilate TESTS=ada_smoke``
 passes seeds 1 and 2. A copy of csr whose commands never raised the fence failed
 seed 1, with the model reporting updates admitted during the fence.
+
+System test
+~~~~~~~~~~~
+
+``tb_ada_sys`` (``dv/ada/sys/``) runs the Adagrad engine where it is meant
+to sit. ``bzt_pool_train_top`` drives its host ports, its row ports drive
+``bzt_train_top``, and the cache's memory port goes to the AXI memory model
+with latencies of 80 to 400 cycles. The engine's ``host_req_ready_o`` drives
+the pooling engine's request ready, and its ``row_req_ready_i`` is tied high
+because the cache has no request ready. Entry ``ada_sys`` runs the cache and
+the state store at the layout size (four tenants, 32 sets, 16 MSHRs and
+1,024 state words) on seeds 1 and 2, and ``ada_sys_full`` runs them at full
+size on seed 1. Each run starts the Adagrad engine from a random register
+state drawn from its seed, and the file lists bind the rule checkers of the
+cache and the pooling engine. The seed sets the index and gradient stream
+rates, the phases of output backpressure and the memory latencies.
+
+``dv/ada/gen/gen_ada_sys.py`` writes the case file
+``dv/tests/cases/ada/ada_sys.txt`` from a fixed seed, and ``make cases``
+runs it with the other generators. It takes the pooling engine's products
+and sums and the cache's accumulation from the generators of those blocks,
+and performs row-wise Adagrad itself in NumPy float32, step by step as the
+Adagrad engine interface specification gives it (section Arithmetic): the
+squares, the pairwise sum level by level, G, m, the root, the divisor, k and
+the negated products, with ml_dtypes for BF16 and every NaN made canonical
+after each step. It applies the requests in entry order, which is the
+acceptance order at every block of the chain, and writes every pooled row,
+every payload that the engine forwards for a stepped update, the counts of
+forwarded requests, every updated row after the final flush and every word
+of every state region. All tables belong to tenant 2.
+
+.. list-table:: Tables of the system test
+   :header-rows: 1
+
+   * - Table
+     - Format
+     - Rows
+     - Adagrad state words
+   * - 5
+     - FP32
+     - 512
+     - 0x000 to 0x1FF
+   * - 6
+     - FP32
+     - 64
+     - 0x1C0 to 0x1FF, shared with table 5
+   * - 17
+     - FP32
+     - 1,024
+     - none (raw)
+   * - 40
+     - BF16
+     - 384
+     - 0x200 to 0x37F
+   * - 45
+     - BF16
+     - 1,024
+     - none (raw)
+   * - 50
+     - FP32
+     - 32
+     - 0x380 to 0x39F
+   * - 51
+     - BF16
+     - 32
+     - 0x3A0 to 0x3BF
+
+The trace is sent in four runs. The harness releases a run's entries and
+gradient rows, waits until its last bag has left the output and the engine
+reads idle with every credit home (``STATUS`` 0x00081001), and then makes
+the register writes that come before the next run. A run's other actions
+are made under traffic once a given number of its bags are out.
+
+.. list-table:: Runs of the system test
+   :header-rows: 1
+
+   * - Run
+     - Bags
+     - Before the run
+     - Under traffic
+   * - 1
+     - 128 over tables 5, 6, 17, 40 and 45
+     - ``LR`` 0.1, ``EPS`` 1e-8, ``INIT`` of tables 5, 6 (whose value
+       then holds in the shared words) and 40
+     - cache flush of table 5 after 64 bags
+   * - 2
+     - 96 over the same tables, with no update of table 40
+     - ``LR`` 0.05, ``EPS`` 1e-3, ``WRITE`` of the most stepped word of
+       tables 5 and 40
+     - ``INIT`` of table 40 after 24 bags, cache flush of the tenant after
+       60
+   * - 3
+     - 128 over the same tables
+     - none
+     - ``CTRL.enable`` of the Adagrad engine cleared for 3,000 cycles after
+       32 bags, cache invalidate of table 40 after 64
+   * - 4
+     - 64 over tables 50, 51, 17 and 45, with zeros and subnormals in the
+       gradients and, in some rows, a value whose square or product
+       overflows, an infinity or a NaN
+     - ``INIT`` of tables 50 and 51
+     - cache flush of table 51 after 32 bags
+
+Rows are drawn from a Zipf distribution (exponent 1.1) over each table.
+Bags are backward with a probability of 0.45 (0.6 in run 4) and BF16 with
+0.45, hold 1 to 32 entries (16 in run 4) of the tables of their format,
+and have a few empty entries and empty bags. The trace has 416 bags (214
+backward), 6,341 entries, 3,296 lookups, 1,516 stepped and 1,380 raw
+updates, and 814 updated rows. The ``INIT`` under traffic rewrites a region
+that no update of its run reaches, and every other state command and
+setting comes with the chain drained, so the expected values do not depend
+on timing.
+
+.. list-table:: System test checks
+   :header-rows: 1
+
+   * - Where
+     - What is checked
+   * - host link
+     - every request in entry order with the tenant, no tag sent again before
+       its response, every response to a waiting tag with its opcode and
+       status OKAY
+   * - admissions
+     - each request credit pulse taken as the admission of the oldest request
+       not yet admitted, with a payload credit pulse in the same cycle for an
+       update and only then, and no pulse at another tenant's bit. No
+       stepped update is admitted after the access cycle of an ``INIT`` or
+       ``WRITE`` up to the wait cycle of the last ``STATE_STATUS`` read that
+       shows it busy, and no request while ``CTRL.enable`` is clear. No busy
+       reading lies past the end bound of its command (n + 40 cycles for an
+       ``INIT`` of n words, 41 for a ``WRITE`` and 8 for a ``READ``)
+   * - row link
+     - every request in entry order with the tenant, a response credit pulse
+       in the cycle after each request and at no other time, every stepped
+       payload bit for bit against the generator, every raw payload equal to
+       the pooling engine's payload of the same update, and every cache
+       response with status OKAY
+   * - output
+     - every beat of every bag: the pooled row of a forward bag, the zero
+       beat of a backward bag, bag id, direction and status
+   * - end
+     - after a flush of every table, each updated row of the memory image
+       bit for bit, and every other line written equal to the memory
+       default. Every word of the seven regions read with ``READ``, neither
+       corrected nor uncorrectable. ``LOOKUPS``, ``UPDATES`` and
+       ``RAW_UPDATES`` against the generator's counts, ``OWN_RSPS``,
+       ``ROW_ERRORS``, ``ERR_COUNT``, ``ERR_STATUS`` and ``ECC_CORRECTED``
+       zero, the pooling engine's bag and request counters and error count,
+       and the cache's error count and DECERR counter
+   * - throughout
+     - no error interrupt of any of the three blocks, and no unknown valid,
+       ready or credit on either link
+
+The test sends no error response, no request of another tenant and no reset
+in mid-traffic, and the engine makes no response of its own. Settings are
+written only with the chain drained, because the updates that a write under
+traffic reaches depend on timing.
+
+Case files made by copies of the generator with one deliberate test bug
+each were run on seed 1 at the layout size, and each failed: a sequential
+sum in place of the pairwise one, the ``INIT`` under traffic left out of the
+model, and ``LR`` left at 0.1 after its write. A copy of the harness that
+widened the window of the ``CTRL.enable`` check by 100 cycles on each side
+reported admissions just before the clear.
+
+On the present design, ``make test TESTS='ada_sys*'`` passes all three
+runs, in 59 and 63 CPU seconds for the two layout-size seeds, each about
+63,000 cycles, and 74 CPU seconds at full size, about 39,000 cycles. The
+``INIT`` under traffic took 396 cycles from its first register write, while
+45 to 71 requests crossed the row link.
 
 Cover points
 ------------
