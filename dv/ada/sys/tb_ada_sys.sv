@@ -271,8 +271,14 @@ module tb_ada_sys;
   always @(negedge clk) begin
     cycle++;
     if (cycle > WatchdogCycles) begin
-      fail($sformatf("%s: watchdog at %0d cycles, %0d of %0d bags out, %0d entries unsent", Name,
-                     WatchdogCycles, bags_out, bags_total, entries_left));
+      fail($sformatf(
+           "%s: watchdog at %0d cycles, %0d of %0d bags out, %0d entries unsent",
+           Name,
+           WatchdogCycles,
+           bags_out,
+           bags_total,
+           entries_left
+           ));
       $display("%s: FAIL, %0d errors", Name, error_count);
       $finish;
     end
@@ -298,8 +304,8 @@ module tb_ada_sys;
     int        run;
   } grad_item_t;
 
-  idx_item_t  idx_items          [$];
-  grad_item_t grad_items         [$];
+  idx_item_t  idx_items               [$];
+  grad_item_t grad_items              [$];
   int         released_run = -1;
   int         idx_valid_percent;
   int         grad_valid_percent;
@@ -328,7 +334,9 @@ module tb_ada_sys;
       // Index entries
       if (idx_tvalid && idx_tready) void'(idx_items.pop_front());
       if (!idx_tvalid || idx_tready) begin
-        if (idx_items.size() > 0 && idx_items[0].run <= released_run && chance(idx_valid_percent)) begin
+        if (idx_items.size() > 0 && idx_items[0].run <= released_run && chance(
+                idx_valid_percent
+            )) begin
           idx_tvalid <= 1'b1;
           idx_tdata  <= idx_items[0].entry;
           idx_tlast  <= idx_items[0].last;
@@ -346,8 +354,9 @@ module tb_ada_sys;
         end
       end
       if (!grad_tvalid || grad_tready) begin
-        if (grad_items.size() > 0 && grad_items[0].run <= released_run &&
-            chance(grad_valid_percent)) begin
+        if (grad_items.size() > 0 && grad_items[0].run <= released_run && chance(
+                grad_valid_percent
+            )) begin
           grad_tvalid <= 1'b1;
           grad_tdata  <= grad_items[0].grad[grad_beat*DataW+:DataW];
           grad_tlast  <= grad_beat == BeatsPerRow - 1;
@@ -416,24 +425,24 @@ module tb_ada_sys;
     logic   update;
   } request_t;
 
-  int         tenant;
-  table_cfg_t tables            [$];
-  int         table_index       [int];
-  logic [63:0] format_bits;
-  action_t    actions           [$];
-  int         run_bags          [$];
-  int         run_first_bag     [$];
-  bag_t       expected_bags     [$];
-  request_t   host_expected     [$];
-  request_t   row_expected      [$];
-  pool_row_t  stepped_payloads  [$];
-  pool_row_t  image_rows        [longint unsigned];
-  logic [31:0] state_words      [int];
-  longint unsigned expected_lookups;
-  longint unsigned expected_stepped;
-  longint unsigned expected_raw;
-  int         entries_total;
-  int         grads_total;
+  int                     tenant;
+  table_cfg_t             tables           [$];
+  int                     table_index      [int];
+  logic            [63:0] format_bits;
+  action_t                actions          [$];
+  int                     run_bags         [$];
+  int                     run_first_bag    [$];
+  bag_t                   expected_bags    [$];
+  request_t               host_expected    [$];
+  request_t               row_expected     [$];
+  pool_row_t              stepped_payloads [$];
+  pool_row_t              image_rows       [longint unsigned];
+  logic            [31:0] state_words      [int];
+  longint unsigned        expected_lookups;
+  longint unsigned        expected_stepped;
+  longint unsigned        expected_raw;
+  int                     entries_total;
+  int                     grads_total;
 
   function automatic longint unsigned row_address(input int table_id, input row_t row);
     if (!table_index.exists(table_id)) begin
@@ -473,8 +482,17 @@ module tb_ada_sys;
       end else if (word == "table") begin
         table_cfg_t cfg;
         int format, adagrad;
-        count = $sscanf(line, "table %d %d %h %d %d %h %d", cfg.table_id, format, cfg.base, cfg.rows,
-                        adagrad, cfg.state_base, cfg.state_rows);
+        count = $sscanf(
+            line,
+            "table %d %d %h %d %d %h %d",
+            cfg.table_id,
+            format,
+            cfg.base,
+            cfg.rows,
+            adagrad,
+            cfg.state_base,
+            cfg.state_rows
+        );
         cfg.format = format_e'(format);
         cfg.adagrad = adagrad[0];
         format_bits[cfg.table_id] = format[0];
@@ -509,13 +527,15 @@ module tb_ada_sys;
         count = $sscanf(line, "during %d %s", action.bags, kind) == 2;
         if (kind == "init") begin
           action.kind = ACT_INIT;
-          count = count && $sscanf(line, "during %d init %d %h", action.bags, action.target, action.value) == 3;
+          count = count &&
+              $sscanf(line, "during %d init %d %h", action.bags, action.target, action.value) == 3;
         end else if (kind == "pause") begin
           action.kind = ACT_PAUSE;
           count = count && $sscanf(line, "during %d pause %d", action.bags, action.target) == 2;
         end else if (kind == "flush" || kind == "invalidate") begin
           action.kind = kind == "flush" ? ACT_FLUSH : ACT_INVALIDATE;
-          count = count && $sscanf(line, "during %d %s %d %d", action.bags, kind, scope, action.target) == 4;
+          count = count &&
+              $sscanf(line, "during %d %s %d %d", action.bags, kind, scope, action.target) == 4;
           action.value = 32'(scope);
         end else begin
           count = 0;
@@ -549,8 +569,10 @@ module tb_ada_sys;
           idx_items.push_back(item);
           entries_total++;
           if (!empty[0]) begin
-            host_expected.push_back('{table_t'(table_id), row_t'(row), bag.direction == DIR_BACKWARD});
-            row_expected.push_back('{table_t'(table_id), row_t'(row), bag.direction == DIR_BACKWARD});
+            host_expected.push_back('{table_t'(table_id), row_t'(row), bag.direction == DIR_BACKWARD
+                                    });
+            row_expected.push_back('{table_t'(table_id), row_t'(row), bag.direction == DIR_BACKWARD
+                                   });
             if (bag.direction == DIR_BACKWARD && stepped(table_id, row_t'(row))) begin
               pool_row_t payload;
               line = case_line(handle);
@@ -576,7 +598,8 @@ module tb_ada_sys;
         end
         expected_bags.push_back(bag);
       end else if (word == "counts") begin
-        count = $sscanf(line, "counts %d %d %d", expected_lookups, expected_stepped, expected_raw) == 3;
+        count =
+            $sscanf(line, "counts %d %d %d", expected_lookups, expected_stepped, expected_raw) == 3;
       end else if (word == "image") begin
         int rows;
         count = $sscanf(line, "image %d", rows);
@@ -610,11 +633,13 @@ module tb_ada_sys;
     foreach (run_bags[index]) begin
       if (run_bags[index] != (index + 1 < run_bags.size() ? run_first_bag[index+1] : bags_total) -
           run_first_bag[index])
-        fail($sformatf("%s: %s: run %0d does not hold %0d bags", Name, path, index, run_bags[index]));
+        fail($sformatf("%s: %s: run %0d does not hold %0d bags", Name, path, index, run_bags[index]
+             ));
     end
-    $display("%s: %s: tenant %0d, %0d tables, %0d runs, %0d bags, %0d entries, %0d gradient rows, %0d stepped payloads, %0d rows updated, %0d state words",
-             Name, path, tenant, tables.size(), run_bags.size(), bags_total, entries_total, grads_total,
-             stepped_payloads.size(), image_rows.num(), state_words.num());
+    $display(
+        "%s: %s: tenant %0d, %0d tables, %0d runs, %0d bags, %0d entries, %0d gradient rows, %0d stepped payloads, %0d rows updated, %0d state words",
+        Name, path, tenant, tables.size(), run_bags.size(), bags_total, entries_total, grads_total,
+        stepped_payloads.size(), image_rows.num(), state_words.num());
   endtask
 
   // ---------------------------------------------------------------------------
@@ -622,7 +647,7 @@ module tb_ada_sys;
   // ---------------------------------------------------------------------------
 
   bit tag_waiting[MaxSlots];
-  bit tag_update [MaxSlots];
+  bit tag_update[MaxSlots];
   int link_errors;
   int out_mismatches;
   int out_beat;
@@ -634,8 +659,13 @@ module tb_ada_sys;
   endfunction
 
   function automatic string request_text(input tenant_t req_tenant_value, input request_t request);
-    return $sformatf("tenant %0d table %0d row %h %s", req_tenant_value, request.table_id, request.row,
-                     request.update ? "update" : "lookup");
+    return $sformatf(
+        "tenant %0d table %0d row %h %s",
+        req_tenant_value,
+        request.table_id,
+        request.row,
+        request.update ? "update" : "lookup"
+    );
   endfunction
 
   // Admissions, each a request credit pulse that belongs to the oldest request taken and not yet admitted
@@ -644,9 +674,9 @@ module tb_ada_sys;
     bit              stepped;
   } admission_t;
 
-  request_t        host_taken       [$];
-  admission_t      admissions       [$];
-  bit              row_req_seen;
+  request_t   host_taken   [$];
+  admission_t admissions   [$];
+  bit         row_req_seen;
 
   function automatic void check_admission();
     bit credit, pay;
@@ -654,11 +684,18 @@ module tb_ada_sys;
     credit = req_credit[tenant];
     pay = pay_credit[tenant];
     if ((req_credit | pay_credit | row_rsp_credit) & ~(NumTenants'(1) << tenant))
-      link_error($sformatf("credit pulse at another tenant's bit (request %b, payload %b, row response %b)",
-                           req_credit, pay_credit, row_rsp_credit));
+      link_error($sformatf(
+                 "credit pulse at another tenant's bit (request %b, payload %b, row response %b)",
+                 req_credit,
+                 pay_credit,
+                 row_rsp_credit
+                 ));
     if (row_rsp_credit[tenant] != row_req_seen)
-      link_error($sformatf("row response credit %b in the cycle after a row request handshake %b",
-                           row_rsp_credit[tenant], row_req_seen));
+      link_error($sformatf(
+                 "row response credit %b in the cycle after a row request handshake %b",
+                 row_rsp_credit[tenant],
+                 row_req_seen
+                 ));
     row_req_seen = row_req_valid;
     if (!credit) begin
       if (pay) link_error("host link: payload credit without a request credit");
@@ -670,23 +707,34 @@ module tb_ada_sys;
     end
     admitted = host_taken.pop_front();
     if (pay != admitted.update)
-      link_error($sformatf("host link: admission of a %s with payload credit %b", admitted.update ? "update" : "lookup",
-                           pay));
-    admissions.push_back('{cycle, admitted.update && stepped(int'(admitted.table_id), admitted.row)});
+      link_error($sformatf(
+                 "host link: admission of a %s with payload credit %b",
+                 admitted.update ? "update" : "lookup",
+                 pay
+                 ));
+    admissions.push_back('{cycle, admitted.update && stepped(int'(admitted.table_id), admitted.row)
+                         });
   endfunction
 
   // No admission of the kind named in the cycles after first up to last, both counted in the monitor's numbering
-  function automatic void check_no_admission(input longint unsigned first, input longint unsigned last,
-                                             input bit stepped_only, input string what);
+  function automatic void check_no_admission(input longint unsigned first,
+                                             input longint unsigned last, input bit stepped_only,
+                                             input string what);
     int seen;
     foreach (admissions[index]) begin
       if (admissions[index].cycle > first && admissions[index].cycle <= last &&
           (admissions[index].stepped || !stepped_only)) begin
         seen++;
         if (seen <= 2)
-          fail($sformatf("%s: %s admitted in cycle %0d, during %s (cycles %0d to %0d)", Name,
-                         stepped_only ? "stepped update" : "request", admissions[index].cycle, what, first + 1,
-                         last));
+          fail($sformatf(
+               "%s: %s admitted in cycle %0d, during %s (cycles %0d to %0d)",
+               Name,
+               stepped_only ? "stepped update" : "request",
+               admissions[index].cycle,
+               what,
+               first + 1,
+               last
+               ));
       end
     end
   endfunction
@@ -695,17 +743,26 @@ module tb_ada_sys;
     request_t seen, expected;
     seen = '{req_table, req_row, req_opcode};
     if (host_expected.size() == 0) begin
-      link_error($sformatf("host link: request %s with no entry left", request_text(req_tenant, seen)));
+      link_error($sformatf(
+                 "host link: request %s with no entry left", request_text(req_tenant, seen)));
       return;
     end
     expected = host_expected.pop_front();
     if (seen != expected || req_tenant != tenant_t'(tenant))
-      link_error($sformatf("host link: request %s, expected %s", request_text(req_tenant, seen),
-                           request_text(tenant_t'(tenant), expected)));
+      link_error($sformatf(
+                 "host link: request %s, expected %s",
+                 request_text(
+                     req_tenant, seen
+                 ),
+                 request_text(
+                     tenant_t'(tenant), expected
+                 )
+                 ));
     host_taken.push_back(seen);
-    if (tag_waiting[req_tag]) link_error($sformatf("host link: tag %0d sent again before its response", req_tag));
+    if (tag_waiting[req_tag])
+      link_error($sformatf("host link: tag %0d sent again before its response", req_tag));
     tag_waiting[req_tag] = 1'b1;
-    tag_update[req_tag] = req_opcode;
+    tag_update[req_tag]  = req_opcode;
   endfunction
 
   function automatic void check_host_response();
@@ -714,10 +771,14 @@ module tb_ada_sys;
       return;
     end
     if (!tag_waiting[rsp_tuser.tag] || rsp_tuser.opcode != opcode_e'(tag_update[rsp_tuser.tag]))
-      link_error($sformatf("host link: response to tag %0d opcode %0d, which waits for none", rsp_tuser.tag,
-                           rsp_tuser.opcode));
+      link_error($sformatf(
+                 "host link: response to tag %0d opcode %0d, which waits for none",
+                 rsp_tuser.tag,
+                 rsp_tuser.opcode
+                 ));
     if (rsp_tlast && rsp_tuser.status != ST_OKAY)
-      link_error($sformatf("host link: response to tag %0d has status %0d", rsp_tuser.tag, rsp_tuser.status));
+      link_error($sformatf(
+                 "host link: response to tag %0d has status %0d", rsp_tuser.tag, rsp_tuser.status));
     if (rsp_tlast) tag_waiting[rsp_tuser.tag] = 1'b0;
   endfunction
 
@@ -725,10 +786,10 @@ module tb_ada_sys;
   // Row link: the same order, stepped payloads from the generator, raw ones unchanged
   // ---------------------------------------------------------------------------
 
-  pool_row_t       host_rows        [$];
+  pool_row_t       host_rows          [$];
   pool_row_t       host_partial;
   int              host_pay_beat;
-  bit              row_update_stepped[$];
+  bit              row_update_stepped [$];
   pool_row_t       row_partial;
   int              row_pay_beat;
   longint unsigned row_lookups;
@@ -741,13 +802,22 @@ module tb_ada_sys;
     request_t seen, expected;
     seen = '{row_req_table, row_req_row, row_req_opcode};
     if (row_expected.size() == 0) begin
-      link_error($sformatf("row link: request %s with no entry left", request_text(row_req_tenant, seen)));
+      link_error($sformatf(
+                 "row link: request %s with no entry left", request_text(row_req_tenant, seen)));
       return;
     end
     expected = row_expected.pop_front();
     if (seen != expected || row_req_tenant != tenant_t'(tenant))
-      link_error($sformatf("row link: request %0d %s, expected %s", row_lookups + row_stepped + row_raw,
-                           request_text(row_req_tenant, seen), request_text(tenant_t'(tenant), expected)));
+      link_error($sformatf(
+                 "row link: request %0d %s, expected %s",
+                 row_lookups + row_stepped + row_raw,
+                 request_text(
+                     row_req_tenant, seen
+                 ),
+                 request_text(
+                     tenant_t'(tenant), expected
+                 )
+                 ));
     if (!row_req_opcode) begin
       row_lookups++;
     end else begin
@@ -758,7 +828,8 @@ module tb_ada_sys;
   endfunction
 
   function automatic void take_host_beat();
-    if (pay_tid != tenant_t'(tenant)) link_error($sformatf("host link: payload beat of tenant %0d", pay_tid));
+    if (pay_tid != tenant_t'(tenant))
+      link_error($sformatf("host link: payload beat of tenant %0d", pay_tid));
     host_partial[host_pay_beat*DataW+:DataW] = pay_tdata;
     host_pay_beat++;
     if (host_pay_beat == BeatsPerRow) begin
@@ -771,8 +842,12 @@ module tb_ada_sys;
     pool_row_t expected;
     bit is_stepped;
     if (row_pay_tid != tenant_t'(tenant) || row_pay_tlast != (row_pay_beat == BeatsPerRow - 1))
-      link_error($sformatf("row link: payload beat %0d with tenant %0d and last %b", row_pay_beat, row_pay_tid,
-                           row_pay_tlast));
+      link_error($sformatf(
+                 "row link: payload beat %0d with tenant %0d and last %b",
+                 row_pay_beat,
+                 row_pay_tid,
+                 row_pay_tlast
+                 ));
     row_partial[row_pay_beat*DataW+:DataW] = row_pay_tdata;
     row_pay_beat++;
     if (row_pay_beat < BeatsPerRow) return;
@@ -782,7 +857,7 @@ module tb_ada_sys;
       return;
     end
     is_stepped = row_update_stepped.pop_front();
-    expected = host_rows.pop_front();
+    expected   = host_rows.pop_front();
     if (is_stepped) begin
       if (stepped_payloads.size() == 0) begin
         link_error("row link: stepped payload beyond the generator's");
@@ -793,8 +868,12 @@ module tb_ada_sys;
     if (row_partial != expected) begin
       payload_mismatches++;
       if (payload_mismatches <= 4) begin
-        fail($sformatf("%s: row link: %s payload of update %0d differs", Name, is_stepped ? "stepped" : "raw",
-                       row_stepped + row_raw - row_update_stepped.size()));
+        fail($sformatf(
+             "%s: row link: %s payload of update %0d differs",
+             Name,
+             is_stepped ? "stepped" : "raw",
+             row_stepped + row_raw - row_update_stepped.size()
+             ));
         for (int beat = 0; beat < BeatsPerRow; beat++) begin
           if (row_partial[beat*DataW+:DataW] != expected[beat*DataW+:DataW]) begin
             $display("%s:   beat %0d expected %h", Name, beat, expected[beat*DataW+:DataW]);
@@ -820,14 +899,26 @@ module tb_ada_sys;
     bag = expected_bags[0];
     beats = bag.direction == DIR_FORWARD ? BeatsPerRow : 1;
     expected = bag.direction == DIR_FORWARD ? bag.out[out_beat*DataW+:DataW] : '0;
-    if ($isunknown({out_tdata, out_tuser, out_tlast}) || out_tuser.bag_id != bag.bag_id ||
-        out_tuser.direction != bag.direction || out_tuser.status != ST_OKAY ||
-        out_tlast != (out_beat == beats - 1) || out_tdata != expected) begin
+    if ($isunknown(
+            {out_tdata, out_tuser, out_tlast}
+        ) || out_tuser.bag_id != bag.bag_id || out_tuser.direction != bag.direction ||
+            out_tuser.status != ST_OKAY || out_tlast != (out_beat == beats - 1) ||
+            out_tdata != expected) begin
       out_mismatches++;
       if (out_mismatches <= 4) begin
-        fail($sformatf("%s: bag %0d (id %h, %s, %0d entries) beat %0d: seen bag id %h direction %0d status %0d last %b",
-                       Name, bags_out, bag.bag_id, bag.direction.name(), bag.entries, out_beat, out_tuser.bag_id,
-                       out_tuser.direction, out_tuser.status, out_tlast));
+        fail($sformatf(
+             "%s: bag %0d (id %h, %s, %0d entries) beat %0d: seen bag id %h direction %0d status %0d last %b",
+             Name,
+             bags_out,
+             bag.bag_id,
+             bag.direction.name(),
+             bag.entries,
+             out_beat,
+             out_tuser.bag_id,
+             out_tuser.direction,
+             out_tuser.status,
+             out_tlast
+             ));
         if (out_tdata != expected) begin
           $display("%s:   expected %h", Name, expected);
           $display("%s:   seen     %h", Name, out_tdata);
@@ -840,8 +931,16 @@ module tb_ada_sys;
       void'(expected_bags.pop_front());
       bags_out++;
       if (bags_out % 40 == 0 || bags_out == bags_total)
-        $display("%s: %0d of %0d bags out, cycle %0d, row link %0d lookups, %0d stepped and %0d raw updates",
-                 Name, bags_out, bags_total, cycle, row_lookups, row_stepped, row_raw);
+        $display(
+            "%s: %0d of %0d bags out, cycle %0d, row link %0d lookups, %0d stepped and %0d raw updates",
+            Name,
+            bags_out,
+            bags_total,
+            cycle,
+            row_lookups,
+            row_stepped,
+            row_raw
+        );
     end
   endfunction
 
@@ -863,25 +962,55 @@ module tb_ada_sys;
         if (row_rsp_tlast) begin
           row_responses++;
           if (row_rsp_tuser.status != ST_OKAY)
-            link_error($sformatf("row link: cache response to tag %0d has status %0d", row_rsp_tuser.tag,
-                                 row_rsp_tuser.status));
+            link_error($sformatf(
+                       "row link: cache response to tag %0d has status %0d",
+                       row_rsp_tuser.tag,
+                       row_rsp_tuser.status
+                       ));
         end
       end
       if (out_tvalid && out_tready) check_out_beat();
 
-      if ($isunknown({req_valid, req_ready, pay_tvalid, pay_tready, rsp_tvalid, rsp_tready, req_credit,
-                      pay_credit, rsp_credit, row_req_valid, row_pay_tvalid, row_pay_tready, row_rsp_tvalid,
-                      row_rsp_tready, row_req_credit, row_pay_credit, row_rsp_credit, out_tvalid, idx_tready,
-                      grad_tready}))
+      if ($isunknown(
+              {
+                req_valid,
+                req_ready,
+                pay_tvalid,
+                pay_tready,
+                rsp_tvalid,
+                rsp_tready,
+                req_credit,
+                pay_credit,
+                rsp_credit,
+                row_req_valid,
+                row_pay_tvalid,
+                row_pay_tready,
+                row_rsp_tvalid,
+                row_rsp_tready,
+                row_req_credit,
+                row_pay_credit,
+                row_rsp_credit,
+                out_tvalid,
+                idx_tready,
+                grad_tready
+              }
+          ))
         fail($sformatf("%s: a valid, ready or credit on a link is unknown", Name));
-      if (row_req_valid && $isunknown({row_req_tenant, row_req_table, row_req_row, row_req_tag, row_req_opcode}))
+      if (row_req_valid && $isunknown(
+              {row_req_tenant, row_req_table, row_req_row, row_req_tag, row_req_opcode}
+          ))
         fail($sformatf("%s: row request with unknown bits", Name));
 
       // Every block has its error interrupt enabled, and the trace makes no error
       if ((irq !== 1'b0 || pool_irq !== 1'b0 || ada_irq !== 1'b0) && irq_reports < 2) begin
         irq_reports++;
-        fail($sformatf("%s: error interrupt raised (cache %b, pooling engine %b, Adagrad engine %b)", Name, irq,
-                       pool_irq, ada_irq));
+        fail($sformatf(
+             "%s: error interrupt raised (cache %b, pooling engine %b, Adagrad engine %b)",
+             Name,
+             irq,
+             pool_irq,
+             ada_irq
+             ));
       end
     end
   end
@@ -896,10 +1025,11 @@ module tb_ada_sys;
     ref_model = new(NumTenants);
     idx_valid_percent = $urandom_range(50, 100);
     grad_valid_percent = $urandom_range(30, 100);
-    $display("%s: cache %0d tenants %0d sets %0d MSHRs, %0d state words, watchdog %0d cycles", Name, NumTenants,
-             NumSets, NumMshrs, NumStateRows, WatchdogCycles);
-    $display("%s: index valid %0d%%, gradient valid %0d%%, output ready in phases of up to %0d cycles", Name,
-             idx_valid_percent, grad_valid_percent, out_phase_cycles);
+    $display("%s: cache %0d tenants %0d sets %0d MSHRs, %0d state words, watchdog %0d cycles",
+             Name, NumTenants, NumSets, NumMshrs, NumStateRows, WatchdogCycles);
+    $display(
+        "%s: index valid %0d%%, gradient valid %0d%%, output ready in phases of up to %0d cycles",
+        Name, idx_valid_percent, grad_valid_percent, out_phase_cycles);
     repeat (8) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -913,10 +1043,10 @@ module tb_ada_sys;
     u_apb_ada.read_expect(AdaRegConfig, AdaConfigValue, '1);
     u_apb_ada.read_expect(AdaRegStatus, AdaStatusIdleValue, '1);
     foreach (tables[index]) begin
-      u_apb_cache.set_table(tables[index].table_id, 1'b1, tables[index].format, tenant, tables[index].base,
-                            longint'(tables[index].rows));
-      ada_table_write(tables[index].table_id, AdaRegTableCtrl,
-                      32'({tables[index].format == FMT_BF16, tables[index].adagrad}));
+      u_apb_cache.set_table(tables[index].table_id, 1'b1, tables[index].format, tenant,
+                            tables[index].base, longint'(tables[index].rows));
+      ada_table_write(tables[index].table_id, AdaRegTableCtrl, 32'({
+                      tables[index].format == FMT_BF16, tables[index].adagrad}));
       ada_table_write(tables[index].table_id, AdaRegTableStateBase, 32'(tables[index].state_base));
       ada_table_write(tables[index].table_id, AdaRegTableStateRows, 32'(tables[index].state_rows));
     end
@@ -931,16 +1061,19 @@ module tb_ada_sys;
     u_apb_ada.write(AdaRegIrqEnable, 32'(1) << AdaIrqError);
     u_apb_ada.write(AdaRegCtrl, 32'h1);
     u_apb_pool.write(PoolRegCtrl, 32'h1);
-    $display("%s: %0d tables owned by tenant %0d, formats %h, both engines enabled at cycle %0d", Name,
-             tables.size(), tenant, format_bits, cycle);
+    $display("%s: %0d tables owned by tenant %0d, formats %h, both engines enabled at cycle %0d",
+             Name, tables.size(), tenant, format_bits, cycle);
   endtask
 
-  task automatic ada_table_write(input int table_id, input logic [ApbAddrW-1:0] offset, input logic [31:0] value);
+  task automatic ada_table_write(input int table_id, input logic [ApbAddrW-1:0] offset,
+                                 input logic [31:0] value);
     logic [31:0] unused;
     logic error;
-    u_apb_ada.transfer(1'b1, AdaRegTableBase + ApbAddrW'(table_id * AdaTableStride) + offset, value, 4'hF, unused,
-                       error);
-    if (error) fail($sformatf("%s: table %0d register %h write of %h refused", Name, table_id, offset, value));
+    u_apb_ada.transfer(1'b1, AdaRegTableBase + ApbAddrW'(table_id * AdaTableStride) + offset, value,
+                       4'hF, unused, error);
+    if (error)
+      fail($sformatf("%s: table %0d register %h write of %h refused", Name, table_id, offset, value
+           ));
   endtask
 
   // Start a state command and wait for its end. A busy reading whose wait cycle lies more than the
@@ -952,7 +1085,8 @@ module tb_ada_sys;
     logic error;
     longint unsigned issued, limit, elapsed, last_busy;
     if (op != 1) u_apb_ada.write(AdaRegStateAddr, 32'(address));
-    u_apb_ada.transfer(1'b1, AdaRegStateCmd, (32'(table_id) << AdaStateCmdTableLsb) | 32'(op), 4'hF, unused, error);
+    u_apb_ada.transfer(1'b1, AdaRegStateCmd, (32'(table_id) << AdaStateCmdTableLsb) | 32'(op), 4'hF,
+                       unused, error);
     issued = cycle;
     last_busy = issued;
     if (error) fail($sformatf("%s: STATE_CMD op %0d refused", Name, op));
@@ -963,12 +1097,19 @@ module tb_ada_sys;
       if (!status[AdaStateStatusBusy]) break;
       last_busy = cycle - 1;
       if (elapsed > limit) begin
-        fail($sformatf("%s: state command op %0d busy %0d cycles after its access cycle, the bound is %0d", Name,
-                       op, elapsed, limit));
+        fail($sformatf(
+             "%s: state command op %0d busy %0d cycles after its access cycle, the bound is %0d",
+             Name,
+             op,
+             elapsed,
+             limit
+             ));
         break;
       end
     end
-    if (op != 2) check_no_admission(issued, last_busy, 1'b1, $sformatf("the fence of state command op %0d", op));
+    if (op != 2)
+      check_no_admission(issued, last_busy, 1'b1, $sformatf("the fence of state command op %0d", op
+                         ));
   endtask
 
   // Clear CTRL.enable for a while under traffic. No request may be admitted after the access cycle
@@ -986,7 +1127,7 @@ module tb_ada_sys;
     logic [31:0] status;
     longint unsigned requests, started;
     requests = row_lookups + row_stepped + row_raw;
-    started = cycle;
+    started  = cycle;
     case (action.kind)
       ACT_LR: u_apb_ada.write(AdaRegLr, action.value);
       ACT_EPS: u_apb_ada.write(AdaRegEps, action.value);
@@ -1007,8 +1148,8 @@ module tb_ada_sys;
     endcase
     requests = row_lookups + row_stepped + row_raw - requests;
     $display("%s: %s at cycle %0d, %s, took %0d cycles with %0d requests on the row link", Name,
-             action_text(action), started, action.during ? "under traffic" : "with the chain drained",
-             cycle - started, requests);
+             action_text(action), started,
+             action.during ? "under traffic" : "with the chain drained", cycle - started, requests);
 
     // An action meant for traffic that saw none shows a harness fault, not a design fault
     if (action.during && requests == 0)
@@ -1024,8 +1165,10 @@ module tb_ada_sys;
       ACT_INIT: return $sformatf("INIT of table %0d to %h", action.target, action.value);
       ACT_WRITE: return $sformatf("WRITE of word %h to %h", action.target, action.value);
       ACT_PAUSE: return $sformatf("CTRL.enable cleared for %0d cycles", action.target);
-      ACT_FLUSH: return $sformatf("cache flush of scope %s, table %0d", scope.name(), action.target);
-      default: return $sformatf("cache invalidate of scope %s, table %0d", scope.name(), action.target);
+      ACT_FLUSH:
+      return $sformatf("cache flush of scope %s, table %0d", scope.name(), action.target);
+      default:
+      return $sformatf("cache invalidate of scope %s, table %0d", scope.name(), action.target);
     endcase
   endfunction
 
@@ -1034,34 +1177,47 @@ module tb_ada_sys;
     logic [31:0] status;
     longint unsigned started;
     started = cycle;
-    do u_apb_ada.read(AdaRegStatus, status); while (status != AdaStatusIdleValue && cycle - started < 20000);
+    do
+      u_apb_ada.read(AdaRegStatus, status);
+    while (status != AdaStatusIdleValue && cycle - started < 20000);
     if (status != AdaStatusIdleValue)
-      fail($sformatf("%s: Adagrad engine STATUS %h %s, expected %h", Name, status, when, AdaStatusIdleValue));
+      fail($sformatf(
+           "%s: Adagrad engine STATUS %h %s, expected %h", Name, status, when, AdaStatusIdleValue));
   endtask
 
   // Send one run, with its actions under traffic, and wait until its bags are out
   task automatic send_run(input int run);
     int last_bag;
     longint unsigned started;
-    foreach (actions[index]) if (actions[index].run == run && !actions[index].during) run_action(actions[index]);
-    started = cycle;
+    foreach (actions[index])
+      if (actions[index].run == run && !actions[index].during) run_action(actions[index]);
+    started  = cycle;
     last_bag = run_first_bag[run] + run_bags[run];
-    $display("%s: run %0d: bags %0d to %0d at cycle %0d", Name, run, run_first_bag[run], last_bag - 1, cycle);
+    $display("%s: run %0d: bags %0d to %0d at cycle %0d", Name, run, run_first_bag[run],
+             last_bag - 1, cycle);
     released_run = run;
     fork
       foreach (actions[index]) begin
         if (actions[index].run == run && actions[index].during) begin
           wait (bags_out >= run_first_bag[run] + actions[index].bags);
           if (bags_out >= last_bag)
-            fail($sformatf("%s: run %0d ended before its action at %0d bags", Name, run, actions[index].bags));
+            fail($sformatf(
+                 "%s: run %0d ended before its action at %0d bags", Name, run, actions[index].bags
+                 ));
           run_action(actions[index]);
         end
       end
       while (bags_out < last_bag && cycle - started < 400_000) @(posedge clk);
     join
     if (bags_out < last_bag)
-      fail($sformatf("%s: run %0d: %0d of %0d bags out after %0d cycles", Name, run, bags_out, last_bag,
-                     cycle - started));
+      fail($sformatf(
+           "%s: run %0d: %0d of %0d bags out after %0d cycles",
+           Name,
+           run,
+           bags_out,
+           last_bag,
+           cycle - started
+           ));
     repeat (50) @(posedge clk);
     wait_idle($sformatf("after run %0d", run));
     $display("%s: run %0d took %0d cycles", Name, run, cycle - started);
@@ -1079,7 +1235,8 @@ module tb_ada_sys;
           fail($sformatf("%s: memory row at %h differs from the generator", Name, addr));
           for (int beat = 0; beat < BeatsPerRow; beat++) begin
             if (seen[beat*DataW+:DataW] != image_rows[addr][beat*DataW+:DataW]) begin
-              $display("%s:   beat %0d expected %h", Name, beat, image_rows[addr][beat*DataW+:DataW]);
+              $display("%s:   beat %0d expected %h", Name, beat,
+                       image_rows[addr][beat*DataW+:DataW]);
               $display("%s:   beat %0d seen     %h", Name, beat, seen[beat*DataW+:DataW]);
             end
           end
@@ -1090,11 +1247,12 @@ module tb_ada_sys;
       written++;
       if (!image_rows.exists((line >> 2) << 8) && mem_image[line] != mem_default_line(line)) begin
         mismatches++;
-        if (mismatches <= 4) fail($sformatf("%s: memory line %h changed, its row was never updated", Name, line << 6));
+        if (mismatches <= 4)
+          fail($sformatf("%s: memory line %h changed, its row was never updated", Name, line << 6));
       end
     end
-    $display("%s: memory image: %0d rows expected updated, %0d lines written, %0d mismatches", Name,
-             image_rows.num(), written, mismatches);
+    $display("%s: memory image: %0d rows expected updated, %0d lines written, %0d mismatches",
+             Name, image_rows.num(), written, mismatches);
   endtask
 
   // Every word of every state region, read back with READ
@@ -1108,8 +1266,14 @@ module tb_ada_sys;
           status[AdaStateStatusUncorrectable]) begin
         mismatches++;
         if (mismatches <= 8)
-          fail($sformatf("%s: state word %h reads %h with STATE_STATUS %h, expected %h", Name, word, value, status,
-                         state_words[word]));
+          fail($sformatf(
+               "%s: state word %h reads %h with STATE_STATUS %h, expected %h",
+               Name,
+               word,
+               value,
+               status,
+               state_words[word]
+               ));
       end
     end
     $display("%s: state: %0d words read, %0d mismatches", Name, state_words.num(), mismatches);
@@ -1130,13 +1294,31 @@ module tb_ada_sys;
     read_ada_counter(ACTR_RAW_UPDATES, raw);
     read_ada_counter(ACTR_STALLS, stalls);
     if (lookups != 32'(expected_lookups) || updates != 32'(expected_stepped) || raw != 32'(expected_raw))
-      fail($sformatf("%s: Adagrad engine counted %0d lookups, %0d stepped and %0d raw updates, expected %0d, %0d, %0d",
-                     Name, lookups, updates, raw, expected_lookups, expected_stepped, expected_raw));
+      fail($sformatf(
+           "%s: Adagrad engine counted %0d lookups, %0d stepped and %0d raw updates, expected %0d, %0d, %0d",
+           Name,
+           lookups,
+           updates,
+           raw,
+           expected_lookups,
+           expected_stepped,
+           expected_raw
+           ));
     if (row_lookups != expected_lookups || row_stepped != expected_stepped || row_raw != expected_raw)
-      fail($sformatf("%s: row link carried %0d lookups, %0d stepped and %0d raw updates, expected %0d, %0d, %0d",
-                     Name, row_lookups, row_stepped, row_raw, expected_lookups, expected_stepped, expected_raw));
-    u_apb_ada.read_expect(AdaRegCounterBase + ApbAddrW'(AdaCounterStride * int'(ACTR_OWN_RSPS)), '0, '1);
-    u_apb_ada.read_expect(AdaRegCounterBase + ApbAddrW'(AdaCounterStride * int'(ACTR_ROW_ERRORS)), '0, '1);
+      fail($sformatf(
+           "%s: row link carried %0d lookups, %0d stepped and %0d raw updates, expected %0d, %0d, %0d",
+           Name,
+           row_lookups,
+           row_stepped,
+           row_raw,
+           expected_lookups,
+           expected_stepped,
+           expected_raw
+           ));
+    u_apb_ada.read_expect(AdaRegCounterBase + ApbAddrW'(AdaCounterStride * int'(ACTR_OWN_RSPS)), '0,
+                          '1);
+    u_apb_ada.read_expect(AdaRegCounterBase + ApbAddrW'(AdaCounterStride * int'(ACTR_ROW_ERRORS)),
+                          '0, '1);
     u_apb_ada.read_expect(AdaRegErrCount, '0, '1);
     u_apb_ada.read_expect(AdaRegErrStatus, '0, '1);
     u_apb_ada.read_expect(AdaRegEccCorrected, '0, '1);
@@ -1145,41 +1327,66 @@ module tb_ada_sys;
     // Pooling engine
     u_apb_pool.read(PoolRegStatus, value);
     if (value !== {1'b0, 3'h0, 4'(DefaultPayCredits), 8'(DefaultReqCredits), 15'h0, 1'b1})
-      fail($sformatf("%s: pooling engine STATUS %h after the trace, expected idle with every credit", Name, value));
+      fail($sformatf(
+           "%s: pooling engine STATUS %h after the trace, expected idle with every credit",
+           Name,
+           value
+           ));
     u_apb_pool.read(PoolRegCounterBase + 4 * PCTR_FWD_BAGS, value);
     forward_bags = value;
     u_apb_pool.read(PoolRegCounterBase + 4 * PCTR_BWD_BAGS, value);
     backward_bags = value;
     if (forward_bags + backward_bags != bags_total || backward_bags != grads_total)
-      fail($sformatf("%s: pooling engine counted %0d forward and %0d backward bags, the trace has %0d and %0d", Name,
-                     forward_bags, backward_bags, bags_total - grads_total, grads_total));
+      fail($sformatf(
+           "%s: pooling engine counted %0d forward and %0d backward bags, the trace has %0d and %0d",
+           Name,
+           forward_bags,
+           backward_bags,
+           bags_total - grads_total,
+           grads_total
+           ));
     u_apb_pool.read_expect(PoolRegCounterBase + 4 * PCTR_ROWS, 32'(expected_lookups), '1);
-    u_apb_pool.read_expect(PoolRegCounterBase + 4 * PCTR_UPDATES, 32'(expected_stepped + expected_raw), '1);
+    u_apb_pool.read_expect(PoolRegCounterBase + 4 * PCTR_UPDATES,
+                           32'(expected_stepped + expected_raw), '1);
     u_apb_pool.read_expect(PoolRegCounterBase + 4 * PCTR_ERR_BAGS, '0, '1);
     u_apb_pool.read_expect(PoolRegErrCount, '0, '1);
 
     // Links and cache
     if (host_expected.size() != 0 || row_expected.size() != 0 || stepped_payloads.size() != 0 ||
         host_rows.size() != 0 || row_update_stepped.size() != 0)
-      fail($sformatf("%s: left over: %0d host and %0d row requests, %0d stepped payloads, %0d host payloads, %0d updates without payload",
-                     Name, host_expected.size(), row_expected.size(), stepped_payloads.size(), host_rows.size(),
-                     row_update_stepped.size()));
-    foreach (tag_waiting[tag]) if (tag_waiting[tag]) fail($sformatf("%s: tag %0d has no response", Name, tag));
+      fail($sformatf(
+           "%s: left over: %0d host and %0d row requests, %0d stepped payloads, %0d host payloads, %0d updates without payload",
+           Name,
+           host_expected.size(),
+           row_expected.size(),
+           stepped_payloads.size(),
+           host_rows.size(),
+           row_update_stepped.size()
+           ));
+    foreach (tag_waiting[tag])
+      if (tag_waiting[tag]) fail($sformatf("%s: tag %0d has no response", Name, tag));
     if (row_responses != expected_lookups + expected_stepped + expected_raw)
-      fail($sformatf("%s: cache sent %0d responses for %0d requests", Name, row_responses,
-                     expected_lookups + expected_stepped + expected_raw));
+      fail($sformatf(
+           "%s: cache sent %0d responses for %0d requests",
+           Name,
+           row_responses,
+           expected_lookups + expected_stepped + expected_raw
+           ));
     u_apb_cache.read_expect(RegErrCount, '0, '1);
     u_apb_cache.read_counter(tenant, CTR_DECERR, value);
     if (value != 0) fail($sformatf("%s: cache counted %0d DECERR", Name, value));
     u_apb_cache.read_counter(tenant, CTR_HIT, hits);
     u_apb_cache.read_counter(tenant, CTR_MISS, misses);
     u_apb_cache.read_counter(tenant, CTR_WB_ROW, wb_bytes);
-    $display("%s: Adagrad engine: %0d lookups, %0d stepped and %0d raw updates, %0d stall cycles", Name, lookups,
-             updates, raw, stalls);
-    $display("%s: pooling engine: %0d forward and %0d backward bags; cache: %0d hits, %0d misses, %0d write-back bytes",
-             Name, forward_bags, backward_bags, hits, misses, wb_bytes);
-    $display("%s: memory: %0d read bursts, %0d write bursts", Name, u_mem.read_bursts, u_mem.write_bursts);
-    if (misses == 0 || wb_bytes == 0) fail($sformatf("%s: the trace caused no miss or no write-back", Name));
+    $display("%s: Adagrad engine: %0d lookups, %0d stepped and %0d raw updates, %0d stall cycles",
+             Name, lookups, updates, raw, stalls);
+    $display(
+        "%s: pooling engine: %0d forward and %0d backward bags; cache: %0d hits, %0d misses, %0d write-back bytes",
+        Name, forward_bags, backward_bags, hits, misses, wb_bytes);
+    $display("%s: memory: %0d read bursts, %0d write bursts", Name, u_mem.read_bursts,
+             u_mem.write_bursts);
+    if (misses == 0 || wb_bytes == 0)
+      fail($sformatf("%s: the trace caused no miss or no write-back", Name));
   endtask
 
   initial begin
