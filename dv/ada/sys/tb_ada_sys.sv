@@ -498,18 +498,18 @@ module tb_ada_sys;
         format_bits[cfg.table_id] = format[0];
         table_index[cfg.table_id] = tables.size();
         tables.push_back(cfg);
-        count = count == 7;
+        count = int'(count == 7);
       end else if (word == "lr" || word == "eps" || word == "init" || word == "write") begin
         action_t action;
         action.run = run + 1;
         action.during = 1'b0;
         action.kind = word == "lr" ? ACT_LR : word == "eps" ? ACT_EPS : word == "init" ? ACT_INIT : ACT_WRITE;
         if (action.kind == ACT_LR || action.kind == ACT_EPS) begin
-          count = $sscanf(line, "%s %h", word, action.value) == 2;
+          count = int'($sscanf(line, "%s %h", word, action.value) == 2);
         end else if (action.kind == ACT_INIT) begin
-          count = $sscanf(line, "init %d %h", action.target, action.value) == 2;
+          count = int'($sscanf(line, "init %d %h", action.target, action.value) == 2);
         end else begin
-          count = $sscanf(line, "write %h %h", action.target, action.value) == 2;
+          count = int'($sscanf(line, "write %h %h", action.target, action.value) == 2);
         end
         actions.push_back(action);
       end else if (word == "run") begin
@@ -524,18 +524,18 @@ module tb_ada_sys;
         int scope;
         action.run = run;
         action.during = 1'b1;
-        count = $sscanf(line, "during %d %s", action.bags, kind) == 2;
+        count = int'($sscanf(line, "during %d %s", action.bags, kind) == 2);
         if (kind == "init") begin
           action.kind = ACT_INIT;
-          count = count &&
-              $sscanf(line, "during %d init %d %h", action.bags, action.target, action.value) == 3;
+          if ($sscanf(line, "during %d init %d %h", action.bags, action.target, action.value) != 3)
+            count = 0;
         end else if (kind == "pause") begin
           action.kind = ACT_PAUSE;
-          count = count && $sscanf(line, "during %d pause %d", action.bags, action.target) == 2;
+          if ($sscanf(line, "during %d pause %d", action.bags, action.target) != 2) count = 0;
         end else if (kind == "flush" || kind == "invalidate") begin
           action.kind = kind == "flush" ? ACT_FLUSH : ACT_INVALIDATE;
-          count = count &&
-              $sscanf(line, "during %d %s %d %d", action.bags, kind, scope, action.target) == 4;
+          if ($sscanf(line, "during %d %s %d %d", action.bags, kind, scope, action.target) != 4)
+            count = 0;
           action.value = 32'(scope);
         end else begin
           count = 0;
@@ -598,8 +598,8 @@ module tb_ada_sys;
         end
         expected_bags.push_back(bag);
       end else if (word == "counts") begin
-        count =
-            $sscanf(line, "counts %d %d %d", expected_lookups, expected_stepped, expected_raw) == 3;
+        count = $sscanf(line, "counts %d %d %d", expected_lookups, expected_stepped, expected_raw);
+        count = int'(count == 3);
       end else if (word == "image") begin
         int rows;
         count = $sscanf(line, "image %d", rows);
@@ -683,7 +683,7 @@ module tb_ada_sys;
     request_t admitted;
     credit = req_credit[tenant];
     pay = pay_credit[tenant];
-    if ((req_credit | pay_credit | row_rsp_credit) & ~(NumTenants'(1) << tenant))
+    if (((req_credit | pay_credit | row_rsp_credit) & ~(NumTenants'(1) << tenant)) != '0)
       link_error($sformatf(
                  "credit pulse at another tenant's bit (request %b, payload %b, row response %b)",
                  req_credit,
@@ -872,7 +872,7 @@ module tb_ada_sys;
              "%s: row link: %s payload of update %0d differs",
              Name,
              is_stepped ? "stepped" : "raw",
-             row_stepped + row_raw - row_update_stepped.size()
+             row_stepped + row_raw - 64'(row_update_stepped.size())
              ));
         for (int beat = 0; beat < BeatsPerRow; beat++) begin
           if (row_partial[beat*DataW+:DataW] != expected[beat*DataW+:DataW]) begin
