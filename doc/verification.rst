@@ -2014,7 +2014,10 @@ the same. The figures count points as
 Verilator places them (a block of statements is one line point, and each arm
 of an ``if`` or ``case`` is one branch point). A point counts as hit when any
 test hit it in any build, at any size and in either variant, unit tests
-included. The pooling engine's units are ``pool_csr``, ``pool_cmd``
+included. The ``gradacc`` unit holds ``bzt_fp_add`` beside the
+accumulator, and the ``shared`` unit the packages, ``bzt_quota``,
+``bzt_ram_sp`` and ``bzt_queued_bank``. The pooling engine's units are
+``pool_csr``, ``pool_cmd``
 (``bzt_pool_cmd`` and ``bzt_pool_cmd_grad``), ``pool_issue``, ``pool_scale``,
 ``pool_lanes`` (``bzt_fp_mul`` and ``bzt_fp_narrow``), ``pool_rob``,
 ``pool_mac`` and ``pool_out``. Its two tops and ``bzt_pool_core`` only
@@ -2028,8 +2031,8 @@ cover bin is not hit, when a covergroup of a harness's cover point file
 the data because no run built that harness, when a test fails that is not listed in
 ``dv/known_failures.txt``, when a build fails, when a data file is missing or
 cannot be read, when a unit has no points at all, or when a file of the
-pooling engine (``rtl/bzt_pool_*.sv``) is below 90 percent of its own lines
-or branches. Each of these was made
+pooling engine (``rtl/bzt_pool_*.sv`` and the lanes ``bzt_fp_mul`` and
+``bzt_fp_narrow``) is below 90 percent of its own lines or branches. Each of these was made
 to happen once and failed the target: a build command that fails, a test with
 a planted ``$error`` in a copy of the tree, a data file removed before a
 report, a report of ``tb_review_rmw`` alone (88.7 percent of branches), and
@@ -2469,6 +2472,11 @@ of that run.
      - 667 of 668 (99.9 percent)
      - 1,230 of 1,246 (98.7 percent)
 
+These figures and the engine's below were measured while ingress, rob and
+cmd's gradient buffer still held their own bank queues, which now count in
+the ``shared`` unit as ``bzt_queued_bank``. They have not been measured
+again since.
+
 Known limits of these figures:
 
 - Verilator 5.052 never counts the taken arm of an ``if`` whose body is a
@@ -2538,22 +2546,49 @@ the wall-clock limit, is not a catch and fails the target, as does a
 survivor that ``dv/mutants_waived.txt`` does not settle. The units run in CI
 are those of ``dv/mutant_units.txt``.
 
-The rows are drawn once per unit by ``scripts/mutants.py draw UNIT TEST``,
-which takes the unit's share of lines with ``shuf`` from a fixed random
-stream, half of them from control logic and half from data, and applies the
-first operator of a fixed list that fits the line. Rows are only added. A row
-leaves the table only when it no longer builds or its line is gone.
+The rows are drawn by ``scripts/mutants.py draw UNIT TEST``, which takes
+the lines that the unit's share lacks with ``shuf`` from a fixed random
+stream, half of the share from control logic and half from data, and
+applies the first operator of a fixed list that fits the line. Assertions,
+simulation-only code and lines already in the table are never drawn. Rows
+are only added, and a new row takes the number after the highest. A row
+leaves the table only when it no longer builds or its line is gone. A row
+whose line moved keeps its place, because the run takes the nearest line of
+the same text, and one whose line moved unchanged into another file follows
+it there. A draw after a row has left adds only its replacement, and
+``--file PATH`` draws it from the module that took over the unit's lines.
 
-The pooling engine's share is 10 rows (M31 to M40), drawn for its units with
-their unit tests: two each for cmd (``pool_cmd``), issue (``pool_issue``),
-rob (``pool_rob``) and mac (``pool_mac``), and one each for csr
-(``pool_csr``) and out (``pool_out``). Six rows are in control logic and
+M11 (ingress) and M31 (pool_cmd) faulted the queue count of their unit's own
+bank queues. That logic is now ``bzt_queued_bank``, where the line reads
+differently, so both rows left. Their replacements were drawn from that
+module::
+
+    scripts/mutants.py draw ingress ingress --file rtl/bzt_queued_bank.sv
+    scripts/mutants.py draw pool_cmd pool_cmd --file rtl/bzt_queued_bank.sv
+
+M41 (ingress, data) takes the queue's second entry from outside the queue
+when the head is written. Only the payload buffer at eight tenants ever
+fills that entry (Microarchitecture, section Ingress), so the ingress unit
+test, whose block has four tenants, also runs the payload buffer at eight
+tenants. Five tenants send beat 0 while one tenant's two rows move back to
+back, which fills both places of bank 0's queue, and the check requires it.
+M41 is caught there by the assertion ``WriteInOrder`` of the bank. The cache
+keeps 30 rows (M01 to M10, M12 to M30 and M41).
+
+The pooling engine's share is 10 rows (M32 to M40 and M42), drawn for its
+units with their unit tests: two each for cmd (``pool_cmd``), issue
+(``pool_issue``), rob (``pool_rob``) and mac (``pool_mac``), and one each for
+csr (``pool_csr``) and out (``pool_out``). Six rows are in control logic and
 four in data. ``make BUILD=build/pool_ci mutants MUTANT_UNITS='pool_cmd
-pool_issue pool_rob pool_mac pool_csr pool_out' MUTANT_JOBS=1`` caught all
-10 on their first seed, in 20 s of wall time and 21 CPU seconds, and the
-whole table (``make BUILD=build/pool_ci mutants MUTANT_JOBS=3``) caught 39
-of 40, with M16 proved equivalent as before, in 25 s and 75 CPU seconds. Each engine
-fault was run again by hand on seed 1 to read the check that failed.
+pool_issue pool_rob pool_mac pool_csr pool_out' MUTANT_JOBS=1`` caught all 10
+on their first seed, in 20 s of wall time and 21 CPU seconds, and the whole
+table (``make BUILD=build/pool_ci mutants MUTANT_JOBS=3``) caught 39 of 40,
+with M16 proved equivalent as before, in 25 s and 75 CPU seconds. These two
+runs were made with M31, before it was replaced by M42. With M41 and M42 in
+the table, ``make BUILD=build/mut_all mutants MUTANT_JOBS=2`` caught 39 of 40
+on their first seed, with M16 proved equivalent, in 385 s of wall time on a
+machine shared with other work. Each engine fault was run again by hand on
+seed 1 to read the check that failed.
 
 .. list-table:: Pooling engine rows of ``dv/mutants.tsv``
    :header-rows: 1
@@ -2563,11 +2598,6 @@ fault was run again by hand on seed 1 to read the check that failed.
      - Class
      - Fault
      - Caught by, first failing check on seed 1
-   * - M31
-     - ``bzt_pool_cmd_grad.sv``
-     - control
-     - a queue count that is no longer decremented
-     - ``pool_cmd``, assertion ``AddrInRange`` of the RAM wrapper
    * - M32
      - ``bzt_pool_cmd_grad.sv``
      - data
@@ -2613,6 +2643,98 @@ fault was run again by hand on seed 1 to read the check that failed.
      - control
      - the backward-bag flag set on forward bags
      - ``pool_out``, bag counters
+   * - M42
+     - ``bzt_queued_bank.sv``
+     - control
+     - the queue head written while the queue is empty
+     - ``pool_cmd``, assertion ``WriteHasSource`` of the queued bank
+
+The Adagrad engine's share is 12 rows (M43 to M54), two for each unit,
+drawn with the unit's own test: rate (``ada_rate``), state (``ada_state``),
+intake (``ada_intake``, drawn from ``bzt_ada_intake.sv`` and
+``bzt_ada_intake_buffer.sv``), lanes (``ada_lanes``, from ``bzt_ada_norm.sv``
+and ``bzt_ada_scale.sv``), issue (``ada_issue``, from ``bzt_ada_issue.sv``
+and ``bzt_ada_rsp.sv``) and csr (``ada_csr``). In each pair one row comes
+from the control operators and one from the data operators. The script
+lists the files of lanes and issue, whose modules do not carry the unit's
+name, and draws a unit's data row from all of its files, not only from the
+file of its control row. Both lanes rows
+fell in norm and both issue rows in issue, so scale and rsp carry none.
+``make mutants MUTANT_UNITS='ada_rate ada_state ada_intake ada_lanes
+ada_issue ada_csr' MUTANT_JOBS=2`` caught all 12 on their first seed, in
+15 s of wall time and 19 CPU seconds, with no survivor, so no test was
+added and no row was proved equivalent. The six tests had passed all their
+seeds on the unchanged tree just before. Each fault was run again by hand
+on seed 1 to read the check that failed.
+
+.. list-table:: Adagrad engine rows of ``dv/mutants.tsv``
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Class
+     - Fault
+     - Caught by, first failing check on seed 1
+   * - M43
+     - ``bzt_ada_rate.sv``
+     - control
+     - the dividend's leading-zero count extended with a one in the quotient exponent
+     - ``ada_rate``, special case k = lr / eps, k 2f800000 for 3f800000
+   * - M44
+     - ``bzt_ada_rate.sv``
+     - data
+     - the square root of zero built two bits too wide, so its sign is dropped
+     - ``ada_rate``, special case with m of -0, k 7f800000 for ff800000
+   * - M45
+     - ``bzt_ada_state.sv``
+     - control
+     - the row address of a state command never stepped
+     - ``ada_state``, state word m unknown where a value was expected
+   * - M46
+     - ``bzt_ada_state.sv``
+     - data
+     - the state RAM's port request defaulting high
+     - ``ada_state``, assertions ``PortKnown`` of the unit and ``AddrInRange`` of the RAM
+   * - M47
+     - ``bzt_ada_intake_buffer.sv``
+     - control
+     - every beat of the own tenant refused, not only a first beat without room
+     - ``ada_intake``, payload error valid where none was expected
+   * - M48
+     - ``bzt_ada_intake.sv``
+     - data
+     - the flight entry's valid set where it is cleared
+     - ``ada_intake``, valid output high in reset
+   * - M49
+     - ``bzt_ada_norm.sv``
+     - control
+     - the lane valid taken on a valid beat or a BF16 format, where both are required
+     - ``ada_lanes``, assertion ``UpperSquaresBf16``
+   * - M50
+     - ``bzt_ada_norm.sv``
+     - data
+     - a pipeline stage taking the valid of the stage four places earlier
+     - ``ada_lanes``, G of an FP32 row
+   * - M51
+     - ``bzt_ada_issue.sv``
+     - control
+     - the started flag set where it is cleared
+     - ``ada_issue``, payload started before its update was accepted
+   * - M52
+     - ``bzt_ada_issue.sv``
+     - data
+     - the forward register's valid set where it is cleared
+     - ``ada_issue``, request forwarded with no flight entry
+   * - M53
+     - ``bzt_ada_csr.sv``
+     - control
+     - the error log's overflow bit never set
+     - ``ada_csr``, ERR_STATUS of refused tenant writes
+   * - M54
+     - ``bzt_ada_csr.sv``
+     - data
+     - the APB slave error set where it is cleared
+     - ``ada_csr``, pslverr in reset
 
 Continuous integration
 ----------------------
