@@ -27,6 +27,10 @@ FORWARD = 0
 BACKWARD = 1
 ZIPF_EXPONENT = 1.1
 FP32_NAN = 0x7FC00000
+ST_OKAY = 0
+ST_POISON = 1
+AXI_SLVERR = 2
+AXI_DECERR = 3
 
 LAYOUT = [
     "tenant <tenant>: the tenant of the three blocks, owner of every table",
@@ -39,13 +43,17 @@ LAYOUT = [
     "during <bags out> flush <scope> <table>, during <bags out> invalidate <scope> <table>: cache",
     "maintenance under traffic, scope 0 table and 1 tenant",
     "during <bags out> pause <cycles>: CTRL.enable of the Adagrad engine cleared for that many cycles",
-    "bag <direction> <bag id> <entries>: direction 0 forward and 1 backward, bag id in hex",
+    "fail <table> <row> <resp>: from the next run on, the memory model answers every read of the row with",
+    "resp (2 SLVERR, 3 DECERR), so every request of the row gets POISON and leaves its weights unchanged",
+    "bag <direction> <bag id> <entries> <status>: direction 0 forward and 1 backward, bag id in hex,",
+    "status 0 OKAY and 1 POISON. The data of a POISON forward bag is not to be used and is written as zero",
     "ent <empty> <table> <row> <weight>: one entry, row and weight in hex",
     "pay <row>: after each stepped update entry, the payload that the Adagrad engine forwards to the cache.",
     "A raw update forwards the pooling engine's payload unchanged",
     "grad <row>: the gradient row of a backward bag, after its entries",
     "out <row>: the pooled row of a forward bag, after its entries",
     "counts <lookups> <stepped> <raw>: requests that the Adagrad engine forwards",
+    "errors <lookups> <stepped> <raw>: those of them to failing rows, each answered POISON",
     "image <rows>, then row <table> <row> <row data>: every updated row after the final flush",
     "state <words>, then word <word> <value>: every word of every state region at the end",
     "A row is 512 hex digits, element 0 in the last ones. Other rows keep the memory default.",
@@ -152,8 +160,12 @@ def special_gradient_row(rng, fmt):
     return pool.row_of(fmt, values)
 
 
-def make_bags(rng, tables, first_id, count, backward_share, max_entries, no_update=(), only=None, specials=False):
-    """Bags of one run, each (direction, format, bag id, entries, gradient row)."""
+def make_bags(rng, tables, first_id, count, backward_share, max_entries, no_update=(), only=None, specials=False,
+              failing=None, failing_share=0.0):
+    """Bags of one run, each (direction, format, bag id, entries, gradient row).
+
+    With failing, a table's entry names one of its failing rows with probability failing_share.
+    """
     bags = []
     for bag_id in range(first_id, first_id + count):
         direction = BACKWARD if rng.random() < backward_share else FORWARD
@@ -169,7 +181,11 @@ def make_bags(rng, tables, first_id, count, backward_share, max_entries, no_upda
                 table = choices[int(rng.integers(len(choices)))]
                 empty = 1 if rng.random() < 0.02 else 0
                 weight = int(pool.random_fp32(rng, 1, 121, 129)[0])
-                entries.append((empty, table.table_id, 0 if empty else table.zipf_row(rng), weight))
+                row = 0 if empty else table.zipf_row(rng)
+                if not empty and failing and failing.get(table.table_id) and rng.random() < failing_share:
+                    rows = failing[table.table_id]
+                    row = rows[int(rng.integers(len(rows)))]
+                entries.append((empty, table.table_id, row, weight))
         grad = None
         if direction == BACKWARD:
             grad = special_gradient_row(rng, fmt) if specials else gradient_row(rng, fmt)
@@ -188,6 +204,8 @@ class Chain:
         self.lr = 0
         self.eps = 0
         self.counts = {"lookups": 0, "stepped": 0, "raw": 0, "shared": 0, "reads_after_update": 0}
+        self.failing = set()
+        self.errors = {"lookups": 0, "stepped": 0, "raw": 0}
         self.steps_per_word = {}
 
     def init(self, table_id, value):
@@ -202,14 +220,24 @@ class Chain:
         return self.rows[key]
 
     def run_bag(self, bag):
-        """Pooled row of a forward bag, or the forwarded payloads of a backward bag's updates."""
+        """Status and pooled row of a forward bag, or status and the forwarded payloads of a backward bag.
+
+        A request of a failing row is answered POISON and leaves the row as it was. A stepped update
+        of it still takes its state step, which the Adagrad engine makes at admission.
+        """
         direction, fmt, _, entries, grad = bag
         weights, looked_up, payloads = [], [], []
+        status = ST_OKAY
         for empty, table_id, row, weight in entries:
             if empty:
                 continue
             table = self.tables[table_id]
             current = self.row(table, row)
+            failed = (table_id, row) in self.failing
+            if failed:
+                status = ST_POISON
+                kind = "lookups" if direction == FORWARD else "stepped" if table.adagrad else "raw"
+                self.errors[kind] += 1
             if direction == FORWARD:
                 self.counts["lookups"] += 1
                 self.counts["reads_after_update"] += (table_id, row) in self.updated
@@ -227,11 +255,14 @@ class Chain:
             else:
                 self.counts["raw"] += 1
                 payloads.append(None)
-            self.rows[(table_id, row)] = cache.add_rows(fmt, current, payload)
-            self.updated.add((table_id, row))
+            if not failed:
+                self.rows[(table_id, row)] = cache.add_rows(fmt, current, payload)
+                self.updated.add((table_id, row))
         if direction == FORWARD:
-            return pool.forward(fmt, weights, looked_up), []
-        return None, payloads
+            if status != ST_OKAY:
+                return status, np.zeros_like(pool.forward(fmt, weights, looked_up)), []
+            return status, pool.forward(fmt, weights, looked_up), []
+        return status, None, payloads
 
 
 def hottest_word(chain, first, last):
@@ -274,9 +305,9 @@ def main():
         lines.append(f"run {len(bags)}")
         lines.extend(during)
         for bag in bags:
-            out, payloads = chain.run_bag(bag)
+            status, out, payloads = chain.run_bag(bag)
             direction, _, bag_id, entries, grad = bag
-            lines.append(f"bag {direction} {bag_id:04x} {len(entries)}")
+            lines.append(f"bag {direction} {bag_id:04x} {len(entries)} {status}")
             updates = iter(payloads)
             for empty, table_id, row, weight in entries:
                 lines.append(f"ent {empty} {table_id} {row:07x} {weight:08x}")
@@ -320,8 +351,25 @@ def main():
     bags = make_bags(rng, tables, 352, 64, 0.6, 16, only=(50, 51, 17, 45), specials=True)
     run(bags, ["during 32 flush 0 51"])
 
+    # Run 5: reads of two rows of each of tables 5, 40, 17 and 45 fail at the memory, so every
+    # request of those rows is answered POISON. The rows are untouched by the earlier runs, so no copy
+    # of them is in the cache, and their stepped updates still step the state. A tenant flush runs
+    # under traffic.
+    failing = {}
+    for table_id in (5, 40, 17, 45):
+        table = chain.tables[table_id]
+        untouched = [row for row in range(table.rows) if (table_id, row) not in chain.rows]
+        failing[table_id] = sorted(int(row) for row in rng.choice(untouched, 2, replace=False))
+    for index, (table_id, rows) in enumerate(failing.items()):
+        for row in rows:
+            chain.failing.add((table_id, row))
+            lines.append(f"fail {table_id} {row:07x} {AXI_SLVERR if index % 2 == 0 else AXI_DECERR}")
+    bags = make_bags(rng, tables, 416, 48, 0.5, 16, only=MAIN_TABLES, failing=failing, failing_share=0.15)
+    run(bags, ["during 24 flush 1 0"])
+
     # Expected counters, image and state
     lines.append(f"counts {chain.counts['lookups']} {chain.counts['stepped']} {chain.counts['raw']}")
+    lines.append(f"errors {chain.errors['lookups']} {chain.errors['stepped']} {chain.errors['raw']}")
     image = {key: chain.rows[key] for key in sorted(chain.updated)}
     lines.append(f"image {len(image)}")
     for (table_id, row), words in image.items():
@@ -334,10 +382,12 @@ def main():
     entries = sum(1 for line in lines if line.startswith("ent "))
     bag_lines = sum(1 for line in lines if line.startswith("bag "))
     backward = sum(1 for line in lines if line.startswith("bag 1 "))
-    what = (f"{bag_lines} bags ({backward} backward) in 4 runs, {entries} entries, {chain.counts['lookups']} "
+    poisoned = sum(1 for line in lines if line.startswith("bag ") and not line.endswith(" 0"))
+    what = (f"{bag_lines} bags ({backward} backward, {poisoned} POISON) in 5 runs, {entries} entries, {chain.counts['lookups']} "
             f"lookups ({chain.counts['reads_after_update']} of updated rows), {chain.counts['stepped']} stepped "
             f"updates of {len(chain.steps_per_word)} words (table 5 stepping {chain.counts['shared']} times on words that table 6 shares), {chain.counts['raw']} raw "
-            f"updates, {len(image)} rows updated.")
+            f"updates, {len(image)} rows updated, {sum(chain.errors.values())} requests to {len(chain.failing)} failing rows "
+            f"({chain.errors['lookups']} lookups, {chain.errors['stepped']} stepped and {chain.errors['raw']} raw updates).")
     path = os.path.join(CASES, "ada_sys.txt")
     with open(path, "w") as handle:
         handle.write(f"// Generated by {COMMAND} (fixed seed), do not edit. {what}\n")

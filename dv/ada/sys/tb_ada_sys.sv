@@ -399,7 +399,8 @@ module tb_ada_sys;
     ACT_WRITE,
     ACT_FLUSH,
     ACT_INVALIDATE,
-    ACT_PAUSE
+    ACT_PAUSE,
+    ACT_FAIL
   } action_e;
 
   typedef struct {
@@ -409,6 +410,7 @@ module tb_ada_sys;
     int          bags;
     int          target;
     logic [31:0] value;
+    logic [1:0]  resp;
   } action_t;
 
   typedef struct {
@@ -416,6 +418,7 @@ module tb_ada_sys;
     bag_id_t    bag_id;
     pool_row_t  out;
     int         entries;
+    status_e    status;
   } bag_t;
 
   // Requests in entry order, one per entry that names a row
@@ -426,21 +429,26 @@ module tb_ada_sys;
   } request_t;
 
   int                     tenant;
-  table_cfg_t             tables           [$];
-  int                     table_index      [int];
+  table_cfg_t             tables                 [$];
+  int                     table_index            [int];
   logic            [63:0] format_bits;
-  action_t                actions          [$];
-  int                     run_bags         [$];
-  int                     run_first_bag    [$];
-  bag_t                   expected_bags    [$];
-  request_t               host_expected    [$];
-  request_t               row_expected     [$];
-  pool_row_t              stepped_payloads [$];
-  pool_row_t              image_rows       [longint unsigned];
-  logic            [31:0] state_words      [int];
+  action_t                actions                [$];
+  int                     run_bags               [$];
+  int                     run_first_bag          [$];
+  bag_t                   expected_bags          [$];
+  request_t               host_expected          [$];
+  request_t               row_expected           [$];
+  pool_row_t              stepped_payloads       [$];
+  pool_row_t              image_rows             [longint unsigned];
+  logic            [31:0] state_words            [int];
   longint unsigned        expected_lookups;
   longint unsigned        expected_stepped;
   longint unsigned        expected_raw;
+  longint unsigned        expected_error_lookups;
+  longint unsigned        expected_error_stepped;
+  longint unsigned        expected_error_raw;
+  bit                     failing_rows           [longint unsigned];
+  int                     expected_error_bags;
   int                     entries_total;
   int                     grads_total;
 
@@ -499,6 +507,18 @@ module tb_ada_sys;
         table_index[cfg.table_id] = tables.size();
         tables.push_back(cfg);
         count = int'(count == 7);
+      end else if (word == "fail") begin
+        action_t action;
+        int resp;
+        logic [31:0] row;
+        action.run = run + 1;
+        action.during = 1'b0;
+        action.kind = ACT_FAIL;
+        count = int'($sscanf(line, "fail %d %h %d", action.target, row, resp) == 3 &&
+                     (resp == 2 || resp == 3));
+        action.value = row;
+        action.resp = resp[1:0];
+        actions.push_back(action);
       end else if (word == "lr" || word == "eps" || word == "init" || word == "write") begin
         action_t action;
         action.run = run + 1;
@@ -543,10 +563,13 @@ module tb_ada_sys;
         actions.push_back(action);
       end else if (word == "bag") begin
         bag_t bag;
-        int direction, bag_id;
-        count = $sscanf(line, "bag %d %h %d", direction, bag_id, bag.entries);
-        if (count != 3 || run < 0) break;
+        int direction, bag_id, status;
+        count = $sscanf(line, "bag %d %h %d %d", direction, bag_id, bag.entries, status);
+        if (count != 4 || run < 0 || (status != 0 && status != 1)) break;
+        count = 3;
         bag.direction = direction_e'(direction);
+        bag.status = status == 1 ? ST_POISON : ST_OKAY;
+        if (status != 0) expected_error_bags++;
         bag.bag_id = bag_id_t'(bag_id);
         for (int index = 0; index < bag.entries; index++) begin
           idx_item_t item;
@@ -600,6 +623,15 @@ module tb_ada_sys;
       end else if (word == "counts") begin
         count = $sscanf(line, "counts %d %d %d", expected_lookups, expected_stepped, expected_raw);
         count = int'(count == 3);
+      end else if (word == "errors") begin
+        count = $sscanf(
+            line,
+            "errors %d %d %d",
+            expected_error_lookups,
+            expected_error_stepped,
+            expected_error_raw
+        );
+        count = int'(count == 3);
       end else if (word == "image") begin
         int rows;
         count = $sscanf(line, "image %d", rows);
@@ -648,6 +680,15 @@ module tb_ada_sys;
 
   bit tag_waiting[MaxSlots];
   bit tag_update[MaxSlots];
+  bit tag_poison[MaxSlots];
+  bit row_tag_poison[int];
+  int host_poison_responses;
+  int row_poison_responses;
+
+  // A request of a row whose reads the memory model fails is answered POISON
+  function automatic bit failing_row(input int table_id, input row_t row);
+    return failing_rows.exists(row_address(table_id, row));
+  endfunction
   int link_errors;
   int out_mismatches;
   int out_beat;
@@ -763,6 +804,7 @@ module tb_ada_sys;
       link_error($sformatf("host link: tag %0d sent again before its response", req_tag));
     tag_waiting[req_tag] = 1'b1;
     tag_update[req_tag]  = req_opcode;
+    tag_poison[req_tag]  = failing_row(int'(req_table), req_row);
   endfunction
 
   function automatic void check_host_response();
@@ -776,9 +818,14 @@ module tb_ada_sys;
                  rsp_tuser.tag,
                  rsp_tuser.opcode
                  ));
-    if (rsp_tlast && rsp_tuser.status != ST_OKAY)
+    if (rsp_tlast && rsp_tuser.status != (tag_poison[rsp_tuser.tag] ? ST_POISON : ST_OKAY))
       link_error($sformatf(
-                 "host link: response to tag %0d has status %0d", rsp_tuser.tag, rsp_tuser.status));
+                 "host link: response to tag %0d has status %0d, expected %0d",
+                 rsp_tuser.tag,
+                 rsp_tuser.status,
+                 tag_poison[rsp_tuser.tag] ? ST_POISON : ST_OKAY
+                 ));
+    if (rsp_tlast && rsp_tuser.status == ST_POISON) host_poison_responses++;
     if (rsp_tlast) tag_waiting[rsp_tuser.tag] = 1'b0;
   endfunction
 
@@ -818,6 +865,7 @@ module tb_ada_sys;
                      tenant_t'(tenant), expected
                  )
                  ));
+    row_tag_poison[int'(row_req_tag)] = failing_row(int'(row_req_table), row_req_row);
     if (!row_req_opcode) begin
       row_lookups++;
     end else begin
@@ -899,10 +947,13 @@ module tb_ada_sys;
     bag = expected_bags[0];
     beats = bag.direction == DIR_FORWARD ? BeatsPerRow : 1;
     expected = bag.direction == DIR_FORWARD ? bag.out[out_beat*DataW+:DataW] : '0;
+
+    // The data of a forward bag that is not OKAY is the sum of what arrived and must not be used
+    if (bag.direction == DIR_FORWARD && bag.status != ST_OKAY) expected = out_tdata;
     if ($isunknown(
             {out_tdata, out_tuser, out_tlast}
         ) || out_tuser.bag_id != bag.bag_id || out_tuser.direction != bag.direction ||
-            out_tuser.status != ST_OKAY || out_tlast != (out_beat == beats - 1) ||
+            out_tuser.status != bag.status || out_tlast != (out_beat == beats - 1) ||
             out_tdata != expected) begin
       out_mismatches++;
       if (out_mismatches <= 4) begin
@@ -960,12 +1011,17 @@ module tb_ada_sys;
         if (row_rsp_tid != tenant_t'(tenant))
           link_error($sformatf("row link: response beat of tenant %0d", row_rsp_tid));
         if (row_rsp_tlast) begin
+          status_e expected_status;
+          expected_status = row_tag_poison.exists(int'(row_rsp_tuser.tag)) &&
+              row_tag_poison[int'(row_rsp_tuser.tag)] ? ST_POISON : ST_OKAY;
           row_responses++;
-          if (row_rsp_tuser.status != ST_OKAY)
+          if (row_rsp_tuser.status == ST_POISON) row_poison_responses++;
+          if (row_rsp_tuser.status != expected_status)
             link_error($sformatf(
-                       "row link: cache response to tag %0d has status %0d",
+                       "row link: cache response to tag %0d has status %0d, expected %0d",
                        row_rsp_tuser.tag,
-                       row_rsp_tuser.status
+                       row_rsp_tuser.status,
+                       expected_status
                        ));
         end
       end
@@ -1001,8 +1057,10 @@ module tb_ada_sys;
           ))
         fail($sformatf("%s: row request with unknown bits", Name));
 
-      // Every block has its error interrupt enabled, and the trace makes no error
-      if ((irq !== 1'b0 || pool_irq !== 1'b0 || ada_irq !== 1'b0) && irq_reports < 2) begin
+      // Every block has its error interrupt enabled, and the trace makes no error before the
+      // memory model fails its first row
+      if ((irq !== 1'b0 || pool_irq !== 1'b0 || ada_irq !== 1'b0) && failing_rows.num() == 0 &&
+          irq_reports < 2) begin
         irq_reports++;
         fail($sformatf(
              "%s: error interrupt raised (cache %b, pooling engine %b, Adagrad engine %b)",
@@ -1140,6 +1198,12 @@ module tb_ada_sys;
         state_command(3, 0, action.target, 1, status);
       end
       ACT_PAUSE: pause(action.target);
+      ACT_FAIL: begin
+        longint unsigned address;
+        address = row_address(action.target, row_t'(action.value));
+        u_mem.add_error_range(AddrW'(address), AddrW'(address + 255), action.resp, 1'b0);
+        failing_rows[address] = 1'b1;
+      end
       ACT_FLUSH, ACT_INVALIDATE: begin
         u_apb_cache.maintain(action.kind == ACT_FLUSH ? MAINT_FLUSH : MAINT_INVALIDATE,
                              maint_scope_e'(action.value), action.target, tenant, 400000);
@@ -1165,6 +1229,13 @@ module tb_ada_sys;
       ACT_INIT: return $sformatf("INIT of table %0d to %h", action.target, action.value);
       ACT_WRITE: return $sformatf("WRITE of word %h to %h", action.target, action.value);
       ACT_PAUSE: return $sformatf("CTRL.enable cleared for %0d cycles", action.target);
+      ACT_FAIL:
+      return $sformatf(
+          "memory reads of table %0d row %h failing with %s",
+          action.target,
+          action.value,
+          action.resp == AXI_SLVERR ? "SLVERR" : "DECERR"
+      );
       ACT_FLUSH:
       return $sformatf("cache flush of scope %s, table %0d", scope.name(), action.target);
       default:
@@ -1251,8 +1322,15 @@ module tb_ada_sys;
           fail($sformatf("%s: memory line %h changed, its row was never updated", Name, line << 6));
       end
     end
-    $display("%s: memory image: %0d rows expected updated, %0d lines written, %0d mismatches",
-             Name, image_rows.num(), written, mismatches);
+    foreach (failing_rows[addr]) begin
+      if (image_rows.exists(addr) || u_mem.row_written(AddrW'(addr))) begin
+        mismatches++;
+        fail($sformatf("%s: failing row at %h was written or is expected updated", Name, addr));
+      end
+    end
+    $display(
+        "%s: memory image: %0d rows expected updated, %0d lines written, %0d failing rows unwritten, %0d mismatches",
+        Name, image_rows.num(), written, failing_rows.num(), mismatches);
   endtask
 
   // Every word of every state region, read back with READ
@@ -1287,6 +1365,8 @@ module tb_ada_sys;
   task automatic check_counters();
     logic [31:0] value, lookups, updates, raw, stalls, hits, misses, wb_bytes;
     int forward_bags, backward_bags;
+    longint unsigned expected_errors;
+    expected_errors = expected_error_lookups + expected_error_stepped + expected_error_raw;
 
     // Adagrad engine
     read_ada_counter(ACTR_LOOKUPS, lookups);
@@ -1318,9 +1398,18 @@ module tb_ada_sys;
     u_apb_ada.read_expect(AdaRegCounterBase + ApbAddrW'(AdaCounterStride * int'(ACTR_OWN_RSPS)), '0,
                           '1);
     u_apb_ada.read_expect(AdaRegCounterBase + ApbAddrW'(AdaCounterStride * int'(ACTR_ROW_ERRORS)),
-                          '0, '1);
-    u_apb_ada.read_expect(AdaRegErrCount, '0, '1);
-    u_apb_ada.read_expect(AdaRegErrStatus, '0, '1);
+                          32'(expected_error_stepped), '1);
+    u_apb_ada.read_expect(AdaRegErrCount, 32'(expected_error_stepped), '1);
+
+    // The first ROW_POISON, its tag not checked, the table field zero, overflow after a second
+    if (expected_error_stepped == 0) begin
+      u_apb_ada.read_expect(AdaRegErrStatus, '0, '1);
+    end else begin
+      logic [31:0] expected_log;
+      expected_log = (32'(1) << AdaErrStatusValid) | (32'(3) << AdaErrStatusCodeLsb) |
+          (32'(expected_error_stepped > 1) << AdaErrStatusOverflow);
+      u_apb_ada.read_expect(AdaRegErrStatus, expected_log, ~(32'h7F << AdaErrStatusTagLsb));
+    end
     u_apb_ada.read_expect(AdaRegEccCorrected, '0, '1);
     u_apb_ada.read_expect(AdaRegStatus, AdaStatusIdleValue, '1);
 
@@ -1348,8 +1437,8 @@ module tb_ada_sys;
     u_apb_pool.read_expect(PoolRegCounterBase + 4 * PCTR_ROWS, 32'(expected_lookups), '1);
     u_apb_pool.read_expect(PoolRegCounterBase + 4 * PCTR_UPDATES,
                            32'(expected_stepped + expected_raw), '1);
-    u_apb_pool.read_expect(PoolRegCounterBase + 4 * PCTR_ERR_BAGS, '0, '1);
-    u_apb_pool.read_expect(PoolRegErrCount, '0, '1);
+    u_apb_pool.read_expect(PoolRegCounterBase + 4 * PCTR_ERR_BAGS, 32'(expected_error_bags), '1);
+    u_apb_pool.read_expect(PoolRegErrCount, 32'(expected_errors), '1);
 
     // Links and cache
     if (host_expected.size() != 0 || row_expected.size() != 0 || stepped_payloads.size() != 0 ||
@@ -1372,7 +1461,37 @@ module tb_ada_sys;
            row_responses,
            expected_lookups + expected_stepped + expected_raw
            ));
-    u_apb_cache.read_expect(RegErrCount, '0, '1);
+    if (row_poison_responses != expected_errors || host_poison_responses != expected_errors)
+      fail($sformatf(
+           "%s: %0d POISON responses on the row link and %0d on the host link, expected %0d",
+           Name,
+           row_poison_responses,
+           host_poison_responses,
+           expected_errors
+           ));
+
+    // Each failed fill is one event, and one fill can serve several requests of its row
+    u_apb_cache.read(RegErrCount, value);
+    $display("%s: failing rows: %0d POISON responses on each link, cache ERR_COUNT %0d", Name,
+             row_poison_responses, value);
+    if (expected_errors == 0 ? value != 0 : value == 0 || value > 32'(expected_errors))
+      fail($sformatf(
+           "%s: cache ERR_COUNT %0d, expected %s",
+           Name,
+           value,
+           expected_errors == 0 ? "0" : $sformatf(
+               "1 to %0d", expected_errors
+           )
+           ));
+    if (expected_errors != 0 &&
+        (irq !== 1'b1 || pool_irq !== 1'b1 || ada_irq !== 1'(expected_error_stepped != 0)))
+      fail($sformatf(
+           "%s: error interrupts after the failing reads: cache %b, pooling engine %b, Adagrad engine %b",
+           Name,
+           irq,
+           pool_irq,
+           ada_irq
+           ));
     u_apb_cache.read_counter(tenant, CTR_DECERR, value);
     if (value != 0) fail($sformatf("%s: cache counted %0d DECERR", Name, value));
     u_apb_cache.read_counter(tenant, CTR_HIT, hits);
@@ -1399,7 +1518,7 @@ module tb_ada_sys;
     foreach (run_bags[run]) send_run(run);
 
     // Write every dirty row back, then compare the memory and the state with the generator
-    run_action('{ACT_FLUSH, run_bags.size(), 1'b0, 0, 0, 32'(SCOPE_ALL)});
+    run_action('{ACT_FLUSH, run_bags.size(), 1'b0, 0, 0, 32'(SCOPE_ALL), 2'b00});
     check_image();
     check_state();
     check_counters();
