@@ -1716,6 +1716,18 @@ every payload that the engine forwards for a stepped update, the counts of
 forwarded requests, every updated row after the final flush and every word
 of every state region. All tables belong to tenant 2.
 
+The case file also names failing rows, whose reads the memory model answers
+with SLVERR or DECERR from the run they precede. By the cache interface
+specification (section Errors) every request of such a row waits on a fill
+that fails, so it is answered POISON and the row is never placed. The
+generator follows the Adagrad engine interface specification for a stepped
+update answered POISON by the row server: the weights keep their value, but
+the state step taken at admission stays, and the next update of the word
+uses the advanced m. A bag with a request of a failing row has status POISON.
+The generator writes the data of such a forward bag as zero, and the harness
+does not compare it, because the pooling engine interface specification
+(section Output) says it must not be used.
+
 .. list-table:: Tables of the system test
    :header-rows: 1
 
@@ -1752,7 +1764,7 @@ of every state region. All tables belong to tenant 2.
      - 32
      - 0x3A0 to 0x3BF
 
-The trace is sent in four runs. The harness releases a run's entries and
+The trace is sent in five runs. The harness releases a run's entries and
 gradient rows, waits until its last bag has left the output and the engine
 reads idle with every credit home (``STATUS`` 0x00081001), and then makes
 the register writes that come before the next run. A run's other actions
@@ -1787,13 +1799,22 @@ are made under traffic once a given number of its bags are out.
        overflows, an infinity or a NaN
      - ``INIT`` of tables 50 and 51
      - cache flush of table 51 after 32 bags
+   * - 5
+     - 48 over tables 5, 6, 17, 40 and 45, each entry of tables 5, 40, 17
+       and 45 naming one of its table's failing rows with a probability of
+       0.15
+     - reads of two rows of each of tables 5 and 17 fail with SLVERR, and of
+       two rows of each of tables 40 and 45 with DECERR. No earlier run
+       touches these rows, so no copy of them is in the cache
+     - cache flush of the tenant after 24 bags
 
 Rows are drawn from a Zipf distribution (exponent 1.1) over each table.
-Bags are backward with a probability of 0.45 (0.6 in run 4) and BF16 with
-0.45, hold 1 to 32 entries (16 in run 4) of the tables of their format,
-and have a few empty entries and empty bags. The trace has 416 bags (214
-backward), 6,341 entries, 3,296 lookups, 1,516 stepped and 1,380 raw
-updates, and 814 updated rows. The ``INIT`` under traffic rewrites a region
+Bags are backward with a probability of 0.45 (0.6 in run 4 and 0.5 in run 5)
+and BF16 with 0.45, hold 1 to 32 entries (16 in runs 4 and 5) of the tables
+of their format, and have a few empty entries and empty bags. The trace has
+464 bags (235 backward, 31 of them POISON), 6,731 entries, 3,498 lookups,
+1,628 stepped and 1,447 raw updates, and 842 updated rows. Of these requests,
+50 name the eight failing rows: 25 lookups, 10 stepped and 15 raw updates. The ``INIT`` under traffic rewrites a region
 that no update of its run reaches, and every other state command and
 setting comes with the chain drained, so the expected values do not depend
 on timing.
@@ -1806,7 +1827,7 @@ on timing.
    * - host link
      - every request in entry order with the tenant, no tag sent again before
        its response, every response to a waiting tag with its opcode and
-       status OKAY
+       status, POISON for a request of a failing row and OKAY for any other
    * - admissions
      - each request credit pulse taken as the admission of the oldest request
        not yet admitted, with a payload credit pulse in the same cycle for an
@@ -1821,40 +1842,62 @@ on timing.
        in the cycle after each request and at no other time, every stepped
        payload bit for bit against the generator, every raw payload equal to
        the pooling engine's payload of the same update, and every cache
-       response with status OKAY
+       response with status POISON for a request of a failing row and OKAY
+       for any other. The count of POISON responses on each link equals
+       the generator's count of requests of failing rows
    * - output
-     - every beat of every bag: the pooled row of a forward bag, the zero
-       beat of a backward bag, bag id, direction and status
+     - every beat of every bag: the pooled row of a forward bag with status
+       OKAY, the zero beat of a backward bag, bag id, direction and the
+       status that the generator gives
    * - end
      - after a flush of every table, each updated row of the memory image
-       bit for bit, and every other line written equal to the memory
-       default. Every word of the seven regions read with ``READ``, neither
-       corrected nor uncorrectable. ``LOOKUPS``, ``UPDATES`` and
-       ``RAW_UPDATES`` against the generator's counts, ``OWN_RSPS``,
-       ``ROW_ERRORS``, ``ERR_COUNT``, ``ERR_STATUS`` and ``ECC_CORRECTED``
-       zero, the pooling engine's bag and request counters and error count,
-       and the cache's error count and DECERR counter
+       bit for bit, every other line written equal to the memory default,
+       and no line of a failing row written. Every word of the seven
+       regions read with ``READ``, neither corrected nor uncorrectable, so
+       the words of failing rows hold every state step of their updates.
+       ``LOOKUPS``, ``UPDATES`` and ``RAW_UPDATES`` against the generator's
+       counts. ``ROW_ERRORS`` and ``ERR_COUNT`` equal to the stepped updates
+       of failing rows, ``ERR_STATUS`` valid with code ``ROW_POISON``, table
+       zero and overflow set (its tag is not checked), ``OWN_RSPS`` and
+       ``ECC_CORRECTED`` zero. The pooling engine's bag and request
+       counters, ``ERR_BAGS`` equal to the POISON bags and ``ERR_COUNT``
+       equal to the requests of failing rows. The cache's ``ERR_COUNT``
+       between 1 and the requests of failing rows, because each failed fill
+       is one event and a fill can serve several waiting requests, and its
+       DECERR counter zero
    * - throughout
-     - no error interrupt of any of the three blocks, and no unknown valid,
-       ready or credit on either link
+     - no error interrupt of any of the three blocks before the first
+       failing row is set, all three raised at the end, and no unknown
+       valid, ready or credit on either link
 
-The test sends no error response, no request of another tenant and no reset
-in mid-traffic, and the engine makes no response of its own. Settings are
+The read errors of run 5 are the only errors of the test. It sends no
+error on B, because a write error poisons its key and which later requests
+see POISON then depends on timing. It injects no error into the cache's or
+the engine's RAMs, and sends no request of another tenant and no reset in
+mid-traffic, and the engine makes no response of its own. Settings are
 written only with the chain drained, because the updates that a write under
 traffic reaches depend on timing.
 
 Case files made by copies of the generator with one deliberate test bug
 each were run on seed 1 at the layout size, and each failed: a sequential
 sum in place of the pairwise one, the ``INIT`` under traffic left out of the
-model, and ``LR`` left at 0.1 after its write. A copy of the harness that
+model, and ``LR`` left at 0.1 after its write. These three were run on the
+trace before run 5 was added. Two more were run on seed 1 with run 5, and
+each failed. A generator that dropped the state step of a stepped update
+answered POISON gave four stepped payloads and four state words of failing
+rows that differ. A harness that named the failing rows but set no error
+range in the memory model saw status OKAY where POISON was expected on both
+links and at the output. A copy of the harness that
 widened the window of the ``CTRL.enable`` check by 100 cycles on each side
 reported admissions just before the clear.
 
 On the present design, ``make test TESTS='ada_sys*'`` passes all three
-runs, in 59 and 63 CPU seconds for the two layout-size seeds, each about
-63,000 cycles, and 74 CPU seconds at full size, about 39,000 cycles. The
+runs, in 43 and 44 CPU seconds for the two layout-size seeds, each about
+71,000 cycles, and 61 CPU seconds at full size, about 45,000 cycles. The
 ``INIT`` under traffic took 396 cycles from its first register write, while
-45 to 71 requests crossed the row link.
+45 to 71 requests crossed the row link. In run 5, 50 POISON responses
+crossed each link, and the cache counted 37 and 35 failed fills on the two
+layout-size seeds and 27 at full size.
 
 Cover points
 ------------
