@@ -448,7 +448,7 @@ have not been written.
      - A stepped update is forwarded and the cache's fill fails, so it answers POISON, meaning not applied. The engine advanced m at admission. A host that replays the update advances m twice, and the models had no rule for the case.
      - data corruption in the models, protocol meaning changed
      - For a stepped update, POISON or DECERR from the row server means the weights were not changed but the state step stays. The engine counts such responses in ``ROW_ERRORS`` and logs them by tag, the models advance m for every stepped update admitted, and the interface specification forbids hosts to replay. The next update of the word needs m within four cycles, so the step cannot wait for the response.
-     - ``ada_rows`` and ``ada_stress``: POISON, DECERR and status 3 from the row-server model on stepped updates, with the later updates of the same words checked against the model, which keeps every state step, and the words read back with ``READ``. Planned and not written: the system test of pooling engine, Adagrad engine and cache with errors injected by the AXI memory model
+     - ``ada_rows`` and ``ada_stress``: POISON, DECERR and status 3 from the row-server model on stepped updates, with the later updates of the same words checked against the model, which keeps every state step, and the words read back with ``READ``. ``ada_sys`` and ``ada_sys_full`` (Adagrad engine, section System test), run 5: read errors (SLVERR and DECERR) injected by the AXI memory model on rows of tables with and without Adagrad, with every state word checked to hold the step of each update answered POISON, and the failing rows checked never to be written
    * - A4
      - At one update in four cycles, 95% of the payload port needs 24 / H of at least 0.2375, so H of at most 101 cycles. The stage floor of the planned parts is about 105 cycles, which gives 91 to 94%.
      - missed target

@@ -70,6 +70,9 @@ HARNESSES = [
     {"file": "dv/ada/tb/tb_ada_top.sv", "module": "tb_ada_top", "shared": True, "infer": None,
      "blocks": ("bzt_ada_top", "bzt_ada_top"), "stand_in": ("BZT_ADA_DUT",), "checker": None,
      "build": "ada_harness"},
+    # The chain of pooling engine, Adagrad engine and cache is one module; the Adagrad engine starts random
+    {"file": "dv/ada/sys/tb_ada_sys.sv", "module": None, "shared": False, "infer": None,
+     "blocks": ("bzt_ada_top", "bzt_ada_top"), "stand_in": (), "checker": None, "build": None},
     # The review tests include this environment, which holds the engine, so each is a top of its own
     {"file": "dv/pool/review/pool_review_env.svh", "module": None, "shared": False, "infer": "POOL_INFER",
      "blocks": ("bzt_pool_train_top", "bzt_pool_infer_top"), "stand_in": (), "checker": None, "build": None},
