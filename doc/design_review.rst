@@ -422,8 +422,8 @@ accepted that a poisoned row that is updated often stays poisoned until
 software rewrites it, and that each of its updates waits for the responses of
 all earlier requests. Every entry and seed of the tests named in the last
 column was run with ``make test`` and passes (Verification, section Adagrad
-engine). The formal proof and the system test with the cache are planned and
-have not been written.
+engine). The formal proof named in row A2 is planned and has not been
+written.
 
 .. list-table:: Adagrad engine review findings
    :header-rows: 1
