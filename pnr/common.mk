@@ -1,4 +1,4 @@
-# Layout settings shared by both variants
+# Layout settings shared by every variant
 
 export PLATFORM = asap7
 export DESIGN_NICKNAME = $(DESIGN_NAME)
