@@ -1,7 +1,7 @@
-# Layout of the cache's and the pooling engine's tops at the layout size,
-# outside CI
+# Layout of the cache's, the pooling engine's and the Adagrad engine's tops
+# at the layout size, outside CI
 
-PNR_VARIANTS ?= train infer pool_train pool_infer
+PNR_VARIANTS ?= train infer pool_train pool_infer ada
 PNR_THREADS ?= 4
 PNR_ROOT = $(abspath $(or $(BUILD),build))/pnr
 PNR_TOOL_EXE ?= /usr/local/bin/laypnr
@@ -116,15 +116,18 @@ PNR_GATE_TESTS_train = tb_gate_reset tb_rows
 PNR_GATE_TESTS_infer = tb_gate_reset tb_infer_lookup
 PNR_GATE_TESTS_pool_train = tb_pool_gate_reset tb_pool_rows
 PNR_GATE_TESTS_pool_infer = tb_pool_gate_reset tb_pool_rows
+PNR_GATE_TESTS_ada = tb_ada_gate_reset tb_ada_smoke
 PNR_GATE_FILES_train ?= dv/tb/gate_train.f
 PNR_GATE_FILES_infer ?= dv/tb/gate_infer.f
 PNR_GATE_FILES_pool_train ?= dv/pool/tb/gate_train.f
 PNR_GATE_FILES_pool_infer ?= dv/pool/tb/gate_infer.f
+PNR_GATE_FILES_ada ?= dv/ada/tb/gate.f
 # C models of each harness
 PNR_GATE_MODELS_train = dv/model/bzt_ref_fp.c
 PNR_GATE_MODELS_infer = dv/model/bzt_ref_fp.c
 PNR_GATE_MODELS_pool_train = dv/model/bzt_ref_fp.c
 PNR_GATE_MODELS_pool_infer = $(PNR_GATE_MODELS_pool_train)
+PNR_GATE_MODELS_ada = dv/model/bzt_ref_fp.c
 PNR_GATE_SEED ?= 1
 
 # Port widths of the harness against the netlist. The simulator connects
