@@ -1,33 +1,39 @@
-// Port connections of the tops and the harness models
+// Port connections and signals of the tops and the harness models
 
 `ifndef BZT_TB_PORTS_SVH
 `define BZT_TB_PORTS_SVH
 
-`define BZT_PORTS_REQUEST \
-    .req_valid_i    (req_valid), \
-    .req_tenant_i   (req_tenant), \
-    .req_table_i    (req_table), \
-    .req_row_i      (req_row), \
-    .req_tag_i      (req_tag), \
-    .req_credit_o   (req_credit)
+// Host port groups of the cache, with a prefix on the port names and one on the
+// signals, either of which may be empty
+`define BZT_PORTS_REQUEST_AT(port, signal) \
+    .port``req_valid_i    (signal``req_valid), \
+    .port``req_tenant_i   (signal``req_tenant), \
+    .port``req_table_i    (signal``req_table), \
+    .port``req_row_i      (signal``req_row), \
+    .port``req_tag_i      (signal``req_tag), \
+    .port``req_credit_o   (signal``req_credit)
 
-`define BZT_PORTS_UPDATE \
-    .req_opcode_i   (req_opcode), \
-    .pay_tvalid_i   (pay_tvalid), \
-    .pay_tready_o   (pay_tready), \
-    .pay_tdata_i    (pay_tdata), \
-    .pay_tid_i      (pay_tid), \
-    .pay_tlast_i    (pay_tlast), \
-    .pay_credit_o   (pay_credit)
+`define BZT_PORTS_UPDATE_AT(port, signal) \
+    .port``req_opcode_i   (signal``req_opcode), \
+    .port``pay_tvalid_i   (signal``pay_tvalid), \
+    .port``pay_tready_o   (signal``pay_tready), \
+    .port``pay_tdata_i    (signal``pay_tdata), \
+    .port``pay_tid_i      (signal``pay_tid), \
+    .port``pay_tlast_i    (signal``pay_tlast), \
+    .port``pay_credit_o   (signal``pay_credit)
 
-`define BZT_PORTS_RESPONSE \
-    .rsp_tvalid_o   (rsp_tvalid), \
-    .rsp_tready_i   (rsp_tready), \
-    .rsp_tdata_o    (rsp_tdata), \
-    .rsp_tid_o      (rsp_tid), \
-    .rsp_tlast_o    (rsp_tlast), \
-    .rsp_tuser_o    (rsp_tuser), \
-    .rsp_credit_i   (rsp_credit)
+`define BZT_PORTS_RESPONSE_AT(port, signal) \
+    .port``rsp_tvalid_o   (signal``rsp_tvalid), \
+    .port``rsp_tready_i   (signal``rsp_tready), \
+    .port``rsp_tdata_o    (signal``rsp_tdata), \
+    .port``rsp_tid_o      (signal``rsp_tid), \
+    .port``rsp_tlast_o    (signal``rsp_tlast), \
+    .port``rsp_tuser_o    (signal``rsp_tuser), \
+    .port``rsp_credit_i   (signal``rsp_credit)
+
+`define BZT_PORTS_REQUEST `BZT_PORTS_REQUEST_AT(, )
+`define BZT_PORTS_UPDATE `BZT_PORTS_UPDATE_AT(, )
+`define BZT_PORTS_RESPONSE `BZT_PORTS_RESPONSE_AT(, )
 
 `define BZT_PORTS_AXI_READ \
     .m_axi_arvalid_o(arvalid), \
@@ -81,16 +87,19 @@
 
 `define BZT_PORTS_APB `BZT_PORTS_APB_OF()
 
-`define BZT_PORTS_TRAIN_TOP \
+// Training top with its host port on signals named with a prefix
+`define BZT_PORTS_TRAIN_TOP_OF(prefix) \
     .clk_i          (clk), \
     .rst_ni         (rst_n), \
-    `BZT_PORTS_REQUEST, \
-    `BZT_PORTS_UPDATE, \
-    `BZT_PORTS_RESPONSE, \
+    `BZT_PORTS_REQUEST_AT(, prefix), \
+    `BZT_PORTS_UPDATE_AT(, prefix), \
+    `BZT_PORTS_RESPONSE_AT(, prefix), \
     `BZT_PORTS_AXI_READ, \
     `BZT_PORTS_AXI_WRITE, \
     `BZT_PORTS_APB, \
     .irq_o          (irq)
+
+`define BZT_PORTS_TRAIN_TOP `BZT_PORTS_TRAIN_TOP_OF()
 
 `define BZT_PORTS_INFER_TOP \
     .clk_i          (clk), \
@@ -123,31 +132,36 @@
     .out_tlast_o    (out_tlast), \
     .out_tuser_o    (out_tuser)
 
-`define BZT_POOL_PORTS_ROW_REQUEST \
-    .req_valid_o    (req_valid), \
-    .req_tenant_o   (req_tenant), \
-    .req_table_o    (req_table), \
-    .req_row_o      (req_row), \
-    .req_tag_o      (req_tag), \
-    .req_credit_i   (req_credit)
+// Row port groups, with a prefix on the port names and one on the signals
+`define BZT_POOL_PORTS_ROW_REQUEST_AT(port, signal) \
+    .port``req_valid_o    (signal``req_valid), \
+    .port``req_tenant_o   (signal``req_tenant), \
+    .port``req_table_o    (signal``req_table), \
+    .port``req_row_o      (signal``req_row), \
+    .port``req_tag_o      (signal``req_tag), \
+    .port``req_credit_i   (signal``req_credit)
 
-`define BZT_POOL_PORTS_ROW_UPDATE \
-    .req_opcode_o   (req_opcode), \
-    .pay_tvalid_o   (pay_tvalid), \
-    .pay_tready_i   (pay_tready), \
-    .pay_tdata_o    (pay_tdata), \
-    .pay_tid_o      (pay_tid), \
-    .pay_tlast_o    (pay_tlast), \
-    .pay_credit_i   (pay_credit)
+`define BZT_POOL_PORTS_ROW_UPDATE_AT(port, signal) \
+    .port``req_opcode_o   (signal``req_opcode), \
+    .port``pay_tvalid_o   (signal``pay_tvalid), \
+    .port``pay_tready_i   (signal``pay_tready), \
+    .port``pay_tdata_o    (signal``pay_tdata), \
+    .port``pay_tid_o      (signal``pay_tid), \
+    .port``pay_tlast_o    (signal``pay_tlast), \
+    .port``pay_credit_i   (signal``pay_credit)
 
-`define BZT_POOL_PORTS_ROW_RESPONSE \
-    .rsp_tvalid_i   (rsp_tvalid), \
-    .rsp_tready_o   (rsp_tready), \
-    .rsp_tdata_i    (rsp_tdata), \
-    .rsp_tid_i      (rsp_tid), \
-    .rsp_tlast_i    (rsp_tlast), \
-    .rsp_tuser_i    (rsp_tuser), \
-    .rsp_credit_o   (rsp_credit)
+`define BZT_POOL_PORTS_ROW_RESPONSE_AT(port, signal) \
+    .port``rsp_tvalid_i   (signal``rsp_tvalid), \
+    .port``rsp_tready_o   (signal``rsp_tready), \
+    .port``rsp_tdata_i    (signal``rsp_tdata), \
+    .port``rsp_tid_i      (signal``rsp_tid), \
+    .port``rsp_tlast_i    (signal``rsp_tlast), \
+    .port``rsp_tuser_i    (signal``rsp_tuser), \
+    .port``rsp_credit_o   (signal``rsp_credit)
+
+`define BZT_POOL_PORTS_ROW_REQUEST `BZT_POOL_PORTS_ROW_REQUEST_AT(, )
+`define BZT_POOL_PORTS_ROW_UPDATE `BZT_POOL_PORTS_ROW_UPDATE_AT(, )
+`define BZT_POOL_PORTS_ROW_RESPONSE `BZT_POOL_PORTS_ROW_RESPONSE_AT(, )
 
 // Engine tops with their registers and interrupt on prefixed signals
 `define BZT_POOL_PORTS_TRAIN_TOP(prefix) \
@@ -171,5 +185,83 @@
     `BZT_POOL_PORTS_ROW_RESPONSE, \
     `BZT_PORTS_APB_OF(prefix), \
     .irq_o          (prefix``irq)
+
+// Adagrad engine top. Its host ports are the cache's host port and its row
+// ports the pooling engine's row port, each under a port prefix, with a ready
+// added to the request on both sides.
+`define BZT_ADA_PORTS_TOP(host_prefix, row_prefix, apb_prefix) \
+    .clk_i            (clk), \
+    .rst_ni           (rst_n), \
+    `BZT_PORTS_REQUEST_AT(host_, host_prefix), \
+    .host_req_ready_o (host_prefix``req_ready), \
+    `BZT_PORTS_UPDATE_AT(host_, host_prefix), \
+    `BZT_PORTS_RESPONSE_AT(host_, host_prefix), \
+    `BZT_POOL_PORTS_ROW_REQUEST_AT(row_, row_prefix), \
+    .row_req_ready_i  (row_prefix``req_ready), \
+    `BZT_POOL_PORTS_ROW_UPDATE_AT(row_, row_prefix), \
+    `BZT_POOL_PORTS_ROW_RESPONSE_AT(row_, row_prefix), \
+    `BZT_PORTS_APB_OF(apb_prefix), \
+    .irq_o            (apb_prefix``irq)
+
+// Signals of the cache's host port, named with a prefix, which may be empty,
+// for a scope that holds NumTenants
+`define BZT_SIGNALS_HOST_OF(prefix) \
+  logic                  prefix``req_valid; \
+  tenant_t               prefix``req_tenant; \
+  table_t                prefix``req_table; \
+  row_t                  prefix``req_row; \
+  tag_t                  prefix``req_tag; \
+  logic                  prefix``req_opcode; \
+  logic [NumTenants-1:0] prefix``req_credit; \
+  logic                  prefix``pay_tvalid; \
+  logic                  prefix``pay_tready; \
+  data_t                 prefix``pay_tdata; \
+  tenant_t               prefix``pay_tid; \
+  logic                  prefix``pay_tlast; \
+  logic [NumTenants-1:0] prefix``pay_credit; \
+  logic                  prefix``rsp_tvalid; \
+  logic                  prefix``rsp_tready; \
+  data_t                 prefix``rsp_tdata; \
+  tenant_t               prefix``rsp_tid; \
+  logic                  prefix``rsp_tlast; \
+  rsp_user_t             prefix``rsp_tuser; \
+  logic [NumTenants-1:0] prefix``rsp_credit;
+
+`define BZT_SIGNALS_AXI \
+  logic               arvalid, arready, rvalid, rready, rlast; \
+  logic               awvalid, awready, wvalid, wready, wlast, bvalid, bready; \
+  logic [AxiIdW-1:0]  arid, rid, awid, bid; \
+  logic [AddrW-1:0]   araddr, awaddr; \
+  logic [7:0]         arlen, awlen; \
+  logic [2:0]         arsize, awsize, arprot, awprot; \
+  logic [1:0]         arburst, awburst, rresp, bresp; \
+  logic [3:0]         arcache, awcache; \
+  data_t              rdata, wdata; \
+  logic [DataW/8-1:0] wstrb;
+
+// Register port and interrupt, named with a prefix, which may be empty
+`define BZT_SIGNALS_APB_OF(prefix) \
+  logic                prefix``psel, prefix``penable, prefix``pwrite; \
+  logic                prefix``pready, prefix``pslverr, prefix``irq; \
+  logic [ApbAddrW-1:0] prefix``paddr; \
+  logic [31:0]         prefix``pwdata, prefix``prdata; \
+  logic [3:0]          prefix``pstrb; \
+  logic [2:0]          prefix``pprot;
+
+// Index, gradient and output streams of the pooling engine
+`define BZT_POOL_SIGNALS_STREAMS \
+  logic           idx_tvalid; \
+  logic           idx_tready; \
+  pool_entry_t    idx_tdata; \
+  logic           idx_tlast; \
+  logic           grad_tvalid; \
+  logic           grad_tready; \
+  data_t          grad_tdata; \
+  logic           grad_tlast; \
+  logic           out_tvalid; \
+  logic           out_tready; \
+  data_t          out_tdata; \
+  logic           out_tlast; \
+  pool_out_user_t out_tuser;
 
 `endif

@@ -30,94 +30,23 @@ module tb_ada_sys;
   logic clk;
   logic rst_n;
 
-  // Index, gradient and output streams of the pooling engine
-  logic idx_tvalid;
-  logic idx_tready;
-  pool_entry_t idx_tdata;
-  logic idx_tlast;
-  logic grad_tvalid;
-  logic grad_tready;
-  data_t grad_tdata;
-  logic grad_tlast;
-  logic out_tvalid;
-  logic out_tready;
-  data_t out_tdata;
-  logic out_tlast;
-  pool_out_user_t out_tuser;
+  `BZT_POOL_SIGNALS_STREAMS
 
   // Host link, from the pooling engine's row port to the Adagrad engine's host ports
-  logic req_valid;
+  `BZT_SIGNALS_HOST_OF()
   logic req_ready;
-  tenant_t req_tenant;
-  table_t req_table;
-  row_t req_row;
-  tag_t req_tag;
-  logic req_opcode;
-  logic [NumTenants-1:0] req_credit;
-  logic pay_tvalid;
-  logic pay_tready;
-  data_t pay_tdata;
-  tenant_t pay_tid;
-  logic pay_tlast;
-  logic [NumTenants-1:0] pay_credit;
-  logic rsp_tvalid;
-  logic rsp_tready;
-  data_t rsp_tdata;
-  tenant_t rsp_tid;
-  logic rsp_tlast;
-  rsp_user_t rsp_tuser;
-  logic [NumTenants-1:0] rsp_credit;
 
   // Row link, from the Adagrad engine's row ports to the cache's host ports
-  logic row_req_valid;
-  tenant_t row_req_tenant;
-  table_t row_req_table;
-  row_t row_req_row;
-  tag_t row_req_tag;
-  logic row_req_opcode;
-  logic [NumTenants-1:0] row_req_credit;
-  logic row_pay_tvalid;
-  logic row_pay_tready;
-  data_t row_pay_tdata;
-  tenant_t row_pay_tid;
-  logic row_pay_tlast;
-  logic [NumTenants-1:0] row_pay_credit;
-  logic row_rsp_tvalid;
-  logic row_rsp_tready;
-  data_t row_rsp_tdata;
-  tenant_t row_rsp_tid;
-  logic row_rsp_tlast;
-  rsp_user_t row_rsp_tuser;
-  logic [NumTenants-1:0] row_rsp_credit;
+  `BZT_SIGNALS_HOST_OF(row_)
+  logic row_req_ready;
 
   // Memory port of the cache
-  logic arvalid, arready, rvalid, rready, rlast;
-  logic awvalid, awready, wvalid, wready, wlast, bvalid, bready;
-  logic [AxiIdW-1:0] arid, rid, awid, bid;
-  logic [AddrW-1:0] araddr, awaddr;
-  logic [7:0] arlen, awlen;
-  logic [2:0] arsize, awsize, arprot, awprot;
-  logic [1:0] arburst, awburst, rresp, bresp;
-  logic [3:0] arcache, awcache;
-  data_t rdata, wdata;
-  logic [DataW/8-1:0] wstrb;
+  `BZT_SIGNALS_AXI
 
   // Registers of the three blocks
-  logic psel, penable, pwrite, pready, pslverr, irq;
-  logic [ApbAddrW-1:0] paddr;
-  logic [31:0] pwdata, prdata;
-  logic [3:0] pstrb;
-  logic [2:0] pprot;
-  logic pool_psel, pool_penable, pool_pwrite, pool_pready, pool_pslverr, pool_irq;
-  logic [ApbAddrW-1:0] pool_paddr;
-  logic [31:0] pool_pwdata, pool_prdata;
-  logic [3:0] pool_pstrb;
-  logic [2:0] pool_pprot;
-  logic ada_psel, ada_penable, ada_pwrite, ada_pready, ada_pslverr, ada_irq;
-  logic [ApbAddrW-1:0] ada_paddr;
-  logic [31:0] ada_pwdata, ada_prdata;
-  logic [3:0] ada_pstrb;
-  logic [2:0] ada_pprot;
+  `BZT_SIGNALS_APB_OF()
+  `BZT_SIGNALS_APB_OF(pool_)
+  `BZT_SIGNALS_APB_OF(ada_)
 
   // ---------------------------------------------------------------------------
   // Pooling engine, Adagrad engine, cache and memory
@@ -133,58 +62,16 @@ module tb_ada_sys;
       .req_ready_i(req_ready)
   );
 
+  // Take every row request, as the cache has no request ready
+  assign row_req_ready = 1'b1;
+
   bzt_ada_top #(
       .NumTenants(NumTenants),
       .ReqCredits(AdaDefaultReqCredits),
       .PayCredits(AdaDefaultPayCredits),
       .StateRows (NumStateRows)
   ) u_ada (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .host_req_valid_i (req_valid),
-      .host_req_ready_o (req_ready),
-      .host_req_tenant_i(req_tenant),
-      .host_req_table_i (req_table),
-      .host_req_row_i   (req_row),
-      .host_req_tag_i   (req_tag),
-      .host_req_opcode_i(req_opcode),
-      .host_req_credit_o(req_credit),
-      .host_pay_tvalid_i(pay_tvalid),
-      .host_pay_tready_o(pay_tready),
-      .host_pay_tdata_i (pay_tdata),
-      .host_pay_tid_i   (pay_tid),
-      .host_pay_tlast_i (pay_tlast),
-      .host_pay_credit_o(pay_credit),
-      .host_rsp_tvalid_o(rsp_tvalid),
-      .host_rsp_tready_i(rsp_tready),
-      .host_rsp_tdata_o (rsp_tdata),
-      .host_rsp_tid_o   (rsp_tid),
-      .host_rsp_tlast_o (rsp_tlast),
-      .host_rsp_tuser_o (rsp_tuser),
-      .host_rsp_credit_i(rsp_credit),
-      .row_req_valid_o  (row_req_valid),
-      .row_req_ready_i  (1'b1),
-      .row_req_tenant_o (row_req_tenant),
-      .row_req_table_o  (row_req_table),
-      .row_req_row_o    (row_req_row),
-      .row_req_tag_o    (row_req_tag),
-      .row_req_opcode_o (row_req_opcode),
-      .row_req_credit_i (row_req_credit),
-      .row_pay_tvalid_o (row_pay_tvalid),
-      .row_pay_tready_i (row_pay_tready),
-      .row_pay_tdata_o  (row_pay_tdata),
-      .row_pay_tid_o    (row_pay_tid),
-      .row_pay_tlast_o  (row_pay_tlast),
-      .row_pay_credit_i (row_pay_credit),
-      .row_rsp_tvalid_i (row_rsp_tvalid),
-      .row_rsp_tready_o (row_rsp_tready),
-      .row_rsp_tdata_i  (row_rsp_tdata),
-      .row_rsp_tid_i    (row_rsp_tid),
-      .row_rsp_tlast_i  (row_rsp_tlast),
-      .row_rsp_tuser_i  (row_rsp_tuser),
-      .row_rsp_credit_o (row_rsp_credit),
-      `BZT_PORTS_APB_OF(ada_),
-      .irq_o            (ada_irq)
+      `BZT_ADA_PORTS_TOP(, row_, ada_)
   );
 
   bzt_train_top #(
@@ -194,32 +81,7 @@ module tb_ada_sys;
       .NumRespRows(NumRespRows),
       .NumTrackers(NumTrackers)
   ) u_cache (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .req_valid_i (row_req_valid),
-      .req_tenant_i(row_req_tenant),
-      .req_table_i (row_req_table),
-      .req_row_i   (row_req_row),
-      .req_tag_i   (row_req_tag),
-      .req_opcode_i(row_req_opcode),
-      .req_credit_o(row_req_credit),
-      .pay_tvalid_i(row_pay_tvalid),
-      .pay_tready_o(row_pay_tready),
-      .pay_tdata_i (row_pay_tdata),
-      .pay_tid_i   (row_pay_tid),
-      .pay_tlast_i (row_pay_tlast),
-      .pay_credit_o(row_pay_credit),
-      .rsp_tvalid_o(row_rsp_tvalid),
-      .rsp_tready_i(row_rsp_tready),
-      .rsp_tdata_o (row_rsp_tdata),
-      .rsp_tid_o   (row_rsp_tid),
-      .rsp_tlast_o (row_rsp_tlast),
-      .rsp_tuser_o (row_rsp_tuser),
-      .rsp_credit_i(row_rsp_credit),
-      `BZT_PORTS_AXI_READ,
-      `BZT_PORTS_AXI_WRITE,
-      `BZT_PORTS_APB,
-      .irq_o       (irq)
+      `BZT_PORTS_TRAIN_TOP_OF(row_)
   );
 
   bzt_axi_mem #(

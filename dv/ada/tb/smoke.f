@@ -1,4 +1,5 @@
 -f rtl/bzt_ada.f
+-Idv/tb
 dv/ada/model/bzt_ada_ref_pkg.sv
 dv/ada/tb/tb_ada_smoke.sv
 dv/ada/tb/tb_ada_smoke_full.sv

@@ -1,5 +1,7 @@
 // Adagrad engine top-level smoke test
 
+`include "bzt_tb_ports.svh"
+
 module tb_ada_smoke #(
     parameter int unsigned NumTenants = bzt_pkg::LayoutTenants,
     parameter int unsigned StateRows = bzt_ada_pkg::LayoutStateRows,
@@ -34,6 +36,11 @@ module tb_ada_smoke #(
   logic                       host_req_valid = 1'b0;
   logic                       host_req_ready;
   req_t                       host_req = '0;
+  tenant_t                    host_req_tenant;
+  table_t                     host_req_table;
+  row_t                       host_req_row;
+  tag_t                       host_req_tag;
+  logic                       host_req_opcode;
   logic      [NumTenants-1:0] host_req_credit;
   logic                       host_pay_tvalid = 1'b0;
   logic                       host_pay_tready;
@@ -77,70 +84,24 @@ module tb_ada_smoke #(
   logic      [  ApbAddrW-1:0] paddr = '0;
   logic      [          31:0] pwdata = '0;
   logic      [           3:0] pstrb = 4'hF;
+  logic      [           2:0] pprot = 3'b000;
   logic                       pready;
   logic      [          31:0] prdata;
   logic                       pslverr;
   logic                       irq;
 
+  // Fields of the request on the signals that the port macro names
+  assign host_req_tenant = host_req.tenant;
+  assign host_req_table  = host_req.table_id;
+  assign host_req_row    = host_req.row;
+  assign host_req_tag    = host_req.tag;
+  assign host_req_opcode = host_req.opcode;
+
   bzt_ada_top #(
       .NumTenants(NumTenants),
       .StateRows (StateRows)
   ) u_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .host_req_valid_i (host_req_valid),
-      .host_req_ready_o (host_req_ready),
-      .host_req_tenant_i(host_req.tenant),
-      .host_req_table_i (host_req.table_id),
-      .host_req_row_i   (host_req.row),
-      .host_req_tag_i   (host_req.tag),
-      .host_req_opcode_i(host_req.opcode),
-      .host_req_credit_o(host_req_credit),
-      .host_pay_tvalid_i(host_pay_tvalid),
-      .host_pay_tready_o(host_pay_tready),
-      .host_pay_tdata_i (host_pay_tdata),
-      .host_pay_tid_i   (host_pay_tid),
-      .host_pay_tlast_i (host_pay_tlast),
-      .host_pay_credit_o(host_pay_credit),
-      .host_rsp_tvalid_o(host_rsp_tvalid),
-      .host_rsp_tready_i(host_rsp_tready),
-      .host_rsp_tdata_o (host_rsp_tdata),
-      .host_rsp_tid_o   (host_rsp_tid),
-      .host_rsp_tlast_o (host_rsp_tlast),
-      .host_rsp_tuser_o (host_rsp_tuser),
-      .host_rsp_credit_i(host_rsp_credit),
-      .row_req_valid_o  (row_req_valid),
-      .row_req_ready_i  (row_req_ready),
-      .row_req_tenant_o (row_req_tenant),
-      .row_req_table_o  (row_req_table),
-      .row_req_row_o    (row_req_row),
-      .row_req_tag_o    (row_req_tag),
-      .row_req_opcode_o (row_req_opcode),
-      .row_req_credit_i (row_req_credit),
-      .row_pay_tvalid_o (row_pay_tvalid),
-      .row_pay_tready_i (row_pay_tready),
-      .row_pay_tdata_o  (row_pay_tdata),
-      .row_pay_tid_o    (row_pay_tid),
-      .row_pay_tlast_o  (row_pay_tlast),
-      .row_pay_credit_i (row_pay_credit),
-      .row_rsp_tvalid_i (row_rsp_tvalid),
-      .row_rsp_tready_o (row_rsp_tready),
-      .row_rsp_tdata_i  (row_rsp_tdata),
-      .row_rsp_tid_i    (row_rsp_tid),
-      .row_rsp_tlast_i  (row_rsp_tlast),
-      .row_rsp_tuser_i  (row_rsp_tuser),
-      .row_rsp_credit_o (row_rsp_credit),
-      .psel_i           (psel),
-      .penable_i        (penable),
-      .pwrite_i         (pwrite),
-      .paddr_i          (paddr),
-      .pwdata_i         (pwdata),
-      .pstrb_i          (pstrb),
-      .pprot_i          (3'b000),
-      .pready_o         (pready),
-      .prdata_o         (prdata),
-      .pslverr_o        (pslverr),
-      .irq_o            (irq)
+      `BZT_ADA_PORTS_TOP(host_, row_, )
   );
 
   always #5 clk = ~clk;

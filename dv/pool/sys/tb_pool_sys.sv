@@ -41,68 +41,19 @@ module tb_pool_sys
   logic                            clk;
   logic                            rst_n;
 
-  // Index, gradient and output streams of the engine
-  logic                            idx_tvalid;
-  logic                            idx_tready;
-  pool_entry_t                     idx_tdata;
-  logic                            idx_tlast;
-  logic                            grad_tvalid;
-  logic                            grad_tready;
-  data_t                           grad_tdata;
-  logic                            grad_tlast;
-  logic                            out_tvalid;
-  logic                            out_tready;
-  data_t                           out_tdata;
-  logic                            out_tlast;
-  pool_out_user_t                  out_tuser;
+  `BZT_POOL_SIGNALS_STREAMS
 
   // Row port between the engine and the cache
-  logic                            req_valid;
-  tenant_t                         req_tenant;
-  table_t                          req_table;
-  row_t                            req_row;
-  tag_t                            req_tag;
-  logic                            req_opcode;
-  logic           [NumTenants-1:0] req_credit;
-  logic                            pay_tvalid;
-  logic                            pay_tready;
-  data_t                           pay_tdata;
-  tenant_t                         pay_tid;
-  logic                            pay_tlast;
-  logic           [NumTenants-1:0] pay_credit;
-  logic                            rsp_tvalid;
-  logic                            rsp_tready;
-  data_t                           rsp_tdata;
-  tenant_t                         rsp_tid;
-  logic                            rsp_tlast;
-  rsp_user_t                       rsp_tuser;
-  logic           [NumTenants-1:0] rsp_credit;
+  `BZT_SIGNALS_HOST_OF()
 
   // Memory port of the cache
-  logic arvalid, arready, rvalid, rready, rlast;
-  logic awvalid, awready, wvalid, wready, wlast, bvalid, bready;
-  logic [AxiIdW-1:0] arid, rid, awid, bid;
-  logic [AddrW-1:0] araddr, awaddr;
-  logic [7:0] arlen, awlen;
-  logic [2:0] arsize, awsize, arprot, awprot;
-  logic [1:0] arburst, awburst, rresp, bresp;
-  logic [3:0] arcache, awcache;
-  data_t rdata, wdata;
-  logic [DataW/8-1:0] wstrb;
+  `BZT_SIGNALS_AXI
 
   // Cache registers
-  logic psel, penable, pwrite, pready, pslverr, irq;
-  logic [ApbAddrW-1:0] paddr;
-  logic [31:0] pwdata, prdata;
-  logic [3:0] pstrb;
-  logic [2:0] pprot;
+  `BZT_SIGNALS_APB_OF()
 
   // Engine registers
-  logic pool_psel, pool_penable, pool_pwrite, pool_pready, pool_pslverr, pool_irq;
-  logic [ApbAddrW-1:0] pool_paddr;
-  logic [31:0] pool_pwdata, pool_prdata;
-  logic [3:0] pool_pstrb;
-  logic [2:0] pool_pprot;
+  `BZT_SIGNALS_APB_OF(pool_)
 
   // ---------------------------------------------------------------------------
   // Engine and cache

@@ -47,20 +47,7 @@ module tb_pool_top
   logic                            clk;
   logic                            rst_n;
 
-  // Index, gradient and output streams
-  logic                            idx_tvalid;
-  logic                            idx_tready;
-  pool_entry_t                     idx_tdata;
-  logic                            idx_tlast;
-  logic                            grad_tvalid;
-  logic                            grad_tready;
-  data_t                           grad_tdata;
-  logic                            grad_tlast;
-  logic                            out_tvalid;
-  logic                            out_tready;
-  data_t                           out_tdata;
-  logic                            out_tlast;
-  pool_out_user_t                  out_tuser;
+  `BZT_POOL_SIGNALS_STREAMS
 
   // Row port
   logic                            req_valid;
@@ -86,11 +73,7 @@ module tb_pool_top
   logic           [NumTenants-1:0] rsp_credit;
 
   // Registers
-  logic psel, penable, pwrite, pready, pslverr, irq;
-  logic [ApbAddrW-1:0] paddr;
-  logic [31:0] pwdata, prdata;
-  logic [3:0] pstrb;
-  logic [2:0] pprot;
+  `BZT_SIGNALS_APB_OF()
 
   // Give a netlist no size parameters, since it has the layout size built in
 `ifdef BZT_NETLIST
