@@ -1,13 +1,6 @@
 -f rtl/bzt_train.f
--Idv/checkers
+-f dv/checkers/train.f
 -Idv/tb
-dv/checkers/bzt_tagpipe_rules.sv
-dv/checkers/bzt_tagpipe_bind.sv
-dv/checkers/bzt_held_limit.sv
-dv/checkers/bzt_mshr_rules.sv
-dv/checkers/bzt_mshr_bind.sv
-dv/checkers/bzt_wbuf_rules.sv
-dv/checkers/bzt_wbuf_bind.sv
 dv/model/bzt_ref_pkg.sv
 dv/tb/bzt_tb_pkg.sv
 dv/tb/bzt_axi_mem.sv

@@ -16,11 +16,6 @@ rtl/bzt_pool_infer_top.sv
 dv/checkers/bzt_pool_rob_rules.sv
 dv/checkers/bzt_pool_rob_bind.sv
 +define+BZT_POOL_SYS_INFER
--Idv/tb
-dv/model/bzt_ref_pkg.sv
-dv/tb/bzt_tb_pkg.sv
-dv/tb/bzt_axi_mem.sv
-dv/tb/bzt_apb.sv
-dv/pool/model/bzt_pool_ref_pkg.sv
+-f dv/pool/sys/bench.f
 dv/pool/sys/tb_pool_sys.sv
 dv/pool/sys/tb_pool_sys_infer.sv
