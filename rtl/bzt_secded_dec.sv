@@ -43,7 +43,8 @@ module bzt_secded_dec
   end
 
   assign data_error      = |flip;
-  assign check_error     = $onehot(syndrome);
+  // One bit set, written out because the proofs' reader takes no $onehot
+  assign check_error     = (syndrome != '0) && ((syndrome & (syndrome - 1'b1)) == '0);
 
   assign data_o          = data ^ flip;
   assign corrected_o     = data_error || check_error;
