@@ -8,4 +8,7 @@ rtl/bzt_secded_enc.sv
 rtl/bzt_secded_dec.sv
 rtl/bzt_ram_sp.sv
 rtl/bzt_ada_state.sv
+-Idv/checkers
+dv/checkers/bzt_ada_state_rules.sv
+dv/checkers/bzt_ada_state_bind.sv
 dv/ada/state/tb_ada_state.sv
