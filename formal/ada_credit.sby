@@ -1,0 +1,32 @@
+[tasks]
+check
+cover
+prove
+
+[options]
+check: mode bmc
+check: depth 16
+cover: mode cover
+cover: depth 16
+cover: vcd off
+prove: mode prove
+prove: depth 2
+
+[engines]
+check: abc bmc3
+cover: smtbmc bitwuzla
+prove: smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=16 -I rtl -I checkers --top bzt_ada_credit_formal rtl/bzt_pkg.sv rtl/bzt_fp_pkg.sv rtl/bzt_ada_pkg.sv rtl/bzt_reg_slice.sv rtl/bzt_ada_issue.sv checkers/bzt_ada_credit_rules.sv ada_credit.sv
+prep -top bzt_ada_credit_formal
+flatten
+memory_map
+opt -fast
+techmap
+opt -fast
+
+[files]
+rtl ../rtl
+checkers ../dv/checkers
+ada_credit.sv

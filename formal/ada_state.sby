@@ -1,0 +1,32 @@
+[tasks]
+check
+cover
+prove
+
+[options]
+check: mode bmc
+check: depth 42
+cover: mode cover
+cover: depth 42
+cover: vcd off
+prove: mode prove
+prove: depth 4
+
+[engines]
+check: abc bmc3
+cover: smtbmc yices
+prove: smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=42 -I rtl -I checkers --top bzt_ada_state_formal rtl/bzt_pkg.sv rtl/bzt_fp_pkg.sv rtl/bzt_ada_pkg.sv rtl/bzt_fp_add.sv rtl/bzt_secded_enc.sv rtl/bzt_secded_dec.sv rtl/bzt_ram_sp.sv rtl/bzt_ada_state.sv checkers/bzt_ada_state_rules.sv ada_state.sv
+prep -top bzt_ada_state_formal
+flatten
+memory_map
+opt -fast
+techmap
+opt -fast
+
+[files]
+rtl ../rtl
+checkers ../dv/checkers
+ada_state.sv
