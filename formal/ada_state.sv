@@ -51,41 +51,21 @@ module bzt_ada_state_formal
   end
 
   // ---------------------------------------------------------------------------
-  // Updates by age, as intake admits them
+  // Updates by age, from the checker's pipeline
   // ---------------------------------------------------------------------------
 
-  ada_admit_t      admit;
-  logic [Ages:1]   valid;
-  logic [Ages:1]   stepped;
-  word_t           word     [1:Ages];
-  logic [Ages:2]   valid_q;
-  logic [Ages:2]   stepped_q;
-  word_t           word_q   [2:Ages];
+  ada_admit_t    admit;
+  logic [Ages:1] valid;
+  logic [Ages:1] stepped;
+  word_t         word     [1:Ages];
 
   always_comb begin
     admit       = admit_any;
     admit.valid = admit_any.valid && rst_ni;
-    valid       = {valid_q, admit.valid};
-    stepped     = {stepped_q, admit.valid && (admit.kind == ADA_KIND_STEP)};
-    word[1]     = word_t'(admit.addr);
-    for (int age = 2; age <= Ages; age++) begin
-      word[age] = word_q[age];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q   <= '0;
-      stepped_q <= '0;
-    end else begin
-      valid_q   <= valid[Ages-1:1];
-      stepped_q <= stepped[Ages-1:1];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int age = 2; age <= Ages; age++) begin
-      word_q[age] <= word[age-1];
+    valid       = u_state.u_rules.valid;
+    stepped     = u_state.u_rules.stepped;
+    for (int age = 1; age <= Ages; age++) begin
+      word[age] = u_state.u_rules.word[age];
     end
   end
 
@@ -267,11 +247,8 @@ module bzt_ada_state_formal
       // Pipelines and the spacing of updates
       assert (u_state.age_valid_q == valid[AgeSum:2]);
       assert (u_state.age_stepped_q == stepped[AgeWrite-1:2]);
-      assert (u_state.u_rules.valid_q == valid[AgeWrite:2]);
-      assert (u_state.u_rules.stepped_q == stepped[AgeWrite:2]);
       for (int age = 2; age <= Ages; age++) begin
         if (stepped[age]) assert (valid[age]);
-        if (age <= AgeWrite) assert (u_state.u_rules.word_q[age] == word[age]);
         for (int later = age + 1; later <= Ages && later < age + FrameCycles; later++) begin
           assert (!(valid[age] && valid[later]));
         end
@@ -451,7 +428,8 @@ endmodule
 
 bind bzt_ada_state bzt_ada_state_rules #(
     .StateRows  (StateRows),
-    .StoreFaults(1'b0)
+    .StoreFaults(1'b0),
+    .Ages       (AdmitToStateWrite + 2)
 ) u_rules (
     `include "bzt_ada_state_ports.svh"
 );

@@ -7,6 +7,7 @@ module bzt_ada_state_rules
 #(
     parameter int unsigned StateRows = MaxStateRows,
     parameter bit StoreFaults = 1'b1,
+    parameter int unsigned Ages = AdmitToStateWrite,
     localparam int unsigned AddrW = (StateRows > 1) ? $clog2(StateRows) : 1
 ) (
     input logic            clk_i,
@@ -33,15 +34,15 @@ module bzt_ada_state_rules
   // Updates by age, bit k set in cycle A + k
   // ---------------------------------------------------------------------------
 
-  logic              admit_stepped;
-  logic [AgeWrite:1] valid;
-  logic [AgeWrite:1] stepped;
-  word_t             word      [1:AgeWrite];
-  logic [AgeWrite:2] valid_q;
-  logic [AgeWrite:2] stepped_q;
-  word_t             word_q    [2:AgeWrite];
+  logic          admit_stepped;
+  logic [Ages:1] valid;
+  logic [Ages:1] stepped;
+  word_t         word      [1:Ages];
+  logic [Ages:2] valid_q;
+  logic [Ages:2] stepped_q;
+  word_t         word_q    [2:Ages];
   logic [AgeWrite:AgeRead+1] quiet_q;
-  logic              pending_at_read;
+  logic          pending_at_read;
 
   assign admit_stepped = admit_i.valid && (admit_i.kind == ADA_KIND_STEP);
 
@@ -49,7 +50,7 @@ module bzt_ada_state_rules
     valid   = {valid_q, admit_i.valid};
     stepped = {stepped_q, admit_stepped};
     word[1] = word_t'(admit_i.addr);
-    for (int age = 2; age <= AgeWrite; age++) begin
+    for (int age = 2; age <= Ages; age++) begin
       word[age] = word_q[age];
     end
   end
@@ -67,13 +68,13 @@ module bzt_ada_state_rules
       valid_q   <= '0;
       stepped_q <= '0;
     end else begin
-      valid_q   <= valid[AgeWrite-1:1];
-      stepped_q <= stepped[AgeWrite-1:1];
+      valid_q   <= valid[Ages-1:1];
+      stepped_q <= stepped[Ages-1:1];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int age = 2; age <= AgeWrite; age++) begin
+    for (int age = 2; age <= Ages; age++) begin
       word_q[age] <= word[age-1];
     end
     quiet_q[AgeRead+1] <= !pending_at_read;
