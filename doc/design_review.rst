@@ -441,7 +441,7 @@ written or run yet.
      - Word w holds a double-bit error. U1 reads it, is answered POISON and writes nothing. U2 of the same row, four cycles later, takes U1's adder output by forwarding, computes a wrong payload that the row server applies with OKAY, and writes it back with fresh check bits, so the error disappears. At eight cycles U2 would have read the store and been answered POISON.
      - data corruption
      - A poison bit travels with every forwarded or queued state value. An update that takes a poisoned value is answered POISON, writes nothing and logs ``STATE_POISON``.
-     - planned: ``tb_ada_review_a2``, the state hazard test (one row, two rows alternating, every spacing of two updates from 4 to 16 cycles) with clean and poisoned words, and the formal proof at four state words that every update reads the value, poison included, written by the last earlier update of its word or by the last fence
+     - planned: ``tb_ada_review_a2``, the state hazard test (one row, two rows alternating, every spacing of two updates from 4 to 16 cycles) with clean and poisoned words. Proved by ``ada_state:prove`` (``make formal``), without a bound, at four state words: every stepped update picks the value and poison bit written by the last earlier update of its word or by the last ``INIT`` or ``WRITE`` of it, at any spacing of four cycles or more but seven. Poison comes from the store's contents after reset. A fault that arises in a word after it was written, and the indirect read, are not in the proof
    * - A3
      - A stepped update is forwarded and the cache's fill fails, so it answers POISON, meaning not applied. The engine advanced m at admission. A host that replays the update advances m twice, and the models had no rule for the case.
      - data corruption in the models, protocol meaning changed

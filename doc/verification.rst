@@ -3064,7 +3064,9 @@ immediate assertions, and ``NoErrorAfterTaken``, which compares two cycles,
 takes its antecedent from a register.
 
 The pooling engine's reorder ring and gradient row buffer are proved in the
-same way, at four slots and four rows (section Pooling engine rules).
+same way, at four slots and four rows (section Pooling engine rules), and so
+are the Adagrad engine's state step, at four state words, and its response
+credits (section Adagrad engine rules).
 
 Each unit has a harness in ``formal/`` with its ``.sby`` file. The harness
 instantiates the unit, drives every input from a free value, and constrains
@@ -3144,6 +3146,19 @@ FORMAL_JOBS=mshr:check``.
      - ``abc bmc3``
      - the same rules and invariants as BMC from reset to depth 24. Not in the
        default jobs, because the prove jobs decide them without a bound
+   * - ``ada_state:prove``, ``ada_credit:prove``
+     - ``smtbmc bitwuzla``
+     - the Adagrad engine's state step rules at four state words and its
+       response credit rules, with their invariants, by k-induction, without
+       a bound (section Adagrad engine rules)
+   * - ``ada_state:cover``
+     - ``smtbmc yices``
+     - cover points of the state harness, among them forwarding at each
+       in-flight distance, poison from the store and by forwarding, and both
+       fences, and its full depth of 42
+   * - ``ada_credit:cover``
+     - ``smtbmc bitwuzla``
+     - cover points of the credit harness and its full depth of 16
 
 A rule marked unbounded holds in every state reachable from reset. The prove
 job of depth k checks the rules and invariants by BMC for k steps from reset
@@ -4258,6 +4273,241 @@ checkers in the simulator was not told apart from the load. Two runs of
 ``pool_stress``, ``pool_perf_fwd_slow`` and ``pool_chain`` on seed 1 took 6.5
 and 5.4, 6.3 and 5.7, and 5.6 and 6.3 CPU seconds with the checkers, and 4.5
 and 4.0, 6.8 and 6.6, and 7.5 and 4.5 without them.
+
+Adagrad engine rules
+~~~~~~~~~~~~~~~~~~~~
+
+The state step of the Adagrad engine (``bzt_ada_state``) and its upstream
+response credit count have a checker each in ``dv/checkers/``,
+``bzt_ada_state_rules`` and ``bzt_ada_credit_rules``. The response credit
+count lives in the issue unit (``bzt_ada_issue``), so the credit checker is
+bound there. The bind files ``bzt_ada_state_bind.sv`` and
+``bzt_ada_credit_bind.sv`` bind them to every instance, and their port lists
+``bzt_ada_state_ports.svh`` and ``bzt_ada_credit_ports.svh`` are shared with
+the harnesses ``formal/ada_state.sv`` and ``formal/ada_credit.sv``. In the
+simulator the state rules run in ``ada_state``, ``ada_state_macros``,
+``ada_state_full``, ``ada_smoke`` and ``ada_smoke_full``, and the credit rules
+in ``ada_issue``, ``ada_smoke`` and ``ada_smoke_full``.
+
+The state checker keeps a shadow of every state word: its value, its poison
+bit and whether it is known. Every word is unknown after reset, because the
+store's contents are. A word becomes known, with the new m and with the poison
+bit set when the status is POISON, when a stepped update's result leaves on
+``rate_o``, and a fence's words become known, clean and with the command's
+value, at the end of the cycle of its ``done_o``. In the cycle after each stepped update
+picks m, the checker compares the picked value and poison bit with the shadow
+of the update's word. A word that is still unknown is not compared, since
+any value is right for it, and the proof shows what such a read gives (below).
+
+The testbench flips bits of quiet words through the backdoor, which the
+checker cannot see. In the simulator the checker therefore lets a clean word
+read from the store come back uncorrectable, when no earlier update of the
+word writes at or after the read (``StoreFaults``). The proof harness binds
+the checker with ``StoreFaults`` at 0, so there a clean word never reads
+poisoned.
+
+The credit checker keeps a ledger of the response credits received at the
+tenant's bit on ``host_rsp_credit_i`` and not yet granted downstream on
+``row_rsp_credit_o``. The ledger saturates at 1,023, far above the 255 that
+issue holds, and a tenant change drops from it the credits that issue drops.
+Own responses also spend a credit from issue's count, but they are not in the
+ledger, so the proof shows that they never take the count below zero but not
+that each one is paid. Issue's own simulator assertion
+``RspCreditsFromReceived`` checks that.
+
+.. list-table:: Adagrad engine rules (``make formal``)
+   :header-rows: 1
+
+   * - Rule
+     - Unit
+     - SVA name
+   * - Every stepped update picks the poison bit of the last stepped update
+       of its word or of the last fence that wrote it
+     - state
+     - ``AdaStatePoisonSeen``
+   * - Every stepped update whose word is not poisoned picks the value that
+       the last stepped update of its word wrote, or that the last fence
+       wrote
+     - state
+     - ``AdaStateValueSeen``
+   * - Issue spends a response credit, for a forwarded request or an own
+       response, only while it holds one, and holds at most 255
+     - issue
+     - ``AdaRspCreditHeld``, ``AdaRspCreditsInRange``
+   * - Every response credit granted downstream was received from upstream
+       and not granted before
+     - issue
+     - ``AdaRspGrantReceived``
+   * - The credits received and not granted cover those held and those spent
+       on requests not yet granted
+     - issue
+     - ``AdaRspCreditsCovered``
+   * - At most one grant downstream a cycle
+     - issue
+     - ``AdaRspGrantOneHot``
+
+Both harnesses drive every input from a free value. The state checker also
+states five rules of the environment, which the state harness assumes and the
+simulator checks: one update a frame (``AdaStateAdmitSpacing``), no stepped
+update seven cycles behind another, whose read would meet the other's write on
+the port (``AdaStatePortSpacing``), no stepped update admitted from the cycle
+after a write command's access cycle to the cycle after its ``done_o``, as
+csr raises ``fence_o`` (``AdaStateFenceRespected``), one command at a time
+(``AdaStateCmdWhenFree``), and a stepped update's word inside the store
+(``AdaStateAddrInStore``).
+
+.. list-table:: Assumptions of the Adagrad engine harnesses
+   :header-rows: 1
+
+   * - Harness
+     - Assumption
+   * - both
+     - reset in the first cycle only
+   * - state
+     - updates of any kind but lookups, at any spacing of four cycles or more
+       but seven, with the word inside the store for a stepped update and
+       address zero for the others. Intake admits at multiples of four
+       cycles, so the harness allows more
+   * - state
+     - G arrives in A + 34 of every stepped update with a free value
+   * - state
+     - commands one at a time, ``INIT`` inside the store, ``READ`` and
+       ``WRITE`` of a word inside it, and no stepped update admitted under
+       the fence of an ``INIT`` or ``WRITE`` as above
+   * - credit
+     - the tenant is below ``NumTenants``. Flight entries, payload beats,
+       ``drained_i``, ``own_ready_i``, the row port's ready inputs and all
+       credit inputs are free in every cycle
+
+The state harness takes the unit at ``StateRows`` 4, the smallest size the
+unit's parameter takes without a change of behaviour: the store is a power of
+two, the slot ring, the pipeline and the forwarding do not depend on the
+size, and 4 words of 39 bits stay in the RAM wrapper's flop model. The RAM is
+the project's wrapper with its flop model, and the add lane is the real
+``bzt_fp_add``. The wrapper has no fault input, so double-bit errors come
+from the store's contents, which are free after reset: any word may read
+clean, correctable or uncorrectable until it is first written. A fault that
+arises after a word was written is not modelled in the proof. The credit
+harness takes issue with two tenants and the default credit sizes.
+
+The harness invariants relate the unit's age pipelines, slot ring, port
+command, forwarding register, pick and rate registers and the RAM's words to
+the checker's shadow and to its pipeline of admitted updates, which the
+harness binds two cycles longer (``Ages``), and bound the command state. Each is an assertion proved in the same job.
+For a word still unknown, the harness compares the read and the pick with the
+store's own contents.
+
+.. list-table:: Adagrad engine proofs (``make formal``)
+   :header-rows: 1
+
+   * - Job
+     - Engine
+     - What it shows
+   * - ``ada_state:prove``
+     - ``smtbmc bitwuzla``, k-induction of depth 4
+     - ``AdaStatePoisonSeen`` and ``AdaStateValueSeen`` without a bound, at
+       four state words
+   * - ``ada_state:cover``
+     - ``smtbmc yices``, depth 42
+     - forwarding at each in-flight distance (4, 5 and 6 cycles), a poisoned
+       read from the store, poison taken by forwarding, a known poisoned word
+       picked again, a read of a known word from the store, a read after a
+       fence, an ``INIT`` of two words or more, a ``WRITE``, a fence that
+       waits for updates in flight, an indirect read and the full depth
+   * - ``ada_credit:prove``
+     - ``smtbmc bitwuzla``, k-induction of depth 2
+     - the credit rules without a bound
+   * - ``ada_credit:cover``
+     - ``smtbmc bitwuzla``, depth 16
+     - a request that spends the last credit, an own response, a grant
+       downstream with no credit left, a tenant change with a grant owed, a
+       full request slice and the full depth
+   * - ``ada_state:check``, ``ada_credit:check``
+     - ``abc bmc3``
+     - the same rules as BMC from reset. Not in the default jobs, and not run
+
+The indirect read is not checked against the shadow, and the saturation of
+the credit count at 255 is proved safe but not shown reachable, because it
+takes 255 grants. As a check that the state proof is not vacuous,
+``ada_state:prove`` was run on a copy of the RTL in which a forwarded pick
+drops the poison bit, the fault of design review finding A2. The base case
+passed and the induction failed on the pick invariant, so the job failed.
+
+The four jobs ran with ``make formal FORMAL_JOBS='ada_state:cover
+ada_state:prove' FORMAL_PARALLEL=2`` and ``make formal
+FORMAL_JOBS='ada_credit:prove ada_credit:cover' FORMAL_PARALLEL=1`` under
+``taskset -c 2-7`` while layout runs held those cores. The figures are the CPU
+seconds that SymbiYosys reports. ``ada_state:prove`` is the one new job over a
+minute of CPU time. An earlier run of the same job, before the harness took its
+pipeline of updates from the checker, took 127 CPU seconds, so its time varies
+by about a fifth with the load. Most of it goes to the last induction step, and the trials
+below did not shorten it.
+
+.. list-table:: Adagrad engine run times (``make formal``)
+   :header-rows: 1
+
+   * - Job
+     - Engine
+     - Depth
+     - Seconds
+     - CPU seconds
+   * - ``ada_state:prove``
+     - ``smtbmc bitwuzla``
+     - 4
+     - 177
+     - 151
+   * - ``ada_state:cover``
+     - ``smtbmc yices``
+     - 42
+     - 82
+     - 63
+   * - ``ada_credit:cover``
+     - ``smtbmc bitwuzla``
+     - 16
+     - 19
+     - 14
+   * - ``ada_credit:prove``
+     - ``smtbmc bitwuzla``
+     - 2
+     - 8
+     - 6
+
+.. list-table:: Adagrad engine trials
+   :header-rows: 1
+
+   * - Job
+     - Engine or change
+     - Result
+     - CPU seconds
+   * - ``ada_state:prove``
+     - ``smtbmc bitwuzla``, depth 2
+     - induction failed on the store invariant, not inductive at that depth
+     - 39
+   * - ``ada_state:prove``
+     - ``smtbmc bitwuzla``, depth 3, add lane cut to a free output
+     - pass
+     - 98
+   * - ``ada_state:prove``
+     - ``smtbmc yices``, depth 4
+     - stopped in induction step 1 after over two minutes, not decided
+     - not counted
+   * - ``ada_state:prove``
+     - ``abc pdr``
+     - stopped after about four minutes, not decided
+     - not counted
+   * - ``ada_state:cover``
+     - ``smtbmc bitwuzla``, depth 48
+     - stopped in step 43 after eight minutes of wall time, with every cover
+       point but the full depth reached by step 40
+     - not counted
+
+The cut add lane is kept out of the job, because it saved a quarter at most
+and the job then no longer proves the unit as built. With the checkers bound,
+``make test TESTS='ada_state ada_state_macros ada_state_full ada_issue
+ada_smoke ada_smoke_full' TEST_JOBS=2`` passed all 12 runs, and ``make mutants
+MUTANT_UNITS=ada_state`` killed both deliberate test bugs of the unit. A copy
+of the state checker with ``AdaStateValueSeen`` inverted failed every
+``ada_state`` seed, which shows that the rules are bound and checked there.
 
 Limits
 ------
