@@ -422,8 +422,7 @@ accepted that a poisoned row that is updated often stays poisoned until
 software rewrites it, and that each of its updates waits for the responses of
 all earlier requests. Every entry and seed of the tests named in the last
 column was run with ``make test`` and passes (Verification, section Adagrad
-engine). The formal proof named in row A2 is planned and has not been
-written.
+engine), and the formal proof named in row A2 passes with ``make formal``.
 
 .. list-table:: Adagrad engine review findings
    :header-rows: 1
@@ -443,7 +442,7 @@ written.
      - Word w holds a double-bit error. U1 reads it, is answered POISON and writes nothing. U2 of the same row, four cycles later, takes U1's adder output by forwarding, computes a wrong payload that the row server applies with OKAY, and writes it back with fresh check bits, so the error disappears. At eight cycles U2 would have read the store and been answered POISON.
      - data corruption
      - A poison bit travels with every forwarded or queued state value. An update that takes a poisoned value is answered POISON, writes nothing and logs ``STATE_POISON``.
-     - ``ada_rows``: two updates of an uncorrectable word at every spacing from 0 to 16 cycles of the host, each answered POISON and logged, the word then rewritten and stepped, and a poisoned word shared by two tables. ``ada_stress``: words made uncorrectable or given one bit in error under traffic. ``ada_state``: the hazard sequence of the state unit, every spacing from 4 to 16 cycles but 7 with clean, correctable and poisoned words. Planned and not written: the formal proof at four state words that every update reads the value, poison included, written by the last earlier update of its word or by the last fence
+     - ``ada_rows``: two updates of an uncorrectable word at every spacing from 0 to 16 cycles of the host, each answered POISON and logged, the word then rewritten and stepped, and a poisoned word shared by two tables. ``ada_stress``: words made uncorrectable or given one bit in error under traffic. ``ada_state``: the hazard sequence of the state unit, every spacing from 4 to 16 cycles but 7 with clean, correctable and poisoned words. Proved by ``ada_state:prove`` (``make formal``), without a bound, at four state words: every stepped update picks the value and poison bit written by the last earlier update of its word or by the last ``INIT`` or ``WRITE`` of it, at any spacing of four cycles or more but seven. Poison comes from the store's contents after reset. A fault that arises in a word after it was written, and the indirect read, are not in the proof
    * - A3
      - A stepped update is forwarded and the cache's fill fails, so it answers POISON, meaning not applied. The engine advanced m at admission. A host that replays the update advances m twice, and the models had no rule for the case.
      - data corruption in the models, protocol meaning changed
