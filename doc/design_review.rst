@@ -463,7 +463,7 @@ Writing the specification changed the plan in these points, which have not
 been reviewed yet:
 
 * Updates are admitted only in the first cycle of a four-cycle frame. With
-  admission at any spacing of four or more cycles, an update five cycles
+  admission at any spacing of four or more cycles, an update seven cycles
   behind another would need the state port for its read in the cycle of the
   other's write.
 * Every update answered POISON for its state word is one ``STATE_POISON``
