@@ -1,4 +1,5 @@
 -Irtl
+-Idv/tb
 +define+BZT_NETLIST
 rtl/bzt_pkg.sv
 rtl/bzt_fp_pkg.sv

@@ -1,5 +1,7 @@
 // Reset of the Adagrad engine netlist from an unknown state
 
+`include "bzt_tb_ports.svh"
+
 module tb_ada_gate_reset;
 
   import bzt_pkg::*;
@@ -15,66 +17,16 @@ module tb_ada_gate_reset;
   logic                  rst_n;
   int                    errors;
 
-  // Inputs, held idle
-  logic                  host_req_valid;
-  tenant_t               host_req_tenant;
-  table_t                host_req_table;
-  row_t                  host_req_row;
-  tag_t                  host_req_tag;
-  logic                  host_req_opcode;
-  logic                  host_pay_tvalid;
-  data_t                 host_pay_tdata;
-  tenant_t               host_pay_tid;
-  logic                  host_pay_tlast;
-  logic                  host_rsp_tready;
-  logic [NumTenants-1:0] host_rsp_credit;
-  logic                  row_req_ready;
-  logic [NumTenants-1:0] row_req_credit;
-  logic                  row_pay_tready;
-  logic [NumTenants-1:0] row_pay_credit;
-  logic                  row_rsp_tvalid;
-  data_t                 row_rsp_tdata;
-  tenant_t               row_rsp_tid;
-  logic                  row_rsp_tlast;
-  logic [  RspUserW-1:0] row_rsp_tuser;
-  logic                  psel;
-  logic                  penable;
-  logic                  pwrite;
-  logic [  ApbAddrW-1:0] paddr;
-  logic [          31:0] pwdata;
-  logic [           3:0] pstrb;
-  logic [           2:0] pprot;
-
-  // Outputs
-  logic                  host_req_ready;
-  logic [NumTenants-1:0] host_req_credit;
-  logic                  host_pay_tready;
-  logic [NumTenants-1:0] host_pay_credit;
-  logic                  host_rsp_tvalid;
-  data_t                 host_rsp_tdata;
-  tenant_t               host_rsp_tid;
-  logic                  host_rsp_tlast;
-  logic [  RspUserW-1:0] host_rsp_tuser;
-  logic                  row_req_valid;
-  tenant_t               row_req_tenant;
-  table_t                row_req_table;
-  row_t                  row_req_row;
-  tag_t                  row_req_tag;
-  logic                  row_req_opcode;
-  logic                  row_pay_tvalid;
-  data_t                 row_pay_tdata;
-  tenant_t               row_pay_tid;
-  logic                  row_pay_tlast;
-  logic                  row_rsp_tready;
-  logic [NumTenants-1:0] row_rsp_credit;
-  logic                  pready;
-  logic [          31:0] prdata;
-  logic                  pslverr;
-  logic                  irq;
+  // Host and row ports, registers and interrupt
+  `BZT_SIGNALS_HOST_OF(host_)
+  logic host_req_ready;
+  `BZT_SIGNALS_HOST_OF(row_)
+  logic row_req_ready;
+  `BZT_SIGNALS_APB_OF()
 
   // Keep the instance on one line, where the layout flow's port check looks
   // for width findings
-  bzt_ada_top u_dut (.clk_i(clk), .rst_ni(rst_n), .host_req_valid_i(host_req_valid), .host_req_ready_o(host_req_ready), .host_req_tenant_i(host_req_tenant), .host_req_table_i(host_req_table), .host_req_row_i(host_req_row), .host_req_tag_i(host_req_tag), .host_req_opcode_i(host_req_opcode), .host_req_credit_o(host_req_credit), .host_pay_tvalid_i(host_pay_tvalid), .host_pay_tready_o(host_pay_tready), .host_pay_tdata_i(host_pay_tdata), .host_pay_tid_i(host_pay_tid), .host_pay_tlast_i(host_pay_tlast), .host_pay_credit_o(host_pay_credit), .host_rsp_tvalid_o(host_rsp_tvalid), .host_rsp_tready_i(host_rsp_tready), .host_rsp_tdata_o(host_rsp_tdata), .host_rsp_tid_o(host_rsp_tid), .host_rsp_tlast_o(host_rsp_tlast), .host_rsp_tuser_o(host_rsp_tuser), .host_rsp_credit_i(host_rsp_credit), .row_req_valid_o(row_req_valid), .row_req_ready_i(row_req_ready), .row_req_tenant_o(row_req_tenant), .row_req_table_o(row_req_table), .row_req_row_o(row_req_row), .row_req_tag_o(row_req_tag), .row_req_opcode_o(row_req_opcode), .row_req_credit_i(row_req_credit), .row_pay_tvalid_o(row_pay_tvalid), .row_pay_tready_i(row_pay_tready), .row_pay_tdata_o(row_pay_tdata), .row_pay_tid_o(row_pay_tid), .row_pay_tlast_o(row_pay_tlast), .row_pay_credit_i(row_pay_credit), .row_rsp_tvalid_i(row_rsp_tvalid), .row_rsp_tready_o(row_rsp_tready), .row_rsp_tdata_i(row_rsp_tdata), .row_rsp_tid_i(row_rsp_tid), .row_rsp_tlast_i(row_rsp_tlast), .row_rsp_tuser_i(row_rsp_tuser), .row_rsp_credit_o(row_rsp_credit), .psel_i(psel), .penable_i(penable), .pwrite_i(pwrite), .paddr_i(paddr), .pwdata_i(pwdata), .pstrb_i(pstrb), .pprot_i(pprot), .pready_o(pready), .prdata_o(prdata), .pslverr_o(pslverr), .irq_o(irq));
+  bzt_ada_top u_dut (`BZT_ADA_PORTS_TOP(host_, row_, ));
 
   // Outputs low in reset: handshakes, credits and the interrupt
   wire [3*NumTenants+7:0] low_in_reset = {
