@@ -1686,6 +1686,19 @@ also passed once when run by hand from a random register state of the top
 passes seeds 1 and 2. A copy of csr whose commands never raised the fence failed
 seed 1, with the model reporting updates admitted during the fence.
 
+The smoke test is also the engine's gate-level top-level test. Its gate file
+list ``dv/ada/tb/gate.f`` defines ``BZT_NETLIST``, so that the test
+instantiates the synthesized netlist without size parameters and stops
+unless it runs at the layout size, on one line that the port check of
+``make pnr`` reads. The same list builds ``tb_ada_gate_reset``, which starts
+the netlist from an unknown state, holds reset for 8 cycles, checks that every
+handshake, credit and interrupt output and ``pslverr_o`` is known in reset
+and for 200 cycles after it, and that the handshake, credit and interrupt
+outputs and ``pready_o`` are low in reset, and then reads ``ID`` and
+``CONFIG``. Both passed on the netlist synthesized for the layout
+(``make pnr-gate-ada``, seed 1), and the routed netlist was proved equal to
+the RTL (Synthesis, section Adagrad engine layout).
+
 Engine harness
 ~~~~~~~~~~~~~~
 

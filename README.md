@@ -264,6 +264,11 @@ the pooling tests' row-server model and the APB model from a random register
 state, check every row request, payload beat and response against the
 engine's reference model, and measure the targets (Verification, section
 Adagrad engine). A smoke test of the top (`ada_smoke`) also checks the wiring.
+`make pnr` takes the top through layout, equivalence and gate-level tests at
+the layout size of four tenants and 1,024 state words. It is laid out whole,
+at 248,153 synthesized cells, because its lanes keep their width at any size
+and the layout met every check that way (Synthesis, section Adagrad engine
+layout).
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -278,11 +283,14 @@ Adagrad engine). A smoke test of the top (`ada_smoke`) also checks the wiring.
 | Update, payload credit pulse to the row request port, and to its last payload beat (H) | at most 152 and 150 cycles | 78 and 83 cycles | `make test` (ada_perf_update, ada_perf_hot) |
 | Stray response ending in the cycle a request is forwarded | settles that request, the request's own response is the stray | pass | `make test` (ada_rsp_stray) |
 | Setup slack of the full-size top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +38.1 ps, 257,002 cells, 136 macros (commit 3a4a715) | `make synth SYNTH_TOP=bzt_ada_top SYNTH_FILES=rtl/bzt_ada.f` |
+| Top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +195.3 and +1,080.5 ps, hold +39.0 and +7.4 ps, 0 router violations, 0 unrouted nets, 313,462 standard cells and 9 macros (commit 85568e9) | `make pnr-layout-ada pnr-check-ada` |
+| Routed netlist equal to its RTL | proved | proved in 335 s, 3,313 compare points (layout of commit 85568e9, RTL of commit 6d1cd12) | `make pnr-equiv-ada` |
+| Gate-level test of the synthesized layout-size netlist, from an unknown state | passes, every control output known out of reset | the reset test and tb_ada_smoke pass; the harness's ports match the netlist's widths (netlist of commit 85568e9, tests of commit 6d1cd12) | `make pnr-gate-ada` |
 | Deliberate one-line faults of the engine caught by their unit's test | every one | 12 of 12 (M43 to M54) | `make mutants` |
 
 | Item | Reason |
 |---|---|
-| No layout, equivalence or gate-level run of the engine | `make pnr`, which makes all three for the other tops, does not yet take the engine |
 | No coverage figures of the engine | `dv/coverage_runs.txt` lists three of its runs (ada_issue, ada_rate, ada_smoke_full), but the report of `make coverage` has no unit for `rtl/bzt_ada_*.sv` and fails on every point of those files (seen with `make coverage TESTS=ada_rate`). The top-level tests were not among the candidate runs |
+| The engine's gate-level top-level test is the smoke test | the harness of the top-level tests written from the specification (`tb_ada_top`) has no netlist switch yet, so `make pnr-gate-ada` runs `tb_ada_smoke` with the reset test |
 | A stray that ends in the cycle a request is forwarded is tested by one directed case only (`ada_rsp_stray`) | the random traffic of `ada_issue` sends strays only while nothing is owed, so it never reaches that cycle |
 | The rate unit's latency (`RateLatency`) is checked only through scale's assertion that rate results arrive in its take phase | the rate unit's file list does not read the package, so the unit holds no check of its own latency |
