@@ -18,7 +18,7 @@ from run_tests import (COVERAGE_RUNS, HARNESSES, ROOT, block_under_test, cores, 
 TARGET = 90.0
 
 # Files that must each reach the target in lines and branches
-FILE_TARGETS = ["rtl/bzt_pool_*.sv", "rtl/bzt_fp_mul.sv", "rtl/bzt_fp_narrow.sv"]
+FILE_TARGETS = ["rtl/bzt_pool_*.sv", "rtl/bzt_fp_mul.sv", "rtl/bzt_fp_narrow.sv", "rtl/bzt_ada_*.sv"]
 CONTROL = "dv/coverage.vlt"
 WAIVERS = "dv/coverage_waivers.txt"
 
@@ -63,6 +63,14 @@ UNITS = [
     ("pool_rob", r"bzt_pool_rob\.sv"),
     ("pool_mac", r"bzt_pool_mac\.sv"),
     ("pool_out", r"bzt_pool_out\.sv"),
+    ("ada_csr", r"bzt_ada_csr\.sv"),
+    ("ada_intake", r"bzt_ada_intake(_buffer)?\.sv"),
+    ("ada_norm", r"bzt_ada_norm\.sv"),
+    ("ada_state", r"bzt_ada_state\.sv"),
+    ("ada_rate", r"bzt_ada_rate\.sv"),
+    ("ada_scale", r"bzt_ada_scale\.sv"),
+    ("ada_issue", r"bzt_ada_issue\.sv"),
+    ("ada_rsp", r"bzt_ada_rsp\.sv"),
 ]
 
 
