@@ -68,7 +68,8 @@ HARNESSES = [
      "blocks": ("bzt_train_top", "bzt_infer_top"), "stand_in": (), "checker": None, "build": None},
     # The Adagrad engine has one top, so no define picks another block
     {"file": "dv/ada/tb/tb_ada_top.sv", "module": "tb_ada_top", "shared": True, "infer": None,
-     "blocks": ("bzt_ada_top", "bzt_ada_top"), "stand_in": ("BZT_ADA_DUT",), "checker": None,
+     "blocks": ("bzt_ada_top", "bzt_ada_top"), "stand_in": ("BZT_ADA_DUT",),
+     "checker": "dv/ada/tb/bzt_ada_cover.sv",
      "build": "ada_harness"},
     # The review tests include this environment, which holds the engine, so each is a top of its own
     {"file": "dv/pool/review/pool_review_env.svh", "module": None, "shared": False, "infer": "POOL_INFER",
