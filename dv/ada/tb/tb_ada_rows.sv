@@ -223,6 +223,7 @@ module tb_ada_rows;
   task automatic store_errors();
     logic [31:0] value;
     $display("tb_ada_rows: an uncorrectable state word, POISON from the engine");
+    tb.clear_errors();
     tb.corrupt_word(30, 1'b1);
     tb.update(StepFp32, 30, tb.random_grad(FMT_FP32));
     tb.update(StepFp32, 30, tb.random_grad(FMT_FP32));
@@ -276,6 +277,7 @@ module tb_ada_rows;
 
   task automatic row_server_errors();
     $display("tb_ada_rows: POISON and DECERR from the row server, the state step kept");
+    tb.clear_errors();
     tb.u_server.poison_row[key_of(table_t'(StepFp32), 40)] = 1'b1;
     tb.update(StepFp32, 40, tb.random_grad(FMT_FP32));
     tb.update(StepFp32, 40, tb.random_grad(FMT_FP32));
@@ -285,6 +287,8 @@ module tb_ada_rows;
     tb.update(StepFp32, 40, tb.random_grad(FMT_FP32));
     tb.u_server.decerr_table[StepBf16] = 1'b1;
     tb.wait_quiet(20000, "after POISON");
+    tb.check_registers("row server POISON");
+    tb.clear_errors();
     tb.update(StepBf16, 12, tb.random_grad(FMT_BF16));
     tb.update(StepBf16, 12, tb.random_grad(FMT_BF16));
     tb.update(StepBf16, 12, tb.random_grad(FMT_BF16));
@@ -349,6 +353,7 @@ module tb_ada_rows;
     int other;
     other = (tb.ada_ref.tenant + 1) % tb.NumTenants;
     $display("tb_ada_rows: requests and payload beats of another tenant");
+    tb.clear_errors();
     tb.refused_request(other, RawFp32, 5, OP_LOOKUP);
     tb.lookup(RawFp32, 5);
     tb.refused_request(other, StepFp32, 6, OP_UPDATE);
@@ -356,6 +361,12 @@ module tb_ada_rows;
     tb.update(StepFp32, 6, tb.random_grad(FMT_FP32), 30);
     tb.wait_quiet(20000, "other tenant");
     tb.check_registers("other tenant");
+
+    // Log a payload of another tenant as the first event
+    tb.clear_errors();
+    tb.stray_row(other, tb.random_grad(FMT_FP32));
+    tb.wait_quiet(20000, "payload of another tenant");
+    tb.check_registers("payload of another tenant");
 
     $display("tb_ada_rows: a request beyond the 16 intake credits");
     tb.clear_errors();
@@ -412,6 +423,22 @@ module tb_ada_rows;
     tb.wait_quiet(20000, "lookup after the strays");
   endtask
 
+  // Downstream credits held back by the row server, with requests and then
+  // updates waiting for them
+  task automatic credits_withheld();
+    $display("tb_ada_rows: downstream credits held back with requests waiting");
+    tb.u_server.credit_delay_min = 200;
+    tb.u_server.credit_delay_max = 200;
+    for (int index = 0; index < 20; index++) tb.lookup(RawFp32, row_t'(index));
+    tb.wait_quiet(20000, "lookups beyond the request credits");
+    for (int index = 0; index < 10; index++)
+      tb.update(RawFp32, row_t'(index), tb.random_grad(FMT_FP32));
+    tb.wait_quiet(20000, "updates beyond the payload credits");
+    tb.u_server.credit_delay_min = 3;
+    tb.u_server.credit_delay_max = 3;
+    tb.check_registers("credits held back");
+  endtask
+
   task automatic tenant_change();
     int other;
     other = tb.NumTenants - 1;
@@ -421,6 +448,7 @@ module tb_ada_rows;
     for (int index = 0; index < 12; index++) tb.lookup(RawFp32, row_t'(index));
     while (tb.u_host.items.size() > 0) @(posedge tb.clk);
     repeat (20) @(posedge tb.clk);
+    tb.clear_errors();
     tb.reg_write(AdaRegTenant, 32'(other));
     tb.wait_quiet(20000, "traffic under a refused TENANT write");
     tb.u_server.latency_min = 20;
@@ -487,6 +515,7 @@ module tb_ada_rows;
     counters_and_log();
     refused_traffic();
     strays();
+    credits_withheld();
     tenant_change();
     tb.check_registers("end");
     tb.check_store("end", 0, 128);
