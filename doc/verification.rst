@@ -1803,11 +1803,13 @@ Engine tests
        twice and stepped, POISON, DECERR and status 3 from the row server on
        stepped updates, ``WRITE``, ``READ`` and ``INIT`` with a command
        refused while an ``INIT`` walks, counters and the log cleared,
-       requests and payload beats of another tenant, a request beyond the
+       requests and payload beats of another tenant, each error code logged
+       first after a clear of the log, a request beyond the
        intake credits, a payload row beyond the payload credits, payloads
        ahead of their requests, responses from the row server while none is
-       owed, of the engine's tenant and of another, a ``TENANT`` write refused under traffic and
-       taken when idle, a ``TENANT`` write of the tenant already served,
+       owed, of the engine's tenant and of another, lookups and raw updates
+       while the row server returns its credits 200 cycles late, a
+       ``TENANT`` write refused under traffic and taken when idle, a ``TENANT`` write of the tenant already served,
        which keeps the response credits, and 300 response credits granted,
        of which 255 are held
    * - ``ada_stress`` (1, 2, 3), ``ada_stress_layout`` (1, 2)
@@ -1889,6 +1891,12 @@ engine or leaves their outcome open:
   event in the same cycle, but it does not give the cycle in which a port
   event reaches a counter, and the error log may take three cycles.
 * ``STALLS`` is not checked, because the model does not keep time.
+
+The figures below were measured before ``tb_ada_rows`` gained its steps that
+log each error code first and hold back the row server's credits. With them,
+``make test TEST_JOBS=2 TESTS='ada_rows ada_rows_layout'`` passes its three
+runs in 3.0 to 3.3 CPU seconds each, and both full-size and layout runs also
+pass under ``make coverage`` (section Choosing the coverage runs).
 
 On the present design, ``make test TEST_JOBS=2 TESTS='ada_smoke ada_rows
 ada_rows_layout ada_stress ada_stress_layout ada_fence ada_fence_layout
@@ -2093,6 +2101,78 @@ output holds. A gradient row counts as before its bag when its last beat is
 taken before the bag's first entry, and as after its bag when all the bag's
 entries were taken first.
 
+The Adagrad engine's cover points are covergroups in
+``dv/ada/tb/bzt_ada_cover.sv``, in the same form: a class of groups in
+``bzt_ada_cover_pkg``, built at the first clock edge by a module that the
+coverage build binds into ``tb_ada_top``. Their names begin with ``ada_``,
+and they sample the engine's ports and its registers as APB writes and reads
+show them. From the APB port the module keeps ``TENANT`` and each table's
+``TABLE_CTRL``, ``TABLE_STATE_BASE`` and ``TABLE_STATE_ROWS`` as written and
+taken. From the host ports it keeps the intake queue by the rules of the
+Adagrad engine interface specification (section Requests and credits): the
+credit pulses of a cycle are counted before the requests taken in the cycle
+before, and a request of another tenant or one that finds 16 requests queued
+is refused. Each pulse of ``host_req_credit_o`` admits the head of that queue
+with the table settings in force, and the admitted request stays in a flight
+list until it is taken on the row request port or answered by the engine.
+
+.. list-table:: Adagrad engine covergroups
+   :header-rows: 1
+
+   * - Group
+     - Bins
+     - Sampled from
+   * - ``ada_update_cg``
+     - table format x Adagrad or raw table
+     - every update admitted
+   * - ``ada_region_cg``
+     - table format x the row's place in its state region (row 0, the last
+       row, a row between, a row at or above the state row count)
+     - every update of an Adagrad table admitted
+   * - ``ada_request_cg``
+     - lookup, stepped update and raw update
+     - row request handshake
+   * - ``ada_state_cg``
+     - ``INIT``, ``WRITE`` and ``READ`` taken, an ``INIT`` or ``WRITE`` taken
+       within 38 cycles of the admission of a stepped update, and an own
+       POISON to an update whose poisoned state came from the store or from
+       the update before
+     - ``STATE_CMD`` writes, host response port
+   * - ``ada_response_cg``
+     - own DECERR, own POISON, and POISON and DECERR (or status 3) from the
+       row server to a stepped update
+     - host and row response ports
+   * - ``ada_flow_cg``
+     - a full intake queue (16 requests), a full gradient buffer (48 rows),
+       a full flight queue (64 requests), and no downstream request credit
+       or no payload credit while a request or update waits to be sent
+     - host and row ports
+   * - ``ada_register_cg``
+     - a ``TENANT`` write refused with ``PSLVERR``, and a
+       ``TABLE_STATE_BASE`` or ``TABLE_STATE_ROWS`` write refused
+     - APB access cycle of writes with all strobes set
+   * - ``ada_error_log_cg``
+     - each of the ten codes
+     - ``ERR_STATUS`` reads with the valid bit set
+
+An update takes its state from the update before it when the last stepped
+update admitted before it is of the same word and was admitted at most seven
+cycles earlier, so that its state write comes after this update's read. An
+own response is a last beat on the host response port with status POISON or
+DECERR whose tag is that of an update admitted and not yet sent downstream.
+A row server error counts for a stepped update when the last request sent
+with its tag was one. The ports do not show when scale frees a place, so the
+gradient buffer counts the payload rows held before admission and the
+updates admitted whose payload has not left the row payload port or that the
+engine has not answered. This count can exceed the engine's own by the rows
+waiting in its payload queue and slice, so the bin shows that 48 rows were
+in the engine or behind it, not that no place was free. The flight queue
+likewise counts a request until its handshake, the two entries of the
+request slice included. An event that lasts several cycles is sampled in its
+first cycle. The error log keeps only the first event after a clear, so a
+code is sampled only where a test clears the log before the event and reads
+it after.
+
 Coverage
 --------
 
@@ -2102,8 +2182,8 @@ line, branch and covergroup coverage, merges the data with
 of ``rtl/`` and the hits of every cover bin. Only the RTL is instrumented for
 lines and branches: ``dv/coverage.vlt`` turns that coverage off for the
 testbench, model and checker files, and the covergroups of
-``dv/tb/bzt_cover.sv`` and ``dv/pool/tb/bzt_pool_cover.sv`` are counted all
-the same. The figures count points as
+``dv/tb/bzt_cover.sv``, ``dv/pool/tb/bzt_pool_cover.sv`` and
+``dv/ada/tb/bzt_ada_cover.sv`` are counted all the same. The figures count points as
 Verilator places them (a block of statements is one line point, and each arm
 of an ``if`` or ``case`` is one branch point). A point counts as hit when any
 test hit it in any build, at any size and in either variant, unit tests
@@ -2114,18 +2194,27 @@ accumulator, and the ``shared`` unit the packages, ``bzt_quota``,
 (``bzt_pool_cmd`` and ``bzt_pool_cmd_grad``), ``pool_issue``, ``pool_scale``,
 ``pool_lanes`` (``bzt_fp_mul`` and ``bzt_fp_narrow``), ``pool_rob``,
 ``pool_mac`` and ``pool_out``. Its two tops and ``bzt_pool_core`` only
-connect the units and hold no line or branch point, so they form no unit. A
-point that appears in them later belongs to no unit and fails the report
-until a unit is added for it.
+connect the units and hold no line or branch point, so they form no unit.
+The Adagrad engine's units are ``ada_csr``, ``ada_intake`` (``bzt_ada_intake``
+and ``bzt_ada_intake_buffer``), ``ada_norm``, ``ada_state``, ``ada_rate``,
+``ada_scale``, ``ada_issue`` and ``ada_rsp``, and its top and
+``bzt_ada_core`` hold no point either. The shared leaves that the engine
+instantiates count in the units that already hold them (``bzt_fp_add`` in
+gradacc, ``bzt_fp_mul`` and ``bzt_fp_narrow`` in pool_lanes, the SECDED
+coder in dataarr, ``bzt_reg_slice`` in ports, the RAM and bank queue in
+shared). A point that appears in a file of no unit fails the report until a
+unit is added for it.
 
 The target fails when the line or branch total is below 90 percent, when a
 cover bin is not hit, when a covergroup of a harness's cover point file
-(``dv/tb/bzt_cover.sv`` or ``dv/pool/tb/bzt_pool_cover.sv``) has no bins in
-the data because no run built that harness, when a test fails that is not listed in
+(``dv/tb/bzt_cover.sv``, ``dv/pool/tb/bzt_pool_cover.sv`` or
+``dv/ada/tb/bzt_ada_cover.sv``) has no bins in the data because no run built
+that harness, when a test fails that is not listed in
 ``dv/known_failures.txt``, when a build fails, when a data file is missing or
 cannot be read, when a unit has no points at all, or when a file of the
 pooling engine (``rtl/bzt_pool_*.sv`` and the lanes ``bzt_fp_mul`` and
-``bzt_fp_narrow``) is below 90 percent of its own lines or branches. Each of these was made
+``bzt_fp_narrow``) or of the Adagrad engine (``rtl/bzt_ada_*.sv``) is below
+90 percent of its own lines or branches. Each of these was made
 to happen once and failed the target: a build command that fails, a test with
 a planted ``$error`` in a copy of the tree, a data file removed before a
 report, a report of ``tb_review_rmw`` alone (88.7 percent of branches), and
@@ -2308,6 +2397,61 @@ The training harness build is the largest of the engine's and took three
 times the inference build's CPU time at that load. The unit builds of the
 first selection took 61 to 158 CPU seconds each in the same runs.
 
+The Adagrad engine's section was chosen in the same way, once its
+covergroups were bound into ``tb_ada_top``, and replaced its former three
+runs (``ada_issue``, ``ada_rate`` and ``ada_smoke_full``, chosen before the
+top-level tests and their cover points existed). The candidates were the
+first seeds of every engine entry that builds under Verilator: the nine unit
+entries, ``ada_smoke`` and ``ada_smoke_full``, and the twelve harness
+entries, ``ada_rows``, ``ada_stress``, ``ada_fence``, ``ada_reset``,
+``ada_perf_update``, ``ada_perf_hot``, ``ada_latency_lookup`` and
+``ada_latency_update`` in the full-size harness build and the four
+layout-size entries in the layout build. The layout entries are candidates
+because the rule that leaves out layout-size entries looks for ``_layout``
+in the file list's name, and the engine's list is ``dv/ada/tb/layout.f``.
+``ada_ref_self`` is no candidate: its build stops in the C++ compiler, where
+Verilator 5.052 has no string conversion for a queue of the model's event
+structs, and its file list holds only the packages of ``rtl/``, which carry
+no point. The unit candidates ran in one ``--candidates`` run and the
+harness candidates in another, with one and two builds of three compiler
+processes at a time on cores shared with other work (load 20 to 38). Every
+run passed. Their data, run times and build times were put in one build
+folder for ``--select``::
+
+    make coverage COVERAGE_ARGS="--select --add --file-goal 90 --file-pattern 'rtl/bzt_ada_*'" TESTS="..."
+
+The 23 candidates hold 284 line and 602 branch points and hit all 52 bins of
+the engine. The selection took ``ada_rows_layout`` seed 1, which alone hits
+49 bins, and then ``ada_reset_layout`` seed 1 for the other three, both in
+the layout harness build, which met the total and the file goals without a
+further run:
+
+.. list-table:: Adagrad engine runs of ``dv/coverage_runs.txt``
+   :header-rows: 1
+
+   * - Run
+     - Lines after it
+     - Branches after it
+     - Bins after it
+   * - ``ada_rows_layout`` seed 1
+     - 95.1%
+     - 96.0%
+     - 49 of 52
+   * - ``ada_reset_layout`` seed 1
+     - 95.4%
+     - 98.5%
+     - 52
+
+In the candidate runs the layout harness build took 690 CPU seconds and the
+full-size harness build 721, and the two runs 3.9 and 7.3 CPU seconds, so
+the engine's section costs about 701 CPU seconds there. Against the
+candidates' points the two runs hit at least 92.7 percent of the lines and
+95.7 percent of the branches of each engine file (the lowest is
+``bzt_ada_rate``, 38 of 41 lines and 44 of 46 branches). The full-size
+harness build is not in the list, so ``make coverage`` counts the engine as
+built at the layout size, and the full-size entries run in the simulator of
+``make test`` only.
+
 Builds
 ~~~~~~
 
@@ -2315,10 +2459,12 @@ The harness tests of one file list share one build. The script writes a
 top (``tb_shared``) that holds one harness and every test module of the
 list, and defines ``BZT_SHARED_HARNESS`` (see Testbench). Each run passes
 ``+test=tb_<name>``, so one binary runs every test and seed of its list. A
-build holds only the tests of the run, so the default run has two builds:
+build holds only the tests of the run, so the default run has five builds:
 ``train.f`` with ``tb_stress``, ``tb_decerr``, ``tb_credit_errors`` and
-``tb_reset_writes``, and ``tb_data_errors`` alone from ``train_directed.f``,
-which needs no shared top. A unit test keeps a build of its own, because
+``tb_reset_writes``, ``tb_data_errors`` alone from ``train_directed.f``,
+which needs no shared top, the pooling engine's inference and training
+harnesses with three tests each, and the Adagrad engine's layout-size
+harness (``dv/ada/tb/layout.f``) with ``tb_ada_rows`` and ``tb_ada_reset``. A unit test keeps a build of its own, because
 its module instantiates its own unit. The file list and the top of each
 shared build are left in its folder under ``build/coverage/obj``.
 
@@ -2413,6 +2559,156 @@ is left out with it.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
+
+``make BUILD=build/ci PYTHON=<venv> COVERAGE_JOBS=2 COVERAGE_RUNS=2
+coverage``, as CI runs it but with two runs at a time, made the 13 runs of
+``dv/coverage_runs.txt`` on commit 6470678: the cache's five, the pooling
+engine's six and the Adagrad engine's two. It ran under ``taskset -c 2-7
+nice``, on six cores shared with other work (load 20 to 30), with two builds
+of three compiler processes at a time and a compiler cache that started
+empty. All 13 runs passed and the target passed. The runs hit all 213 cover
+bins (86 of the cache, 75 of the pooling engine, 52 of the Adagrad engine),
+1,052 of 1,057 line points (99.5 percent) and 2,096 of 2,118 branch points
+(99.0 percent), with 11 points waived (4 of them hit). Every file of both
+engines reached 90 percent of its lines and branches. The check took 1,090 s
+of wall time, 2,807 CPU seconds in its five builds and 226 in its runs:
+
+.. list-table:: Builds and runs of ``make coverage``, commit 6470678
+   :header-rows: 1
+
+   * - Build
+     - Runs
+     - Build CPU
+     - Run CPU
+   * - ``dv/tb/train.f``
+     - ``top_stress``, ``top_decerr``, ``top_credit_errors``,
+       ``top_reset_writes``
+     - 752 s
+     - 116, 1, 4 and 4 s
+   * - ``dv/tb/train_directed.f``
+     - ``top_data_errors``
+     - 981 s
+     - 63 s
+   * - ``dv/pool/tb/infer.f``
+     - ``pool_rows_infer``, ``pool_first_cycle_infer``,
+       ``pool_tenant_cut_infer``
+     - 266 s
+     - 1, 4 and 2 s
+   * - ``dv/pool/tb/train.f``
+     - ``pool_stress``, ``pool_reset``, ``pool_perf_fwd_slow``
+     - 304 s
+     - 7, 1 and 14 s
+   * - ``dv/ada/tb/layout.f``
+     - ``ada_rows_layout``, ``ada_reset_layout``
+     - 503 s
+     - 3 and 6 s
+
+.. list-table:: Line and branch points hit, by unit, commit 6470678
+   :header-rows: 1
+
+   * - Unit
+     - Line
+     - Branch
+   * - top
+     - 1 of 1
+     - none
+   * - ports
+     - 12 of 12
+     - 28 of 28
+   * - csr
+     - 50 of 50
+     - 140 of 142
+   * - ingress
+     - 19 of 19
+     - 53 of 54
+   * - keyhash
+     - 18 of 18
+     - 8 of 8
+   * - tagpipe
+     - 66 of 67
+     - 106 of 106
+   * - sketch
+     - 51 of 51
+     - 86 of 88
+   * - mshr
+     - 131 of 131
+     - 251 of 256
+   * - dataarr
+     - 114 of 114
+     - 141 of 142
+   * - gradacc
+     - 27 of 27
+     - 72 of 72
+   * - wbuf
+     - 80 of 80
+     - 161 of 164
+   * - axim
+     - 37 of 37
+     - 91 of 92
+   * - maint
+     - 41 of 41
+     - 49 of 50
+   * - egress
+     - 30 of 30
+     - 64 of 64
+   * - shared
+     - 16 of 16
+     - 36 of 36
+   * - pool_csr
+     - 20 of 20
+     - 60 of 62
+   * - pool_cmd, pool_issue, pool_scale, pool_lanes, pool_rob, pool_mac,
+       pool_out
+     - every point (121)
+     - every point (266)
+   * - ada_csr
+     - 25 of 25
+     - 101 of 102
+   * - ada_intake
+     - 37 of 37
+     - 90 of 90
+   * - ada_norm
+     - 10 of 10
+     - 22 of 22
+   * - ada_state
+     - 36 of 37
+     - 93 of 94
+   * - ada_rate
+     - 38 of 41
+     - 44 of 46
+   * - ada_scale
+     - 36 of 36
+     - 50 of 50
+   * - ada_issue
+     - 22 of 22
+     - 66 of 66
+   * - ada_rsp
+     - 14 of 14
+     - 18 of 18
+   * - total
+     - 1,052 of 1,057 (99.5 percent)
+     - 2,096 of 2,118 (99.0 percent)
+
+The eight engine points not hit are the saturation arm of the counter add
+in ``bzt_ada_csr``, the subnormal exponent arms of both divide operands, the
+far-shift arm of the quotient and the infinite and overflowing norm arms in
+``bzt_ada_rate``, and, in ``bzt_ada_state``, the arm of a command that is
+not a read and the ``default`` of its command state. The 23 candidate runs
+together miss only two of them, the counter saturation and the ``default``,
+and the unit tests that hit the other six run in the simulator in CI. The
+other 19 points not hit lie in the units of the cache and the pooling
+engine, whose runs are unchanged.
+
+Before the engine's runs were chosen again, ``make BUILD=build/step1
+COVERAGE_JOBS=1 COVERAGE_THREADS=3 COVERAGE_RUNS=1 coverage`` made the 14
+runs of the former list, with the engine's ``ada_issue``, ``ada_rate`` and
+``ada_smoke_full``, on commit 35f775e with the engine's cover point file
+already named in ``dv/run_tests.py``. Every run passed, every file had a
+unit, and lines (1,052 of 1,057), branches (2,091 of 2,118), each engine
+file (``bzt_ada_csr`` lowest, 23 of 25 lines and 97 of 102 branches) and the
+bins of the cache and the pooling engine met the target. It failed only
+because no run built the engine's harness, so the engine's covergroups had
+no data.
 
 ``make coverage`` with the five runs of ``dv/coverage_runs.txt``, on the
 working tree of commit b894438 before these changes were committed, passed
@@ -3031,8 +3327,14 @@ cores shared with other work:
      -
      - about 139 s
 
-None of these entries is in ``dv/coverage_runs.txt``, so CI runs all of them
-in the simulator. ``.ci/run`` was not timed with them.
+Seed 1 of ``ada_rows_layout`` and of ``ada_reset_layout`` is in
+``dv/coverage_runs.txt``, so CI makes those two runs under Verilator in
+``make coverage`` and every other seed of these entries in the simulator.
+The engine's share of ``make coverage`` is the layout harness build and its
+two runs, 503 and 9 CPU seconds in the run of section Coverage results, in
+place of the three unit and smoke builds of its former runs (187 CPU seconds of
+builds and 11 of runs in a run of those three alone). ``.ci/run`` was not
+timed with them.
 
 Review and model findings
 -------------------------

@@ -143,7 +143,7 @@ Release 1.0 holds:
 | Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | unbounded by k-induction: all 8 tag rules, all 6 write-back rules, and 6 of the 9 MSHR rules (one open MSHR per key, key match, no allocation beside an open MSHR, merge into it, tenant cap, no write wait for a copy); bounded to depth 24: the MSHR's AR-after-write rule and its two fill-error rules; every cover reached | `make formal` (tagpipe:prove, mshr:prove, wbuf:prove, mshr:check) |
 | Retirement of an allocated MSHR and write-back entry, environment with memory latency 6 and no stall | within the stated bound (97 and 68 cycles at this size) | first MSHR held at most 48 cycles (depth 58, errors allowed); first write-back entry at most 40 cycles (depth 47); both environments reach the full depth | `make formal` (mshr:bound, wbuf:bound, mshr:reach, wbuf:reach) |
 | Deliberate one-line faults of the cache caught by their unit's test | 30 | 29 caught, 1 proved equivalent (M01 to M10, M12 to M30, M41) | `make mutants` |
-| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 99.8% of lines (816 of 818), 98.7% of branches (1,581 of 1,602), every bin hit, 8 waived points, from the eight runs of `dv/coverage_runs.txt`, each pooling engine file at least 94% (commit 67990bd); the cache alone at the release, 99.9% and 98.7% from five runs (commit a9d7ea1); the engine's 75 cover bins all hit, with 168 of 168 engine lines and 409 of 412 branches, by its six runs of the list made alone (commit 5c87dac) | `make coverage` |
+| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 99.5% of lines (1,052 of 1,057), 99.0% of branches (2,096 of 2,118), all 213 bins hit (86 of the cache, 75 of the pooling engine, 52 of the Adagrad engine), 11 waived points, from the 13 runs of `dv/coverage_runs.txt` in five builds, each pooling and Adagrad engine file at least 90% (lowest `bzt_ada_rate`, 92.7% of lines and 95.7% of branches), 2,807 CPU seconds of builds and 226 of runs (commit 6470678); the cache alone at the release, 99.9% and 98.7% from five runs (commit a9d7ea1) | `make coverage` |
 | Protocol models | no error | both pass | `make model` |
 | `.ci/run` as CI runs it, clean clone, empty home folder | at most 75 minutes on 2 cores, about 30 on 8 | 47 minutes on 2 cores (commit a9d7ea1); 20 minutes on 8 cores (commit 67990bd, with the pooling engine's checks) | `.ci/run` |
 
@@ -151,8 +151,8 @@ Release 1.0 holds:
 
 | Item | Reason |
 |---|---|
-| In CI five runs run under Verilator only | `make test` leaves the runs of `dv/coverage_runs.txt` to `make coverage` (`TEST_ARGS=--leave-coverage-runs`); `make test` without the setting runs every seed in the simulator |
-| Coverage in CI counts five runs in two builds, so 17 points are not hit there | the other tests run only in the simulator, which counts no coverage. The 69 candidate runs that the five were chosen from hit every point, and three of the 17 are arms of the inference variant, which has no build in the CI run. The list has to be chosen again (`COVERAGE_ARGS=--candidates`, then `--select`) when the RTL or the tests change; 21 long candidate runs were not measured (Verification, section Coverage) |
+| In CI the 13 runs of `dv/coverage_runs.txt` run under Verilator only | `make test` leaves the runs of `dv/coverage_runs.txt` to `make coverage` (`TEST_ARGS=--leave-coverage-runs`); `make test` without the setting runs every seed in the simulator |
+| Coverage in CI counts 13 runs in five builds, so 27 points are not hit there | the other tests run only in the simulator, which counts no coverage. The cache's five runs and the pooling engine's six were chosen from their candidates before, the Adagrad engine's two from its 23 candidates, which together miss two engine points. Three cache points are arms of the inference variant, which has no cache build in the CI run. The list has to be chosen again (`COVERAGE_ARGS=--candidates`, then `--select`) when the RTL or the tests change; 21 long cache candidate runs were not measured (Verification, section Coverage) |
 | Four points waived | the two early-return arms of `port_of` in the data array bank (Verilator does not count them although fills and write-back reads take them) and the saturation of the two simulation-only hold counters that only their assertions read (`bzt_mshr`, `bzt_wbuf`) are waived |
 | Three MSHR rules are proved only to depth 24 (`MshrNoReadBeforeWriteDone`, `TakenErrorCurrent`, `NoErrorAfterTaken`), and the retirement bounds only to depths 58 and 47, for the first MSHR and the first write-back entry | the three rules need invariants that follow each beat through the fill buffer, which were not written; a later allocation plus a hold bound lies beyond the depth that decides within the time budget, and no induction of the hold counters was attempted |
 | The write-back retirement bound leaves out errors and the poison store | with them the bound job's last step was undecided after 18 minutes |
@@ -278,9 +278,12 @@ Adagrad engine). A smoke test of the top (`ada_smoke`) also checks the wiring.
 | Update, payload credit pulse to the row request port, and to its last payload beat (H) | at most 152 and 150 cycles | 78 and 83 cycles | `make test` (ada_perf_update, ada_perf_hot) |
 | Setup slack of the full-size top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +38.1 ps, 257,002 cells, 136 macros (commit 3a4a715) | `make synth SYNTH_TOP=bzt_ada_top SYNTH_FILES=rtl/bzt_ada.f` |
 | Deliberate one-line faults of the engine caught by their unit's test | every one | 12 of 12 (M43 to M54) | `make mutants` |
+| Line and branch coverage of each engine file, and the engine's cover bins | at least 90% each, every bin hit | every file at least 92.7% of lines and 95.7% of branches, 218 of 222 lines and 484 of 488 branches of the engine's units, all 52 bins, from `ada_rows_layout` and `ada_reset_layout` (commit 6470678) | `make coverage` |
 
 | Item | Reason |
 |---|---|
 | No layout, equivalence or gate-level run of the engine | `make pnr`, which makes all three for the other tops, does not yet take the engine |
-| No coverage figures of the engine | `dv/coverage_runs.txt` lists three of its runs (ada_issue, ada_rate, ada_smoke_full), but the report of `make coverage` has no unit for `rtl/bzt_ada_*.sv` and fails on every point of those files (seen with `make coverage TESTS=ada_rate`). The top-level tests were not among the candidate runs |
+| Coverage in CI counts the engine at the layout size only | the selection chose two runs of the layout-size harness (`ada_rows_layout`, `ada_reset_layout`), which hit every engine bin and the file targets at the lowest CPU time. The full-size harness and the unit tests run in the simulator only, where no coverage is counted |
+| Two engine cover bins are counted at the ports, not inside the engine | the gradient buffer counts the payload rows held and the updates admitted whose payload has not left the row port, and the flight queue counts a request until its handshake, so both can exceed the engine's own count by the payload queue and the request slice (Verification, section Cover points) |
+| `ada_ref_self` does not build under Verilator | the C++ compiler stops on a string conversion that Verilator 5.052 lacks for a queue of the model's event structs. It passes in the simulator, and its file list holds no RTL point |
 | Two reads in the engine's units may pass the end of their arrays by the elaboration check (`bzt_ram_sp` under the 48-row beat banks, the 40-entry scalar queue of scale) | they are warnings of `make elab`, which passes; the pointers are kept in range by the units' logic, which their assertions check in simulation |
