@@ -2487,14 +2487,17 @@ together cost more than one harness build, and most points are reached from
 the harness anyway, this keeps the harness builds whose tests alone hit a
 bin and leaves out every unit build.
 
-The list in the repository was chosen on the working tree of commit
-b894438 from 69 of the 90 candidate runs. The other 21 were left out to
-save time, since the four of them timed in the coverage of earlier CI runs
-took 8 to 20 minutes each: ``perf_isolation``,
+The cache's runs of the list were first chosen on the working tree of
+commit b894438 from 69 of the 90 candidate runs. The other 21 were left out
+to save time, since the four of them timed in the coverage of earlier CI
+runs took 8 to 20 minutes each: ``perf_isolation``,
 ``top_stress_order``, ``top_stress_infer``, ``top_stress_error_count``,
 ``top_stress_caps``, the three ``axi_r_stress`` entries at full size,
 ``axi_r_stress_infer_step`` and the twelve ``axi_r_iso`` entries at full
-size. ``top_stress`` seed 1 was measured in a later run. The 69 runs hold
+size. ``top_stress`` seed 1 was measured in a later run. The cache's runs
+were chosen again on commit 08c1f30 from all 90 candidate runs, these 21
+included, and the selection took the same five runs. The figures that
+follow are those of the first selection. The 69 runs hold
 668 line and 1,246 branch points and hit all 86 bins. The CPU times of the
 ``train.f``, ``train_directed.f`` and isolation builds were measured on two
 idle cores in builds of the selected tests (447, 646 and 301 s). The other

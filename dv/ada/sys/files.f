@@ -12,5 +12,6 @@ rtl/bzt_ada_rsp.sv
 rtl/bzt_ada_core.sv
 rtl/bzt_ada_top.sv
 -f dv/checkers/train.f
+-f dv/checkers/ada.f
 -f dv/pool/sys/bench.f
 dv/ada/sys/tb_ada_sys.sv

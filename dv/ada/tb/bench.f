@@ -1,4 +1,5 @@
 -Idv/tb
+-f dv/checkers/ada.f
 rtl/bzt_pool_pkg.sv
 dv/model/bzt_ref_pkg.sv
 dv/tb/bzt_tb_pkg.sv

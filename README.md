@@ -152,7 +152,7 @@ Release 1.0 holds:
 | Item | Reason |
 |---|---|
 | In CI the 13 runs of `dv/coverage_runs.txt` run under Verilator only | `make test` leaves the runs of `dv/coverage_runs.txt` to `make coverage` (`TEST_ARGS=--leave-coverage-runs`); `make test` without the setting runs every seed in the simulator |
-| Coverage in CI counts 13 runs in five builds, so 27 points are not hit there | the other tests run only in the simulator, which counts no coverage. The cache's five runs and the pooling engine's six were chosen from their candidates before, the Adagrad engine's two from its 23 candidates, which together miss two engine points. Three cache points are arms of the inference variant, which has no cache build in the CI run. The list has to be chosen again (`COVERAGE_ARGS=--candidates`, then `--select`) when the RTL or the tests change; 21 long cache candidate runs were not measured (Verification, section Coverage) |
+| Coverage in CI counts 13 runs in five builds, so 27 points are not hit there | the other tests run only in the simulator, which counts no coverage. The cache's five runs and the pooling engine's six were chosen from their candidates before, the Adagrad engine's two from its 23 candidates, which together miss two engine points. Three cache points are arms of the inference variant, which has no cache build in the CI run. The list has to be chosen again (`COVERAGE_ARGS=--candidates`, then `--select`) when the RTL or the tests change (Verification, section Coverage) |
 | Four points waived | the two early-return arms of `port_of` in the data array bank (Verilator does not count them although fills and write-back reads take them) and the saturation of the two simulation-only hold counters that only their assertions read (`bzt_mshr`, `bzt_wbuf`) are waived |
 | Three MSHR rules are proved only to depth 24 (`MshrNoReadBeforeWriteDone`, `TakenErrorCurrent`, `NoErrorAfterTaken`), and the retirement bounds only to depths 58 and 47, for the first MSHR and the first write-back entry | the three rules need invariants that follow each beat through the fill buffer, which were not written; a later allocation plus a hold bound lies beyond the depth that decides within the time budget, and no induction of the hold counters was attempted |
 | The write-back retirement bound leaves out errors and the poison store | with them the bound job's last step was undecided after 18 minutes |
