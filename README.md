@@ -282,7 +282,7 @@ layout).
 | Update with nothing ahead and every credit held, last payload beat to the row request port | at most 128 cycles | 84 cycles | `make test` (ada_latency_update) |
 | Update, payload credit pulse to the row request port, and to its last payload beat (H) | at most 152 and 150 cycles | 78 and 83 cycles | `make test` (ada_perf_update, ada_perf_hot) |
 | Stray response ending in the cycle a request is forwarded | settles that request, the request's own response is the stray | pass | `make test` (ada_rsp_stray) |
-| Setup slack of the full-size top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +38.1 ps, 257,002 cells, 136 macros (commit 3a4a715) | `make synth SYNTH_TOP=bzt_ada_top SYNTH_FILES=rtl/bzt_ada.f` |
+| Setup slack of the full-size top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +0.4 ps, 259,951 cells, 136 macros (commit 4e88c38); +38.1 ps on commit 3a4a715, before the review changes | `make synth SYNTH_TOP=bzt_ada_top SYNTH_FILES=rtl/bzt_ada.f` |
 | Top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +195.3 and +1,080.5 ps, hold +39.0 and +7.4 ps, 0 router violations, 0 unrouted nets, 313,462 standard cells and 9 macros (commit 85568e9) | `make pnr-layout-ada pnr-check-ada` |
 | Routed netlist equal to its RTL | proved | proved in 335 s, 3,313 compare points (layout of commit 85568e9, RTL of commit 6d1cd12) | `make pnr-equiv-ada` |
 | Gate-level test of the synthesized layout-size netlist, from an unknown state | passes, every control output known out of reset | the reset test and tb_ada_smoke pass; the harness's ports match the netlist's widths (netlist of commit 85568e9, tests of commit 6d1cd12) | `make pnr-gate-ada` |
