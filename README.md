@@ -291,6 +291,7 @@ layout).
 
 | Item | Reason |
 |---|---|
+| The full-size top meets the clock by 0.4 ps in the synthesis estimate (commit 4e88c38) | synthesis shares an operand register among the multiply lanes of a group in scale, and that register starts the latest path. It was not split, because the estimate meets the clock and the layout at the layout size meets setup by +195.3 ps at the slow corner. A change that lengthens these lanes needs the register kept per lane |
 | The engine's gate-level top-level test is the smoke test | the harness of the top-level tests written from the specification (`tb_ada_top`) has no netlist switch yet, so `make pnr-gate-ada` runs `tb_ada_smoke` with the reset test |
 | A stray that ends in the cycle a request is forwarded is tested by one directed case only (`ada_rsp_stray`) | the random traffic of `ada_issue` sends strays only while nothing is owed, so it never reaches that cycle |
 | The rate unit's latency (`RateLatency`) is checked only through scale's assertion that rate results arrive in its take phase | the rate unit's file list does not read the package, so the unit holds no check of its own latency |
