@@ -62,8 +62,9 @@ and never touch the product. `make formal` runs the SymbiYosys proofs of the
 tag, MSHR and write-back rules in `formal/` at two tenants, four sets, four
 ways and four MSHRs, by k-induction where the rules with their invariants
 are inductive and by bounded checks otherwise, with the retirement bounds,
-and the pooling engine's reorder ring and gradient buffer rules at four
-slots, and fails on any job that is not decided. `make coverage` builds the tests under Verilator with line,
+the pooling engine's reorder ring and gradient buffer rules at four
+slots, and the Adagrad engine's state step at four state words and its
+response credits, and fails on any job that is not decided. `make coverage` builds the tests under Verilator with line,
 branch and covergroup coverage, reports each unit's figures and every cover
 bin of the test plan, and fails below 90% of lines or branches or on a bin
 not hit. In CI it makes the runs listed in `dv/coverage_runs.txt`, which
@@ -75,7 +76,8 @@ step runs under `$(PYTHON)`.
 
 These targets are outside CI. `make verilate` runs the
 tests under Verilator without coverage. `make synth` synthesizes and times a
-top or a unit, and `make pnr` takes both tops at the layout size through
+top or a unit, and `make pnr` takes the cache's two tops, the pooling
+engine's two and the Adagrad engine's top at their layout sizes through
 layout, equivalence and gate-level tests (Synthesis). `make model` runs
 the protocol models with the Rumur model checker. The tools behind each step
 and their versions are listed in `tools/README.rst`.
@@ -153,7 +155,7 @@ Release 1.0 holds:
 |---|---|
 | In CI the 13 runs of `dv/coverage_runs.txt` run under Verilator only | `make test` leaves the runs of `dv/coverage_runs.txt` to `make coverage` (`TEST_ARGS=--leave-coverage-runs`); `make test` without the setting runs every seed in the simulator |
 | Coverage in CI counts 13 runs in five builds, so 27 points are not hit there | the other tests run only in the simulator, which counts no coverage. The cache's five runs and the pooling engine's six were chosen from their candidates before, the Adagrad engine's two from its 23 candidates, which together miss two engine points. Three cache points are arms of the inference variant, which has no cache build in the CI run. The list has to be chosen again (`COVERAGE_ARGS=--candidates`, then `--select`) when the RTL or the tests change (Verification, section Coverage) |
-| Four points waived | the two early-return arms of `port_of` in the data array bank (Verilator does not count them although fills and write-back reads take them) and the saturation of the two simulation-only hold counters that only their assertions read (`bzt_mshr`, `bzt_wbuf`) are waived |
+| Eleven points waived, four of them hit | five waivers of `dv/coverage_waivers.txt`: the elaboration-time function `place_mask` of csr, the default arm of tagpipe's decision, the early-return arms of `port_of` in the data array bank (Verilator does not count them although fills and write-back reads take them), and the saturation of the two simulation-only hold counters that only their assertions read (`bzt_mshr`, `bzt_wbuf`) |
 | Three MSHR rules are proved only to depth 24 (`MshrNoReadBeforeWriteDone`, `TakenErrorCurrent`, `NoErrorAfterTaken`), and the retirement bounds only to depths 58 and 47, for the first MSHR and the first write-back entry | the three rules need invariants that follow each beat through the fill buffer, which were not written; a later allocation plus a hold bound lies beyond the depth that decides within the time budget, and no induction of the hold counters was attempted |
 | The write-back retirement bound leaves out errors and the poison store | with them the bound job's last step was undecided after 18 minutes |
 | Gate-level tests run on synthesized netlists only, without delays | the routed netlists are compared with the RTL by the equivalence checker instead |
@@ -258,7 +260,8 @@ top, `bzt_ada_top`, with a registered boundary on every port.
 Every unit is in RTL with its own test, and the core connects them. The
 registers, the header `sw/bzt_ada_regs.h` and the ports are specified in the
 Adagrad engine interface specification. The engine's lint, elaboration,
-unit tests and deliberate faults are part of the checks above. Its top-level
+unit, top-level and system tests, deliberate faults, coverage runs and
+formal proofs are part of the checks above. Its top-level
 tests, written from the specification alone, drive the top with a host model,
 the pooling tests' row-server model and the APB model from a random register
 state, check every row request, payload beat and response against the
@@ -281,6 +284,8 @@ layout).
 | Lookup with nothing ahead, host request port to row request port | at most 6 cycles | 5 cycles | `make test` (ada_latency_lookup) |
 | Update with nothing ahead and every credit held, last payload beat to the row request port | at most 128 cycles | 84 cycles | `make test` (ada_latency_update) |
 | Update, payload credit pulse to the row request port, and to its last payload beat (H) | at most 152 and 150 cycles | 78 and 83 cycles | `make test` (ada_perf_update, ada_perf_hot) |
+| Pooling engine, Adagrad engine and cache in a chain with the AXI memory model, Zipf bags, state commands, flushes and failing memory reads | every pooled row, payload, response status, state word and the memory image bit for bit as NumPy row-wise Adagrad in acceptance order | pass, layout size seeds 1 and 2, full size seed 1 | `make test` (ada_sys, ada_sys_full) |
+| State step at four state words, and the response credits | proved | unbounded by k-induction: every stepped update picks the value and poison bit written by the last earlier update of its word or by the last `INIT` or `WRITE` of it, at every spacing of four cycles or more but seven (depth 4); response credits within 0 to 255, every credit granted downstream received upstream (depth 2); every cover reached | `make formal` (ada_state:prove, ada_credit:prove, ada_state:cover, ada_credit:cover) |
 | Stray response ending in the cycle a request is forwarded | settles that request, the request's own response is the stray | pass | `make test` (ada_rsp_stray) |
 | Setup slack of the full-size top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +0.4 ps, 259,951 cells, 136 macros (commit 4e88c38); +38.1 ps on commit 3a4a715, before the review changes | `make synth SYNTH_TOP=bzt_ada_top SYNTH_FILES=rtl/bzt_ada.f` |
 | Top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +195.3 and +1,080.5 ps, hold +39.0 and +7.4 ps, 0 router violations, 0 unrouted nets, 313,462 standard cells and 9 macros (commit 85568e9) | `make pnr-layout-ada pnr-check-ada` |
@@ -294,7 +299,8 @@ layout).
 | The full-size top meets the clock by 0.4 ps in the synthesis estimate (commit 4e88c38) | synthesis shares an operand register among the multiply lanes of a group in scale, and that register starts the latest path. It was not split, because the estimate meets the clock and the layout at the layout size meets setup by +195.3 ps at the slow corner. A change that lengthens these lanes needs the register kept per lane |
 | The engine's gate-level top-level test is the smoke test | the harness of the top-level tests written from the specification (`tb_ada_top`) has no netlist switch yet, so `make pnr-gate-ada` runs `tb_ada_smoke` with the reset test |
 | A stray that ends in the cycle a request is forwarded is tested by one directed case only (`ada_rsp_stray`) | the random traffic of `ada_issue` sends strays only while nothing is owed, so it never reaches that cycle |
-| The rate unit's latency (`RateLatency`) is checked only through scale's assertion that rate results arrive in its take phase | the rate unit's file list does not read the package, so the unit holds no check of its own latency |
+| Inside the engine, the rate unit's latency (`RateLatency`) is checked only through scale's assertion that rate results arrive in its take phase | the rate unit's file list does not read the package, so the unit holds no check of its own latency. Its unit test checks the latency of every result |
+| The state proof runs at four state words and leaves out faults that arise in a word after it was written, the indirect read and the payment of own responses from credits | the store's wrapper has no fault input, so poison comes only from its contents after reset. Own-response payment is checked by an assertion in simulation only, the credit count's saturation at 255 is proved safe but reached by no cover trace, and the `check` tasks of the two proof files are not run (Verification, section Adagrad engine rules) |
 | Coverage in CI counts the engine at the layout size only | the selection chose two runs of the layout-size harness (`ada_rows_layout`, `ada_reset_layout`), which hit every engine bin and the file targets at the lowest CPU time. The full-size harness and the unit tests run in the simulator only, where no coverage is counted |
 | Two engine cover bins are counted at the ports, not inside the engine | the gradient buffer counts the payload rows held and the updates admitted whose payload has not left the row port, and the flight queue counts a request until its handshake, so both can exceed the engine's own count by the payload queue and the request slice (Verification, section Cover points) |
 | `ada_ref_self` does not build under Verilator | the C++ compiler stops on a string conversion that Verilator 5.052 lacks for a queue of the model's event structs. It passes in the simulator, and its file list holds no RTL point |
