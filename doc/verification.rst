@@ -189,20 +189,30 @@ both tops at the layout size (``make pnr-gate-pool_train pnr-gate-pool_infer``,
 commit ff2879b, seed 1), and the routed netlists were proved equal to the
 RTL (Synthesis, section Pooling engine layout).
 
-``dv/run_tests.py`` keeps these three harnesses in one table (``HARNESSES``),
-with the block each instantiates, the define that selects the inference top,
-the defines of a stand-in block, the harness's cover point module and the
-name of its shared builds (``harness_*`` for the cache and
-``pool_harness_*`` for the engine). Test runs, coverage builds and the
-random start state all read the harness from it.
+``dv/run_tests.py`` keeps the harnesses in one table (``HARNESSES``) of six
+rows: the cache's ``tb_top``, the pooling engine's ``tb_pool_top`` and
+``tb_pool_sys``, the Adagrad engine's ``tb_ada_top`` and ``tb_ada_sys``
+(Adagrad engine, sections Engine harness and System test), and the
+environment of the pooling engine's review tests. Each row gives the blocks
+the harness instantiates, the define that selects the inference top (none
+for the Adagrad engine, which has one top), the defines of a stand-in block,
+the harness's cover point module and the name of its shared builds
+(``harness_*`` for the cache, ``pool_harness_*`` for the pooling engine and
+``ada_harness_*`` for the Adagrad engine). The two system harnesses and the
+review environment are part of each test's own top, so they have no cover
+point module and share no build. Test runs, coverage builds and the random
+start state all read the harness from it.
 
 Generated inputs
 ----------------
 
-``dv/gen/gen_traces.py`` writes the files in ``dv/tests/cases/`` from fixed
-seeds with NumPy and ml_dtypes. Run it from the repository root with
+The files in ``dv/tests/cases/`` are written from fixed seeds with NumPy and
+ml_dtypes. ``dv/gen/gen_traces.py`` writes the cache's files, and
+``dv/pool/gen/gen_pool_cases.py`` and ``dv/pool/gen/gen_pool_sys.py`` the
+pooling engine's. Run a generator from the repository root, for example with
 ``python3 dv/gen/gen_traces.py``. Each file names its generator in its first
-lines.
+lines. ``make cases`` runs every generator into the build folder and compares
+what they write with ``dv/tests/cases/``.
 
 .. list-table:: Generated files
    :header-rows: 1
@@ -221,6 +231,28 @@ lines.
    * - ``scan_trace.hex``, ``scan_image.hex``
      - 1,600 requests scanning 768 rows of a BF16 table with a hot set of 16
        rows that takes every update, and its expected image
+   * - ``pool_mul.txt``
+     - 1,241 FP32 products: every pair of 27 special values, 64 products
+       that lie halfway between two FP32 values, 192 that underflow or
+       overflow and 256 random pairs (``gen_pool_cases.py``)
+   * - ``pool_narrow.txt``
+     - 263 roundings of FP32 to BF16: the special values, 96 ties at the
+       BF16 rounding point, 12 values near overflow, among the subnormals and
+       among the NaNs, and 128 random values (``gen_pool_cases.py``)
+   * - ``pool_fwd.txt``
+     - 62 forward bags in FP32 and BF16, each with its weights, rows and
+       pooled row: special values and weights, cancellation to zero,
+       opposite infinities, subnormals, ties in the products and sums,
+       overflow, and random bags of 1 to 64 entries (``gen_pool_cases.py``)
+   * - ``pool_bwd.txt``
+     - 52 backward payloads in FP32 and BF16, each a weight and a gradient
+       row with the payload row that results (``gen_pool_cases.py``)
+   * - ``pool_sys_train.txt``, ``pool_sys_infer.txt``
+     - bag traces with Zipf-distributed rows (exponent 1.1) over three tables
+       of tenant 2, with every gradient row, every pooled row and the image of
+       every updated row after the trace: 320 bags (128 backward, 8,316
+       entries, 774 rows updated) for the training top and 240 forward bags
+       (5,649 entries) for the inference top (``gen_pool_sys.py``)
    * - ``ada/*.txt``
      - cases of the Adagrad engine, written by their own generators (see
        Adagrad engine, sections Case files and System test)
@@ -621,9 +653,13 @@ layout size.
 Pooling engine tests
 ~~~~~~~~~~~~~~~~~~~~
 
-The pooling engine's tests stand at the end of ``dv/tests.txt`` in three
-groups, and run with the cache's tests in ``make test``. To run them alone,
-give their pattern::
+The pooling engine's tests stand in ``dv/tests.txt`` after the cache's and
+ahead of the Adagrad engine's, in four groups: unit tests, review findings,
+the model's self-test with the engine tests and targets, and the system
+tests, in which the engine drives the cache. The table below gives the tests
+of the first cycle, the tenant cut and the gradient rows a row of their own,
+although they stand in the third group. The tests run with the cache's tests
+in ``make test``. To run them alone, give their pattern::
 
     make test TESTS='pool_*'
 
@@ -662,11 +698,18 @@ give their pattern::
        (``+own_credit``), ``tb_pool_tenant_cut`` on both tops and at the
        layout size, and ``tb_pool_grad_between`` on the training top at full
        and layout size
+   * - system tests
+     - 6
+     - 10
+     - ``tb_pool_sys_train`` and ``tb_pool_sys_infer`` with the cache at the
+       layout size and the engine's ring at 128 and at 32 slots, and with
+       the cache at full size
 
-The last group closes the gaps that the design review table left in rows
-P1, P3 and P4 (Design review, section Pooling engine). Each test drives the
-engine in its harness and checks every request, payload beat and output beat
-against the reference model.
+The tests of the first cycle, the tenant cut and the gradient rows close
+the gaps that the design review table left in rows P1, P3 and P4 (Design
+review, section Pooling engine). Each test drives the engine in its harness
+and checks every request, payload beat and output beat against the reference
+model.
 
 .. list-table:: Engine tests of the first cycle, the tenant cut and the gradient rows
    :header-rows: 1
@@ -1148,8 +1191,11 @@ Adagrad engine
 
 The Adagrad engine is checked against a transaction-level reference model
 written from the Adagrad engine interface specification. NumPy case files
-check the model, and the rate unit has a testbench of its own. The entries
-stand in their own group at the end of ``dv/tests.txt``, and you run them
+check the model. Every unit below the core has a testbench, norm and scale
+sharing one and issue and rsp another, and the core is tested through the
+top. The entries stand at the end of ``dv/tests.txt`` in four groups: the
+model's self-test and the unit tests, the top-level smoke test, the tests in
+the engine's harness with the targets, and the system test. You run them
 with ``make test TESTS='ada_*'``.
 
 Reference model
@@ -1562,6 +1608,23 @@ about 68,000 cycles, about 9,400 admitted requests and 1,200 own responses,
 with the payload port at 6,000 beats in 6,000 cycles in the full-rate phase,
 in under 2 CPU seconds.
 
+The random traffic of ``tb_ada_issue`` sends strays only while nothing is
+owed, so it never ends a stray in the cycle in which a request is forwarded.
+By the Adagrad engine interface specification (section Responses from the
+row server) the request is owed from that cycle, and such a response settles
+it. ``tb_ada_rsp_stray`` (``dv/ada/issue/stray.f``, entry ``ada_rsp_stray``
+on seed 1) is the only test that reaches that cycle. It drives ``bzt_ada_rsp``
+alone with the host always ready. It presents a single-beat OKAY response
+with tag 3 on the row response port, so that the beat leaves the input slice
+in the cycle in which ``fwd_i`` forwards a request with tag 9, and checks
+four cycles later that no ``RSP_STRAY`` was logged. It then sends the
+response with tag 9, which ends while nothing is owed, and checks that one
+``RSP_STRAY`` was logged, with tag 9, and that ``drained_o`` and
+``rsp_idle_o`` are high. The test failed on the RTL before commit d1f2f4e,
+in which rsp counted a request as owed from the cycle after its ``fwd_i``
+and logged the first response as a stray. ``make test TESTS=ada_rsp_stray``
+passes on the RTL of that commit and later.
+
 Register file
 ~~~~~~~~~~~~~
 
@@ -1914,8 +1977,8 @@ pass under ``make coverage`` (section Choosing the coverage runs).
 On the present design, ``make test TEST_JOBS=2 TESTS='ada_smoke ada_rows
 ada_rows_layout ada_stress ada_stress_layout ada_fence ada_fence_layout
 ada_reset ada_reset_layout ada_perf_update ada_perf_hot ada_latency_lookup
-ada_latency_update'`` passes all 20 runs, and no entry is listed in
-``dv/known_failures.txt``. The 18 runs of the top-level tests took 138 CPU
+ada_latency_update'`` passes all 20 runs, and none of these entries is listed
+in ``dv/known_failures.txt``. The 18 runs of the top-level tests took 138 CPU
 seconds, on cores shared with other work, and the longest, seed 2 of
 ``ada_stress_layout``, took 15.3. A seed of ``ada_stress`` checks 10,997 to
 11,157 row requests, 8,024 to 8,129 payloads and 11,865 to 11,888 host
@@ -1963,12 +2026,23 @@ The measurements were:
      - at most 83 cycles, in both rate runs
      - ``ada_perf_update``, ``ada_perf_hot``
 
+The runs above were made before the state and credit rules (section
+Adagrad engine rules) were bound in the engine's harness. With them bound,
+on commit e77a1ef, ``make test TESTS="ada_rows ada_rows_layout ada_stress
+ada_fence ada_reset ada_reset_layout ada_perf_update ada_latency_lookup
+ada_latency_update ada_smoke ada_sys ada_sys_full"`` passed all 19 runs, and
+``make verilate TESTS=ada_rows_layout`` built and passed under Verilator.
+``ada_stress_layout``, ``ada_fence_layout`` and ``ada_perf_hot`` have not
+been run with the rules bound.
+
 Under Verilator, ``make verilate VERILATE_JOBS=2 TESTS='ada_rows ada_stress
 ada_fence ada_reset ada_perf_* ada_latency_*'`` passes the 13 runs of the
 full-size entries, with the same measurements but a mean of 82.5 cycles for
 the lone updates, whose random waits differ. Its one shared build took 7
-minutes on four threads. The layout-size entries were not run under
-Verilator.
+minutes on four threads. The layout-size entries were not in that run.
+``ada_rows_layout`` and ``ada_reset_layout`` run under Verilator in ``make
+coverage`` (section Coverage results), and ``ada_rows_layout`` passed ``make
+verilate`` with the rules bound (above).
 
 System test
 ~~~~~~~~~~~
@@ -1983,8 +2057,9 @@ the state store at the layout size (four tenants, 32 sets, 16 MSHRs and
 1,024 state words) on seeds 1 and 2, and ``ada_sys_full`` runs them at full
 size on seed 1. Each run starts the Adagrad engine from a random register
 state drawn from its seed, and the file lists bind the rule checkers of the
-cache and the pooling engine. The seed sets the index and gradient stream
-rates, the phases of output backpressure and the memory latencies.
+cache, the pooling engine and the Adagrad engine. The seed sets the index
+and gradient stream rates, the phases of output backpressure and the memory
+latencies.
 
 ``dv/ada/gen/gen_ada_sys.py`` writes the case file
 ``dv/tests/cases/ada/ada_sys.txt`` from a fixed seed, and ``make cases``
@@ -2181,7 +2256,10 @@ runs, in 43 and 44 CPU seconds for the two layout-size seeds, each about
 ``INIT`` under traffic took 396 cycles from its first register write, while
 45 to 71 requests crossed the row link. In run 5, 50 POISON responses
 crossed each link, and the cache counted 37 and 35 failed fills on the two
-layout-size seeds and 27 at full size.
+layout-size seeds and 27 at full size. These runs were made before the
+Adagrad engine's rules were bound in the system test. With them bound, both
+entries passed their three runs on commit e77a1ef, in the run given in
+section Engine tests.
 
 Cover points
 ------------
@@ -2457,11 +2535,22 @@ leaves them out, and a run that fails here fails the check as it would fail
 register, instead of in the simulator of ``make test``. Every other seed of
 CI runs in the simulator, which runs the same test several times faster
 (``perf_isolation`` took 94 CPU seconds there and 1,172 under coverage).
-``COVERAGE_ARGS=--candidates`` runs every entry on its first seed, without
-the 37 layout-size entries of a test module that also runs at full size,
-and ``COVERAGE_ARGS=--all`` runs every entry on every seed. The self-test
-of the rounding routine (``ref_fp_self``) is skipped, because its file list
-holds no RTL.
+``COVERAGE_ARGS=--candidates`` runs every entry on its first seed, and
+``COVERAGE_ARGS=--all`` runs every entry on every seed. The candidates leave
+out an entry whose file list has ``_layout`` in its name when another entry
+runs the same test module from a file list without it. In ``dv/tests.txt``
+that leaves out 47 entries, the cache's 37 and ten of the pooling engine
+(the five review entries, ``pool_rows``, ``pool_stress``,
+``pool_first_cycle``, ``pool_tenant_cut`` and ``pool_grad_between`` at the
+layout size), and gives 170 candidate runs with ``ref_fp_self`` skipped
+(below). The rule goes by the file list's name, not by the size, so
+layout-size entries whose list is named otherwise are candidates:
+``pool_rob_layout``, ``pool_rob_tenant_cut_layout`` and
+``pool_chain_layout`` (``dv/pool/rob/layout.f`` and
+``dv/pool/chain/layout.f``), the Adagrad engine's four harness entries at
+the layout size (``dv/ada/tb/layout.f``), and the unit entries whose list is
+the full-size one, such as ``csr_layout``. The self-test of the rounding
+routine (``ref_fp_self``) is skipped, because its file list holds no RTL.
 
 Choosing the coverage runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2638,6 +2727,8 @@ entries, ``ada_rows``, ``ada_stress``, ``ada_fence``, ``ada_reset``,
 layout-size entries in the layout build. The layout entries are candidates
 because the rule that leaves out layout-size entries looks for ``_layout``
 in the file list's name, and the engine's list is ``dv/ada/tb/layout.f``.
+``ada_rsp_stray`` was not in the tree on which the candidates ran, so it is
+not among them.
 ``ada_ref_self`` is no candidate: its build stops in the C++ compiler, where
 Verilator 5.052 has no string conversion for a queue of the model's event
 structs, and its file list holds only the packages of ``rtl/``, which carry
@@ -3092,8 +3183,9 @@ of that run.
 
 These figures and the engine's below were measured while ingress, rob and
 cmd's gradient buffer still held their own bank queues, which now count in
-the ``shared`` unit as ``bzt_queued_bank``. They have not been measured
-again since.
+the ``shared`` unit as ``bzt_queued_bank``. The coverage run on commit
+6470678 measured every unit again with the shared bank, and its figures are
+in the table Line and branch points hit, by unit, commit 6470678.
 
 Known limits of these figures:
 
@@ -3711,15 +3803,23 @@ equivalence checker proved the synthesized netlist of the new csr equal to
 the RTL before the rewrite, at full and at layout size, in runs made by
 hand.
 
-Every measured target is met, and no test is listed in
-``dv/known_failures.txt``. The update-miss bandwidth was 0.75 before each
-miss's allocating request was served from its R beats on the way into the
-fill buffer and W carried a beat every cycle across back-to-back writes
-(Microarchitecture, sections Miss stream budget and Memory port). The new
-tests were also run by hand against that earlier design, which gave 0.865 in
-``tb_perf_mixed_miss`` (under its 0.90 target) and 24.1 cycles per waiter,
-202 cycles from the last R beat to the last response and 0.233 responses per
-cycle in ``tb_perf_merge_miss``.
+Every measured target is met, and no test of the cache is listed in
+``dv/known_failures.txt``. The file lists two tests of the pooling engine,
+``pool_first_cycle_own_credit`` and ``pool_first_cycle_own_credit_infer``.
+Each pulses the engine's own tenant bit of ``req_credit_i`` (and of
+``pay_credit_i`` on the training top) in the first cycle after reset, which
+returns credits that were never spent. The pooling engine interface
+specification (sections Reset and Errors) makes that a row-server error,
+which the engine's credit assertions flag as specified, so both fail by
+design of their stimulus (section Pooling engine tests).
+
+The update-miss bandwidth was 0.75 before each miss's allocating request was
+served from its R beats on the way into the fill buffer and W carried a beat
+every cycle across back-to-back writes (Microarchitecture, sections Miss
+stream budget and Memory port). The new tests were also run by hand against
+that earlier design, which gave 0.865 in ``tb_perf_mixed_miss`` (under its
+0.90 target) and 24.1 cycles per waiter, 202 cycles from the last R beat to
+the last response and 0.233 responses per cycle in ``tb_perf_merge_miss``.
 
 The tenant isolation figures below come from ``make test`` (tests
 ``iso_quota``, ``iso_stall``, ``iso_wbfull``, ``iso_admission``,
@@ -5116,10 +5216,17 @@ count lives in the issue unit (``bzt_ada_issue``), so the credit checker is
 bound there. The bind files ``bzt_ada_state_bind.sv`` and
 ``bzt_ada_credit_bind.sv`` bind them to every instance, and their port lists
 ``bzt_ada_state_ports.svh`` and ``bzt_ada_credit_ports.svh`` are shared with
-the harnesses ``formal/ada_state.sv`` and ``formal/ada_credit.sv``. In the
-simulator the state rules run in ``ada_state``, ``ada_state_macros``,
-``ada_state_full``, ``ada_smoke`` and ``ada_smoke_full``, and the credit rules
-in ``ada_issue``, ``ada_smoke`` and ``ada_smoke_full``.
+the harnesses ``formal/ada_state.sv`` and ``formal/ada_credit.sv``.
+``dv/checkers/ada.f`` lists the four checker files. The unit file lists of
+``ada_state``, ``ada_state_macros`` and ``ada_state_full`` name the state
+files, and that of ``ada_issue`` the credit files. Both rules run in every
+test that builds the engine's RTL top: through ``dv/ada/tb/smoke.f`` in
+``ada_smoke`` and ``ada_smoke_full``, through ``dv/ada/tb/bench.f`` in every
+test of the engine's harness ``tb_ada_top`` (rows, stress, fence, reset,
+rate and latency, at full and layout size), and through
+``dv/ada/sys/files.f`` in ``ada_sys`` and ``ada_sys_full``. The gate-level
+list ``dv/ada/tb/gate.f`` binds neither, because the netlist has no units
+to bind them to.
 
 The state checker keeps a shadow of every state word: its value, its poison
 bit and whether it is known. Every word is unknown after reset, because the
@@ -5337,9 +5444,12 @@ The cut add lane is kept out of the job, because it saved a quarter at most
 and the job then no longer proves the unit as built. With the checkers bound,
 ``make test TESTS='ada_state ada_state_macros ada_state_full ada_issue
 ada_smoke ada_smoke_full' TEST_JOBS=2`` passed all 12 runs, and ``make mutants
-MUTANT_UNITS=ada_state`` killed both deliberate test bugs of the unit. A copy
-of the state checker with ``AdaStateValueSeen`` inverted failed every
+MUTANT_UNITS=ada_state`` killed both deliberate test bugs of the unit. A
+copy of the state checker with ``AdaStateValueSeen`` inverted failed every
 ``ada_state`` seed, which shows that the rules are bound and checked there.
+Once the rules were bound in the engine's harness and the system test, the
+19 runs of the harness, smoke and system tests given in section Engine tests
+passed on commit e77a1ef, and ``ada_rows_layout`` passed under Verilator.
 
 Limits
 ------
@@ -5426,3 +5536,15 @@ only, and the larger rings of the layout and full sizes are not proved. The
 proofs compare two bits of each data beat, and cover a tenant change only
 while issue holds no slot. The rules do not check ``rsp_err_o``, the error
 events of the response checks.
+
+The Adagrad engine's state rules are proved at four state words only, and
+the larger stores of the layout and full sizes are not proved. Double-bit
+errors come only from the store's contents after reset, so a fault that
+arises in a word after it was written is not modelled. The indirect read is
+not checked against the checker's shadow. The credit proof shows that an own
+response never takes issue's count below zero, but not that each one is
+paid, which only the simulator assertion ``RspCreditsFromReceived`` checks.
+The saturation of the credit count at 255 is proved safe, but no cover trace
+shows it reached, because it takes 255 grants. The ``check`` tasks of
+``formal/ada_state.sby`` and ``formal/ada_credit.sby`` (BMC from reset) are
+not in ``FORMAL_JOBS`` and have not been run (section Adagrad engine rules).
