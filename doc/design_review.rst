@@ -451,7 +451,7 @@ engine), and the formal proof named in row A2 passes with ``make formal``.
    * - A4
      - At one update in four cycles, 95% of the payload port needs 24 / H of at least 0.2375, so H of at most 101 cycles. The stage floor of the planned parts is about 105 cycles, which gives 91 to 94%.
      - missed target
-     - 48 buffer rows (8 for payloads not yet admitted, 40 for admitted updates), a 64-entry flight queue and a scalar queue for every admitted update. The microarchitecture carries the depth table, with H of 108 cycles at the rate unit's placeholder depth, and a design whose H passes 150 cycles is reworked.
+     - 48 buffer rows (8 for payloads not yet admitted, 40 for admitted updates), a 64-entry flight queue and a scalar queue for every admitted update. The microarchitecture carries the depth table, which gave H of 108 cycles at the rate unit's placeholder depth, and a design whose H passes 150 cycles is reworked. With the rate unit as built (33 cycles) the table gives H of 76 cycles, and ``ada_perf_update`` measured a row held at most 83 cycles from its payload credit pulse to its last payload beat (``make test``).
      - ``ada_perf_update`` and ``ada_perf_hot``: 80,000 row payload beats in 80,000 cycles over 20,000 updates (100% against 95%) in ``make test``, an update reaches the row request port at most 78 cycles after its payload credit pulse (target 152) and a row is held at most 83 cycles (H, rework limit 150)
    * - A5
      - An update has written its state step when a reset comes before its payload leaves. The state holds G but the weights never get p, and the cache drops its own dirty rows, so state and weights disagree. A reset asserted close to a RAM write edge can also change the RAM's control flops under the macro.
