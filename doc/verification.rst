@@ -187,7 +187,7 @@ and credit outputs and ``pready_o`` are low in reset, and then reads the
 identification register. Both tests passed on the synthesized netlists of
 both tops at the layout size (``make pnr-gate-pool_train pnr-gate-pool_infer``,
 commit ff2879b, seed 1), and the routed netlists were proved equal to the
-RTL (Synthesis, section Pooling engine layout).
+RTL (Synthesis, section Layout results).
 
 ``dv/run_tests.py`` keeps the harnesses in one table (``HARNESSES``) of six
 rows: the cache's ``tb_top``, the pooling engine's ``tb_pool_top`` and
