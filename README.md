@@ -158,6 +158,7 @@ Release 1.0 holds:
 | Eleven points waived, four of them hit | five waivers of `dv/coverage_waivers.txt`: the elaboration-time function `place_mask` of csr, the default arm of tagpipe's decision, the early-return arms of `port_of` in the data array bank (Verilator does not count them although fills and write-back reads take them), and the saturation of the two simulation-only hold counters that only their assertions read (`bzt_mshr`, `bzt_wbuf`) |
 | Three MSHR rules are proved only to depth 24 (`MshrNoReadBeforeWriteDone`, `TakenErrorCurrent`, `NoErrorAfterTaken`), and the retirement bounds only to depths 58 and 47, for the first MSHR and the first write-back entry | the three rules need invariants that follow each beat through the fill buffer, which were not written; a later allocation plus a hold bound lies beyond the depth that decides within the time budget, and no induction of the hold counters was attempted |
 | The write-back retirement bound leaves out errors and the poison store | with them the bound job's last step was undecided after 18 minutes |
+| The inference RTL still holds 345 register bits that the read-only build leaves constant | they are fields of registers that hold a whole package struct (137 bits in the tag pipeline's stages, 55 in the MSHR's retirement offer), the two update completion FIFOs and other held fields of the data array (78), 70 bits of csr that the register test of the layout size reads, and 5 others. The inference build loads them with constants and synthesis removes them, so the layout needs no registers kept for its proof (Microarchitecture, section Sizes and variants) |
 | Gate-level tests run on synthesized netlists only, without delays | the routed netlists are compared with the RTL by the equivalence checker instead |
 | Layout ports timed against an ideal clock | inputs carry the clock-tree delay as hold padding and outputs lose it from setup; the layout tool's aligned port clock takes one latency over both corners and failed fast-corner hold by 273 ps in a trial |
 | Data errors are injected through the flop model of the data RAMs only | builds with RAM macros and the tag, fill-buffer and write-back RAMs are not reached by the backdoor |
@@ -301,6 +302,7 @@ layout).
 | A stray that ends in the cycle a request is forwarded is tested by one directed case only (`ada_rsp_stray`) | the random traffic of `ada_issue` sends strays only while nothing is owed, so it never reaches that cycle |
 | Inside the engine, the rate unit's latency (`RateLatency`) is checked only through scale's assertion that rate results arrive in its take phase | the rate unit's file list does not read the package, so the unit holds no check of its own latency. Its unit test checks the latency of every result |
 | The state proof runs at four state words and leaves out faults that arise in a word after it was written, the indirect read and the payment of own responses from credits | the store's wrapper has no fault input, so poison comes only from its contents after reset. Own-response payment is checked by an assertion in simulation only, the credit count's saturation at 255 is proved safe but reached by no cover trace, and the `check` tasks of the two proof files are not run (Verification, section Adagrad engine rules) |
+| The engine's coverage runs were chosen before its review changes and before `ada_rsp_stray` and the system test were written | the two runs were chosen on commit 6470678 from 23 candidates. The RTL changes of the review (commits fbf43d1, fd0f1fd, d1f2f4e) came later, and the runs were not chosen again; `make coverage` still passes with them |
 | Coverage in CI counts the engine at the layout size only | the selection chose two runs of the layout-size harness (`ada_rows_layout`, `ada_reset_layout`), which hit every engine bin and the file targets at the lowest CPU time. The full-size harness and the unit tests run in the simulator only, where no coverage is counted |
 | Two engine cover bins are counted at the ports, not inside the engine | the gradient buffer counts the payload rows held and the updates admitted whose payload has not left the row port, and the flight queue counts a request until its handshake, so both can exceed the engine's own count by the payload queue and the request slice (Verification, section Cover points) |
 | `ada_ref_self` does not build under Verilator | the C++ compiler stops on a string conversion that Verilator 5.052 lacks for a queue of the model's event structs. It passes in the simulator, and its file list holds no RTL point |
