@@ -2032,8 +2032,9 @@ on commit e77a1ef, ``make test TESTS="ada_rows ada_rows_layout ada_stress
 ada_fence ada_reset ada_reset_layout ada_perf_update ada_latency_lookup
 ada_latency_update ada_smoke ada_sys ada_sys_full"`` passed all 19 runs, and
 ``make verilate TESTS=ada_rows_layout`` built and passed under Verilator.
-``ada_stress_layout``, ``ada_fence_layout`` and ``ada_perf_hot`` have not
-been run with the rules bound.
+On commit d9ca31c, ``make test TESTS="ada_stress_layout ada_fence_layout
+ada_perf_hot ada_rsp_stray ada_issue ada_state"`` passed all 11 runs with
+the rules bound, so every entry of the engine's harness has run with them.
 
 Under Verilator, ``make verilate VERILATE_JOBS=2 TESTS='ada_rows ada_stress
 ada_fence ada_reset ada_perf_* ada_latency_*'`` passes the 13 runs of the
