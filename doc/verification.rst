@@ -2881,6 +2881,23 @@ is left out with it.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
+On commit 208fd0e the Adagrad engine's runs were chosen again, from 24
+candidates measured on the RTL after the engine's review changes, with
+``ada_rsp_stray`` among them (``ada_ref_self`` does not build under
+Verilator, and the system test, whose points are mostly the cache's and the
+pooling engine's, was left out of the selection). The candidates hold 286
+line and 604 branch points and hit all 52 bins. The selection took
+``ada_rows`` seed 1 and ``ada_reset`` seed 1 of the full-size harness build,
+which measured 685 CPU seconds against 693 for the layout-size build of the
+earlier choice, and reached 95.1 percent of lines, 98.5 percent of branches
+and every bin. ``make coverage`` then passed on that commit, on six cores
+otherwise idle, in 753 s of wall time: all 213 bins, 1,053 of 1,059 line
+points (99.4 percent) and 2,098 of 2,120 branch points (99.0 percent), every
+file of both engines at 90 percent or more (``bzt_ada_rate`` lowest at 90.2
+percent of lines and 95.7 percent of branches), and 28 points not hit. The
+engine's units reached 219 of 224 lines and 486 of 490 branches. The run
+described next is the one of commit 6470678, with the earlier choice.
+
 ``make BUILD=build/ci PYTHON=<venv> COVERAGE_JOBS=2 COVERAGE_RUNS=2
 coverage``, as CI runs it but with two runs at a time, made the 13 runs of
 ``dv/coverage_runs.txt`` on commit 6470678: the cache's five, the pooling

@@ -145,7 +145,7 @@ Release 1.0 holds:
 | Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | unbounded by k-induction: all 8 tag rules, all 6 write-back rules, and 6 of the 9 MSHR rules (one open MSHR per key, key match, no allocation beside an open MSHR, merge into it, tenant cap, no write wait for a copy); bounded to depth 24: the MSHR's AR-after-write rule and its two fill-error rules; every cover reached | `make formal` (tagpipe:prove, mshr:prove, wbuf:prove, mshr:check) |
 | Retirement of an allocated MSHR and write-back entry, environment with memory latency 6 and no stall | within the stated bound (97 and 68 cycles at this size) | first MSHR held at most 48 cycles (depth 58, errors allowed); first write-back entry at most 40 cycles (depth 47); both environments reach the full depth | `make formal` (mshr:bound, wbuf:bound, mshr:reach, wbuf:reach) |
 | Deliberate one-line faults of the cache caught by their unit's test | 30 | 29 caught, 1 proved equivalent (M01 to M10, M12 to M30, M41) | `make mutants` |
-| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 99.5% of lines (1,052 of 1,057), 99.0% of branches (2,096 of 2,118), all 213 bins hit (86 of the cache, 75 of the pooling engine, 52 of the Adagrad engine), 11 waived points, from the 13 runs of `dv/coverage_runs.txt` in five builds, each pooling and Adagrad engine file at least 90% (lowest `bzt_ada_rate`, 92.7% of lines and 95.7% of branches), 2,807 CPU seconds of builds and 226 of runs (commit 6470678); the cache alone at the release, 99.9% and 98.7% from five runs (commit a9d7ea1) | `make coverage` |
+| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 99.4% of lines (1,053 of 1,059), 99.0% of branches (2,098 of 2,120), all 213 bins hit (86 of the cache, 75 of the pooling engine, 52 of the Adagrad engine), 11 waived points, from the 13 runs of `dv/coverage_runs.txt` in five builds, each pooling and Adagrad engine file at least 90% (lowest `bzt_ada_rate`, 90.2% of lines and 95.7% of branches) (commit 208fd0e); the cache alone at the release, 99.9% and 98.7% from five runs (commit a9d7ea1) | `make coverage` |
 | Protocol models | no error | both pass | `make model` |
 | `.ci/run` as CI runs it, clean clone, empty home folder | at most 75 minutes on 2 cores, about 30 on 8 | 47 minutes on 2 cores (commit a9d7ea1); 20 minutes on 8 cores (commit 67990bd, with the pooling engine's checks) | `.ci/run` |
 
@@ -154,7 +154,7 @@ Release 1.0 holds:
 | Item | Reason |
 |---|---|
 | In CI the 13 runs of `dv/coverage_runs.txt` run under Verilator only | `make test` leaves the runs of `dv/coverage_runs.txt` to `make coverage` (`TEST_ARGS=--leave-coverage-runs`); `make test` without the setting runs every seed in the simulator |
-| Coverage in CI counts 13 runs in five builds, so 27 points are not hit there | the other tests run only in the simulator, which counts no coverage. The cache's five runs and the pooling engine's six were chosen from their candidates before, the Adagrad engine's two from its 23 candidates, which together miss two engine points. Three cache points are arms of the inference variant, which has no cache build in the CI run. The list has to be chosen again (`COVERAGE_ARGS=--candidates`, then `--select`) when the RTL or the tests change (Verification, section Coverage) |
+| Coverage in CI counts 13 runs in five builds, so 28 points are not hit there | the other tests run only in the simulator, which counts no coverage. The cache's five runs and the pooling engine's six were chosen from their candidates before, the Adagrad engine's two from its 24 candidates, which together miss two engine points. Three cache points are arms of the inference variant, which has no cache build in the CI run. The list has to be chosen again (`COVERAGE_ARGS=--candidates`, then `--select`) when the RTL or the tests change (Verification, section Coverage) |
 | Eleven points waived, four of them hit | five waivers of `dv/coverage_waivers.txt`: the elaboration-time function `place_mask` of csr, the default arm of tagpipe's decision, the early-return arms of `port_of` in the data array bank (Verilator does not count them although fills and write-back reads take them), and the saturation of the two simulation-only hold counters that only their assertions read (`bzt_mshr`, `bzt_wbuf`) |
 | Three MSHR rules are proved only to depth 24 (`MshrNoReadBeforeWriteDone`, `TakenErrorCurrent`, `NoErrorAfterTaken`), and the retirement bounds only to depths 58 and 47, for the first MSHR and the first write-back entry | the three rules need invariants that follow each beat through the fill buffer, which were not written; a later allocation plus a hold bound lies beyond the depth that decides within the time budget, and no induction of the hold counters was attempted |
 | The write-back retirement bound leaves out errors and the poison store | with them the bound job's last step was undecided after 18 minutes |
@@ -293,7 +293,7 @@ layout).
 | Routed netlist equal to its RTL | proved | proved in 335 s, 3,313 compare points (layout of commit 85568e9, RTL of commit 6d1cd12) | `make pnr-equiv-ada` |
 | Gate-level test of the synthesized layout-size netlist, from an unknown state | passes, every control output known out of reset | the reset test and tb_ada_smoke pass; the harness's ports match the netlist's widths (netlist of commit 85568e9, tests of commit 6d1cd12) | `make pnr-gate-ada` |
 | Deliberate one-line faults of the engine caught by their unit's test | every one | 12 of 12 (M43 to M54) | `make mutants` |
-| Line and branch coverage of each engine file, and the engine's cover bins | at least 90% each, every bin hit | every file at least 92.7% of lines and 95.7% of branches, 218 of 222 lines and 484 of 488 branches of the engine's units, all 52 bins, from `ada_rows_layout` and `ada_reset_layout` (commit 6470678) | `make coverage` |
+| Line and branch coverage of each engine file, and the engine's cover bins | at least 90% each, every bin hit | every file at least 90.2% of lines and 95.7% of branches, 219 of 224 lines and 486 of 490 branches of the engine's units, all 52 bins, from `ada_rows` and `ada_reset` (commit 208fd0e) | `make coverage` |
 
 | Item | Reason |
 |---|---|
@@ -302,7 +302,6 @@ layout).
 | A stray that ends in the cycle a request is forwarded is tested by one directed case only (`ada_rsp_stray`) | the random traffic of `ada_issue` sends strays only while nothing is owed, so it never reaches that cycle |
 | Inside the engine, the rate unit's latency (`RateLatency`) is checked only through scale's assertion that rate results arrive in its take phase | the rate unit's file list does not read the package, so the unit holds no check of its own latency. Its unit test checks the latency of every result |
 | The state proof runs at four state words and leaves out faults that arise in a word after it was written, the indirect read and the payment of own responses from credits | the store's wrapper has no fault input, so poison comes only from its contents after reset. Own-response payment is checked by an assertion in simulation only, the credit count's saturation at 255 is proved safe but reached by no cover trace, and the `check` tasks of the two proof files are not run (Verification, section Adagrad engine rules) |
-| The engine's coverage runs were chosen before its review changes and before `ada_rsp_stray` and the system test were written | the two runs were chosen on commit 6470678 from 23 candidates. The RTL changes of the review (commits fbf43d1, fd0f1fd, d1f2f4e) came later, and the runs were not chosen again; `make coverage` still passes with them |
-| Coverage in CI counts the engine at the layout size only | the selection chose two runs of the layout-size harness (`ada_rows_layout`, `ada_reset_layout`), which hit every engine bin and the file targets at the lowest CPU time. The full-size harness and the unit tests run in the simulator only, where no coverage is counted |
+| Coverage in CI counts the engine at full size only | the selection, made again on the present RTL from 24 candidates, chose two runs of the full-size harness (`ada_rows`, `ada_reset`), which hit every engine bin and the file targets at the lowest CPU time; its build measured 8 CPU seconds less than the layout-size build, which the earlier selection had taken. The layout-size harness, the unit tests and the system test run in the simulator only, where no coverage is counted. `bzt_ada_rate` is at 90.2% of lines, the least margin of any file |
 | Two engine cover bins are counted at the ports, not inside the engine | the gradient buffer counts the payload rows held and the updates admitted whose payload has not left the row port, and the flight queue counts a request until its handshake, so both can exceed the engine's own count by the payload queue and the request slice (Verification, section Cover points) |
 | `ada_ref_self` does not build under Verilator | the C++ compiler stops on a string conversion that Verilator 5.052 lacks for a queue of the model's event structs. It passes in the simulator, and its file list holds no RTL point |
