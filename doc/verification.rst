@@ -2041,9 +2041,10 @@ ada_fence ada_reset ada_perf_* ada_latency_*'`` passes the 13 runs of the
 full-size entries, with the same measurements but a mean of 82.5 cycles for
 the lone updates, whose random waits differ. Its one shared build took 7
 minutes on four threads. The layout-size entries were not in that run.
-``ada_rows_layout`` and ``ada_reset_layout`` run under Verilator in ``make
-coverage`` (section Coverage results), and ``ada_rows_layout`` passed ``make
-verilate`` with the rules bound (above).
+``ada_rows`` and ``ada_reset`` (seed 1) run under Verilator in ``make
+coverage`` (section Coverage results), as ``ada_rows_layout`` and
+``ada_reset_layout`` did before the runs were chosen again, and
+``ada_rows_layout`` passed ``make verilate`` with the rules bound (above).
 
 System test
 ~~~~~~~~~~~
@@ -2742,7 +2743,8 @@ folder for ``--select``::
     make coverage COVERAGE_ARGS="--select --add --file-goal 90 --file-pattern 'rtl/bzt_ada_*'" TESTS="..."
 
 The 23 candidates hold 284 line and 602 branch points and hit all 52 bins of
-the engine. The selection took ``ada_rows_layout`` seed 1, which alone hits
+the engine. This first selection, since made again (section Coverage
+results), took ``ada_rows_layout`` seed 1, which alone hits
 49 bins, and then ``ada_reset_layout`` seed 1 for the other three, both in
 the layout harness build, which met the total and the file goals without a
 further run:
@@ -3666,11 +3668,12 @@ cores shared with other work:
      -
      - about 139 s
 
-Seed 1 of ``ada_rows_layout`` and of ``ada_reset_layout`` is in
-``dv/coverage_runs.txt``, so CI makes those two runs under Verilator in
-``make coverage`` and every other seed of these entries in the simulator.
-The engine's share of ``make coverage`` is the layout harness build and its
-two runs, 503 and 9 CPU seconds in the run of section Coverage results, in
+Seed 1 of ``ada_rows`` and of ``ada_reset`` is in ``dv/coverage_runs.txt``,
+so CI makes those two runs under Verilator in ``make coverage`` and every
+other seed of these entries in the simulator. Before the runs were chosen
+again, these were the layout-size entries. The engine's share of ``make
+coverage`` was then the layout harness build and its two runs, 503 and 9
+CPU seconds in the run of commit 6470678, in
 place of the three unit and smoke builds of its former runs (187 CPU seconds of
 builds and 11 of runs in a run of those three alone). ``.ci/run`` was not
 timed with them.
