@@ -3678,6 +3678,61 @@ place of the three unit and smoke builds of its former runs (187 CPU seconds of
 builds and 11 of runs in a run of those three alone). ``.ci/run`` was not
 timed with them.
 
+Release 1.1 run
+~~~~~~~~~~~~~~~
+
+``.ci/run`` was run as CI runs it, from a clean clone of commit 01a3de9
+with an empty home folder, on two cores that nothing else used
+(``taskset -c 0,1``, so ``nproc`` gave 2). During its first 25 minutes four
+layout runs and their equivalence runs used the other six cores of the
+machine, and from then on the machine was otherwise idle. It passed in
+5,544 s (92 minutes), installs included, over the 75 minutes set for it and
+within CI's limit of two hours. Every check passed: 381 runs of ``make
+test`` (and the three known failures of ``dv/known_failures.txt``), 51
+deliberate faults (50 caught and M16 proved equivalent), 19 formal jobs and
+the 13 runs of ``make coverage``. The commits after 01a3de9 change only
+documents, except that the Adagrad engine's two coverage runs were chosen
+again on commit 208fd0e (section Coverage results), where ``make coverage``
+passed on its own.
+
+.. list-table:: ``.ci/run`` on 2 cores, commit 01a3de9 (CPU time is user plus system)
+   :header-rows: 1
+
+   * - Check
+     - Wall
+     - CPU
+   * - ``lint``
+     - 60 s
+     - 60 s
+   * - ``test``
+     - 2,904 s (381 runs)
+     - 5,786 s
+   * - ``elab``
+     - 5 s
+     - 4 s
+   * - ``cases``
+     - 17 s
+     - 17 s
+   * - ``mutants``
+     - 113 s (51 faults)
+     - 222 s
+   * - ``formal``
+     - 927 s (19 jobs)
+     - 1,845 s
+   * - ``coverage``
+     - 1,496 s (5 builds, 13 runs)
+     - 2,794 s
+   * - total, with installs
+     - 5,544 s (92 minutes)
+     - about 10,750 s
+
+The Adagrad engine's share is about 1,070 CPU seconds: 381 in its runs of
+``make test``, 194 in its four formal jobs and 483 in its coverage build.
+``mshr:check`` (596 s) holds one core for most of ``make formal`` while the
+other core runs the remaining 18 jobs. The longest runs of ``make test``,
+which start first, shared the memory and caches of the machine with the
+layouts, so the first part of the run is not a measure of an idle machine.
+
 Review and model findings
 -------------------------
 

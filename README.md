@@ -92,27 +92,39 @@ changes and a reset in mid-traffic. The figures below were measured by the
 make target named. Synthesis and layout figures name the commit they were
 measured on where it is older than the present RTL.
 
-The cache's release 1.0 is tagged `v1.0` (commit 838113a). The pooling
-engine (section Pooling engine) was added after it and is not part of the
-release. Every feature of the requirements is in the cache and tested at the
-top level, and no data corruption or hang is known. On
-commit a9d7ea1, which holds the RTL of the release, `make pnr` passed for
-both tops: each layout meets 480 MHz at the layout size at the slow and fast
-corners with every net routed and no router violation, each routed netlist
-is proved equal to its RTL, and each synthesized netlist passes its
-gate-level tests from an unknown state. `.ci/run` passed on the same commit
-on two cores in 47 minutes (Verification, section Continuous integration).
+Release 1.1 is tagged `v1.1`. It adds the pooling engine (section Pooling
+engine) to the cache of release 1.0, with the pieces that both use written
+once (the queued single-port bank, the FP32 multiply, add and BF16 rounding
+lanes), and an inference top of the cache whose RTL leaves out the write
+side. The RTL of the cache and of the pooling engine is that of commit
+b0101d2. On it, `make pnr` passed for all four tops: each layout meets
+480 MHz at the layout size at the slow and fast corners with every net
+routed and no router violation, each routed netlist is proved equal to its
+RTL, and each synthesized netlist passes its gate-level tests from an
+unknown state (Synthesis, section Layout results). The layouts were
+synthesized from commit 92e77ed, whose RTL differs from b0101d2's in these
+tops only in how the SECDED decoder writes its one-bit check, and the
+equivalence runs read b0101d2. `.ci/run` passed on commit 01a3de9 from a
+clean clone on two cores in 92 minutes, within CI's limit of two hours but
+over the 75 minutes set for it (Verification, section Continuous
+integration). The Adagrad engine (section Adagrad engine) is in the same
+tree and its checks ran in the same CI run, but it is not part of release
+1.1.
 
-Release 1.0 holds:
+Release 1.1 holds:
 
-- both tops, `bzt_train_top` and `bzt_infer_top`, with every unit of the
-  requirements and a registered boundary on every port,
-- the register header `sw/bzt_regs.h` and the specification of what is seen
-  at the ports and registers (Interface specification),
-- the module-based testbench with its reference model, bus-functional
-  models and the tests of `dv/tests.txt`, the formal proofs of `formal/`,
-  the protocol models of `model/`, and the synthesis and layout set-up of
-  `syn/` and `pnr/`.
+- the cache's tops `bzt_train_top` and `bzt_infer_top` and the pooling
+  engine's tops `bzt_pool_train_top` and `bzt_pool_infer_top`, each with a
+  registered boundary on every port,
+- the register headers `sw/bzt_regs.h` and `sw/bzt_pool_regs.h` and the
+  interface specifications of both blocks,
+- the testbenches with their reference models and the tests of
+  `dv/tests.txt`, the formal proofs of `formal/`, the protocol models of
+  `model/`, and the synthesis and layout set-up of `syn/` and `pnr/`.
+
+Release 1.0, tagged `v1.0` (commit 838113a), held the cache alone. Every
+feature of the requirements is in the cache and tested at the top level,
+and no data corruption or hang is known in either block.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -136,18 +148,17 @@ Release 1.0 holds:
 | All features under random traffic, 50,000 requests a seed | every response and image correct | pass on full size seeds 1 to 4, layout size, inference top and caps above the pool | `make test` (top_stress*) |
 | All features under random traffic against a memory that pauses R bursts, sets them aside or defers them | every response and image correct | pass on full and layout size seeds 1 and 2, inference top seed 1 | `make test` (axi_r_stress_*) |
 | Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +33.7 ps, 571,578 cells, 243 macros (commit a9d7ea1) | `make synth` |
-| Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +5.2 ps, 351,582 cells, 227 macros (commit a9d7ea1) | `make synth SYNTH_TOP=bzt_infer_top SYNTH_FILES=rtl/bzt_infer.f` |
-| Training top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +33.1 and +965.6 ps, hold +42.1 and +15.0 ps, 0 router violations, 0 unrouted nets (commit a9d7ea1) | `make pnr-layout-train pnr-check-train` |
-| Routed training netlist equal to its RTL | proved | proved in 442 s, 21,240 compare points (commit a9d7ea1) | `make pnr-equiv-train` |
-| Routed inference netlist equal to its RTL | proved | proved in 163 s, 16,349 compare points (commit a9d7ea1) | `make pnr-equiv-infer` |
-| Inference top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +159.4 and +998.3 ps, hold +46.4 and +20.4 ps, 0 router violations, 0 unrouted nets (commit a9d7ea1) | `make pnr-layout-infer pnr-check-infer` |
-| Gate-level test of the synthesized layout-size netlists, from an unknown state | passes, every control output known out of reset | training: the reset test and tb_rows pass; inference: the reset test and tb_infer_lookup pass; the harness's ports match each netlist's widths (commit a9d7ea1) | `make pnr-gate-train pnr-gate-infer` |
+| Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +28.9 ps, 350,068 cells, 227 macros (commit 01a3de9, with the write side left out); +5.2 ps on commit a9d7ea1 | `make synth SYNTH_TOP=bzt_infer_top SYNTH_FILES=rtl/bzt_infer.f` |
+| Training top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +107.9 and +888.6 ps, hold +47.1 and +13.3 ps, 0 router violations, 0 unrouted nets (RTL of commit 92e77ed) | `make pnr-layout-train pnr-check-train` |
+| Inference top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +157.2 and +1,004.9 ps, hold +52.2 and +22.2 ps, 0 router violations, 0 unrouted nets (RTL of commit 92e77ed) | `make pnr-layout-infer pnr-check-infer` |
+| Routed netlists equal to their RTL | proved | training proved in 592 s, 21,240 compare points; inference proved in 237 s, 16,349 compare points (RTL of commit b0101d2) | `make pnr-equiv-train pnr-equiv-infer` |
+| Gate-level test of the synthesized layout-size netlists, from an unknown state | passes, every control output known out of reset | training: the reset test and tb_rows pass; inference: the reset test and tb_infer_lookup pass; the harness's ports match each netlist's widths (RTL of commit 92e77ed) | `make pnr-gate-train pnr-gate-infer` |
 | Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | unbounded by k-induction: all 8 tag rules, all 6 write-back rules, and 6 of the 9 MSHR rules (one open MSHR per key, key match, no allocation beside an open MSHR, merge into it, tenant cap, no write wait for a copy); bounded to depth 24: the MSHR's AR-after-write rule and its two fill-error rules; every cover reached | `make formal` (tagpipe:prove, mshr:prove, wbuf:prove, mshr:check) |
 | Retirement of an allocated MSHR and write-back entry, environment with memory latency 6 and no stall | within the stated bound (97 and 68 cycles at this size) | first MSHR held at most 48 cycles (depth 58, errors allowed); first write-back entry at most 40 cycles (depth 47); both environments reach the full depth | `make formal` (mshr:bound, wbuf:bound, mshr:reach, wbuf:reach) |
 | Deliberate one-line faults of the cache caught by their unit's test | 30 | 29 caught, 1 proved equivalent (M01 to M10, M12 to M30, M41) | `make mutants` |
 | Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 99.4% of lines (1,053 of 1,059), 99.0% of branches (2,098 of 2,120), all 213 bins hit (86 of the cache, 75 of the pooling engine, 52 of the Adagrad engine), 11 waived points, from the 13 runs of `dv/coverage_runs.txt` in five builds, each pooling and Adagrad engine file at least 90% (lowest `bzt_ada_rate`, 90.2% of lines and 95.7% of branches) (commit 208fd0e); the cache alone at the release, 99.9% and 98.7% from five runs (commit a9d7ea1) | `make coverage` |
 | Protocol models | no error | both pass | `make model` |
-| `.ci/run` as CI runs it, clean clone, empty home folder | at most 75 minutes on 2 cores, about 30 on 8 | 47 minutes on 2 cores (commit a9d7ea1); 20 minutes on 8 cores (commit 67990bd, with the pooling engine's checks) | `.ci/run` |
+| `.ci/run` as CI runs it, clean clone, empty home folder | at most 75 minutes on 2 cores, about 30 on 8 | 92 minutes on 2 cores (commit 01a3de9, layout runs used the other cores of the machine during its first 25 minutes); 47 minutes on 2 cores for the cache alone (commit a9d7ea1) | `.ci/run` |
 
 ## Known issues
 
@@ -159,6 +170,7 @@ Release 1.0 holds:
 | Three MSHR rules are proved only to depth 24 (`MshrNoReadBeforeWriteDone`, `TakenErrorCurrent`, `NoErrorAfterTaken`), and the retirement bounds only to depths 58 and 47, for the first MSHR and the first write-back entry | the three rules need invariants that follow each beat through the fill buffer, which were not written; a later allocation plus a hold bound lies beyond the depth that decides within the time budget, and no induction of the hold counters was attempted |
 | The write-back retirement bound leaves out errors and the poison store | with them the bound job's last step was undecided after 18 minutes |
 | The inference RTL still holds 345 register bits that the read-only build leaves constant | they are fields of registers that hold a whole package struct (137 bits in the tag pipeline's stages, 55 in the MSHR's retirement offer), the two update completion FIFOs and other held fields of the data array (78), 70 bits of csr that the register test of the layout size reads, and 5 others. The inference build loads them with constants and synthesis removes them, so the layout needs no registers kept for its proof (Microarchitecture, section Sizes and variants) |
+| `.ci/run` takes 92 minutes on two cores, over its 75-minute target | `make test` took 48 minutes (5,783 CPU seconds in 381 runs, most in the cache's stress and isolation tests), `make coverage` 25 (five harness builds) and `make formal` 15 (19 jobs, 1,827 CPU seconds). The Adagrad engine's share is about 1,070 CPU seconds (its runs 381, its proofs 194, its coverage build 483), some 9 minutes on two cores, and `mshr:check` alone holds one core for 10 minutes of `make formal`. Its first 25 minutes shared the machine with layout runs on the other cores. No seed or check was moved out of CI to meet the target |
 | Gate-level tests run on synthesized netlists only, without delays | the routed netlists are compared with the RTL by the equivalence checker instead |
 | Layout ports timed against an ideal clock | inputs carry the clock-tree delay as hold padding and outputs lose it from setup; the layout tool's aligned port clock takes one latency over both corners and failed fast-corner hold by 273 ps in a trial |
 | Data errors are injected through the flop model of the data RAMs only | builds with RAM macros and the tag, fill-buffer and write-back RAMs are not reached by the backdoor |
@@ -202,9 +214,9 @@ elaboration, coverage runs, deliberate faults and the formal proofs of its
 reorder ring and gradient buffer are part of the checks above. `make pnr`
 also takes both of the engine's tops through layout, equivalence and
 gate-level tests at the layout size of 32 slots and four tenants. Each top is
-laid out whole, at 319,174 synthesized cells for training and 184,480 for
+laid out whole, at 321,235 synthesized cells for training and 185,162 for
 inference, because its 32 lanes keep their width at any size and both
-layouts met every check that way (Synthesis, section Pooling engine layout).
+layouts met every check that way (Synthesis, section Layout results).
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -216,10 +228,10 @@ layouts met every check that way (Synthesis, section Pooling engine layout).
 | Engine into the cache, Zipf bags with flushes under traffic, pooled rows and memory image | bit for bit as NumPy and ml-dtypes | pass on both tops, layout and full-size cache, 32 and 128 slots | `make test` (pool_sys_*) |
 | Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +8.1 ps, 313,443 cells, 9 macros (commit af3e001) | `make synth SYNTH_TOP=bzt_pool_train_top SYNTH_FILES=rtl/bzt_pool_train.f` |
 | Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +5.0 ps, 178,735 cells, 9 macros (commit af3e001) | `make synth SYNTH_TOP=bzt_pool_infer_top SYNTH_FILES=rtl/bzt_pool_infer.f` |
-| Training top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +233.0 and +1,053.5 ps, hold +55.6 and +14.0 ps, 0 router violations, 0 unrouted nets (commit ff2879b) | `make pnr-layout-pool_train pnr-check-pool_train` |
-| Inference top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +259.1 and +1,095.1 ps, hold +59.2 and +12.1 ps, 0 router violations, 0 unrouted nets (commit ff2879b) | `make pnr-layout-pool_infer pnr-check-pool_infer` |
-| Routed netlists equal to their RTL | proved | training proved in 1,379 s, 3,258 compare points; inference in 211 s, 2,739 compare points (commit ff2879b) | `make pnr-equiv-pool_train pnr-equiv-pool_infer` |
-| Gate-level test of the synthesized layout-size netlists, from an unknown state | passes, every control output known out of reset | both tops: the reset test and tb_pool_rows pass; the harness's ports match each netlist's widths (commit ff2879b) | `make pnr-gate-pool_train pnr-gate-pool_infer` |
+| Training top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +247.1 and +1,040.4 ps, hold +55.6 and +13.8 ps, 0 router violations, 0 unrouted nets (RTL of commit 92e77ed) | `make pnr-layout-pool_train pnr-check-pool_train` |
+| Inference top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +246.6 and +1,120.7 ps, hold +59.3 and +15.0 ps, 0 router violations, 0 unrouted nets (RTL of commit 92e77ed) | `make pnr-layout-pool_infer pnr-check-pool_infer` |
+| Routed netlists equal to their RTL | proved | training proved in 429 s, 3,258 compare points; inference in 363 s, 2,739 compare points (RTL of commit b0101d2) | `make pnr-equiv-pool_train pnr-equiv-pool_infer` |
+| Gate-level test of the synthesized layout-size netlists, from an unknown state | passes, every control output known out of reset | both tops: the reset test and tb_pool_rows pass; the harness's ports match each netlist's widths (RTL of commit 92e77ed) | `make pnr-gate-pool_train pnr-gate-pool_infer` |
 | Deliberate one-line faults of the engine caught by their unit's test | every one | 10 of 10 (M32 to M40, M42) | `make mutants` |
 | Reorder ring and gradient buffer rules at four slots and four rows | proved | unbounded by k-induction: all 16 ring rules (one response taken per issued slot and only by a waiting slot, beats written only into a waiting lookup, freed only after its drain, drained in ring order with its record, data and bag status, row errors, drain within 3 cycles of complete with credits, output credits within 0 to 20) and all 9 buffer rules (each row freed once, in order, after a release, its bag's last entry and its last payload read, within 3 cycles of the release, reads return the port's beats, room and present); every cover reached | `make formal` (pool_rob:prove, pool_grad:prove, pool_rob:cover, pool_grad:cover) |
 
