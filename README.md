@@ -156,7 +156,7 @@ and no data corruption or hang is known in either block.
 | Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | unbounded by k-induction: all 8 tag rules, all 6 write-back rules, and 6 of the 9 MSHR rules (one open MSHR per key, key match, no allocation beside an open MSHR, merge into it, tenant cap, no write wait for a copy); bounded to depth 24: the MSHR's AR-after-write rule and its two fill-error rules; every cover reached | `make formal` (tagpipe:prove, mshr:prove, wbuf:prove, mshr:check) |
 | Retirement of an allocated MSHR and write-back entry, environment with memory latency 6 and no stall | within the stated bound (97 and 68 cycles at this size) | first MSHR held at most 48 cycles (depth 58, errors allowed); first write-back entry at most 40 cycles (depth 47); both environments reach the full depth | `make formal` (mshr:bound, wbuf:bound, mshr:reach, wbuf:reach) |
 | Deliberate one-line faults of the cache caught by their unit's test | 30 | 29 caught, 1 proved equivalent (M01 to M10, M12 to M30, M41) | `make mutants` |
-| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 99.4% of lines (1,053 of 1,059), 99.0% of branches (2,098 of 2,120), all 213 bins hit (86 of the cache, 75 of the pooling engine, 52 of the Adagrad engine), 11 waived points, from the 13 runs of `dv/coverage_runs.txt` in five builds, each pooling and Adagrad engine file at least 90% (lowest `bzt_ada_rate`, 90.2% of lines and 95.7% of branches) (commit 208fd0e); the cache alone at the release, 99.9% and 98.7% from five runs (commit a9d7ea1) | `make coverage` |
+| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 99.4% of lines (1,053 of 1,059), 99.0% of branches (2,098 of 2,120), all 213 bins hit (86 of the cache, 75 of the pooling engine, 52 of the Adagrad engine), 11 waived points, from the 13 runs of `dv/coverage_runs.txt` in five builds, each pooling and Adagrad engine file at least 90% (lowest `bzt_ada_rate`, 90.2% of lines and 95.7% of branches) (commit 208fd0e); the cache alone at release 1.0, 99.9% and 98.7% from five runs (commit a9d7ea1) | `make coverage` |
 | Protocol models | no error | both pass | `make model` |
 | `.ci/run` as CI runs it, clean clone, empty home folder | at most 75 minutes on 2 cores, about 30 on 8 | 92 minutes on 2 cores (commit 01a3de9, layout runs used the other cores of the machine during its first 25 minutes); 47 minutes on 2 cores for the cache alone (commit a9d7ea1) | `.ci/run` |
 
