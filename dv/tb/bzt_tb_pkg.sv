@@ -43,6 +43,39 @@ package bzt_tb_pkg;
   // harness, and the reference model's memory view reads one fixed instance.
   logic [DataW-1:0] mem_image[longint unsigned];
 
+  // Compare the rows read back from the memory model with the expected
+  // rows, and every other written line with its default contents
+  function automatic void check_row_image(input string name,
+                                          const ref row_data_t expected[longint unsigned],
+                                          const ref row_data_t seen[longint unsigned],
+                                          output int mismatches, output int written);
+    mismatches = 0;
+    written = 0;
+    foreach (expected[addr]) begin
+      if (seen[addr] != expected[addr]) begin
+        mismatches++;
+        if (mismatches <= 4) begin
+          fail($sformatf("%s: memory row at %h differs from the generator", name, addr));
+          for (int beat = 0; beat < 4; beat++) begin
+            if (seen[addr][beat*DataW+:DataW] != expected[addr][beat*DataW+:DataW]) begin
+              $display("%s:   beat %0d expected %h", name, beat, expected[addr][beat*DataW+:DataW]);
+              $display("%s:   beat %0d seen     %h", name, beat, seen[addr][beat*DataW+:DataW]);
+            end
+          end
+        end
+      end
+    end
+    foreach (mem_image[line]) begin
+      written++;
+      if (!expected.exists((line >> 2) << 8) && mem_image[line] != mem_default_line(line)) begin
+        mismatches++;
+        if (mismatches <= 4) begin
+          fail($sformatf("%s: memory line %h changed, its row was never updated", name, line << 6));
+        end
+      end
+    end
+  endfunction
+
   // Request handed to a tenant's host model
   typedef struct {
     table_t    table_id;

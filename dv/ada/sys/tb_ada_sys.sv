@@ -1159,31 +1159,9 @@ module tb_ada_sys;
   // Every updated row against the generator, and every other written line against the default
   task automatic check_image();
     int mismatches, written;
-    foreach (image_rows[addr]) begin
-      pool_row_t seen;
-      seen = u_mem.peek_row(AddrW'(addr));
-      if (seen != image_rows[addr]) begin
-        mismatches++;
-        if (mismatches <= 4) begin
-          fail($sformatf("%s: memory row at %h differs from the generator", Name, addr));
-          for (int beat = 0; beat < BeatsPerRow; beat++) begin
-            if (seen[beat*DataW+:DataW] != image_rows[addr][beat*DataW+:DataW]) begin
-              $display("%s:   beat %0d expected %h", Name, beat,
-                       image_rows[addr][beat*DataW+:DataW]);
-              $display("%s:   beat %0d seen     %h", Name, beat, seen[beat*DataW+:DataW]);
-            end
-          end
-        end
-      end
-    end
-    foreach (mem_image[line]) begin
-      written++;
-      if (!image_rows.exists((line >> 2) << 8) && mem_image[line] != mem_default_line(line)) begin
-        mismatches++;
-        if (mismatches <= 4)
-          fail($sformatf("%s: memory line %h changed, its row was never updated", Name, line << 6));
-      end
-    end
+    pool_row_t seen[longint unsigned];
+    foreach (image_rows[addr]) seen[addr] = u_mem.peek_row(AddrW'(addr));
+    check_row_image(Name, image_rows, seen, mismatches, written);
     foreach (failing_rows[addr]) begin
       if (image_rows.exists(addr) || u_mem.row_written(AddrW'(addr))) begin
         mismatches++;

@@ -665,32 +665,9 @@ module tb_pool_sys
   // Every updated row against the generator, and every other written line against the default
   task automatic check_image();
     int mismatches, written;
-    foreach (image_rows[addr]) begin
-      pool_row_t seen;
-      seen = u_mem.peek_row(AddrW'(addr));
-      if (seen != image_rows[addr]) begin
-        mismatches++;
-        if (mismatches <= 4) begin
-          fail($sformatf("%s: memory row at %h differs from the generator", test_name, addr));
-          for (int beat = 0; beat < BeatsPerRow; beat++) begin
-            if (seen[beat*DataW+:DataW] != image_rows[addr][beat*DataW+:DataW]) begin
-              $display("%s:   beat %0d expected %h", test_name, beat,
-                       image_rows[addr][beat*DataW+:DataW]);
-              $display("%s:   beat %0d seen     %h", test_name, beat, seen[beat*DataW+:DataW]);
-            end
-          end
-        end
-      end
-    end
-    foreach (mem_image[line]) begin
-      written++;
-      if (!image_rows.exists((line >> 2) << 8) && mem_image[line] != mem_default_line(line)) begin
-        mismatches++;
-        if (mismatches <= 4)
-          fail($sformatf(
-               "%s: memory line %h changed, its row was never updated", test_name, line << 6));
-      end
-    end
+    pool_row_t seen[longint unsigned];
+    foreach (image_rows[addr]) seen[addr] = u_mem.peek_row(AddrW'(addr));
+    check_row_image(test_name, image_rows, seen, mismatches, written);
     $display("%s: memory image: %0d rows expected updated, %0d lines written, %0d mismatches",
              test_name, image_rows.num(), written, mismatches);
   endtask
