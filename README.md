@@ -1,13 +1,12 @@
 # Bizerte-ERC
 
 Bizerte-ERC is an embedding row cache controller for recommendation-model
-training and inference. It sits between the pooling engines of an accelerator
-and HBM and holds 1 MiB of 256-byte rows in 256 sets of 16 ways for eight
-tenants. Rows are admitted by a count-min sketch, 64 misses can be outstanding
-on a 512-bit AXI4 port, FP32 and BF16 gradients are accumulated in place, and
-dirty rows are written back. It is written in SystemVerilog for one 480 MHz
-clock in ASAP7 and ships as a training top (`bzt_train_top`) and a read-only
-inference top (`bzt_infer_top`).
+training and inference. It sits between the pooling engines of an
+accelerator and the HBM that holds their embedding tables, and is written in
+SystemVerilog for one 480 MHz clock in ASAP7. It ships as a training top
+(`bzt_train_top`) and a read-only inference top (`bzt_infer_top`). The
+repository also holds an embedding pooling engine and a row-wise Adagrad
+engine, each usable alone (sections Pooling engine and Adagrad engine).
 
 ```
  request --> ingress --> keyhash --> tagpipe ---------------> dataarr --> egress --> response
@@ -23,173 +22,148 @@ inference top (`bzt_infer_top`).
  APB --> csr (descriptors, tenant configuration, counters, error log)   maint --> tagpipe
 ```
 
+## Features
+
+- 1 MiB of 256-byte rows (64 FP32 or 128 BF16 elements) in 256 sets of 16
+  ways, for eight tenants and up to 64 tables set through APB4 registers.
+- Count-min-sketch admission in the TinyLFU style, with a region per tenant
+  and background aging, against an RRIP victim.
+- 64 outstanding misses on a 512-bit AXI4 port, with merged secondary
+  requests, reads forwarded from the write-back buffer, and fills and
+  write-backs shared by deficit round robin on per-tenant weights.
+- Per-tenant isolation: way masks, MSHR minimums and caps, request queues
+  with credits, response-row reservation and counters.
+- In-place FP32 and BF16 gradient accumulation with round to nearest-even,
+  and write-back of dirty rows (training top only).
+- SECDED per 64 bits, poisoned responses on uncorrectable data and fill
+  errors, and flush and invalidate by table, tenant or all.
+
 ## Documents
 
-| Document | Contents |
-|---|---|
-| doc/interface.rst | ports, protocols, registers, ordering and reset, as a verifier needs them |
-| doc/architecture.rst | units, slot pipeline, unit interfaces |
-| doc/design_review.rst | faults found in the architecture and where each is covered |
-| doc/models.rst | protocol models of the row states and the slot pipeline |
-| doc/verification.rst | test plan, what each test checks, and the measured figures |
-| doc/gradacc.rst | accumulation arithmetic |
-| doc/pool_interface.rst | ports, registers, arithmetic, ordering and reset of the embedding pooling engine |
-| doc/pool_architecture.rst | units, slot ring and unit interfaces of the pooling engine |
-| doc/ada_interface.rst | ports, registers, arithmetic, state store, ordering and reset of the Adagrad engine |
-| doc/ada_architecture.rst | units, pipeline, state step and unit interfaces of the Adagrad engine |
-| syn/README.rst | synthesis constraints and results |
-| sw/bzt_regs.h, sw/bzt_pool_regs.h, sw/bzt_ada_regs.h | register headers for software |
+| Document | File | Contents |
+|---|---|---|
+| Interface specification | doc/interface.rst | ports, protocols, registers, ordering and reset, as a verifier needs them |
+| Microarchitecture | doc/architecture.rst | units, slot pipeline, unit interfaces |
+| Design review | doc/design_review.rst | faults found in the plans and where each is covered |
+| Protocol models | doc/models.rst | models of the row states and the slot pipeline |
+| Verification | doc/verification.rst | test plan, what each test checks, measured figures |
+| Gradient accumulation | doc/gradacc.rst | accumulation arithmetic |
+| Pooling engine interface specification | doc/pool_interface.rst | ports, registers, arithmetic, ordering and reset of the pooling engine |
+| Pooling engine microarchitecture | doc/pool_architecture.rst | units, slot ring and unit interfaces of the pooling engine |
+| Adagrad engine interface specification | doc/ada_interface.rst | ports, registers, arithmetic, state store, ordering and reset of the Adagrad engine |
+| Adagrad engine microarchitecture | doc/ada_architecture.rst | units, pipeline, state step and unit interfaces of the Adagrad engine |
+| Synthesis | syn/README.rst | constraints, how to run synthesis and layout, results |
+| Register headers | sw/bzt_regs.h, sw/bzt_pool_regs.h, sw/bzt_ada_regs.h | register maps for software |
 
 ## Building and testing
 
-The checks run by CI are
+CI runs
 
     make lint test elab cases mutants formal coverage
 
-`make lint` runs Verilator with `-Wall` and slang over each shipped build,
-with every waiver and its reason in `rtl/lint.vlt`. `make test` runs the
-self-checking tests listed in `dv/tests.txt` and ends with a count of passed
-and failed runs. Every top-level test starts the block from a random register
-state drawn from its seed. Tests that fail on the design as it stands are
-listed with their reasons in `dv/known_failures.txt`; they run every time and
-do not fail the count. `make elab` reads the design for synthesis and refuses
-latches, combinational loops, undriven and multiply driven nets. `make cases`
-regenerates the trace, rounding, pooling and Adagrad case files of `dv/tests/cases`
-with NumPy and ml-dtypes and compares them with the committed ones. `make mutants` applies
-each deliberate one-line fault of `dv/mutants.tsv` to a copy of the tree and
-runs it against its unit's test. These faults are test bugs made on purpose
-and never touch the product. `make formal` runs the SymbiYosys proofs of the
-tag, MSHR and write-back rules in `formal/` at two tenants, four sets, four
-ways and four MSHRs, by k-induction where the rules with their invariants
-are inductive and by bounded checks otherwise, with the retirement bounds,
-the pooling engine's reorder ring and gradient buffer rules at four
-slots, and the Adagrad engine's state step at four state words and its
-response credits, and fails on any job that is not decided. `make coverage` builds the tests under Verilator with line,
-branch and covergroup coverage, reports each unit's figures and every cover
-bin of the test plan, and fails below 90% of lines or branches or on a bin
-not hit. In CI it makes the runs listed in `dv/coverage_runs.txt`, which
-were chosen from the measured coverage and CPU time of each run, and `make
-test` leaves those runs to it (Verification, sections Coverage and
-Continuous integration). CI installs
-NumPy and ml-dtypes into a virtual environment of its own, and every Python
-step runs under `$(PYTHON)`.
+`make lint` runs Verilator `-Wall` and slang over each shipped build, with
+every waiver and its reason in `rtl/lint.vlt`. `make test` runs the tests of
+`dv/tests.txt`, each top-level test from a random register state, and ends
+with a count of passed and failed runs. The tests of `dv/known_failures.txt`
+fail on the design as it stands, for the reasons given there, and run
+without failing the count. `make elab` refuses latches, combinational loops,
+undriven and multiply driven nets. `make cases` regenerates the case files
+of `dv/tests/cases` with NumPy and ml-dtypes and compares them with the
+committed ones. `make mutants` runs each deliberate fault of
+`dv/mutants.tsv` on a copy of the tree against its unit's test. `make formal`
+runs the proofs of `formal/` and fails on any job not decided. `make
+coverage` runs `dv/coverage_runs.txt` with line, branch and covergroup
+coverage, and fails below 90% or on a cover bin not hit (Verification,
+sections Coverage and Continuous integration). CI runs every Python step
+under `$(PYTHON)`, in a virtual environment with NumPy and ml-dtypes.
 
-These targets are outside CI. `make verilate` runs the
-tests under Verilator without coverage. `make synth` synthesizes and times a
-top or a unit, and `make pnr` takes the cache's two tops, the pooling
-engine's two and the Adagrad engine's top at their layout sizes through
-layout, equivalence and gate-level tests (Synthesis). `make model` runs
-the protocol models with the Rumur model checker. The tools behind each step
-and their versions are listed in `tools/README.rst`.
+Outside CI, `make verilate` runs the tests under Verilator, `make synth`
+times a top or a unit at full size, `make pnr` takes the five tops through
+layout, equivalence and gate-level tests at their layout sizes (Synthesis),
+and `make model` runs the protocol models with Rumur. The tools behind each
+step and their versions are listed in `tools/README.rst`.
 
-## Status
+## Releases
 
-Every unit is in RTL with its own self-checking test, and both tops run end
-to end under the top-level testbench, which checks every response and the
-memory image after a flush against a reference model. The stress test runs
-every feature at once under random traffic, errors, maintenance, register
-changes and a reset in mid-traffic. The figures below were measured by the
-make target named. Synthesis and layout figures name the commit they were
-measured on where it is older than the present RTL.
+Release 1.0 is commit 838113a and holds the cache alone. Release 1.1 is
+commit 93fea92. It adds the pooling engine, the pieces that both blocks
+share (the queued single-port bank and the FP32 and BF16 lanes), and an
+inference top of the cache whose RTL leaves out the write side. Its RTL of
+the cache and the pooling engine is that of commit b0101d2. It holds the
+four tops, the register headers `sw/bzt_regs.h` and `sw/bzt_pool_regs.h`,
+the interface specifications of both blocks, the testbenches and tests, `formal/`, `model/`,
+`syn/` and `pnr/`. Every feature of the requirements is in the cache and
+tested at the top level, and no data corruption or hang is known in either
+block. `make pnr` passed for all four tops, laid out from commit 92e77ed,
+whose RTL differs from b0101d2's only in how the SECDED decoder writes its
+one-bit check. The Adagrad engine is in the same tree and its checks ran in
+CI, but it is not part of release 1.1.
 
-Release 1.1 is tagged `v1.1`. It adds the pooling engine (section Pooling
-engine) to the cache of release 1.0, with the pieces that both use written
-once (the queued single-port bank, the FP32 multiply, add and BF16 rounding
-lanes), and an inference top of the cache whose RTL leaves out the write
-side. The RTL of the cache and of the pooling engine is that of commit
-b0101d2. On it, `make pnr` passed for all four tops: each layout meets
-480 MHz at the layout size at the slow and fast corners with every net
-routed and no router violation, each routed netlist is proved equal to its
-RTL, and each synthesized netlist passes its gate-level tests from an
-unknown state (Synthesis, section Layout results). The layouts were
-synthesized from commit 92e77ed, whose RTL differs from b0101d2's in these
-tops only in how the SECDED decoder writes its one-bit check, and the
-equivalence runs read b0101d2. `.ci/run` passed on commit 01a3de9 from a
-clean clone on two cores in 92 minutes, within CI's limit of two hours but
-over the 75 minutes set for it (Verification, section Continuous
-integration). The Adagrad engine (section Adagrad engine) is in the same
-tree and its checks ran in the same CI run, but it is not part of release
-1.1.
+## Results
 
-Release 1.1 holds:
-
-- the cache's tops `bzt_train_top` and `bzt_infer_top` and the pooling
-  engine's tops `bzt_pool_train_top` and `bzt_pool_infer_top`, each with a
-  registered boundary on every port,
-- the register headers `sw/bzt_regs.h` and `sw/bzt_pool_regs.h` and the
-  interface specifications of both blocks,
-- the testbenches with their reference models and the tests of
-  `dv/tests.txt`, the formal proofs of `formal/`, the protocol models of
-  `model/`, and the synthesis and layout set-up of `syn/` and `pnr/`.
-
-Release 1.0, tagged `v1.0` (commit 838113a), held the cache alone. Every
-feature of the requirements is in the cache and tested at the top level,
-and no data corruption or hang is known in either block.
+The top-level testbench checks every response, and the memory image after
+a flush, against a reference model. A figure measured on a commit older than
+the present RTL names it.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
 | Unloaded hit latency, request to first response beat | at most 12 cycles | 11 cycles | `make test` (perf_hit) |
 | All-hit response port use, 20,000 lookups | at least 95% | 100% | `make test` (perf_hit) |
-| All-miss read bandwidth, lookups, fixed 150-cycle memory | at least 90% | 99.4% | `make test` (perf_miss) |
-| All-miss read bandwidth, updates with dirty victims, 150-cycle memory | at least 90% | 92.5% | `make test` (perf_update_miss) |
-| All-miss read bandwidth, half lookups and half updates with dirty victims, 150-cycle memory | at least 90% | 99.3% | `make test` (perf_mixed_miss) |
-| Read shares at weights 4:2:1:1, four tenants missing | within 5% | 0.500, 0.250, 0.125, 0.125 | `make test` (perf_shares) |
-| Read shares after the weights are rewritten under traffic (4:2:1:1, then 1:1:4:2) | within 5% | 0.500, 0.250, 0.125, 0.125, then 0.125, 0.125, 0.500, 0.250 | `make test` (iso_reprogram) |
-| Zipf tenant's hit rate when a scanning tenant with a disjoint mask starts | moves by at most 1 point | +0.13 point (0.5662 to 0.5675) | `make test` (perf_isolation) |
-| Quiet tenant's largest miss latency against a tenant flooding at its MSHR cap, at the pool, without credits | alone (20) plus the isolation bound (139, 171, 139 cycles) | 27, 23, 27 cycles | `make test` (iso_quota) |
-| The same against a memory that pauses R bursts, sets bursts aside for other IDs or defers whole bursts | alone (20, or 22 on two seeds with deferred bursts) plus the isolation bound (139, 171, 139 cycles, or 141, 173, 141; 67, 83, 67 at the layout size) | pauses 26, 29, 26; set aside 26, 25, 24; deferred 23, 24, 23; at most 25 at the layout size | `make test` (axi_r_iso_quota_*) |
-| Hot rows' hit rate with a one-touch scan in their ways | every hot lookup hits | 1.0000 | `make test` (iso_admission) |
-| Replay of eight waiters per miss, half updates | none set | 8.40 cycles between responses of a row, 0.246 responses a cycle (slot limit 0.25) | `make test` (perf_merge_miss) |
-| W use, 16 queued write-backs | none set | 100% | `make test` (perf_writeback) |
-| Read shares at weights 4:2:1:1 while two tenants also have writes waiting, memory port alone | within 5% | 0.500, 0.250, 0.125, 0.125 | `make test` (axim) |
+| All-miss read bandwidth, 150-cycle memory: lookups, updates with dirty victims, half of each | at least 90% | 99.4%, 92.5%, 99.3% | `make test` (perf_miss, perf_update_miss, perf_mixed_miss) |
+| Read shares at weights 4:2:1:1, four tenants missing, then the weights rewritten to 1:1:4:2 under traffic | within 5% | 0.500, 0.250, 0.125, 0.125, then 0.125, 0.125, 0.500, 0.250 | `make test` (perf_shares, iso_reprogram) |
+| The same at the memory port alone, two tenants with writes waiting | within 5% | 0.500, 0.250, 0.125, 0.125 | `make test` (axim) |
 | AR picks of other tenants while a tenant waits, writes waiting | at most the AR term (7, 9, 10, 10) | 3, 3, 7, 7 | `make test` (axim) |
-| Sent write-back entry whose key is probed in every slot, last W beat to the entry's release | none set (test limit 12 cycles) | 2 to 5 cycles | `make test` (wbuf, wbuf_full) |
+| Zipf tenant's hit rate when a scanning tenant with a disjoint mask starts | moves by at most 1 point | +0.13 point (0.5662 to 0.5675) | `make test` (perf_isolation) |
+| Quiet tenant's largest miss latency against a flood at its MSHR cap, at the pool, without credits | alone (20) plus the isolation bound (139, 171, 139) | 27, 23, 27 cycles | `make test` (iso_quota) |
+| The same against a memory that pauses, sets aside or defers R bursts | alone (20, or 22 deferred) plus the bound (139, 171, 139, or 141, 173, 141 deferred; 67, 83, 67 at the layout size) | paused 26, 29, 26; set aside 26, 25, 24; deferred 23, 24, 23; at most 25 at the layout size | `make test` (axi_r_iso_quota_*) |
+| Hot rows' hit rate with a one-touch scan in their ways | every hot lookup hits | 1.0000 | `make test` (iso_admission) |
+| Replay of eight waiters per miss, half updates | none set | 8.40 cycles between a row's responses, 0.246 responses a cycle (limit 0.25) | `make test` (perf_merge_miss) |
+| W use, 16 queued write-backs | none set | 100% | `make test` (perf_writeback) |
+| Sent write-back entry probed in every slot, last W beat to its release | none set (test limit 12 cycles) | 2 to 5 cycles | `make test` (wbuf, wbuf_full) |
 | HITS, MISSES, ADMITS, REJECTS, WB_BYTES and DECERRS over a directed sequence | exact | exact, full and layout size | `make test` (iso_hit_miss*) |
-| All features under random traffic, 50,000 requests a seed | every response and image correct | pass on full size seeds 1 to 4, layout size, inference top and caps above the pool | `make test` (top_stress*) |
-| All features under random traffic against a memory that pauses R bursts, sets them aside or defers them | every response and image correct | pass on full and layout size seeds 1 and 2, inference top seed 1 | `make test` (axi_r_stress_*) |
+| Every feature under random traffic, errors, maintenance and reset, 50,000 requests a seed | every response and image correct | pass, full size seeds 1 to 4, layout size, inference top, caps above the pool | `make test` (top_stress*) |
+| The same against a memory that pauses, sets aside or defers R bursts | every response and image correct | pass, full and layout size seeds 1 and 2, inference seed 1 | `make test` (axi_r_stress_*) |
 | Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +33.7 ps, 571,578 cells, 243 macros (commit a9d7ea1) | `make synth` |
-| Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +28.9 ps, 350,068 cells, 227 macros (commit 01a3de9, with the write side left out); +5.2 ps on commit a9d7ea1 | `make synth SYNTH_TOP=bzt_infer_top SYNTH_FILES=rtl/bzt_infer.f` |
-| Training top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +107.9 and +888.6 ps, hold +47.1 and +13.3 ps, 0 router violations, 0 unrouted nets (RTL of commit 92e77ed) | `make pnr-layout-train pnr-check-train` |
-| Inference top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +157.2 and +1,004.9 ps, hold +52.2 and +22.2 ps, 0 router violations, 0 unrouted nets (RTL of commit 92e77ed) | `make pnr-layout-infer pnr-check-infer` |
-| Routed netlists equal to their RTL | proved | training proved in 592 s, 21,240 compare points; inference proved in 237 s, 16,349 compare points (RTL of commit b0101d2) | `make pnr-equiv-train pnr-equiv-infer` |
-| Gate-level test of the synthesized layout-size netlists, from an unknown state | passes, every control output known out of reset | training: the reset test and tb_rows pass; inference: the reset test and tb_infer_lookup pass; the harness's ports match each netlist's widths (RTL of commit 92e77ed) | `make pnr-gate-train pnr-gate-infer` |
-| Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | unbounded by k-induction: all 8 tag rules, all 6 write-back rules, and 6 of the 9 MSHR rules (one open MSHR per key, key match, no allocation beside an open MSHR, merge into it, tenant cap, no write wait for a copy); bounded to depth 24: the MSHR's AR-after-write rule and its two fill-error rules; every cover reached | `make formal` (tagpipe:prove, mshr:prove, wbuf:prove, mshr:check) |
-| Retirement of an allocated MSHR and write-back entry, environment with memory latency 6 and no stall | within the stated bound (97 and 68 cycles at this size) | first MSHR held at most 48 cycles (depth 58, errors allowed); first write-back entry at most 40 cycles (depth 47); both environments reach the full depth | `make formal` (mshr:bound, wbuf:bound, mshr:reach, wbuf:reach) |
+| The same, inference top | 0 ps or more at 480 MHz | +28.9 ps, 350,068 cells, 227 macros (commit 01a3de9, write side left out); +5.2 ps on commit a9d7ea1 | `make synth SYNTH_TOP=bzt_infer_top SYNTH_FILES=rtl/bzt_infer.f` |
+| Layouts at the layout size, WC and BC corners | no negative slack, every net routed, no DRC violation | training setup +107.9 and +888.6 ps, hold +47.1 and +13.3 ps; inference setup +157.2 and +1,004.9 ps, hold +52.2 and +22.2 ps; no violation or unrouted net (commit 92e77ed) | `make pnr-layout-train pnr-check-train` and the same for `infer` |
+| Routed netlists equal to their RTL | proved | training 592 s, 21,240 points; inference 237 s, 16,349 points (RTL of commit b0101d2) | `make pnr-equiv-train pnr-equiv-infer` |
+| Gate-level tests of the layout-size netlists from an unknown state | pass, every control output known out of reset | the reset test and tb_rows or tb_infer_lookup pass (commit 92e77ed) | `make pnr-gate-train pnr-gate-infer` |
+| Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | all 8 tag rules, all 6 write-back rules and 6 of 9 MSHR rules by k-induction, the other 3 bounded to depth 24, every cover reached | `make formal` (tagpipe:prove, mshr:prove, wbuf:prove, mshr:check) |
+| Retirement of an MSHR and a write-back entry, memory latency 6 | within the bound (97 and 68 cycles at this size) | at most 48 cycles (depth 58) and 40 (depth 47) | `make formal` (mshr:bound, wbuf:bound, mshr:reach, wbuf:reach) |
 | Deliberate one-line faults of the cache caught by their unit's test | 30 | 29 caught, 1 proved equivalent (M01 to M10, M12 to M30, M41) | `make mutants` |
-| Line and branch coverage of `rtl/`, and every cover bin of the test plan | at least 90% each, every bin hit | 99.4% of lines (1,053 of 1,059), 99.0% of branches (2,098 of 2,120), all 213 bins hit (86 of the cache, 75 of the pooling engine, 52 of the Adagrad engine), 11 waived points, from the 13 runs of `dv/coverage_runs.txt` in five builds, each pooling and Adagrad engine file at least 90% (lowest `bzt_ada_rate`, 90.2% of lines and 95.7% of branches) (commit 208fd0e); the cache alone at release 1.0, 99.9% and 98.7% from five runs (commit a9d7ea1) | `make coverage` |
+| Line and branch coverage of `rtl/`, and the test plan's cover bins | at least 90% each, every bin hit | 99.4% of lines (1,053 of 1,059), 99.0% of branches (2,098 of 2,120), all 213 bins, 11 waived points, from 13 runs (commit 208fd0e); the cache alone 99.9% and 98.7% (commit a9d7ea1) | `make coverage` |
 | Protocol models | no error | both pass | `make model` |
-| `.ci/run` as CI runs it, clean clone, empty home folder | at most 75 minutes on 2 cores, about 30 on 8 | 92 minutes on 2 cores (commit 01a3de9, layout runs used the other cores of the machine during its first 25 minutes); 47 minutes on 2 cores for the cache alone (commit a9d7ea1) | `.ci/run` |
+| `.ci/run` from a clean clone | at most 75 minutes on 2 cores, about 30 on 8 | 92 minutes on 2 cores (commit 01a3de9); 47 for the cache alone (commit a9d7ea1) | `.ci/run` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| In CI the 13 runs of `dv/coverage_runs.txt` run under Verilator only | `make test` leaves the runs of `dv/coverage_runs.txt` to `make coverage` (`TEST_ARGS=--leave-coverage-runs`); `make test` without the setting runs every seed in the simulator |
-| Coverage in CI counts 13 runs in five builds, so 28 points are not hit there | the other tests run only in the simulator, which counts no coverage. The cache's five runs and the pooling engine's six were chosen from their candidates before, the Adagrad engine's two from its 24 candidates, which together miss two engine points. Three cache points are arms of the inference variant, which has no cache build in the CI run. The list has to be chosen again (`COVERAGE_ARGS=--candidates`, then `--select`) when the RTL or the tests change (Verification, section Coverage) |
-| Eleven points waived, four of them hit | five waivers of `dv/coverage_waivers.txt`: the elaboration-time function `place_mask` of csr, the default arm of tagpipe's decision, the early-return arms of `port_of` in the data array bank (Verilator does not count them although fills and write-back reads take them), and the saturation of the two simulation-only hold counters that only their assertions read (`bzt_mshr`, `bzt_wbuf`) |
-| Three MSHR rules are proved only to depth 24 (`MshrNoReadBeforeWriteDone`, `TakenErrorCurrent`, `NoErrorAfterTaken`), and the retirement bounds only to depths 58 and 47, for the first MSHR and the first write-back entry | the three rules need invariants that follow each beat through the fill buffer, which were not written; a later allocation plus a hold bound lies beyond the depth that decides within the time budget, and no induction of the hold counters was attempted |
-| The write-back retirement bound leaves out errors and the poison store | with them the bound job's last step was undecided after 18 minutes |
-| The inference RTL still holds 345 register bits that the read-only build leaves constant | they are fields of registers that hold a whole package struct (137 bits in the tag pipeline's stages, 55 in the MSHR's retirement offer), the two update completion FIFOs and other held fields of the data array (78), 70 bits of csr that the register test of the layout size reads, and 5 others. The inference build loads them with constants and synthesis removes them, so the layout needs no registers kept for its proof (Microarchitecture, section Sizes and variants) |
-| `.ci/run` takes 92 minutes on two cores, over its 75-minute target | `make test` took 48 minutes (5,783 CPU seconds in 381 runs, most in the cache's stress and isolation tests), `make coverage` 25 (five harness builds) and `make formal` 15 (19 jobs, 1,827 CPU seconds). The Adagrad engine's share is about 1,070 CPU seconds (its runs 381, its proofs 194, its coverage build 483), some 9 minutes on two cores, and `mshr:check` alone holds one core for 10 minutes of `make formal`. Its first 25 minutes shared the machine with layout runs on the other cores. No seed or check was moved out of CI to meet the target |
-| Gate-level tests run on synthesized netlists only, without delays | the routed netlists are compared with the RTL by the equivalence checker instead |
-| Layout ports timed against an ideal clock | inputs carry the clock-tree delay as hold padding and outputs lose it from setup; the layout tool's aligned port clock takes one latency over both corners and failed fast-corner hold by 273 ps in a trial |
-| Data errors are injected through the flop model of the data RAMs only | builds with RAM macros and the tag, fill-buffer and write-back RAMs are not reached by the backdoor |
-| Write-pool room of the fill buffer rests on an assertion | the two entries kept for R and forwarded beats are checked by the pool-overflow assertion, not by argument |
-| Counter wrap is not tested | software can only clear a counter, and the soonest wrap (`WB_BYTES`) needs 2^24 write-backs, about four hours of simulation |
-| Read shares at the layout size follow the weights only with the default memory | with R pauses, bursts set aside or deferred, the 16 MSHRs limit the reads (weight 4 gets 0.45 to 0.46), and the Interface specification ties shares to weights only while reads wait at the port; the 5% check stays on the full size under every memory |
+| In CI the 13 coverage runs run under Verilator only | `make test` leaves them to `make coverage` (`TEST_ARGS=--leave-coverage-runs`), and without that setting runs every seed in the simulator |
+| Coverage in CI misses 28 points | the other tests run only in the simulator, which counts no coverage, and the runs are chosen again (`COVERAGE_ARGS=--candidates`, then `--select`) when the RTL or tests change (Verification, section Coverage) |
+| Eleven points are waived, four of them hit | `dv/coverage_waivers.txt` gives each with its reason |
+| Three MSHR rules are proved only to depth 24, and the retirement bounds to depths 58 and 47 | the rules need invariants that follow each beat through the fill buffer, which were not written, and deeper bounds do not decide in the time budget |
+| The write-back retirement bound leaves out errors and the poison store | with them the last step was undecided after 18 minutes |
+| The inference RTL holds 345 register bits that it leaves constant | they are fields of whole-struct registers, which synthesis removes (Microarchitecture, section Sizes and variants) |
+| `.ci/run` takes 92 minutes on two cores, over its 75-minute target | `make test` took 48 minutes, `make coverage` 25 and `make formal` 15 (Verification, section Continuous integration). No seed or check was moved out of CI |
+| Gate-level tests run on synthesized netlists only, without delays | the routed netlists are proved equal to the RTL instead |
+| Layout ports are timed against an ideal clock | a clock that follows the tree failed fast-corner hold by 273 ps in a trial (Synthesis, section Limits) |
+| Data errors are injected through the flop model of the data RAMs only | builds with RAM macros, and the tag, fill-buffer and write-back RAMs, are not reached by the backdoor |
+| The fill buffer's write-pool room rests on an assertion | the two entries kept for R and forwarded beats are checked by the pool-overflow assertion, not by argument |
+| Counter wrap is not tested | the soonest wrap (`WB_BYTES`) needs 2^24 write-backs, about four hours of simulation |
+| Read shares at the layout size follow the weights only with the default memory | with paused or deferred bursts the 16 MSHRs limit the reads (weight 4 gets 0.45 to 0.46) |
 | Update-miss read bandwidth at the layout size is 35% | no target is set for the layout size, which has 16 MSHRs |
-| W use in a flush of every row is 80% | a copy-in of the walk takes the beat banks ahead of W reads |
+| W use in a flush of every row is 80% | the walk's copy-in takes the beat banks ahead of W reads |
 
 ## Pooling engine
 
-The repository also holds an embedding pooling engine, the cache's host,
-which is usable alone. It turns bags of weighted row indices into pooled
-rows (forward) and, in training, turns each bag's output gradient into
-scaled row updates (backward). Its row port speaks the cache's host protocol
-for one tenant, so it drives the cache directly or any row server that keeps
-that protocol. It ships as `bzt_pool_train_top` and the forward-only
-`bzt_pool_infer_top`, both with a registered boundary, and holds up to 128
-row requests in flight in its reorder ring.
+The pooling engine turns bags of weighted row indices into pooled rows
+(forward) and, in training, turns each bag's output gradient into scaled row
+updates (backward). Its row port speaks the cache's host protocol for one
+tenant, so it drives the cache or any row server that keeps that protocol.
+It ships as `bzt_pool_train_top` and the forward-only `bzt_pool_infer_top`,
+both with a registered boundary, and holds up to 128 row requests in flight
+in its reorder ring.
 
 ```
  index ----> cmd ----------------> issue ------------------> row request, payload
@@ -205,41 +179,32 @@ row requests in flight in its reorder ring.
  APB --> csr (registers, counters, error log)
 ```
 
-Every unit is in RTL. The engine is tested alone against a row-server model
-and a reference model written from its specification, unit by unit, for
-each design review finding (P1 to P5), and driven into the cache's training
-and inference tops by the system tests, which compare every pooled row and
-the memory image after a flush with NumPy and ml-dtypes. Its tests, lint,
-elaboration, coverage runs, deliberate faults and the formal proofs of its
-reorder ring and gradient buffer are part of the checks above. `make pnr`
-also takes both of the engine's tops through layout, equivalence and
-gate-level tests at the layout size of 32 slots and four tenants. Each top is
-laid out whole, at 321,235 synthesized cells for training and 185,162 for
-inference, because its 32 lanes keep their width at any size and both
-layouts met every check that way (Synthesis, section Layout results).
+The engine is tested alone against a row-server model and a reference
+model, and into the cache's tops by system tests that compare every pooled
+row and the flushed image with NumPy and ml-dtypes. Each top is laid out
+whole at 32 slots and four tenants (321,235 synthesized cells for training,
+185,162 for inference), because its lanes keep their width at any size and
+both layouts met every check that way.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Forward response-port use, bags of 1 to 64 entries in both formats, 20,000 rows, 20-cycle row server | at least 95% | 100% | `make test` (pool_perf_fwd) |
-| The same at a 400-cycle row server | at least 95% | 100% | `make test` (pool_perf_fwd_slow) |
+| Forward response-port use, bags of 1 to 64 entries in both formats, 20,000 rows, 20-cycle and 400-cycle row server | at least 95% | 100%, 100% | `make test` (pool_perf_fwd, pool_perf_fwd_slow) |
 | Backward payload-port use, 20,000 updates | at least 95% | 100% | `make test` (pool_perf_bwd) |
 | Output latency, last response beat to first output beat | at most 16 cycles | 12 cycles | `make test` (pool_latency) |
-| One-entry bags, forward and backward, 2,000 of each | one bag every four cycles | 4.0 cycles a bag, both | `make test` (pool_perf_bags) |
+| One-entry bags, 2,000 forward and 2,000 backward | one bag every four cycles | 4.0 cycles a bag, both | `make test` (pool_perf_bags) |
 | Engine into the cache, Zipf bags with flushes under traffic, pooled rows and memory image | bit for bit as NumPy and ml-dtypes | pass on both tops, layout and full-size cache, 32 and 128 slots | `make test` (pool_sys_*) |
-| Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +8.1 ps, 313,443 cells, 9 macros (commit af3e001) | `make synth SYNTH_TOP=bzt_pool_train_top SYNTH_FILES=rtl/bzt_pool_train.f` |
-| Setup slack of the full-size inference top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +5.0 ps, 178,735 cells, 9 macros (commit af3e001) | `make synth SYNTH_TOP=bzt_pool_infer_top SYNTH_FILES=rtl/bzt_pool_infer.f` |
-| Training top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +247.1 and +1,040.4 ps, hold +55.6 and +13.8 ps, 0 router violations, 0 unrouted nets (RTL of commit 92e77ed) | `make pnr-layout-pool_train pnr-check-pool_train` |
-| Inference top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +246.6 and +1,120.7 ps, hold +59.3 and +15.0 ps, 0 router violations, 0 unrouted nets (RTL of commit 92e77ed) | `make pnr-layout-pool_infer pnr-check-pool_infer` |
-| Routed netlists equal to their RTL | proved | training proved in 429 s, 3,258 compare points; inference in 363 s, 2,739 compare points (RTL of commit b0101d2) | `make pnr-equiv-pool_train pnr-equiv-pool_infer` |
-| Gate-level test of the synthesized layout-size netlists, from an unknown state | passes, every control output known out of reset | both tops: the reset test and tb_pool_rows pass; the harness's ports match each netlist's widths (RTL of commit 92e77ed) | `make pnr-gate-pool_train pnr-gate-pool_infer` |
+| Setup slack of the full-size tops, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +8.1 ps, 313,443 cells (training); +5.0 ps, 178,735 cells (inference); 9 macros each (commit af3e001) | `make synth SYNTH_TOP=bzt_pool_train_top SYNTH_FILES=rtl/bzt_pool_train.f`, and the same for `bzt_pool_infer_top` |
+| Top layouts at the layout size, WC and BC corners | no negative setup or hold slack, every net routed, no DRC violation | setup +247.1 and +1,040.4 ps, hold +55.6 and +13.8 ps (training); setup +246.6 and +1,120.7 ps, hold +59.3 and +15.0 ps (inference); 0 router violations and 0 unrouted nets in both (RTL of commit 92e77ed) | `make pnr-layout-pool_train pnr-check-pool_train pnr-layout-pool_infer pnr-check-pool_infer` |
+| Routed netlists equal to their RTL | proved | training in 429 s, 3,258 compare points; inference in 363 s, 2,739 points (RTL of commit b0101d2) | `make pnr-equiv-pool_train pnr-equiv-pool_infer` |
+| Gate-level test of the synthesized layout-size netlists from an unknown state | passes, every control output known out of reset | both tops: the reset test and tb_pool_rows pass, and the ports match each netlist (RTL of commit 92e77ed) | `make pnr-gate-pool_train pnr-gate-pool_infer` |
 | Deliberate one-line faults of the engine caught by their unit's test | every one | 10 of 10 (M32 to M40, M42) | `make mutants` |
-| Reorder ring and gradient buffer rules at four slots and four rows | proved | unbounded by k-induction: all 16 ring rules (one response taken per issued slot and only by a waiting slot, beats written only into a waiting lookup, freed only after its drain, drained in ring order with its record, data and bag status, row errors, drain within 3 cycles of complete with credits, output credits within 0 to 20) and all 9 buffer rules (each row freed once, in order, after a release, its bag's last entry and its last payload read, within 3 cycles of the release, reads return the port's beats, room and present); every cover reached | `make formal` (pool_rob:prove, pool_grad:prove, pool_rob:cover, pool_grad:cover) |
+| Reorder ring and gradient buffer rules at four slots and four rows | proved | by k-induction all 16 ring rules and all 9 buffer rules (Verification, section Pooling engine rules); every cover reached | `make formal` (pool_rob:prove, pool_grad:prove, pool_rob:cover, pool_grad:cover) |
 
 | Item | Reason |
 |---|---|
-| Synthesis merges the 32 copies of a weight register in the multiply lanes of mac into one | the merged register starts the worst estimated path at full size (+8.1 ps training, +5.0 ps inference, commit af3e001). The layouts at the layout size met setup with +233.0 ps (training) and +259.1 ps (inference) at the slow corner with it merged, so it was not split |
-| A gradient row sent only after all the entries of its bag is not run | the Pooling engine interface specification forbids a source to make a row wait for the entries of its own bag (design review, row P1). Rows before, between and after the entries of their bags are run |
-| A credit pulse of the engine's own tenant in the first cycle after reset fails its run (`pool_first_cycle_own_credit`, `pool_first_cycle_own_credit_infer`) | such a pulse returns a credit that was never spent, which the Pooling engine interface specification (sections Reset and Errors) makes a row-server error. The counts stay at their start values and the credit assertions flag the surplus, as specified, so the runs fail by design of their stimulus |
+| Synthesis merges mac's 32 copies of the weight register into one | the merged register starts the worst path at full size, but the layouts met setup with it, so it was not split |
+| A gradient row sent only after all the entries of its bag is not run | the Pooling engine interface specification forbids it (Design review, row P1) |
+| A credit pulse of the engine's own tenant in the first cycle after reset fails its run (`pool_first_cycle_own_credit`, `pool_first_cycle_own_credit_infer`) | the pulse returns a credit that was never spent, which the Pooling engine interface specification (section Reset) makes a row-server error, and the credit assertions flag it as specified |
 
 ## Adagrad engine
 
