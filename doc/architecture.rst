@@ -146,9 +146,8 @@ record of a merged request in mshr is indexed by rid, so merge lists cannot
 overflow.
 
 Response rows, MSHRs and write-back entries each have a per-tenant reserved
-minimum and a cap, checked by one shared module (``bzt_quota``). A tenant may
-take an entry while below its minimum, or below its cap while the pool holds
-an entry not owed to another tenant's minimum. Every response uses a whole
+minimum and a cap, checked by one shared module (``bzt_quota``) by the rule
+of the Interface specification, section Tenant registers. Every response uses a whole
 row, updates included, and an update's payload waits in that row until it is
 applied.
 
@@ -412,9 +411,7 @@ Memory port
 
 axim keeps one queue per tenant of pending fills and writes and serves them
 by deficit round robin, with the rules given in the interface specification
-(section Memory port). The AR and AW pickers are independent, and each keeps
-its own deficit per tenant, so a write round never refills a read deficit in
-the middle of a read round. A write enters the W order when its AW is picked,
+(section Memory port). A write enters the W order when its AW is picked,
 and axim publishes the tracker whose beats it takes next on
 ``write_next_o``, so W beats may go out before their AW handshake. It also
 names the write after that one, and wbuf reads that write's beats once it
@@ -424,7 +421,7 @@ beat every cycle while writes are queued. A beat read still waits one cycle
 when a copy-in writes the same beat bank.
 
 A read ID is the MSHR id and a write ID the tracker id, so axim needs no ID
-table. A read ID is held until its last R beat and a write ID until its B. R
+table. R
 and B are always accepted, because every fill has a buffer and every write an
 entry. An R beat never waits for the fill buffer. It is written in its
 cycle, taken into the replay queue, or held in the write pool (section Mshr).
@@ -463,8 +460,7 @@ Data protection and errors
 --------------------------
 
 Each 64-bit data word is stored with an 8-bit (72,64) Hsiao SECDED check
-byte. Word w of a beat holds data bits 64w+63 to 64w and RAM bits 72w+71 to
-72w, with the check byte in the top eight. The check matrix is
+byte, placed as the section RAMs gives. The check matrix is
 ``SecdedColumns`` in the package. A data RAM word holds the eight words of one
 beat (576 bits).
 
@@ -601,10 +597,10 @@ valid, dirty and reserved bit, and counter. RAM contents are not reset and are
 never read before they are written. The sketch is the one exception. Each
 bank keeps a written-since-reset bit per word, a word not yet written reads as
 zero, and a clear pass writes the remaining words in free bank cycles. The
-clear time is given in the interface specification. During reset every ready,
-valid and credit output is low. ``pay_tready_o``, ``m_axi_rready_o``,
-``m_axi_bready_o``, axim's ``fill_ready_o`` and ``write_ready_o`` and gradacc's
-``mshr_ready_o`` also stay low in the first cycle after reset. After reset the
+port outputs in and after reset, and the clear time, are given in the
+Interface specification, section Reset. Inside the block, axim's
+``fill_ready_o`` and ``write_ready_o`` and gradacc's ``mshr_ready_o`` also
+stay low in the first cycle after reset. After reset the
 host holds every request and payload credit and no response credit.
 
 Unit interfaces
@@ -750,9 +746,8 @@ Keyhash
      - descriptors and tenant configuration
 
 The set hash is the fifth H3 matrix of the 34-bit key, taken modulo the number
-of sets. A sketch counter index is the region base in words times 16 plus the
-H3 hash modulo the region size in counters, and the sum wraps at 16K counters.
-The row address (base plus row, in 256-byte units) wraps at 32 bits. The
+of sets. Sketch counter indices follow the Interface specification, section
+Admission and replacement, and their sum wraps at 16K counters. The row address (base plus row, in 256-byte units) wraps at 32 bits. The
 limits on region registers and owners are those of the interface specification
 (section Admission and replacement). The checks give ``KH_DISABLED``,
 ``KH_WRONG_OWNER`` and ``KH_ROW_RANGE`` in that priority. The victim path
@@ -1120,9 +1115,7 @@ Wbuf
 ~~~~
 
 Wbuf holds 16 write-back entries of four beats, the outstanding-write tracker
-and the poison store. An entry takes its tracker entry at allocation and keeps
-the tracker id until B, so the id names the write from copy-in to B and is
-the AXI write ID.
+and the poison store (section Row states and ordering).
 
 .. list-table::
    :header-rows: 1
@@ -1238,9 +1231,8 @@ or there is no victim. Each tenant counts its lookups and, at its window,
 flips its epoch and queues a sweep. A word read with a stale epoch is used
 halved, and any write of it stores the halved value with the new epoch. The
 sweeper halves stale words in free bank cycles, and its write is dropped if a
-lookup wrote that word since the sweeper read it. After reset a clear pass
-writes every word not yet written, in free bank cycles, and the first sweep
-starts only after it.
+lookup wrote that word since the sweeper read it. The first sweep starts only
+after the clear pass that follows reset (section Reset).
 
 Maint
 ~~~~~
