@@ -695,8 +695,8 @@ count leads the AW handshake by one cycle or more (by more while
 ``m_axi_awready_i`` holds back the AWs in the slice).
 
 A read ID is not reused before the last R beat of its burst, and a write ID
-not before its B. R and B are accepted in every cycle from the second cycle
-after reset on, and reach the block one cycle after their handshake. W beats
+not before its B. R and B are accepted in every cycle out of reset (section
+Reset), and reach the block one cycle after their handshake. W beats
 follow AW order, and the W beats of a write may be sent before its AW
 handshake, as AXI permits.
 
@@ -757,8 +757,8 @@ Maintenance). The invalidate drops every copy of the table's rows, including
 a clean copy of a poisoned key that holds a newer value than HBM (a flushed
 row whose write failed), which a later eviction would otherwise lose.
 
-The clear is complete when the place's bit in ``MAINT_DONE`` is set, which
-also sets ``IRQ_STATUS[1]``. The block then lifts the poisoned keys and the
+The clear completes as any command does (section Maintenance). The block
+then lifts the poisoned keys and the
 table poison of that table, or of every table, within eight cycles. Until
 then every request to a poisoned key or table returns POISON, so no copy of it
 can be read back during the walk. A ``MAINT_CMD`` that completes in the same
@@ -1061,8 +1061,8 @@ cannot take one, its miss is not allocated instead of waiting. A tenant that
 sends updates must have a write-back minimum of at least 1. With 0, its
 changed rows wait for an entry that no other tenant is owed, possibly for as
 long as the other tenants keep the pool full, and a flush or invalidate that
-reaches one of its dirty rows waits at that set. The walk serves one command
-at a time, so every later command waits too.
+reaches one of its dirty rows waits at that set, and so does every later
+command (section Maintenance).
 
 Counters
 ~~~~~~~~
