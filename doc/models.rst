@@ -154,25 +154,44 @@ With each fix turned off the models fail as follows. Each trace lists only the s
 Rules decided while writing the models
 --------------------------------------
 
-These rules belong to the specification. Each one was needed to make the models pass.
+The models passed only with the rules below. Each is stated in the
+Microarchitecture, section Row states and ordering, unless another section is
+named, and the Interface specification gives what the ports show of it.
 
-#. A request is decided in this order: MSHR match, poisoned key or poisoned table, tag hit, write-back match, miss. A request that matches an MSHR whose fill has failed is answered POISON, and an update is dropped.
-#. A miss reserves the victim way only if no other MSHR has reserved it. Otherwise the MSHR has no way and its row is not allocated. A row whose reserved way is still invalid at retirement is allocated whatever the sketch decides.
-#. An AR whose key matches a write in the write-back buffer (from copy-in, superseded entries included) or in the tracker is held until that write's B. An AW whose key matches an older such write is held the same way, so the writes of one key reach HBM in entry order, and a write suppressed for an uncorrectable word takes its turn in that order.
-#. When a key becomes poisoned (B with an error, or a suppressed write), every MSHR of that key whose AR has not issued is cancelled and completes as a fill error, and all its waiters get POISON. In the RTL the cancel reaches the MSHR through the write completions: an MSHR waits for the newest pending write of its key, an error on an older write of the key is passed on to the newer writes' completions, and completions in the cycles from the slot to the allocation count for the allocation.
-#. An MSHR that copies from a write-back entry holding an uncorrectable word completes as a fill error. The entry's own write is then suppressed and its key poisoned.
-#. When a key is placed in a write-back entry, every older entry of that key is marked superseded in the same slot. Older entries still complete their writes in order.
-#. A write-back entry matched at a slot's read stage is marked superseded and held for its forward copy at the read stage, so it cannot drain before the slot's write stage allocates the MSHR.
-#. A flush copies a dirty row into a write-back entry and clears dirty, and the row stays resident. The entry matches its key, but a tag hit is decided first, so it serves only after the row has left the way.
-#. A retirement that needs a write-back entry (for a dirty victim when its own row was changed, or for its own changed row when it does not allocate) waits with the MSHR open. A clean row whose dirty victim finds the buffer full is not allocated.
-#. Merging into an MSHR closes in the slot where its retirement takes effect. The way is marked dirty at retirement if any waiter merged before then is an update, replayed or not.
-#. A retirement queues its victim read and fill write (or, when it does not allocate a changed row, places its key in a write-back entry) at once. The fill write, or the copy into the entry, is released only when every waiter merged before the retirement has been replayed.
-#. An update hit queues its read and a placeholder for its write together. No operation on the same row passes the placeholder. A retirement's operations are queued ahead of the request's operations of the same slot.
-#. An update hit on a row whose previous update has not yet written the bank takes that update's gradacc result instead of reading the bank. The result stays available until the following update has taken it, even if its own write has been served.
-#. A forwarded result carries the uncorrectable flag of its input. An update that receives a flagged result is dropped with POISON and writes nothing.
-#. No slot starts unless every bank queue has room for the slot's operations: three entries, or six while the operations of an earlier slot are not yet in the queues (the cycle on the link included).
-#. A clear of a poisoned key or table takes effect only once the key has no open MSHR and no pending write. It drops any clean resident copy of the key, so afterwards the row reads as HBM's copy unless a dirty copy is resident. In the RTL a clear is an invalidate of the table, and the poison recorded before the clear was written is lifted when that invalidate completes. A poisoning recorded later stays, which the model covers by taking a clear only while no write of the key is pending.
-#. The poison store holds one key per tenant at the model size (two at full size). A poisoning that finds the tenant's share full poisons the whole table until software clears it, and the tracker entry is freed at B in either case.
+#. The order of decisions, and POISON for a request that matches an MSHR
+   whose fill has failed.
+#. A victim way reserved by one MSHR at most, and the allocation of a row
+   whose reserved way is still invalid at retirement.
+#. The hold of an AR, or of a second AW, of a key behind an outstanding write
+   of that key.
+#. The cancel of a waiting MSHR when its key is poisoned, carried in the RTL
+   by the completions of the key's writes.
+#. A fill error for an MSHR that copies from a write-back entry holding an
+   uncorrectable word.
+#. Older write-back entries of a key superseded when the key is placed in a
+   new entry.
+#. A write-back entry matched at a slot's read stage, held for its forward
+   copy.
+#. A flushed row kept resident beside its write-back entry, with the tag hit
+   decided first.
+#. A retirement that waits with its MSHR open for a write-back entry.
+#. Merging closed at retirement, and the dirty bit set by every update merged
+   before it.
+#. The copy made at retirement, released only once every earlier waiter has
+   been replayed.
+#. The placeholder of an update hit in the bank queue, and a retirement's
+   operations queued ahead of the request's.
+#. The forwarded result of a pending update, kept until the following update
+   has taken it (Gradient accumulator, section Forwarding).
+#. The uncorrectable flag carried by a forwarded result (Gradient
+   accumulator, section Forwarding).
+#. Room in every bank queue for a slot's operations before the slot starts
+   (Microarchitecture, section Dataarr).
+#. A clear of a poisoned key or table that drops clean resident copies and
+   lifts only the poison recorded before it. The model takes a clear only
+   while no write of the key is pending, which stands in for the RTL's marks.
+#. A share of the poison store per tenant (one key at the model size), with
+   the whole table poisoned when it is full.
 
 Directed tests from the models
 ------------------------------
