@@ -173,7 +173,7 @@ or model run. The tests were written afterwards.
    * - C7
      - A slot needs three free entries in each bank queue, or six while an earlier slot's operations are pending, where the models' rule asked for four.
      - minor
-     - The rule in the Protocol models now says three or six.
+     - The Microarchitecture (section Dataarr) gives three or six, and the Protocol models refer to it.
      - the queue-overflow assertion of ``tb_dataarr``
    * - C8
      - A lookup hit cuts through only with the port free, a credit, and no queued response holding a credit. No fault was found.
