@@ -426,9 +426,8 @@ as a ring, so tags cycle through 0 to ``NumSlots`` - 1, and a tag is not
 reused until the response to its earlier request has been taken and
 processed.
 
-After reset the engine holds ``ReqCredits`` request credits and
-``PayCredits`` payload credits and has granted no response credit. It
-presents a request only while it holds a request credit, and spends one with
+The engine starts with the credits given in section Reset. It presents a
+request only while it holds a request credit, and spends one with
 each request. Every cycle in which ``req_credit_i`` is high at the engine's
 tenant returns one credit. Payload credits work the same way on
 ``pay_credit_i``, and an update is presented only while the engine also
@@ -499,8 +498,8 @@ port, one whole bag after another.
    * - forward, with no row sent
      - four beats of zero, which is +0.0 in either format
 
-``out_tuser_o`` carries the bag's id, direction and status on every beat. The
-bag id is that of the bag's first entry. The direction is that of the first
+``out_tuser_o`` carries the bag's id (section Index entries and bags),
+direction and status on every beat. The direction is that of the first
 entry in the training top, and forward in the inference top, also for a bag
 whose first entry has the backward bit set and is refused. The status is the
 worst of its entries' outcomes, DECERR over POISON over OKAY. A row response
