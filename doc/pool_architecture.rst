@@ -241,8 +241,7 @@ The request output register is the cache's two-entry ``bzt_reg_slice``,
 whose room issue reads from a register. ``req_ready_i`` drives the slice and,
 through one gate each, the response credit flop and the ``ROWS`` and
 ``UPDATES`` event flops. The request credit and, for an update, the payload
-credit are spent in cycle I. The response credit pulses in the first cycle in
-which the request is presented.
+credit are spent in cycle I.
 
 Payload sequencing
 ------------------
@@ -791,9 +790,8 @@ the error log and every register of the map. RAM contents, queue data and
 the accumulators are not reset. None is read before it is written, and the
 accumulators are loaded from +0.0 by the first slot of the first bag.
 
-During reset every valid, ready and credit output is low, ``pready_o``
-included. ``idx_tready_o``, ``grad_tready_o`` and ``rsp_tready_o`` also stay
-low in the first cycle after reset, as the interface specification defines
-it, because they are registers loaded from the state of the cycle before.
-The engine shares its reset with the row server, and the interface
-specification (section Reset) gives why.
+The outputs in and after reset, and the reset shared with the row server,
+are given in the Pooling engine interface specification, section Reset.
+``idx_tready_o``, ``grad_tready_o`` and ``rsp_tready_o`` are low in the first
+cycle after reset because they are registers loaded from the state of the
+cycle before.
