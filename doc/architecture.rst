@@ -467,8 +467,8 @@ beat (576 bits).
 An uncorrectable word makes its whole row poisoned. The flag travels with the
 row's beats (``poison`` of ``rsp_beat_t``, ``acc_in_t`` and ``wb_beat_t``,
 where a write-back beat carries it on the last beat), and gradacc carries it
-with its forwarded result (``poison = in.poison | (forward & stored poison)``),
-so a chain of updates stays poisoned from its first poisoned link. A lookup
+with its forwarded result (Gradient accumulator, section Forwarding), so a
+chain of updates stays poisoned from its first poisoned link. A lookup
 hit streams beat 0 before beat 3 is decoded, so egress puts the status on the
 last beat only.
 
@@ -1045,10 +1045,8 @@ Gradacc
      - the result, ``AccLatency`` (3) cycles after its beat, with its source
 
 The three stages are unpack, compare and align, then add and leading-zero
-count, then normalise, round and pack. The forwarding store keeps the last
-dataarr result of each beat index that has left ``acc_o``, and mshr results
-are never stored. The Gradient accumulator page gives the arithmetic and the
-forwarding rules.
+count, then normalise, round and pack. The Gradient accumulator page gives
+the arithmetic and the forwarding store.
 
 Mshr beats are R beats of an allocating update on their way into the fill
 buffer, or beats replayed from the buffer. Mshr does its own forwarding
