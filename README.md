@@ -248,8 +248,8 @@ Adagrad engine). A smoke test of the top (`ada_smoke`) also checks the wiring.
 `make pnr` takes the top through layout, equivalence and gate-level tests at
 the layout size of four tenants and 1,024 state words. It is laid out whole,
 at 248,153 synthesized cells, because its lanes keep their width at any size
-and the layout met every check that way (Synthesis, section Adagrad engine
-layout).
+and the layout met every check that way (Synthesis, section Layout
+results).
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
