@@ -66,7 +66,7 @@ once the protocol models had run (Protocol models).
      - The descriptor mux and the address add take about 2.3 ns in one cycle against 2.08 ns.
      - timing not met
      - The checks and adds move to the next cycle, beside the tag RAM read.
-     - ``make synth`` of keyhash and of the full-size training top (Synthesis, section Results)
+     - ``make synth`` of keyhash and of the full-size training top (Synthesis, section Synthesis results)
    * - 9
      - An update miss needs 16 fill-buffer accesses per slot, not 12, and R writes cannot wait.
      - minor
