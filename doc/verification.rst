@@ -1,116 +1,185 @@
 Verification
 ============
 
-The block is verified at the top level by a module-based SystemVerilog
-testbench. It drives the ports of ``bzt_train_top`` or ``bzt_infer_top``
-through bus-functional models, and checks every response and the final memory
-image against a transaction-level reference model written from the Interface
-specification alone. Units with their own testbenches are listed in
-``dv/tests.txt`` beside the top-level tests.
+Each block is verified at its top level by a module-based SystemVerilog
+testbench. The testbench drives the ports of the top through bus-functional
+models and checks every response, every request the block passes on and the
+final memory image against a transaction-level reference model. The models
+and the tests are written from the interface specifications alone. Expected
+values come from the models, from C routines called over DPI, or from case
+files that NumPy and ml_dtypes write from fixed seeds, never from the design.
+Only the hardest units have a testbench of their own. Every test runs with
+assertions on, from a random register state of the block, and prints
+``tb_<name>: PASS`` only when every check passed and every accepted request
+was answered.
 
 Testbench
 ---------
 
-The harness ``tb_top`` (``dv/tb/tb_top.sv``) instantiates the block, the
-memory model, one host model per tenant and an APB master. Each test is a small
-top module (``tb_<name>``) that instantiates the harness as ``tb`` (the macro
-``BZT_HARNESS``) and runs its sequence with the harness tasks. The inference
-top is chosen by the define ``BZT_INFER`` and the layout size by
-``BZT_LAYOUT``, each set by a file list.
+A test is a small top module (``tb_<name>``) that instantiates its harness
+as ``tb`` and runs its sequence with the harness tasks. The file list chooses
+the top and its size. When a file list defines ``BZT_SHARED_HARNESS``, the
+harness macro of the tests is empty and a generated top beside them holds one
+harness, which each test reaches upwards as ``tb``. Every test then waits in
+``tb.start()`` unless the plusarg ``+test=tb_<name>`` names it, so one build
+runs every test of its file list (section Coverage).
 
-Several tests can also share one build. With ``BZT_SHARED_HARNESS`` defined,
-``BZT_HARNESS`` is empty, and a top beside the tests holds the one harness,
-which each test reaches upwards as ``tb``. Every test waits in
-``tb.start()`` unless the plusarg ``+test=tb_<name>`` names it, so one
-binary runs any of its tests (see Coverage, section Builds).
+``dv/run_tests.py`` keeps the harnesses in its table ``HARNESSES``. Test
+runs, coverage builds and the random start state all read the harness from
+it.
 
-.. list-table:: Testbench components
+.. list-table:: Harnesses
+   :header-rows: 1
+
+   * - Harness
+     - Blocks
+     - Inference define
+     - Cover points
+     - Shared builds
+   * - ``tb_top`` (``dv/tb/tb_top.sv``)
+     - ``bzt_train_top``, ``bzt_infer_top``
+     - ``BZT_INFER``
+     - ``dv/tb/bzt_cover.sv``
+     - ``harness_*``
+   * - ``tb_pool_top`` (``dv/pool/tb/tb_pool_top.sv``)
+     - ``bzt_pool_train_top``, ``bzt_pool_infer_top``
+     - ``BZT_POOL_INFER``
+     - ``dv/pool/tb/bzt_pool_cover.sv``
+     - ``pool_harness_*``
+   * - ``tb_pool_sys`` (``dv/pool/sys/tb_pool_sys.sv``), inside each test
+     - pooling engine driving the cache
+     - ``BZT_POOL_SYS_INFER``
+     - none
+     - none
+   * - ``tb_ada_top`` (``dv/ada/tb/tb_ada_top.sv``)
+     - ``bzt_ada_top``
+     - none (one top)
+     - ``dv/ada/tb/bzt_ada_cover.sv``
+     - ``ada_harness_*``
+   * - ``tb_ada_sys`` (``dv/ada/sys/tb_ada_sys.sv``), inside each test
+     - pooling engine, Adagrad engine and cache in a chain
+     - none
+     - none
+     - none
+   * - ``dv/pool/review/pool_review_env.svh``, included by each review test
+     - pooling engine
+     - ``POOL_INFER``
+     - none
+     - none
+
+Cache
+~~~~~
+
+``tb_top`` instantiates the block, the memory model, one host model per
+tenant and an APB master. Tests instantiate it through the macro
+``BZT_HARNESS``. ``BZT_INFER`` selects the inference top and ``BZT_LAYOUT``
+the layout size, each set by a file list. The port connections of both tops,
+the memory model, the host port and the APB master are macros in
+``dv/tb/bzt_tb_ports.svh``, which the other harnesses reuse.
+
+.. list-table:: Cache testbench components
    :header-rows: 1
 
    * - File
      - Component
-     - What it does and checks
+     - Behaviour and checks
    * - ``dv/tb/bzt_axi_mem.sv``
      - AXI4 memory
      - Sparse image of 64-byte lines, whose unwritten lines hold a fixed
        function of the address. Fixed or random read and write latency (80 to
        400 cycles by default), R beats of different IDs interleaved, B out of
        order, up to 64 reads and 64 writes outstanding, random AR, AW and W
-       ready. SLVERR or DECERR by address range or once at an address. It
-       checks the burst fields, ID reuse, WLAST and strobes, that RREADY and
-       BREADY are high from the second cycle out of reset on, that no AR overlaps a write awaiting
-       B, and that no AW overlaps a read in flight or a write awaiting B.
-       Three further read behaviours are off unless a plusarg sets them
-       (see Read data pauses and interleaving).
+       ready, and SLVERR or DECERR by address range or once at an address.
+       It checks the burst fields, ID reuse, WLAST and strobes, that RREADY
+       and BREADY are high from the second cycle out of reset, that no AR
+       overlaps a write awaiting B, and that no AW overlaps a read in flight
+       or a write awaiting B
    * - ``dv/tb/bzt_host.sv``, ``dv/tb/bzt_host_port.sv``
      - hosts and port
      - One host per tenant holds 16 request and 8 payload credits, sends
-       requests and payloads in order, and grants response credits at a random
-       rate. A host can hold each payload back by a random number of cycles
-       and can start an update's payload before its request. The port picks
-       one request and one payload beat a cycle among the tenants, drives a random ``rsp_tready_i``, and assembles responses. It
-       checks that no response starts without a credit, that credits never
-       exceed their depth, that a response is never interleaved, and that a
-       beat is held until it is taken.
+       requests and payloads in order, grants response credits at a random
+       rate, can hold each payload back by a random number of cycles and can
+       start a payload before its request. The port picks one request and
+       one payload beat a cycle among the tenants, drives a random
+       ``rsp_tready_i`` and assembles responses. It checks that no response
+       starts without a credit, that credits never exceed their depth, that
+       a response is never interleaved and that a beat is held until taken
    * - ``dv/tb/bzt_apb.sv``
      - APB4 master
-     - Write, read, and write expecting ``PSLVERR``, with helpers for table
-       descriptors, way masks, weights, counters and maintenance commands. A
-       transfer cut short by a reset is dropped with ``abort``.
-   * - ``dv/model/bzt_ref_pkg.sv``, ``dv/model/bzt_ref_fp.c``
-     - reference model
-     - Row values in acceptance order, read from the memory model when a row
-       is first used. It predicts the status and data of every response
-       (DECERR from the descriptors, POISON for keys the test marks), checks
-       that each accepted request gets exactly one response with its tag,
-       opcode, length, status and data, and that a tenant's responses to one
-       row come in acceptance order. FP32 and BF16 addition runs in C over DPI
-       with rounding to nearest even, subnormals kept and canonical NaNs. The
-       same C file holds the FP32 multiply and the rounding of FP32 to BF16
-       that the pooling engine's model uses. It
-       also keeps, since the last reset, the requests each tenant had answered
-       with and without DECERR and the rows answered OKAY, the values of each
-       row since a maintenance command was written, and, for rows whose writes
-       to HBM fail, the values the row can hold (see ``tb_stress``).
+     - Write, read, and write expecting ``PSLVERR``, with helpers for
+       descriptors, way masks, weights, counters and maintenance. A transfer
+       cut short by a reset is dropped with ``abort``
    * - ``dv/tb/bzt_data_backdoor.svh``
      - data array backdoor
-     - Tasks included in a test module that find the way holding a row by
-       its value and flip chosen bits of one 72-bit word in the data RAM
-       storage of the simulation model, as laid out in the Microarchitecture
-       page (section RAMs). It changes no port or RTL file, and fails when
-       the build uses RAM macros, whose storage it does not reach.
+     - Tasks that find the way holding a row by its value and flip chosen
+       bits of one 72-bit word in the storage of the data RAM's simulation
+       model (Microarchitecture, section RAMs). A build with RAM macros
+       stops the test
+   * - ``dv/tb/bzt_tenant_monitor.sv``
+     - tenant monitor
+     - Keeps per tenant the reads outstanding on AR, the read bytes, the
+       response rows held and the latency of each response to its first
+       beat. A response is a miss when an AR of its row follows the request,
+       and its latency less the memory time (AR handshake to last R beat) is
+       what the block adds
    * - ``dv/tb/bzt_stub_train.sv``
      - uncached stand-in
      - A behavioural training top that serves each request straight from
-       memory. The harness self-tests run against it.
-   * - ``dv/tb/bzt_tenant_monitor.sv``
-     - tenant monitor
-     - Watches the request, response and memory ports and keeps, per tenant,
-       the reads outstanding on AR, the read bytes, the response rows held
-       (requests issued and not yet answered) and, for each response, the
-       latency from the request to its first beat. A response is a miss when
-       an AR of its row follows the request, and its latency less the memory
-       time (AR handshake to last R beat) is what the block adds.
-   * - ``dv/model/bzt_sketch_ref_pkg.sv``
-     - sketch predictor
-     - The four sketch rows of the Interface specification (section Admission
-       and replacement), with each tenant's region, the H3 matrices of
-       ``bzt_pkg``, conservative update on lookups, estimates read by updates
-       and victims, and halving at the end of each aging window. A lookup
-       that completes a window returns its estimate halved, because a miss
-       compares it with its victim's on the halved scale. The halving is
-       taken at once, so the predictor holds only while the tenant's
-       previous sweep has finished.
+       memory, for the harness self-tests
 
-The harness also checks that every ready, valid and credit output is low
-while ``rst_ni`` is low, and stops a test with an error when its cycle
-watchdog expires. A test prints ``tb_<name>: PASS`` only when every check
-passed and every accepted request was answered.
+The memory model has three read behaviours that are off unless a plusarg
+sets them, so every other run draws the same random stream. It prints at the
+end how many pauses, set-aside bursts and deferred bursts it made.
 
-A test starts with the harness task ``setup``, which resets the block, sets
-the default hosts and gives each tenant one table. The steps that several
-tests share are harness tasks too, so that a change of timing is made in one
-place:
+.. list-table:: Read behaviours of the memory model
+   :header-rows: 1
+
+   * - Plusarg
+     - Behaviour
+   * - ``+axi_r_pause=P``
+     - after P percent of the beats that are not last in their burst,
+       ``m_axi_rvalid_i`` stays low for 1 to ``+axi_r_pause_max`` cycles
+       (default 32)
+   * - ``+axi_r_step=P``
+     - after P percent of such beats the burst is set aside for 1 to
+       ``+axi_r_step_max`` cycles (default 64) while due beats of other IDs
+       go first
+   * - ``+axi_r_defer=P``
+     - P percent of the bursts get 1 to ``+axi_r_defer_max`` cycles (default
+       200) more latency at their AR, and every burst is sent whole, so later
+       bursts overtake the deferred ones
+
+The reference model (``dv/model/bzt_ref_pkg.sv``) keeps every row's value in
+acceptance order, read from the memory model when the row is first used. It
+predicts the status and data of every response (DECERR from the
+descriptors, POISON for the keys that the test marks) and checks that each
+accepted request gets exactly one response with its tag, opcode, length,
+status and data, and that a tenant's responses to one row come in acceptance
+order. It also keeps, since the last reset, the requests each tenant had
+answered with and without DECERR, the rows answered OKAY, the values of each
+row since a maintenance command was written and, for rows whose writes to HBM
+fail, the values the row can hold. FP32 and BF16 arithmetic runs in
+``dv/model/bzt_ref_fp.c`` over DPI, rounded to nearest even, with
+subnormals kept and canonical NaNs. The same file holds the FP32 multiply,
+the rounding to BF16, and the square root, divide and scaling of the Adagrad
+engine.
+
+The sketch predictor (``dv/model/bzt_sketch_ref_pkg.sv``) holds the four
+sketch rows of the Interface specification (section Admission and
+replacement), each tenant's region, the H3 matrices of ``bzt_pkg``,
+conservative update on lookups, the estimates read by updates and victims,
+and halving at the end of each aging window. A lookup that completes a
+window returns its estimate halved, because a miss compares it with its
+victim's on the halved scale. The predictor halves a region at once, so it
+holds only while the tenant's previous sweep has finished.
+
+The harness checks that every ready, valid and credit output is low while
+``rst_ni`` is low, and stops a test with an error when its cycle watchdog
+expires. The model prints at the end of every test the requests answered by
+opcode and status and the number of per-row order checks made. A test starts
+with the task ``setup``, which resets the block, sets the default hosts and
+gives each tenant one table. Steps that several tests share are harness
+tasks, so a change of timing is made in one place:
 
 .. list-table:: Shared harness tasks
    :header-rows: 1
@@ -127,1100 +196,115 @@ place:
      - sum one counter over every tenant, clear every counter, and write one
        way mask to every tenant
    * - ``fixed_memory``
-     - gives the memory one fixed latency with AR always ready, and AW and W
-       as well where the test writes back
+     - one fixed memory latency, with AR always ready and AW and W as well
+       where the test writes back
    * - ``fill_every_way``
      - places a dirty row in every way of every set and waits for the fill
    * - ``key_of``
-     - the key of a table's row, as the reference model takes it
+     - the key of a table's row as the reference model takes it
 
-Two includes hold the parts of a test module that are processes: the count
-of AW handshakes per row (``dv/tb/bzt_aw_count.svh``) and the counting and
-start-up of the two miss bandwidth tests with dirty victims
-(``dv/tb/bzt_miss_stream.svh``). They stand where the tests had them, because
-the random streams of a module's processes depend on their order. The port
-connections of both tops, the memory model, the host port and the APB master
-are macros in ``dv/tb/bzt_tb_ports.svh``, shared by the harness and
-``tb_gate_reset``. The gate-level file lists (``dv/tb/gate_train.f`` and
-``dv/tb/gate_infer.f``) define ``BZT_NETLIST``, which makes the harness
-instantiate the netlist without size parameters and stop unless
-``BZT_LAYOUT`` is also defined.
+Two includes hold processes of a test module: the count of AW handshakes per
+row (``dv/tb/bzt_aw_count.svh``) and the start-up and counting of the two
+miss bandwidth tests with dirty victims (``dv/tb/bzt_miss_stream.svh``). They
+stand where the tests had them, because the random streams of a module's
+processes depend on their order.
 
-Pooling engine harness
-~~~~~~~~~~~~~~~~~~~~~~
-
-The pooling engine has a harness of its own, ``tb_pool_top``
-(``dv/pool/tb/tb_pool_top.sv``), built the same way. It instantiates
-``bzt_pool_train_top``, or ``bzt_pool_infer_top`` where the file list
-defines ``BZT_POOL_INFER``, with the row-server model, the stream drivers and
-an APB master, and its tests instantiate it as ``tb`` unless
-``BZT_SHARED_HARNESS`` is defined. Every test waits in ``tb.start()`` unless
-``+test=`` names it, so the engine's tests of one file list
-(``dv/pool/tb/train.f``, ``train_layout.f``, ``infer.f`` and
-``infer_layout.f``) also share one build. The port connections of the
-engine's two tops are macros in ``dv/tb/bzt_tb_ports.svh`` too, shared with
-the system harness ``tb_pool_sys`` (``dv/pool/sys``), which drives the engine
-into the cache. The row-server model is connected by the cache's host port
-macros, and both harnesses connect their APB masters by the cache's APB
-macro, which takes a prefix for the engine's register signals in
-``tb_pool_sys``. The request ready of the engine is connected by each harness
-itself, because the cache has none and ``tb_pool_sys`` holds it high.
-Besides its own responses, the row-server model
-(``dv/pool/tb/bzt_pool_server.sv``) can place beats on the response port
-that answer no request, each held until it is taken or offered for one cycle
-only, between its responses or in the first cycle after reset. The tests of
-stray responses use them. The review tests of the engine
-(``tb_pool_review_*``) include an environment of their own
-(``dv/pool/review/pool_review_env.svh``) that holds the engine inside each
-test module, selected by ``POOL_INFER``. They are tops of their own and
-share no build.
-
-The gate-level file lists of the engine (``dv/pool/tb/gate_train.f`` and
-``dv/pool/tb/gate_infer.f``) define ``BZT_NETLIST`` and ``BZT_LAYOUT``, so
-that ``tb_pool_top`` instantiates the synthesized netlist without size
-parameters, on one line that the port check of ``make pnr`` reads. They
-build ``tb_pool_rows`` and ``tb_pool_gate_reset``. The reset test starts the
-netlist from an unknown state, holds reset for 8 cycles, checks that every
-valid, ready, credit and interrupt output, ``pready_o`` and ``pslverr_o``
-are known in reset and for 200 cycles after it, and that the valid, ready
-and credit outputs and ``pready_o`` are low in reset, and then reads the
-identification register. Both tests passed on the synthesized netlists of
-both tops at the layout size (``make pnr-gate-pool_train pnr-gate-pool_infer``,
-commit ff2879b, seed 1), and the routed netlists were proved equal to the
-RTL (Synthesis, section Layout results).
-
-``dv/run_tests.py`` keeps the harnesses in one table (``HARNESSES``) of six
-rows: the cache's ``tb_top``, the pooling engine's ``tb_pool_top`` and
-``tb_pool_sys``, the Adagrad engine's ``tb_ada_top`` and ``tb_ada_sys``
-(Adagrad engine, sections Engine harness and System test), and the
-environment of the pooling engine's review tests. Each row gives the blocks
-the harness instantiates, the define that selects the inference top (none
-for the Adagrad engine, which has one top), the defines of a stand-in block,
-the harness's cover point module and the name of its shared builds
-(``harness_*`` for the cache, ``pool_harness_*`` for the pooling engine and
-``ada_harness_*`` for the Adagrad engine). The two system harnesses and the
-review environment are part of each test's own top, so they have no cover
-point module and share no build. Test runs, coverage builds and the random
-start state all read the harness from it.
-
-Generated inputs
-----------------
-
-The files in ``dv/tests/cases/`` are written from fixed seeds with NumPy and
-ml_dtypes. ``dv/gen/gen_traces.py`` writes the cache's files, and
-``dv/pool/gen/gen_pool_cases.py`` and ``dv/pool/gen/gen_pool_sys.py`` the
-pooling engine's. Run a generator from the repository root, for example with
-``python3 dv/gen/gen_traces.py``. Each file names its generator in its first
-lines. ``make cases`` runs every generator into the build folder and compares
-what they write with ``dv/tests/cases/``.
-
-.. list-table:: Generated files
-   :header-rows: 1
-
-   * - File
-     - Contents
-   * - ``fp_vectors.hex``
-     - FP32 and BF16 addition vectors (specials, subnormals, exact ties) with
-       the NumPy float32 and ml_dtypes bfloat16 sums
-   * - ``pay_fp32.hex``, ``pay_bf16.hex``
-     - 32 update payload rows in each format
-   * - ``zipf_trace.hex``, ``zipf_image.hex``
-     - 3,000 requests with Zipf-distributed rows (exponent 1.2) over an FP32
-       table of 4,096 rows, 15 percent updates, and the expected image of every
-       updated row after accumulation in trace order
-   * - ``scan_trace.hex``, ``scan_image.hex``
-     - 1,600 requests scanning 768 rows of a BF16 table with a hot set of 16
-       rows that takes every update, and its expected image
-   * - ``pool_mul.txt``
-     - 1,241 FP32 products: every pair of 27 special values, 64 products
-       that lie halfway between two FP32 values, 192 that underflow or
-       overflow and 256 random pairs (``gen_pool_cases.py``)
-   * - ``pool_narrow.txt``
-     - 263 roundings of FP32 to BF16: the special values, 96 ties at the
-       BF16 rounding point, 12 values near overflow, among the subnormals and
-       among the NaNs, and 128 random values (``gen_pool_cases.py``)
-   * - ``pool_fwd.txt``
-     - 62 forward bags in FP32 and BF16, each with its weights, rows and
-       pooled row: special values and weights, cancellation to zero,
-       opposite infinities, subnormals, ties in the products and sums,
-       overflow, and random bags of 1 to 64 entries (``gen_pool_cases.py``)
-   * - ``pool_bwd.txt``
-     - 52 backward payloads in FP32 and BF16, each a weight and a gradient
-       row with the payload row that results (``gen_pool_cases.py``)
-   * - ``pool_sys_train.txt``, ``pool_sys_infer.txt``
-     - bag traces with Zipf-distributed rows (exponent 1.1) over three tables
-       of tenant 2, with every gradient row, every pooled row and the image of
-       every updated row after the trace: 320 bags (128 backward, 8,316
-       entries, 774 rows updated) for the training top and 240 forward bags
-       (5,649 entries) for the inference top (``gen_pool_sys.py``)
-   * - ``ada/*.txt``
-     - cases of the Adagrad engine, written by their own generators (see
-       Adagrad engine, sections Case files and System test)
-
-Running the tests
------------------
-
-``make test`` runs every test listed in ``dv/tests.txt`` on its seeds and
-writes one log per run under ``build/test``. To run one test, give its top, its
-file list and the C model to the simulator, for example with the command in
-``SIM_CMD`` of the tool settings::
-
-    $(SIM_CMD) -f dv/tb/train.f dv/model/bzt_ref_fp.c --top tb_rows --seed 1
-
-Use ``dv/tb/train_layout.f`` or ``dv/tb/infer.f`` for the other builds. The
-data error, corner case and implementation review tests are compiled from
-``dv/tb/train_directed.f`` and ``dv/tb/train_directed_layout.f``, which add
-them and the backdoor's include folder to the training lists, and
-``tb_data_errors`` also from ``dv/tb/infer_directed.f``. Every
-test draws its random choices from the seed, so a failing seed repeats.
-
-Every test whose harness is ``tb_top`` with the block in it (full size, layout
-size and inference) starts the block from a random register state drawn from
-the test's seed. ``dv/run_tests.py`` adds the simulator options for this, from
-``SIM_RANDOM_STATE_OPT`` of the tool settings, with the seed and the block's
-module (``bzt_train_top`` or ``bzt_infer_top``) filled in. The module is taken
-from the file list, and a file list that names the harness without the module
-stops the run. Set ``SIM_RANDOM_STATE_OPT`` to an empty string to run from the
-simulator's default state. The unit tests and the harness self-tests against
-the uncached stand-in run without it. The pooling engine's harness tests and
-its review tests start the engine the same way, with ``bzt_pool_train_top``
-or ``bzt_pool_infer_top`` as the module (see Pooling engine harness). Under ``make verilate`` every register
-starts random in any case. Assertions stay on in every test, because no test
-defines ``SYNTHESIS``.
-
-``make test`` starts one run a core (``TEST_JOBS``, from ``nproc``) and
-prints each run as it ends with its wall and CPU time. Because the runs
-already fill the cores, each run simulates and builds on one thread
-(``SIM_RUN_OPT`` of the tool settings). On two otherwise idle cores this
-took ``tb_reset`` from 9.0 to 7.3 CPU seconds and ``tb_shares`` from 31.8
-to 26.6. Every run compiles its own design. The simulator can run many runs
-from one compile only when they load no C code, and every harness test loads
-the C reference model. In a trial of its batch mode on a small design with
-one imported C function, each run was compiled again. The wall and CPU time
-of each run are written to
-``build/test/times.txt``. The next run of ``make test`` starts its longest
-runs first by it, and ``make coverage`` orders its runs by it. Without the
-file, as in CI, the stress runs start first, then the other harness tests
-and the unit tests last.
-
-A run that has not ended after 1,800 s of wall-clock time (``--timeout``) is
-stopped and fails. This limit only catches a stuck process: the longest run,
-``perf_isolation``, took 97 s on an idle core, and the cycle watchdog of the
-testbench is what decides that a test hangs.
-
-Tests
------
-
-.. list-table:: Top-level tests
-   :header-rows: 1
-
-   * - Test
-     - Stimulus
-     - Checks beyond the scoreboard
-   * - ``tb_rows``
-     - Lookup and update hits and misses in FP32 and BF16, update payloads
-       with infinities, NaNs and subnormals, back-to-back lookups and updates
-       merging into a pending miss, then 3,000 random requests from four
-       tenants with random backpressure, a flush of everything and more
-       traffic
-     - memory image equals the model after the flush
-   * - ``tb_review_rmw``
-     - Update then lookup of a resident row in consecutive slots, and a
-       random mix of 60 percent updates over six rows per table
-     - memory image after flush
-   * - ``tb_review_victim``
-     - An update and lookups of a reserved victim, swept across the cycles
-       around its MSHR's retirement (one way in the mask, memory latency 100)
-     - memory image after flush
-   * - ``tb_review_wbread``
-     - A dirty row evicted by a one-way mask, looked up from the write-back
-       buffer, dropped, and looked up again while its write awaits a B held
-       300 to 400 cycles
-     - no AR overlaps the write, image after flush
-   * - ``tb_review_wbfwd_error``
-     - Two dirty rows evicted by a one-way mask with WREADY low, first a row
-       of another set, whose four beats fill the W queue and the W register
-       slice, then the row under test, whose beats stay in its write-back
-       entry. An update, a lookup, or an update and a lookup of the row
-       follow and are copied from the entry. W is released 8 to 56 cycles
-       after the request, and B returns SLVERR for the row 1 or 21 cycles
-       after its last W beat. Tenant 0 has an MSHR cap of 1
-     - the copied requests answered with the row (the merged lookup may
-       also get POISON), a ``WRITE`` error logged for the row, POISON for the
-       key until a poison clear, a fresh miss of the tenant's table answered
-       with data, the row after the clear, image after flush. Every round
-       must reach the case: the first copied request is answered OKAY, the
-       row's B error comes after it was accepted, and eight W beats precede
-       that B (``MEASURE wbfwd_error_copied_rounds``)
-   * - ``tb_review_fillbuf``
-     - 600 update misses, each followed by an update, a lookup and an update
-       of the same row back to back, over four tenants with interleaved R
-     - RREADY never low, image after flush
-   * - ``tb_model_cases``
-     - The directed cases of the protocol models that can be reached from the
-       ports: a rejected update written back and looked up while B is held,
-       the same with an error on B, a clear of a poisoned key with a clean
-       copy resident, flush, update, flush and evict, and a second lookup
-       swept around the retirement of the first
-     - one AR per fill in the last case, image after flush
-   * - ``tb_maint``
-     - Random traffic with 60 to 70 percent updates, a flush of everything,
-       an invalidate of everything, and a flush while traffic arrives
-     - image after each command, and rows read back after invalidate
-   * - ``tb_decerr``
-     - Lookups and updates to a disabled table, to a table of another
-       tenant, one row past the row count and at the largest row index, then
-       the same tables enabled and disabled again
-     - ``DECERRS`` of the tenant
-   * - ``tb_fill_error``
-     - SLVERR on every fill of ten rows, one SLVERR or DECERR fill with merged
-       lookups and updates, and an error on B during a table flush followed
-       by ``POISON_CLEAR``
-     - ``ERR_STATUS`` and ``ERR_ROW`` for the fill error and the write error
-   * - ``tb_poison_window``
-     - A key of one table poisoned by a failed flush, then ``POISON_CLEAR``
-       of the table, and after its walk a dirty row of the table evicted by a
-       one-way mask with SLVERR on its B. Once with a table clear and the B
-       after the done, once with a clear of all and the B before the done,
-       each followed by a second clear
-     - the earlier key reads HBM's copy after the first clear, the late key
-       answers POISON until the second clear, ``ERR_STATUS`` and ``ERR_ROW``,
-       image after flush
-   * - ``tb_reset``
-     - Reset asserted between clock edges in mid-traffic, three times, with a
-       request presented through reset so that it is taken in the first cycle
-       after it
-     - outputs low in reset, the first request answered with DECERR because
-       the descriptors are reset, image after flush
-   * - ``tb_reset_writes``
-     - Dirty rows of every tenant, then a flush of everything written
-       without waiting and misses of every tenant behind it, with B latency
-       300 to 400 cycles. Reset once at least four writes, one read and one
-       response are outstanding, with a request presented through reset.
-       Two rounds
-     - ``MAINT_STATUS``, ``MAINT_DONE`` and ``IRQ_STATUS`` zero after reset,
-       the first request answered with DECERR, rows read back from HBM,
-       image after flush
-   * - ``tb_quota_caps``
-     - One tenant with an MSHR cap of 2 missing beside another tenant, then
-       with a write-back cap of 1 and a one-way mask, clean misses evicting
-       its dirty rows in six sets, three rounds. Read latency 200 to 300
-       cycles, B latency 300 to 400
-     - at most 2 reads of the tenant's table outstanding, and 2 reached, at
-       least one write of its rows, image after flush
-   * - ``tb_credit_errors``
-     - One tenant driven directly at the ports. A ninth payload while eight
-       are held, then the updates that take the held ones. A lookup while
-       the queue holds 16 updates without payloads. A request and the first
-       beat of a payload in one cycle while both are full (response cap 2,
-       no response credits). At the layout size, a request and a payload of
-       tenant 4. Then 300 response credits granted to an idle tenant and 300
-       lookups sent without more
-     - ``ERR_STATUS``, ``ERR_ROW``, ``ERR_COUNT`` and ``irq_o`` for each
-       case, ``NO_CREDIT`` logged over ``NO_PAY_CREDIT`` with overflow, one
-       credit pulse per request and per payload, the dropped payload applied
-       to no row, exactly 255 responses started, image after flush
-   * - ``tb_trace``
-     - The Zipf trace on tenant 0 and the scan trace on tenant 1, with
-       disjoint way masks and random backpressure
-     - image after flush equals the NumPy image bit for bit, and rows never
-       updated keep their contents
-   * - ``tb_data_errors``
-     - Bits flipped through the backdoor. One flipped bit (data or check
-       byte) under a lookup hit in each beat, a flush and an update hit.
-       Two flipped bits in each beat under a lookup hit (response ready
-       always and 40 percent of cycles), an update hit, a chain of three
-       updates and a lookup in consecutive slots, a dirty victim's write-back,
-       a flush, and a request of a dirty victim swept in 2-cycle steps across
-       its eviction. Then one tenant's writes fail on B until its poison share
-       is full and its table is poisoned, while another tenant updates,
-       flushes and has its own write error
-     - ``ECC_CORRECTED``, ``ERR_STATUS``, ``ERR_ROW``, ``ERR_COUNT``,
-       ``IRQ_STATUS`` and ``irq_o`` after every case, ``HITS``, ``MISSES``
-       and ``ADMITS``, no AW and no memory write of a row with an
-       uncorrectable word, POISON until ``POISON_CLEAR`` and memory's copy
-       after it, the row unchanged once a dropped update's word is repaired
-   * - ``tb_corner_wb_update``
-     - A dirty row evicted through a one-way mask, then an update of the row
-       swept in 8-cycle steps from before the eviction to after its B (B
-       latency 250 to 350 cycles), followed by lookups, then the same with
-       random latencies
-     - the row was written back, image after flush
-   * - ``tb_corner_way_mask``
-     - Sixteen dirty rows fill one set, the mask shrinks to ways 3:0, new
-       rows of the tenant miss into the set, a flush, more updates, then a
-       second tenant allowed ways 15:4 misses into the set
-     - through the backdoor, each dirty row in the lowest free way and every
-       new row inside its tenant's mask. ``HITS`` and ``MISSES`` for the
-       rows in removed ways, which are written back once by the flush and
-       again on eviction, image after flush
-   * - ``tb_corner_fill_merge``
-     - SLVERR or DECERR on the fill of ten groups of merged lookups and
-       updates, a failed fill whose victim is dirty, and a second lookup
-       swept in 4-cycle steps across a failed fill
-     - ``ERR_STATUS``, ``ERR_ROW`` and ``ERR_COUNT`` once per fill,
-       ``MISSES`` one per group and again after the failure, the row not
-       placed and not written, the dirty victim still in way 0 and not
-       written, image after flush
-   * - ``tb_corner_flush_updates``
-     - A stream of updates and lookups to 24 rows in four sets with two
-       allowed ways, and eight flushes and invalidates of the table written
-       while the stream runs
-     - at each completion, every row in memory holds its value after all
-       updates accepted before the command, or a later value of its history
-   * - ``tb_review_impl``
-     - Hits and updates on flushed rows, then 400 dirty evictions through one
-       way. A lookup that misses behind the second write of its key while
-       the first write fails on B, and a lookup queued in each cycle from 15
-       before to 10 after the failing B of its key's write. Dirty evictions with AWREADY low for 100
-       cycles and WREADY high. A flush of all written while a stalled
-       tenant's flush waits
-     - the traffic drains, POISON for the held lookups, W beats ahead of
-       their AW, ``PSLVERR`` and ``MAINT_STATUS.refused`` for the refused
-       command, image after flush
-   * - ``tb_perf_hit``
-     - 16 lookups of resident rows one at a time, then 20,000 lookups of 64
-       resident rows
-     - ``MEASURE hit_latency_cycles`` (limit 12) and
-       ``MEASURE hit_port_utilisation`` (target 0.95)
-   * - ``tb_perf_miss``
-     - 6,000 lookups of distinct rows spread over every tenant, memory
-       latency fixed at 150 cycles
-     - ``MEASURE miss_read_bandwidth`` (target 0.90)
-   * - ``tb_shares``
-     - Four tenants at weights 4:2:1:1 looking up distinct rows continuously,
-       memory latency 150 cycles, read bytes counted over 100,000 cycles
-     - ``MEASURE share_tenant<t>``, each within 5 percent of its share
-   * - ``tb_perf_update_miss``
-     - Every way filled with a dirty row, then 6,000 update misses of
-       distinct rows spread over every tenant, memory latency fixed at 150
-       cycles. Each row is first looked up once with an empty way mask, so
-       that its sketch estimate can beat a dirty victim's
-     - ``MEASURE update_miss_read_bandwidth`` (target 0.90) and
-       ``update_miss_write_bandwidth``, one read and one write per miss, the
-       ``MISSES`` and ``WB_BYTES`` counters, image after flush
-   * - ``tb_perf_mixed_miss``
-     - Every way filled with a dirty row, then 6,000 misses of distinct rows
-       over every tenant, lookups and updates taking turns, memory latency
-       fixed at 150 cycles. Each row is first looked up once with an empty
-       way mask, as in ``tb_perf_update_miss``
-     - ``MEASURE mixed_miss_read_bandwidth`` (target 0.90) and
-       ``mixed_miss_write_bandwidth``, one read per miss, at least one write
-       per update, the ``MISSES`` and ``WB_BYTES`` counters, image after flush
-   * - ``tb_perf_merge_miss``
-     - One tenant sends eight requests to each of 384 rows, updates and
-       lookups taking turns (the first an update on even rows and a lookup on
-       odd rows), memory latency fixed at 150 cycles, so that every request
-       after the first merges into the row's MSHR. The other tenants have no
-       reserved response rows
-     - ``MEASURE merge_cycles_per_waiter`` (mean cycles between the first and
-       last response of a row, over seven), ``merge_last_r_to_last_response_cycles``
-       and ``merge_response_rate`` (responses per cycle, at most 0.25 by the
-       slot), one read per row, image after flush
-   * - ``tb_perf_update_shares``
-     - Every way filled with dirty rows, then four tenants at weights 4:2:1:1
-       sending update misses continuously, memory latency 150 cycles, read
-       bytes counted over 100,000 cycles
-     - ``MEASURE update_share_tenant<t>``, each within 5 percent of its share,
-       image after flush
-   * - ``tb_perf_writeback``
-     - W held while a flush of everything fills the write-back buffer with
-       16 dirty rows of eight tenants, then released. Then every way filled
-       with a dirty row and the same done for a flush of all 4,096 rows.
-       Memory latency 150 cycles, W ready high once released
-     - ``MEASURE writeback_w_use_backlog`` and ``writeback_w_use_flush``, W
-       beats over the cycles from the first to the last. No idle W cycle
-       between the 16 queued writes
-   * - ``tb_perf_isolation``
-     - A Zipf tenant (exponent 1.0 over 262,144 rows, ways 7:0) alone for
-       131,072 lookups, then a scanning tenant on ways 15:8 starts. Both age
-       every 8,192 lookups in sketch regions of their own. Each window holds
-       32,768 lookups drawn from equal slices of the distribution with a
-       fixed seed
-     - ``MEASURE isolation_hit_rate_change`` between the window just before
-       the scan and the window with it (limit 0.01). The hit rate is the
-       change of ``HITS`` read over APB divided by the lookups of the window,
-       so merges count as misses
-   * - ``tb_infer_lookup``
-     - Inference top: miss, merge and hit on every tenant, decode errors, and
-       4,000 random lookups with a failing row and backpressure
-     - scoreboard only
-   * - ``tb_iso_admission``
-     - Directed requests of single tenants through a one-way mask, each sent
-       alone: a row looked up more often than the victim, a one-touch row,
-       four updates of a row and then a lookup of it, and a lookup that ties
-       with the victim. A tenant with an aging window of 10 lookups, over two
-       windows. The second window ends on a miss whose estimate and its
-       victim's are both 3, and so both 1 after the halving. A tenant whose
-       one-word region sits beside that of a tenant making 120 lookups. Then
-       16 hot rows in two ways of eight sets, looked up six times over alone
-       and six times with a fresh one-touch row of the same sets after each
-       hot lookup
-     - each step's change of ``HITS``, ``MISSES``, ``ADMITS`` and ``REJECTS``
-       equals the sketch predictor's, and each decision equals the one
-       worked out by hand for the sequence. The miss that ends the second
-       window is rejected. Every hot lookup hits in both phases and
-       ``REJECTS`` counts every scan row.
-       ``MEASURE scan_hot_hit_rate_alone`` and ``scan_hot_hit_rate_with_scan``
-   * - ``tb_iso_quota``
-     - A flooding tenant (MSHR minimum 4, cap 24) with an empty way mask looks
-       up fresh rows against a 400-cycle memory while a quiet tenant
-       (minimum 8) misses every 300 cycles. Then the flood's cap is raised to the pool, then the flood
-       grants no response credit (response cap 16), then AW is held off with
-       the flood's write-back cap at 4 and the quiet tenant's minimum at 2
-     - the flood's reads outstanding never exceed its cap and reach it, or
-       reach exactly the MSHRs not owed to other minimums. Its response rows
-       reach their cap and no more. Each quiet miss stays within the
-       isolation bound over its largest miss alone. With AW held off the flood makes at most its MSHR cap plus its
-       write-back cap plus four reads (four entries can drain their W beats
-       ahead of AW, two of them with their AW in the AW register slice), and the quiet tenant's two changed rows retire into its
-       reserved entries, so its lookups of them count as misses and do not
-       merge. ``RREADY`` never low, image after flush
-   * - ``tb_iso_stall``
-     - A first tenant streams 2,000 lookup hits and then 16 misses, and the
-       first and a second tenant stream 2,000 hits together. Each runs alone
-       and while a third tenant is stalled, first without response credits
-       (48 lookups queued, response cap 16) and then on an update whose
-       payload is held back. A flush of the stalled tenant and one of a
-       running tenant are written in each stall
-     - the first tenant's hit stream takes at most the cycles it took alone
-       plus the isolation bound, and each of its hit and miss latencies
-       stays within its largest alone plus the bound. The stream of both
-       tenants is measured with no bound. The stalled tenant holds exactly
-       its response cap. The running tenant's flush completes while the
-       stalled tenant's waits, and completes once the stall ends.
-       ``RREADY`` never low, every response checked after the stall
-   * - ``tb_iso_wbfull``
-     - With AW held off, 24 update misses of a filling tenant whose changed
-       rows need entries fill the buffer. The filler has a write-back
-       minimum of 1 because it sends updates, and every other tenant has 0.
-       A lookup of another tenant whose victim is the filler's dirty row is
-       then sent twice, AW is released, and the row is looked up twice more
-     - both lookups with the buffer full miss, are admitted and answered
-       within the isolation bound, so the row was not placed and the fill did
-       not wait. After the drain the row is placed on its next miss and then
-       hits. ``WB_BYTES`` adds 256 per written row, charged to the tenant
-       whose miss caused it, also for the filler's row evicted by the other
-       tenant
-   * - ``tb_iso_counters``
-     - An update whose payload arrives 500 cycles after it, two tenants'
-       back-to-back hit streams, and 3,000 random hits, misses and decode
-       errors while ``HITS``, ``MISSES`` and ``DECERRS`` are each cleared
-       once and ``HITS`` is read 30 times
-     - ``STALLS`` rises by the cycles from the request to the last payload
-       beat, within one cycle less and four more (the block sees a payload
-       one to three cycles after its last beat). It does not rise for heads
-       that only wait for a slot or lose the round robin. Reads under traffic
-       never decrease. A cleared counter ends between the events accepted
-       after the clear and the events not answered before it
-   * - ``tb_iso_hit_miss``
-     - One tenant, each step drained before the next: 24 misses into free
-       ways of 24 sets, two lookups of each, a lookup miss followed by two
-       lookups and an update miss followed by a lookup and an update (all
-       merged), 8 update hits and 8 requests answered DECERR. Then, on one
-       way, a row looked up 16 times against a newcomer looked up twice, and
-       a dirty row evicted with AW held off for 2,000 cycles and then looked
-       up. A flush of the table follows. Last, with an MSHR cap of 1, a dirty
-       row is evicted the same way and its write fails on B while an update
-       and a lookup of it wait, and then a fresh row is looked up
-     - ``HITS``, ``MISSES``, ``ADMITS``, ``REJECTS``, ``WB_BYTES`` and
-       ``DECERRS`` change by exactly the counts of each step, and the sketch
-       predictor agrees with each intended admission decision
-   * - ``tb_iso_reprogram``
-     - Four tenants missing continuously at a 150-cycle memory. Weights are
-       written as 4:2:1:1 and then 1:1:4:2, each followed by 300 cycles to
-       settle (two memory latencies) and 100,000 cycles of measurement. Then
-       every way of eight sets holds a dirty row of one tenant, whose mask
-       shrinks to ways 7:0 under lookups and updates, a second tenant takes
-       ways 15:8, and the first tenant's new rows are looked up nine times
-       each so that they beat the second tenant's estimates
-     - ``MEASURE reprogram_<first|second>_share_tenant<t>``, each within 5
-       percent of its share. Every row of the second tenant resident before
-       the first tenant's misses still hits after them, and the image after
-       the flush keeps every update
-   * - ``tb_stress``
-     - At least 50,000 accepted requests a seed from every tenant, in two
-       reset epochs, described below
-     - scoreboard, memory image after each maintenance command and after
-       the final flush, counters at the end of each epoch, registers at
-       their reset values after the reset
-
-The ``tb_iso_*`` tests are built from ``dv/tb/isolation.f`` and
-``dv/tb/isolation_layout.f``, which add the tenant monitor, the sketch
-predictor and the tests to the training lists, and each runs at full and at
-layout size.
-
-Pooling engine tests
-~~~~~~~~~~~~~~~~~~~~
-
-The pooling engine's tests stand in ``dv/tests.txt`` after the cache's and
-ahead of the Adagrad engine's, in four groups: unit tests, review findings,
-the model's self-test with the engine tests and targets, and the system
-tests, in which the engine drives the cache. The table below gives the tests
-of the first cycle, the tenant cut and the gradient rows a row of their own,
-although they stand in the third group. The tests run with the cache's tests
-in ``make test``. To run them alone, give their pattern::
-
-    make test TESTS='pool_*'
-
-.. list-table:: Pooling engine groups of ``dv/tests.txt``
-   :header-rows: 1
-
-   * - Group
-     - Entries
-     - Runs
-     - Tests
-   * - unit tests
-     - 18
-     - 44
-     - csr and cmd (both variants), issue (full, layout and inference
-       size), scale, the multiply and narrowing lanes, out, the lane chain,
-       mac, and rob at full size, layout size, a ring of four and with a
-       tenant cut (``+tenant_cut``)
-   * - review findings
-     - 15
-     - 22
-     - one test for each of the review findings P1 to P5, at full size,
-       layout size and on the inference top where the finding applies
-   * - model self-test, engine tests and targets
-     - 14
-     - 20
-     - the reference model's self-test, the engine tests ``tb_pool_rows``,
-       ``tb_pool_stress`` and ``tb_pool_reset`` on both tops, and the
-       measurements of response-port use at 20 and 400 cycles, payload-port
-       use, output latency and one-entry bags
-   * - first cycle after reset, tenant cut and gradient rows between
-       entries
-     - 10
-     - 16
-     - ``tb_pool_first_cycle`` on both tops and at the layout size, and on
-       both tops with credit pulses of the engine's own tenant
-       (``+own_credit``), ``tb_pool_tenant_cut`` on both tops and at the
-       layout size, and ``tb_pool_grad_between`` on the training top at full
-       and layout size
-   * - system tests
-     - 6
-     - 10
-     - ``tb_pool_sys_train`` and ``tb_pool_sys_infer`` with the cache at the
-       layout size and the engine's ring at 128 and at 32 slots, and with
-       the cache at full size
-
-The tests of the first cycle, the tenant cut and the gradient rows close
-the gaps that the design review table left in rows P1, P3 and P4 (Design
-review, section Pooling engine). Each test drives the engine in its harness
-and checks every request, payload beat and output beat against the reference
-model.
-
-.. list-table:: Engine tests of the first cycle, the tenant cut and the gradient rows
-   :header-rows: 1
-
-   * - Test
-     - Stimulus
-     - Checks
-   * - ``tb_pool_first_cycle``
-     - 13 rounds (12 in the inference top), each a reset in mid-traffic with
-       a response under way, a payload half sent, the output stopped for
-       3,000 cycles or a gradient row half taken, followed by transfers in
-       the first cycle after reset: an APB access (``STATUS`` read,
-       ``FORMAT_LO``, ``CTRL`` or ``TENANT`` write), an index entry, a
-       gradient beat, a response beat (offered for one cycle, held, or of
-       another tenant) and credit pulses of the other tenants, each alone
-       and then together
-     - the APB setup, wait and access cycles, no entry taken before
-       ``CTRL.enable``, the gradient beat and a held response beat taken in
-       the second cycle, a held beat of the engine's tenant dropped and
-       logged as ``RSP_TAG``, ``STATUS``, the register written, ``ERR_COUNT``
-       and the log, then the traffic that follows, the counters and the log
-       against the model
-   * - ``tb_pool_first_cycle`` with ``+own_credit``
-     - three of the rounds above with a pulse on the engine's own bit of
-       ``req_credit_i`` and ``pay_credit_i`` in the first cycle
-     - as above, with the credits held at their start values. The engine's
-       credit assertions fire, so both entries are listed in
-       ``dv/known_failures.txt``
-   * - ``tb_pool_tenant_cut``
-     - 15 tenant changes of an idle engine, three of each case: an
-       old-tenant response cut after two beats and never ended, the same
-       ended by its last beats after the write, a new-tenant response begun
-       before the write and ended after it, both at once, and old-tenant
-       credit pulses after the write
-     - one ``RSP_TAG`` for each response of the engine's tenant taken up
-       where it stood, nothing for beats of another tenant, ``ERR_COUNT``
-       and the log, the engine idle with every credit, then the new tenant's
-       traffic against the model
-   * - ``tb_pool_grad_between``
-     - 26 bags, 24 of them backward bags of 9 to 200 entries whose rows the
-       gradient source sends 3 to 2,000 cycles after the bag's first entry
-       is offered: single bags, bags back to back and around forward bags,
-       entries with gaps, and output and row-port backpressure with a row
-       server at 20 to 400 cycles
-     - that entries of every backward bag were taken both before and after
-       its row, every payload and output against the model, the counters,
-       and the engine idle at the end
-
-The rules of the reorder ring and the gradient buffer (section Pooling
-engine rules) are bound into every one of these tests that builds rob or
-cmd, and into the system tests.
-
-The engine's expected values come from the shared C routine
-(``dv/model/bzt_ref_fp.c``). The unit tests compare it, operand by operand,
-with the independent paths of ``dv/pool/model/bzt_pool_ref_fp.c``: the
-product taken exactly in double and rounded once, the product in integers
-alone, and the rounding to BF16 by the distances to both neighbours. That
-file also holds the operand classes that the tests count (ties, subnormal
-and overflowing products) and a check of the host's rounding mode. The
-model's self-test ``tb_pool_ref_self`` checks every path against the NumPy
-and ml-dtypes case files.
-
-``make BUILD=build/pool_ci test TESTS='pool_*' TEST_JOBS=3`` on three of the
-machine's cores (``taskset -c 2-7``, shared with other work) passed all 86
-runs in 37 s of wall time and 109 CPU seconds, and an earlier pass of the
-same runs, before the engine's tests started from a random state, took 145
-CPU seconds. The longest run, ``pool_perf_fwd_slow``, took 4.6 CPU seconds.
-With the tests of the last group, ``make BUILD=build/pool_all test
-TESTS='pool_*' TEST_JOBS=2`` on commit 5c87dac, on cores shared with other
-work (load about 30), ran 112 runs, the system tests included: 109 passed,
-and the three runs of ``pool_first_cycle_own_credit`` and
-``pool_first_cycle_own_credit_infer`` failed as listed in
-``dv/known_failures.txt``. It took 300 s of wall time and 370 CPU seconds,
-and gave the same measurements. The measurements were:
-
-.. list-table:: Pooling engine measurements of ``make test``
-   :header-rows: 1
-
-   * - Measurement
-     - Target
-     - Result
-     - Test
-   * - response-port use, 20,000 rows, 20-cycle row server
-     - at least 95%
-     - 100%
-     - ``pool_perf_fwd``
-   * - response-port use, 20,000 rows, 400-cycle row server
-     - at least 95%
-     - 100%
-     - ``pool_perf_fwd_slow``
-   * - payload-port use, 20,000 updates
-     - at least 95%
-     - 100%
-     - ``pool_perf_bwd``
-   * - output latency, 24 samples
-     - at most 16 cycles
-     - 12 cycles
-     - ``pool_latency``
-   * - one-entry bags, 1,900 bags each way
-     - one bag per 4 cycles
-     - 4.0 cycles a bag forward and backward
-     - ``pool_perf_bags``
-
-Isolation bound
-~~~~~~~~~~~~~~~
-
-The latency limits of the isolation tests come from the Interface
-specification (section Isolation between tenants). Take the other tenants
-that send requests while a quiet tenant is measured, with weights adding up
-to W, N of them, and at most M MSHRs held among them. The delay that they can
-add to each request of the quiet tenant is at most the sum B of these terms:
-
-.. list-table:: Terms of the isolation bound
-   :header-rows: 1
-
-   * - Term
-     - Cycles
-   * - issue slots of the other tenants ahead of the request, and one slot
-       already started without a request
-     - 4 (W + N - 1) + 3
-   * - AR picks of the other tenants
-     - W + N - 1
-   * - replayed waiters of the other tenants' fills, one per MSHR held and
-       two already taken for replay, when M is not zero
-     - 4 (M + 2)
-   * - other tenants at the response port, and one response under way
-     - 4 N + 3
-
-A maintenance walk would add 4 (W + N) cycles of issue, and no test
-runs one while it measures. Tenants that have sent nothing are not
-counted, because a tenant without a request takes no issue slot, AR pick or
-port cycle. ``interference_bound`` in ``dv/tb/bzt_iso_common.svh`` computes B and
-prints its four terms. A latency passes when it is at most the largest
-latency of the same kind (hit or miss) of the same tenant measured alone in
-the same test, plus B. The latency of a miss is taken less the memory time
-from its AR handshake to its last R beat.
-
-The specification states the bound only under conditions, and the tests keep
-to them while they measure:
-
-* The quiet tenant grants response credits, keeps ``rsp_tready_i`` high and
-  stays within its MSHR and response-row minimums. Every check also reads
-  the quiet tenant's reads outstanding and response rows held from the ports
-  and fails when either went past its minimum.
-* No other tenant has an operation in a data array bank. The flooding tenant
-  of ``tb_iso_quota`` has an empty way mask, so none of its misses is
-  admitted or placed. The stalled tenant of ``tb_iso_stall`` has stopped
-  issuing before the measurement, and the filler of ``tb_iso_wbfull`` has
-  no request left, its changed rows held in the write-back buffer and in
-  MSHRs. Traffic in which another tenant hits is
-  measured with no bound (the stream of both running tenants in
-  ``tb_iso_stall``).
-
-The quiet tenant of ``tb_iso_wbfull`` has a write-back minimum of 0, so it
-cannot be below it. The specification (section Tenant registers) says that
-such a tenant's miss is not allocated instead of waiting for an entry, which
-is the outcome the test checks, and the bound is applied to that miss.
-
-.. list-table:: Pass criteria of the isolation tests (layout size in parentheses)
-   :header-rows: 1
-
-   * - Test
-     - Pass criterion
-   * - ``tb_iso_admission``
-     - Every step's change of ``HITS``, ``MISSES``, ``ADMITS`` and
-       ``REJECTS`` equals the sketch predictor's, ``WB_BYTES`` and
-       ``STALLS`` not checked, and every predicted decision equals the one
-       worked out by hand. In the second aging window the miss that
-       completes the window has estimate 3 after its increment against a
-       victim of 3, both read as 1 after the halving, and is rejected. The
-       next lookup of the row (2 against 1) is admitted. Each hot phase adds
-       96 to ``HITS``, the scan phase adds its scan rows to ``MISSES`` and
-       ``REJECTS`` and nothing to ``ADMITS``. Memory image after the flush
-   * - ``tb_iso_quota``
-     - With W = 1 and N = 1, every quiet miss is at most its largest alone
-       plus B. B is 119 (47) against the flood at its cap (M = 24 (6)), 151
-       (63) at the pool (M = 32 (10)) and 119 (47) without credits. The
-       quiet tenant holds at most 8 (2) reads and 4 (2) response rows. The
-       flood's reads outstanding reach exactly 24 (6) at its cap and 32 (10)
-       at the pool, and its response rows exactly 16 (4) without credits.
-       With AW held off the flood makes 24 to 30 (6 to 12) reads and the
-       quiet tenant's two lookups of its changed rows count two misses and
-       no hit. ``RREADY`` never low. Memory image after the flush
-   * - ``tb_iso_stall``
-     - With W = 1 and N = 1, the first tenant's 2,000-hit stream takes at
-       most its cycles alone plus B, and every hit and miss of it is at most
-       its largest alone plus B. Without credits M is the stalled tenant's
-       response cap of 16 (4), because each of its lookups holds a response
-       row until it is answered, so B is 87 (39). With the payload held
-       nothing of the stalled tenant has issued, so M = 0 and B is 15. The
-       first tenant holds at most 4 (2) reads and 16 (4) response rows, its
-       own minimums, the second raised from the reset value for this test.
-       The stalled tenant holds exactly 16 (4) response rows, and 9 requests
-       outstanding while its payload is held. The running tenant's flush
-       completes while the stalled tenant's waits.
-       ``RREADY`` never low. Memory image after the flush
-   * - ``tb_iso_wbfull``
-     - With W = 1, N = 1 and M = 24 (16), the MSHRs that the filler's 24
-       misses can hold, B is 119 (87), and both misses with the buffer full
-       are at most the miss alone plus B. Each adds one to ``MISSES`` and
-       ``ADMITS`` and nothing to ``REJECTS`` or ``WB_BYTES``. No AW
-       handshake while AW is held off. After the drain the filler's
-       counters have risen by 24 misses, 24 rejects and 6,144 ``WB_BYTES``,
-       and the quiet tenant's by one hit, one miss, one admit and 256
-       ``WB_BYTES``. Memory image after the flush
-   * - ``tb_iso_counters``
-     - ``STALLS`` over a payload held after its update rises by the cycles
-       from the request to the last payload beat, less one to plus four. In
-       the two hit streams ``HITS`` rises by 2,000 for each tenant and no
-       other counter changes. ``HITS`` read 30 times under traffic never
-       decreases. Each counter cleared under traffic ends between the events
-       accepted after its clear and the events not answered before it.
-       Memory image after the flush
-   * - ``tb_iso_hit_miss``
-     - Changes of (``HITS``, ``MISSES``, ``ADMITS``, ``REJECTS``): 24 misses
-       (0, 24, 24, 0), the hits (48, 0, 0, 0), the merges (0, 2, 2, 0), the
-       update hits (8, 0, 0, 0), the newcomer (15, 3, 1, 2), the dirty row's
-       update miss (0, 1, 1, 0), the newcomer over it and the lookup of the
-       dirty row (0, 2, 1, 1). ``DECERRS`` rises by 8 in the decode error step
-       only. ``WB_BYTES`` rises by 256 for the evicted row and by 2,304 for the
-       flush of 9 dirty rows. ``MEASURE hit_miss_buffer_lookup_held_to_b``
-       tells whether the lookup of the evicted row waited for the row's B.
-       The update and lookup held by the failed write are answered POISON,
-       the log holds one ``WRITE`` event for the row with no overflow, the
-       fresh row at the cap of 1 is answered within 5,000 cycles, so the
-       MSHR was freed, and ``MISSES`` rises by 3 with ``ADMITS`` and
-       ``REJECTS`` adding up to it. After ``POISON_CLEAR`` the row reads its
-       value in HBM. Memory image after the flush
-   * - ``tb_iso_reprogram``
-     - Each tenant's read share over 100,000 cycles, from 300 cycles after
-       the weights are written, is within 5 percent of its weight share, at
-       4:2:1:1 and then at 1:1:4:2. The second tenant places at least one
-       row in the ways removed from the first, and after the first tenant's
-       nine rounds of lookups at least as many of those rows still hit.
-       Memory image after the flush
-
-``tb_stress`` runs every feature at once. It is listed as ``top_stress``
-(full size, four seeds), ``top_stress_layout`` and ``top_stress_infer`` (two
-seeds each), under two more names for seeds that found a fault, and as
-``top_stress_caps`` and ``top_stress_caps_layout`` with caps above the pool
-(see Results). Each epoch draws a new configuration:
-
-* two or three tables a tenant, FP32 or BF16 at random, of 1,500 to 12,000
-  rows, so that most requests miss and evict. One table starts 1 MiB below
-  the top of the address space in the second epoch (and in the first on
-  about half the seeds), so that its rows past 4,095 wrap to address 0. A
-  tenant sends 10 to 40 percent of its requests to 16 hot rows a table and 10 to 60
-  percent updates (training only). About 1.5 percent of the requests are
-  answered DECERR (row past the count, another tenant's table, a disabled
-  table);
-* tenants 0 and 1 on one and two ways, the others on random masks or all
-  ways, random weights from 0 to 15, MSHR, response-row and write-back
-  minimums that sum to at most the pool with caps from 1 to the pool, or with
-  ``+caps_above_pool`` one cap in eight from the pool plus one to 255 (on the
-  training top every tenant sends updates, so its write-back minimum is at
-  least 1), sketch
-  regions of random size that do not overlap, and aging windows of 8 to
-  1,500 lookups (off for about one tenant in eight);
-* a memory with random 80 to 400 cycle latency, interleaved R beats,
-  B out of order and random AR, AW and W readiness, SLVERR or DECERR on every
-  fill of three ranges of 4 to 8 rows and three hot rows, and SLVERR or DECERR
-  on every write of one or two hot rows (up to the share of the poison store)
-  of about half the tenants. In the second epoch one tenant gets two failing
-  rows more than its share, so that its tables can be poisoned whole
-  (``POISON_FULL``);
-* hosts with random request, payload, response credit and TREADY rates,
-  redrawn every 3,000 to 15,000 cycles, payloads held back up to 300 cycles or
-  sent before their request, and one tenant that grants no response credit
-  for stretches of 5,000 to 40,000 cycles.
-
-While traffic runs, two workers write flushes and invalidates of a table, a
-tenant or everything and ``POISON_CLEAR`` of a table or of every table at
-random times, each waiting for its place to be free, and a third rewrites way
-masks and weights. A refusal is a failure unless another command was busy or
-the same place finished a poison clear less than 5,000 cycles before. The
-first epoch ends with a drain, a flush of everything and the counter check.
-The second epoch starts with reset asserted between clock edges while traffic
-and maintenance run, after which the model and the configuration start over,
-and it ends the same way as the first.
-
-The checks are these:
-
-* every response against the model. A row whose writes fail holds either the
-  value built by its updates answered OKAY or, once the block may have
-  dropped it (after a POISON response or while a maintenance command of its
-  table runs), HBM's value, so its status and value are decided when each
-  response arrives, and its responses may be POISON;
-* after each maintenance command completes, every row in scope that the
-  model holds has in HBM a value it had between the write of the command and
-  its completion. After the final flush, HBM equals the model exactly;
-* at the end of each epoch, for each tenant, ``DECERRS`` equals the requests
-  the model answered with DECERR. The Interface specification does not let
-  the model tell a hit from a miss or a merge, so for ``HITS`` and ``MISSES``
-  the test checks what the specification does give: ``HITS + MISSES`` is at
-  most the requests answered without DECERR and at least the distinct rows
-  answered OKAY, ``MISSES`` is at least the tenant's AR bursts, and
-  ``ADMITS + REJECTS`` equals ``MISSES``. Write-backs may be charged to a
-  tenant other than the row's owner, so ``WB_BYTES`` is checked as a sum: 256
-  times the AW handshakes of the epoch;
-* at the end of each epoch, ``ERR_COUNT`` equals the failed fills (R bursts
-  with an error beat) plus the failed writes (B with an error). In the second
-  epoch a failed write may add a ``POISON_FULL`` event, so there the count may
-  be up to the failed fills plus twice the failed writes;
-* a row of a table that can be poisoned whole, whose writes succeed, keeps its
-  value while the table answers POISON, and after the final flush HBM holds
-  its value;
-* after the reset, ``MAINT_STATUS``, ``MAINT_DONE``, ``ERR_STATUS``, the way
-  masks and the ``HITS`` and ``MISSES`` counters read their reset values.
-
-Plusargs change the run for investigation: ``+requests=N`` (default 50,000),
-``+no_fill_errors``, ``+no_write_errors``, ``+no_poison_full`` (no tenant
-over its share in the second epoch) and ``+no_error_count`` (no
-``ERR_COUNT`` read, which also keeps the APB timing of runs made before that
-check existed) and ``+wb_minimum_zero`` (write-back minimums from 0, which
-the Interface specification allows only for tenants that send no updates).
-``+caps_above_pool`` draws some caps above the pool size, which the 8-bit cap
-fields allow and which bind nothing. Of the entries in ``dv/tests.txt`` only
-``top_stress_caps`` and ``top_stress_caps_layout`` use one, that last.
-
-The hosts follow the credit rules of the Interface specification: a response
+The hosts follow the credit rules of the Interface specification. A response
 credit granted in the cycle in which a response starts counts for it, and
 ``pay_tready_o`` may be low in the first cycle after reset.
 
-The unit test ``tb_sketch_sweep`` (``dv/unit/sketch``) loads two counters of
-one sketch word, completes the tenant's aging window, and looks one counter up
-again 4 to 24 cycles later, plus two cycles per word of the region. It
-repeats this for every word of regions of 1, 4 and 16 words, with the window
-completed by that counter or by another, and reads every counter of the region from the bank storage once the sweep has
-finished. Each must hold its exact halved value plus the later increment, and
-the test fails unless some cases drop a sweep write because the increment
-wrote the word first.
+Pooling engine
+~~~~~~~~~~~~~~
 
-The unit test ``tb_mshr_replay`` (``dv/unit/mshr``) drives the replay of
-mshr alone with lookups and a fill buffer that answers every read. Tenant 1's
-allocating lookup takes beats 0 to 2 and its burst then pauses for 64 cycles,
-while four fills of tenant 0 arrive back to back or interleaved beat by beat.
-Each of tenant 0's lookups must complete within 8 cycles of its last R beat
-with no fill-buffer read. Egress then refuses beats while three fills arrive,
-and each lookup must read from the buffer exactly the beats it missed. A fill
-with an R error after two taken beats must answer both its waiters POISON.
-Last, tenant 1 has ten lookups on one MSHR and tenant 0 two on another, with
-tenant 0's fill completing 0 to 12 cycles after tenant 1's, on two pairs of
-MSHR ids. Tenant 0's merged lookup may wait at most 12 cycles longer than
-alone, for the three waiters of tenant 1 that the isolation bound allows.
-Every beat is checked against the fill data, and every completion against
-merge order.
+``tb_pool_top`` instantiates ``bzt_pool_train_top``, or ``bzt_pool_infer_top``
+where the file list defines ``BZT_POOL_INFER``, with the row-server model,
+the index and gradient stream drivers, an APB master and the engine's
+reference model (``dv/pool/model/bzt_pool_ref_pkg.sv``). Its file lists are
+``dv/pool/tb/train.f``, ``train_layout.f``, ``infer.f`` and
+``infer_layout.f``. The row server is connected by the cache's host port
+macros and the APB master by the cache's APB macro, which takes a prefix for
+the engine's register signals in ``tb_pool_sys``. Each harness connects the
+engine's request ready itself, because the cache has none and
+``tb_pool_sys`` holds it high.
 
-The corner cases of the requirements are tested as follows.
+The row server (``dv/pool/tb/bzt_pool_server.sv``) has fixed or random
+latency and answers in completion order with the order of each row kept. It
+gives POISON by row, DECERR by table or at random, and status 3 in place of
+DECERR on every other such request, returns credits after a random delay,
+and drives random readies on requests and payloads. It can also place beats
+on the response port that answer no request, each held until taken or
+offered for one cycle only, between its responses or in the first cycle after
+reset.
 
-.. list-table:: Corner cases
-   :header-rows: 1
+The engine's arithmetic comes from ``dv/model/bzt_ref_fp.c``. The unit tests
+compare that routine, operand by operand, with the independent paths of
+``dv/pool/model/bzt_pool_ref_fp.c``: the product taken exactly in double and
+rounded once, the product in integers alone, and the rounding to BF16 by the
+distances to both neighbours. That file also classifies the operands that the
+tests count (ties, subnormal and overflowing products) and checks the host's
+rounding mode.
 
-   * - Corner case
-     - Test
-   * - an update to a row whose write-back is in flight, followed by a read
-     - ``tb_corner_wb_update``
-   * - a way mask shrunk while dirty rows live in the removed ways
-     - ``tb_corner_way_mask``
-   * - a fill error with merged lookups and updates
-     - ``tb_corner_fill_merge``
-   * - a sweep halving a counter word that is being incremented
-     - ``tb_sketch_sweep``
-   * - a table flush while updates to it keep arriving
-     - ``tb_corner_flush_updates``
-
-The self-tests ``tb_axi_mem_self`` (the memory model against a simple
-manager with its own shadow image) and ``tb_ref_fp_self`` (the C
-arithmetic against the generated vectors, and its products and BF16
-roundings against the NumPy and ml-dtypes files of the pooling engine) run
-without the block. ``tb_axi_mem_self``
-runs the default memory and then each of the three read behaviours of the
-next section, checking the data of every beat and the image in each phase.
-The harness self-tests run ``tb_rows`` and ``tb_trace`` against the uncached
-stand-in.
-
-Read data pauses and interleaving
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-By default the memory model sends a burst's beats back to back unless
-another read is due at the same time, when it picks among the due reads beat
-by beat. AXI4 also lets a memory pause inside a burst and hold one burst open
-while other IDs go ahead. These behaviours are selected by plusargs, and each
-is off when its plusarg is absent, so every other run draws the same random
-stream as before.
-
-.. list-table:: Read behaviours of the memory model
-   :header-rows: 1
-
-   * - Plusarg
-     - Behaviour
-   * - ``+axi_r_pause=P``
-     - after P percent of the beats that are not the last of their burst,
-       ``m_axi_rvalid_i`` stays low for 1 to ``+axi_r_pause_max`` cycles
-       (default 32)
-   * - ``+axi_r_step=P``
-     - after P percent of such beats the burst is set aside for 1 to
-       ``+axi_r_step_max`` cycles (default 64), and beats of other IDs that
-       are due go first
-   * - ``+axi_r_defer=P``
-     - P percent of the bursts get 1 to ``+axi_r_defer_max`` cycles (default
-       200) more latency at their AR, and every burst is sent whole, so
-       later bursts overtake the deferred ones
-
-The memory prints at the end of the run how many pause cycles, bursts set
-aside and deferred bursts it made. The runs ``axi_r_*`` of ``dv/tests.txt``
-repeat ``tb_stress`` (full and layout size, seeds 1 and 2, and the inference
-top, seed 1) and the isolation tests ``tb_iso_quota``, ``tb_iso_stall``,
-``tb_iso_wbfull`` and ``tb_iso_reprogram``, and ``tb_shares``, with each
-behaviour at 20 percent (stress) or 30 percent. They check every response and
-the memory image, and each isolation test checks its bound against its own
-figures alone under the same memory, with the memory time of each miss held
-out as the Interface specification (section Isolation between tenants) says.
-Where the memory adds deferral, ``tb_iso_quota`` and ``tb_iso_stall`` space
-the quiet tenant's misses out by the largest deferral, so that the quiet
-tenant stays within its minimums.
-
-.. list-table:: Quiet tenant's largest miss latency less memory time against the read behaviours, ``make test`` (``axi_r_iso_quota_*``), largest over the seeds run, limit in parentheses
-   :header-rows: 1
-
-   * - Memory
-     - At the flood's cap
-     - At the pool
-     - Without credits
-   * - default (``iso_quota``), seed 1
-     - 27 (139)
-     - 23 (171)
-     - 27 (139)
-   * - pauses, seeds 1 to 3
-     - 26 (139)
-     - 29 (171)
-     - 26 (139)
-   * - bursts set aside, seeds 1 to 3
-     - 26 (139)
-     - 25 (171)
-     - 24 (139)
-   * - deferred whole bursts, seeds 1 to 3
-     - 23 (141)
-     - 24 (173)
-     - 23 (141)
-   * - pauses, layout size, seeds 1 and 2
-     - 23 (67)
-     - 25 (83)
-     - 23 (67)
-   * - bursts set aside, layout size, seeds 1 and 2
-     - 21 (67)
-     - 24 (83)
-     - 23 (67)
-   * - deferred whole bursts, layout size, seeds 1 and 2
-     - 23 (67)
-     - 23 (83)
-     - 22 (67)
-
-The quiet tenant alone measured 20 cycles under every behaviour, but 22 on
-seeds 2 and 3 of deferred whole bursts, and each limit is that plus B. The
-port registers add four cycles to a miss alone (request, AR, R and response),
-which measured 16 before them. Before the replay sent a lookup's beats on as they
-arrive from R, the same runs measured up to 273 at the cap and 381 at the
-pool with pauses, 193 and 224 with bursts set aside, and up to 115 at layout
-size. With pauses and whole bursts (``+axi_r_pause=30 +axi_r_defer=1
-+axi_r_defer_max=1``, seed 1, run by hand) that design had stayed within the
-bound, because the excess came only where the quiet tenant's burst ended
-while a burst of the flooding tenant was still open.
-
-``tb_iso_reprogram`` and ``tb_shares`` at full size kept every share within
-2.2 percent of its target under every behaviour (0.1277 against 0.125 with
-pauses, seed 2). At layout size the 16 MSHRs cover a memory of about 150
-cycles, and a memory that pauses, sets bursts aside or defers them is slower,
-so the MSHRs and not the port limit the reads. The Interface specification
-(section Memory port) does not tie the shares to the weights in that case,
-and ``tb_iso_reprogram`` reports them without a limit (weight 4 had 0.4644
-with bursts set aside and 0.4545 with deferred bursts, seed 1). Every run of
-this section passes on the present design, and none is listed in
-``dv/known_failures.txt``. In each stress run the memory reported 23,364 to
-26,096 bursts set aside, 366,798 to 400,215 pause cycles or 11,226 to 12,606
-deferred bursts, out of 37,000 to 43,300 bursts.
+The review tests (``tb_pool_review_*``) include
+``dv/pool/review/pool_review_env.svh``, which holds the engine inside each
+test module, selected by ``POOL_INFER``. They are tops of their own and share
+no build.
 
 Adagrad engine
---------------
+~~~~~~~~~~~~~~
 
-The Adagrad engine is checked against a transaction-level reference model
-written from the Adagrad engine interface specification. NumPy case files
-check the model. Every unit below the core has a testbench, norm and scale
-sharing one and issue and rsp another, and the core is tested through the
-top. The entries stand at the end of ``dv/tests.txt`` in four groups: the
-model's self-test and the unit tests, the top-level smoke test, the tests in
-the engine's harness with the targets, and the system test. You run them
-with ``make test TESTS='ada_*'``.
+``tb_ada_top`` instantiates ``bzt_ada_top`` with a host model on the host
+ports, the pooling tests' row server on the row ports, the cache's APB master
+and the engine's reference model. Tests instantiate it through the macro
+``BZT_ADA_HARNESS``. ``dv/ada/tb/train.f`` builds the full size and
+``dv/ada/tb/layout.f`` the layout size of four tenants and 1,024 state words.
 
-Reference model
-~~~~~~~~~~~~~~~
+.. list-table:: Adagrad engine testbench components
+   :header-rows: 1
 
-``bzt_ada_ref_pkg`` (``dv/ada/model/bzt_ada_ref_pkg.sv``) holds the class
-``bzt_ada_ref_model``. It keeps the registers as software wrote them, the
-state store, the requests taken and not yet admitted, the payload rows held,
-and what the engine owes downstream and upstream. Every word of the store is
-unknown after ``reset()`` until an ``INIT`` or ``WRITE`` writes it. At each
-admission the model takes the settings then in force, steps the state word of
-a stepped update, and queues the forwarded request with its payload, or the
-engine's own DECERR or POISON response. The arithmetic of the step is done by
-the C routine ``dv/model/bzt_ref_fp.c``, which has, beside the add, the FP32
-multiply, scaling by 2\ :sup:`-6` or 2\ :sup:`-7`, square root, divide,
-negation and BF16 rounding, each rounded to nearest even with NaN results
-made canonical. ``tb_ref_fp_self`` checks these functions on 116 cases
-worked out by hand from their bit patterns.
+   * - File
+     - Behaviour
+   * - ``dv/ada/tb/bzt_ada_host.sv``
+     - the cache's host for the engine's tenant. It presents each request
+       for one cycle within 16 request credits, one a cycle at full rate,
+       with tags distinct among its outstanding requests, and each payload
+       row within 8 payload credits, after its request or up to
+       ``payload_ahead`` rows ahead of it. It grants response credits up to a
+       limit and drives the response ready at random rates. A test can queue
+       requests and payloads of another tenant or beyond the credits, and
+       present a request or a first beat in a chosen cycle. It checks that
+       each response was paid with a credit, names an outstanding tag with
+       its opcode and length, and overtakes no earlier request of its row
+   * - ``dv/pool/tb/bzt_pool_server.sv``
+     - the row server, which also checks the row-side request and payload
+       credits and that no payload starts before its request
+   * - ``dv/ada/tb/bzt_ada_backdoor.sv``
+     - bound into ``bzt_ada_state``. Reads and writes a state word with its
+       check bits in the flop store of the RAM wrapper, and stops a test
+       whose store is built from macros
+   * - ``dv/ada/model/bzt_ada_ref_pkg.sv``
+     - the reference model ``bzt_ada_ref_model``
 
-A test tells the model what happened at the engine's ports, in the order it
-happened. Within one cycle, give the admissions first, so that a register
-write or state command in its access cycle applies to the requests admitted
-after it, as the specification orders them.
+The reference model keeps the registers as software wrote them, the state
+store, the requests taken and not yet admitted, the payload rows held, and
+what the engine owes downstream and upstream. Every state word is unknown
+after ``reset()`` until an ``INIT`` or ``WRITE`` writes it. At each admission
+the model takes the settings then in force, steps the state word of a
+stepped update, and queues the forwarded request with its payload, or the
+engine's own DECERR or POISON response. It checks every forwarded request and
+its order, every payload beat bit for bit, the row server's beats passed
+upstream unchanged, and each own response after every response owed to an
+earlier forwarded request and before any later request is sent. It accepts
+a ``READ`` that returns the word after any prefix of its updates, and counts
+a stepped update of a word that is still unknown as a mismatch, because the
+specification leaves its outcome open. It keeps no time, so it does not
+predict ``STALLS`` nor which event the log keeps when several come in one
+cycle. Mismatches are counted in ``errors`` and the first 40 are reported.
 
-.. list-table:: Model calls
+The test tells the model each port event in the cycle it happened. Within
+one cycle the admissions come first, so that a register write or state
+command in its access cycle applies to the requests admitted after it.
+
+.. list-table:: Adagrad engine model calls
    :header-rows: 1
 
    * - Call
@@ -1248,888 +332,1085 @@ after it, as the specification orders them.
    * - ``settle()``
      - every admitted update has made its state write, for example once
        ``STATUS.idle`` has been read
+   * - ``counter()``, ``ecc_corrected``, ``err_status()``, ``err_row()``,
+       ``irq()``, ``state_word()``
+     - the expected registers and store
 
-The model checks every forwarded request and its order, every payload beat,
-the row server's beats passed upstream unchanged, and each own response
-after every response owed to an earlier forwarded request and before any
-later request is sent. It checks the request, payload and response credits,
-and accepts a ``READ`` that returns the word after any prefix of its
-updates. ``counter()``, ``ecc_corrected``, ``err_status()``, ``err_row()``,
-``irq()`` and ``state_word()`` give the expected registers and store. The
-model keeps no time. It does not predict ``STALLS``, nor which event the log
-keeps when several come in one cycle, and it decides the idle state of a
-``TENANT`` write from what it was told. A stepped update of a word that is
-still unknown counts as a mismatch, because the specification leaves its
-outcome open. Mismatches are counted in ``errors``, and the first 40 are
-reported.
+The harness gives the model, in each cycle, the admissions first (each at a
+pulse of ``host_req_credit_o``), then a register write in its access cycle,
+then the requests and payload beats taken in the cycle before, because the
+engine counts its intake queue and payload rows in the cycle after the
+handshake. Row requests, row payload beats, host response beats and row
+response beats follow, and the credit pulses that the engine receives come
+last, because the engine counts them in the next cycle. The harness itself
+checks that:
 
-Case files
-~~~~~~~~~~
-
-``dv/ada/gen/gen_ada_cases.py`` writes the files in ``dv/tests/cases/ada/``
-from fixed seeds, and ``make cases`` runs it with the other generators. It
-performs row-wise Adagrad in NumPy float32 step by step, with the pairwise
-sum written out level by level, ml_dtypes for BF16 and every NaN made
-canonical after each step.
-
-.. list-table:: Adagrad case files
-   :header-rows: 1
-
-   * - File
-     - Contents
-   * - ``ada_rate.txt``
-     - 2,624 factors with the square root and the divisor: every special m
-       with seven values of eps, every pair of 20 special values of lr and
-       eps at m = +0 (so that the divisor is eps), exact roots and
-       quotients, quotients that tie below the normal range, and 1,800
-       random operands
-   * - ``ada_steps.txt``
-     - 68 stepped updates, half in each format, with every intermediate
-       value: squares, each level of the sum, G, m, the root, the divisor,
-       k, the products and the payload. Among them are zeros, subnormals,
-       infinities, NaN, huge gradients whose squares or sums overflow, m
-       reaching infinity, NaN and negative m, a zero divisor, lr zero and
-       payloads that overflow BF16
-   * - ``ada_seq.txt``
-     - three request sequences at 1,024 state words with 64 lookups and 129
-       stepped, 46 raw, 61 out-of-range and 7 poisoned updates. Two tables
-       share words, settings, ``INIT`` and ``WRITE`` come between requests,
-       and words are made uncorrectable or given one bit in error. Each ends
-       with the value of every word written and the count of corrected words
-
-``tb_ada_ref_self`` (entry ``ada_ref_self``) checks the model against every
-case bit for bit. It checks each factor step by step and each stepped update
-at every intermediate value, and it drives each sequence through the model
-one request at a time, as a test of the engine would, with a ``READ`` after
-every ``WRITE`` and of every word at the end. It then gives the model five
-faults that it must flag: a request sent past an own response before the
-responses ahead of it, an own response ahead of an earlier response, a
-payload beat with no update sent, an update admitted during a fence and a
-stepped update of an unknown word. Last, responses out of request order, an
-own response behind them, a stray and a POISON response to a stepped update
-must pass with the state step kept and the events logged in order. Cases
-written with a sequential sum in place of the pairwise one fail 62 of its
-checks.
-
-Rate unit
-~~~~~~~~~
-
-``tb_ada_rate`` (``dv/ada/rate/``, entry ``ada_rate`` on seeds 1, 2 and 3)
-drives ``bzt_ada_rate`` with the side band of the core, ``AdaSideW`` bits,
-and checks every k bit for bit against the C routine.
-
-.. list-table:: Rate unit inputs
-   :header-rows: 1
-
-   * - Set
-     - Inputs
-   * - special
-     - every triple of 20 special values for m, lr and eps (8,000): zeros,
-       the smallest and largest subnormals, the smallest normal, the largest
-       finite value and one, each of both signs, both infinities, and quiet
-       and signalling NaNs of both signs. With m = ±0 the divisor is eps, so
-       every pair of specials reaches the divide. Then 192 quotients that tie
-       below the normal range
-   * - exact
-     - 4,000 exact roots and quotients, from significands of 12 bits
-   * - near tie
-     - 4,000 roots and 4,000 quotients within 2\ :sup:`-12` of a unit in the
-       last place from a tie, half above and half below it. The testbench
-       first checks that the C routine rounds each away from the tie
-   * - root
-     - 100,000 random m with eps zero, one every cycle
-   * - quotient
-     - 100,000 random m, lr and eps, eps near sqrt(m), far from it or zero,
-       with random gaps
-   * - reset
-     - a reset with inputs in flight, and inputs from the first cycle after it
-
-Random operands reach subnormals, overflow and both signs of m. Because
-only k leaves the unit, half of the random roots and every near-tie root
-take lr = sqrt(m) x 2\ :sup:`j`, as the C routine rounds it, so that k is
-exactly 2\ :sup:`j` when the root is right and a root one unit off shows in
-k. The testbench checks the side band, that ``valid_o`` follows ``valid_i`` by
-exactly ``RateLatency`` cycles, that nothing comes out of an idle unit, that
-``valid_o`` falls at once when reset is asserted, and that inputs in flight at
-a reset never come out. With the reference rounded toward zero instead, about
-half of the random results and none of the exact ones differ, which shows
-that the random inputs exercise the rounding.
-
-On the present design, ``make test TESTS=ada_rate`` passes its three runs.
-Each seed of ``ada_rate`` checks 220,194 results in about 268,000 cycles, all
-of them right and at the latency of 33 cycles that ``RateLatency`` gives, in
-under 2 CPU seconds.
-
-State unit
-~~~~~~~~~~
-
-``tb_ada_state`` (``dv/ada/state/``) drives ``bzt_ada_state`` as intake, norm
-and csr do: each update on ``admit_i``, the G of a stepped update on ``g_i``
-33 cycles later, and state commands on ``cmd_i``, with stepped updates held
-back from a command's cycle to two cycles after its ``done_o`` as a fence
-holds them. It checks every ``rate_o``, ``err_o``, ``ctr_corrected_o`` and
-``done_o`` against a model that adds G to m in admission order with the C FP32
-add of ``dv/model/bzt_ref_fp.c`` and keeps whether each word is clean,
-correctable or poisoned. A ``READ`` must return one of the word's states from
-the last one written before the command to the last one started before it.
-Faults are flipped into a word that no update is stepping, through a backdoor
-into the RAM model: one bit for a correctable word, two for an uncorrectable
-one.
-
-.. list-table:: State unit runs
-   :header-rows: 1
-
-   * - Entry
-     - Store
-     - Seeds
-   * - ``ada_state``
-     - 1,024 words in flops (layout size)
-     - 1, 2, 3
-   * - ``ada_state_macros``
-     - 4,096 words on two ``fakeram7_2048x39`` models, through the wrapper's
-       macro tiling
-     - 1, 2
-   * - ``ada_state_full``
-     - 262,144 words in flops (full size)
-     - 1
-
-.. list-table:: State unit sequences
-   :header-rows: 1
-
-   * - Sequence
-     - Traffic
-   * - hazard
-     - bursts of 10 stepped updates at each spacing from 4 to 16 cycles but
-       7, on one word, on two words alternating, in pairs and at random,
-       with the first word clean, correctable or poisoned. A poisoned word is
-       then rewritten with ``WRITE`` and stepped again. Intake makes only
-       multiples of four, and at 7 a read would meet the write before it
-   * - fences
-     - 24 ``INIT`` or ``WRITE`` commands, some of no words, each with stepped
-       updates of its region up to its own cycle and raw and range updates
-       during the fence, then the first stepped update that the fence lets
-       through, to the last word walked, and a ``READ`` among them
-   * - reads under traffic
-     - six ``READ`` commands while one word is stepped every four or five
-       cycles, 20 times
-   * - random
-     - 6,000 updates over eight words, G with zeros, subnormals, infinities,
-       NaN and negative values, with ``READ``, ``WRITE``, ``INIT`` and flips
-       between them
-   * - reset
-     - six resets in mid-traffic, one inside a walk and one inside a read,
-       with an ``INIT`` and a raw update in the first cycle after each
-
-The testbench also checks that no output is valid in reset and that a
-command ends within ``FenceDrainCycles`` + n cycles (``INIT`` of n words,
-``WRITE`` as one) or seven (``READ``). On the present design,
-``make test TESTS='ada_state*'`` passes all six runs. A seed of ``ada_state``
-checks about 8,550 rate outputs, of which about 1,300 took a forwarded m,
-900 to 1,100 were poisoned and about 60 used a corrected word, and about 620
-reads, in about 85,000 cycles and 1 CPU second.
-
-Intake
-~~~~~~
-
-``tb_ada_intake`` (``dv/ada/intake/``, entry ``ada_intake`` on seeds 1, 2 and
-3) drives ``bzt_ada_intake`` at full size and stands in for its neighbours:
-a host, csr, issue popping flight entries and scale reading and releasing
-rows. A small model in the testbench, written from the intake's rules in the
-Adagrad engine microarchitecture page and the host side of the interface
-specification, predicts every output cycle by cycle: the admissions with
-their kind, buffer row, state word, lr and eps, the credit pulses, the
-errors with their fields, the stall and idle bits, the frame phase, the four
-norm beats of each stepped update with the data of its paired row, and the
-beat that each scale read returns.
-
-Each seed runs twelve rounds of 20,000 cycles with their own request, update,
-payload, pop and scale rates. The host keeps its credits and sends payload
-rows up to three ahead of their updates, with random gaps, while requests
-and beats of other tenants, requests beyond the credits and rows beyond the
-payload credits arrive at random. Csr changes lr, eps and the table settings
-under traffic, and windows of held pops, held scale, fences and a cleared
-enable fill the flight queue, the places and the buffer. Two resets a round
-fall in mid-traffic, and a request and a payload beat are presented at
-random in the first cycle after each. After every round the traffic drains,
-the host must hold all its credits again, and a lone lookup must return its
-credit three cycles after it is presented. The tenant changes after rounds 1, 4, 7 and 10.
-A run fails if any of 18 listed cases, from a full flight queue to a row
-beyond the credits being kept, is never reached.
-
-The intake was also run on copies with one deliberate test bug each, on
-seed 1: admitting updates in any phase, a fence that held every update, a
-state row limit one higher, the payload row limit one lower, a row completed
-by its beat 2, norm's data always from bank 0, a stall count that ignored
-places, and two faults in the queue's head. The model reported each of them,
-four of them with the unit's assertions compiled out.
-
-On the present design, ``make test TESTS=ada_intake`` passes its three
-runs. Each seed covers about 246,000 cycles and 24 resets in under 4 CPU
-seconds.
-
-Norm and scale
-~~~~~~~~~~~~~~
-
-``tb_ada_lanes`` (``dv/ada/lanes/``, entry ``ada_lanes`` on seeds 1, 2 and 3)
-drives ``bzt_ada_norm`` and ``bzt_ada_scale`` side by side, as intake, rate
-and issue would. Norm gets the four beats of a row in consecutive cycles.
-Each G is compared bit for bit, in the 32nd cycle after beat 0
-(``AdmitToG - AdmitToNormBeat``), with a pairwise sum that the testbench
-forms level by level through the C routine and scales by 2\ :sup:`-6` or
-2\ :sup:`-7`. Scale gets k and the side band of an update in a cycle of
-phase 2 whenever one of the 40 places is free. It reads its rows from a model
-of the gradient buffer, which spoils a row when it is released, and puts its
-entries into a model of issue's payload queue, which sends one a cycle at a
-random rate and frees the place in the cycle after. Every payload beat is
-compared with -(k x g) through the C routine, rounded again to BF16 for a
-BF16 row, and a raw row with its input bits.
-
-.. list-table:: Norm and scale inputs
-   :header-rows: 1
-
-   * - Set
-     - Inputs
-   * - case
-     - the 68 stepped updates of ``ada_steps.txt``, the row to norm and the
-       case's k with the row to scale. The testbench first checks its own G
-       and payload against the case's
-   * - special
-     - each of the 20 special values of the rate unit test, once among
-       mid-range elements and in every element of a row, in both formats, to
-       norm. To scale, each as k against rows with a few specials and as
-       every element of a stepped and a raw row. Then 30 BF16 rows next to
-       the largest finite value with k just above 1.0, whose products round
-       to a BF16 infinity
-   * - full rate
-     - 200 rows back to back into norm, and an update every frame into scale
-       with the payload queue drained at once
-   * - random
-     - 2,500 rows and 2,500 updates in five rounds of different update and
-       drain rates. In one round the queue drains in 5% of the cycles, so
-       that all 40 places and all 16 payload queue places fill. Updates are
-       60% stepped, 20% raw with random bits, 10% POISON and 10% DECERR.
-       Rows mix mid-range, tiny (G below the normal range), huge (squares
-       and sums that overflow), special, zero and random-bit elements
-   * - reset
-     - a reset of both units with traffic in flight, then a row into norm
-       in the first cycle after it and updates into scale from the first
-       cycle of phase 2
-
-The testbench also checks that nothing leaves either unit during reset or
-without an input, that each beat is read in its bank's slot and in order,
-that a row is released in the cycle after the read of its beat 3, and the
-row of an answered update two cycles before its own entry, that the payload
-queue never holds more than 16 entries, and that the full-rate window has a
-payload beat in every cycle. It requires a minimum count of NaN, infinite,
-zero and subnormal G, of NaN, infinite, subnormal and zero payload elements,
-BF16 ties and overflows, raw BF16 NaNs kept, own entries of each status, all
-places held and a full payload queue.
-
-On the present design, ``make test TESTS=ada_lanes`` passes all three seeds,
-each in about 6 s. Each seed checks about 2,870 values of G (143 to 164 of
-them subnormal and 569 to 660 infinite) and about 2,970 updates in 9,750 to
-9,890 payload beats, with 498 to 532 own entries, and the full-rate window
-has a beat in all of its 784 cycles. ``make verilate TESTS=ada_lanes`` passes
-the same seeds. Faults planted one at a time in copies of the units each
-failed seed 1: the final add given the pair sum of beats 0 and 1 twice, the
-scale to G of the other format, the upper squares started for FP32 beats,
-the even beat's sum held on the wrong beat, k not negated, the upper bits of
-a raw FP32 word or a raw BF16 element taken one bit off, the status of an
-own entry dropped, a forwarded row counted as three places, and the release
-one cycle early.
-
-Issue and response units
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-``tb_ada_issue`` (``dv/ada/issue/``, entry ``ada_issue`` on seeds 1, 2 and
-3) connects ``bzt_ada_issue`` and ``bzt_ada_rsp`` as the core does, at full
-size, and stands in for their neighbours: intake offering flight entries
-within the 64 free entries, scale sending payload beats and own entries
-within its 16 places after a random delay and with random gaps, a row
-server, and a host with its response credits and ready. The row server
-takes requests and beats with random readies, checks that it never holds
-more requests or payloads than the credits allow, returns credits after
-random delays, and answers each request out of order with a random status,
-paying each response with a credit that issue granted. It mixes in
-responses of other tenants, and now and then answers an update before its
-payload has arrived.
-
-A model in the testbench, written from the Adagrad engine interface
-specification and the issue and rsp rules of the microarchitecture page,
-checks every cycle:
-
-* the order of forwarded requests and own responses against the admission
-  order and scale's entries, the fields on ``fwd_o`` and ``own_o``, and
-  ``flight_pop_o`` and ``pay_free_o``,
-* every row request and payload beat, their stability while held, and that
-  beat 0 leaves after its request is accepted,
-* one ``row_rsp_credit_o`` pulse in the cycle after each request handshake,
-  and the request, payload and response credit counts of ``issue_status_o``
-  exactly, saturation at 255 and the clear on a tenant change included,
-* that an own response is decided only when every forwarded request has been
-  answered, and that no request behind it is presented before then,
-* every host response beat: the row server's beats of the tenant in their
-  order and each own response after the responses to every request
-  forwarded before it and ahead of any later one, a stray being free to
-  pass an own response,
-* the counters and ``err_o``, with ``ROW_POISON`` and ``ROW_DECERR`` for an
-  error response whose tag was last forwarded by a stepped update and
-  ``RSP_STRAY`` for a response sent while nothing is owed, each no earlier
-  than two cycles after its last beat on the row port and out before that
-  beat reaches the host port,
-* the idle bits, which may be set only when nothing is held.
-
-A seed runs phases of about 6,000 cycles each: random traffic, host
-backpressure, slow row ports, slow downstream credits, scarce response
-credits, many own responses, own responses back to back, full rate, a full
-flight queue, strays alone and beside own responses, saturated response
-credits, two tenant changes while idle and two resets in mid-traffic with a
-response beat and a response credit in the first cycle after each. In the
-full-rate phase the row payload port must carry a beat in at least 95
-percent of 6,000 cycles. After the first phase, a lone lookup must reach the
-row request port two cycles after its flight entry and a lone raw update two
-cycles after beat 0 of its payload, which with intake's three cycles gives
-the interface's five from the host port. A run fails if any of 18 listed cases, from a full
-flight queue to an update answered before its payload, is never reached.
-
-The testbench was also run on copies of the units with one deliberate test
-bug each, on seed 1 and with the units' assertions compiled out: an own
-response without the drain, an answered update forwarded, beat 0 sent
-before its request is accepted, the response credit granted at the send, an
-own response inside a response, no stray check, a tag bit never cleared,
-credits kept across a tenant change, a payload place freed when the beat
-enters the slice, an own response without a response credit, beats of
-another tenant passed, a lookup sent without a response credit, and a drain
-that ignores a forward in flight. The model reported every one of them.
-
-On the present design, ``make test TESTS=ada_issue`` passes all three runs,
-and ``make verilate TESTS=ada_issue`` passes the same seeds. Each seed covers
-about 68,000 cycles, about 9,400 admitted requests and 1,200 own responses,
-with the payload port at 6,000 beats in 6,000 cycles in the full-rate phase,
-in under 2 CPU seconds.
-
-The random traffic of ``tb_ada_issue`` sends strays only while nothing is
-owed, so it never ends a stray in the cycle in which a request is forwarded.
-By the Adagrad engine interface specification (section Responses from the
-row server) the request is owed from that cycle, and such a response settles
-it. ``tb_ada_rsp_stray`` (``dv/ada/issue/stray.f``, entry ``ada_rsp_stray``
-on seed 1) is the only test that reaches that cycle. It drives ``bzt_ada_rsp``
-alone with the host always ready. It presents a single-beat OKAY response
-with tag 3 on the row response port, so that the beat leaves the input slice
-in the cycle in which ``fwd_i`` forwards a request with tag 9, and checks
-four cycles later that no ``RSP_STRAY`` was logged. It then sends the
-response with tag 9, which ends while nothing is owed, and checks that one
-``RSP_STRAY`` was logged, with tag 9, and that ``drained_o`` and
-``rsp_idle_o`` are high. The test failed on the RTL before commit d1f2f4e,
-in which rsp counted a request as owed from the cycle after its ``fwd_i``
-and logged the first response as a stray. ``make test TESTS=ada_rsp_stray``
-passes on the RTL of that commit and later.
-
-Register file
-~~~~~~~~~~~~~
-
-``tb_ada_csr`` (``dv/ada/csr/``) drives ``bzt_ada_csr`` through an APB
-master, at full size as entry ``ada_csr`` on seeds 1, 2 and 3, and at the
-layout size of four tenants and 1,024 state words as ``ada_csr_layout`` on
-seeds 1 and 2. It stands in for the rest of the engine: error events on the
-five links with their own codes and random fields, counter pulses, the three
-idle inputs and the credit counts, and a state unit that ends each command
-1 to 40 cycles after it with random read data and flags. A cycle model of the
-register map, written from the interface specification, predicts every
-output in every cycle: ``pready_o``, ``prdata_o``, ``pslverr_o``, ``irq_o``,
-the settings and all 64 table outputs, ``fence_o``, and ``cmd_o`` with the
-region that an ``INIT`` resolves. The register header is compiled into a
-small C file (``ada_regs_dpi.c``) and read over DPI, and every offset, field
-shift and mask, error code, op, table address macro and the packing of
-``STATE_CMD`` is compared with the specification.
-
-.. list-table:: Register file test
-   :header-rows: 1
-
-   * - Part
-     - What it does
-   * - reset values
-     - reads every register and every table register after reset, with
-       ``CONFIG`` and ``STATUS`` also against the specification's literal
-       values for the build
-   * - read and write
-     - every writable field of every register and table, the bits above each
-       field, address bits 1:0, write-only registers, and 64 random unlisted
-       offsets, the fourth word of a table's registers among them
-   * - PSLVERR
-     - a partial write to every register and table register and to an
-       unlisted offset, and a full write to every read-only register. None
-       may change anything or log an event
-   * - region check
-     - on ten tables: a region of the whole store and one word more, the
-       last word alone, a region moved by clearing its count first, the
-       largest field values, and random pairs
-   * - tenant
-     - a write refused by each idle input alone, and logged, an idle input
-       changed between the setup and the wait cycle both ways, a tenant
-       beyond the build, and a partial write that is refused and not logged
-   * - state commands
-     - an ``INIT`` resolved to its table's region, ``fence_o`` and
-       ``STATE_STATUS.busy`` held until the end, each op refused while busy,
-       op 0, ``READ`` and ``WRITE`` at an address past the store (at the
-       layout size only, because at full size every ``STATE_ADDR`` value is a
-       word), the result of a ``READ`` kept through a later ``WRITE``, and
-       the interrupt of each end
-   * - counters
-     - each counter and ``ECC_CORRECTED`` counted and cleared, and cleared
-       in the wait cycle of an event, which still counts
-   * - error log
-     - each link and code with the fields it names, every pair of links and
-       all five in one cycle, an event on a full log, a refused tenant write
-       beside a response error, a log clear and an interrupt clear in the
-       cycle of an event, and the enable masking the level
-   * - random
-     - 20,000 accesses, back to back or spaced, to listed, table and random
-       offsets with random strobes, under random events, idle bits and
-       command ends, then 20 resets in mid-traffic, each followed by an
-       access whose setup cycle is the first cycle after reset, and 2,000
-       accesses more
-
-A run fails if the random part never refuses a tenant write, takes one,
-overflows the log, refuses a region or a command, takes each op, or clears
-the log in the cycle of an event. The saturation of ``ERR_COUNT`` and
-``ECC_CORRECTED`` is not reached, because it needs 2\ :sup:`32` events.
-
-The testbench was also run on copies of the unit with one deliberate test bug
-each, on seed 1 of ``ada_csr_layout`` with the assertions compiled in: the
-region check refusing a region that ends at the end of the store, a fence
-held past the end of its command, a write to ``ECC_CORRECTED`` that does not
-clear it, ``STATE_RDATA`` taken at the end of every command, the tag of
-``RSP_STRAY`` not kept, and the admission and state links in each other's
-priority. The model reported each of them.
-
-On the present design, ``make test TESTS='ada_csr*'`` passes all five runs,
-each in about 3 s. A seed makes about 12,000 reads and 11,900 writes, of
-which 3,700 to 4,200 get ``PSLVERR``, takes 50 to 70 commands of each op,
-and compares about 990,000 outputs with the model. ``make verilate
-TESTS=ada_csr`` passes seeds 1, 2 and 3.
-
-Top-level smoke test
-~~~~~~~~~~~~~~~~~~~~
-
-``tb_ada_smoke`` (``dv/ada/tb/``) shows that the core connects its units. It
-is not one of the engine's top-level tests, which are written from the
-specification alone. It runs ``bzt_ada_top`` at the layout size as entry
-``ada_smoke`` on seeds 1 and 2, and at full size as ``ada_smoke_full`` on
-seed 1. A host keeps its credits, grants one response credit with each
-request and takes responses with a random ready. A row-server stand-in takes
-requests and beats with random readies, answers in order 20 cycles after a
-request with the row it holds or, for an update, with one beat after adding
-the payload to its row, and returns the credits as it answers. Every port
-event goes to ``bzt_ada_ref_model``, which checks each row request, each
-payload beat bit for bit, each host response and each ``READ`` result.
-
-The test sets the registers, initialises an FP32 and a BF16 region with
-``INIT``, writes one word and reads two back, and sends one lookup alone,
-whose latency it prints. It then sends 400 requests: lookups, stepped
-updates of both formats with runs on one row, raw updates of both formats,
-and updates beyond a region that the engine answers with DECERR. Under this
-traffic it writes the FP32 region with ``INIT``, the run's row with
-``WRITE``, and reads that word back. The model learns of each command's end
-from the rise of ``irq_o``, with only ``IRQ_ENABLE[1]`` set, and of each
-register write in its access cycle, after the admissions of that cycle. At
-the end
-``STATUS`` must be idle, and ``LOOKUPS``, ``UPDATES``, ``RAW_UPDATES``,
-``OWN_RSPS``, ``ROW_ERRORS``, ``ERR_COUNT``, ``ERR_STATUS``, ``ERR_ROW`` and
-``ECC_CORRECTED`` must equal the model's, and a ``READ`` of the run's most
-updated word must give the model's m. The test sends no error response, no
-reset in mid-traffic and no request of another tenant.
-
-On the present design, ``make test TESTS='ada_smoke*'`` passes all three
-runs, each in about 3 s. A seed checks 380 to 390 row requests, 291 to 322
-payloads and 401 host responses with 11 to 21 own responses, and the lone
-lookup reaches the row request port 5 cycles after it is presented. Seed 5
-also passed once when run by hand from a random register state of the top
-(the simulator's random two-state start). ``make verilate TESTS=ada_smoke``
-passes seeds 1 and 2. A copy of csr whose commands never raised the fence failed
-seed 1, with the model reporting updates admitted during the fence.
-
-The smoke test is also the engine's gate-level top-level test. Its gate file
-list ``dv/ada/tb/gate.f`` defines ``BZT_NETLIST``, so that the test
-instantiates the synthesized netlist without size parameters and stops
-unless it runs at the layout size, on one line that the port check of
-``make pnr`` reads. The same list builds ``tb_ada_gate_reset``, which starts
-the netlist from an unknown state, holds reset for 8 cycles, checks that every
-handshake, credit and interrupt output and ``pslverr_o`` is known in reset
-and for 200 cycles after it, and that the handshake, credit and interrupt
-outputs and ``pready_o`` are low in reset, and then reads ``ID`` and
-``CONFIG``. Both passed on the netlist synthesized for the layout
-(``make pnr-gate-ada``, seed 1), and the routed netlist was proved equal to
-the RTL (Synthesis, section Adagrad engine layout).
-
-Engine harness
-~~~~~~~~~~~~~~
-
-The engine's top-level tests run in the harness ``tb_ada_top``
-(``dv/ada/tb/tb_ada_top.sv``), which is built like the pooling engine's. It
-instantiates ``bzt_ada_top`` with a host model on the host ports, the pooling
-tests' row-server model on the row ports, the cache's APB master and the
-engine's reference model, and its tests instantiate it as ``tb`` through the
-macro ``BZT_ADA_HARNESS``. With ``BZT_SHARED_HARNESS`` defined the tests of
-one file list share one build. ``dv/ada/tb/train.f`` builds the full size,
-and ``dv/ada/tb/layout.f`` the layout size of four tenants and 1,024 state
-words. The harness has its own row in the ``HARNESSES`` table of
-``dv/run_tests.py``, so every run starts ``bzt_ada_top`` from a random
-two-state register state drawn from its seed, and its shared builds are
-named ``ada_harness_*``.
-
-.. list-table:: Adagrad engine harness components
-   :header-rows: 1
-
-   * - File
-     - Contents
-   * - ``dv/ada/tb/bzt_ada_host.sv``
-     - host of the cache for the engine's tenant. It presents each request
-       for one cycle, as to the cache, within its 16 request credits, one a
-       cycle at full rate, with tags kept distinct among its outstanding
-       requests. It sends each payload row within its 8 payload credits,
-       after its request or up to ``payload_ahead`` rows ahead of it, with a
-       random delay, and it grants response credits up to a limit and drives
-       the response ready at random rates. A test can also queue requests
-       and payload rows of another tenant, a request beyond the credits, a
-       payload row beyond them, and present a request or a first beat by
-       hand in a chosen cycle
-   * - ``dv/pool/tb/bzt_pool_server.sv``
-     - the pooling tests' row server: fixed or random latency, responses in
-       completion order with the order of each row kept, POISON by row,
-       DECERR by table or at random, status 3 for DECERR on every other
-       request, credit returns after a random delay, random readies on
-       requests and payloads, and beats that a test places on the response
-       port
-   * - ``dv/tb/bzt_apb.sv``
-     - the cache's APB master
-   * - ``dv/ada/tb/bzt_ada_backdoor.sv``
-     - a module bound into ``bzt_ada_state``, through which a test reads and
-       writes a word of the state store with its check bits. It reaches the
-       flop store of the RAM wrapper and stops a test that builds the store
-       from macros
-   * - ``dv/ada/model/bzt_ada_ref_pkg.sv``
-     - the reference model
-
-The harness tells the model every port event in its cycle: first the
-admissions, each at a pulse of ``host_req_credit_o``, then a register write
-in its access cycle, then the requests and payload beats taken in the cycle
-before, because the engine counts its intake queue and its payload rows in
-the cycle after the handshake. Row requests, row payload beats, host
-response beats and row response beats follow, and the credit pulses that
-the engine receives come last, because the engine counts them in the next
-cycle. The model checks every forwarded request, every payload beat bit for
-bit and every response. The harness itself checks that:
-
-* every valid, ready and credit output, ``pready_o`` and ``irq_o`` are low in
-  reset from the first clock edge after reset asserts, that the host ready
-  outputs and ``row_rsp_tready_o`` are low in the first cycle after reset,
-  that the host readies are high from the second on and ``row_rsp_tready_o``
-  in the second, and that no output is unknown,
-* a row request stays unchanged until it is taken, and so do a row payload
-  beat and a host response beat,
+* every valid, ready and credit output, ``pready_o`` and ``irq_o`` are low
+  in reset from the first clock edge after reset asserts, the host readies
+  and ``row_rsp_tready_o`` are low in the first cycle after reset and high
+  from the second, and no output is unknown,
+* a row request, a row payload beat and a host response beat stay unchanged
+  until taken,
 * ``row_rsp_credit_o`` pulses in exactly the cycle after each row request
   handshake, credit outputs pulse at the engine's tenant only, a payload
   credit pulses with the request credit of each update and never alone, and
   a request credit comes no earlier than three cycles after the request was
   presented,
-* beat 0 of a row payload leaves after the cycle in which its update request
-  was taken,
+* beat 0 of a row payload leaves after the cycle in which its update
+  request was taken,
 * no update of an Adagrad table is admitted before a ``STATE_STATUS`` read
   has shown that the ``INIT`` or ``WRITE`` in progress ended, and no command
-  is still busy past its limit (n + 40 cycles for an ``INIT`` of n words, 41
-  for a ``WRITE``, 8 for a ``READ``).
+  is busy past n + 40 cycles for an ``INIT`` of n words, 41 for a ``WRITE``
+  and 8 for a ``READ``.
 
 The harness learns that a command ended from the first ``STATE_STATUS`` read
 that shows it idle, or from the first update of an Adagrad table admitted
-after it. The host model checks that each response was paid with a credit,
-names an outstanding tag with its opcode and length, and overtakes no earlier
-request of its row. The row server checks the request and payload credits of
-the row side, and that no payload starts before its request.
-``tb.corrupt_word()`` flips one or two bits of a word through the backdoor and
-tells the model. A test flips a word only while it holds no fault, no update
-has stepped it for 100 cycles and no command is busy, so that the next update
-is the first to read it. ``tb.check_registers()`` compares ``STATUS``, the
-counters but ``STALLS``, ``ECC_CORRECTED``, ``ERR_COUNT``, ``IRQ_STATUS``,
-``irq_o`` and the error log with the model at a quiet point. Where the model
-counted several events since the log was cleared, the log must hold one of
-them with ``overflow`` set, because the model does not order events of one
-cycle.
+after it. ``tb.corrupt_word()`` flips one or two bits of a word through the
+backdoor and tells the model. A test flips a word only while it holds no
+fault, no update has stepped it for 100 cycles and no command is busy, so the
+next update is the first to read it. ``tb.check_registers()`` compares
+``STATUS``, every counter but ``STALLS``, ``ECC_CORRECTED``, ``ERR_COUNT``,
+``IRQ_STATUS``, ``irq_o`` and the error log with the model at a quiet point.
+Where the model counted several events since the log was cleared, the log
+must hold one of them with ``overflow`` set.
 
-Engine tests
-~~~~~~~~~~~~
+Random initial state
+~~~~~~~~~~~~~~~~~~~~
 
-.. list-table:: Adagrad engine top-level tests
+Every test whose harness holds a block starts the block from a random
+two-state register state drawn from the test's seed: the cache in ``tb_top``
+(full size, layout size and inference), the pooling engine in ``tb_pool_top``
+and in its review tests, the cache in ``tb_pool_sys``, and the Adagrad engine
+in ``tb_ada_top`` and ``tb_ada_sys``. ``dv/run_tests.py`` adds the simulator
+options from ``SIM_RANDOM_STATE_OPT`` of the tool settings, with the seed and
+the block's module filled in. The module is taken from the file list, and a
+file list that names the harness without the module stops the run. Set
+``SIM_RANDOM_STATE_OPT`` to an empty string to run from the simulator's
+default state. The unit tests and the harness self-tests against the uncached
+stand-in run without it. Under ``make verilate`` every register starts
+random in any case.
+
+Assertions and bound rules
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No test defines ``SYNTHESIS``, so every module's assertions are on in every
+run. The rules of section Formal checks are written once, as checker modules
+in ``dv/checkers/``, and bind files bind them to every instance of their
+unit. The same checkers therefore run in the simulator and in the proofs.
+
+.. list-table:: Checkers and where they run in the simulator
    :header-rows: 1
 
-   * - Entries
-     - Test
-     - What it runs
-   * - ``ada_rows`` (seeds 1, 2), ``ada_rows_layout`` (1)
-     - ``tb_ada_rows``
-     - every register after reset, then writes that must be refused
-       (partial strobes, read-only registers, regions past the store, a
-       ``TENANT`` beyond the build, ``STATE_CMD`` op 0 and addresses past the
-       store) and unlisted offsets. Lookups, stepped updates of FP32 and
-       BF16 tables, back to back and two of one row at every spacing from 0
-       to 24 cycles, tables that share state words, zero, subnormal and
-       overflowing gradients, raw updates with NaN bit patterns, rows past
-       the region, an uncorrectable word stepped at every spacing from 0 to
-       16 cycles and then rewritten, a word with one bit in error read
-       twice and stepped, POISON, DECERR and status 3 from the row server on
-       stepped updates, ``WRITE``, ``READ`` and ``INIT`` with a command
-       refused while an ``INIT`` walks, counters and the log cleared,
-       requests and payload beats of another tenant, each error code logged
-       first after a clear of the log, a request beyond the
-       intake credits, a payload row beyond the payload credits, payloads
-       ahead of their requests, responses from the row server while none is
-       owed, of the engine's tenant and of another, lookups and raw updates
-       while the row server returns its credits 200 cycles late, a
-       ``TENANT`` write refused under traffic and taken when idle, a ``TENANT`` write of the tenant already served,
-       which keeps the response credits, and 300 response credits granted,
-       of which 255 are held
+   * - Checkers
+     - Bound in
+   * - tagpipe, mshr and wbuf rules
+     - the unit tests ``tb_tagpipe``, ``tb_mshr``, ``tb_wbuf`` and their
+       variants, and every top-level test of the cache
+   * - reorder ring (``bzt_pool_rob_rules``)
+     - the rob and lane chain unit tests, the review tests, the engine
+       tests, the measurements and ``pool_sys_*``
+   * - gradient buffer (``bzt_pool_grad_rules``)
+     - the cmd unit tests and the same tests on the training top. The
+       inference top has no gradient buffer, so its lists bind the ring's
+       rules alone
+   * - state step (``bzt_ada_state_rules``) and response credits
+       (``bzt_ada_credit_rules``), listed in ``dv/checkers/ada.f``
+     - the state files in ``ada_state``, ``ada_state_macros`` and
+       ``ada_state_full``, the credit files in ``ada_issue``, and both in
+       every test of the engine's RTL top: ``ada_smoke`` and
+       ``ada_smoke_full`` (``dv/ada/tb/smoke.f``), every test of
+       ``tb_ada_top`` (``dv/ada/tb/bench.f``), and ``ada_sys`` and
+       ``ada_sys_full`` (``dv/ada/sys/files.f``)
+
+The checkers compare keys only in the cycles where they can change, which
+keeps the simulator fast. The proof harnesses bind them with ``FullCheck``
+set, so that every key rule is evaluated in every cycle.
+
+In the simulator the retirement bounds take the parameters ``EnvLatency``
+(L), ``EnvStall`` (K) and ``RetireBound``. The bind files leave L at zero,
+which selects the loose limit ``HeldLimit`` of 50,000 cycles, because no
+simulation environment meets the bound's assumptions (section Retirement
+bounds). The bound itself is checked only by the proofs.
+
+The ring and buffer checkers compare 512 data bits in the simulator and two
+in the proofs (``DataCheckW``). The state checker lets a clean word read
+from the store come back uncorrectable when no earlier update of the word
+writes at or after the read (``StoreFaults``), because the tests flip bits
+through the backdoor where the checker cannot see them. The proof binds it
+with ``StoreFaults`` at 0. The unit test ``tb_tagpipe`` places keys in sets
+of its own choice, so its file list defines ``BZT_TAGPIPE_FREE_SETS`` and the
+two hashed-set invariants are off in that test only. The gate-level lists
+bind no checker, because the netlist has no units to bind to.
+
+Generated inputs
+~~~~~~~~~~~~~~~~
+
+The files in ``dv/tests/cases/`` are written from fixed seeds with NumPy and
+ml_dtypes, and each names its generator in its first lines. Run a generator
+from the repository root, for example ``python3 dv/gen/gen_traces.py``.
+``make cases`` runs every generator into the build folder and compares what
+they write with ``dv/tests/cases/``.
+
+.. list-table:: Generated files
+   :header-rows: 1
+
+   * - File
+     - Generator
+     - Contents
+   * - ``fp_vectors.hex``
+     - ``dv/gen/gen_traces.py``
+     - FP32 and BF16 addition vectors (specials, subnormals, exact ties)
+       with the NumPy float32 and ml_dtypes bfloat16 sums
+   * - ``pay_fp32.hex``, ``pay_bf16.hex``
+     - ``dv/gen/gen_traces.py``
+     - 32 update payload rows in each format
+   * - ``zipf_trace.hex``, ``zipf_image.hex``
+     - ``dv/gen/gen_traces.py``
+     - 3,000 requests with Zipf rows (exponent 1.2) over an FP32 table of
+       4,096 rows, 15 percent updates, and the image of every updated row
+       after accumulation in trace order
+   * - ``scan_trace.hex``, ``scan_image.hex``
+     - ``dv/gen/gen_traces.py``
+     - 1,600 requests scanning 768 rows of a BF16 table with a hot set of 16
+       rows that takes every update, and its image
+   * - ``pool_mul.txt``
+     - ``dv/pool/gen/gen_pool_cases.py``
+     - 1,241 FP32 products: every pair of 27 special values, 64 halfway
+       cases, 192 that underflow or overflow and 256 random pairs
+   * - ``pool_narrow.txt``
+     - ``dv/pool/gen/gen_pool_cases.py``
+     - 263 roundings of FP32 to BF16: the special values, 96 ties, 12 values
+       each near overflow, among the subnormals and among the NaNs, and 128
+       random values
+   * - ``pool_fwd.txt``
+     - ``dv/pool/gen/gen_pool_cases.py``
+     - 62 forward bags in FP32 and BF16 with weights, rows and pooled row:
+       special values and weights, cancellation, opposite infinities,
+       subnormals, ties, overflow, and random bags of 1 to 64 entries
+   * - ``pool_bwd.txt``
+     - ``dv/pool/gen/gen_pool_cases.py``
+     - 52 backward payloads, each a weight and a gradient row with the
+       payload row that results
+   * - ``pool_sys_train.txt``, ``pool_sys_infer.txt``
+     - ``dv/pool/gen/gen_pool_sys.py``
+     - bag traces with Zipf rows (exponent 1.1) over three tables of tenant
+       2, with every gradient row, pooled row and updated row: 320 bags (128
+       backward, 8,316 entries, 774 rows updated) for training and 240
+       forward bags (5,649 entries) for inference
+   * - ``ada/ada_rate.txt``
+     - ``dv/ada/gen/gen_ada_cases.py``
+     - 2,624 factors with the square root and divisor: every special m with
+       seven values of eps, every pair of 20 specials of lr and eps at
+       m = +0, exact roots and quotients, quotients that tie below the
+       normal range, and 1,800 random operands
+   * - ``ada/ada_steps.txt``
+     - ``dv/ada/gen/gen_ada_cases.py``
+     - 68 stepped updates, half in each format, with every intermediate
+       value (squares, each level of the sum, G, m, root, divisor, k,
+       products, payload), including zeros, subnormals, infinities, NaN,
+       overflowing squares or sums, m reaching infinity, NaN and negative m,
+       a zero divisor, lr zero and payloads that overflow BF16
+   * - ``ada/ada_seq.txt``
+     - ``dv/ada/gen/gen_ada_cases.py``
+     - three request sequences at 1,024 state words with 64 lookups and 129
+       stepped, 46 raw, 61 out-of-range and 7 poisoned updates, shared
+       words, settings, ``INIT`` and ``WRITE`` between requests and words
+       made uncorrectable or given one bit in error, with every word's final
+       value and the count of corrected words
+   * - ``ada/ada_zipf_rows.txt``
+     - ``dv/ada/gen/gen_ada_zipf.py``
+     - 20,000 rows from a Zipf law of exponent 1.2 over 4,096 rows, half in
+       each of two tables, mapped by a fixed permutation. It names 2,602
+       rows, and the two hottest take 2,164 and 2,163 updates
+   * - ``ada/ada_sys.txt``
+     - ``dv/ada/gen/gen_ada_sys.py``
+     - the trace of ``tb_ada_sys`` with every expected value (section
+       Adagrad engine system test)
+
+The Adagrad generators perform row-wise Adagrad in NumPy float32 step by
+step, with the pairwise sum written out level by level, ml_dtypes for BF16
+and every NaN made canonical after each step. ``gen_ada_sys.py`` takes the
+pooling engine's products and sums and the cache's accumulation from the
+generators of those blocks.
+
+Running the tests
+~~~~~~~~~~~~~~~~~
+
+``make test`` runs every entry of ``dv/tests.txt`` on its seeds and writes
+one log per run under ``build/test``. ``make test TESTS='pool_*'`` runs the
+entries that match. To run one test by hand, give its top, its file list and
+the C model to the simulator, for example with ``SIM_CMD`` of the tool
+settings::
+
+    $(SIM_CMD) -f dv/tb/train.f dv/model/bzt_ref_fp.c --top tb_rows --seed 1
+
+Every test draws its random choices from the seed, so a failing seed
+repeats. ``make test`` starts one run a core (``TEST_JOBS``, from ``nproc``),
+each on one thread (``SIM_RUN_OPT``), and prints each run as it ends with its
+wall and CPU time. Every run compiles its own design, because every harness
+test loads C code and the simulator shares a compile only between runs that
+load none. The times go to ``build/test/times.txt``, and the next run starts
+its longest runs first by it. Without the file, as in CI, the stress runs
+start first and the unit tests last. A run that has not ended after 1,800 s
+of wall time (``--timeout``) is stopped and fails. That limit only catches a
+stuck process, and the testbench's cycle watchdog is what decides that a test
+hangs.
+
+A failing run fails ``make test`` unless its entry is in
+``dv/known_failures.txt``, which lists the two entries of one test:
+
+.. list-table:: Known failures
+   :header-rows: 1
+
+   * - Entry
+     - Reason
+   * - ``pool_first_cycle_own_credit``,
+       ``pool_first_cycle_own_credit_infer``
+     - a pulse on the engine's own tenant bit of ``req_credit_i`` (and of
+       ``pay_credit_i`` on the training top) in the first cycle after reset
+       returns credits that were never spent, which the Pooling engine
+       interface specification (sections Reset and Errors) makes a
+       row-server error. The counts stay at their start values and the
+       assertions ``ReqCreditNotSurplus`` and ``PayCreditNotSurplus`` fire,
+       as specified, so the runs fail by design of their stimulus
+
+Tests
+-----
+
+The table lists every entry of ``dv/tests.txt`` in its order, with its seeds
+in parentheses, grouped where entries run one test module in one harness.
+Entries whose name ends in ``_layout`` run at the layout size (four tenants,
+32 sets, 16 MSHRs for the cache) and those ending in ``_infer`` on the
+inference top. Every harness test compares every response with its reference
+model, and every cache test that writes ends with a flush and compares the
+memory image with the model. The table gives the stimulus and the checks
+beyond these.
+
+.. list-table:: Tests of ``dv/tests.txt``
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Entries (seeds)
+     - Stimulus and checks
+   * - ``ram_sp`` (1, 2)
+     - single-port RAM wrapper. Read data shows only in the cycle after a
+       read, as the macros do
+   * - ``reg_slice`` (1, 2, 3)
+     - register slice at random valid and ready rates: order, no loss or
+       duplication, a stable stalled output and one transfer a cycle
+   * - ``quota`` (1, 2, 3)
+     - quota module against its rule: a take is allowed below the minimum,
+       or below the cap with a spare entry
+   * - ``gradacc`` (1, 2, 3)
+     - gradient accumulator against a C reference (``gradacc_ref.c``)
+   * - ``csr`` (1, 2, 3), ``csr_layout`` (1, 2)
+     - register file with the register header read over DPI
+       (``regs_dpi.c``), at full and layout size
+   * - ``keyhash`` (1, 2, 3), ``keyhash_layout`` (1, 2)
+     - key hash unit at full and layout size
+   * - ``axim`` (1, 2, 3)
+     - AXI manager, training and inference builds. DRR picks at weights
+       4:2:1:1 with writes waiting for tenants 0 and 3, checked against the
+       AR term of the isolation bound
+   * - ``sketch`` (1, 2, 3, 4)
+     - sketch unit against reference counters of the four rows and the
+       expected admissions
+   * - ``ingress`` (1, 2, 3)
+     - ingress against a model of its port rules, with the payload buffer
+       also run at eight tenants. Five tenants send beat 0 while one
+       tenant's two rows move back to back, which fills both places of bank
+       0's queue, and the test requires that this case is reached
+   * - ``egress`` (1, 2, 3, 5, 7)
+     - egress against a model of every response row
+   * - ``dataarr`` (1, 2, 3)
+     - data array with its bank scheduler and SECDED
+   * - ``secded`` (1, 2)
+     - every data word clean, under every single flip and under double
+       flips, and columns distinct and of odd weight
+   * - ``axi_mem_self`` (1, 2)
+     - the memory model against a simple manager with its own shadow image,
+       with the default memory and each read behaviour, checking every beat
+       and the image in each phase
+   * - ``ref_fp_self`` (1)
+     - ``bzt_ref_fp.c`` against ``fp_vectors.hex``, its products and BF16
+       roundings against the pooling case files, and the Adagrad functions
+       on 116 cases worked out from their bit patterns
+   * - ``tagpipe`` (1, 2, 3), ``tagpipe_infer`` (1, 2)
+     - tag pipeline, both builds, with the tagpipe rules bound
+   * - ``mshr`` (1, 2, 3), ``mshr_infer`` (1, 2)
+     - MSHR unit, both builds, with ready dropped at random, errors, R beats
+       out of order 3 to 40 cycles apart and poisoned forwards
+   * - ``harness_rows`` (1, 2), ``harness_trace`` (1)
+     - ``tb_rows`` and ``tb_trace`` against the uncached stand-in
+       (``dv/tb/stub.f``), a self-test of the harness
+   * - ``maint`` (1, 2, 3)
+     - maintenance unit against a reference model, both builds
+   * - ``wbuf`` (1, 2, 3), ``wbuf_full`` (1, 2)
+     - write-back buffer at the proof size and at full size, including the
+       mark and lift of the poison store. A sent entry whose key is probed
+       in every slot must be released within 12 cycles of its last W beat
+   * - ``top_rows`` (1, 2), ``top_rows_layout`` (1)
+     - lookup and update hits and misses in FP32 and BF16, payloads with
+       infinities, NaNs and subnormals, back-to-back requests merging into
+       a pending miss, then 3,000 random requests from four tenants with
+       random backpressure, a flush of everything and more traffic
+   * - ``top_review_rmw`` (1, 2)
+     - update then lookup of a resident row in consecutive slots, and a
+       random mix of 60 percent updates over six rows per table
+   * - ``top_review_wbread`` (1, 2)
+     - a dirty row evicted by a one-way mask, looked up from the write-back
+       buffer, dropped, and looked up again while its write awaits a B held
+       300 to 400 cycles. No AR overlaps the write
+   * - ``top_review_fillbuf`` (1, 2)
+     - 600 update misses, each followed by an update, a lookup and an
+       update of the row back to back, over four tenants with interleaved R.
+       ``RREADY`` never low
+   * - ``top_maint`` (1, 2), ``top_maint_layout`` (1)
+     - random traffic with 60 to 70 percent updates, a flush of everything,
+       an invalidate of everything, and a flush under traffic. The image
+       after each command, and rows read back after the invalidate
+   * - ``top_decerr`` (1, 2)
+     - lookups and updates to a disabled table, another tenant's table, one
+       row past the row count and the largest row index, then the tables
+       enabled and disabled again. ``DECERRS`` of the tenant
+   * - ``top_reset`` (1, 2), ``top_reset_layout`` (1)
+     - reset asserted between clock edges in mid-traffic, three times, with
+       a request presented through reset so that it is taken in the first
+       cycle after it. Outputs low in reset, and that request answered
+       DECERR because the descriptors are reset
+   * - ``top_trace`` (1, 2), ``top_trace_layout`` (1)
+     - the Zipf trace on tenant 0 and the scan trace on tenant 1 with
+       disjoint way masks and random backpressure. The image equals the
+       NumPy image bit for bit, and rows never updated keep their contents
+   * - ``perf_hit`` (1)
+     - 16 lone lookups of resident rows, then 20,000 lookups of 64 resident
+       rows. ``MEASURE hit_latency_cycles`` and ``hit_port_utilisation``
+   * - ``perf_miss`` (1)
+     - 6,000 lookups of distinct rows over every tenant at a fixed 150-cycle
+       memory. ``MEASURE miss_read_bandwidth``
+   * - ``perf_shares`` (1)
+     - four tenants at weights 4:2:1:1 looking up distinct rows at a
+       150-cycle memory, read bytes over 100,000 cycles.
+       ``MEASURE share_tenant<t>``, each within 5 percent of its share
+   * - ``infer_lookup`` (1, 2), ``infer_lookup_layout`` (1)
+     - inference top: miss, merge and hit on every tenant, decode errors,
+       and 4,000 random lookups with a failing row and backpressure
+   * - ``top_review_victim`` (1, 2)
+     - an update and lookups of a reserved victim, swept across the cycles
+       around its MSHR's retirement (one way in the mask, memory latency
+       100)
+   * - ``top_fill_error`` (1, 2)
+     - SLVERR on every fill of ten rows, one SLVERR or DECERR fill with
+       merged lookups and updates, and an error on B during a table flush
+       followed by ``POISON_CLEAR``. ``ERR_STATUS`` and ``ERR_ROW`` for both
+       errors, and the test waits for ``MAINT_DONE`` after the clear
+   * - ``top_model_cases`` (1, 2)
+     - the protocol models' cases that the ports can reach: a rejected
+       update written back and looked up while B is held, the same with an
+       error on B, a clear of a poisoned key with a clean copy resident,
+       flush, update, flush and evict, and a second lookup swept around the
+       first one's retirement, which must make one AR per fill
+   * - ``perf_isolation`` (1)
+     - a Zipf tenant (exponent 1.0 over 262,144 rows, ways 7:0) alone for
+       131,072 lookups, then a scanning tenant on ways 15:8. Both age every
+       8,192 lookups in sketch regions of their own, and each window holds
+       32,768 lookups from equal slices of the distribution.
+       ``MEASURE isolation_hit_rate_change`` between the window before the
+       scan and the window with it, where the hit rate is the change of
+       ``HITS`` over the lookups of the window, so merges count as misses
+   * - ``perf_update_shares`` (1)
+     - every way filled with dirty rows, then four tenants at 4:2:1:1
+       sending update misses at a 150-cycle memory, read bytes over 100,000
+       cycles. ``MEASURE update_share_tenant<t>``, each within 5 percent
+   * - ``perf_update_miss`` (1)
+     - every way filled with a dirty row, then 6,000 update misses of
+       distinct rows over every tenant at a fixed 150-cycle memory. Each row
+       is first looked up once with an empty way mask, so that its estimate
+       beats a dirty victim's. ``MEASURE update_miss_read_bandwidth`` and
+       ``update_miss_write_bandwidth``, one read and one write per miss,
+       ``MISSES`` and ``WB_BYTES``
+   * - ``top_poison_window`` (1, 2)
+     - a key poisoned by a failed flush, then ``POISON_CLEAR`` of the table,
+       and after its walk a dirty row evicted by a one-way mask with SLVERR
+       on its B, once with a table clear and B after the done, once with a
+       clear of all and B before it, each followed by a second clear. The
+       earlier key reads HBM's copy after the first clear and the late key
+       answers POISON until the second
+   * - ``perf_writeback`` (1)
+     - W held while a flush of everything fills the write-back buffer with
+       16 dirty rows of eight tenants, then released, and then a flush of
+       all 4,096 dirty rows at a 150-cycle memory.
+       ``MEASURE writeback_w_use_backlog`` and ``writeback_w_use_flush``
+       (W beats over the cycles from the first to the last), and no idle W
+       cycle between the 16 queued writes
+   * - ``iso_admission`` (1, 2), ``iso_admission_layout`` (1)
+     - single tenants through a one-way mask, each request alone: a row
+       looked up more often than its victim, a one-touch row, four updates
+       then a lookup, and a lookup that ties. An aging window of 10 lookups
+       over two windows, the second ending on a miss whose estimate and its
+       victim's are both 3, so both 1 after the halving, which must be
+       rejected while the next lookup (2 against 1) is admitted. A one-word
+       region beside a tenant making 120 lookups. Then 16 hot rows in two
+       ways of eight sets looked up six times alone and six times with a
+       fresh one-touch row after each. Each step's change of ``HITS``,
+       ``MISSES``, ``ADMITS`` and ``REJECTS`` equals the sketch predictor's
+       and the decision worked out by hand, each hot phase adds 96 to
+       ``HITS``, and the scan adds its rows to ``MISSES`` and ``REJECTS``
+       only. ``MEASURE scan_hot_hit_rate_alone`` and ``scan_hot_hit_rate_with_scan``
+   * - ``iso_quota`` (1, 2), ``iso_quota_layout`` (1)
+     - a flooding tenant (MSHR minimum 4, cap 24) with an empty way mask
+       looks up fresh rows at a 400-cycle memory while a quiet tenant
+       (minimum 8) misses every 300 cycles. Then the flood's cap is raised
+       to the pool, then the flood grants no response credit (response cap
+       16), then AW is held off with the flood's write-back cap at 4 and the
+       quiet tenant's minimum at 2. Limits in section Isolation bound
+   * - ``iso_stall`` (1, 2), ``iso_stall_layout`` (1)
+     - a first tenant streams 2,000 hits and then 16 misses, and the first
+       and a second tenant stream 2,000 hits together, alone and while a
+       third tenant stalls without response credits (48 lookups queued,
+       response cap 16) and then on an update whose payload is held back. A
+       flush of the stalled tenant and one of a running tenant are written
+       in each stall, and the running tenant's must complete first.
+       Limits in section Isolation bound
+   * - ``iso_wbfull`` (1, 2), ``iso_wbfull_layout`` (1)
+     - with AW held off, 24 update misses of a filler (write-back minimum
+       1, every other tenant 0) fill the buffer. A lookup of another tenant
+       whose victim is the filler's dirty row is sent twice, AW is released,
+       and the row is looked up twice more. Both lookups with the buffer
+       full miss, are admitted and are not placed, the fill does not wait,
+       and after the drain the row is placed and hits. ``WB_BYTES`` adds 256
+       per written row to the tenant whose miss caused it
+   * - ``iso_counters`` (1, 2), ``iso_counters_layout`` (1)
+     - an update whose payload arrives 500 cycles after it, two tenants'
+       back-to-back hit streams, and 3,000 random hits, misses and decode
+       errors while ``HITS``, ``MISSES`` and ``DECERRS`` are each cleared
+       once and ``HITS`` is read 30 times. ``STALLS`` rises by the cycles
+       from the request to the last payload beat, less one to plus four, and
+       not for heads that only wait for a slot or lose the round robin.
+       Reads under traffic never decrease, and a cleared counter ends
+       between the events accepted after the clear and those not answered
+       before it
+   * - ``iso_reprogram`` (1, 2), ``iso_reprogram_layout`` (1)
+     - four tenants missing at a 150-cycle memory, weights written as
+       4:2:1:1 and then 1:1:4:2, each followed by 300 cycles to settle and
+       100,000 cycles of measurement
+       (``MEASURE reprogram_<first|second>_share_tenant<t>``, each within 5
+       percent). Then every way of eight sets holds a dirty row of one
+       tenant, whose mask shrinks to ways 7:0 under traffic while a second
+       tenant takes ways 15:8. The second tenant places at least one row in
+       the removed ways, and after nine rounds of the first tenant's lookups
+       as many of those rows still hit
+   * - ``top_data_errors`` (1, 2), ``top_data_errors_layout`` (1),
+       ``infer_data_errors`` (1, 2)
+     - bits flipped through the backdoor (``train_directed.f``,
+       ``infer_directed.f``). One flipped bit in each beat under a lookup
+       hit, a flush and an update hit. Two flipped bits in each beat under a
+       lookup hit (response ready always and 40 percent of cycles), an
+       update hit, a chain of three updates and a lookup in consecutive
+       slots, a dirty victim's write-back, a flush, and a request of a dirty
+       victim swept in 2-cycle steps across its eviction. Then one tenant's
+       writes fail on B until its poison share is full and its table is
+       poisoned, while another tenant updates, flushes and has its own write
+       error. ``ECC_CORRECTED``, ``ERR_STATUS``, ``ERR_ROW``, ``ERR_COUNT``
+       (exactly two for a write that finds the share full), ``IRQ_STATUS``
+       and ``irq_o`` after each case, ``HITS``, ``MISSES`` and ``ADMITS``,
+       no AW and no memory write of a row with an uncorrectable word, POISON
+       until ``POISON_CLEAR`` and memory's copy after it. The inference top
+       runs the lookup cases only
+   * - ``top_corner_wb_update`` (1, 2), ``top_corner_wb_update_layout`` (1)
+     - a dirty row evicted through a one-way mask, then an update of the row
+       swept in 8-cycle steps from before the eviction to after its B (B
+       latency 250 to 350 cycles), then lookups, then the same at random
+       latencies. The row was written back
+   * - ``top_corner_way_mask`` (1, 2), ``top_corner_way_mask_layout`` (1)
+     - sixteen dirty rows fill one set, the mask shrinks to ways 3:0, new
+       rows miss into the set, a flush, more updates, then a second tenant
+       on ways 15:4 misses into the set. Through the backdoor, each dirty row
+       in the lowest free way and every new row inside its mask. ``HITS``
+       and ``MISSES`` for the rows in removed ways, which are written back by
+       the flush and again on eviction
+   * - ``top_corner_fill_merge`` (1, 2), ``top_corner_fill_merge_layout`` (1)
+     - SLVERR or DECERR on the fill of ten groups of merged lookups and
+       updates, a failed fill with a dirty victim, and a second lookup swept
+       in 4-cycle steps across a failed fill. ``ERR_STATUS``, ``ERR_ROW`` and
+       ``ERR_COUNT`` once per fill, ``MISSES`` one per group and again after
+       the failure, the row neither placed nor written, the dirty victim
+       still in way 0 and not written
+   * - ``top_corner_flush_updates`` (1, 2),
+       ``top_corner_flush_updates_layout`` (1)
+     - updates and lookups to 24 rows in four sets with two allowed ways,
+       and eight flushes and invalidates of the table written under the
+       stream. At each completion every row in memory holds its value after
+       all updates accepted before the command, or a later value
+   * - ``sketch_sweep`` (1)
+     - two counters of one sketch word loaded, the aging window completed
+       by that counter or another, and one counter looked up again 4 to 24
+       cycles later plus two cycles per word of the region, for every word
+       of regions of 1, 4 and 16 words. Every counter read from the bank
+       holds its halved value plus the later increment, and the test fails
+       unless some sweep writes are dropped because the increment wrote the
+       word first
+   * - ``top_review_impl`` (1, 2), ``top_review_impl_layout`` (1)
+     - hits and updates on flushed rows, then 400 dirty evictions through
+       one way. A lookup that misses behind the second write of its key
+       while the first write fails on B, and a lookup queued in each cycle
+       from 15 before to 10 after the failing B of its key's write (POISON).
+       Dirty evictions with AWREADY low for 100 cycles and WREADY high (W
+       beats ahead of their AW). A flush of all written while a stalled
+       tenant's flush waits (``PSLVERR`` and ``MAINT_STATUS.refused``)
+   * - ``perf_mixed_miss`` (1, 2)
+     - as ``perf_update_miss``, with lookups and updates taking turns.
+       ``MEASURE mixed_miss_read_bandwidth`` and ``mixed_miss_write_bandwidth``,
+       one read per miss and at least one write per update
+   * - ``perf_merge_miss`` (1)
+     - one tenant sends eight requests to each of 384 rows, updates and
+       lookups taking turns, at a fixed 150-cycle memory, so every request
+       after the first merges. The other tenants have no reserved response
+       rows. ``MEASURE merge_cycles_per_waiter``,
+       ``merge_last_r_to_last_response_cycles`` and ``merge_response_rate``
+       (at most 0.25 by the slot), one read per row
+   * - ``top_stress`` (1, 3, 4), ``top_stress_order`` (2),
+       ``top_stress_layout`` (1, 3), ``top_stress_infer`` (1, 2),
+       ``top_stress_error_count`` (14),
+       ``top_stress_layout_error_count`` (2),
+       ``top_stress_caps`` (1, 2), ``top_stress_caps_layout`` (1)
+     - every feature at once (section Stress test). The ``_order`` and
+       ``_error_count`` entries keep seeds that found faults, now fixed: a
+       response to a row ahead of an earlier request of the row (seed 2,
+       caught also by the assertion ``NoBeatBehindClosedKey``), and a fill
+       cancelled by its key's failed write that logged an extra event. The
+       ``_caps`` entries add ``+caps_above_pool``
+   * - ``axi_r_stress_pause``, ``axi_r_stress_step``,
+       ``axi_r_stress_defer``, ``axi_r_stress_layout_pause``,
+       ``axi_r_stress_layout_step``, ``axi_r_stress_layout_defer`` (1, 2
+       each), ``axi_r_stress_infer_step`` (1),
+       ``axi_r_iso_quota_pause``, ``axi_r_iso_quota_step``,
+       ``axi_r_iso_quota_defer`` (1, 2, 3 each),
+       ``axi_r_iso_quota_layout_pause``, ``axi_r_iso_quota_layout_step``,
+       ``axi_r_iso_quota_layout_defer`` (1, 2 each),
+       ``axi_r_iso_stall_pause``, ``axi_r_iso_stall_step``,
+       ``axi_r_iso_stall_defer`` (1, 2, 3 each),
+       ``axi_r_iso_stall_layout_pause``, ``axi_r_iso_stall_layout_step``,
+       ``axi_r_iso_stall_layout_defer`` (1, 2 each),
+       ``axi_r_iso_wbfull_pause``, ``axi_r_iso_wbfull_step``,
+       ``axi_r_iso_wbfull_defer`` (1, 2 each),
+       ``axi_r_iso_wbfull_layout_step`` (1),
+       ``axi_r_iso_reprogram_pause``, ``axi_r_iso_reprogram_step``,
+       ``axi_r_iso_reprogram_defer`` (1, 2 each),
+       ``axi_r_iso_reprogram_layout_step``,
+       ``axi_r_iso_reprogram_layout_defer`` (1 each),
+       ``axi_r_perf_shares_pause``, ``axi_r_perf_shares_step``,
+       ``axi_r_perf_shares_defer`` (1 each)
+     - ``tb_stress``, ``tb_iso_quota``, ``tb_iso_stall``, ``tb_iso_wbfull``,
+       ``tb_iso_reprogram`` and ``tb_shares`` against the read behaviours of
+       the memory model, at 20 percent (stress) or 30 percent. Each
+       isolation test checks its bound against its own figures alone under
+       the same memory. With deferral, ``tb_iso_quota`` and ``tb_iso_stall``
+       space the quiet misses by the largest deferral so that the quiet
+       tenant stays within its minimums. At the layout size the 16 MSHRs,
+       not the port, limit the reads under these memories, so
+       ``tb_iso_reprogram`` reports its shares there without a limit
+   * - ``iso_hit_miss`` (1, 2), ``iso_hit_miss_layout`` (1, 2)
+     - one tenant, each step drained before the next: 24 misses into free
+       ways, two lookups of each, merged lookups and updates, 8 update hits,
+       8 DECERRs, a row looked up 16 times against a newcomer looked up
+       twice on one way, a dirty row evicted with AW held off for 2,000
+       cycles and looked up, a flush, and at an MSHR cap of 1 a dirty row
+       whose write fails on B while an update and a lookup wait (POISON, one
+       ``WRITE`` event, the MSHR freed within 5,000 cycles). The counters
+       change by exactly (``HITS``, ``MISSES``, ``ADMITS``, ``REJECTS``):
+       misses (0, 24, 24, 0), hits (48, 0, 0, 0), merges (0, 2, 2, 0),
+       update hits (8, 0, 0, 0), newcomer (15, 3, 1, 2), the dirty row's
+       update miss (0, 1, 1, 0), newcomer over it and the lookup of the
+       dirty row (0, 2, 1, 1). ``DECERRS`` +8, ``WB_BYTES`` +256 for the
+       evicted row and +2,304 for the flush of 9 rows.
+       ``MEASURE hit_miss_buffer_lookup_held_to_b`` reports whether the
+       evicted row's lookup waited for its B
+   * - ``mshr_replay`` (1)
+     - mshr's replay with a fill buffer that answers every read. Tenant 1's
+       burst pauses for 64 cycles after beat 2 while four fills of tenant 0
+       arrive back to back or interleaved, and each of tenant 0's lookups
+       completes within 8 cycles of its last R beat with no buffer read.
+       Egress refuses beats while three fills arrive, and each lookup reads
+       exactly the beats it missed. A fill with an R error after two taken
+       beats answers both waiters POISON. Ten lookups of tenant 1 on one
+       MSHR and two of tenant 0 on another, tenant 0's fill 0 to 12 cycles
+       after tenant 1's, and tenant 0's merged lookup waits at most 12
+       cycles more than alone
+   * - ``top_review_wbfwd_error`` (1, 2),
+       ``top_review_wbfwd_error_layout`` (1)
+     - two dirty rows evicted by a one-way mask with WREADY low, a row of
+       another set whose beats fill the W queue and slice, then the row
+       under test, whose beats stay in its entry. An update, a lookup, or
+       both follow and are copied from the entry. W is released 8 to 56
+       cycles after the request, and B returns SLVERR 1 or 21 cycles after
+       the last W beat, with an MSHR cap of 1. The copied requests answered
+       with the row, a ``WRITE`` error logged, POISON until a clear, a fresh
+       miss answered. Every round must reach the case
+       (``MEASURE wbfwd_error_copied_rounds``)
+   * - ``top_credit_errors`` (1, 2), ``top_credit_errors_layout`` (1)
+     - one tenant driven at the ports: a ninth payload while eight are
+       held, a lookup while 16 updates wait for payloads, a request and a
+       first payload beat in one cycle while both are full, at the layout
+       size a request and a payload of tenant 4, and 300 response credits
+       granted to an idle tenant. ``ERR_STATUS``, ``ERR_ROW``, ``ERR_COUNT``
+       and ``irq_o`` for each case, ``NO_CREDIT`` logged over
+       ``NO_PAY_CREDIT`` with overflow, one credit pulse per request and per
+       payload, the dropped payload applied to no row, exactly 255 responses
+       started
+   * - ``top_reset_writes`` (1, 2), ``top_reset_writes_layout`` (1)
+     - dirty rows of every tenant, then a flush of everything and misses of
+       every tenant behind it at a B latency of 300 to 400, and a reset
+       once at least four writes, one read and one response are
+       outstanding, twice. ``MAINT_STATUS``, ``MAINT_DONE`` and
+       ``IRQ_STATUS`` zero after reset, and the first request answered
+       DECERR
+   * - ``top_quota_caps`` (1, 2), ``top_quota_caps_layout`` (1)
+     - a tenant with an MSHR cap of 2 missing beside another, then with a
+       write-back cap of 1 and a one-way mask, clean misses evicting its
+       dirty rows in six sets, at read latency 200 to 300 and B latency 300
+       to 400. At most 2 reads of its table outstanding and 2 reached
+   * - ``pool_csr`` (1, 2, 3), ``pool_csr_infer`` (1, 2)
+     - pooling register file with the register header over DPI, the
+       inference build at the layout size
+   * - ``pool_cmd`` (1, 2, 3), ``pool_cmd_infer`` (1, 2)
+     - intake, framing and, in training, the gradient buffer, with the entry
+       packing of the header over DPI
+   * - ``pool_issue`` (1, 2, 3), ``pool_issue_layout`` (1, 2),
+       ``pool_issue_infer`` (1, 2)
+     - issue at full size, layout size and in the inference build
+   * - ``pool_scale`` (1, 2, 3)
+     - backward payload scaling against both C paths
+   * - ``pool_lanes`` (1, 2, 3)
+     - the multiply and narrowing lanes against both C paths and cases
+       worked by hand
+   * - ``pool_out`` (1, 2, 3)
+     - output unit against a model, with the bag counters
+   * - ``pool_chain`` (1, 2, 3), ``pool_chain_layout`` (1, 2)
+     - ring, accumulate and output together, with the ring's rules bound
+   * - ``pool_mac`` (1, 2, 3)
+     - the accumulate loop over bags of several value profiles
+   * - ``pool_rob`` (1, 2, 3), ``pool_rob_layout`` (1, 2),
+       ``pool_rob_ring4`` (1, 2), ``pool_rob_tenant_cut`` (1, 2),
+       ``pool_rob_tenant_cut_layout`` (1)
+     - reorder ring at full size, layout size and four slots
+       (``POOL_ROB_SLOTS``), and with ``+tenant_cut`` a tenant change with a
+       response under way
+   * - ``pool_review_p1`` (1, 2), ``pool_review_p1_layout`` (1)
+     - gradient rows before, between and after the entries of their bags
+       (Design review, section Pooling engine, P1)
+   * - ``pool_review_p2`` (1, 2), ``pool_review_p2_layout`` (1),
+       ``pool_review_p2_infer`` (1, 2)
+     - empty and refused entries, bag framing and gradient rows (P2)
+   * - ``pool_review_p3`` (1, 2), ``pool_review_p3_layout`` (1),
+       ``pool_review_p3_infer`` (1)
+     - ``TENANT`` writes under traffic, refused and logged, and when idle
+       (P3)
+   * - ``pool_review_p4`` (1, 2), ``pool_review_p4_layout`` (1),
+       ``pool_review_p4_infer`` (1)
+     - engine and row server reset together in mid-traffic (P4)
+   * - ``pool_review_p5`` (1, 2)
+     - every pair of 22 special operands and 20,000 random pairs through
+       the multiply lane, and special values through rounding, scale and
+       mac, against a reference that makes every NaN canonical (P5)
+   * - ``pool_review_p5_engine`` (1, 2),
+       ``pool_review_p5_engine_layout`` (1),
+       ``pool_review_p5_engine_infer`` (1)
+     - 300 bags of both directions and formats carrying those values
+       through the whole engine (P5)
+   * - ``pool_ref_self`` (1)
+     - every path of both C files against the NumPy and ml_dtypes case
+       files, and the host arithmetic against the exact paths
+   * - ``pool_rows`` (1, 2), ``pool_rows_layout`` (1),
+       ``pool_rows_infer`` (1, 2)
+     - registers after reset and accesses that must be refused, directed
+       forward and backward bags, empty bags and refused entries
+   * - ``pool_stress`` (1, 2, 3), ``pool_stress_layout`` (1),
+       ``pool_stress_infer`` (1, 2)
+     - random bags under backpressure and row errors, with format and
+       tenant writes
+   * - ``pool_reset`` (1, 2), ``pool_reset_infer`` (1)
+     - the engine and the row server reset together in mid-traffic, over
+       eight tables, four of them BF16
+   * - ``pool_first_cycle`` (1, 2), ``pool_first_cycle_layout`` (1),
+       ``pool_first_cycle_infer`` (1, 2),
+       ``pool_first_cycle_own_credit`` (1, 2),
+       ``pool_first_cycle_own_credit_infer`` (1)
+     - 13 rounds (12 on the inference top), each a reset in mid-traffic
+       with a response under way, a payload half sent, the output stopped
+       for 3,000 cycles or a gradient row half taken, then in the first
+       cycle after reset an APB access (``STATUS`` read, ``FORMAT_LO``,
+       ``CTRL`` or ``TENANT`` write), an index entry, a gradient beat, a
+       response beat (offered for one cycle, held, or of another tenant) and
+       credit pulses of the other tenants, alone and together. Checks the
+       APB setup, wait and access cycles, no entry taken before
+       ``CTRL.enable``, the gradient beat and a held response beat taken in
+       the second cycle, a held beat of the engine's tenant dropped as
+       ``RSP_TAG``, the registers, ``ERR_COUNT`` and the log. With
+       ``+own_credit``, three rounds also pulse the engine's own bit of
+       ``req_credit_i`` and ``pay_credit_i`` (known failures)
+   * - ``pool_tenant_cut`` (1, 2), ``pool_tenant_cut_layout`` (1),
+       ``pool_tenant_cut_infer`` (1, 2)
+     - 15 tenant changes of an idle engine, three of each: an old-tenant
+       response cut after two beats and never ended, the same ended after
+       the write, a new-tenant response begun before the write and ended
+       after it, both at once, and old-tenant credit pulses after the write.
+       One ``RSP_TAG`` for each response of the engine's tenant taken up
+       where it stood, nothing for another tenant's beats, the engine idle
+       with every credit, then the new tenant's traffic
+   * - ``pool_grad_between`` (1, 2), ``pool_grad_between_layout`` (1)
+     - 26 bags, 24 of them backward bags of 9 to 200 entries whose rows
+       come 3 to 2,000 cycles after the bag's first entry is offered: single,
+       back to back and around forward bags, with entry gaps and with output
+       and row-port backpressure at a 20 to 400 cycle row server. Entries of
+       every backward bag were taken both before and after its row
+   * - ``pool_perf_fwd`` (1), ``pool_perf_fwd_slow`` (1)
+     - 20,000 rows of forward bags of 1 to 64 entries, FP32 and BF16 mixed,
+       back to back, at a 20-cycle and (``+latency=400``) a 400-cycle row
+       server. Response-port use
+   * - ``pool_perf_bwd`` (1)
+     - 20,000 updates in bags of 1 to 64 with their gradient rows.
+       Payload-port use
+   * - ``pool_latency`` (1)
+     - one bag at a time on an idle engine, its last request answered after
+       the others. Output latency from the last response of a bag to its
+       first output beat
+   * - ``pool_perf_bags`` (1)
+     - 1,900 one-entry bags each way. Bags per cycle on the output
+   * - ``pool_sys_train`` (1, 2), ``pool_sys_train_small_ring`` (1, 2),
+       ``pool_sys_train_full`` (1)
+     - ``pool_sys_train.txt`` through the training engine into the training
+       cache, with a flush of one table at a third of the bags and an
+       invalidate of another at two thirds. Every pooled row, every payload
+       and the memory image against NumPy. The cache at the layout size with
+       the engine's ring at 128 slots, or 32 (``BZT_POOL_SYS_SMALL_RING``),
+       and the cache at full size
+   * - ``pool_sys_infer`` (1, 2), ``pool_sys_infer_small_ring`` (1, 2),
+       ``pool_sys_infer_full`` (1)
+     - ``pool_sys_infer.txt`` through the inference engine and cache, in the
+       same three builds
+   * - ``ada_ref_self`` (1)
+     - the Adagrad model against every case file bit for bit: each factor
+       and each stepped update at every intermediate value, each sequence one
+       request at a time with a ``READ`` after every ``WRITE`` and of every
+       word at the end. Five faults the model must flag (a request sent past
+       an own response before the responses ahead of it, an own response
+       ahead of an earlier response, a payload beat with no update, an
+       update admitted during a fence, a stepped update of an unknown word),
+       and responses out of request order, an own response behind them, a
+       stray and a POISON response to a stepped update that must pass
+   * - ``ada_rate`` (1, 2, 3)
+     - ``bzt_ada_rate`` with the side band (``AdaSideW`` bits). Every triple
+       of 20 special values of m, lr and eps, 192 quotients that tie below
+       the normal range, 4,000 exact roots and quotients, 4,000 roots and
+       4,000 quotients within 2\ :sup:`-12` ulp of a tie (the C routine
+       first checked to round each away from it), 100,000 random roots one a
+       cycle and 100,000 random quotients with gaps, and a reset with inputs
+       in flight. Half the random roots and every near-tie root take
+       lr = sqrt(m) x 2\ :sup:`j`, so a root one unit off shows in k. Every
+       k bit for bit, ``valid_o`` exactly ``RateLatency`` (33) cycles after
+       ``valid_i``, nothing from an idle unit or from inputs in flight at a
+       reset
+   * - ``ada_state`` (1, 2, 3), ``ada_state_macros`` (1, 2),
+       ``ada_state_full`` (1)
+     - ``bzt_ada_state`` with 1,024 words in flops, 4,096 words on two
+       ``fakeram7_2048x39`` models, and 262,144 words in flops. Stepped
+       updates at every spacing from 4 to 16 cycles but 7, on one or two
+       words, clean, correctable or poisoned, 24 fenced ``INIT`` or ``WRITE``
+       commands, ``READ`` under traffic, 6,000 random updates with flips,
+       and six resets in mid-traffic with an ``INIT`` and a raw update in the
+       first cycle after each. Every output against a model that adds G in
+       admission order, a ``READ`` returning a state between the last one
+       written before the command and the last one started, and each
+       command ending within ``FenceDrainCycles`` + n cycles (seven for a
+       ``READ``)
+   * - ``ada_intake`` (1, 2, 3)
+     - ``bzt_ada_intake`` at full size against a cycle model of its rules:
+       twelve rounds of 20,000 cycles with their own rates, payloads up to
+       three rows ahead, other tenants' traffic and requests beyond the
+       credits, csr changes under traffic, held pops, held scale, fences and
+       a cleared enable, and two resets a round with a request and a beat in
+       the first cycle after each. After each round the host holds every
+       credit again and a lone lookup returns its credit three cycles after
+       it is presented. The tenant changes after rounds 1, 4, 7 and 10, and a
+       run fails if any of 18 listed cases is never reached
+   * - ``ada_lanes`` (1, 2, 3)
+     - ``bzt_ada_norm`` and ``bzt_ada_scale`` side by side with models of
+       the gradient buffer and the payload queue. The 68 cases of
+       ``ada_steps.txt``, the 20 specials in every position and format, 30
+       BF16 rows whose products round to infinity, 200 rows and an update a
+       frame at full rate, 2,500 random rows and updates (60% stepped, 20%
+       raw, 10% POISON, 10% DECERR) with all 40 places and 16 queue places
+       filled, and a reset. Each G bit for bit 32 cycles after beat 0, each
+       payload beat against -(k x g), a payload beat in every cycle of the
+       full-rate window, a minimum count of each special class
+   * - ``ada_csr`` (1, 2, 3), ``ada_csr_layout`` (1, 2)
+     - ``bzt_ada_csr`` through an APB master against a cycle model of the
+       register map, with the header over DPI (``ada_regs_dpi.c``): reset
+       values, every field, ``PSLVERR`` cases, region checks, tenant writes
+       refused by each idle input, state commands, counters, every error
+       code and pair of links, and 20,000 random accesses with 20 resets.
+       A run fails if the random part never refuses a tenant write, takes
+       one, overflows the log, refuses a region or a command, takes each op,
+       or clears the log in the cycle of an event
+   * - ``ada_issue`` (1, 2, 3)
+     - ``bzt_ada_issue`` and ``bzt_ada_rsp`` at full size, with a row server
+       that answers out of order, other tenants' responses and updates
+       answered before their payload. Phases of about 6,000 cycles: random,
+       backpressure, slow ports and credits, scarce response credits, own
+       responses, full rate (a payload beat in at least 95 percent of
+       cycles), a full flight queue, strays, saturated credits, two tenant
+       changes and two resets. Request and payload order, credit counts
+       exactly (saturation at 255 and the clear on a tenant change), every
+       host beat in order, ``ROW_POISON``, ``ROW_DECERR`` and ``RSP_STRAY``
+       no earlier than two cycles after the last row beat, and a lone lookup
+       and a lone raw update on the row port two cycles after their flight
+       entry and beat 0. A run fails if any of 18 listed cases is never
+       reached
+   * - ``ada_rsp_stray`` (1)
+     - ``bzt_ada_rsp`` alone: a single-beat response with tag 3 leaves the
+       input slice in the cycle in which ``fwd_i`` forwards tag 9, and no
+       ``RSP_STRAY`` may be logged. A response with tag 9 sent while nothing
+       is owed must log one ``RSP_STRAY`` with tag 9 and leave ``drained_o``
+       and ``rsp_idle_o`` high
+   * - ``ada_smoke`` (1, 2), ``ada_smoke_full`` (1)
+     - ``bzt_ada_top`` at layout and full size with a simple host and a
+       row server that answers in order after 20 cycles. Registers, ``INIT``
+       of an FP32 and a BF16 region, a ``WRITE`` and two ``READ``, a lone
+       lookup, then 400 mixed requests with an ``INIT``, a ``WRITE`` and a
+       ``READ`` under traffic. ``STATUS``, counters, log and m of the most
+       updated word against the model. No error response, reset or other
+       tenant
+   * - ``ada_rows`` (1, 2), ``ada_rows_layout`` (1)
+     - every register after reset, refused writes and unlisted offsets,
+       lookups, stepped updates of both formats back to back and two of one
+       row at every spacing from 0 to 24 cycles, shared state words, zero,
+       subnormal and overflowing gradients, raw NaN patterns, rows past the
+       region, an uncorrectable word stepped at spacings 0 to 16 and
+       rewritten, a corrected word, row-server errors, state commands with a
+       command refused while an ``INIT`` walks (``STATUS.fence`` set), each
+       error code logged first after a clear, other tenants' traffic,
+       requests and payloads beyond the credits, responses while none is
+       owed (engine idle), credits returned 200 cycles late, ``TENANT``
+       writes, and 300 response credits of which 255 are held. ``irq_o``
+       follows ``IRQ_STATUS`` and ``IRQ_ENABLE``
    * - ``ada_stress`` (1, 2, 3), ``ada_stress_layout`` (1, 2)
-     - ``tb_ada_stress``
-     - eight rounds of 1,500 requests over twelve tables: lookups, stepped
-       and raw updates of both formats and updates beyond small regions, at
-       random host rates, response credit limits from 2 to 128, payloads up
-       to three rows ahead, row-server latencies from 20 to 400 cycles,
-       readies down to 40%, credit returns up to 40 cycles late and up to 3%
-       each of POISON and DECERR. One round in four runs at full rate. Under
-       the traffic ``LR``, ``EPS``, the Adagrad bit of two tables and the
-       region of two more are written, ``READ``, ``WRITE`` and ``INIT`` run,
-       words of the busiest rows get one or two bits in error, ``TENANT`` is
+     - eight rounds of 1,500 requests over twelve tables at random host
+       rates, response credit limits 2 to 128, payloads up to three rows
+       ahead, row-server latency 20 to 400, readies down to 40%, credits up
+       to 40 cycles late, up to 3% each of POISON and DECERR, and one round
+       in four at full rate. ``LR``, ``EPS``, table settings and state
+       commands change under traffic, words get bit errors, ``TENANT`` is
        written while busy and ``CTRL.enable`` is cleared for up to 600
-       cycles. Every state word that an update stepped is read back at the
-       end
+       cycles. Every stepped word is read back at the end
    * - ``ada_fence`` (1, 2), ``ada_fence_layout`` (1)
-     - ``tb_ada_fence``
-     - for an ``INIT`` of a 2,048-word region (512 at the layout size) and a
-       ``WRITE``: a lookup and a raw update presented in the two cycles after
-       the command's access cycle, then updates of the first and the last
-       word written, an update of an Adagrad table with no region and a
-       lookup behind them. Then an update presented 0 to 16 cycles before
-       the access cycle of a ``WRITE`` of its word and of an ``INIT`` of its
-       region, and ``READ`` commands while one word is stepped back to back
+     - an ``INIT`` of a 2,048-word region (512 at layout size) and a
+       ``WRITE``, with a lookup and a raw update in the two cycles after the
+       access cycle, then updates of the first and last word and an update
+       of a table without region. Then an update presented 0 to 16 cycles
+       before the access cycle, and ``READ`` while one word is stepped back
+       to back. At least one update must be admitted in or just before the
+       access cycle, and one presented before it held by the fence
    * - ``ada_reset`` (1, 2), ``ada_reset_layout`` (1)
-     - ``tb_ada_reset``
-     - seven resets of the engine, the host model and the row server in
-       mid-traffic, one while the row server takes no request so that
-       stepped updates wait with their state written, one inside an
-       ``INIT`` walk and one in a run of updates of one row. In the first
-       cycle after each, the host presents a lookup and the first beat of a
-       payload, grants a response credit, a row response beat of another
-       tenant is offered and an APB write of ``LR`` has its setup cycle.
-       Software then sets the tables and initialises the regions again, and
-       traffic is checked against the model, restarted at the reset
+     - seven resets of the engine, host and row server in mid-traffic, one
+       with stepped updates waiting with their state written, one inside an
+       ``INIT`` and one in a run of updates of one row. In the first cycle
+       after each, a lookup, a first payload beat, a response credit, a row
+       response beat of another tenant and the setup cycle of an ``LR``
+       write. The registers after each reset, the lookup refused as
+       ``NO_CREDIT`` and the beat and the update behind it taken
    * - ``ada_perf_update``, ``ada_perf_hot``, ``ada_latency_lookup``,
-       ``ada_latency_update`` (1)
-     - ``tb_ada_perf``, with ``+measure=update``, ``hot``, ``lookup`` and
-       ``latency``
-     - the targets of the interface specification, at full size, with the
-       row server at a fixed 20-cycle latency and the cache's credits and
-       the host at full rate: 20,000 stepped updates of an FP32 and a BF16
-       table over the rows of ``ada_zipf_rows.txt``, 20,000 stepped updates
-       of one FP32 row, and 64 lone lookups and 64 lone updates of both
-       formats, each after the engine is idle and a random wait
+       ``ada_latency_update`` (1 each)
+     - ``tb_ada_perf`` with ``+measure=update``, ``hot``, ``lookup`` and
+       ``latency`` at full size, a 20-cycle row server and full-rate
+       credits: 20,000 stepped updates over ``ada_zipf_rows.txt``, 20,000 of
+       one FP32 row, and 64 lone lookups and 64 lone updates after the
+       engine is idle and a random wait
+   * - ``ada_sys`` (1, 2), ``ada_sys_full`` (1)
+     - the pooling engine, the Adagrad engine and the cache in a chain
+       (section Adagrad engine system test)
 
-The checks of the tests themselves go beyond the model's in a few places.
-``tb_ada_rows`` reads every register after reset, and checks that a command
-is refused while an ``INIT`` walks, that ``STATUS.fence`` is set during the
-walk, that a refused write changes nothing and that ``irq_o`` follows
-``IRQ_STATUS`` and ``IRQ_ENABLE``. ``tb_ada_fence`` checks that the lookup
-and the raw update were admitted before the fenced update and the lookup
-behind it after. It requires at least one update admitted in the access
-cycle or the cycle before it, and one presented before the access cycle and
-held by the fence. ``tb_ada_reset`` checks the registers after each reset,
-that the lookup of the first cycle was refused and logged as ``NO_CREDIT``
-with its fields, and that the payload beat of that cycle and the update
-behind the lookup were taken.
+Some cases are not run, because the specification makes them no test of
+the block or leaves their outcome open. The Adagrad tests pulse no row
+credit input in the first cycle after reset, which would return a credit
+never spent. They clear counters and the log only at quiet points, because
+the specification does not give the cycle in which a port event reaches a
+counter. ``STALLS`` of the Adagrad engine is not checked, because its model
+keeps no time. Faults of the Adagrad unit tests' kind were also planted by
+hand in copies of intake (9), lanes (10), issue (12) and csr (6), and each
+was reported on seed 1.
 
-``ada_zipf_rows.txt`` in ``dv/tests/cases/ada/`` holds 20,000 rows drawn by
-``dv/ada/gen/gen_ada_zipf.py`` from a Zipf law of exponent 1.2 over 4,096
-rows, half of them in each table, mapped to rows by a fixed permutation. It
-names 2,602 rows, and the two hottest take 2,164 and 2,163 updates. ``make
-cases`` runs the generator with the others.
+Isolation bound
+~~~~~~~~~~~~~~~
 
-Some cases are not run, because the specification makes them no test of the
-engine or leaves their outcome open:
+The latency limits of the isolation tests come from the Interface
+specification (section Isolation between tenants). Take the other tenants
+that send requests while a quiet tenant is measured, N of them, with weights
+adding up to W and at most M MSHRs held among them. The delay they can add
+to each request of the quiet tenant is at most B, the sum of these terms:
 
-* The row credit inputs are not pulsed in the first cycle after reset. A
-  pulse there returns a credit that was never spent, which a row server must
-  not do and which the engine checks with an assertion.
-* A response while none is owed is sent only when the engine is idle, in
-  ``tb_ada_rows``. The interface specification lets such a response settle
-  a request that is waiting on the row request port, and the model does not
-  follow that rule yet.
-* In ``tb_ada_stress`` the counters, ``ECC_CORRECTED`` and the error log are
-  cleared only at quiet points. The specification orders a clear against an
-  event in the same cycle, but it does not give the cycle in which a port
-  event reaches a counter, and the error log may take three cycles.
-* ``STALLS`` is not checked, because the model does not keep time.
-
-The figures below were measured before ``tb_ada_rows`` gained its steps that
-log each error code first and hold back the row server's credits. With them,
-``make test TEST_JOBS=2 TESTS='ada_rows ada_rows_layout'`` passes its three
-runs in 3.0 to 3.3 CPU seconds each, and both full-size and layout runs also
-pass under ``make coverage`` (section Choosing the coverage runs).
-
-On the present design, ``make test TEST_JOBS=2 TESTS='ada_smoke ada_rows
-ada_rows_layout ada_stress ada_stress_layout ada_fence ada_fence_layout
-ada_reset ada_reset_layout ada_perf_update ada_perf_hot ada_latency_lookup
-ada_latency_update'`` passes all 20 runs, and none of these entries is listed
-in ``dv/known_failures.txt``. The 18 runs of the top-level tests took 138 CPU
-seconds, on cores shared with other work, and the longest, seed 2 of
-``ada_stress_layout``, took 15.3. A seed of ``ada_stress`` checks 10,997 to
-11,157 row requests, 8,024 to 8,129 payloads and 11,865 to 11,888 host
-responses, of which 387 to 481 are POISON and 650 to 785 DECERR or status 3,
-and the engine refuses 59 to 65 requests of other tenants. A seed of
-``ada_reset`` checks 2,799 to 3,015 row requests and 2,630 to 2,823 host
-responses. A seed of ``ada_fence`` admits 25 to 27 of the swept updates up to
-the access cycle, one of them in the access cycle itself, and holds 7 to 9
-by the fence, 5 to 7 of which were presented before the access cycle.
-The measurements were:
-
-.. list-table:: Adagrad engine measurements of ``make test``
+.. list-table:: Terms of the isolation bound
    :header-rows: 1
 
-   * - Measurement
-     - Target
-     - Result
-     - Entry
-   * - row payload cycles that carry a beat, 20,000 stepped updates of the
-       Zipf row list, FP32 and BF16 mixed
-     - at least 95%
-     - 100% (80,000 beats in 80,000 cycles)
-     - ``ada_perf_update``
-   * - the same with every update of one FP32 row
-     - at least 95%
-     - 100%
-     - ``ada_perf_hot``
-   * - lone lookup, host request port to row request port, 64 samples
-     - at most 6 cycles
-     - 5 cycles in every sample
-     - ``ada_latency_lookup``
-   * - lone update with every credit held, last payload beat on the host
-       port to the row request port, 64 samples of both formats
-     - at most 128 cycles
-     - at most 84 cycles, 82.1 on average
-     - ``ada_latency_update``
-   * - update, payload credit pulse to the row request port, over the run of
-       ``ada_perf_update``
-     - at most 152 cycles
-     - at most 78 cycles (also 78 in ``ada_perf_hot``)
-     - ``ada_perf_update``
-   * - row held from its update's payload credit pulse to the last beat of
-       its payload on the row port (H)
-     - at most 150 cycles
-     - at most 83 cycles, in both rate runs
-     - ``ada_perf_update``, ``ada_perf_hot``
+   * - Term
+     - Cycles
+   * - issue slots of the other tenants, and one slot already started
+     - 4 (W + N - 1) + 3
+   * - AR picks of the other tenants
+     - W + N - 1
+   * - replayed waiters of the other tenants' fills, when M is not zero
+     - 4 (M + 2)
+   * - other tenants at the response port, and one response under way
+     - 4 N + 3
 
-The runs above were made before the state and credit rules (section
-Adagrad engine rules) were bound in the engine's harness. With them bound,
-on commit e77a1ef, ``make test TESTS="ada_rows ada_rows_layout ada_stress
-ada_fence ada_reset ada_reset_layout ada_perf_update ada_latency_lookup
-ada_latency_update ada_smoke ada_sys ada_sys_full"`` passed all 19 runs, and
-``make verilate TESTS=ada_rows_layout`` built and passed under Verilator.
-On commit d9ca31c, ``make test TESTS="ada_stress_layout ada_fence_layout
-ada_perf_hot ada_rsp_stray ada_issue ada_state"`` passed all 11 runs with
-the rules bound, so every entry of the engine's harness has run with them.
+A maintenance walk would add 4 (W + N) cycles, and no test runs one while it
+measures. A tenant that has sent nothing takes no slot, pick or port cycle
+and is not counted. ``interference_bound`` in ``dv/tb/bzt_iso_common.svh``
+computes B and prints its terms. A latency passes when it is at most the
+largest latency of the same kind (hit or miss) of the same tenant measured
+alone in the same test, plus B. A miss is measured less its memory time.
+The tests keep to the specification's conditions while they measure:
 
-Under Verilator, ``make verilate VERILATE_JOBS=2 TESTS='ada_rows ada_stress
-ada_fence ada_reset ada_perf_* ada_latency_*'`` passes the 13 runs of the
-full-size entries, with the same measurements but a mean of 82.5 cycles for
-the lone updates, whose random waits differ. Its one shared build took 7
-minutes on four threads. The layout-size entries were not in that run.
-``ada_rows`` and ``ada_reset`` (seed 1) run under Verilator in ``make
-coverage`` (section Coverage results), as ``ada_rows_layout`` and
-``ada_reset_layout`` did before the runs were chosen again, and
-``ada_rows_layout`` passed ``make verilate`` with the rules bound (above).
+* The quiet tenant grants response credits, keeps ``rsp_tready_i`` high and
+  stays within its MSHR and response-row minimums, and every check fails
+  when the ports show it past either.
+* No other tenant has an operation in a data array bank. The flood of
+  ``tb_iso_quota`` has an empty way mask, the stalled tenant of
+  ``tb_iso_stall`` has stopped issuing, and the filler of ``tb_iso_wbfull``
+  has no request left. Traffic in which another tenant hits is measured
+  with no bound.
+* The quiet tenant of ``tb_iso_wbfull`` has a write-back minimum of 0, so by
+  the specification (section Tenant registers) its miss is not allocated
+  instead of waiting, and the bound applies to that miss.
 
-System test
+.. list-table:: Limits of the isolation tests (layout size in parentheses)
+   :header-rows: 1
+
+   * - Test
+     - Limits
+   * - ``tb_iso_quota``
+     - W = 1 and N = 1. B is 119 (47) against the flood at its cap
+       (M = 24 (6)), 151 (63) at the pool (M = 32 (10)) and 119 (47) without
+       credits. The quiet tenant holds at most 8 (2) reads and 4 (2)
+       response rows. The flood's reads reach exactly 24 (6) at its cap and
+       32 (10) at the pool, and its response rows exactly 16 (4) without
+       credits. With AW held off the flood makes 24 to 30 (6 to 12) reads
+       (MSHR cap plus write-back cap plus four entries that can drain W
+       ahead of AW), and the quiet tenant's two lookups of its changed rows
+       count two misses and no hit. ``RREADY`` never low
+   * - ``tb_iso_stall``
+     - W = 1 and N = 1. Without credits M is the stalled tenant's response
+       cap of 16 (4), so B is 87 (39). With the payload held M = 0 and B is
+       15. The 2,000-hit stream takes at most its cycles alone plus B. The
+       first tenant holds at most 4 (2) reads and 16 (4) response rows, and
+       the stalled tenant exactly 16 (4) rows, and 9 requests outstanding
+       while its payload is held. ``RREADY`` never low
+   * - ``tb_iso_wbfull``
+     - W = 1, N = 1 and M = 24 (16), so B is 119 (87). Each miss with the
+       buffer full adds one to ``MISSES`` and ``ADMITS`` only, and no AW
+       handshake occurs while AW is held off. After the drain the filler has
+       24 misses, 24 rejects and 6,144 ``WB_BYTES``, and the quiet tenant
+       one hit, one miss, one admit and 256 ``WB_BYTES``
+
+Stress test
 ~~~~~~~~~~~
 
-``tb_ada_sys`` (``dv/ada/sys/``) runs the Adagrad engine where it is meant
-to sit. ``bzt_pool_train_top`` drives its host ports, its row ports drive
-``bzt_train_top``, and the cache's memory port goes to the AXI memory model
-with latencies of 80 to 400 cycles. The engine's ``host_req_ready_o`` drives
-the pooling engine's request ready, and its ``row_req_ready_i`` is tied high
-because the cache has no request ready. Entry ``ada_sys`` runs the cache and
-the state store at the layout size (four tenants, 32 sets, 16 MSHRs and
-1,024 state words) on seeds 1 and 2, and ``ada_sys_full`` runs them at full
-size on seed 1. Each run starts the Adagrad engine from a random register
-state drawn from its seed, and the file lists bind the rule checkers of the
-cache, the pooling engine and the Adagrad engine. The seed sets the index
-and gradient stream rates, the phases of output backpressure and the memory
-latencies.
+``tb_stress`` sends at least 50,000 accepted requests a seed from every
+tenant in two reset epochs. Each epoch draws a new configuration:
 
-``dv/ada/gen/gen_ada_sys.py`` writes the case file
-``dv/tests/cases/ada/ada_sys.txt`` from a fixed seed, and ``make cases``
-runs it with the other generators. It takes the pooling engine's products
-and sums and the cache's accumulation from the generators of those blocks,
-and performs row-wise Adagrad itself in NumPy float32, step by step as the
-Adagrad engine interface specification gives it (section Arithmetic): the
-squares, the pairwise sum level by level, G, m, the root, the divisor, k and
-the negated products, with ml_dtypes for BF16 and every NaN made canonical
-after each step. It applies the requests in entry order, which is the
-acceptance order at every block of the chain, and writes every pooled row,
-every payload that the engine forwards for a stepped update, the counts of
-forwarded requests, every updated row after the final flush and every word
-of every state region. All tables belong to tenant 2.
+* two or three tables a tenant, FP32 or BF16, of 1,500 to 12,000 rows, so
+  most requests miss and evict. One table starts 1 MiB below the top of the
+  address space in the second epoch (and the first on about half the
+  seeds), so its rows past 4,095 wrap to address 0. A tenant sends 10 to 40
+  percent of its requests to 16 hot rows a table and 10 to 60 percent
+  updates (training only). About 1.5 percent of requests are answered
+  DECERR;
+* tenants 0 and 1 on one and two ways and the others on random masks,
+  weights from 0 to 15, MSHR, response-row and write-back minimums that sum
+  to at most the pool with caps from 1 to the pool (with ``+caps_above_pool``
+  one cap in eight from the pool plus one to 255), a write-back minimum of
+  at least 1 for every tenant of the training top, sketch regions of random
+  size, and aging windows of 8 to 1,500 lookups (off for about one tenant in
+  eight);
+* a memory with random 80 to 400 cycle latency, interleaved R beats, B out
+  of order and random readies, SLVERR or DECERR on every fill of three
+  ranges of 4 to 8 rows and three hot rows, and on every write of one or two
+  hot rows of about half the tenants. In the second epoch one tenant gets
+  two failing rows more than its share, so its tables can be poisoned whole;
+* hosts with random request, payload, credit and ready rates redrawn every
+  3,000 to 15,000 cycles, payloads held up to 300 cycles or sent before
+  their request, and one tenant that grants no response credit for 5,000 to
+  40,000 cycles at a time.
 
-The case file also names failing rows, whose reads the memory model answers
-with SLVERR or DECERR from the run they precede. By the cache interface
-specification (section Errors) every request of such a row waits on a fill
-that fails, so it is answered POISON and the row is never placed. The
-generator follows the Adagrad engine interface specification for a stepped
-update answered POISON by the row server: the weights keep their value, but
-the state step taken at admission stays, and the next update of the word
-uses the advanced m. A bag with a request of a failing row has status POISON.
-The generator writes the data of such a forward bag as zero, and the harness
-does not compare it, because the pooling engine interface specification
-(section Output) says it must not be used.
+Under traffic two workers write flushes and invalidates of a table, a tenant
+or everything and ``POISON_CLEAR`` at random times, and a third rewrites way
+masks and weights. A refusal fails the test unless another command was busy
+or the same place finished a poison clear less than 5,000 cycles before.
+Each epoch ends with a drain, a flush of everything and the counter check.
+The second starts with reset asserted between clock edges under traffic and
+maintenance, after which the model and configuration start over. The checks
+are:
+
+* every response. A row whose writes fail holds the value built by its
+  updates answered OKAY or, once the block may have dropped it (after a
+  POISON response or while a maintenance command of its table runs), HBM's
+  value, and its responses may be POISON;
+* after each maintenance command, every row in scope holds in HBM a value
+  it had between the write of the command and its completion, and after the
+  final flush HBM equals the model;
+* per tenant and epoch, ``DECERRS`` equals the model's DECERRs,
+  ``HITS + MISSES`` lies between the distinct rows answered OKAY and the
+  requests answered without DECERR, ``MISSES`` is at least the tenant's AR
+  bursts and ``ADMITS + REJECTS`` equals ``MISSES``. ``WB_BYTES`` summed over
+  the tenants is 256 times the AW handshakes, because a write-back may be
+  charged to a tenant other than the row's owner;
+* ``ERR_COUNT`` equals the failed fills plus the failed writes, and in the
+  second epoch at most the failed fills plus twice the failed writes,
+  because a failed write may add a ``POISON_FULL`` event;
+* a row of a wholly poisoned table whose writes succeed keeps its value;
+* after the reset, ``MAINT_STATUS``, ``MAINT_DONE``, ``ERR_STATUS``, the way
+  masks, ``HITS`` and ``MISSES`` read their reset values.
+
+Plusargs change the run for investigation: ``+requests=N``,
+``+no_fill_errors``, ``+no_write_errors``, ``+no_poison_full``,
+``+no_error_count`` and ``+wb_minimum_zero`` (write-back minimums from 0,
+which the specification allows only for tenants that send no updates).
+
+Adagrad engine system test
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_ada_sys`` (``dv/ada/sys/``) places the Adagrad engine between
+``bzt_pool_train_top`` and ``bzt_train_top``, with the memory model at 80 to
+400 cycles. The engine's ``host_req_ready_o`` drives the pooling engine's
+request ready and its ``row_req_ready_i`` is tied high. ``ada_sys`` runs the
+cache and store at the layout size (four tenants, 32 sets, 16 MSHRs, 1,024
+state words) and ``ada_sys_full`` at full size. The seed sets the stream
+rates, the output backpressure and the memory latencies. All tables belong
+to tenant 2.
 
 .. list-table:: Tables of the system test
    :header-rows: 1
 
    * - Table
-     - Format
-     - Rows
-     - Adagrad state words
-   * - 5
-     - FP32
-     - 512
-     - 0x000 to 0x1FF
-   * - 6
-     - FP32
-     - 64
-     - 0x1C0 to 0x1FF, shared with table 5
-   * - 17
-     - FP32
-     - 1,024
+     - Format and rows
+     - State words
+   * - 5, 6
+     - FP32, 512 and 64
+     - 0x000 to 0x1FF, and 0x1C0 to 0x1FF shared with table 5
+   * - 17, 45
+     - FP32 and BF16, 1,024 each
      - none (raw)
    * - 40
-     - BF16
-     - 384
+     - BF16, 384
      - 0x200 to 0x37F
-   * - 45
-     - BF16
-     - 1,024
-     - none (raw)
-   * - 50
-     - FP32
-     - 32
-     - 0x380 to 0x39F
-   * - 51
-     - BF16
-     - 32
-     - 0x3A0 to 0x3BF
+   * - 50, 51
+     - FP32 and BF16, 32 each
+     - 0x380 to 0x39F and 0x3A0 to 0x3BF
 
-The trace is sent in five runs. The harness releases a run's entries and
-gradient rows, waits until its last bag has left the output and the engine
-reads idle with every credit home (``STATUS`` 0x00081001), and then makes
-the register writes that come before the next run. A run's other actions
-are made under traffic once a given number of its bags are out.
+The trace is sent in five runs. Between runs the harness waits until the
+last bag has left and the engine reads idle with every credit home
+(``STATUS`` 0x00081001), and then writes the settings of the next run.
+Other actions are made under traffic once a given number of bags are out.
 
 .. list-table:: Runs of the system test
    :header-rows: 1
@@ -2139,129 +1420,81 @@ are made under traffic once a given number of its bags are out.
      - Before the run
      - Under traffic
    * - 1
-     - 128 over tables 5, 6, 17, 40 and 45
-     - ``LR`` 0.1, ``EPS`` 1e-8, ``INIT`` of tables 5, 6 (whose value
-       then holds in the shared words) and 40
+     - 128 over tables 5, 6, 17, 40, 45
+     - ``LR`` 0.1, ``EPS`` 1e-8, ``INIT`` of 5, 6 and 40
      - cache flush of table 5 after 64 bags
    * - 2
-     - 96 over the same tables, with no update of table 40
-     - ``LR`` 0.05, ``EPS`` 1e-3, ``WRITE`` of the most stepped word of
-       tables 5 and 40
-     - ``INIT`` of table 40 after 24 bags, cache flush of the tenant after
-       60
+     - 96, no update of table 40
+     - ``LR`` 0.05, ``EPS`` 1e-3, ``WRITE`` of the most stepped word of 5
+       and 40
+     - ``INIT`` of 40 after 24 bags, cache flush of the tenant after 60
    * - 3
-     - 128 over the same tables
+     - 128
      - none
-     - ``CTRL.enable`` of the Adagrad engine cleared for 3,000 cycles after
-       32 bags, cache invalidate of table 40 after 64
+     - ``CTRL.enable`` cleared for 3,000 cycles after 32 bags, cache
+       invalidate of table 40 after 64
    * - 4
-     - 64 over tables 50, 51, 17 and 45, with zeros and subnormals in the
-       gradients and, in some rows, a value whose square or product
-       overflows, an infinity or a NaN
-     - ``INIT`` of tables 50 and 51
+     - 64 over tables 50, 51, 17, 45 with zeros, subnormals, overflowing
+       squares or products, infinities and NaNs
+     - ``INIT`` of 50 and 51
      - cache flush of table 51 after 32 bags
    * - 5
-     - 48 over tables 5, 6, 17, 40 and 45, each entry of tables 5, 40, 17
-       and 45 naming one of its table's failing rows with a probability of
-       0.15
-     - reads of two rows of each of tables 5 and 17 fail with SLVERR, and of
-       two rows of each of tables 40 and 45 with DECERR. No earlier run
-       touches these rows, so no copy of them is in the cache
+     - 48, each entry of 5, 40, 17 and 45 naming a failing row with
+       probability 0.15
+     - reads of two rows of each of 5 and 17 fail with SLVERR and of 40 and
+       45 with DECERR. No earlier run touches them
      - cache flush of the tenant after 24 bags
 
-Rows are drawn from a Zipf distribution (exponent 1.1) over each table.
-Bags are backward with a probability of 0.45 (0.6 in run 4 and 0.5 in run 5)
-and BF16 with 0.45, hold 1 to 32 entries (16 in runs 4 and 5) of the tables
-of their format, and have a few empty entries and empty bags. The trace has
-464 bags (235 backward, 31 of them POISON), 6,731 entries, 3,498 lookups,
-1,628 stepped and 1,447 raw updates, and 842 updated rows. Of these requests,
-50 name the eight failing rows: 25 lookups, 10 stepped and 15 raw updates. The ``INIT`` under traffic rewrites a region
-that no update of its run reaches, and every other state command and
+Rows are Zipf (exponent 1.1). Bags are backward with probability 0.45 (0.6
+in run 4, 0.5 in run 5), BF16 with 0.45, and hold 1 to 32 entries (16 in runs
+4 and 5). The trace has 464 bags (235 backward, 31 POISON), 6,731 entries,
+3,498 lookups, 1,628 stepped and 1,447 raw updates and 842 updated rows, and
+50 requests name the eight failing rows. The ``INIT`` under traffic rewrites
+a region that no update of its run reaches, and every other command and
 setting comes with the chain drained, so the expected values do not depend
-on timing.
+on timing. By the cache interface specification (section Errors) every
+request of a failing row waits on a failing fill and is answered POISON. The
+state step taken at admission of a stepped update answered POISON stays, and
+the next update of the word uses it. A POISON forward bag's data is not
+compared (Pooling engine interface specification, section Output).
 
-.. list-table:: System test checks
+The harness checks the host link (requests in entry order, no tag reused
+before its response, POISON for a failing row and OKAY otherwise), the
+admissions (credit pulses taken in order, payload credits with updates only,
+no stepped update from an ``INIT`` or ``WRITE`` access cycle to the last busy
+``STATE_STATUS`` read, none while ``CTRL.enable`` is clear, command end
+bounds as in the harness), the row link (requests in entry order, one
+response credit the cycle after each request, stepped payloads bit for bit
+against the generator, raw payloads equal to the pooling engine's, POISON
+counts), every output beat, and at the end every updated row of the image
+bit for bit, no write of a failing row, every state word by ``READ``, and
+the counters of all three blocks. The cache's ``ERR_COUNT`` lies between 1
+and the requests of failing rows, because one failed fill can serve several
+requests. No error interrupt is raised before the first failing row and all
+three are raised at the end. The test sends no error on B, no RAM fault, no
+other tenant's request and no reset, and the engine makes no own response.
+
+Corner cases
+~~~~~~~~~~~~
+
+.. list-table:: Corner cases of the requirements
    :header-rows: 1
 
-   * - Where
-     - What is checked
-   * - host link
-     - every request in entry order with the tenant, no tag sent again before
-       its response, every response to a waiting tag with its opcode and
-       status, POISON for a request of a failing row and OKAY for any other
-   * - admissions
-     - each request credit pulse taken as the admission of the oldest request
-       not yet admitted, with a payload credit pulse in the same cycle for an
-       update and only then, and no pulse at another tenant's bit. No
-       stepped update is admitted after the access cycle of an ``INIT`` or
-       ``WRITE`` up to the wait cycle of the last ``STATE_STATUS`` read that
-       shows it busy, and no request while ``CTRL.enable`` is clear. No busy
-       reading lies past the end bound of its command (n + 40 cycles for an
-       ``INIT`` of n words, 41 for a ``WRITE`` and 8 for a ``READ``)
-   * - row link
-     - every request in entry order with the tenant, a response credit pulse
-       in the cycle after each request and at no other time, every stepped
-       payload bit for bit against the generator, every raw payload equal to
-       the pooling engine's payload of the same update, and every cache
-       response with status POISON for a request of a failing row and OKAY
-       for any other. The count of POISON responses on each link equals
-       the generator's count of requests of failing rows
-   * - output
-     - every beat of every bag: the pooled row of a forward bag with status
-       OKAY, the zero beat of a backward bag, bag id, direction and the
-       status that the generator gives
-   * - end
-     - after a flush of every table, each updated row of the memory image
-       bit for bit, every other line written equal to the memory default,
-       and no line of a failing row written. Every word of the seven
-       regions read with ``READ``, neither corrected nor uncorrectable, so
-       the words of failing rows hold every state step of their updates.
-       ``LOOKUPS``, ``UPDATES`` and ``RAW_UPDATES`` against the generator's
-       counts. ``ROW_ERRORS`` and ``ERR_COUNT`` equal to the stepped updates
-       of failing rows, ``ERR_STATUS`` valid with code ``ROW_POISON``, table
-       zero and overflow set (its tag is not checked), ``OWN_RSPS`` and
-       ``ECC_CORRECTED`` zero. The pooling engine's bag and request
-       counters, ``ERR_BAGS`` equal to the POISON bags and ``ERR_COUNT``
-       equal to the requests of failing rows. The cache's ``ERR_COUNT``
-       between 1 and the requests of failing rows, because each failed fill
-       is one event and a fill can serve several waiting requests, and its
-       DECERR counter zero
-   * - throughout
-     - no error interrupt of any of the three blocks before the first
-       failing row is set, all three raised at the end, and no unknown
-       valid, ready or credit on either link
+   * - Corner case
+     - Entries
+   * - an update to a row whose write-back is in flight, followed by a read
+     - ``top_corner_wb_update``
+   * - a way mask shrunk while dirty rows live in the removed ways
+     - ``top_corner_way_mask``
+   * - a fill error with merged lookups and updates
+     - ``top_corner_fill_merge``
+   * - a sweep halving a counter word that is being incremented
+     - ``sketch_sweep``
+   * - a table flush while updates to it keep arriving
+     - ``top_corner_flush_updates``
 
-The read errors of run 5 are the only errors of the test. It sends no
-error on B, because a write error poisons its key and which later requests
-see POISON then depends on timing. It injects no error into the cache's or
-the engine's RAMs, and sends no request of another tenant and no reset in
-mid-traffic, and the engine makes no response of its own. Settings are
-written only with the chain drained, because the updates that a write under
-traffic reaches depend on timing.
-
-Case files made by copies of the generator with one deliberate test bug
-each were run on seed 1 at the layout size, and each failed: a sequential
-sum in place of the pairwise one, the ``INIT`` under traffic left out of the
-model, and ``LR`` left at 0.1 after its write. These three were run on the
-trace before run 5 was added. Two more were run on seed 1 with run 5, and
-each failed. A generator that dropped the state step of a stepped update
-answered POISON gave four stepped payloads and four state words of failing
-rows that differ. A harness that named the failing rows but set no error
-range in the memory model saw status OKAY where POISON was expected on both
-links and at the output. A copy of the harness that
-widened the window of the ``CTRL.enable`` check by 100 cycles on each side
-reported admissions just before the clear.
-
-On the present design, ``make test TESTS='ada_sys*'`` passes all three
-runs, in 43 and 44 CPU seconds for the two layout-size seeds, each about
-71,000 cycles, and 61 CPU seconds at full size, about 45,000 cycles. The
-``INIT`` under traffic took 396 cycles from its first register write, while
-45 to 71 requests crossed the row link. In run 5, 50 POISON responses
-crossed each link, and the cache counted 37 and 35 failed fills on the two
-layout-size seeds and 27 at full size. These runs were made before the
-Adagrad engine's rules were bound in the system test. With them bound, both
-entries passed their three runs on commit e77a1ef, in the run given in
-section Engine tests.
+The findings of the design review and the protocol models name their tests
+in the Design review document.
 
 Cover points
 ------------
