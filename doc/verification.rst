@@ -178,30 +178,11 @@ The harness checks that every ready, valid and credit output is low while
 expires. The model prints at the end of every test the requests answered by
 opcode and status and the number of per-row order checks made. A test starts
 with the task ``setup``, which resets the block, sets the default hosts and
-gives each tenant one table. Steps that several tests share are harness
-tasks, so a change of timing is made in one place:
-
-.. list-table:: Shared harness tasks
-   :header-rows: 1
-
-   * - Task
-     - What it does
-   * - ``drain``
-     - waits until every request is answered, then 300 cycles (``settle``)
-       for the retirements and writes that follow the last response
-   * - ``read_counter``, ``expect_delta``
-     - read a counter of a tenant, and fail when it moved by other than the
-       expected amount since an earlier reading
-   * - ``sum_counter``, ``clear_counters``, ``set_way_masks``
-     - sum one counter over every tenant, clear every counter, and write one
-       way mask to every tenant
-   * - ``fixed_memory``
-     - one fixed memory latency, with AR always ready and AW and W as well
-       where the test writes back
-   * - ``fill_every_way``
-     - places a dirty row in every way of every set and waits for the fill
-   * - ``key_of``
-     - the key of a table's row as the reference model takes it
+gives each tenant one table. Shared steps are harness tasks, so a change of
+timing is made in one place: ``drain`` (every request answered, then 300
+cycles for retirements and writes), ``read_counter`` and ``expect_delta``,
+``sum_counter``, ``clear_counters``, ``set_way_masks``, ``fixed_memory``,
+``fill_every_way`` (a dirty row in every way) and ``key_of``.
 
 Two includes hold processes of a test module: the count of AW handshakes per
 row (``dv/tb/bzt_aw_count.svh``) and the start-up and counting of the two
@@ -300,49 +281,14 @@ specification leaves its outcome open. It keeps no time, so it does not
 predict ``STALLS`` nor which event the log keeps when several come in one
 cycle. Mismatches are counted in ``errors`` and the first 40 are reported.
 
-The test tells the model each port event in the cycle it happened. Within
-one cycle the admissions come first, so that a register write or state
-command in its access cycle applies to the requests admitted after it.
-
-.. list-table:: Adagrad engine model calls
-   :header-rows: 1
-
-   * - Call
-     - When
-   * - ``reset()``
-     - the engine, host and row server are reset
-   * - ``write_register(addr, data, strobes)``
-     - an APB write, in its wait cycle. Returns the expected ``PSLVERR``
-   * - ``state_done()``
-     - ``STATE_STATUS.busy`` falls
-   * - ``take_request(req, first_cycle)``, ``take_payload_beat(tid, data)``
-     - a handshake on the host request or payload port. Each returns the
-       refusal that it logs
-   * - ``admit()``
-     - a pulse on ``host_req_credit_o``
-   * - ``grant_response_credit()``, ``return_row_credits(requests, rows)``
-     - credit pulses on ``host_rsp_credit_i`` and the row credit inputs
-   * - ``row_response_beat(tid, data, last, user)``
-     - a handshake on the row response port
-   * - ``check_row_request``, ``check_row_payload_beat``,
-       ``check_host_response_beat``, ``check_state_read``
-     - an output to check
-   * - ``corrupt_word(word, uncorrectable)``
-     - a fault injected into a state word
-   * - ``settle()``
-     - every admitted update has made its state write, for example once
-       ``STATUS.idle`` has been read
-   * - ``counter()``, ``ecc_corrected``, ``err_status()``, ``err_row()``,
-       ``irq()``, ``state_word()``
-     - the expected registers and store
-
-The harness gives the model, in each cycle, the admissions first (each at a
-pulse of ``host_req_credit_o``), then a register write in its access cycle,
-then the requests and payload beats taken in the cycle before, because the
-engine counts its intake queue and payload rows in the cycle after the
-handshake. Row requests, row payload beats, host response beats and row
-response beats follow, and the credit pulses that the engine receives come
-last, because the engine counts them in the next cycle. The harness itself
+A test reports each port event to the model (``take_request``, ``admit``,
+``write_register``, ``row_response_beat`` and the like) in the cycle it
+happened, in this order within a cycle: admissions (each a pulse of
+``host_req_credit_o``), a register write in its access cycle, the requests
+and payload beats taken in the cycle before, then the row and host beats,
+and last the credit pulses that the engine receives. The order follows the
+engine, which counts its intake and payload rows in the cycle after the
+handshake and its credits in the next cycle. The harness itself
 checks that:
 
 * every valid, ready and credit output, ``pready_o`` and ``irq_o`` are low
@@ -446,7 +392,9 @@ Generated inputs
 ~~~~~~~~~~~~~~~~
 
 The files in ``dv/tests/cases/`` are written from fixed seeds with NumPy and
-ml_dtypes, and each names its generator in its first lines. Run a generator
+ml_dtypes by ``dv/gen/gen_traces.py`` (the cache's), ``dv/pool/gen/`` (the
+pooling engine's ``pool_*``) and ``dv/ada/gen/`` (``ada/*``), and each names
+its generator in its first lines. Run a generator
 from the repository root, for example ``python3 dv/gen/gen_traces.py``.
 ``make cases`` runs every generator into the build folder and compares what
 they write with ``dv/tests/cases/``.
@@ -455,75 +403,60 @@ they write with ``dv/tests/cases/``.
    :header-rows: 1
 
    * - File
-     - Generator
      - Contents
    * - ``fp_vectors.hex``
-     - ``dv/gen/gen_traces.py``
      - FP32 and BF16 addition vectors (specials, subnormals, exact ties)
        with the NumPy float32 and ml_dtypes bfloat16 sums
    * - ``pay_fp32.hex``, ``pay_bf16.hex``
-     - ``dv/gen/gen_traces.py``
      - 32 update payload rows in each format
    * - ``zipf_trace.hex``, ``zipf_image.hex``
-     - ``dv/gen/gen_traces.py``
      - 3,000 requests with Zipf rows (exponent 1.2) over an FP32 table of
        4,096 rows, 15 percent updates, and the image of every updated row
        after accumulation in trace order
    * - ``scan_trace.hex``, ``scan_image.hex``
-     - ``dv/gen/gen_traces.py``
      - 1,600 requests scanning 768 rows of a BF16 table with a hot set of 16
        rows that takes every update, and its image
    * - ``pool_mul.txt``
-     - ``dv/pool/gen/gen_pool_cases.py``
      - 1,241 FP32 products: every pair of 27 special values, 64 halfway
        cases, 192 that underflow or overflow and 256 random pairs
    * - ``pool_narrow.txt``
-     - ``dv/pool/gen/gen_pool_cases.py``
      - 263 roundings of FP32 to BF16: the special values, 96 ties, 12 values
        each near overflow, among the subnormals and among the NaNs, and 128
        random values
    * - ``pool_fwd.txt``
-     - ``dv/pool/gen/gen_pool_cases.py``
      - 62 forward bags in FP32 and BF16 with weights, rows and pooled row:
        special values and weights, cancellation, opposite infinities,
        subnormals, ties, overflow, and random bags of 1 to 64 entries
    * - ``pool_bwd.txt``
-     - ``dv/pool/gen/gen_pool_cases.py``
      - 52 backward payloads, each a weight and a gradient row with the
        payload row that results
    * - ``pool_sys_train.txt``, ``pool_sys_infer.txt``
-     - ``dv/pool/gen/gen_pool_sys.py``
      - bag traces with Zipf rows (exponent 1.1) over three tables of tenant
        2, with every gradient row, pooled row and updated row: 320 bags (128
        backward, 8,316 entries, 774 rows updated) for training and 240
        forward bags (5,649 entries) for inference
    * - ``ada/ada_rate.txt``
-     - ``dv/ada/gen/gen_ada_cases.py``
      - 2,624 factors with the square root and divisor: every special m with
        seven values of eps, every pair of 20 specials of lr and eps at
        m = +0, exact roots and quotients, quotients that tie below the
        normal range, and 1,800 random operands
    * - ``ada/ada_steps.txt``
-     - ``dv/ada/gen/gen_ada_cases.py``
      - 68 stepped updates, half in each format, with every intermediate
        value (squares, each level of the sum, G, m, root, divisor, k,
        products, payload), including zeros, subnormals, infinities, NaN,
        overflowing squares or sums, m reaching infinity, NaN and negative m,
        a zero divisor, lr zero and payloads that overflow BF16
    * - ``ada/ada_seq.txt``
-     - ``dv/ada/gen/gen_ada_cases.py``
      - three request sequences at 1,024 state words with 64 lookups and 129
        stepped, 46 raw, 61 out-of-range and 7 poisoned updates, shared
        words, settings, ``INIT`` and ``WRITE`` between requests and words
        made uncorrectable or given one bit in error, with every word's final
        value and the count of corrected words
    * - ``ada/ada_zipf_rows.txt``
-     - ``dv/ada/gen/gen_ada_zipf.py``
      - 20,000 rows from a Zipf law of exponent 1.2 over 4,096 rows, half in
        each of two tables, mapped by a fixed permutation. It names 2,602
        rows, and the two hottest take 2,164 and 2,163 updates
    * - ``ada/ada_sys.txt``
-     - ``dv/ada/gen/gen_ada_sys.py``
      - the trace of ``tb_ada_sys`` with every expected value (section
        Adagrad engine system test)
 
@@ -544,12 +477,10 @@ settings::
 
     $(SIM_CMD) -f dv/tb/train.f dv/model/bzt_ref_fp.c --top tb_rows --seed 1
 
-Every test draws its random choices from the seed, so a failing seed
-repeats. ``make test`` starts one run a core (``TEST_JOBS``, from ``nproc``),
+A failing seed repeats. ``make test`` starts one run a core (``TEST_JOBS``, from ``nproc``),
 each on one thread (``SIM_RUN_OPT``), and prints each run as it ends with its
-wall and CPU time. Every run compiles its own design, because every harness
-test loads C code and the simulator shares a compile only between runs that
-load none. The times go to ``build/test/times.txt``, and the next run starts
+wall and CPU time. Every run compiles its own design, because the simulator
+shares a compile only between runs that load no C code. The times go to ``build/test/times.txt``, and the next run starts
 its longest runs first by it. Without the file, as in CI, the stress runs
 start first and the unit tests last. A run that has not ended after 1,800 s
 of wall time (``--timeout``) is stopped and fails. That limit only catches a
@@ -1496,102 +1427,276 @@ Corner cases
 The findings of the design review and the protocol models name their tests
 in the Design review document.
 
+Results
+-------
+
+The figures below were measured by ``make test`` on seed 1 at full size,
+unless another seed or size is named. Every measured target is met. The
+pooling engine's figures were measured again, unchanged, in
+``make test TESTS='pool_*'`` on commit 5c87dac.
+
+.. list-table:: Measured figures of ``make test``
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Entry
+   * - cache hit latency, cycles
+     - at most 12
+     - 11
+     - ``perf_hit``
+   * - cache response-port use, all hits
+     - at least 0.95
+     - 1.00
+     - ``perf_hit``
+   * - AXI read bandwidth, all misses, 150-cycle memory
+     - at least 0.90
+     - 0.99
+     - ``perf_miss``
+   * - the same, update misses with dirty victims
+     - at least 0.90
+     - 0.925, write bandwidth 0.927
+     - ``perf_update_miss``
+   * - the same, half lookups and half updates with dirty victims
+     - at least 0.90
+     - 0.993 (0.994 on seed 2), write bandwidth 0.987 (0.980)
+     - ``perf_mixed_miss``
+   * - read shares at weights 4:2:1:1, lookups and then update misses
+     - within 5 percent of 0.5, 0.25, 0.125, 0.125
+     - 0.500, 0.250, 0.125, 0.125 in both
+     - ``perf_shares``, ``perf_update_shares``
+   * - Zipf tenant's hit rate change when a scan on disjoint ways starts
+     - at most 0.01
+     - +0.0013 (0.5662 alone, 0.5675 with the scan)
+     - ``perf_isolation``
+   * - eight waiters per miss: cycles between responses of a row, last R
+       beat to last response, responses per cycle
+     - none set (the replay issues one beat a cycle)
+     - 8.40, 85.2, 0.246
+     - ``perf_merge_miss``
+   * - W use, 16 queued write-backs, and a flush of 4,096 dirty rows
+     - none set
+     - 1.00 and 0.80
+     - ``perf_writeback``
+   * - pooling response-port use, 20,000 rows, 20 and 400-cycle row server
+     - at least 95%
+     - 100% and 100%
+     - ``pool_perf_fwd``, ``pool_perf_fwd_slow``
+   * - pooling payload-port use, 20,000 updates
+     - at least 95%
+     - 100%
+     - ``pool_perf_bwd``
+   * - pooling output latency, 24 samples
+     - at most 16 cycles
+     - 12 cycles
+     - ``pool_latency``
+   * - one-entry bags, 1,900 each way
+     - one bag per 4 cycles
+     - 4.0 cycles a bag both ways
+     - ``pool_perf_bags``
+   * - Adagrad row payload cycles with a beat, Zipf rows, and one hot row
+     - at least 95%
+     - 100% (80,000 beats in 80,000 cycles) and 100%
+     - ``ada_perf_update``, ``ada_perf_hot``
+   * - lone lookup, host request port to row request port, 64 samples
+     - at most 6 cycles
+     - 5 in every sample
+     - ``ada_latency_lookup``
+   * - lone update with every credit held, last host payload beat to row
+       request port, 64 samples
+     - at most 128 cycles
+     - at most 84, 82.1 on average
+     - ``ada_latency_update``
+   * - update, payload credit pulse to row request port
+     - at most 152 cycles
+     - at most 78 (also in ``ada_perf_hot``)
+     - ``ada_perf_update``
+   * - row held from its payload credit pulse to its last payload beat (H)
+     - at most 150 cycles
+     - at most 83 in both rate runs
+     - ``ada_perf_update``, ``ada_perf_hot``
+
+The flush figure of ``perf_writeback`` is bound by the walk, which copies one
+dirty row every five cycles (4,096 writes in 20,463 cycles), not by W. Two
+windows of the Zipf tenant alone gave 0.5679 and 0.5670, so that measurement
+repeats to about 0.001.
+
+.. list-table:: Tenant isolation figures of ``make test`` (``iso_*``, seed 1, layout size in parentheses where it differs)
+   :header-rows: 1
+
+   * - Figure
+     - Limit
+     - Measured
+   * - flood's reads outstanding at cap 24 (6), and at the pool
+     - the cap, reached, and 32 (10)
+     - 24 (6) and 32 (10)
+   * - flood's response rows without credits, cap 16 (4)
+     - the cap, reached
+     - 16 (4)
+   * - flood's reads with AW held off
+     - 32 (14)
+     - 31 (13)
+   * - quiet tenant's largest miss alone, then against the flood at its
+       cap, at the pool and without credits
+     - alone plus 119, 151, 119 (47, 63, 47)
+     - 20, then 27, 23, 27 (20, then 27, 27, 27)
+   * - first tenant's 2,000-hit stream alone, beside a tenant without
+       credits, beside a tenant holding its payload
+     - alone plus 87 (39), then plus 15
+     - 8,012, 8,012 and 8,012 cycles
+   * - that stream's largest hit and miss latency in the three cases
+     - alone plus 87 (39), then plus 15
+     - hits 71, misses 20 in every case
+   * - both running tenants' stream in the three cases
+     - none
+     - 8,012 cycles in every case
+   * - miss whose dirty victim meets a full write-back buffer
+     - alone plus 119 (87)
+     - 20, as alone
+   * - hot rows' hit rate alone and with a one-touch scan
+     - every hot lookup hits
+     - 1.0000 and 1.0000
+   * - ``STALLS`` over a payload 504 cycles after its update
+     - 503 to 508
+     - 504
+   * - read shares after writing 4:2:1:1, then 1:1:4:2
+     - within 5 percent
+     - 0.500, 0.250, 0.125, 0.125, then 0.125, 0.125, 0.500, 0.250
+       (0.4998, 0.2500, 0.1251, 0.1251, then 0.1251, 0.1251, 0.4999, 0.2499)
+   * - second tenant's rows in the removed ways, before and after the first
+       tenant's misses
+     - none lost
+     - 64 and 64
+
+Against the read behaviours of the memory model, the quiet tenant alone
+measured 20 cycles, or 22 on seeds 2 and 3 with deferred bursts, and each
+limit is that plus B.
+
+.. list-table:: Quiet tenant's largest miss less memory time, ``axi_r_iso_quota_*`` of ``make test``, largest over the seeds, limit in parentheses
+   :header-rows: 1
+
+   * - Memory
+     - At the flood's cap
+     - At the pool
+     - Without credits
+   * - pauses, seeds 1 to 3
+     - 26 (139)
+     - 29 (171)
+     - 26 (139)
+   * - bursts set aside, seeds 1 to 3
+     - 26 (139)
+     - 25 (171)
+     - 24 (139)
+   * - deferred bursts, seeds 1 to 3
+     - 23 (141)
+     - 24 (173)
+     - 23 (141)
+   * - pauses, layout size, seeds 1 and 2
+     - 23 (67)
+     - 25 (83)
+     - 23 (67)
+   * - bursts set aside, layout size, seeds 1 and 2
+     - 21 (67)
+     - 24 (83)
+     - 23 (67)
+   * - deferred bursts, layout size, seeds 1 and 2
+     - 23 (67)
+     - 23 (83)
+     - 22 (67)
+
+Under the same behaviours ``tb_iso_reprogram`` and ``tb_shares`` at full size
+kept every share within 2.2 percent of its target (0.1277 against 0.125 with
+pauses, seed 2). At layout size ``tb_iso_reprogram`` reported weight 4 at
+0.4644 with bursts set aside and 0.4545 with deferred bursts (seed 1), with
+no limit. In each stress run the memory made 23,364 to 26,096 set-aside
+bursts, 366,798 to 400,215 pause cycles or 11,226 to 12,606 deferred bursts,
+out of 37,000 to 43,300 bursts.
+
+The gate-level lists define ``BZT_NETLIST``, so the harness instantiates the
+synthesized netlist without size parameters and stops unless it runs at the
+layout size. The engines' reset tests (``tb_pool_gate_reset``,
+``tb_ada_gate_reset``) start the netlist from an unknown state, hold reset
+for 8 cycles, check that the handshake, credit and interrupt outputs, ``pready_o`` and
+``pslverr_o`` are known in reset and for 200 cycles after it, that the
+handshake and credit outputs and ``pready_o`` are low in reset, and read the
+identification registers. With ``tb_pool_rows`` they
+passed on both pooling tops (``make pnr-gate-pool_train
+pnr-gate-pool_infer``, commit ff2879b, seed 1), and with ``tb_ada_smoke`` on
+the Adagrad engine (``make pnr-gate-ada``, seed 1). The routed netlists were
+proved equal to their RTL (Synthesis, sections Layout results and Adagrad
+engine layout).
+
 Cover points
 ------------
 
-The cover points of the test plan are covergroups in ``dv/tb/bzt_cover.sv``.
-The module is bound into the harness by the coverage build only, and samples
-the ports of the block and, where a point is internal, the unit interfaces
-named in the Microarchitecture page and a few registers of the sketch unit.
-Each group is built at the first clock edge of the harness that runs, and
-its bins are read from the coverage data by the report of ``make coverage``
-(Verilator's ``get_coverage()`` returns 0). The groups are members of a
-class that each bound instance builds, because Verilator samples a group
-declared in a module with several instances from the variables of one
-instance only, and a shared build holds one instance per test. In the data
-a bin is named ``__vlAnonCG_<group>.<point>.<bin>``. The bins of ``reset_cg`` take
-the reads, writes and responses outstanding at the last clock edge before
-reset asserts, because a test clears the model's requests just before it
-asserts reset. The model also prints, at the end of every test, the requests
-answered by opcode and status and the number of per-row order checks made.
+The cover points are covergroups in ``dv/tb/bzt_cover.sv``,
+``dv/pool/tb/bzt_pool_cover.sv`` and ``dv/ada/tb/bzt_ada_cover.sv``. Each is a
+class of groups that a module, bound into its harness by the coverage build
+only, builds at the first clock edge. A class is used because Verilator
+samples a group declared in a module with several instances from one
+instance only, and a shared build holds one instance per test. The report
+of ``make coverage`` reads the bins from the coverage data, where a bin is
+named ``__vlAnonCG_<group>.<point>.<bin>``. An event that lasts several
+cycles is sampled in its first cycle.
 
-.. list-table:: Covergroups and the tests expected to reach them
+.. list-table:: Cache covergroups
    :header-rows: 1
 
    * - Group
      - Bins
      - Sampled from
-     - Tests
    * - ``response_cg``
      - opcode x status (OKAY, POISON, DECERR) x table format
-     - last response beat, with the format of the table at acceptance
-     - ``tb_rows``, ``tb_trace``, ``tb_fill_error``, ``tb_decerr``
+     - last response beat, with the format at acceptance
    * - ``decerr_cg``
      - opcode x cause (disabled, wrong owner, row out of range)
      - keyhash check result
-     - ``tb_decerr``
    * - ``miss_cg``
      - opcode x MSHR allocation or merge
      - tagpipe command to mshr
-     - ``tb_rows``, ``tb_review_fillbuf``
    * - ``forward_cg``
      - opcode x allocation from a write-back entry, or held for a write
        awaiting B
      - tagpipe command to mshr
-     - ``tb_review_wbread``, ``tb_model_cases``
    * - ``retire_cg``
      - placed clean or changed, rejected and dropped, rejected and written,
-       admitted clean row not placed (the no-allocate fallback), fill error
-     - tagpipe retirement and its outcome
-     - ``tb_perf_update_miss``, ``tb_fill_error``, ``tb_quota_caps``
+       admitted but not placed (no-allocate fallback), fill error
+     - tagpipe retirement
    * - ``maint_cg``
      - flush and invalidate of a table, a tenant and all, poison clear of a
        table and of all, a refused command, a command under traffic
-     - APB writes of ``MAINT_CMD`` and ``POISON_CLEAR`` with all strobes set
-     - ``tb_maint``, ``tb_fill_error``, ``tb_model_cases``, ``tb_decerr``,
-       stress test
+     - APB writes of ``MAINT_CMD`` and ``POISON_CLEAR``, all strobes set
    * - ``error_cg``
      - SLVERR and DECERR on R and on B
      - memory port
-     - ``tb_fill_error``, ``tb_model_cases``
    * - ``error_log_cg``
      - every error code
      - error events into csr
-     - ``tb_fill_error``, ``tb_data_errors``, ``tb_credit_errors``, stress
-       test
    * - ``uncorrectable_cg``
      - uncorrectable word read by a lookup hit, an update hit and a
        write-back
      - data array completions and the write-suppressed event
-     - backdoor tests of uncorrectable words
    * - ``quota_cg``
-     - a tenant holding exactly its cap of response rows, MSHRs and
-       write-back entries
+     - a tenant at exactly its cap of response rows, MSHRs and write-back
+       entries
      - quota counters of egress, mshr and wbuf
-     - ``tb_iso_quota``, ``tb_iso_stall``, ``tb_quota_caps``,
-       ``tb_credit_errors``
    * - ``aging_cg``
-     - end of an aging window, start of a sweep, a lookup of the tenant
-       whose region is being swept
+     - end of an aging window, start of a sweep, a lookup of the tenant being
+       swept
      - sketch epoch and sweep registers
-     - ``tb_perf_isolation``
    * - ``reset_cg``
      - reset with reads, writes or responses outstanding, and a request in
        the first cycle after reset
-     - reset, memory port and reference model
-     - ``tb_reset``, ``tb_reset_writes``, stress test
+     - reset, memory port and reference model. The outstanding counts are
+       those at the last edge before reset, because a test clears the
+       model's requests just before it asserts reset
 
-The pooling engine's cover points are covergroups in
-``dv/pool/tb/bzt_pool_cover.sv``, written in the same way: a class of groups
-in ``bzt_pool_cover_pkg``, built at the first clock edge by a module that the
-coverage build binds into the engine's harness (``tb_pool_top``). Their
-names begin with ``pool_``. They sample the engine's ports only. From the APB
-port the module keeps the ``TENANT``, ``CTRL``, ``FORMAT_LO`` and
-``FORMAT_HI`` values written, and from the row port the requests presented
-and not answered by tag, the request and payload credits held, and the
-response it follows, by the rules of the Pooling engine interface
-specification (sections Responses and Index entries and bags). An event that
-lasts several cycles, such as a full ring, is sampled in its first cycle.
+The pooling engine's groups sample its ports only. From the APB port the
+module keeps ``TENANT``, ``CTRL``, ``FORMAT_LO`` and ``FORMAT_HI`` as
+written, and from the row port the requests not answered by tag, the credits
+held and the response it follows, by the Pooling engine interface
+specification (sections Responses and Index entries and bags).
 
 .. list-table:: Pooling engine covergroups
    :header-rows: 1
@@ -1600,60 +1705,53 @@ lasts several cycles, such as a full ring, is sampled in its first cycle.
      - Bins
      - Sampled from
    * - ``pool_bag_cg``
-     - bag size (one empty entry, one entry, 2 to 8 entries, 9 to 64, over
-       64) x direction x format of the bag's first entry
+     - bag size (one empty entry, one entry, 2 to 8, 9 to 64, over 64) x
+       direction x format of the first entry
      - index entry with TLAST
    * - ``pool_status_cg``
      - direction x status (OKAY, POISON, DECERR)
-     - last output beat of a bag, from TUSER
+     - last output beat, from TUSER
    * - ``pool_entry_cg``
-     - lookup, update, an empty bag, an empty entry in a longer bag, and
-       entries refused as ``FORMAT``, ``DIRECTION`` and ``BACKWARD``
+     - lookup, update, an empty bag, an empty entry in a longer bag, entries
+       refused as ``FORMAT``, ``DIRECTION`` and ``BACKWARD``
      - every index entry taken
    * - ``pool_flow_cg``
-     - a full ring (``NumSlots`` requests presented and not answered), the
-       output's backpressure reaching issue, a full gradient buffer, and a
-       gradient row completed before its bag's first entry, between its
-       bag's entries or after its last
-     - row port, output, index and gradient ports
+     - a full ring (``NumSlots`` requests not answered), the output's
+       backpressure reaching issue, a full gradient buffer, a gradient row
+       completed before its bag's first entry, between its entries or after
+       its last
+     - row, output, index and gradient ports
    * - ``pool_tenant_cg``
-     - a ``TENANT`` write that changes the tenant, one that writes the same
-       tenant, one refused, and one with partial strobes
+     - a ``TENANT`` write that changes the tenant, one of the same tenant,
+       one refused, one with partial strobes
      - access cycle of a ``TENANT`` write
    * - ``pool_response_cg``
-     - a response taken with status OKAY, POISON, DECERR or 3, one dropped as
-       ``RSP_TAG``, ``RSP_OPCODE``, too short or too long, a response of
-       another tenant, and a response under way ended by a tenant change
+     - a response taken with status OKAY, POISON, DECERR or 3, dropped as
+       ``RSP_TAG``, ``RSP_OPCODE``, too short or too long, of another
+       tenant, and cut by a tenant change
      - response port
    * - ``pool_reset_cg``
-     - reset with requests not answered, with a payload half sent and with an
-       output beat waiting, and an APB setup, index entry, gradient beat,
-       response beat and credit pulse in the first cycle after reset
-     - reset and the ports in the first cycle after it
+     - reset with requests not answered, a payload half sent or an output
+       beat waiting, and an APB setup, index entry, gradient beat, response
+       beat and credit pulse in the first cycle after reset
+     - reset and the first cycle after it
 
 The output's backpressure reaches issue in a cycle in which the output has
-been stalled and no request has been presented for 32 cycles, while
-``CTRL.enable`` is set, an entry waits on the index port, a request credit
-and, in the training top, a payload credit are held, and every backward bag
-taken has its gradient row. Issue is then stopped by a full ring, which the
-output holds. A gradient row counts as before its bag when its last beat is
-taken before the bag's first entry, and as after its bag when all the bag's
-entries were taken first.
+been stalled and no request presented for 32 cycles, while ``CTRL.enable`` is
+set, an entry waits, a request credit (and in training a payload credit) is
+held and every backward bag taken has its row. A gradient row counts as
+before its bag when its last beat is taken before the bag's first entry, and
+as after when all the bag's entries were taken first.
 
-The Adagrad engine's cover points are covergroups in
-``dv/ada/tb/bzt_ada_cover.sv``, in the same form: a class of groups in
-``bzt_ada_cover_pkg``, built at the first clock edge by a module that the
-coverage build binds into ``tb_ada_top``. Their names begin with ``ada_``,
-and they sample the engine's ports and its registers as APB writes and reads
-show them. From the APB port the module keeps ``TENANT`` and each table's
-``TABLE_CTRL``, ``TABLE_STATE_BASE`` and ``TABLE_STATE_ROWS`` as written and
-taken. From the host ports it keeps the intake queue by the rules of the
-Adagrad engine interface specification (section Requests and credits): the
-credit pulses of a cycle are counted before the requests taken in the cycle
-before, and a request of another tenant or one that finds 16 requests queued
-is refused. Each pulse of ``host_req_credit_o`` admits the head of that queue
-with the table settings in force, and the admitted request stays in a flight
-list until it is taken on the row request port or answered by the engine.
+The Adagrad engine's groups sample its ports and its registers as APB shows
+them. The module keeps ``TENANT`` and each table's ``TABLE_CTRL``,
+``TABLE_STATE_BASE`` and ``TABLE_STATE_ROWS`` as written and taken, and the
+intake queue by the Adagrad engine interface specification (section Requests
+and credits): the credit pulses of a cycle are counted before the requests
+taken in the cycle before, a request of another tenant or one that finds 16
+queued is refused, each pulse of ``host_req_credit_o`` admits the head with
+the settings in force, and an admitted request stays in a flight list until
+it is taken on the row port or answered by the engine.
 
 .. list-table:: Adagrad engine covergroups
    :header-rows: 1
@@ -1665,538 +1763,204 @@ list until it is taken on the row request port or answered by the engine.
      - table format x Adagrad or raw table
      - every update admitted
    * - ``ada_region_cg``
-     - table format x the row's place in its state region (row 0, the last
-       row, a row between, a row at or above the state row count)
+     - format x place in the state region (row 0, last row, between, at or
+       above the state row count)
      - every update of an Adagrad table admitted
    * - ``ada_request_cg``
-     - lookup, stepped update and raw update
+     - lookup, stepped update, raw update
      - row request handshake
    * - ``ada_state_cg``
-     - ``INIT``, ``WRITE`` and ``READ`` taken, an ``INIT`` or ``WRITE`` taken
-       within 38 cycles of the admission of a stepped update, and an own
-       POISON to an update whose poisoned state came from the store or from
-       the update before
+     - ``INIT``, ``WRITE`` and ``READ`` taken, an ``INIT`` or ``WRITE``
+       within 38 cycles of a stepped admission, an own POISON whose poisoned
+       state came from the store or from the update before
      - ``STATE_CMD`` writes, host response port
    * - ``ada_response_cg``
      - own DECERR, own POISON, and POISON and DECERR (or status 3) from the
        row server to a stepped update
      - host and row response ports
    * - ``ada_flow_cg``
-     - a full intake queue (16 requests), a full gradient buffer (48 rows),
-       a full flight queue (64 requests), and no downstream request credit
-       or no payload credit while a request or update waits to be sent
+     - a full intake queue (16), a full gradient buffer (48 rows), a full
+       flight queue (64), no downstream request or payload credit while one
+       waits
      - host and row ports
    * - ``ada_register_cg``
-     - a ``TENANT`` write refused with ``PSLVERR``, and a
-       ``TABLE_STATE_BASE`` or ``TABLE_STATE_ROWS`` write refused
-     - APB access cycle of writes with all strobes set
+     - a ``TENANT`` write refused, a ``TABLE_STATE_BASE`` or
+       ``TABLE_STATE_ROWS`` write refused
+     - APB access cycle, all strobes set
    * - ``ada_error_log_cg``
      - each of the ten codes
      - ``ERR_STATUS`` reads with the valid bit set
 
-An update takes its state from the update before it when the last stepped
-update admitted before it is of the same word and was admitted at most seven
-cycles earlier, so that its state write comes after this update's read. An
-own response is a last beat on the host response port with status POISON or
-DECERR whose tag is that of an update admitted and not yet sent downstream.
-A row server error counts for a stepped update when the last request sent
-with its tag was one. The ports do not show when scale frees a place, so the
-gradient buffer counts the payload rows held before admission and the
-updates admitted whose payload has not left the row payload port or that the
-engine has not answered. This count can exceed the engine's own by the rows
-waiting in its payload queue and slice, so the bin shows that 48 rows were
-in the engine or behind it, not that no place was free. The flight queue
+An update takes its state from the update before when the last stepped
+update admitted before it is of the same word and at most seven cycles
+earlier. An own response is a last host beat with POISON or DECERR whose tag
+is that of an update admitted and not yet sent downstream. A row-server error
+counts for a stepped update when the last request sent with its tag was one.
+The ports do not show when scale frees a place, so the gradient buffer bin
+counts the payload rows held before admission plus the admitted updates
+whose payload has not left the row port or that the engine has not
+answered. That count can exceed the engine's own by its payload queue and
+slice, so the bin shows 48 rows in the engine or behind it. The flight queue
 likewise counts a request until its handshake, the two entries of the
-request slice included. An event that lasts several cycles is sampled in its
-first cycle. The error log keeps only the first event after a clear, so a
-code is sampled only where a test clears the log before the event and reads
-it after.
+request slice included. The error log keeps only the first event after a
+clear, so a code is sampled only where a test clears the log before the
+event.
 
 Coverage
 --------
 
-``make coverage`` runs the tests of ``dv/tests.txt`` under Verilator with
-line, branch and covergroup coverage, merges the data with
-``verilator_coverage``, and prints the line and branch figures of each unit
-of ``rtl/`` and the hits of every cover bin. Only the RTL is instrumented for
-lines and branches: ``dv/coverage.vlt`` turns that coverage off for the
-testbench, model and checker files, and the covergroups of
-``dv/tb/bzt_cover.sv``, ``dv/pool/tb/bzt_pool_cover.sv`` and
-``dv/ada/tb/bzt_ada_cover.sv`` are counted all the same. The figures count points as
-Verilator places them (a block of statements is one line point, and each arm
-of an ``if`` or ``case`` is one branch point). A point counts as hit when any
-test hit it in any build, at any size and in either variant, unit tests
-included. The ``gradacc`` unit holds ``bzt_fp_add`` beside the
-accumulator, and the ``shared`` unit the packages, ``bzt_quota``,
-``bzt_ram_sp`` and ``bzt_queued_bank``. The pooling engine's units are
-``pool_csr``, ``pool_cmd``
-(``bzt_pool_cmd`` and ``bzt_pool_cmd_grad``), ``pool_issue``, ``pool_scale``,
-``pool_lanes`` (``bzt_fp_mul`` and ``bzt_fp_narrow``), ``pool_rob``,
-``pool_mac`` and ``pool_out``. Its two tops and ``bzt_pool_core`` only
-connect the units and hold no line or branch point, so they form no unit.
-The Adagrad engine's units are ``ada_csr``, ``ada_intake`` (``bzt_ada_intake``
-and ``bzt_ada_intake_buffer``), ``ada_norm``, ``ada_state``, ``ada_rate``,
-``ada_scale``, ``ada_issue`` and ``ada_rsp``, and its top and
-``bzt_ada_core`` hold no point either. The shared leaves that the engine
-instantiates count in the units that already hold them (``bzt_fp_add`` in
-gradacc, ``bzt_fp_mul`` and ``bzt_fp_narrow`` in pool_lanes, the SECDED
-coder in dataarr, ``bzt_reg_slice`` in ports, the RAM and bank queue in
-shared). A point that appears in a file of no unit fails the report until a
-unit is added for it.
+``make coverage`` builds the runs under Verilator with line, branch and
+covergroup coverage, merges the data with ``verilator_coverage``, and prints
+each unit's line and branch figures and the hits of every cover bin. Only
+``rtl/`` is instrumented for lines and branches (``dv/coverage.vlt``). A
+block of statements is one line point and each arm of an ``if`` or ``case``
+one branch point. A point counts as hit when any run hit it, in any build,
+size or variant. The merged data is left in ``build/coverage/merged.dat``,
+the annotated sources in ``build/coverage/annotated`` (``%000000`` marks a
+point never hit) and every point and bin not hit in
+``build/coverage/gaps.txt``.
+
+The cache's units are those of the Microarchitecture page, with
+``bzt_fp_add`` in gradacc and the packages, ``bzt_quota``, ``bzt_ram_sp`` and
+``bzt_queued_bank`` in ``shared``. The pooling engine's are ``pool_csr``,
+``pool_cmd`` (with ``bzt_pool_cmd_grad``), ``pool_issue``, ``pool_scale``,
+``pool_lanes`` (``bzt_fp_mul``, ``bzt_fp_narrow``), ``pool_rob``,
+``pool_mac`` and ``pool_out``. The Adagrad engine's are ``ada_csr``,
+``ada_intake`` (with ``bzt_ada_intake_buffer``), ``ada_norm``, ``ada_state``,
+``ada_rate``, ``ada_scale``, ``ada_issue`` and ``ada_rsp``. The engines' tops
+and cores hold no point, and a shared leaf counts in the unit that already
+holds it.
 
 The target fails when the line or branch total is below 90 percent, when a
-cover bin is not hit, when a covergroup of a harness's cover point file
-(``dv/tb/bzt_cover.sv``, ``dv/pool/tb/bzt_pool_cover.sv`` or
-``dv/ada/tb/bzt_ada_cover.sv``) has no bins in the data because no run built
-that harness, when a test fails that is not listed in
-``dv/known_failures.txt``, when a build fails, when a data file is missing or
-cannot be read, when a unit has no points at all, or when a file of the
-pooling engine (``rtl/bzt_pool_*.sv`` and the lanes ``bzt_fp_mul`` and
+file of the pooling engine (``rtl/bzt_pool_*.sv``, ``bzt_fp_mul``,
 ``bzt_fp_narrow``) or of the Adagrad engine (``rtl/bzt_ada_*.sv``) is below
-90 percent of its own lines or branches. Each of these was made
-to happen once and failed the target: a build command that fails, a test with
-a planted ``$error`` in a copy of the tree, a data file removed before a
-report, a report of ``tb_review_rmw`` alone (88.7 percent of branches), and
-a report of part of the tests with bins not hit. The merged
-data is left in ``build/coverage/merged.dat``, the annotated sources in
-``build/coverage/annotated`` (``%000000`` marks a point never hit), and every
-point and bin not hit in ``build/coverage/gaps.txt``.
+90 percent of its own lines or branches, when a bin is not hit, when a
+covergroup has no data because no run built its harness, when a unit has no
+points or a point lies in a file of no unit, and when a test not in
+``dv/known_failures.txt`` fails, a build fails or a data file is missing.
 
-By default, which is what CI runs, ``make coverage`` makes the runs listed
-in ``dv/coverage_runs.txt`` (see Choosing the coverage runs). In CI these
-runs are made only here: ``make test TEST_ARGS=--leave-coverage-runs``
-leaves them out, and a run that fails here fails the check as it would fail
-``make test``. They run under Verilator, from a random value in every
-register, instead of in the simulator of ``make test``. Every other seed of
-CI runs in the simulator, which runs the same test several times faster
-(``perf_isolation`` took 94 CPU seconds there and 1,172 under coverage).
-``COVERAGE_ARGS=--candidates`` runs every entry on its first seed, and
-``COVERAGE_ARGS=--all`` runs every entry on every seed. The candidates leave
-out an entry whose file list has ``_layout`` in its name when another entry
-runs the same test module from a file list without it. In ``dv/tests.txt``
-that leaves out 47 entries, the cache's 37 and ten of the pooling engine
-(the five review entries, ``pool_rows``, ``pool_stress``,
-``pool_first_cycle``, ``pool_tenant_cut`` and ``pool_grad_between`` at the
-layout size), and gives 170 candidate runs with ``ref_fp_self`` skipped
-(below). The rule goes by the file list's name, not by the size, so
-layout-size entries whose list is named otherwise are candidates:
-``pool_rob_layout``, ``pool_rob_tenant_cut_layout`` and
-``pool_chain_layout`` (``dv/pool/rob/layout.f`` and
-``dv/pool/chain/layout.f``), the Adagrad engine's four harness entries at
-the layout size (``dv/ada/tb/layout.f``), and the unit entries whose list is
-the full-size one, such as ``csr_layout``. The self-test of the rounding
-routine (``ref_fp_self``) is skipped, because its file list holds no RTL.
+Coverage runs
+~~~~~~~~~~~~~
 
-Choosing the coverage runs
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+By default, as in CI, ``make coverage`` makes the 13 runs of
+``dv/coverage_runs.txt``, on seed 1, from a random value in every register.
+``make test TEST_ARGS=--leave-coverage-runs``, as CI runs it, leaves these
+runs out, so they run under Verilator only, and a failure here fails CI as
+in ``make test``. Every other seed runs only in the simulator, where no
+coverage is counted.
 
-The list is written by ``dv/coverage.py --select`` from the data of a
-``--candidates`` run, which keeps the data file of every run and the wall
-and CPU time of every build and run (``times.txt`` and ``builds.txt`` in
-the build folder)::
-
-    make coverage COVERAGE_ARGS=--candidates
-    make coverage COVERAGE_ARGS=--select
-
-The selection counts the line and branch points of ``rtl/`` that each run
-holds and hits, with the waived points left out, and the bins that it hits.
-It takes runs one at a time, each time the run that adds the most per CPU
-second, where a run whose build is not yet taken also pays for that build.
-It first takes runs until every bin that any candidate hit is hit, then
-until lines and branches both reach 95 percent of the points of all
-candidates. The five points above the target of 90 percent leave room for
-changes of the RTL. It then drops every run that the later runs made
-redundant, the costliest first. Because the unit builds are cheap but
-together cost more than one harness build, and most points are reached from
-the harness anyway, this keeps the harness builds whose tests alone hit a
-bin and leaves out every unit build.
-
-The cache's runs of the list were first chosen on the working tree of
-commit b894438 from 69 of the 90 candidate runs. The other 21 were left out
-to save time, since the four of them timed in the coverage of earlier CI
-runs took 8 to 20 minutes each: ``perf_isolation``,
-``top_stress_order``, ``top_stress_infer``, ``top_stress_error_count``,
-``top_stress_caps``, the three ``axi_r_stress`` entries at full size,
-``axi_r_stress_infer_step`` and the twelve ``axi_r_iso`` entries at full
-size. ``top_stress`` seed 1 was measured in a later run. The cache's runs
-were chosen again on commit 08c1f30 from all 90 candidate runs, these 21
-included, and the selection took the same five runs. The figures that
-follow are those of the first selection. The 69 runs hold
-668 line and 1,246 branch points and hit all 86 bins. The CPU times of the
-``train.f``, ``train_directed.f`` and isolation builds were measured on two
-idle cores in builds of the selected tests (447, 646 and 301 s). The other
-builds were measured only in the candidate runs, which shared the machine
-with other work at a load of 15 to 30, and for the inference, stub and
-other harness builds the figure is the build's wall time times its
-processes. The selection took these runs:
-
-.. list-table:: Runs of ``dv/coverage_runs.txt``, in the order taken
+.. list-table:: Runs of ``dv/coverage_runs.txt``
    :header-rows: 1
 
-   * - Run
-     - Build
-     - Lines after it
-     - Branches after it
-     - Bins after it
-   * - ``top_stress`` seed 1
-     - ``train.f``
-     - 99.9%
-     - 97.2%
-     - 77 of 86
-   * - ``top_decerr`` seed 1
-     - ``train.f``
-     - 99.9%
-     - 97.3%
-     - 78
-   * - ``top_credit_errors`` seed 1
-     - ``train.f``
-     - 99.9%
-     - 97.8%
-     - 80
-   * - ``top_reset_writes`` seed 1
-     - ``train.f``
-     - 99.9%
-     - 97.8%
-     - 81
-   * - ``top_data_errors`` seed 1
-     - ``train_directed.f``
-     - 99.9%
-     - 98.7%
-     - 86
+   * - Build
+     - Runs
+   * - ``dv/tb/train.f``
+     - ``top_stress``, ``top_decerr``, ``top_credit_errors``,
+       ``top_reset_writes``
+   * - ``dv/tb/train_directed.f``
+     - ``top_data_errors``, the only test that reaches an uncorrectable word
+       under an update hit and in a write-back, and a full poison share
+   * - ``dv/pool/tb/infer.f``
+     - ``pool_rows_infer``, ``pool_first_cycle_infer``,
+       ``pool_tenant_cut_infer``
+   * - ``dv/pool/tb/train.f``
+     - ``pool_stress``, ``pool_reset``, ``pool_perf_fwd_slow``
+   * - ``dv/ada/tb/train.f``
+     - ``ada_rows``, ``ada_reset``
 
-``tb_data_errors`` is the only test that hits the uncorrectable word under
-an update hit and in a write-back, and the full poison store share, and it
-needs the backdoor of ``train_directed.f``. Without ``top_stress`` seed 1
-the selection took nine runs in three builds, the isolation build among
-them for three aging bins, and two bins (a write answered DECERR and an
-invalidate of a tenant) were hit by no measured candidate. One
-``top_stress`` run hits 77 of the 86 bins, those three and these two
-included.
-
-To choose again after a change of the RTL or the tests, run the candidates
-and select from their data. A test named in ``TESTS`` limits both steps to
-those tests, as was done here::
+No inference build of the cache and no build of the Adagrad engine at the
+layout size is in the list. The list is chosen by ``dv/coverage.py`` from
+the data of candidate runs, and it must be chosen again when the RTL or the
+tests change::
 
     make coverage COVERAGE_ARGS=--candidates TESTS="..."
     make coverage COVERAGE_ARGS=--select TESTS="..."
 
-The selection stops with an error when a candidate run has no data file or
-no time.
+``--candidates`` runs every entry on its first seed (``--all`` runs every
+seed) and keeps each run's data and the CPU time of every build and run.
+It leaves out an entry whose file list has ``_layout`` in its name when
+another entry runs the same test module from a list without it, and skips
+``ref_fp_self``, whose list holds no RTL. ``ada_ref_self`` does not build
+under Verilator 5.052, which lacks a string conversion for a queue of the
+model's event structs. ``--select`` takes runs one at a time, each the run
+that adds the most waived-out line and branch points and bins per CPU
+second, counting a build not yet taken. It goes on until every bin that a
+candidate hit is hit and lines and branches reach 95 percent of the
+candidates' points, then drops runs that later runs made redundant.
+``--add`` replaces the runs of the named tests only, and ``--file-goal 90
+--file-pattern 'rtl/bzt_pool_*'`` goes on until each matching file reaches
+that share. The cache's five runs were chosen from 90 candidates (commit
+08c1f30), the pooling engine's six from 15, and the Adagrad engine's two from
+24 (commit 208fd0e, with the system test left out).
 
-The pooling engine's runs were chosen the same way and added to the list
-without changing the five runs above. ``--add`` keeps the listed runs of
-every test that the patterns leave out and replaces those of the tests they
-name, under a heading of their own. ``--file-goal`` makes the selection go on
-until each file that matches ``--file-pattern`` reaches that percent of its
-lines and branches among the candidates' points, after the bins and the
-total goal::
-
-    make coverage COVERAGE_ARGS=--candidates TESTS='pool_*'
-    make coverage COVERAGE_ARGS="--select --add --file-goal 90 --file-pattern 'rtl/bzt_pool_*'" TESTS="..."
-
-where ``TESTS`` names the candidate tests that have data.
-
-The first selection, before the engine had cover points, took its
-candidates from the first seeds of the 34 engine entries that then built in
-Verilator. The three ``pool_issue`` entries stopped in Verilator 5.052 with
-an internal error (``V3Premit``) on a testbench line that copied an element
-of an associative array of unpacked arrays into another associative array.
-The testbench now holds each gradient row as a packed array of beats, and
-the three entries build and pass under ``make verilate``, but no selection
-has been made with them. The 34 candidates hold 170 line and 416 branch
-points, and the selection chose ``pool_review_p3``, ``pool_csr_infer`` and
-``pool_rob``, which hit 99.4 percent of those lines and 98.3 percent of
-those branches.
-
-Once the engine's covergroups were bound into its harness, the engine's
-section was chosen again from 15 candidates: the three runs above, and the
-first seeds of ``pool_rows``, ``pool_stress``, ``pool_first_cycle``,
-``pool_tenant_cut``, ``pool_grad_between``, ``pool_reset`` and
-``pool_perf_fwd_slow`` in the training harness and of ``pool_rows_infer``,
-``pool_stress_infer``, ``pool_first_cycle_infer``, ``pool_tenant_cut_infer``
-and ``pool_reset_infer`` in the inference harness. They ran in two
-``--candidates`` runs, one build of two compiler processes and two runs at a
-time, on cores shared with other work (load 16 to 28), whose data, run times
-and build times were then put in one build folder for ``--select``. Every
-run passed. The candidates hold the same 170 line and 416 branch points and
-hit all 75 bins of the engine. The selection took five runs of the
-inference harness for its bins and lines, then ``pool_stress``,
-``pool_reset`` (a reset with a payload half sent) and ``pool_perf_fwd_slow``
-(the only candidate with a full ring of requests) of the training harness,
-and dropped ``pool_stress_infer`` and ``pool_reset_infer``, which the later
-runs made redundant. The six runs left, in two builds, cost 1,280 CPU
-seconds in the candidate runs, hit all 75 bins, 170 of 170 line points and
-413 of 416 branch points, and replace the three runs of the first
-selection:
-
-.. list-table:: Pooling engine runs of ``dv/coverage_runs.txt``
-   :header-rows: 1
-
-   * - Run
-     - Build
-     - Build CPU
-     - Run CPU
-   * - ``pool_rows_infer``, ``pool_first_cycle_infer`` and
-       ``pool_tenant_cut_infer`` seed 1
-     - ``dv/pool/tb/infer.f``, full-size inference top
-     - 312 s
-     - 1, 3 and 2 s
-   * - ``pool_stress``, ``pool_reset`` and ``pool_perf_fwd_slow`` seed 1
-     - ``dv/pool/tb/train.f``, full-size training top
-     - 937 s
-     - 8, 1 and 17 s
-
-The training harness build is the largest of the engine's and took three
-times the inference build's CPU time at that load. The unit builds of the
-first selection took 61 to 158 CPU seconds each in the same runs.
-
-The Adagrad engine's section was chosen in the same way, once its
-covergroups were bound into ``tb_ada_top``, and replaced its former three
-runs (``ada_issue``, ``ada_rate`` and ``ada_smoke_full``, chosen before the
-top-level tests and their cover points existed). The candidates were the
-first seeds of every engine entry that builds under Verilator: the nine unit
-entries, ``ada_smoke`` and ``ada_smoke_full``, and the twelve harness
-entries, ``ada_rows``, ``ada_stress``, ``ada_fence``, ``ada_reset``,
-``ada_perf_update``, ``ada_perf_hot``, ``ada_latency_lookup`` and
-``ada_latency_update`` in the full-size harness build and the four
-layout-size entries in the layout build. The layout entries are candidates
-because the rule that leaves out layout-size entries looks for ``_layout``
-in the file list's name, and the engine's list is ``dv/ada/tb/layout.f``.
-``ada_rsp_stray`` was not in the tree on which the candidates ran, so it is
-not among them.
-``ada_ref_self`` is no candidate: its build stops in the C++ compiler, where
-Verilator 5.052 has no string conversion for a queue of the model's event
-structs, and its file list holds only the packages of ``rtl/``, which carry
-no point. The unit candidates ran in one ``--candidates`` run and the
-harness candidates in another, with one and two builds of three compiler
-processes at a time on cores shared with other work (load 20 to 38). Every
-run passed. Their data, run times and build times were put in one build
-folder for ``--select``::
-
-    make coverage COVERAGE_ARGS="--select --add --file-goal 90 --file-pattern 'rtl/bzt_ada_*'" TESTS="..."
-
-The 23 candidates hold 284 line and 602 branch points and hit all 52 bins of
-the engine. This first selection, since made again (section Coverage
-results), took ``ada_rows_layout`` seed 1, which alone hits
-49 bins, and then ``ada_reset_layout`` seed 1 for the other three, both in
-the layout harness build, which met the total and the file goals without a
-further run:
-
-.. list-table:: Adagrad engine runs of ``dv/coverage_runs.txt``
-   :header-rows: 1
-
-   * - Run
-     - Lines after it
-     - Branches after it
-     - Bins after it
-   * - ``ada_rows_layout`` seed 1
-     - 95.1%
-     - 96.0%
-     - 49 of 52
-   * - ``ada_reset_layout`` seed 1
-     - 95.4%
-     - 98.5%
-     - 52
-
-In the candidate runs the layout harness build took 690 CPU seconds and the
-full-size harness build 721, and the two runs 3.9 and 7.3 CPU seconds, so
-the engine's section costs about 701 CPU seconds there. Against the
-candidates' points the two runs hit at least 92.7 percent of the lines and
-95.7 percent of the branches of each engine file (the lowest is
-``bzt_ada_rate``, 38 of 41 lines and 44 of 46 branches). The full-size
-harness build is not in the list, so ``make coverage`` counts the engine as
-built at the layout size, and the full-size entries run in the simulator of
-``make test`` only.
-
-Builds
-~~~~~~
-
-The harness tests of one file list share one build. The script writes a
-top (``tb_shared``) that holds one harness and every test module of the
-list, and defines ``BZT_SHARED_HARNESS`` (see Testbench). Each run passes
-``+test=tb_<name>``, so one binary runs every test and seed of its list. A
-build holds only the tests of the run, so the default run has five builds:
-``train.f`` with ``tb_stress``, ``tb_decerr``, ``tb_credit_errors`` and
-``tb_reset_writes``, ``tb_data_errors`` alone from ``train_directed.f``,
-which needs no shared top, the pooling engine's inference and training
-harnesses with three tests each, and the Adagrad engine's layout-size
-harness (``dv/ada/tb/layout.f``) with ``tb_ada_rows`` and ``tb_ada_reset``. A unit test keeps a build of its own, because
-its module instantiates its own unit. The file list and the top of each
-shared build are left in its folder under ``build/coverage/obj``.
-
-One harness per build matters because Verilator gives every instance of the
-block its own code. A binary with six tests that each held a harness had six
-copies of the block's C++. One with 39 such tests took over 6 GB and 10 CPU
-minutes in Verilator's front end and emitted the harness's code once per
-test, and it was stopped before it compiled. The tests that do not run still
-see the shared harness's clock, so their monitors count into their own
-variables. The stress test checks the running test's name before it checks
-the addresses or the progress of the traffic.
-
-A run in a shared build takes more CPU time than in a build of its own test,
-and more the more tests the build holds. In the profile of the larger build,
-part of the block's logic runs in Verilator's active region, which the tests'
-references into the harness and the block probably cause. ``tb_reset`` took
-about 2.5 CPU seconds in its own build, 3.5 in the ``train.f`` build and 5.5 in one build of ``train.f``, ``isolation.f`` and
-``train_directed.f``, where ``tb_shares`` took 51 against 35 in the
-``train.f`` build. The file lists are therefore not merged. In a ``train.f``
-build of eight tests, ``top_stress`` seed 1 took 85 CPU seconds, about as
-long as in the simulator (90), while the stress runs of the 34-test build
-of earlier CI runs took 460 s and more.
-
-The C++ of a harness build is compiled at ``-O1`` with functions split at
-200 statements (``--output-split-cfuncs 200``) in 12 pieces
-(``--output-groups 12``). A full-size build of ``tb_rows`` alone then takes
-161 CPU seconds, against 377 unsplit at ``-O1``, and runs as fast. At ``-O0``
-the same build took 115 CPU seconds, but its test ran five times slower.
-One build of the tests of ``train.f``, ``isolation.f`` and
-``train_directed.f`` holds about 200 MB of C++ and took 2,319 CPU seconds in
-12 pieces, against 2,355 in three, where each compiler took up to 3 GB. The
-``train.f`` build alone took 798 CPU seconds. These settings were not
-measured again for the two builds of the default run. By the figures of
-``tb_rows``, ``-O0`` would save about a third of each build (150 and 210 CPU
-seconds) and make its runs five times slower (about 370 and 200 CPU seconds
-more), so ``-O1`` stays. Each model runs on one thread, because the runs go
-in parallel one a core.
-
-Unit tests run for seconds, so their builds are compiled at ``-O0`` and are
-not split. With split functions the tagpipe unit test lost part of the
-stimulus struct local to one of its tasks and failed in that build alone,
-while it passes unsplit and in the simulator of ``make test``. The harness
-tests compare every response with the reference model, so a lost stimulus
-there shows as a failure. Set ``COVERAGE_CFLAGS``, ``COVERAGE_UNIT_CFLAGS``,
-``COVERAGE_SPLIT`` and ``COVERAGE_GROUPS`` to change these. Where ccache is
-installed, the builds share one compile of Verilator's runtime library
-(cache in ``build/coverage/ccache``). CI installs it.
-
-``COVERAGE_JOBS`` builds run at a time (one for every four cores), each with
-``COVERAGE_THREADS`` compiler processes (the cores shared among the builds),
-and ``COVERAGE_RUNS`` test runs (one a core) go on beside them. The builds
-that feed the most runs start first, and the runs of a build start in the
-order of their times in ``build/test/times.txt``, the longest first. In CI,
-where ``make test`` leaves these seeds out, a run takes the time of its
-test's longest other seed, and a test with one seed, mostly a long
-measurement, starts before the others.
+The harness tests of one file list share one build, whose top
+(``tb_shared``) holds one harness and every test of the run, because
+Verilator gives every instance of the block its own code. A unit test keeps
+its own build. Harness builds are compiled at ``-O1`` with functions split
+at 200 statements in 12 pieces (``COVERAGE_CFLAGS``, ``COVERAGE_SPLIT``,
+``COVERAGE_GROUPS``). Unit builds are compiled at ``-O0`` and not split
+(``COVERAGE_UNIT_CFLAGS``), because with split functions the tagpipe unit
+test lost a stimulus struct local to a task and failed in that build only.
+``COVERAGE_JOBS`` builds (one per four cores) with ``COVERAGE_THREADS``
+compilers each and ``COVERAGE_RUNS`` runs go on at once, and ccache, where
+installed, shares one compile of Verilator's runtime.
 
 Waivers
 ~~~~~~~
 
-A point is left out of the figures only when no passing run of a shipped
-build can reach it, or when Verilator cannot count it. Each such waiver
-stands in ``dv/coverage_waivers.txt`` with its reason, and the report prints
-how many points each waiver removed and how many of those were hit. A waiver
-names a source line, so the other arm of a waived branch, which may be hit,
-is left out with it.
+A point is left out only when no passing run of a shipped build can reach it
+or Verilator cannot count it. Each waiver stands in
+``dv/coverage_waivers.txt`` with its reason, and the report prints the
+points it removed and how many of those were hit. A waiver names a source
+line, so the other arm of a waived branch is left out with it.
 
 .. list-table:: Waived points
    :header-rows: 1
 
    * - Points
      - Reason
-   * - function ``place_mask`` of ``bzt_csr`` (one line and its loop)
-     - evaluated only at elaboration, to set the localparam ``PlaceMask``
-   * - ``default`` arm of the unique case on ``decision`` in ``bzt_tagpipe``
-     - every path of the block that sets ``decision`` gives one of its six
-       named values
+   * - function ``place_mask`` of ``bzt_csr``
+     - evaluated only at elaboration, for the localparam ``PlaceMask``
+   * - ``default`` arm of the case on ``decision`` in ``bzt_tagpipe``
+     - every path that sets ``decision`` gives one of its six values
    * - the two early-return lines of ``port_of`` in ``bzt_dataarr_bank``
-       (four branch points)
      - Verilator 5.052 never counts the taken arm of an ``if`` whose body is
-       a ``return`` inside a function. In the coverage build of the dataarr
-       unit test the function was entered 881,504 times and the else arm of
-       the first ``if`` counted 664,459 times, so its return arm ran 217,045
-       times and shows as not hit
-   * - saturation of ``copy_age_q`` in ``bzt_mshr`` (two branch points)
-     - the counter feeds only the assertion ``CopyServedInLimit``, and it
-       reaches its limit only in a cycle where that assertion fails
-   * - saturation of ``drain_held_q`` in ``bzt_wbuf`` (two branch points)
-     - the simulation-only counter feeds only the assertion
-       ``DrainHoldEnds``, and it reaches 3 only in a cycle where that
-       assertion fails
+       a ``return`` in a function. In the dataarr unit test the function was
+       entered 881,504 times and the else arm counted 664,459, so the return
+       arm ran 217,045 times
+   * - saturation of ``copy_age_q`` in ``bzt_mshr`` and of ``drain_held_q``
+       in ``bzt_wbuf``
+     - simulation-only counters read only by the assertions
+       ``CopyServedInLimit`` and ``DrainHoldEnds``, which fail in any cycle
+       where the counter saturates
 
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-On commit 208fd0e the Adagrad engine's runs were chosen again, from 24
-candidates measured on the RTL after the engine's review changes, with
-``ada_rsp_stray`` among them (``ada_ref_self`` does not build under
-Verilator, and the system test, whose points are mostly the cache's and the
-pooling engine's, was left out of the selection). The candidates hold 286
-line and 604 branch points and hit all 52 bins. The selection took
-``ada_rows`` seed 1 and ``ada_reset`` seed 1 of the full-size harness build,
-which measured 685 CPU seconds against 693 for the layout-size build of the
-earlier choice, and reached 95.1 percent of lines, 98.5 percent of branches
-and every bin. ``make coverage`` then passed on that commit, on six cores
-otherwise idle, in 753 s of wall time: all 213 bins, 1,053 of 1,059 line
-points (99.4 percent) and 2,098 of 2,120 branch points (99.0 percent), every
-file of both engines at 90 percent or more (``bzt_ada_rate`` lowest at 90.2
-percent of lines and 95.7 percent of branches), and 28 points not hit. The
-engine's units reached 219 of 224 lines and 486 of 490 branches. The run
-described next is the one of commit 6470678, with the earlier choice.
+On commit 208fd0e, ``make coverage`` passed with the 13 runs: all 213 bins
+(86 of the cache, 75 of the pooling engine, 52 of the Adagrad engine), 1,053
+of 1,059 line points (99.4 percent), 2,098 of 2,120 branch points (99.0
+percent), 11 points waived (4 of them hit), every engine file at 90 percent
+or more (``bzt_ada_rate`` lowest, 90.2 percent of lines and 95.7 of
+branches), and 28 points not hit. The Adagrad engine's units reached 219 of
+224 lines and 486 of 490 branches. The table gives each unit as measured on
+commit 6470678, with the Adagrad engine's former layout-size runs.
 
-``make BUILD=build/ci PYTHON=<venv> COVERAGE_JOBS=2 COVERAGE_RUNS=2
-coverage``, as CI runs it but with two runs at a time, made the 13 runs of
-``dv/coverage_runs.txt`` on commit 6470678: the cache's five, the pooling
-engine's six and the Adagrad engine's two. It ran under ``taskset -c 2-7
-nice``, on six cores shared with other work (load 20 to 30), with two builds
-of three compiler processes at a time and a compiler cache that started
-empty. All 13 runs passed and the target passed. The runs hit all 213 cover
-bins (86 of the cache, 75 of the pooling engine, 52 of the Adagrad engine),
-1,052 of 1,057 line points (99.5 percent) and 2,096 of 2,118 branch points
-(99.0 percent), with 11 points waived (4 of them hit). Every file of both
-engines reached 90 percent of its lines and branches. The check took 1,090 s
-of wall time, 2,807 CPU seconds in its five builds and 226 in its runs:
-
-.. list-table:: Builds and runs of ``make coverage``, commit 6470678
-   :header-rows: 1
-
-   * - Build
-     - Runs
-     - Build CPU
-     - Run CPU
-   * - ``dv/tb/train.f``
-     - ``top_stress``, ``top_decerr``, ``top_credit_errors``,
-       ``top_reset_writes``
-     - 752 s
-     - 116, 1, 4 and 4 s
-   * - ``dv/tb/train_directed.f``
-     - ``top_data_errors``
-     - 981 s
-     - 63 s
-   * - ``dv/pool/tb/infer.f``
-     - ``pool_rows_infer``, ``pool_first_cycle_infer``,
-       ``pool_tenant_cut_infer``
-     - 266 s
-     - 1, 4 and 2 s
-   * - ``dv/pool/tb/train.f``
-     - ``pool_stress``, ``pool_reset``, ``pool_perf_fwd_slow``
-     - 304 s
-     - 7, 1 and 14 s
-   * - ``dv/ada/tb/layout.f``
-     - ``ada_rows_layout``, ``ada_reset_layout``
-     - 503 s
-     - 3 and 6 s
-
-.. list-table:: Line and branch points hit, by unit, commit 6470678
+.. list-table:: Line and branch points hit by unit, ``make coverage``, commit 6470678
    :header-rows: 1
 
    * - Unit
      - Line
      - Branch
-   * - top
-     - 1 of 1
-     - none
-   * - ports
-     - 12 of 12
-     - 28 of 28
+   * - top, ports, keyhash, gradacc, egress, shared
+     - every point (146)
+     - every point (208)
    * - csr
      - 50 of 50
      - 140 of 142
    * - ingress
      - 19 of 19
      - 53 of 54
-   * - keyhash
-     - 18 of 18
-     - 8 of 8
    * - tagpipe
      - 66 of 67
      - 106 of 106
@@ -2209,9 +1973,6 @@ of wall time, 2,807 CPU seconds in its five builds and 226 in its runs:
    * - dataarr
      - 114 of 114
      - 141 of 142
-   * - gradacc
-     - 27 of 27
-     - 72 of 72
    * - wbuf
      - 80 of 80
      - 161 of 164
@@ -2221,12 +1982,6 @@ of wall time, 2,807 CPU seconds in its five builds and 226 in its runs:
    * - maint
      - 41 of 41
      - 49 of 50
-   * - egress
-     - 30 of 30
-     - 64 of 64
-   * - shared
-     - 16 of 16
-     - 36 of 36
    * - pool_csr
      - 20 of 20
      - 60 of 62
@@ -2237,698 +1992,496 @@ of wall time, 2,807 CPU seconds in its five builds and 226 in its runs:
    * - ada_csr
      - 25 of 25
      - 101 of 102
-   * - ada_intake
-     - 37 of 37
-     - 90 of 90
-   * - ada_norm
-     - 10 of 10
-     - 22 of 22
+   * - ada_intake, ada_norm, ada_scale, ada_issue, ada_rsp
+     - every point (119)
+     - every point (246)
    * - ada_state
      - 36 of 37
      - 93 of 94
    * - ada_rate
      - 38 of 41
      - 44 of 46
-   * - ada_scale
-     - 36 of 36
-     - 50 of 50
-   * - ada_issue
-     - 22 of 22
-     - 66 of 66
-   * - ada_rsp
-     - 14 of 14
-     - 18 of 18
    * - total
      - 1,052 of 1,057 (99.5 percent)
      - 2,096 of 2,118 (99.0 percent)
 
-The eight engine points not hit are the saturation arm of the counter add
-in ``bzt_ada_csr``, the subnormal exponent arms of both divide operands, the
-far-shift arm of the quotient and the infinite and overflowing norm arms in
-``bzt_ada_rate``, and, in ``bzt_ada_state``, the arm of a command that is
-not a read and the ``default`` of its command state. The 23 candidate runs
-together miss only two of them, the counter saturation and the ``default``,
-and the unit tests that hit the other six run in the simulator in CI. The
-other 19 points not hit lie in the units of the cache and the pooling
-engine, whose runs are unchanged.
+The points not hit are not waived, because runs that CI makes in the
+simulator only reach them. Among the cache's are three arms that only the
+inference variant takes (``Training`` false in ``bzt_dataarr_egress``,
+``bzt_mshr_replay`` and ``bzt_maint``) and the weight-0 arms of ``bzt_axim``
+and ``bzt_ingress``, all hit by the cache's 90 candidates. No candidate
+reaches the saturation arms of the 32-bit counters in ``bzt_pool_csr`` and
+of the counter add in ``bzt_ada_csr``, nor the ``default`` of the Adagrad
+state unit's command state. Every test that passes under ``make test`` also
+passes in its coverage build.
 
-Before the engine's runs were chosen again, ``make BUILD=build/step1
-COVERAGE_JOBS=1 COVERAGE_THREADS=3 COVERAGE_RUNS=1 coverage`` made the 14
-runs of the former list, with the engine's ``ada_issue``, ``ada_rate`` and
-``ada_smoke_full``, on commit 35f775e with the engine's cover point file
-already named in ``dv/run_tests.py``. Every run passed, every file had a
-unit, and lines (1,052 of 1,057), branches (2,091 of 2,118), each engine
-file (``bzt_ada_csr`` lowest, 23 of 25 lines and 97 of 102 branches) and the
-bins of the cache and the pooling engine met the target. It failed only
-because no run built the engine's harness, so the engine's covergroups had
-no data.
+Formal checks
+-------------
 
-``make coverage`` with the five runs of ``dv/coverage_runs.txt``, on the
-working tree of commit b894438 before these changes were committed, passed
-all five runs, hit all 86 cover bins, 667 of 668 line points (99.9 percent)
-and 1,230 of 1,246 branch points (98.7 percent), with 8 points waived. It
-ran on two cores that nothing else used, with one build of two compiler
-processes and two runs at a time. The 17 points not hit are listed in
-``build/coverage/gaps.txt``. Three of them are arms that only the inference
-variant takes (``Training`` false in ``bzt_dataarr_egress``,
-``bzt_mshr_replay`` and ``bzt_maint``), since no inference build is in the
-runs, and two are the arms for a weight of 0 in ``bzt_axim`` and
-``bzt_ingress``. The others lie in ``bzt_csr_events``, ``bzt_mshr``,
-``bzt_mshr_fill``, ``bzt_sketch``, ``bzt_tagpipe`` and ``bzt_wbuf_poison``.
-The 69 candidate runs together hit every line and branch point, so each of
-these was reached under coverage by a test that CI now runs only in the
-simulator, where no coverage is counted.
+SymbiYosys proves the tag, MSHR and write-back rules on tagpipe, mshr and
+wbuf, each unit alone, at two tenants, four sets, four ways, four MSHRs, four
+response rows, four write trackers and four write-back entries. Each rule is
+one clocked expression (``assert property`` with ``disable iff`` on the
+reset and no implication or sequence), because Yosys reads the design
+through ``read_slang`` and takes nothing more. The units' own assertions are
+left out of the proofs, except the MSHR's ``CopyWaitsForNoWrite``,
+``TakenErrorCurrent`` and ``NoErrorAfterTaken``, which the MSHR harness
+restates as immediate assertions. Each harness in ``formal/`` drives every
+input from a free value and constrains it by assumptions that follow the
+unit interfaces of the microarchitecture pages. Run the default jobs with
+``make formal``, one a core unless ``FORMAL_PARALLEL`` is set, or one job
+with ``make formal FORMAL_JOBS=mshr:check``. It writes each job's log under
+``build/formal`` and prints each job's mode, depth, result and times. A job
+passes only when SymbiYosys reports PASS. A counterexample, a cover point
+not reached, an undecided proof, a job past ``FORMAL_TIMEOUT`` (1,200 s) and
+a job that cannot start all fail.
 
-``make BUILD=build/pool_ci coverage`` with the eight runs of
-``dv/coverage_runs.txt``, the five above and the pooling engine's three, on
-the working tree of commit a9d7ea1 with the engine's files, passed all eight
-runs, hit all 86 cover bins, 816 of 818 line points (99.8 percent) and 1,581
-of 1,602 branch points (98.7 percent), with the same 8 points waived. It ran
-with one build of three compiler processes and two runs at a time on cores
-shared with other work, and took 455 s of wall time and 1,159 CPU seconds
-(builds 1,014, runs 144). The engine's three builds took 7 to 12 CPU seconds
-each there, because the compiler cache held their objects from the
-candidate run. Without it they take 163 CPU seconds (see Choosing the
-coverage runs), so the engine adds about 175 CPU seconds to the check. Every
-file of the engine reached 90 percent of its lines and branches:
+A prove job of depth k checks the rules and invariants by BMC for k steps
+from reset and shows that k steps on which they hold are always followed by
+one on which they hold. A rule proved so holds in every reachable state. A
+bounded job (BMC of depth N) shows that no trace from reset breaks a rule
+within N steps, and the last state checked is that of step N - 2. Slots are
+four cycles apart, so depth 24 covers five slots.
 
-.. list-table:: Pooling engine files in ``make coverage``
+.. list-table:: Formal jobs of ``make formal``
    :header-rows: 1
 
-   * - File
-     - Line
-     - Branch
-   * - ``bzt_pool_cmd.sv``
-     - 16 of 17
-     - 23 of 24
-   * - ``bzt_pool_cmd_grad.sv``
-     - 11 of 11
-     - 40 of 40
-   * - ``bzt_pool_csr.sv``
-     - 20 of 20
-     - 61 of 62
-   * - ``bzt_pool_issue.sv``
-     - 21 of 21
-     - 51 of 54
-   * - ``bzt_pool_mac.sv``, ``bzt_fp_mul.sv``, ``bzt_fp_narrow.sv``,
-       ``bzt_pool_out.sv``, ``bzt_pool_rob.sv``, ``bzt_pool_scale.sv``
-     - every point
-     - every point
+   * - Job
+     - Engine
+     - Depth
+     - What it runs
+   * - ``tagpipe:prove``, ``mshr:prove``, ``wbuf:prove``
+     - ``smtbmc bitwuzla``
+     - 7, 8, 8
+     - the unit's unbounded rules and invariants by k-induction
+   * - ``mshr:check``
+     - ``abc bmc3``
+     - 24
+     - the three MSHR rules that stay bounded, as BMC from reset
+   * - ``tagpipe:cover``, ``mshr:cover``, ``wbuf:cover``
+     - ``smtbmc bitwuzla``
+     - 24
+     - rule triggers, error paths and a trace of the full depth
+   * - ``mshr:bound``, ``wbuf:bound``
+     - ``abc bmc3``, and ``abc scorr; bmc3``
+     - 58, 47
+     - the retirement bound as BMC in its bounded environment
+   * - ``mshr:reach``, ``wbuf:reach``
+     - ``smtbmc yices``
+     - 58, 47
+     - the full-depth cover of the bounded environment alone, because
+       ``abc bmc3`` does not check that the assumptions can still be met
+   * - ``pool_rob:prove``, ``pool_grad:prove``
+     - ``smtbmc bitwuzla``
+     - 3
+     - the ring's and the buffer's rules without a bound
+   * - ``pool_rob:cover``, ``pool_grad:cover``
+     - ``smtbmc yices``, ``smtbmc bitwuzla``
+     - 24
+     - cover points and the full depth
+   * - ``ada_state:prove``, ``ada_credit:prove``
+     - ``smtbmc bitwuzla``
+     - 4, 2
+     - the state step and credit rules without a bound
+   * - ``ada_state:cover``, ``ada_credit:cover``
+     - ``smtbmc yices``, ``smtbmc bitwuzla``
+     - 42, 16
+     - cover points and the full depth
 
-Of the six engine points not hit, four are arms that only the inference top
-takes (``Training`` false in ``bzt_pool_cmd`` and three in
-``bzt_pool_issue``), since no run of the list builds the inference engine.
-The fifth is the refusal of a backward bag in ``bzt_pool_cmd``, and the
-sixth the saturation of a 32-bit counter in ``bzt_pool_csr``. The candidate
-runs together hit every engine point but that saturation, so none is
-waived. The ``pool_issue`` unit tests, which did not build in Verilator when
-the candidates ran, are not among them.
+Jobs outside the defaults: ``tagpipe:check`` and ``wbuf:check`` (BMC of the
+rules that the prove jobs decide without a bound), ``pool_rob:check`` and
+``pool_grad:check`` (BMC to depth 24, which passed when tried), and
+``ada_state:check`` and ``ada_credit:check``, which have not been run.
+``mshr:boundcover`` and ``wbuf:boundcover`` cover the bounded environments.
+One run of ``mshr:boundcover`` reached the four error covers by step 22 and
+was stopped at step 50 after 660 s without a hold close to the bound, so it
+failed, and ``wbuf:boundcover`` was not run. In ``make formal`` every prove
+job was decided, no check found a counterexample and every cover point was
+reached.
 
-``make BUILD=build/covfinal2 coverage TESTS='pool_*'`` made the engine's six
-runs of the present list on commit 5c87dac, with one build of two compiler
-processes and two runs at a time on cores shared with other work (load about
-30). All six passed. The two builds took 555 CPU seconds (239 for the
-inference harness, 316 for the training harness) and the runs 24, in 687 s
-of wall time. The runs hit all 75 bins of the engine's covergroups, every
-line point of the engine's build (168) and 409 of its 412 branch points. The
-three not hit are the two saturation arms of the 32-bit counters in
-``bzt_pool_csr`` and the narrow rounding arm of ``bzt_fp_add``, which only
-the cache's accumulator takes. The target failed as it does for a partial
-run, on the cache's units and covergroups, of which it held no data. The
-same six runs on commit 88064e1, before a change of the engine's beat
-banks, hit all 75 bins, 170 of 170 line points and 413 of 416 branch points.
-No ``make coverage`` with both blocks' runs was made on this change.
-
-The run of ``make coverage`` inside ``.ci/run`` on commit 0b0f59c, with the
-port boundary, the split units and the waivers of section Waivers, passed
-all 90 runs, hit every cover bin of the test plan, 668 of 668 line points
-and 1,245 of 1,246 branch points, with 8 points waived (4 of them hit). The
-one point not hit is the last arm of the choice of ``w_rd_valid`` in
-``bzt_wbuf``, taken while both writes at the head of the memory port's order
-have been read. Every unit reached 100 percent of its lines
-and branches except wbuf (163 of 164 branch points), and the new unit of the
-port boundary hit 11 of 11 lines and 26 of 26 branch points.
-
-The waivers were checked on the data of the mshr, wbuf and dataarr unit
-tests, where they left out exactly these lines (eight branch points, four of
-them hit).
-
-The table gives each unit's figures in the ``make coverage`` of the two-core
-CI run on commit a9d7ea1 (section Continuous integration), from the five runs
-of ``dv/coverage_runs.txt``, after the waivers. Every cover bin of the test
-plan was hit. The 17 points not hit are listed in ``build/coverage/gaps.txt``
-of that run.
-
-.. list-table:: Line and branch points hit, by unit, commit a9d7ea1
+.. list-table:: Tag, MSHR and write-back rules
    :header-rows: 1
 
-   * - Unit
-     - Line
-     - Branch
-   * - top
-     - 1 of 1
-     - none
-   * - ports
-     - 11 of 11
-     - 26 of 26
-   * - csr
-     - 49 of 49
-     - 138 of 140
-   * - ingress
-     - 23 of 23
-     - 67 of 68
-   * - keyhash
-     - 18 of 18
-     - 8 of 8
-   * - tagpipe
-     - 61 of 62
-     - 100 of 100
-   * - sketch
-     - 51 of 51
-     - 86 of 88
-   * - mshr
-     - 124 of 124
-     - 231 of 236
-   * - dataarr
-     - 108 of 108
-     - 131 of 132
-   * - gradacc
-     - 27 of 27
-     - 72 of 72
-   * - wbuf
-     - 80 of 80
-     - 161 of 164
-   * - axim
-     - 36 of 36
-     - 89 of 90
-   * - maint
-     - 40 of 40
-     - 47 of 48
-   * - egress
-     - 29 of 29
-     - 62 of 62
-   * - shared
-     - 9 of 9
-     - 12 of 12
-   * - total
-     - 667 of 668 (99.9 percent)
-     - 1,230 of 1,246 (98.7 percent)
+   * - Rule
+     - SVA name
+     - Kind
+   * - A key is resident in at most one way
+     - ``TagKeyInOneWay``
+     - unbounded
+   * - A key with an open MSHR is not also resident
+     - ``TagPendingNotResident``
+     - unbounded
+   * - The decision compares the keys that retirements placed
+     - ``TagReadAgrees``
+     - unbounded
+   * - No MSHR is allocated for a key that has an open one
+     - ``TagAllocOneOpenPerKey``
+     - unbounded
+   * - A merge goes into the open MSHR of its key
+     - ``TagMergeIntoOpen``
+     - unbounded
+   * - Allocation only inside the tenant's way mask
+     - ``TagAllocInMask``
+     - unbounded
+   * - A victim never has an open MSHR, so never merged waiters
+     - ``TagVictimNotPending``
+     - unbounded
+   * - A victim way is not reserved by another MSHR
+     - ``TagVictimNotReserved``
+     - unbounded
+   * - At most one open MSHR per key
+     - ``MshrOneOpenPerKey``
+     - unbounded
+   * - The key match names the open MSHR of the key, or none
+     - ``MshrMatchTruthful``
+     - unbounded
+   * - No allocation for a key that has an open MSHR
+     - ``MshrAllocNoOpenOfKey``
+     - unbounded
+   * - A merge goes into an open MSHR of its key
+     - ``MshrMergeIntoOpen``
+     - unbounded
+   * - No tenant reserves an MSHR at or above its cap, unless below its
+       minimum
+     - ``MshrReserveWithinCap``
+     - unbounded
+   * - An MSHR allocated from a write-back entry waits for no write
+     - ``CopyWaitsForNoWrite``
+     - unbounded
+   * - No AR of a key before the awaited write has its B, nor after that B
+       failed
+     - ``MshrNoReadBeforeWriteDone``
+     - depth 24
+   * - A retirement taken carries the MSHR's current fill error
+     - ``TakenErrorCurrent``
+     - depth 24
+   * - An MSHR gains no error once its retirement is taken
+     - ``NoErrorAfterTaken``
+     - depth 24
+   * - An MSHR allocated by cycle 7 is held at most 48 cycles
+     - ``MshrHeldInLimit``
+     - depth 58, bounded environment
+   * - One live write-back entry per key
+     - ``WbufOneLivePerKey``
+     - unbounded
+   * - Of two entries of one key the older is superseded
+     - ``WbufOlderSuperseded``
+     - unbounded
+   * - The key probe reports the newest write of the key awaiting B
+     - ``WbufProbeShowsWrite``
+     - unbounded
+   * - At most one write of a key between AW and B
+     - ``WbufOneWriteOfKeyInFlight``
+     - unbounded
+   * - Writes of one key complete in allocation order
+     - ``WbufWritesOfKeyInOrder``
+     - unbounded
+   * - A completion only for a pending write
+     - ``WbufDoneForPendingWrite``
+     - unbounded
+   * - A write-back entry allocated by cycle 4 is held at most 40 cycles
+     - ``WbufHeldInLimit``
+     - depth 47, bounded environment
 
-These figures and the engine's below were measured while ingress, rob and
-cmd's gradient buffer still held their own bank queues, which now count in
-the ``shared`` unit as ``bzt_queued_bank``. The coverage run on commit
-6470678 measured every unit again with the shared bank, and its figures are
-in the table Line and branch points hit, by unit, commit 6470678.
+The write-back cap of a tenant is not a formal rule. Three MSHR rules stay
+bounded because an induction step finds states in which the harness's count
+of R and forwarded beats disagrees with what the fill buffer has settled, and
+the invariants that follow each beat through the fill buffer and replay were
+not written. The hold rules stay bounded because an induction step starts
+from any hold count, and bounding each counter by its entry's state was not
+attempted. ``abc pdr`` did not decide the bounds within five minutes.
 
-Known limits of these figures:
+The invariants that make the rules inductive are assertions proved in the
+same jobs, and none restricts the environment. Those in the checkers also
+run in the simulator:
 
-- Verilator 5.052 never counts the taken arm of an ``if`` whose body is a
-  ``return`` inside a function. The two such arms of ``port_of`` in
-  ``bzt_dataarr_bank`` are waived for this reason, and any new one would
-  show as not hit.
-- A module that no build instantiates has no points, so it does not lower
-  the figures. Only a unit without any points fails the target.
-- Every test that passes under ``make test`` also passes in its coverage
-  build. The tagpipe unit test failed there only while its build used split
-  functions (see Builds), and ``tb_wbuf_full`` seed 2 only on a testbench
-  whose clear case could poison the whole table by chance, which has been
-  fixed.
+* tagpipe: ``TagRamHoldsResident`` (the tag RAM holds every placed key but
+  one placed in the last three cycles), ``TagOneOpenPerKey``,
+  ``TagOpenWaysDistinct``, ``TagOpenWayReserved``, ``TagReservedByOpen``,
+  ``TagOnlyBuiltWays``, ``TagResidentInHashedSet`` and ``TagOpenInHashedSet``;
+* mshr: ``MshrTenantInRange``, ``MshrQuotaCountsHeld`` (a tenant's quota
+  count is its valid MSHRs plus its undecided reservations),
+  ``MshrHeldInPool``, ``MshrOpenNotRetired``, ``MshrOfferUnused`` and
+  ``MshrOfferWhileReserved``;
+* wbuf: ``WbufTrackerAgrees`` (the tracker's busy writes are the pending
+  writes), ``WbufRequestsFree``, ``WbufEntriesTracked``, ``WbufPendingOrder``
+  (a strict total order) and ``WbufKeyWritesChained``.
 
-The directed and stress tests also reach the cases below, which are checked by
-the tests themselves and printed in their logs rather than sampled by a
-covergroup.
+The harness invariants, proved only, tie each harness's models of the
+neighbouring units (the MSHR table, the slot pipeline, the AXI model's W
+order and B owed, the W FIFO and the copy-in beats) to the unit. The wbuf
+harness can send a copy-in beat while that source's skid is full, which the
+unit's assertion ``CopySkidNoOverflow`` forbids but the proof leaves out, so
+the harness is looser than the interface there.
 
-.. list-table:: Cases reached by directed and stress tests
+Retirement bounds
+~~~~~~~~~~~~~~~~~
+
+The hold of an entry is the cycles in which it is valid. The bound jobs
+assume memory latency L = 6 and stall K = 0. For mshr, the four R beats of a
+fill arrive within L cycles of its AR, the forwarded beats and an awaited
+write within L of the allocation, the readies of AR, replay, payload,
+gradacc and the write-back offer are never low for more than K cycles, the
+data array reads final rows oldest first, and a slot starts within K cycles
+of the timer. R beats may fail, forwards may be poisoned and writes may fail.
+For wbuf, the copy-in beats arrive within L cycles of the allocation, B
+within L of the last W beat, AW and W ready are low at most K cycles, probes
+hit any key in every slot, and no copy-in beat is poisoned, no B fails and
+the poison store is neither probed nor cleared. With those errors allowed,
+step 46 of ``wbuf:bound`` was not decided in 18 minutes.
+
+With N\ :sub:`m` MSHRs, N\ :sub:`r` response rows and N\ :sub:`e` write-back
+entries, the Microarchitecture page's stage rules give
+B\ :sub:`mshr` = max(L + K, R + C) + K + 1 + L + max(R, T) + C + 2, where
+R = N\ :sub:`r` (4 (K + 1) + 3), T = N\ :sub:`m` (4 + K) + 3 and
+C = 4 (K + 1) N\ :sub:`m`, and B\ :sub:`wbuf` = L + (N\ :sub:`e` - 1)
+(5 (K + 1) + L) + (K + 1) (4 N\ :sub:`e` + 1) + 12. At the proof size these
+are 97 and 68 cycles. The proofs check the tighter 48 and 40, which imply
+them for the entries the depth reaches: an entry allocated up to cycle
+N - B - 3, so only the first MSHR (cycle 5) and the first write-back entry
+(cycle 4). ``mshr:reach`` and ``wbuf:reach`` show that the environments
+allow a trace of the full depth. Copies with smaller bounds fail: mshr at 40
+(depth 56, step 50) and 32 (depth 48, step 42, also under ``abc bmc3``), and
+wbuf at 32 (depth 40, step 38), in an environment that the present one only
+loosens. ``mshr:cover`` shows MSHRs freed after a failed R beat, a failed
+awaited write and a failed write of the entry they were copied from, and
+``wbuf:cover`` entries freed after a poisoned copy-in and a failed write.
+
+Pooling engine rules
+~~~~~~~~~~~~~~~~~~~~
+
+The checkers ``bzt_pool_rob_rules`` and ``bzt_pool_grad_rules`` keep their
+own copy of the ring or buffer, built from the unit's ports and decisions,
+and compare the unit with it. ``pool_rob:prove`` and ``pool_grad:prove``
+prove every rule below without a bound, by k-induction of depth 3, with the
+ring at four slots and the buffer at its four rows. The two 3-cycle bounds
+are unbounded proofs too, because an invariant bounds each wait counter by
+the work left ahead of it. The ``.sby`` files flatten the design, map RAMs to
+registers and map to gates before writing the model, so that the data bits
+no assertion reads are dropped.
+
+.. list-table:: Reorder ring and gradient buffer rules
    :header-rows: 1
 
-   * - Case
-     - Test
-   * - flush and invalidate of everything, and of one table
-     - ``tb_maint``, ``tb_fill_error``, ``tb_model_cases``
-   * - reset in mid-traffic, request in the first cycle after reset
-     - ``tb_reset``
-   * - reset in mid-traffic with maintenance running, every tenant active
-     - ``tb_stress``
-   * - flush and invalidate of a table, a tenant and everything, and poison
-       clear of a table and of everything, under traffic
-     - ``tb_stress``
-   * - way masks and weights rewritten under traffic, one- and two-way masks
-     - ``tb_stress``, ``tb_maint``
-   * - write errors on B, with the key answered POISON and read back after a
-       clear
-     - ``tb_stress``, ``tb_fill_error``
-   * - a tenant without response credits for long stretches while the others
-       run
-     - ``tb_stress``, ``tb_maint``
-   * - payloads held back, and payloads ahead of their request
-     - ``tb_stress``
-   * - rows wrapping past the top of the address space
-     - ``tb_stress``
-   * - corrected word under a lookup, an update and a flush
-     - ``tb_data_errors``
-   * - uncorrectable word in each beat under a lookup hit, an update hit, an
-       update chain, a dirty victim, a flush and a copy from a write-back
-       entry
-     - ``tb_data_errors``
-   * - poison store share full and a poisoned table
-     - ``tb_data_errors``
-   * - sweep write dropped after an increment of its word
-     - ``tb_sketch_sweep``
-   * - W beats ahead of their AW, refused maintenance command
-     - ``tb_review_impl``
+   * - Rule
+     - SVA name
+   * - A slot is allocated at the ring's tail with an id inside the ring,
+       only when free or in the cycle of its own free pulse, at most
+       ``NumSlots`` held, and not in the cycle after ``rec_block_o``
+     - ``PoolRobAllocFree``, ``PoolRobHeldInRing``, ``PoolRobRecordPortFree``
+   * - A lookup response is taken only by a waiting lookup slot and an update
+       response by a waiting update slot, one a cycle, and beats are written
+       only into a waiting lookup slot
+     - ``PoolRobTakeWaiting``, ``PoolRobUpdateTakeWaiting``,
+       ``PoolRobOneTake``, ``PoolRobWriteWaiting``
+   * - Rob's slot states agree with the copy, so no slot completes twice
+     - ``PoolRobStatesAgree``
+   * - Slots drain in ring order once complete, four beats in a row with the
+       record, the bag's status so far and the lookup's data
+     - ``PoolRobDrainInOrder``, ``PoolRobDrainBeats``
+   * - A slot is freed after its last drain read, in the cycle of its fourth
+       beat, with one ``slot_free_o`` pulse per drain
+     - ``PoolRobFreeAfterDrain``, ``PoolRobFreePulse``
+   * - ``row_err_o`` reports each drained slot's row error with its fields,
+       in the cycle after the drain starts
+     - ``PoolRobRowError``
+   * - A complete head slot with output credits at hand drains within 3
+       cycles
+     - ``PoolRobDrainWithin``
+   * - Output credits stay between zero and ``OutQueueBeats`` (20), and held
+       plus spent make up that value
+     - ``PoolRobCreditsInRange``, ``PoolRobCreditsCounted``
+   * - The buffer takes no beat beyond its 16, and ``grad_rows_o`` counts the
+       rows begun and not freed
+     - ``PoolGradRoom``, ``PoolGradRowsReported``
+   * - ``grad_present_o`` is high only while the next backward bag's row is
+       whole and fewer than four bags wait for release
+     - ``PoolGradPresentWhole``
+   * - Rows are freed in order from the head, only for an unused release,
+       after the bag's last entry and the last payload read of its last
+       update, and within 3 cycles of the release
+     - ``PoolGradFreeInOrder``, ``PoolGradFreeAfterRelease``,
+       ``PoolGradFreeAfterBag``, ``PoolGradFreeAfterReads``,
+       ``PoolGradFreeWithin``
+   * - A payload read returns the beat the port gave for that row and beat
+     - ``PoolGradReadData``
+
+The checkers state three rules of the environment, which the harnesses
+assume and the simulator checks: out returns an output credit only for a
+beat spent (``PoolRobCreditReturnOwed``), issue takes a backward entry only
+with ``grad_present_o`` high (``PoolGradTakenPresent``) and releases only a
+bag whose last entry it took (``PoolGradReleaseForBag``). The harnesses also
+assume reset in the first cycle only, issue allocating in ring order at most
+one slot a cycle (also a cycle early, as the unit tests do), well-formed
+records, free response beats, a tenant change only while issue holds no
+slot, a gradient source that holds each beat and marks every fourth with
+TLAST, and issue reading beats 0 to 3 of an update's row in the four cycles
+after taking it. The checker invariants ``PoolRobRingWindow``,
+``PoolRobHeldAgree`` and ``PoolRobWaitReady`` run in the simulator too, and
+the harness invariants tie rob's and cmd's registers, bank queues and RAMs to
+the checkers. They show that neither unit ever holds a second write in a
+bank queue, although ``BankQueueDepth`` is 2.
+
+The cover jobs reach, among others, a slot freed from a full ring, a head
+waiting the full 3 cycles, a drain held for output credits, a tenant change
+after traffic, a row freed from a full buffer and a release waiting 3
+cycles. The rules are proved at four slots and four rows only, compare two
+bits of each beat, cover a tenant change only while issue holds no slot, and
+do not check ``rsp_err_o``. Copies of rob or cmd with a slot freed one beat early, the
+drain reading the wrong slot, or a row freed without waiting for the reads
+failed under ``abc bmc3`` at steps 6, 9 and 9.
+
+Adagrad engine rules
+~~~~~~~~~~~~~~~~~~~~
+
+``bzt_ada_state_rules`` is bound to ``bzt_ada_state`` and
+``bzt_ada_credit_rules`` to ``bzt_ada_issue``, which holds the upstream
+response credit count. Their port lists are shared with
+``formal/ada_state.sv`` and ``formal/ada_credit.sv``.
+
+The state checker keeps a shadow of every state word: its value, its poison
+bit and whether it is known. Every word is unknown after reset. A word
+becomes known when a stepped update's result leaves on ``rate_o`` (poisoned
+when the status is POISON), and a fence's words become known and clean at
+the end of the cycle of its ``done_o``. In the cycle after each stepped
+update picks m, the checker compares the pick with the shadow, unless the
+word is unknown. The credit checker keeps a ledger, saturating at 1,023, of
+the credits received at the tenant's bit of ``host_rsp_credit_i`` and not
+yet granted on ``row_rsp_credit_o``, and drops from it what issue drops on a
+tenant change. Own responses spend from issue's count but are not in the
+ledger, so only issue's simulator assertion ``RspCreditsFromReceived``
+checks that each is paid.
+
+.. list-table:: Adagrad engine rules
+   :header-rows: 1
+
+   * - Rule
+     - SVA name
+   * - Every stepped update picks the poison bit of the last stepped update
+       of its word or of the last fence that wrote it
+     - ``AdaStatePoisonSeen``
+   * - Every stepped update of a word not poisoned picks the value the last
+       stepped update or fence wrote
+     - ``AdaStateValueSeen``
+   * - Issue spends a response credit only while it holds one, and holds at
+       most 255
+     - ``AdaRspCreditHeld``, ``AdaRspCreditsInRange``
+   * - Every credit granted downstream was received and not granted before
+     - ``AdaRspGrantReceived``
+   * - Credits received and not granted cover those held and those spent on
+       requests not yet granted
+     - ``AdaRspCreditsCovered``
+   * - At most one grant a cycle
+     - ``AdaRspGrantOneHot``
+
+The state checker states five rules of the environment, which the harness
+assumes and the simulator checks: one update a frame
+(``AdaStateAdmitSpacing``), no stepped update seven cycles behind another
+(``AdaStatePortSpacing``), no stepped update from the cycle after a write
+command's access cycle to the cycle after its ``done_o``
+(``AdaStateFenceRespected``), one command at a time (``AdaStateCmdWhenFree``)
+and a stepped word inside the store (``AdaStateAddrInStore``). The state
+harness allows any spacing of four cycles or more but seven, G in cycle
+A + 34 with a free value, and ``INIT``, ``READ`` and ``WRITE`` inside the
+store. It takes the unit at ``StateRows`` 4 with the project's RAM wrapper
+and the real ``bzt_fp_add``. The wrapper has no fault input, so poison comes
+only from the store's contents, which are free until first written, and the
+checker is bound with ``StoreFaults`` at 0. The credit harness takes issue
+with two tenants and free flight entries, beats, readies and credits. The
+harness invariants tie the unit's pipelines, slot ring, forwarding and RAM
+words to the shadow and to the checker's pipeline of admissions, which the
+harness binds two cycles longer (``Ages``).
+
+``ada_state:cover`` reaches forwarding at distances 4, 5 and 6, a poisoned
+read from the store, poison taken by forwarding, a known poisoned word picked
+again, a read of a known word, a read after a fence, an ``INIT`` of two words
+or more, a ``WRITE``, a fence waiting for updates in flight, an indirect read
+and depth 42. ``ada_credit:cover`` reaches a request spending the last
+credit, an own response, a grant with no credit left, a tenant change with a
+grant owed, a full request slice and depth 16. On a copy of the RTL whose
+forwarded pick drops the poison bit (design review finding A2),
+``ada_state:prove`` passed the base case and failed the induction, so the
+job failed. The state rules are proved at four state words only, the
+indirect read is not checked against the shadow, and the saturation of the
+credit count at 255 is proved safe but reached by no cover trace.
 
 Deliberate faults
 -----------------
 
-``make mutants`` applies each one-line fault of ``dv/mutants.tsv`` to a copy
-of the tree under ``$(BUILD)/mutants`` and runs the test that its row names
-on every seed of that test in ``dv/tests.txt``. These faults are deliberate
+``make mutants`` applies each one-line fault of ``dv/mutants.tsv`` (old text,
+new text, class and test) to a copy of the tree under ``$(BUILD)/mutants`` and
+runs its test on every seed of ``dv/tests.txt``. These faults are deliberate
 test bugs and never reach the product. A fault is caught when a seed fails,
-its cycle watchdog included. A fault that does not build, or a run stopped at
-the wall-clock limit, is not a catch and fails the target, as does a
-survivor that ``dv/mutants_waived.txt`` does not settle. The units run in CI
-are those of ``dv/mutant_units.txt``.
+its cycle watchdog included. A fault that does not build, a run stopped at
+the wall-clock limit and a survivor that ``dv/mutants_waived.txt`` does not
+settle fail the target. CI runs the units of ``dv/mutant_units.txt``.
 
-The rows are drawn by ``scripts/mutants.py draw UNIT TEST``, which takes
-the lines that the unit's share lacks with ``shuf`` from a fixed random
-stream, half of the share from control logic and half from data, and
-applies the first operator of a fixed list that fits the line. Assertions,
-simulation-only code and lines already in the table are never drawn. Rows
-are only added, and a new row takes the number after the highest. A row
-leaves the table only when it no longer builds or its line is gone. A row
-whose line moved keeps its place, because the run takes the nearest line of
-the same text, and one whose line moved unchanged into another file follows
-it there. A draw after a row has left adds only its replacement, and
-``--file PATH`` draws it from the module that took over the unit's lines.
+``scripts/mutants.py draw UNIT TEST`` draws the lines that a unit's share
+lacks with ``shuf`` from a fixed random stream, half from control logic and
+half from data, and applies the first operator of a fixed list that fits the
+line. Assertions, simulation-only code and lines already drawn are never
+drawn. Rows are only added, numbered after the highest. A row leaves only
+when it no longer builds or its line is gone. A moved line is followed to
+the nearest line of the same text, also into another file. M11 (ingress) and
+M31 (pool_cmd) left because their lines moved into ``bzt_queued_bank`` in
+another form, and their replacements M41 and M42 were drawn from that module
+with ``--file rtl/bzt_queued_bank.sv``. M41 needs the ingress test's payload
+buffer at eight tenants, the only place that fills a queue's second entry,
+and is caught by the bank's assertion ``WriteInOrder``.
 
-M11 (ingress) and M31 (pool_cmd) faulted the queue count of their unit's own
-bank queues. That logic is now ``bzt_queued_bank``, where the line reads
-differently, so both rows left. Their replacements were drawn from that
-module::
-
-    scripts/mutants.py draw ingress ingress --file rtl/bzt_queued_bank.sv
-    scripts/mutants.py draw pool_cmd pool_cmd --file rtl/bzt_queued_bank.sv
-
-M41 (ingress, data) takes the queue's second entry from outside the queue
-when the head is written. Only the payload buffer at eight tenants ever
-fills that entry (Microarchitecture, section Ingress), so the ingress unit
-test, whose block has four tenants, also runs the payload buffer at eight
-tenants. Five tenants send beat 0 while one tenant's two rows move back to
-back, which fills both places of bank 0's queue, and the check requires it.
-M41 is caught there by the assertion ``WriteInOrder`` of the bank. The cache
-keeps 30 rows (M01 to M10, M12 to M30 and M41).
-
-The pooling engine's share is 10 rows (M32 to M40 and M42), drawn for its
-units with their unit tests: two each for cmd (``pool_cmd``), issue
-(``pool_issue``), rob (``pool_rob``) and mac (``pool_mac``), and one each for
-csr (``pool_csr``) and out (``pool_out``). Six rows are in control logic and
-four in data. ``make BUILD=build/pool_ci mutants MUTANT_UNITS='pool_cmd
-pool_issue pool_rob pool_mac pool_csr pool_out' MUTANT_JOBS=1`` caught all 10
-on their first seed, in 20 s of wall time and 21 CPU seconds, and the whole
-table (``make BUILD=build/pool_ci mutants MUTANT_JOBS=3``) caught 39 of 40,
-with M16 proved equivalent as before, in 25 s and 75 CPU seconds. These two
-runs were made with M31, before it was replaced by M42. With M41 and M42 in
-the table, ``make BUILD=build/mut_all mutants MUTANT_JOBS=2`` caught 39 of 40
-on their first seed, with M16 proved equivalent, in 385 s of wall time on a
-machine shared with other work. Each engine fault was run again by hand on
-seed 1 to read the check that failed.
-
-.. list-table:: Pooling engine rows of ``dv/mutants.tsv``
+.. list-table:: Rows of ``dv/mutants.tsv``
    :header-rows: 1
 
-   * - Row
-     - File
-     - Class
-     - Fault
-     - Caught by, first failing check on seed 1
-   * - M32
-     - ``bzt_pool_cmd_grad.sv``
-     - data
-     - the gradient buffer's ready term for one beat computed with ``-``
-     - ``pool_cmd``, gradient beats taken ahead of their bags
-   * - M33
-     - ``bzt_pool_issue.sv``
-     - control
-     - the read-pending term inverted against the last beat
-     - ``pool_issue``, gradient read valid
-   * - M34
-     - ``bzt_pool_issue.sv``
-     - data
-     - a payload credit returned as a decrement
-     - ``pool_issue``, payload credit count
-   * - M35
-     - ``bzt_pool_rob.sv``
-     - control
-     - the status check of a slot inverted on its kind
-     - ``pool_rob``, row error missing for a slot
-   * - M36
-     - ``bzt_pool_rob.sv``
-     - data
-     - the next head moving backwards
-     - ``pool_rob``, ring did not drain
-   * - M37
-     - ``bzt_pool_mac.sv``
-     - control
-     - the in-bag flag never cleared
-     - ``pool_mac``, assertion ``BagFramed``
-   * - M38
-     - ``bzt_pool_mac.sv``
-     - data
-     - the following-beat compare against the previous beat less one
-     - ``pool_mac``, assertion ``BeatsInRow``
-   * - M39
-     - ``bzt_pool_csr.sv``
-     - control
-     - the error count register selected on every other address
-     - ``pool_csr``, assertion ``OneRegSelected``
-   * - M40
-     - ``bzt_pool_out.sv``
-     - control
-     - the backward-bag flag set on forward bags
-     - ``pool_out``, bag counters
-   * - M42
-     - ``bzt_queued_bank.sv``
-     - control
-     - the queue head written while the queue is empty
-     - ``pool_cmd``, assertion ``WriteHasSource`` of the queued bank
+   * - Block
+     - Rows
+     - Units, each run against its unit test
+   * - cache
+     - 30: M01 to M10, M12 to M30, M41
+     - csr, keyhash, axim, sketch, ingress, egress, gradacc, dataarr,
+       tagpipe, mshr, wbuf, maint
+   * - pooling engine
+     - 10: M32 to M40, M42, six control and four data
+     - two each for cmd, issue, rob and mac, one each for csr and out
+   * - Adagrad engine
+     - 12: M43 to M54, one control and one data per unit
+     - rate, state, intake, lanes (both rows in norm), issue (both in issue)
+       and csr
 
-The Adagrad engine's share is 12 rows (M43 to M54), two for each unit,
-drawn with the unit's own test: rate (``ada_rate``), state (``ada_state``),
-intake (``ada_intake``, drawn from ``bzt_ada_intake.sv`` and
-``bzt_ada_intake_buffer.sv``), lanes (``ada_lanes``, from ``bzt_ada_norm.sv``
-and ``bzt_ada_scale.sv``), issue (``ada_issue``, from ``bzt_ada_issue.sv``
-and ``bzt_ada_rsp.sv``) and csr (``ada_csr``). In each pair one row comes
-from the control operators and one from the data operators. The script
-lists the files of lanes and issue, whose modules do not carry the unit's
-name, and draws a unit's data row from all of its files, not only from the
-file of its control row. Both lanes rows
-fell in norm and both issue rows in issue, so scale and rsp carry none.
-``make mutants MUTANT_UNITS='ada_rate ada_state ada_intake ada_lanes
-ada_issue ada_csr' MUTANT_JOBS=2`` caught all 12 on their first seed, in
-15 s of wall time and 19 CPU seconds, with no survivor, so no test was
-added and no row was proved equivalent. The six tests had passed all their
-seeds on the unchanged tree just before. Each fault was run again by hand
-on seed 1 to read the check that failed.
-
-.. list-table:: Adagrad engine rows of ``dv/mutants.tsv``
-   :header-rows: 1
-
-   * - Row
-     - File
-     - Class
-     - Fault
-     - Caught by, first failing check on seed 1
-   * - M43
-     - ``bzt_ada_rate.sv``
-     - control
-     - the dividend's leading-zero count extended with a one in the quotient exponent
-     - ``ada_rate``, special case k = lr / eps, k 2f800000 for 3f800000
-   * - M44
-     - ``bzt_ada_rate.sv``
-     - data
-     - the square root of zero built two bits too wide, so its sign is dropped
-     - ``ada_rate``, special case with m of -0, k 7f800000 for ff800000
-   * - M45
-     - ``bzt_ada_state.sv``
-     - control
-     - the row address of a state command never stepped
-     - ``ada_state``, state word m unknown where a value was expected
-   * - M46
-     - ``bzt_ada_state.sv``
-     - data
-     - the state RAM's port request defaulting high
-     - ``ada_state``, assertions ``PortKnown`` of the unit and ``AddrInRange`` of the RAM
-   * - M47
-     - ``bzt_ada_intake_buffer.sv``
-     - control
-     - every beat of the own tenant refused, not only a first beat without room
-     - ``ada_intake``, payload error valid where none was expected
-   * - M48
-     - ``bzt_ada_intake.sv``
-     - data
-     - the flight entry's valid set where it is cleared
-     - ``ada_intake``, valid output high in reset
-   * - M49
-     - ``bzt_ada_norm.sv``
-     - control
-     - the lane valid taken on a valid beat or a BF16 format, where both are required
-     - ``ada_lanes``, assertion ``UpperSquaresBf16``
-   * - M50
-     - ``bzt_ada_norm.sv``
-     - data
-     - a pipeline stage taking the valid of the stage four places earlier
-     - ``ada_lanes``, G of an FP32 row
-   * - M51
-     - ``bzt_ada_issue.sv``
-     - control
-     - the started flag set where it is cleared
-     - ``ada_issue``, payload started before its update was accepted
-   * - M52
-     - ``bzt_ada_issue.sv``
-     - data
-     - the forward register's valid set where it is cleared
-     - ``ada_issue``, request forwarded with no flight entry
-   * - M53
-     - ``bzt_ada_csr.sv``
-     - control
-     - the error log's overflow bit never set
-     - ``ada_csr``, ERR_STATUS of refused tenant writes
-   * - M54
-     - ``bzt_ada_csr.sv``
-     - data
-     - the APB slave error set where it is cleared
-     - ``ada_csr``, pslverr in reset
+In the release 1.1 CI run (commit 01a3de9) ``make mutants`` caught 50 of the
+51 faults, and M16 (gradacc) is proved equivalent by
+``scripts/mutant_equiv.sh M16``: the shift count is 5 bits wide, so a cast to
+7 or 9 bits keeps its value. That run held 51 rows, and the table now holds
+52.
 
 Continuous integration
 ----------------------
 
-CI runs ``.ci/run`` on the machine that submits the change, which has 2 or 8
-cores, and a run must end within two hours. The script installs the Debian
-packages that it misses (make, g++, ccache, the Python virtual environment
-and the like), creates a virtual environment in a temporary folder and
-installs NumPy and ml-dtypes into it, because the system Python may refuse
-installs. It runs with an empty or unwritable home folder. Every Python step
-of the Makefile runs under ``$(PYTHON)``, which the script sets to the
-environment's interpreter. The checks then run one after the other, and each
-prints its wall and CPU time::
+CI runs ``.ci/run`` on the submitting machine (2 or 8 cores), which must end
+within two hours. The script installs the Debian packages it misses, creates
+a virtual environment in a temporary folder with NumPy and ml-dtypes, because
+the system Python may refuse installs, and runs with an empty or unwritable
+home folder. Every Python step runs under ``$(PYTHON)``. The checks run one
+after the other, each printing its wall and CPU time::
 
     make lint test elab cases mutants formal coverage
 
 ``make test``, ``make mutants``, ``make formal`` and ``make coverage`` take
-their parallel jobs from the number of cores (``nproc``), so a machine with 2
-cores runs 2 at a time. ``make test`` leaves to ``make coverage`` the runs
-of ``dv/coverage_runs.txt`` (see Coverage), so that no seed runs twice, and
-every other seed of ``dv/tests.txt`` runs in the simulator at its full
-length.
-
-The run of ``.ci/run`` on commit b894438, on an idle 8-core machine, passed
-in 54 minutes with 322 CPU minutes, which a 2-core machine would need over
-160 minutes for. Most of it was coverage (11,880 CPU seconds, 30 builds and
-90 runs) and ``make test`` (5,071 CPU seconds). Three changes bring the CPU
-time down:
-
-- Each simulator run uses one thread (see Running the tests).
-- ``make coverage`` makes only the five runs chosen from the measured
-  contributions (see Choosing the coverage runs), in two builds instead of
-  30, and the other 85 runs of its former set run in the simulator.
-- Each per-run wall-clock limit is far above the longest run (1,800 s
-  against 97 s in ``make test``, 7,200 s against 85 s in ``make
-  coverage``), so a loaded machine does not fail a run that is still
-  working.
-
-No seed was moved out of CI, because CI fits its time with every seed, and
+their parallel jobs from ``nproc``. ``make test`` leaves the runs of
+``dv/coverage_runs.txt`` to ``make coverage``, so no seed runs twice, and
+every other seed runs at its full length. No seed was moved out of CI, and
 there is no ``make regress`` target.
 
-``.ci/run`` was run as CI runs it, from a clean clone of commit a9d7ea1 with
-an empty home folder, on two cores that nothing else used (``taskset -c
-0,1``, so ``nproc`` gave 2), while a layout run used other cores of the
-machine. It passed in 2,809 s (47 minutes), installs included. Every run
-passed: 231 in ``make test``, 29 of the 30 deliberate faults caught (the
-other, M16, is proved equivalent), 11 formal jobs, and the five runs
-of ``make coverage``.
+For release 1.1, ``.ci/run`` ran from a clean clone of commit 01a3de9 with
+an empty home folder on two otherwise unused cores (``taskset -c 0,1``).
+During its first 25 minutes four layout runs used the other six cores. It
+passed in 92 minutes, over the 75 minutes set for two cores and within CI's
+limit. Every check passed: 381 runs of ``make test`` beside the three known
+failures, 51 deliberate faults, 19 formal jobs and 13 coverage runs. Later
+commits change only documents, except that the Adagrad engine's coverage
+runs were chosen again on commit 208fd0e, where ``make coverage`` passed on
+its own.
 
-.. list-table:: ``.ci/run`` on 2 cores, commit a9d7ea1 (CPU time is user plus system)
-   :header-rows: 1
-
-   * - Check
-     - Wall
-     - CPU
-   * - ``lint``
-     - 22 s
-     - 22 s
-   * - ``test``
-     - 1,636 s (231 runs)
-     - 3,255 s
-   * - ``elab``
-     - 2 s
-     - 1 s
-   * - ``cases``
-     - under 1 s
-     - under 1 s
-   * - ``mutants``
-     - 23 s
-     - 44 s
-   * - ``formal``
-     - 435 s (11 jobs)
-     - 863 s
-   * - ``coverage``
-     - 675 s (2 builds, 5 runs)
-     - 1,246 s
-   * - total, with installs
-     - 2,809 s (47 minutes)
-     - about 5,430 s
-
-Against the run of b894438 (54 minutes on 8 cores, about 322 CPU minutes),
-the CPU time fell to about 90 minutes. Two builds took 1,093 of the 1,246
-CPU seconds of ``make coverage``. The longest formal job, ``mshr:check``,
-held one core for 274 of the 435 s of ``make formal`` while the other core
-ran the remaining ten jobs.
-
-The run on 8 cores is given in the table below. It was made later, on
-commit 67990bd, which adds the pooling engine's tests, coverage runs and
-deliberate faults to the checks of a9d7ea1 and changes no RTL of the cache,
-so it is an upper bound for the release. That machine was otherwise idle.
-Every run passed: 324 in ``make test``, 39 of the 40 deliberate faults
-caught (the other, M16, is proved equivalent), 11 formal jobs and the
-eight runs of ``make coverage``. Its runs took more CPU time than the same
-runs on two cores (``make test`` 4,531 CPU seconds, of which the engine's
-tests take about 190), probably because eight runs at a time share the
-memory and caches of the machine.
-
-.. list-table:: ``.ci/run`` on 8 cores, commit 67990bd
-   :header-rows: 1
-
-   * - Check
-     - Wall
-     - CPU
-   * - ``lint``
-     - 35 s
-     - 36 s
-   * - ``test``
-     - 571 s (324 runs)
-     - 4,531 s
-   * - ``elab``
-     - 3 s
-     - 2 s
-   * - ``cases``
-     - 7 s
-     - 9 s
-   * - ``mutants``
-     - 15 s (40 faults)
-     - 99 s
-   * - ``formal``
-     - 338 s (11 jobs)
-     - 1,094 s
-   * - ``coverage``
-     - 221 s (5 builds, 8 runs)
-     - 1,241 s
-   * - total, with installs
-     - 1,203 s (20 minutes)
-     - 7,027 s
-
-The pooling engine's share of these checks was measured on its own, on three
-of the machine's cores shared with other work, with ``BUILD=build/pool_ci``:
-
-.. list-table:: CPU time added by the pooling engine (user plus system)
-   :header-rows: 1
-
-   * - Check
-     - What ran
-     - CPU time
-   * - ``lint``
-     - Verilator and slang on both engine tops
-     - 8 s
-   * - ``test``
-     - ``TESTS='pool_*' TEST_ARGS=--leave-coverage-runs``, 83 runs
-     - 112 s
-   * - ``elab``
-     - both engine tops
-     - under 1 s
-   * - ``cases``
-     - ``dv/pool/gen/gen_pool_cases.py``
-     - 2 s
-   * - ``mutants``
-     - the engine's 10 rows, one job
-     - 21 s
-   * - ``coverage``
-     - the engine's 3 runs and 3 builds, from the candidate run
-     - about 175 s
-   * - total
-     -
-     - about 320 s
-
-On two cores this added about three minutes to the wall time of ``.ci/run``.
-The engine's cover points replaced its three coverage runs by six runs in
-the two harness builds, which took 579 CPU seconds in ``make coverage`` at a
-load of about 30 (1,280 in the candidate runs, at a load of 16 to 28), and
-the tests of the first cycle, the tenant cut and
-the gradient rows add 16 runs, two of which ``make coverage`` makes. The 16
-took 57 CPU seconds in ``make test`` at a load of about 20. ``.ci/run`` was
-not timed again.
-
-The Adagrad engine's top-level tests add 18 runs to ``make test`` and the
-Zipf generator to ``make cases``. They were measured on their own, on
-cores shared with other work:
-
-.. list-table:: CPU time added by the Adagrad engine's top-level tests (user plus system)
-   :header-rows: 1
-
-   * - Entry
-     - Seeds
-     - CPU time
-   * - ``ada_rows``, ``ada_rows_layout``
-     - 1, 2 and 1
-     - 3.1, 2.9 and 2.5 s
-   * - ``ada_stress``, ``ada_stress_layout``
-     - 1, 2, 3 and 1, 2
-     - 11.4, 15.1, 12.9 and 14.4, 15.3 s
-   * - ``ada_fence``, ``ada_fence_layout``
-     - 1, 2 and 1
-     - 4.8, 4.1 and 4.0 s
-   * - ``ada_reset``, ``ada_reset_layout``
-     - 1, 2 and 1
-     - 7.9, 8.2 and 7.8 s
-   * - ``ada_perf_update``, ``ada_perf_hot``
-     - 1
-     - 9.6 and 8.6 s
-   * - ``ada_latency_lookup``, ``ada_latency_update``
-     - 1
-     - 2.7 and 3.1 s
-   * - ``dv/ada/gen/gen_ada_zipf.py`` in ``make cases``
-     -
-     - under 1 s
-   * - total
-     -
-     - about 139 s
-
-Seed 1 of ``ada_rows`` and of ``ada_reset`` is in ``dv/coverage_runs.txt``,
-so CI makes those two runs under Verilator in ``make coverage`` and every
-other seed of these entries in the simulator. Before the runs were chosen
-again, these were the layout-size entries. The engine's share of ``make
-coverage`` was then the layout harness build and its two runs, 503 and 9
-CPU seconds in the run of commit 6470678, in
-place of the three unit and smoke builds of its former runs (187 CPU seconds of
-builds and 11 of runs in a run of those three alone). ``.ci/run`` was not
-timed with them.
-
-Release 1.1 run
-~~~~~~~~~~~~~~~
-
-``.ci/run`` was run as CI runs it, from a clean clone of commit 01a3de9
-with an empty home folder, on two cores that nothing else used
-(``taskset -c 0,1``, so ``nproc`` gave 2). During its first 25 minutes four
-layout runs and their equivalence runs used the other six cores of the
-machine, and from then on the machine was otherwise idle. It passed in
-5,544 s (92 minutes), installs included, over the 75 minutes set for it and
-within CI's limit of two hours. Every check passed: 381 runs of ``make
-test`` (and the three known failures of ``dv/known_failures.txt``), 51
-deliberate faults (50 caught and M16 proved equivalent), 19 formal jobs and
-the 13 runs of ``make coverage``. The commits after 01a3de9 change only
-documents, except that the Adagrad engine's two coverage runs were chosen
-again on commit 208fd0e (section Coverage results), where ``make coverage``
-passed on its own.
-
-.. list-table:: ``.ci/run`` on 2 cores, commit 01a3de9 (CPU time is user plus system)
+.. list-table:: ``.ci/run`` on 2 cores, commit 01a3de9 (CPU is user plus system)
    :header-rows: 1
 
    * - Check
@@ -2961,1899 +2514,50 @@ passed on its own.
 
 The Adagrad engine's share is about 1,070 CPU seconds: 381 in its runs of
 ``make test``, 194 in its four formal jobs and 483 in its coverage build.
-``mshr:check`` (596 s) holds one core for most of ``make formal`` while the
-other core runs the remaining 18 jobs. The longest runs of ``make test``,
-which start first, shared the memory and caches of the machine with the
-layouts, so the first part of the run is not a measure of an idle machine.
-
-Review and model findings
--------------------------
-
-.. list-table:: Findings and the tests that cover them
-   :header-rows: 1
-
-   * - Finding (Design review)
-     - Test
-   * - 1, read-modify-write ordering (``top_update_then_lookup``,
-       ``top_update_reserved_victim``, ``top_random_same_row``)
-     - ``tb_review_rmw``, ``tb_review_victim``
-   * - 2, read overtaking a superseded write-back
-       (``top_writeback_then_miss_lookup``)
-     - ``tb_review_wbread``, ``tb_model_cases``, and the memory model's
-       overlap check in every test
-   * - 3, flush completion with evictions during the walk
-     - ``tb_maint`` (flush under traffic)
-   * - 4, write errors and uncorrectable words poison the key
-     - ``tb_data_errors``, ``tb_fill_error``, ``tb_model_cases``
-   * - 6, write-back entries and update-miss bandwidth
-       (``perf_update_miss_bandwidth``)
-     - ``tb_perf_update_miss``, ``tb_perf_mixed_miss``
-   * - 7, payload rows and update-miss shares (``perf_update_miss_shares``)
-     - ``tb_perf_update_miss``, ``tb_perf_update_shares``
-   * - 9, fill buffer accesses with merged update misses
-       (``perf_update_miss_merged``)
-     - ``tb_review_fillbuf`` with the RREADY check
-   * - 10, flush, update, flush (``top_flush_update_flush``)
-     - ``tb_model_cases``
-   * - 11, held fill behind a failed write, and a copy from an entry with an
-       uncorrectable word
-     - ``tb_model_cases``, ``tb_data_errors``
-   * - 12, poison store share
-     - ``tb_data_errors``
-   * - 13, forwarded result of an update on an uncorrectable word
-     - ``tb_data_errors``
-   * - 14, status on the last beat
-     - ``tb_data_errors``
-   * - 15, one waiting command per tenant
-     - ``tb_maint``, ``tb_review_impl``
-   * - 16, clear with a clean copy resident
-     - ``tb_model_cases``, ``tb_data_errors``
-   * - 17, write-back entry matched while it drains
-     - ``tb_corner_wb_update`` passes through the window, without targeting
-       the cycle
-   * - 18, miss behind a suppressed write
-     - ``tb_data_errors`` passes through the window, without targeting the
-       cycle
-   * - 19, update after an update in consecutive slots
-     - ``tb_review_rmw``, ``tb_review_fillbuf``, ``tb_data_errors``
-   * - C1, walk step and retirement in one slot and set
-     - ``tb_corner_flush_updates``, ``tb_model_cases``, reached by chance
-       only
-   * - C2, hits on flushed rows
-     - ``tb_review_impl``, ``tb_model_cases``
-   * - C3, read behind a newer write whose older write fails
-     - ``tb_review_impl``
-   * - C4, no AW for a suppressed write, and W before AW
-     - ``tb_data_errors``, ``tb_review_impl``
-   * - C5, table clear drops clean copies
-     - ``tb_data_errors``, ``tb_model_cases``
-   * - C6, refusal of an overlapping command
-     - ``tb_review_impl``
-   * - Protocol models, ``top_lookup_at_retirement``
-     - ``tb_model_cases``
-   * - C10, a write failing between a poison clear's walk and its lift
-       (``top_poison_window``)
-     - ``tb_poison_window``
-
-Results
--------
-
-Every top-level test and self-test in ``dv/tests.txt`` passed on its listed
-seeds, started from a random register state, except the runs listed in
-``dv/known_failures.txt``.
-The measured figures below come from ``make test`` (tests ``perf_hit``,
-``perf_miss``, ``perf_shares``, ``perf_update_shares``, ``perf_isolation``,
-``perf_writeback``, ``perf_update_miss``, ``perf_mixed_miss`` and
-``perf_merge_miss``, full size, seed 1).
-
-.. list-table:: Measured figures
-   :header-rows: 1
-
-   * - Figure
-     - Target
-     - Measured
-   * - hit latency, cycles
-     - at most 12
-     - 11
-   * - response port utilisation, all hits
-     - at least 0.95
-     - 1.00
-   * - AXI read bandwidth, all misses, 150-cycle memory
-     - at least 0.90
-     - 0.99
-   * - read shares at weights 4:2:1:1
-     - within 5 percent of 0.5, 0.25, 0.125, 0.125
-     - 0.500, 0.250, 0.125, 0.125
-   * - AXI read bandwidth, update misses with dirty victims, 150-cycle memory
-     - at least 0.90
-     - 0.925 (0.927 on seed 2, run by hand before the replay change),
-       write bandwidth 0.927
-   * - AXI read bandwidth, misses half lookups and half updates with dirty
-       victims, 150-cycle memory
-     - at least 0.90
-     - 0.993 (0.994 on seed 2), write bandwidth 0.987 (0.980 on seed 2)
-   * - eight waiters per miss, half updates: cycles between responses of one
-       row, last R beat to last response, responses per cycle
-     - none set. The replay issues one beat a cycle (Microarchitecture, Mshr)
-     - 8.40 cycles, 85.2 cycles, 0.246 (6.86, 67.4 and 0.246 before the
-       port registers)
-   * - read shares at weights 4:2:1:1, update misses with dirty victims
-     - within 5 percent of 0.5, 0.25, 0.125, 0.125
-     - 0.500, 0.250, 0.125, 0.125
-   * - Zipf tenant hit rate change when a scan on disjoint ways starts
-     - at most 0.01
-     - +0.0013 (0.5662 alone, 0.5675 with the scan)
-   * - W use, 16 queued write-backs (``perf_writeback``)
-     - none stated
-     - 1.00 (0.81 before axim named the write after the head)
-   * - W use, flush of 4,096 dirty rows (``perf_writeback``)
-     - none stated
-     - 0.80
-
-The mixed-miss read bandwidth fell by 0.002 to 0.003 on seeds 1 to 3 when the
-replay queue stopped holding a lookup's beats, with one deficit for reads and
-writes. With separate read and write deficits at the memory port it is back at
-0.994 on seeds 1 and 2.
-
-Two windows of the Zipf tenant alone gave 0.5679 and 0.5670, so the
-measurement repeats to about 0.001. A copy of ``tb_perf_isolation`` with both
-way masks set to all ways, run by hand, measured a change of -0.0345, so the
-test sees a scan that can take the Zipf tenant's ways.
-
-In the flush of 4,096 rows the 4,096 writes take 20,463 cycles, one row
-every five cycles, which is the rate at which the walk copies dirty rows into
-the write-back buffer. That figure is bound by the walk, not by W. A copy of
-the write-back buffer that let W reads go ahead of copy-in beats, run by
-hand, gave 0.80 again, with W waiting for rows.
-
-The register decode of csr was rewritten to decode each address once, with
-no change in behaviour intended. Besides ``tb_csr`` and ``tb_csr_layout``, the
-equivalence checker proved the synthesized netlist of the new csr equal to
-the RTL before the rewrite, at full and at layout size, in runs made by
-hand.
-
-Every measured target is met, and no test of the cache is listed in
-``dv/known_failures.txt``. The file lists two tests of the pooling engine,
-``pool_first_cycle_own_credit`` and ``pool_first_cycle_own_credit_infer``.
-Each pulses the engine's own tenant bit of ``req_credit_i`` (and of
-``pay_credit_i`` on the training top) in the first cycle after reset, which
-returns credits that were never spent. The pooling engine interface
-specification (sections Reset and Errors) makes that a row-server error,
-which the engine's credit assertions flag as specified, so both fail by
-design of their stimulus (section Pooling engine tests).
-
-The update-miss bandwidth was 0.75 before each miss's allocating request was
-served from its R beats on the way into the fill buffer and W carried a beat
-every cycle across back-to-back writes (Microarchitecture, sections Miss
-stream budget and Memory port). The new tests were also run by hand against
-that earlier design, which gave 0.865 in ``tb_perf_mixed_miss`` (under its
-0.90 target) and 24.1 cycles per waiter, 202 cycles from the last R beat to
-the last response and 0.233 responses per cycle in ``tb_perf_merge_miss``.
-
-The tenant isolation figures below come from ``make test`` (tests
-``iso_quota``, ``iso_stall``, ``iso_wbfull``, ``iso_admission``,
-``iso_counters`` and ``iso_reprogram``, seed 1). Where the layout size
-differs, its figure follows in parentheses. Latencies are in cycles from the
-request to the first response beat, less the memory time of a miss.
-
-.. list-table:: Tenant isolation figures
-   :header-rows: 1
-
-   * - Figure
-     - Limit
-     - Measured
-   * - flooding tenant's reads outstanding, cap 24 (6)
-     - at most the cap, and reached
-     - 24 (6)
-   * - flooding tenant's reads outstanding, cap of the pool
-     - exactly the MSHRs not owed to other minimums, 32 (10)
-     - 32 (10)
-   * - flooding tenant's response rows without credits, cap 16 (4)
-     - at most the cap, and reached
-     - 16 (4)
-   * - flooding tenant's reads with AW held off
-     - MSHR cap plus write-back cap plus 4, 32 (14)
-     - 31 (13)
-   * - quiet tenant's largest miss latency alone, then against the flood at
-       its cap, at the pool and without credits
-     - alone plus 119, 151 and 119 (47, 63 and 47)
-     - 20, then 27, 23 and 27 (20, then 27, 27 and 27)
-   * - first tenant's 2,000-hit stream alone, with a tenant without
-       credits, with a tenant holding its payload
-     - alone plus 87 (39), then alone plus 15
-     - 8,012, 8,012 and 8,012 cycles
-   * - first tenant's largest hit latency in that stream, and largest miss
-       latency, in the same three cases
-     - alone plus 87 (39), then alone plus 15
-     - hits 71, 71 and 71, misses 20, 20 and 20
-   * - both running tenants' 2,000-hit stream in the same three cases
-     - none, another tenant hits in the data array
-     - 8,012, 8,012 and 8,012 cycles
-   * - miss latency whose dirty victim meets a full write-back buffer
-     - alone plus 119 (87)
-     - 20, as alone
-   * - hot rows' hit rate alone and with a one-touch scan in their ways
-     - every hot lookup hits
-     - 1.0000 and 1.0000
-   * - ``STALLS`` over a payload 504 cycles after its update
-     - 503 to 508
-     - 504
-   * - read shares after writing weights 4:2:1:1, then 1:1:4:2
-     - within 5 percent of each share
-     - 0.500, 0.250, 0.125, 0.125, then 0.125, 0.125, 0.500, 0.250
-       (0.4998, 0.2500, 0.1251, 0.1251, then 0.1251, 0.1251, 0.4999, 0.2499)
-   * - second tenant's rows resident in the removed ways, before and after
-       the first tenant's misses
-     - none lost
-     - 64 and 64
-
-The admission decisions of ``tb_iso_admission`` matched the predictor and
-the hand-worked sequences on every step, once the sketch fault in the table
-below was fixed. A copy of ``tb_iso_reprogram`` with
-the first tenant's mask left at all ways, run by hand, lost 32 of the second
-tenant's 64 rows, so the test sees an allocation outside a mask. A copy of
-``tb_iso_quota`` with the flood's way mask at all ways, so that its rows are
-placed in the data array, run by hand at full size on seed 1, measured the
-quiet tenant's largest miss at 27, 27 and 27 cycles. That is within the
-limits, although the specification states no bound for that traffic. Every
-``tb_iso_*`` test also passed, run by hand at full size on seed 3, from a
-random two-state start of ``bzt_train_top``.
-
-Five tests failed on the design when they were first run, and each found a
-fault that has since been fixed in the RTL:
-
-.. list-table:: Faults found by the top-level tests
-   :header-rows: 1
-
-   * - Test
-     - Fault, now fixed
-   * - ``tb_review_victim`` (full and layout size)
-     - A lookup of a row that follows an update of the row, issued while the
-       row is the reserved victim of a retiring miss, was never answered, and
-       the tenant stopped. The write-back buffer lost a supersede of an entry
-       allocated in the same cycle.
-   * - ``tb_fill_error``, ``tb_model_cases`` (full and layout size)
-     - After ``POISON_CLEAR``, a lookup returned the clean copy left in the
-       cache by the failed flush instead of HBM's copy. A clear now runs an
-       invalidate of the table and lifts the poison when it completes, so the
-       tests wait for ``MAINT_DONE`` after the clear.
-   * - ``tb_maint`` (layout size)
-     - A write ID was reused before its B during random update traffic. A
-       changed row's retirement was offered with a write-back entry that the
-       slot before had taken.
-   * - ``tb_poison_window`` (full size, seeds 1 and 2)
-     - A write of the table sent after the walk of a poison clear, whose B
-       carried SLVERR before the clear took effect, was lifted with the
-       clear, and lookups of its row returned HBM's older copy as OKAY. The
-       poison store now marks what a clear lifts when the clear is written.
-   * - ``tb_iso_admission`` (full size, seeds 1 and 2, and layout size)
-     - The miss that completes the second aging window, with estimate 3
-       against a victim of 3, was admitted. The sketch compared the miss's
-       own estimate from before the halving with the victim's halved
-       estimate (3 against 1) instead of both halved (1 against 1).
-   * - ``tb_perf_update_shares`` (full size, seed 1), with the rule checkers
-     - MSHRs whose changed rows were rejected by admission waited over 50,000
-       cycles for their copy into a write-back entry while the four-tenant
-       update stream ran, so the checkers' hold limit fired. The copy picker
-       of the MSHR unit never moved its start, so low entries always won. It
-       now rotates, and an assertion bounds the wait of a ready copy.
-
-``tb_stress`` was run by hand on full-size seeds 1 to 44, layout seeds 1 to 12
-and inference seeds 1 to 6 before its seeds were chosen. Every response and
-image check, and every counter check but ``ERR_COUNT``, passed on all of
-them. It found two faults:
-
-.. list-table:: Faults found by the stress test
-   :header-rows: 1
-
-   * - Case
-     - Expected
-     - Seen
-     - State
-   * - Fill errors and write errors in one epoch, no tenant over its share of
-       the poison store (``top_stress_error_count``, full size, seed 14, and
-       ``top_stress_layout_error_count``, layout size, seed 2)
-     - ``ERR_COUNT`` equals the failed fills plus the failed writes (Interface
-       specification, Error log)
-     - one to three events more (81 against 53 and 26 at seed 14), on 4 of
-       44 full-size seeds and 4 of 12 layout seeds
-     - fixed. A fill cancelled by its key's failed write logged a FILL event
-       besides the WRITE event. Both entries stay as regression tests
-   * - Full size, seed 12, second epoch after a reset in mid-traffic, every
-       feature running (plusargs ``+no_poison_full``, ``+no_error_count`` and
-       ``+wb_minimum_zero`` on the present test)
-     - no assertion fires, and every maintenance command completes
-     - the fill buffer assertion ``PoolNeverFull`` of the MSHR fires at cycle
-       229,527, and two invalidates written afterwards never complete
-     - fixed. An update beat offered to gradacc while the fill buffer pool had
-       room stayed offered while R beats filled the pool, and the offer now
-       checks the pool room in every cycle. The run draws
-       write-back minimums of 0 for tenants that send updates, which the
-       Interface specification no longer allows and which explains the hang,
-       and with the other design fixes it passes, so it is not listed in
-       ``dv/tests.txt``
-
-At commit a9f5e59, full-size seed 2 of ``tb_stress`` answered a lookup of a
-row (tag 87 of tenant 0, table 16, row 3649) ahead of an earlier request to
-the same row (tag 81), at about cycle 130,000, with every value correct. Tag
-81 was the allocating lookup of an MSHR that retired by drop while its lookup
-still waited to replay. The closed MSHR no longer matched its key, so tag 87
-allocated a new MSHR and was served from its own R beats first. A new MSHR is
-now held before its AR while a closed MSHR of its key is still valid, and the
-assertion ``NoBeatBehindClosedKey`` of the MSHR unit fires on that seed at
-a9f5e59 without the fix. Later timing changes had already hidden the fault on
-that seed, which runs as its own entry, ``top_stress_order``.
-
-Formal checks
--------------
-
-SymbiYosys checks the MSHR, write-back-buffer and tag rules on tagpipe, mshr
-and wbuf, each unit alone, at two tenants, four sets, four ways, four MSHRs,
-four response rows, four write trackers and four write-back entries. The rules
-are written once, as checker modules in ``dv/checkers/`` that are bound to
-every instance of their unit. The same checkers therefore run in the simulator
-in the unit tests (``tb_tagpipe``, ``tb_mshr``, ``tb_wbuf`` and their
-variants) and in every top-level test, where the other units drive the unit's
-inputs. Each rule is one clocked expression (``assert property`` with
-``disable iff`` on the reset and no implication or sequence), because Yosys,
-which reads the design for SymbiYosys through ``read_slang``, takes nothing
-more. The units' own assertions are left out of the proofs for the same
-reason, except the three error assertions of the MSHR below
-(``CopyWaitsForNoWrite`` in ``bzt_mshr_fill``, ``TakenErrorCurrent`` and
-``NoErrorAfterTaken`` in ``bzt_mshr``). The MSHR harness restates them as
-immediate assertions, and ``NoErrorAfterTaken``, which compares two cycles,
-takes its antecedent from a register.
-
-The pooling engine's reorder ring and gradient row buffer are proved in the
-same way, at four slots and four rows (section Pooling engine rules), and so
-are the Adagrad engine's state step, at four state words, and its response
-credits (section Adagrad engine rules).
-
-Each unit has a harness in ``formal/`` with its ``.sby`` file. The harness
-instantiates the unit, drives every input from a free value, and constrains
-the free values by assumptions that follow the unit interfaces of the
-Microarchitecture page. Run the checks with::
-
-    make formal
-
-It runs the default jobs below in parallel, one a core unless you set
-``FORMAL_PARALLEL``, and writes each job's folder and log under
-``build/formal``. It ends with a table of each job's mode, depth, result,
-wall-clock time and CPU time, the CPU time of all jobs, and a count of passed
-and failed jobs. The CPU time is the one that SymbiYosys reports for the job,
-which includes its solvers.
-A job passes only when SymbiYosys reports PASS. A check that finds a
-counterexample, a cover point that is not reached, a proof that is not
-decided, a job that runs past its time-out (``FORMAL_TIMEOUT``, 1,200 s by
-default) and a job that cannot
-start all fail. To run one job, name it, for example ``make formal
-FORMAL_JOBS=mshr:check``.
-
-.. list-table:: Formal jobs
-   :header-rows: 1
-
-   * - Job
-     - Engine
-     - What it runs
-   * - ``tagpipe:prove``, ``mshr:prove``, ``wbuf:prove``
-     - ``smtbmc bitwuzla``
-     - the unit's rules and the invariants of section Invariants for the
-       proofs by k-induction, without a bound
-   * - ``mshr:check``
-     - ``abc bmc3``
-     - the MSHR rules as bounded model checks (BMC) from reset, for the rules
-       that ``mshr:prove`` leaves out
-   * - ``tagpipe:check``, ``wbuf:check``
-     - ``smtbmc bitwuzla``
-     - the unit's rules and invariants as BMC from reset. Not in the default
-       jobs, because the prove jobs decide the same rules without a bound
-   * - ``tagpipe:cover``, ``mshr:cover``, ``wbuf:cover``
-     - ``smtbmc bitwuzla``
-     - cover points that show the rules' triggers and the error paths are
-       reached, and that the assumptions allow a trace of the full depth
-   * - ``mshr:bound``
-     - ``abc bmc3``
-     - the retirement bound as BMC from reset, in the bounded environment of
-       section Retirement bounds
-   * - ``wbuf:bound``
-     - ``abc scorr; bmc3``
-     - the same. ABC first merges the registers and gates that signal
-       correspondence proves equal in every reachable state, then runs the BMC
-   * - ``mshr:reach``, ``wbuf:reach``
-     - ``smtbmc yices``
-     - the cover point of the full depth alone, in the bounded environment,
-       without the rules. It shows that the assumptions of the bound job allow
-       a trace of its full depth. This is needed because ``abc bmc3``, unlike
-       ``smtbmc``, does not check that the assumptions can still be met
-   * - ``mshr:boundcover``, ``wbuf:boundcover``
-     - ``smtbmc yices``
-     - the cover points in the bounded environment, among them an entry freed
-       after a hold close to the bound. Not in the default jobs. One run of
-       ``mshr:boundcover`` with a time-out of 660 s reached the four error
-       cover points by step 22 and stopped at step 50 without reaching the
-       hold close to the bound or the full depth, so it failed.
-       ``wbuf:boundcover`` was not run
-   * - ``pool_rob:prove``, ``pool_grad:prove``
-     - ``smtbmc bitwuzla``
-     - the reorder ring's and the gradient buffer's rules and invariants by
-       k-induction, without a bound (section Pooling engine rules)
-   * - ``pool_rob:cover``
-     - ``smtbmc yices``
-     - cover points of the reorder ring harness and its full depth
-   * - ``pool_grad:cover``
-     - ``smtbmc bitwuzla``
-     - cover points of the gradient buffer harness and its full depth
-   * - ``pool_rob:check``, ``pool_grad:check``
-     - ``abc bmc3``
-     - the same rules and invariants as BMC from reset to depth 24. Not in the
-       default jobs, because the prove jobs decide them without a bound
-   * - ``ada_state:prove``, ``ada_credit:prove``
-     - ``smtbmc bitwuzla``
-     - the Adagrad engine's state step rules at four state words and its
-       response credit rules, with their invariants, by k-induction, without
-       a bound (section Adagrad engine rules)
-   * - ``ada_state:cover``
-     - ``smtbmc yices``
-     - cover points of the state harness, among them forwarding at each
-       in-flight distance, poison from the store and by forwarding, and both
-       fences, and its full depth of 42
-   * - ``ada_credit:cover``
-     - ``smtbmc bitwuzla``
-     - cover points of the credit harness and its full depth of 16
-
-A rule marked unbounded holds in every state reachable from reset. The prove
-job of depth k checks the rules and invariants by BMC for k steps from reset
-(the base case), and shows that k consecutive steps on which they all hold
-are always followed by a step on which they hold (the induction step). The
-induction step starts from any state, reachable or not, so the rules alone are
-not inductive. The invariants of section Invariants for the proofs rule out
-the unreachable states that break them, and are proved in the same job.
-``abc pdr``, which the prove jobs ran before, decided none of the rules
-without these invariants.
-
-A rule marked bounded is checked by BMC only. A BMC of depth N, as SymbiYosys
-counts it, shows that no trace from reset breaks the rule within that many
-steps. A clocked rule is checked on the values before each clock edge, so the
-last state checked is that of step N - 2. Slots are four cycles apart, so a
-depth of 24 covers five slots.
-
-.. list-table:: Rules and results (``make formal``)
-   :header-rows: 1
-
-   * - Rule
-     - Unit
-     - SVA name
-     - Kind
-     - Engine
-   * - A key is resident in at most one way
-     - tagpipe
-     - ``TagKeyInOneWay``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - A key with an open MSHR is not also resident
-     - tagpipe
-     - ``TagPendingNotResident``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - The decision compares the keys that retirements placed
-     - tagpipe
-     - ``TagReadAgrees``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - No MSHR is allocated for a key that has an open one
-     - tagpipe
-     - ``TagAllocOneOpenPerKey``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - A merge goes into the open MSHR of its key
-     - tagpipe
-     - ``TagMergeIntoOpen``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - Allocation only inside the tenant's way mask
-     - tagpipe
-     - ``TagAllocInMask``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - A victim never has an open MSHR, so never merged waiters
-     - tagpipe
-     - ``TagVictimNotPending``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - A victim way is not reserved by another MSHR
-     - tagpipe
-     - ``TagVictimNotReserved``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - At most one open MSHR per key
-     - mshr
-     - ``MshrOneOpenPerKey``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - The key match names the open MSHR of the key, or none
-     - mshr
-     - ``MshrMatchTruthful``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - No allocation for a key that has an open MSHR
-     - mshr
-     - ``MshrAllocNoOpenOfKey``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - A merge goes into an open MSHR of its key
-     - mshr
-     - ``MshrMergeIntoOpen``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - No tenant reserves an MSHR at or above its cap, unless below its minimum
-     - mshr
-     - ``MshrReserveWithinCap``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - No AR of a key before the awaited write of the key has its B, nor after that B failed
-     - mshr
-     - ``MshrNoReadBeforeWriteDone``
-     - bounded, depth 24
-     - abc bmc3
-   * - An MSHR allocated from a write-back entry waits for no write
-     - mshr
-     - ``CopyWaitsForNoWrite``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - A retirement taken carries the MSHR's current fill error
-     - mshr
-     - ``TakenErrorCurrent``
-     - bounded, depth 24
-     - abc bmc3
-   * - An MSHR gains no error once its retirement is taken
-     - mshr
-     - ``NoErrorAfterTaken``
-     - bounded, depth 24
-     - abc bmc3
-   * - An MSHR allocated by cycle 7 is held at most 48 cycles (bounded environment)
-     - mshr
-     - ``MshrHeldInLimit``
-     - bounded, depth 58
-     - abc bmc3
-   * - One live write-back entry per key
-     - wbuf
-     - ``WbufOneLivePerKey``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - Of two entries of one key the older is superseded
-     - wbuf
-     - ``WbufOlderSuperseded``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - The key probe reports the newest write of the key still awaiting B
-     - wbuf
-     - ``WbufProbeShowsWrite``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - At most one write of a key between AW and B
-     - wbuf
-     - ``WbufOneWriteOfKeyInFlight``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - Writes of one key complete in allocation order
-     - wbuf
-     - ``WbufWritesOfKeyInOrder``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - A completion only for a write that is pending
-     - wbuf
-     - ``WbufDoneForPendingWrite``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - A write-back entry allocated by cycle 4 is held at most 40 cycles (bounded environment)
-     - wbuf
-     - ``WbufHeldInLimit``
-     - bounded, depth 47
-     - abc scorr, then bmc3
-
-In ``make formal`` every prove job was decided (proved), no check found a
-counterexample and every cover point was reached. A job checks all the rules
-of its unit at once, except that the bound jobs check only the hold rule and
-``mshr:prove`` leaves out the rules that stay bounded. The three error
-assertions of ``bzt_mshr`` are checked in ``mshr:check`` and left out of
-``mshr:bound``, because with them steps 28 and 29 of the bound job alone
-took over two minutes under ``smtbmc yices``, its former engine.
-
-The write-back cap of a tenant is not a formal rule.
-
-Engines and run time
-~~~~~~~~~~~~~~~~~~~~
-
-The engine of each job was chosen by its CPU time. Each candidate ran as a
-job of its own from a copy of the ``.sby`` file that changed only the engine
-or the assertions kept, under ``taskset -c 2-7`` on the eight-core machine,
-while other work kept the load average between 10 and 30. The figures are the
-CPU seconds that SymbiYosys reports for the job. Wall-clock times under that
-load say little and are not compared. A candidate that had fallen far behind
-the chosen engine at the same step was stopped and is listed with the step it
-had reached. Its CPU time is that of its processes when stopped, as the
-operating system counted it. The former engines of the prove jobs and of
-``mshr:bound`` were not run again, and their figures come from the earlier
-run of ``make formal FORMAL_PARALLEL=3`` with the former default jobs, at a
-load average of about 43 (1,991 CPU seconds in all).
-
-.. list-table:: Engine trials (CPU seconds)
-   :header-rows: 1
-
-   * - Job
-     - Engine, and the rules kept where not all
-     - Result
-     - CPU seconds
-   * - ``tagpipe:prove``
-     - ``smtbmc yices`` (earlier run)
-     - pass
-     - 194
-   * - ``tagpipe:prove``
-     - ``smtbmc bitwuzla``
-     - pass
-     - 26
-   * - ``wbuf:prove``
-     - ``smtbmc yices`` (earlier run)
-     - pass
-     - 323
-   * - ``wbuf:prove``
-     - ``smtbmc bitwuzla``
-     - pass
-     - 29
-   * - ``mshr:bound``
-     - ``smtbmc yices`` (earlier run)
-     - pass
-     - 314
-   * - ``mshr:bound``
-     - ``abc bmc3``
-     - pass
-     - 12
-   * - ``wbuf:bound``
-     - ``abc bmc3``
-     - pass
-     - 437, and 419 in a second run beside the next
-   * - ``wbuf:bound``
-     - ``abc scorr; bmc3``
-     - pass
-     - 310, and 250 in a second run beside the former
-   * - ``wbuf:bound``
-     - ``abc scorr; bmc3 -g`` (Glucose)
-     - pass
-     - 327
-   * - ``wbuf:bound``
-     - ``abc scorr; dc2; bmc3``
-     - stopped in step 46
-     - 171
-   * - ``wbuf:bound``
-     - ``abc bmc3 -c`` (CaDiCaL)
-     - stopped in step 46. It took four times as long as plain ``abc bmc3``
-       to reach step 45
-     - 93
-   * - ``mshr:check``
-     - ``abc bmc3``
-     - pass
-     - 338
-   * - ``mshr:check``
-     - ``abc scorr; bmc3``
-     - pass
-     - 357
-   * - ``mshr:check``
-     - ``abc bmc3 -g`` (Glucose)
-     - pass
-     - 286
-   * - ``mshr:check``
-     - ``smtbmc yices``
-     - stopped in step 21, after 229 CPU s in the solver. ``abc bmc3`` had
-       passed step 21 within 176 CPU s
-     - not counted
-   * - ``mshr:check``
-     - ``abc bmc3``, ``MshrNoReadBeforeWriteDone`` only
-     - pass
-     - 22
-   * - ``mshr:check``
-     - ``abc bmc3``, ``TakenErrorCurrent`` and ``NoErrorAfterTaken`` only
-     - stopped in step 22, after 185 CPU s to step 21, where all rules
-       together had taken 92 CPU s to step 20
-     - 196
-   * - ``mshr:reach``
-     - ``smtbmc yices``
-     - pass
-     - 20
-   * - ``wbuf:reach``
-     - ``smtbmc yices``
-     - pass
-     - 209
-   * - ``wbuf:reach``
-     - ``smtbmc bitwuzla``
-     - stopped in step 26, which Yices passed in a few seconds
-     - 70
-
-Bitwuzla proves both long induction proofs in about a tenth of Yices's CPU
-time. ``abc bmc3`` takes the MSHR bound from 314 to 12 CPU seconds, where
-``smtbmc`` spent most of its time. On ``wbuf:bound`` signal correspondence
-(``scorr``) before the BMC saved 29% in separate runs and 40% in two runs
-side by side, so it is kept. One job's CPU time varies with the load. The
-former ``wbuf:bound`` took 437 and 419 CPU seconds here and 619 in the
-earlier run, and ``mshr:check`` 338 in its trial and 275 in the run below,
-so a gain of less than a quarter in one run is not taken as real. For that reason ``mshr:check`` stays on plain ``abc bmc3``,
-although Glucose took 16% less in its one run. ``mshr:cover``,
-``tagpipe:cover`` and ``wbuf:cover`` keep Bitwuzla, and ``mshr:prove``
-changed to it with the other prove jobs.
-
-No job is split. In ``mshr:check`` the rule ``MshrNoReadBeforeWriteDone``
-alone takes 22 CPU seconds, but the two error rules alone were slower than
-all the rules together, so a split by rule adds CPU time and leaves the
-longest job as long. A split by depth range does not help either, because
-each part of a BMC must still unroll from reset, and the last step of each
-bounded job (step 46 of ``wbuf:bound``, steps 22 and 23 of ``mshr:check``)
-takes most of its time. The default jobs instead start longest first, so
-that on two cores the two bounded checks run side by side from the start and
-the short jobs fill in behind them.
-
-The run below is one run of the default jobs with ``make formal
-FORMAL_PARALLEL=2 FORMAL_TIMEOUT=3000`` under ``taskset -c 2-7``, two jobs at
-a time while other work kept the load average between 13 and 18. The two
-cores kept for two-core measurements were busy, so the run stands in for a
-two-core machine. The time-out was raised because the load stretches wall
-time, and CI keeps the default of 1,200 s. The run took 486 s of wall time
-and 921 CPU seconds, against 1,991 CPU seconds for the former default jobs
-in the earlier run. Started longest first, the jobs kept both cores busy to
-within 12 s of the end. ``mshr:check`` is the longest job, at 289 of
-the 486 s, and ``wbuf:bound`` and ``wbuf:reach`` ran one after the other
-beside it.
-
-.. list-table:: Run times (``make formal FORMAL_PARALLEL=2``)
-   :header-rows: 1
-
-   * - Job
-     - Engine
-     - Depth
-     - Seconds
-     - CPU seconds
-   * - ``mshr:check``
-     - ``abc bmc3``
-     - 24
-     - 289
-     - 275
-   * - ``wbuf:bound``
-     - ``abc scorr; bmc3``
-     - 47
-     - 247
-     - 233
-   * - ``wbuf:reach``
-     - ``smtbmc yices``
-     - 47
-     - 202
-     - 197
-   * - ``wbuf:cover``
-     - ``smtbmc bitwuzla``
-     - 24
-     - 74
-     - 71
-   * - ``mshr:cover``
-     - ``smtbmc bitwuzla``
-     - 24
-     - 29
-     - 27
-   * - ``tagpipe:cover``
-     - ``smtbmc bitwuzla``
-     - 24
-     - 17
-     - 16
-   * - ``wbuf:prove``
-     - ``smtbmc bitwuzla``
-     - 8
-     - 23
-     - 25
-   * - ``tagpipe:prove``
-     - ``smtbmc bitwuzla``
-     - 7
-     - 26
-     - 27
-   * - ``mshr:reach``
-     - ``smtbmc yices``
-     - 58
-     - 23
-     - 21
-   * - ``mshr:prove``
-     - ``smtbmc bitwuzla``
-     - 8
-     - 15
-     - 16
-   * - ``mshr:bound``
-     - ``abc bmc3``
-     - 58
-     - 14
-     - 13
-
-``wbuf:reach`` is new and takes a fifth of the CPU time, because Yices needs
-most of it to find a trace through the last step. The jobs ``tagpipe:check``
-and ``wbuf:check``, outside the default jobs, were not run again.
-
-Invariants for the proofs
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The invariants below are what the prove jobs need besides the rules. Each is
-an assertion, proved with the rules, and none restricts the environment. The
-ones written as rules in ``dv/checkers/`` run in the simulator with the
-rules, in the unit tests and in every top-level test. The harness invariants
-relate the harness's own models of the neighbouring units to the unit. They
-have no counterpart in the simulator, where those units are real, and are
-proved only.
-
-The checkers compare keys only in the cycles where they can change, which
-keeps the simulator fast. The proof harnesses bind the checkers with
-``FullCheck`` set, so that ``TagKeyInOneWay``, ``TagPendingNotResident``,
-``MshrOneOpenPerKey``, ``WbufOneWriteOfKeyInFlight`` and the invariants are
-evaluated in every cycle, because an induction step starts from any state.
-
-.. list-table:: Invariants of the checkers (simulator and proofs)
-   :header-rows: 1
-
-   * - Invariant
-     - Unit
-     - SVA name
-   * - The tag RAM holds the key placed in every valid way, except a key
-       placed in the last three cycles, which the RAM takes three cycles after
-       the retirement
-     - tagpipe
-     - ``TagRamHoldsResident``
-   * - Open MSHRs have distinct keys
-     - tagpipe
-     - ``TagOneOpenPerKey``
-   * - Open MSHRs that reserved a way reserved distinct ways
-     - tagpipe
-     - ``TagOpenWaysDistinct``
-   * - The way of every open MSHR is built and reserved
-     - tagpipe
-     - ``TagOpenWayReserved``
-   * - As many ways are reserved as open MSHRs hold
-     - tagpipe
-     - ``TagReservedByOpen``
-   * - No way above the built ways is valid or reserved
-     - tagpipe
-     - ``TagOnlyBuiltWays``
-   * - A resident key sits in the set that its hash selects
-     - tagpipe
-     - ``TagResidentInHashedSet``
-   * - An open MSHR names the set that its key hashes to
-     - tagpipe
-     - ``TagOpenInHashedSet``
-   * - Every valid MSHR belongs to a tenant of the block
-     - mshr
-     - ``MshrTenantInRange``
-   * - The quota's count of each tenant is its valid MSHRs plus its
-       reservations not yet decided
-     - mshr
-     - ``MshrQuotaCountsHeld``
-   * - No tenant holds more reservations than MSHRs, and all tenants together
-       hold at most the pool
-     - mshr
-     - ``MshrHeldInPool``
-   * - An open MSHR has no retirement acknowledged
-     - mshr
-     - ``MshrOpenNotRetired``
-   * - The MSHR offered for allocation is unused
-     - mshr
-     - ``MshrOfferUnused``
-   * - An MSHR is offered while any reservation is outstanding
-     - mshr
-     - ``MshrOfferWhileReserved``
-   * - The tracker's busy writes are the pending writes, with their keys and
-       AW flags. A completion names a busy write that waits for no older one,
-       and no write past its AW waits or is idle
-     - wbuf
-     - ``WbufTrackerAgrees``
-   * - A write in the pick or request stage belongs to an unsent entry and to
-       a busy tracker with no AW that waits for nothing, and the two stages
-       hold different writes
-     - wbuf
-     - ``WbufRequestsFree``
-   * - A sent entry was picked, and a picked entry is complete and not
-       poisoned. An unsent entry holds a busy tracker of its key that names
-       it, shares it with no other unsent entry, and is picked exactly when
-       its write is in a request stage or past its AW
-     - wbuf
-     - ``WbufEntriesTracked``
-   * - The allocation order of pending writes is a strict total order
-     - wbuf
-     - ``WbufPendingOrder``
-   * - The newest write of a key has no newer write of the key pending. A
-       write with an older write of its key busy waits, before its AW, for the
-       newest of them
-     - wbuf
-     - ``WbufKeyWritesChained``
-
-.. list-table:: Harness invariants (proofs only)
-   :header-rows: 1
-
-   * - Harness
-     - Invariant
-   * - tagpipe
-     - The harness's MSHR table is the checker's record of open MSHRs, with
-       the same keys, sets and ways
-   * - tagpipe
-     - Resident and open keys lie in the key range that slots use
-   * - tagpipe
-     - The slot pipeline holds at most one slot, at the stage that the slot
-       spacing counter gives
-   * - mshr
-     - The checker's count of each tenant's reservations is the number of
-       its requests between reservation and decision
-   * - mshr
-     - The slot and retirement pipelines hold at most one slot, and a
-       retirement on its way to the acknowledgement names a valid, closed
-       MSHR with no retirement acknowledged
-   * - wbuf
-     - The writes in the AXI model's W order and those owed a B are exactly
-       the tracker's busy writes past their AW, less one completing. A write
-       in the W order belongs to a valid unsent entry, and no unsent entry
-       holds a write owed a B
-   * - wbuf
-     - The W beats read and not yet taken are the next beats of the head
-       write, and the W FIFO's pointers agree with its count
-   * - wbuf
-     - Every copy-in beat written or waiting in a skid was sent, and an
-       entry freed had all four beats sent
-
-The wbuf harness can send a copy-in beat from each source for one bank while
-that source's skid is full, which loses a beat and leaves the entry
-incomplete. The unit's own assertion ``CopySkidNoOverflow`` forbids this, but
-it is not part of the proofs. The harness is therefore looser than the unit
-interface there, which adds traces but removes none, and the copy-in
-invariant states only that the beats written were sent.
-
-The unit test ``tb_tagpipe`` places keys in sets of its own choice rather
-than by their hash, so its file list defines ``BZT_TAGPIPE_FREE_SETS`` and
-the two hashed-set invariants are off in that test only.
-
-The rules below stay bounded, at the depth of their job:
-
-* ``MshrNoReadBeforeWriteDone``, ``TakenErrorCurrent`` and
-  ``NoErrorAfterTaken`` (``mshr:check``, depth 24). An induction step finds
-  states in which the harness's count of R and forwarded beats disagrees with
-  the beats that the fill buffer has settled, so that a beat or an error
-  arrives for an MSHR whose fill is done, or in which the fill buffer settles
-  beats of an MSHR that has not sent its AR. Making them inductive needs
-  invariants that follow each beat through the fill buffer and the replay,
-  which were not written.
-* ``MshrHeldInLimit`` (``mshr:bound``, depth 58) and ``WbufHeldInLimit``
-  (``wbuf:bound``, depth 47). A hold bound counts cycles per entry in the
-  bounded environment, and an induction step starts from any count. Bounding
-  every hold counter by the state of its entry was not attempted.
-
-Retirement bounds
-~~~~~~~~~~~~~~~~~
-
-The hold of an entry is the number of cycles in which it is valid, from the
-cycle after its allocation to the cycle it is freed. The hold depends on
-how fast the rest of the block answers, so the bound is stated for an
-environment limited by two figures: the latency L and the stall K. In
-the proofs L is 6 and K is 0.
-
-.. list-table:: Environment of the bound jobs
-   :header-rows: 1
-
-   * - Unit
-     - Assumption
-   * - mshr
-     - the four R beats of a fill arrive within L cycles of its AR handshake
-   * - mshr
-     - the four forwarded beats of an MSHR allocated from a write-back entry
-       arrive within L cycles of the allocation
-   * - mshr
-     - the write an MSHR waits for is done within L cycles of the allocation
-   * - mshr
-     - AR ready, the replay's response, payload and gradacc ready and the
-       tenant's write-back entry offer are never low for more than K cycles
-       in a row. The offer falls only in the cycle after a slot
-   * - mshr
-     - the data array reads a final row placed in a way oldest first, and its
-       read port idles at most K cycles while a row waits
-   * - mshr
-     - a slot starts at most K cycles after the slot timer allows it
-   * - wbuf
-     - the four copy-in beats of an entry arrive within L cycles of its
-       allocation
-   * - wbuf
-     - the B of a write arrives within L cycles of its last W beat
-   * - wbuf
-     - AW and W ready are never low for more than K cycles in a row
-   * - wbuf
-     - no copy-in beat is poisoned, no B carries an error, and the poison
-       store is neither probed nor cleared
-
-The MSHR bound is checked with errors. R beats may fail, forwarded beats may
-be poisoned and every write completion may carry an error, in any cycle the
-interface allows. An MSHR allocated from a write-back entry waits for no
-write, so it retires by its outcome and must be freed even when the write of
-that entry later fails on B. The ``mshr:cover`` job shows three MSHRs freed
-within 24 steps: one whose fill had a failed R beat, one whose awaited write
-failed, and one allocated from a write-back entry whose write failed.
-
-The write-back bound is checked with probes of any key in every slot,
-including the key of the previous slot. A write-back entry stops matching
-probes once its last W beat has left, so a run of probes no longer extends
-its hold, and the bound of 40 cycles holds at depth 47 without the former
-assumption. The error paths of wbuf are still left out of the bound job.
-With poisoned copy-in beats, B errors and free probes and clears of the
-poison store allowed, step 46 of ``wbuf:bound`` was not decided after 18
-minutes, while the whole job without them took 634 s in the same run, so
-the job would not finish within the run time of ``make formal``.
-The ``wbuf:check`` and ``wbuf:cover`` jobs do drive errors and the poison
-store, and ``wbuf:cover`` shows an entry freed after a poisoned copy-in, an
-entry freed after a failed write, and a probe that hits a poisoned key.
-
-The bound is derived from the stage rules of the Microarchitecture page, with
-N\ :sub:`m` MSHRs, N\ :sub:`r` response rows and N\ :sub:`e` write-back
-entries. For an MSHR:
-
-.. list-table:: MSHR hold terms
-   :header-rows: 1
-
-   * - Term
-     - Value
-     - Reason
-   * - wait before the fill
-     - max(L + K, R + C)
-     - the awaited write, or a closed MSHR of the key, which is freed only
-       after its replay and copy
-   * - AR and fill
-     - K + 1 + L
-     - AR handshake, then the last R beat
-   * - replay or retirement, R or T
-     - max(R, T)
-     - R = N\ :sub:`r` (4 (K + 1) + 3): every outstanding waiter's four
-       beats, and gradacc's three cycles for a waiter behind an update.
-       T = N\ :sub:`m` (4 + K) + 3: one retirement per slot
-   * - copy, C
-     - 4 (K + 1) N\ :sub:`m`
-     - four reads of each final row, oldest first
-   * - hand-offs
-     - 2
-     - final flag and free
-
-B\ :sub:`mshr` = max(L + K, R + C) + K + 1 + L + max(R, T) + C + 2. For a
-write-back entry, B\ :sub:`wbuf` = L + (N\ :sub:`e` - 1) (5 (K + 1) + L) +
-(K + 1) (4 N\ :sub:`e` + 1) + 12: the copy-in, the AW, W and B of every older
-write of the key, its own AW and W behind those of all other entries, and 12
-cycles for a forward to an MSHR allocated from it and a probe's hold. At the
-proof size (N\ :sub:`m` = N\ :sub:`r` = N\ :sub:`e` = 4, L = 6, K = 0)
-these give 97 and 68 cycles.
-
-The proofs check tighter figures, 48 cycles for an MSHR and 40 for a
-write-back entry, which imply the derived bounds at that size for the entries
-that the depth reaches. Only the figures at the proof size are checked, and
-the derivation at other sizes is not.
-
-.. list-table:: Retirement bound results
-   :header-rows: 1
-
-   * - Unit
-     - Bound checked
-     - Depth
-     - Entries checked
-     - Result
-   * - mshr
-     - 48 cycles
-     - 58
-     - allocated by cycle 7, so only the first MSHR (cycle 5)
-     - no counterexample, with errors. At depth 64, in the former
-       environment without errors, the MSHR allocated in cycle 8 was not
-       decided after 10 minutes
-   * - wbuf
-     - 40 cycles
-     - 47
-     - allocated by cycle 4, so only the first entry
-     - no counterexample, with probes of any key in every slot. Step 46
-       takes nearly all of the job's time. At depth 50, in the former environment, steps 47
-       to 49 were not decided, and smtbmc with yices, bitwuzla or boolector
-       was slower than abc bmc3
-
-A bound job is a BMC from reset. The first MSHR can be allocated in cycle 5
-and the first write-back entry in cycle 4, and a rule is checked up to step
-N - 2, so the bound is checked for every entry allocated up to cycle N - B - 3
-(the column Entries checked). A hold above the bound from an entry allocated
-later is not seen. ABC's ``bmc3`` does not check that the assumptions can
-still be met, so a bound job could pass because no trace reaches its last
-steps. The jobs ``mshr:reach`` and ``wbuf:reach`` rule this out. Each reaches
-the cover point of the full depth in the bounded environment of its unit,
-which shows that the environment allows a trace of that depth. The longest holds found came from entries allocated in the
-first two slots, when other entries were allocated in the following slots.
-
-To show that the bound jobs can fail, copies of the ``.sby`` files with
-smaller bounds were run once, and each fails. These runs used the former
-environment, without errors in ``mshr`` and with no two request slots in a
-row probing one key in ``wbuf``, and were not repeated. The present
-environment only drops assumptions, so it still allows the traces they found:
-
-* ``mshr`` with a bound of 40 at depth 56 fails at step 50. The MSHR
-  allocated in cycle 8 is held 41 cycles: its four waiters replay from cycle
-  21 to 47, because a waiter behind an update of the same beat waits for the
-  update's result from gradacc, and its copy to the way follows. A bound of 32
-  at depth 48 fails at step 42 in the same way.
-* ``wbuf`` with a bound of 32 at depth 40 fails at step 38 after three
-  minutes. The entry allocated in cycle 4 is held 33 cycles and is freed
-  after two entries allocated after it, while the W beats of all three and
-  the copy-in of a fourth share the cycles from 16 to 37. A bound of 24 fails
-  at step 30 in an earlier run.
-
-``mshr:bound`` moved from ``smtbmc yices`` to ``abc bmc3``, so the copy with
-a bound of 32 at depth 48 was run again in the present environment with
-``abc bmc3``. It fails at step 42, as before, and ``smtbmc`` replays the trace
-to the same failed assertion (431 CPU seconds). The copy with a bound of 40 at
-depth 56 passed every step up to 49 within seconds under ``abc bmc3`` and had
-not decided step 50 when it was stopped after 17 minutes. ``wbuf:bound`` kept
-``abc bmc3`` with signal correspondence added, and its copies with smaller
-bounds were not run again.
-
-``abc pdr`` was tried on each bound alone in the bounded environment for five
-minutes, and earlier on each bound together with its unit's rules for six
-minutes (mshr) and two minutes (wbuf). None decided, so no bound is proved
-unbounded.
-
-In the simulator the checkers take the same bound from parameters
-``EnvLatency`` (L), ``EnvStall`` (K) and ``RetireBound``. With L given and
-``RetireBound`` zero they compute B\ :sub:`mshr` or B\ :sub:`wbuf` from L, K
-and their sizes. The bind files leave L at zero, which selects the loose
-limit ``HeldLimit`` of 50,000 cycles, because no simulation environment
-meets the assumptions: the ``mshr`` and ``wbuf`` unit tests drop ready at
-random with no limit on the run and send errors, the ``mshr`` test answers R
-beats out of order 3 to 40 cycles apart, and the top-level memory takes 80 to
-400 cycles. The
-bound is therefore checked only by the proofs. The harnesses bind the same
-checkers with L, K and the bound of the job.
-
-Pooling engine rules
-~~~~~~~~~~~~~~~~~~~~
-
-The reorder ring (``bzt_pool_rob``) and the gradient row buffer
-(``bzt_pool_cmd_grad``) of the pooling engine each have a checker in
-``dv/checkers/``, ``bzt_pool_rob_rules`` and ``bzt_pool_grad_rules``. The
-bind files ``bzt_pool_rob_bind.sv`` and ``bzt_pool_grad_bind.sv`` bind them to
-every instance, and their port lists ``bzt_pool_rob_ports.svh`` and
-``bzt_pool_grad_ports.svh`` are shared with the harnesses
-``formal/pool_rob.sv`` and ``formal/pool_grad.sv``. In the simulator the ring's
-rules run in the rob and lane chain unit tests, the review tests, the engine
-tests, the measurement tests and the system tests ``pool_sys_*``, and the
-buffer's rules in the cmd unit tests and in the same tests of the training
-top. The inference top has no gradient buffer, so its file lists bind the
-ring's rules alone.
-
-Each checker keeps its own copy of the ring or the buffer, built from the
-unit's ports and from the unit's decisions (a response taken, a beat written,
-a drain started, a row freed), and compares the unit with it. The proofs take
-each unit with its beat banks, which are the shared ``bzt_queued_bank``. Every rule
-below is proved without a bound by ``pool_rob:prove`` or ``pool_grad:prove``,
-by k-induction of depth 3, with the ring at four slots (``NumSlots`` 4) and
-the buffer at its four rows. The two bounds of the table, three cycles each,
-are proved without a depth limit too, because an invariant bounds each wait
-counter by the cycles left of the work that holds it up.
-
-.. list-table:: Reorder ring and gradient buffer rules (``make formal``)
-   :header-rows: 1
-
-   * - Rule
-     - Unit
-     - SVA name
-   * - A slot is allocated at the tail of the ring, only once rob and the
-       rules hold it free or in the cycle of its own free pulse, and with an
-       id inside the ring
-     - rob
-     - ``PoolRobAllocFree``
-   * - The ring holds at most ``NumSlots`` slots
-     - rob
-     - ``PoolRobHeldInRing``
-   * - No allocation in the cycle after ``rec_block_o``
-     - rob
-     - ``PoolRobRecordPortFree``
-   * - A lookup response is taken only by a lookup slot waiting for its
-       response, and an update response only by a waiting update slot, so
-       that every issued slot takes at most one response
-     - rob
-     - ``PoolRobTakeWaiting``, ``PoolRobUpdateTakeWaiting``
-   * - At most one response is taken in a cycle
-     - rob
-     - ``PoolRobOneTake``
-   * - A response beat is written only into a lookup slot waiting for its
-       response
-     - rob
-     - ``PoolRobWriteWaiting``
-   * - Rob's state of every slot agrees with the rules' copy. A slot is issued
-       only while it waits or its taken response completes, and complete only
-       after its response was taken, or from its allocation for an empty or
-       refused entry, so that no slot completes twice
-     - rob
-     - ``PoolRobStatesAgree``
-   * - Slots drain in ring order, each only once complete
-     - rob
-     - ``PoolRobDrainInOrder``
-   * - A drain gives four beats in a row, each with its slot's record, the
-       bag's status so far and, for a lookup, the data of the response taken
-     - rob
-     - ``PoolRobDrainBeats``
-   * - A slot is freed only after the last bank read of its drain, in the
-       cycle of its fourth drain beat, and ``slot_free_o`` pulses once for
-       each drain
-     - rob
-     - ``PoolRobFreeAfterDrain``, ``PoolRobFreePulse``
-   * - ``row_err_o`` reports the row error of each lookup or update slot
-       drained, with its tag, table, row and bag id, in the cycle after the
-       drain starts
-     - rob
-     - ``PoolRobRowError``
-   * - A complete head slot whose output credits are at hand starts its
-       drain within 3 cycles
-     - rob
-     - ``PoolRobDrainWithin``
-   * - Output credits stay between zero and their start value
-       (``OutQueueBeats``, 20), and the credits held plus those spent and not
-       yet returned make up the start value
-     - rob
-     - ``PoolRobCreditsInRange``, ``PoolRobCreditsCounted``
-   * - The buffer takes no beat beyond its 16, and ``grad_rows_o`` counts the
-       rows begun and not yet freed
-     - cmd
-     - ``PoolGradRoom``, ``PoolGradRowsReported``
-   * - ``grad_present_o`` is high only while the next backward bag's row has
-       all four beats taken on the port and fewer than four bags wait for
-       their release
-     - cmd
-     - ``PoolGradPresentWhole``
-   * - Rows are freed in order, from the head row
-     - cmd
-     - ``PoolGradFreeInOrder``
-   * - A row is freed only for a release not yet used, only after its bag's
-       last entry, and only after the last payload read of the bag's last
-       update, never in the cycle in which an update of its bag is taken
-     - cmd
-     - ``PoolGradFreeAfterRelease``, ``PoolGradFreeAfterBag``,
-       ``PoolGradFreeAfterReads``
-   * - A release frees its row within 3 cycles
-     - cmd
-     - ``PoolGradFreeWithin``
-   * - A payload read returns the beat that the gradient port gave for that
-       row and beat
-     - cmd
-     - ``PoolGradReadData``
-
-Together the release rules free each row exactly once: never without a
-release that has not yet freed a row, and within three cycles of each
-release. The checkers also state three rules of the environment, which the
-harnesses assume and the simulator checks: out returns an output credit only
-for a beat already spent for (``PoolRobCreditReturnOwed``), issue takes a
-backward entry only with ``grad_present_o`` high (``PoolGradTakenPresent``),
-and it sends a release only for a bag whose last entry it has taken
-(``PoolGradReleaseForBag``).
-
-The data rules compare 512 bits in the simulator and the low two bits of each
-beat in the proofs (``DataCheckW``). Two bits tell a beat apart from the one
-it should have replaced, and the other bits take the same path. The harnesses
-bind the checkers with that width and with the bounds of 3 cycles, which are
-also the defaults of the bind files.
-
-The harnesses drive every input from a free value and assume only what the
-Pooling engine interface specification and the Pooling engine
-microarchitecture state of the unit's neighbours.
-
-.. list-table:: Assumptions of the pooling engine harnesses
-   :header-rows: 1
-
-   * - Harness
-     - Assumption
-   * - both
-     - reset in the first cycle only
-   * - rob
-     - issue allocates in ring order, at most one slot a cycle, while it holds
-       fewer than ``NumSlots`` slots, and never in the cycle after
-       ``rec_block_o`` is high. It counts a slot free from the cycle of the
-       slot's free pulse. Issue itself counts it free only a cycle later and
-       allocates a cycle after its decision, so the harness also allows the
-       earlier allocations that the rob and lane chain unit tests make
-   * - rob
-     - a record is a lookup, an update or an empty or refused entry. A lookup
-       is forward and an update backward, a lookup or update has status OKAY
-       and an empty or refused entry OKAY or DECERR. ``first`` is set on the
-       entry after a ``last``, and the later entries of a bag keep its
-       direction, format and bag id
-   * - rob
-     - every response beat is free: valid, tenant, tag, opcode, TLAST,
-       status and data in every cycle
-   * - rob
-     - the tenant changes only while issue holds no slot, and not in a cycle
-       in which issue decides an allocation, as csr takes a ``TENANT`` write
-       only while the engine is idle
-   * - rob
-     - out returns an output credit only for a beat already spent for
-   * - cmd
-     - the gradient source holds a beat until it is taken, and TLAST marks
-       every fourth beat
-   * - cmd
-     - issue takes an update or a bag's last entry only while
-       ``grad_present_o`` is high, reads beats 0 to 3 of the update's row in
-       the four cycles after it, and takes the next update no sooner than the
-       cycle of the last read
-   * - cmd
-     - a release comes only while fewer releases than backward bags have
-       been sent. This allows a release in any cycle after the bag's last
-       entry, which includes the cycles that issue uses
-
-The invariants below make the rules inductive. Each is an assertion, proved
-in the same job, and none restricts the environment. Those of the checkers
-also run in the simulator. The harness invariants name rob's and cmd's
-registers, bank queues and RAMs, and are proved only.
-
-.. list-table:: Invariants of the pooling engine checkers (simulator and proofs)
-   :header-rows: 1
-
-   * - Invariant
-     - Unit
-     - SVA name
-   * - The held slots run from the oldest to the tail. The slot draining is
-       the oldest, the next slot to drain follows it, and rob's head is that
-       next slot
-     - rob
-     - ``PoolRobRingWindow``
-   * - Every held slot has in rob the kind and status of the rules' copy, and
-       a waiting slot is a lookup or update, a taken one a lookup
-     - rob
-     - ``PoolRobHeldAgree``
-   * - A head slot counted as waiting is still complete with its credits at
-       hand
-     - rob
-     - ``PoolRobWaitReady``
-
-.. list-table:: Harness invariants of the pooling engine (proofs only)
-   :header-rows: 1
-
-   * - Harness
-     - Invariant
-   * - rob
-     - issue's count and tail are the checker's
-   * - rob
-     - rob's drain registers, head pointers, bag status, row error and free
-       pulse agree with the checker's drain, and the drain register holds the
-       draining slot's record and bag status
-   * - rob
-     - the record register holds the head's record, and a record read under
-       way is of the head. The record RAM holds the record of every held slot,
-       and the head is held exactly when its record is in the register or
-       being read
-   * - rob
-     - a complete head waits no longer than the rest of the drain before it
-       and of its record read
-   * - rob
-     - a response under way belongs to a waiting lookup slot whose earlier
-       beats were written, and rob's input register holds the beat the
-       checker took
-   * - rob
-     - a bank queue holds at most one write, only in the cycle after a drain
-       read of its bank, for a waiting or taken lookup slot, with the
-       response under way past that beat. A taken lookup that is not yet
-       complete has its beat 3 in the queue
-   * - rob
-     - every beat written holds the checker's data in its bank or queue, a
-       taken lookup had all four beats written, and the drain's bank reads
-       so far hold the draining slot's beats
-   * - rob
-     - the tenant differs from rob's registered tenant only while issue holds
-       no slot
-   * - cmd
-     - the write position, head row, beat count, row count, open bags, held
-       releases and next row follow the checker's counts of port beats, bags,
-       releases and rows freed
-   * - cmd
-     - ``grad_present_o`` is its registered condition, the read row and read
-       state follow the last update, and the row being read is whole
-   * - cmd
-     - a release waits no longer than the reads of the head row still to
-       come
-   * - cmd
-     - a bank queue holds at most one write, only in the cycle after a read
-       of its bank, with no write for that bank behind it
-   * - cmd
-     - a beat is marked written exactly when it was taken on the port and is
-       neither in the input register nor in a queue. Every beat written holds
-       the port's data, and a read's bank output holds the beat read
-
-The bank queue invariants show, under these assumptions, that neither unit
-ever holds a second write in a bank queue, although ``BankQueueDepth`` is 2.
-
-``pool_rob:cover`` reaches a lookup drained to its fourth beat, a slot freed
-from a full ring, a backward bag with an error status, a head waiting the
-full 3 cycles, a write waiting in a bank queue, a fifth allocation, a length
-error, a poisoned row, a drain held back for output credits (step 21), a
-tenant change after traffic and a slot allocated in the cycle of its own free
-pulse. ``pool_grad:cover`` reaches a row freed from a
-full buffer, a beat of the second lap, a release waiting the full 3 cycles, a
-write waiting in a bank queue, two releases held back and a bag done before
-the previous bag's release. Both reach their full depth of 24.
-
-To see that the proofs can fail, three copies of rob or cmd with a planted
-fault were checked once with ``abc bmc3``. These faults were made on copies
-and never in the product. Freeing a slot one beat early in its drain failed
-at step 6, reading the drain's later banks from the head slot instead of the
-draining one failed at step 9, and freeing a gradient row without holding it
-back for an update's reads failed ``PoolGradFreeAfterReads`` at step 9. The
-first two stopped on harness invariants before the rules.
-
-Yosys keeps every bit of a word register or RAM that any bit of it feeds, so
-the 512-bit beats of the banks, queues and input registers stayed in the
-model although the rules read two bits of them. Both ``.sby`` files therefore
-flatten the design, map the RAMs to registers and map the design to gates
-(``techmap``) before the model is written, and the bits that no assertion
-reads are then dropped. Before this step a BMC of the ring under ``smtbmc
-bitwuzla`` took more than two minutes for step 15.
-
-.. list-table:: Pooling engine engine trials (CPU seconds, one job at a time
-                or two side by side, load average 19 to 38)
-   :header-rows: 1
-
-   * - Job
-     - Engine and model
-     - Result
-     - CPU seconds
-   * - ``pool_rob:prove``
-     - ``smtbmc bitwuzla``, gates
-     - pass
-     - 36, and 29 in ``make formal``
-   * - ``pool_rob:prove``
-     - ``smtbmc yices``, gates
-     - pass
-     - 40 and 34
-   * - ``pool_rob:prove``
-     - ``smtbmc boolector``, gates
-     - pass
-     - 113
-   * - ``pool_rob:prove``
-     - ``smtbmc bitwuzla``, words
-     - pass
-     - 86
-   * - ``pool_rob:prove``
-     - ``abc pdr``, gates
-     - stopped after 600 s of wall time, not decided
-     - not counted
-   * - ``pool_grad:prove``
-     - ``smtbmc bitwuzla``, gates
-     - pass
-     - 13 and 12
-   * - ``pool_grad:prove``
-     - ``smtbmc yices``, gates
-     - pass
-     - 10 and 11
-   * - ``pool_grad:prove``
-     - ``smtbmc boolector``, gates
-     - pass
-     - 12
-   * - ``pool_grad:prove``
-     - ``smtbmc bitwuzla``, words
-     - pass
-     - 84
-   * - ``pool_rob:cover``
-     - ``smtbmc bitwuzla``, gates
-     - pass
-     - 26
-   * - ``pool_rob:cover``
-     - ``smtbmc yices``, gates
-     - pass
-     - 12 and 12
-   * - ``pool_rob:cover``
-     - ``smtbmc bitwuzla``, words
-     - pass
-     - 25
-   * - ``pool_grad:cover``
-     - ``smtbmc bitwuzla``, gates
-     - pass
-     - 13 and 14
-   * - ``pool_grad:cover``
-     - ``smtbmc yices``, gates
-     - pass
-     - 10 and 11
-   * - ``pool_rob:check``
-     - ``abc bmc3``, gates
-     - pass, depth 24
-     - 213
-   * - ``pool_grad:check``
-     - ``abc bmc3``, gates
-     - pass, depth 24
-     - 14
-
-Yices halves the CPU time of ``pool_rob:cover``, so that job uses it. Its
-gains on ``pool_grad:prove`` and ``pool_grad:cover`` are below a quarter, and
-those jobs keep Bitwuzla with the other prove and cover jobs. The gate-level
-model takes the prove jobs from 86 and 84 CPU seconds to 36 and 13.
-
-``make formal FORMAL_JOBS="pool_rob:prove pool_grad:prove pool_grad:cover
-pool_rob:cover" FORMAL_PARALLEL=2`` passed the four jobs in 46 s of wall time
-and 76 CPU seconds, at a load average of about 20 on the eight cores. The
-default jobs of ``make formal`` grow by these four jobs, about a tenth of the
-CPU time of the others.
-
-.. list-table:: Pooling engine run times (``make formal``, two jobs at a time)
-   :header-rows: 1
-
-   * - Job
-     - Engine
-     - Depth
-     - Seconds
-     - CPU seconds
-   * - ``pool_rob:prove``
-     - ``smtbmc bitwuzla``
-     - 3
-     - 32
-     - 34
-   * - ``pool_grad:prove``
-     - ``smtbmc bitwuzla``
-     - 3
-     - 14
-     - 13
-   * - ``pool_grad:cover``
-     - ``smtbmc bitwuzla``
-     - 24
-     - 14
-     - 13
-   * - ``pool_rob:cover``
-     - ``smtbmc yices``
-     - 24
-     - 17
-     - 16
-
-The engine trials ran on rob and cmd with their own bank queues, before the
-shared ``bzt_queued_bank`` replaced them, and on a harness whose issue
-allocated a cycle later. The run times above are those of the shared bank and
-the present harnesses.
-
-With the checkers bound, ``make test TESTS='pool_*' TEST_JOBS=2`` ran the 112
-runs of the 63 pooling engine tests, the system tests included, in 208 s of
-wall time and 544 CPU seconds at a load average of about 20. 109 passed, and
-the three runs of ``pool_first_cycle_own_credit`` failed as listed in
-``dv/known_failures.txt``, on the issue unit's credit assertions alone. The
-rob and review p3 tests also passed under Verilator (``make verilate``), as
-``make coverage`` builds them. The cost of the
-checkers in the simulator was not told apart from the load. Two runs of
-``pool_stress``, ``pool_perf_fwd_slow`` and ``pool_chain`` on seed 1 took 6.5
-and 5.4, 6.3 and 5.7, and 5.6 and 6.3 CPU seconds with the checkers, and 4.5
-and 4.0, 6.8 and 6.6, and 7.5 and 4.5 without them.
-
-Adagrad engine rules
-~~~~~~~~~~~~~~~~~~~~
-
-The state step of the Adagrad engine (``bzt_ada_state``) and its upstream
-response credit count have a checker each in ``dv/checkers/``,
-``bzt_ada_state_rules`` and ``bzt_ada_credit_rules``. The response credit
-count lives in the issue unit (``bzt_ada_issue``), so the credit checker is
-bound there. The bind files ``bzt_ada_state_bind.sv`` and
-``bzt_ada_credit_bind.sv`` bind them to every instance, and their port lists
-``bzt_ada_state_ports.svh`` and ``bzt_ada_credit_ports.svh`` are shared with
-the harnesses ``formal/ada_state.sv`` and ``formal/ada_credit.sv``.
-``dv/checkers/ada.f`` lists the four checker files. The unit file lists of
-``ada_state``, ``ada_state_macros`` and ``ada_state_full`` name the state
-files, and that of ``ada_issue`` the credit files. Both rules run in every
-test that builds the engine's RTL top: through ``dv/ada/tb/smoke.f`` in
-``ada_smoke`` and ``ada_smoke_full``, through ``dv/ada/tb/bench.f`` in every
-test of the engine's harness ``tb_ada_top`` (rows, stress, fence, reset,
-rate and latency, at full and layout size), and through
-``dv/ada/sys/files.f`` in ``ada_sys`` and ``ada_sys_full``. The gate-level
-list ``dv/ada/tb/gate.f`` binds neither, because the netlist has no units
-to bind them to.
-
-The state checker keeps a shadow of every state word: its value, its poison
-bit and whether it is known. Every word is unknown after reset, because the
-store's contents are. A word becomes known, with the new m and with the poison
-bit set when the status is POISON, when a stepped update's result leaves on
-``rate_o``, and a fence's words become known, clean and with the command's
-value, at the end of the cycle of its ``done_o``. In the cycle after each stepped update
-picks m, the checker compares the picked value and poison bit with the shadow
-of the update's word. A word that is still unknown is not compared, since
-any value is right for it, and the proof shows what such a read gives (below).
-
-The testbench flips bits of quiet words through the backdoor, which the
-checker cannot see. In the simulator the checker therefore lets a clean word
-read from the store come back uncorrectable, when no earlier update of the
-word writes at or after the read (``StoreFaults``). The proof harness binds
-the checker with ``StoreFaults`` at 0, so there a clean word never reads
-poisoned.
-
-The credit checker keeps a ledger of the response credits received at the
-tenant's bit on ``host_rsp_credit_i`` and not yet granted downstream on
-``row_rsp_credit_o``. The ledger saturates at 1,023, far above the 255 that
-issue holds, and a tenant change drops from it the credits that issue drops.
-Own responses also spend a credit from issue's count, but they are not in the
-ledger, so the proof shows that they never take the count below zero but not
-that each one is paid. Issue's own simulator assertion
-``RspCreditsFromReceived`` checks that.
-
-.. list-table:: Adagrad engine rules (``make formal``)
-   :header-rows: 1
-
-   * - Rule
-     - Unit
-     - SVA name
-   * - Every stepped update picks the poison bit of the last stepped update
-       of its word or of the last fence that wrote it
-     - state
-     - ``AdaStatePoisonSeen``
-   * - Every stepped update whose word is not poisoned picks the value that
-       the last stepped update of its word wrote, or that the last fence
-       wrote
-     - state
-     - ``AdaStateValueSeen``
-   * - Issue spends a response credit, for a forwarded request or an own
-       response, only while it holds one, and holds at most 255
-     - issue
-     - ``AdaRspCreditHeld``, ``AdaRspCreditsInRange``
-   * - Every response credit granted downstream was received from upstream
-       and not granted before
-     - issue
-     - ``AdaRspGrantReceived``
-   * - The credits received and not granted cover those held and those spent
-       on requests not yet granted
-     - issue
-     - ``AdaRspCreditsCovered``
-   * - At most one grant downstream a cycle
-     - issue
-     - ``AdaRspGrantOneHot``
-
-Both harnesses drive every input from a free value. The state checker also
-states five rules of the environment, which the state harness assumes and the
-simulator checks: one update a frame (``AdaStateAdmitSpacing``), no stepped
-update seven cycles behind another, whose read would meet the other's write on
-the port (``AdaStatePortSpacing``), no stepped update admitted from the cycle
-after a write command's access cycle to the cycle after its ``done_o``, as
-csr raises ``fence_o`` (``AdaStateFenceRespected``), one command at a time
-(``AdaStateCmdWhenFree``), and a stepped update's word inside the store
-(``AdaStateAddrInStore``).
-
-.. list-table:: Assumptions of the Adagrad engine harnesses
-   :header-rows: 1
-
-   * - Harness
-     - Assumption
-   * - both
-     - reset in the first cycle only
-   * - state
-     - updates of any kind but lookups, at any spacing of four cycles or more
-       but seven, with the word inside the store for a stepped update and
-       address zero for the others. Intake admits at multiples of four
-       cycles, so the harness allows more
-   * - state
-     - G arrives in A + 34 of every stepped update with a free value
-   * - state
-     - commands one at a time, ``INIT`` inside the store, ``READ`` and
-       ``WRITE`` of a word inside it, and no stepped update admitted under
-       the fence of an ``INIT`` or ``WRITE`` as above
-   * - credit
-     - the tenant is below ``NumTenants``. Flight entries, payload beats,
-       ``drained_i``, ``own_ready_i``, the row port's ready inputs and all
-       credit inputs are free in every cycle
-
-The state harness takes the unit at ``StateRows`` 4, the smallest size the
-unit's parameter takes without a change of behaviour: the store is a power of
-two, the slot ring, the pipeline and the forwarding do not depend on the
-size, and 4 words of 39 bits stay in the RAM wrapper's flop model. The RAM is
-the project's wrapper with its flop model, and the add lane is the real
-``bzt_fp_add``. The wrapper has no fault input, so double-bit errors come
-from the store's contents, which are free after reset: any word may read
-clean, correctable or uncorrectable until it is first written. A fault that
-arises after a word was written is not modelled in the proof. The credit
-harness takes issue with two tenants and the default credit sizes.
-
-The harness invariants relate the unit's age pipelines, slot ring, port
-command, forwarding register, pick and rate registers and the RAM's words to
-the checker's shadow and to its pipeline of admitted updates, which the
-harness binds two cycles longer (``Ages``), and bound the command state. Each is an assertion proved in the same job.
-For a word still unknown, the harness compares the read and the pick with the
-store's own contents.
-
-.. list-table:: Adagrad engine proofs (``make formal``)
-   :header-rows: 1
-
-   * - Job
-     - Engine
-     - What it shows
-   * - ``ada_state:prove``
-     - ``smtbmc bitwuzla``, k-induction of depth 4
-     - ``AdaStatePoisonSeen`` and ``AdaStateValueSeen`` without a bound, at
-       four state words
-   * - ``ada_state:cover``
-     - ``smtbmc yices``, depth 42
-     - forwarding at each in-flight distance (4, 5 and 6 cycles), a poisoned
-       read from the store, poison taken by forwarding, a known poisoned word
-       picked again, a read of a known word from the store, a read after a
-       fence, an ``INIT`` of two words or more, a ``WRITE``, a fence that
-       waits for updates in flight, an indirect read and the full depth
-   * - ``ada_credit:prove``
-     - ``smtbmc bitwuzla``, k-induction of depth 2
-     - the credit rules without a bound
-   * - ``ada_credit:cover``
-     - ``smtbmc bitwuzla``, depth 16
-     - a request that spends the last credit, an own response, a grant
-       downstream with no credit left, a tenant change with a grant owed, a
-       full request slice and the full depth
-   * - ``ada_state:check``, ``ada_credit:check``
-     - ``abc bmc3``
-     - the same rules as BMC from reset. Not in the default jobs, and not run
-
-The indirect read is not checked against the shadow, and the saturation of
-the credit count at 255 is proved safe but not shown reachable, because it
-takes 255 grants. As a check that the state proof is not vacuous,
-``ada_state:prove`` was run on a copy of the RTL in which a forwarded pick
-drops the poison bit, the fault of design review finding A2. The base case
-passed and the induction failed on the pick invariant, so the job failed.
-
-The four jobs ran with ``make formal FORMAL_JOBS='ada_state:cover
-ada_state:prove' FORMAL_PARALLEL=2`` and ``make formal
-FORMAL_JOBS='ada_credit:prove ada_credit:cover' FORMAL_PARALLEL=1`` under
-``taskset -c 2-7`` while layout runs held those cores. The figures are the CPU
-seconds that SymbiYosys reports. ``ada_state:prove`` is the one new job over a
-minute of CPU time. An earlier run of the same job, before the harness took its
-pipeline of updates from the checker, took 127 CPU seconds, so its time varies
-by about a fifth with the load. Most of it goes to the last induction step, and the trials
-below did not shorten it.
-
-.. list-table:: Adagrad engine run times (``make formal``)
-   :header-rows: 1
-
-   * - Job
-     - Engine
-     - Depth
-     - Seconds
-     - CPU seconds
-   * - ``ada_state:prove``
-     - ``smtbmc bitwuzla``
-     - 4
-     - 177
-     - 151
-   * - ``ada_state:cover``
-     - ``smtbmc yices``
-     - 42
-     - 82
-     - 63
-   * - ``ada_credit:cover``
-     - ``smtbmc bitwuzla``
-     - 16
-     - 19
-     - 14
-   * - ``ada_credit:prove``
-     - ``smtbmc bitwuzla``
-     - 2
-     - 8
-     - 6
-
-.. list-table:: Adagrad engine trials
-   :header-rows: 1
-
-   * - Job
-     - Engine or change
-     - Result
-     - CPU seconds
-   * - ``ada_state:prove``
-     - ``smtbmc bitwuzla``, depth 2
-     - induction failed on the store invariant, not inductive at that depth
-     - 39
-   * - ``ada_state:prove``
-     - ``smtbmc bitwuzla``, depth 3, add lane cut to a free output
-     - pass
-     - 98
-   * - ``ada_state:prove``
-     - ``smtbmc yices``, depth 4
-     - stopped in induction step 1 after over two minutes, not decided
-     - not counted
-   * - ``ada_state:prove``
-     - ``abc pdr``
-     - stopped after about four minutes, not decided
-     - not counted
-   * - ``ada_state:cover``
-     - ``smtbmc bitwuzla``, depth 48
-     - stopped in step 43 after eight minutes of wall time, with every cover
-       point but the full depth reached by step 40
-     - not counted
-
-The cut add lane is kept out of the job, because it saved a quarter at most
-and the job then no longer proves the unit as built. With the checkers bound,
-``make test TESTS='ada_state ada_state_macros ada_state_full ada_issue
-ada_smoke ada_smoke_full' TEST_JOBS=2`` passed all 12 runs, and ``make mutants
-MUTANT_UNITS=ada_state`` killed both deliberate test bugs of the unit. A
-copy of the state checker with ``AdaStateValueSeen`` inverted failed every
-``ada_state`` seed, which shows that the rules are bound and checked there.
-Once the rules were bound in the engine's harness and the system test, the
-19 runs of the harness, smoke and system tests given in section Engine tests
-passed on commit e77a1ef, and ``ada_rows_layout`` passed under Verilator.
+``mshr:check`` (596 s) holds one core for most of ``make formal``. Earlier
+runs measured the cache alone at 47 minutes on two cores (commit a9d7ea1,
+231 runs, 30 faults, 11 formal jobs, five coverage runs) and the cache with
+the pooling engine at 20 minutes on an idle 8-core machine (commit 67990bd,
+324 runs, 40 faults, 11 formal jobs, eight coverage runs).
 
 Limits
 ------
 
-Data errors are injected through the backdoor into the flop model of the data
-RAMs. A build with RAM macros is not reached, and no other RAM (tags, fill
-buffers, write-back data) is corrupted. On the inference top the test runs
-its lookup cases only. When a write fails on B and finds its tenant's poison
-share full, the block logs two events. ``tb_data_errors`` expects the log to
-hold ``WRITE`` with the overflow bit set and ``ERR_COUNT`` at exactly two, as
-the Interface specification (section Errors) states, and it checks the table
-poisoning by the responses.
+These cases are not tested or not proved:
 
-Several review cases are passed through by sweeps with steps of two to eight
-cycles, or reached by chance, rather than hit at an exact cycle: findings 17
-and 18, and C1 and C2 of the implementation review. The sweep for C3 moves in
-single cycles, counted from the host queue rather than from the slot. A pause
-in response credits under an all-hit stream (C8) is not tested.
+* Data errors are injected only into the flop model of the data RAMs. A
+  build with RAM macros is not reached, and no other RAM (tags, fill
+  buffers, write-back data, the Adagrad store after a word is written in
+  the proof) is corrupted.
+* Findings 17 and 18 and C1 and C2 of the implementation review are passed
+  through by sweeps of two to eight cycles or reached by chance, not hit at
+  an exact cycle. The sweep for C3 moves in single cycles counted from the
+  host queue. A pause in response credits under an all-hit stream (C8) is
+  not tested.
+* ``tb_stress`` checks ``HITS`` and ``MISSES`` only against the
+  specification's bounds and ``WB_BYTES`` only as a sum. ``tb_iso_hit_miss``
+  and ``tb_iso_admission`` check them exactly on directed sequences, with
+  ``ADMITS`` and ``REJECTS`` predicted only through a one-way mask and for
+  misses read from HBM.
+* No counter is taken to its wrap, which needs 2\ :sup:`32` events. The
+  soonest, ``WB_BYTES``, needs 2\ :sup:`24` write-backs, about four hours of
+  simulation. ``ERR_COUNT`` and ``ECC_CORRECTED`` of the Adagrad engine and
+  the pooling engine's 32-bit counters do not saturate in any test.
+* Aging is checked with the window written before the tenant's first
+  lookup, and not with a sweep still running at the next window.
+* In ``tb_iso_hit_miss`` a lookup of a row whose W beats left ahead of its
+  AW is held to the row's B and read from HBM, which the Interface
+  specification (section Where requests meet) allows. A lookup answered from
+  the buffer before its write started is not reached.
+* The write-back entries a tenant holds are not visible at the ports, and
+  their bound from reads with AW held off is loose by two. The MSHR that a
+  hit reserves is not visible either.
+* ``STALLS`` is checked exactly only for a held payload and always-eligible
+  heads, not for response-row or MSHR caps.
+* No latency is bounded while another tenant has an operation in the data
+  array, while the quiet tenant sends updates, during a maintenance walk, at
+  other weights above 1, or while another tenant has reads and writes
+  waiting. The AR term with writes waiting is checked in picks by the
+  ``axim`` unit test. No memory that holds every burst open is run.
 
-``tb_stress`` only accepts POISON for a table that can be poisoned whole and
-checks the values of its rows. It checks ``HITS`` and ``MISSES`` only against
-the bounds the Interface specification gives, and ``WB_BYTES`` only as a sum
-over the tenants. ``tb_iso_hit_miss`` and ``tb_iso_admission`` check them
-exactly on directed sequences. The set of a row is the set hash given in the Interface
-specification (section Admission and replacement).
-
-The isolation tests leave these out:
-
-* No counter is taken to its wrap. The Interface specification (section
-  Counters) lets software clear a counter but not preset it, so a wrap needs
-  2\ :sup:`32` events. The soonest is ``WB_BYTES``, after 2\ :sup:`24`
-  write-backs. At the flush rate of ``perf_writeback`` (one row every five
-  cycles) that is about 84 million cycles, and the full-size tests simulate
-  about 6,000 cycles a second, so it would take about four hours and is not
-  run. ``STALLS`` needs 2\ :sup:`32` cycles and the other counters
-  2\ :sup:`32` requests.
-* In ``tb_iso_hit_miss`` the lookup of a row evicted into the write-back
-  buffer while AW is held off, whose W beats have already left ahead of AW,
-  is held until the row's B and then read again from HBM (seeds 1 and 2,
-  both sizes). The Interface specification (section Where requests meet)
-  holds a request to a row whose write awaits B, so the test accepts this and
-  only reports it. A lookup answered from the buffer before its write has
-  started is not reached.
-* The write-back entries a tenant holds cannot be seen at the ports. They are
-  bounded from the reads the tenant makes while AW is held off, and the two
-  entries that may drain their W beats ahead of AW leave that bound loose by
-  two.
-* ``ADMITS`` and ``REJECTS`` are predicted only for a tenant whose mask holds
-  one way, so that the victim needs no RRIP prediction, and only for misses
-  read from HBM, not from the write-back buffer.
-* Aging is checked with the window written before the tenant's first lookup,
-  over two windows, and not with a sweep still running at the next window.
-  The predictor halves a region at once, so it does not model a halving
-  that waits for the tenant's previous sweep, nor the miss compared
-  unhalved in that case.
-* ``STALLS`` is checked exactly only for a held payload and for heads that are
-  always eligible, not for response-row or MSHR caps.
-* The latency limits hold the memory time out, so the memory's own ordering
-  of R beats is not judged. The ``axi_r_*`` runs measure the bound against
-  pauses, bursts set aside and deferred bursts (section Read data pauses and
-  interleaving), not against a memory that holds every burst open.
-* The isolation bound is checked only where the specification states it. No
-  latency is bounded while another tenant has an operation in the data array
-  banks, for example its hits, or while the quiet tenant sends updates. No
-  latency is measured during a maintenance walk, at other tenants' weights
-  above 1, or while another tenant has both reads and writes waiting, so the
-  walk term is not exercised. The AR term with writes waiting is checked in
-  picks, not in latency, by the ``axim`` unit test (four tenants at 4:2:1:1,
-  writes waiting for tenants 0 and 3).
-* The quiet tenant's MSHR minimum is checked from its reads outstanding. The
-  MSHR that a hit reserves in case it misses is not seen at the ports.
-
-Three MSHR rules and the retirement bounds are proved only to a bounded depth
-(section Formal checks), and the other rules without a bound. The retirement
-bounds are checked only at L = 6 and K = 0, and only for the first MSHR (allocated
-in cycle 5) and the first write-back entry (allocated in cycle 4), because a
-later allocation plus the bound lies beyond the depth. The MSHR bound
-includes failed fills, poisoned forwards and failed writes. The write-back
-bound does not include poisoned copy-in beats, B errors or the poison store,
-so the hold of an entry whose write fails is not bounded by a proof.
-
-The pooling engine's rules are proved at four slots and four gradient rows
-only, and the larger rings of the layout and full sizes are not proved. The
-proofs compare two bits of each data beat, and cover a tenant change only
-while issue holds no slot. The rules do not check ``rsp_err_o``, the error
-events of the response checks.
-
-The Adagrad engine's state rules are proved at four state words only, and
-the larger stores of the layout and full sizes are not proved. Double-bit
-errors come only from the store's contents after reset, so a fault that
-arises in a word after it was written is not modelled. The indirect read is
-not checked against the checker's shadow. The credit proof shows that an own
-response never takes issue's count below zero, but not that each one is
-paid, which only the simulator assertion ``RspCreditsFromReceived`` checks.
-The saturation of the credit count at 255 is proved safe, but no cover trace
-shows it reached, because it takes 255 grants. The ``check`` tasks of
-``formal/ada_state.sby`` and ``formal/ada_credit.sby`` (BMC from reset) are
-not in ``FORMAL_JOBS`` and have not been run (section Adagrad engine rules).
+The limits of the proofs are given in section Formal checks.
