@@ -842,21 +842,12 @@ beyond these.
        not the port, limit the reads under these memories, so
        ``tb_iso_reprogram`` reports its shares there without a limit
    * - ``iso_hit_miss`` (1, 2), ``iso_hit_miss_layout`` (1, 2)
-     - one tenant, each step drained before the next: 24 misses into free
-       ways, two lookups of each, merged lookups and updates, 8 update hits,
-       8 DECERRs, a row looked up 16 times against a newcomer looked up
-       twice on one way, a dirty row evicted with AW held off for 2,000
-       cycles and looked up, a flush, and at an MSHR cap of 1 a dirty row
-       whose write fails on B while an update and a lookup wait (POISON, one
-       ``WRITE`` event, the MSHR freed within 5,000 cycles). The counters
-       change by exactly (``HITS``, ``MISSES``, ``ADMITS``, ``REJECTS``):
-       misses (0, 24, 24, 0), hits (48, 0, 0, 0), merges (0, 2, 2, 0),
-       update hits (8, 0, 0, 0), newcomer (15, 3, 1, 2), the dirty row's
-       update miss (0, 1, 1, 0), newcomer over it and the lookup of the
-       dirty row (0, 2, 1, 1). ``DECERRS`` +8, ``WB_BYTES`` +256 for the
-       evicted row and +2,304 for the flush of 9 rows.
-       ``MEASURE hit_miss_buffer_lookup_held_to_b`` reports whether the
-       evicted row's lookup waited for its B
+     - one tenant, each step drained: misses into free ways, hits, merges,
+       update hits, DECERRs, a newcomer against a row looked up 16 times, a
+       dirty row evicted with AW held off, a flush, and at an MSHR cap of 1 a
+       failed write with an update and a lookup waiting (POISON, MSHR freed).
+       ``HITS``, ``MISSES``, ``ADMITS``, ``REJECTS``, ``WB_BYTES`` and
+       ``DECERRS`` change by exactly the counts of each step
    * - ``mshr_replay`` (1)
      - mshr's replay with a fill buffer that answers every read. Tenant 1's
        burst pauses for 64 cycles after beat 2 while four fills of tenant 0
@@ -1021,83 +1012,54 @@ beyond these.
      - ``pool_sys_infer.txt`` through the inference engine and cache, in the
        same three builds
    * - ``ada_ref_self`` (1)
-     - the Adagrad model against every case file bit for bit: each factor
-       and each stepped update at every intermediate value, each sequence one
-       request at a time with a ``READ`` after every ``WRITE`` and of every
-       word at the end. Five faults the model must flag (a request sent past
-       an own response before the responses ahead of it, an own response
-       ahead of an earlier response, a payload beat with no update, an
-       update admitted during a fence, a stepped update of an unknown word),
-       and responses out of request order, an own response behind them, a
-       stray and a POISON response to a stepped update that must pass
+     - the Adagrad model against every case file bit for bit, at every
+       intermediate value and one request at a time, then five faults that
+       the model must flag and responses out of order, a stray and a POISON
+       response to a stepped update that must pass
    * - ``ada_rate`` (1, 2, 3)
-     - ``bzt_ada_rate`` with the side band (``AdaSideW`` bits). Every triple
-       of 20 special values of m, lr and eps, 192 quotients that tie below
-       the normal range, 4,000 exact roots and quotients, 4,000 roots and
-       4,000 quotients within 2\ :sup:`-12` ulp of a tie (the C routine
-       first checked to round each away from it), 100,000 random roots one a
-       cycle and 100,000 random quotients with gaps, and a reset with inputs
-       in flight. Half the random roots and every near-tie root take
-       lr = sqrt(m) x 2\ :sup:`j`, so a root one unit off shows in k. Every
-       k bit for bit, ``valid_o`` exactly ``RateLatency`` (33) cycles after
-       ``valid_i``, nothing from an idle unit or from inputs in flight at a
-       reset
+     - ``bzt_ada_rate``: every triple of 20 special values of m, lr and eps,
+       quotients that tie below the normal range, 4,000 exact and 8,000
+       near-tie roots and quotients, 200,000 random operands, and a reset with
+       inputs in flight. Half the random roots and every near-tie root take
+       lr = sqrt(m) x 2\ :sup:`j`, so a root one unit off shows in k. Every k
+       bit for bit, exactly ``RateLatency`` (33) cycles after its input
    * - ``ada_state`` (1, 2, 3), ``ada_state_macros`` (1, 2),
        ``ada_state_full`` (1)
      - ``bzt_ada_state`` with 1,024 words in flops, 4,096 words on two
        ``fakeram7_2048x39`` models, and 262,144 words in flops. Stepped
-       updates at every spacing from 4 to 16 cycles but 7, on one or two
-       words, clean, correctable or poisoned, 24 fenced ``INIT`` or ``WRITE``
-       commands, ``READ`` under traffic, 6,000 random updates with flips,
-       and six resets in mid-traffic with an ``INIT`` and a raw update in the
-       first cycle after each. Every output against a model that adds G in
-       admission order, a ``READ`` returning a state between the last one
-       written before the command and the last one started, and each
-       command ending within ``FenceDrainCycles`` + n cycles (seven for a
-       ``READ``)
+       updates at every spacing from 4 to 16 cycles but 7, fenced commands,
+       ``READ`` under traffic, 6,000 random updates with bit flips, and six
+       resets. A ``READ`` returns a state between the last written before it
+       and the last started, and a command ends within
+       ``FenceDrainCycles`` + n cycles (seven for a ``READ``)
    * - ``ada_intake`` (1, 2, 3)
-     - ``bzt_ada_intake`` at full size against a cycle model of its rules:
-       twelve rounds of 20,000 cycles with their own rates, payloads up to
-       three rows ahead, other tenants' traffic and requests beyond the
-       credits, csr changes under traffic, held pops, held scale, fences and
-       a cleared enable, and two resets a round with a request and a beat in
-       the first cycle after each. After each round the host holds every
-       credit again and a lone lookup returns its credit three cycles after
-       it is presented. The tenant changes after rounds 1, 4, 7 and 10, and a
-       run fails if any of 18 listed cases is never reached
+     - ``bzt_ada_intake`` against a cycle model of its rules, twelve rounds
+       of 20,000 cycles with other tenants' traffic, requests beyond the
+       credits, setting changes, fences, held pops and two resets a round.
+       After each round the host holds every credit and a lone lookup
+       returns its credit three cycles after it is presented. A run fails if
+       any of 18 listed cases is never reached
    * - ``ada_lanes`` (1, 2, 3)
-     - ``bzt_ada_norm`` and ``bzt_ada_scale`` side by side with models of
-       the gradient buffer and the payload queue. The 68 cases of
-       ``ada_steps.txt``, the 20 specials in every position and format, 30
-       BF16 rows whose products round to infinity, 200 rows and an update a
-       frame at full rate, 2,500 random rows and updates (60% stepped, 20%
-       raw, 10% POISON, 10% DECERR) with all 40 places and 16 queue places
-       filled, and a reset. Each G bit for bit 32 cycles after beat 0, each
-       payload beat against -(k x g), a payload beat in every cycle of the
-       full-rate window, a minimum count of each special class
+     - ``bzt_ada_norm`` and ``bzt_ada_scale`` with models of the gradient
+       buffer and payload queue: the cases of ``ada_steps.txt``, specials in
+       every position, full rate, 2,500 random rows and updates with every
+       place filled, and a reset. Each G bit for bit 32 cycles after beat 0,
+       each payload beat against -(k x g), and a beat in every cycle of the
+       full-rate window
    * - ``ada_csr`` (1, 2, 3), ``ada_csr_layout`` (1, 2)
-     - ``bzt_ada_csr`` through an APB master against a cycle model of the
-       register map, with the header over DPI (``ada_regs_dpi.c``): reset
-       values, every field, ``PSLVERR`` cases, region checks, tenant writes
-       refused by each idle input, state commands, counters, every error
-       code and pair of links, and 20,000 random accesses with 20 resets.
-       A run fails if the random part never refuses a tenant write, takes
-       one, overflows the log, refuses a region or a command, takes each op,
-       or clears the log in the cycle of an event
+     - ``bzt_ada_csr`` against a cycle model of the register map, with the
+       header over DPI: reset values, every field, ``PSLVERR``, region and
+       tenant checks, state commands, counters, the error log, and 20,000
+       random accesses with 20 resets. A run fails if the random part misses
+       any of its listed cases
    * - ``ada_issue`` (1, 2, 3)
-     - ``bzt_ada_issue`` and ``bzt_ada_rsp`` at full size, with a row server
-       that answers out of order, other tenants' responses and updates
-       answered before their payload. Phases of about 6,000 cycles: random,
-       backpressure, slow ports and credits, scarce response credits, own
-       responses, full rate (a payload beat in at least 95 percent of
-       cycles), a full flight queue, strays, saturated credits, two tenant
-       changes and two resets. Request and payload order, credit counts
-       exactly (saturation at 255 and the clear on a tenant change), every
-       host beat in order, ``ROW_POISON``, ``ROW_DECERR`` and ``RSP_STRAY``
-       no earlier than two cycles after the last row beat, and a lone lookup
-       and a lone raw update on the row port two cycles after their flight
-       entry and beat 0. A run fails if any of 18 listed cases is never
-       reached
+     - ``bzt_ada_issue`` and ``bzt_ada_rsp`` with a row server answering out
+       of order, in phases of about 6,000 cycles (backpressure, scarce
+       credits, own responses, full rate, strays, tenant changes, resets).
+       Order, exact credit counts with saturation at 255, ``RSP_STRAY`` and
+       row error logging, a payload beat in at least 95 percent of full-rate
+       cycles, and a lone lookup on the row port two cycles after its flight
+       entry. A run fails if any of 18 listed cases is never reached
    * - ``ada_rsp_stray`` (1)
      - ``bzt_ada_rsp`` alone: a single-beat response with tag 3 leaves the
        input slice in the cycle in which ``fwd_i`` forwards tag 9, and no
@@ -1113,27 +1075,20 @@ beyond these.
        updated word against the model. No error response, reset or other
        tenant
    * - ``ada_rows`` (1, 2), ``ada_rows_layout`` (1)
-     - every register after reset, refused writes and unlisted offsets,
-       lookups, stepped updates of both formats back to back and two of one
-       row at every spacing from 0 to 24 cycles, shared state words, zero,
-       subnormal and overflowing gradients, raw NaN patterns, rows past the
-       region, an uncorrectable word stepped at spacings 0 to 16 and
-       rewritten, a corrected word, row-server errors, state commands with a
-       command refused while an ``INIT`` walks (``STATUS.fence`` set), each
-       error code logged first after a clear, other tenants' traffic,
-       requests and payloads beyond the credits, responses while none is
-       owed (engine idle), credits returned 200 cycles late, ``TENANT``
-       writes, and 300 response credits of which 255 are held. ``irq_o``
-       follows ``IRQ_STATUS`` and ``IRQ_ENABLE``
+     - registers after reset and refused writes, stepped updates of both
+       formats with two of one row at every spacing from 0 to 24 cycles,
+       shared state words, special gradients, an uncorrectable word stepped
+       at spacings 0 to 16, row-server errors, state commands with one
+       refused during an ``INIT``, each error code logged first after a
+       clear, traffic beyond the credits or of other tenants, late row
+       credits, ``TENANT`` writes, and 300 response credits of which 255 are
+       held
    * - ``ada_stress`` (1, 2, 3), ``ada_stress_layout`` (1, 2)
-     - eight rounds of 1,500 requests over twelve tables at random host
-       rates, response credit limits 2 to 128, payloads up to three rows
-       ahead, row-server latency 20 to 400, readies down to 40%, credits up
-       to 40 cycles late, up to 3% each of POISON and DECERR, and one round
-       in four at full rate. ``LR``, ``EPS``, table settings and state
-       commands change under traffic, words get bit errors, ``TENANT`` is
-       written while busy and ``CTRL.enable`` is cleared for up to 600
-       cycles. Every stepped word is read back at the end
+     - eight rounds of 1,500 requests over twelve tables at random rates,
+       row-server latency 20 to 400, up to 3% each of POISON and DECERR,
+       settings, state commands, bit errors, ``TENANT`` writes and a cleared
+       ``CTRL.enable`` under traffic. Every stepped word read back at the
+       end
    * - ``ada_fence`` (1, 2), ``ada_fence_layout`` (1)
      - an ``INIT`` of a 2,048-word region (512 at layout size) and a
        ``WRITE``, with a lookup and a raw update in the two cycles after the
