@@ -13,20 +13,18 @@ assertions on, from a random register state of the block, and prints
 ``tb_<name>: PASS`` only when every check passed and every accepted request
 was answered.
 
+
 Testbench
 ---------
 
 A test is a small top module (``tb_<name>``) that instantiates its harness
 as ``tb`` and runs its sequence with the harness tasks. The file list chooses
-the top and its size. When a file list defines ``BZT_SHARED_HARNESS``, the
-harness macro of the tests is empty and a generated top beside them holds one
-harness, which each test reaches upwards as ``tb``. Every test then waits in
-``tb.start()`` unless the plusarg ``+test=tb_<name>`` names it, so one build
-runs every test of its file list (section Coverage).
-
-``dv/run_tests.py`` keeps the harnesses in its table ``HARNESSES``. Test
-runs, coverage builds and the random start state all read the harness from
-it.
+the top and its size. When a file list defines ``BZT_SHARED_HARNESS``, a
+generated top holds one harness, which each test reaches upwards as ``tb``,
+and a test waits in ``tb.start()`` unless ``+test=tb_<name>`` names it, so
+one build runs every test of its list (section Coverage). Test runs,
+coverage builds and the random start state read the harnesses from the table
+``HARNESSES`` of ``dv/run_tests.py``.
 
 .. list-table:: Harnesses
    :header-rows: 1
@@ -71,65 +69,59 @@ Cache
 ~~~~~
 
 ``tb_top`` instantiates the block, the memory model, one host model per
-tenant and an APB master. Tests instantiate it through the macro
+tenant and an APB master, and tests instantiate it through the macro
 ``BZT_HARNESS``. ``BZT_INFER`` selects the inference top and ``BZT_LAYOUT``
-the layout size, each set by a file list. The port connections of both tops,
-the memory model, the host port and the APB master are macros in
-``dv/tb/bzt_tb_ports.svh``, which the other harnesses reuse.
+the layout size. The port connections, the memory model, the host port and
+the APB master are macros in ``dv/tb/bzt_tb_ports.svh``, which the other
+harnesses reuse.
 
 .. list-table:: Cache testbench components
    :header-rows: 1
 
    * - File
-     - Component
-     - Behaviour and checks
+     - Behaviour
+     - Checks
    * - ``dv/tb/bzt_axi_mem.sv``
-     - AXI4 memory
-     - Sparse image of 64-byte lines, whose unwritten lines hold a fixed
-       function of the address. Fixed or random read and write latency (80 to
-       400 cycles by default), R beats of different IDs interleaved, B out of
-       order, up to 64 reads and 64 writes outstanding, random AR, AW and W
-       ready, and SLVERR or DECERR by address range or once at an address.
-       It checks the burst fields, ID reuse, WLAST and strobes, that RREADY
-       and BREADY are high from the second cycle out of reset, that no AR
-       overlaps a write awaiting B, and that no AW overlaps a read in flight
-       or a write awaiting B
+     - Sparse image of 64-byte lines (an unwritten line is a fixed function
+       of its address), fixed or random latency (80 to 400 cycles by
+       default), R beats of different IDs interleaved, B out of order, 64
+       reads and 64 writes outstanding, random AR, AW and W ready, SLVERR or
+       DECERR by address range or once at an address
+     - burst fields, ID reuse, WLAST and strobes, and the rules of the
+       Interface specification, sections Memory port and Reset
    * - ``dv/tb/bzt_host.sv``, ``dv/tb/bzt_host_port.sv``
-     - hosts and port
-     - One host per tenant holds 16 request and 8 payload credits, sends
-       requests and payloads in order, grants response credits at a random
-       rate, can hold each payload back by a random number of cycles and can
-       start a payload before its request. The port picks one request and
-       one payload beat a cycle among the tenants, drives a random
-       ``rsp_tready_i`` and assembles responses. It checks that no response
-       starts without a credit, that credits never exceed their depth, that
-       a response is never interleaved and that a beat is held until taken
+     - One host per tenant with 16 request and 8 payload credits, requests
+       and payloads in order, response credits at a random rate, payloads
+       held back at random or started before their request. The port picks
+       one request and one payload beat a cycle and drives a random
+       ``rsp_tready_i``
+     - Interface specification, sections Request and credits and Responses.
+       A response credit granted in the cycle a response starts counts for
+       it, and ``pay_tready_o`` may be low in the first cycle after reset
    * - ``dv/tb/bzt_apb.sv``
-     - APB4 master
-     - Write, read, and write expecting ``PSLVERR``, with helpers for
-       descriptors, way masks, weights, counters and maintenance. A transfer
-       cut short by a reset is dropped with ``abort``
+     - APB4 master: write, read, write expecting ``PSLVERR``, helpers for
+       descriptors, masks, weights, counters and maintenance, and ``abort``
+       for a transfer cut short by reset
+     - none
    * - ``dv/tb/bzt_data_backdoor.svh``
-     - data array backdoor
-     - Tasks that find the way holding a row by its value and flip chosen
-       bits of one 72-bit word in the storage of the data RAM's simulation
-       model (Microarchitecture, section RAMs). A build with RAM macros
-       stops the test
+     - finds the way holding a row by its value and flips chosen bits of one
+       72-bit word in the data RAM's flop model (Microarchitecture, section
+       RAMs)
+     - stops a build with RAM macros
    * - ``dv/tb/bzt_tenant_monitor.sv``
-     - tenant monitor
-     - Keeps per tenant the reads outstanding on AR, the read bytes, the
-       response rows held and the latency of each response to its first
-       beat. A response is a miss when an AR of its row follows the request,
-       and its latency less the memory time (AR handshake to last R beat) is
-       what the block adds
+     - per tenant, the reads outstanding, read bytes, response rows held and
+       each response's latency to its first beat. A response is a miss when
+       an AR of its row follows the request, and its latency less the memory
+       time (AR handshake to last R beat) is what the block adds
+     - none
    * - ``dv/tb/bzt_stub_train.sv``
-     - uncached stand-in
-     - A behavioural training top that serves each request straight from
-       memory, for the harness self-tests
+     - a behavioural training top serving each request from memory, for the
+       harness self-tests
+     - none
 
-The memory model has three read behaviours that are off unless a plusarg
-sets them, so every other run draws the same random stream. It prints at the
-end how many pauses, set-aside bursts and deferred bursts it made.
+The memory model has three read behaviours, off unless a plusarg sets them
+so that every other run draws the same random stream, and prints how many
+pauses, set-aside bursts and deferred bursts it made.
 
 .. list-table:: Read behaviours of the memory model
    :header-rows: 1
@@ -137,267 +129,241 @@ end how many pauses, set-aside bursts and deferred bursts it made.
    * - Plusarg
      - Behaviour
    * - ``+axi_r_pause=P``
-     - after P percent of the beats that are not last in their burst,
-       ``m_axi_rvalid_i`` stays low for 1 to ``+axi_r_pause_max`` cycles
-       (default 32)
+     - after P percent of the beats not last in their burst,
+       ``m_axi_rvalid_i`` stays low for 1 to ``+axi_r_pause_max`` cycles (32)
    * - ``+axi_r_step=P``
      - after P percent of such beats the burst is set aside for 1 to
-       ``+axi_r_step_max`` cycles (default 64) while due beats of other IDs
-       go first
+       ``+axi_r_step_max`` cycles (64) while due beats of other IDs go first
    * - ``+axi_r_defer=P``
-     - P percent of the bursts get 1 to ``+axi_r_defer_max`` cycles (default
-       200) more latency at their AR, and every burst is sent whole, so later
-       bursts overtake the deferred ones
+     - P percent of the bursts get 1 to ``+axi_r_defer_max`` cycles (200) more
+       latency at their AR, and every burst is sent whole, so later bursts
+       overtake them
 
-The reference model (``dv/model/bzt_ref_pkg.sv``) keeps every row's value in
-acceptance order, read from the memory model when the row is first used. It
-predicts the status and data of every response (DECERR from the
-descriptors, POISON for the keys that the test marks) and checks that each
-accepted request gets exactly one response with its tag, opcode, length,
-status and data, and that a tenant's responses to one row come in acceptance
-order. It also keeps, since the last reset, the requests each tenant had
-answered with and without DECERR, the rows answered OKAY, the values of each
-row since a maintenance command was written and, for rows whose writes to HBM
-fail, the values the row can hold. FP32 and BF16 arithmetic runs in
-``dv/model/bzt_ref_fp.c`` over DPI, rounded to nearest even, with
-subnormals kept and canonical NaNs. The same file holds the FP32 multiply,
-the rounding to BF16, and the square root, divide and scaling of the Adagrad
-engine.
+The reference model (``dv/model/bzt_ref_pkg.sv``) keeps every row's value
+in acceptance order, read from the memory model at first use, and predicts
+the status and data of every response (DECERR from the descriptors, POISON
+for the keys the test marks). It checks that each accepted request gets one
+response with its tag, opcode, length, status and data, and that a tenant's
+responses to one row come in acceptance order. Since the last reset it also
+keeps each tenant's requests answered with and without DECERR, the rows
+answered OKAY, each row's values since a maintenance command was written and,
+for a row whose writes fail, the values it can hold. ``dv/model/bzt_ref_fp.c``
+does the FP32 and BF16 arithmetic over DPI (round to nearest even, subnormals
+kept, canonical NaNs), with the FP32 multiply, the rounding to BF16 and the
+Adagrad engine's square root, divide and scaling.
 
 The sketch predictor (``dv/model/bzt_sketch_ref_pkg.sv``) holds the four
 sketch rows of the Interface specification (section Admission and
 replacement), each tenant's region, the H3 matrices of ``bzt_pkg``,
-conservative update on lookups, the estimates read by updates and victims,
-and halving at the end of each aging window. A lookup that completes a
-window returns its estimate halved, because a miss compares it with its
-victim's on the halved scale. The predictor halves a region at once, so it
-holds only while the tenant's previous sweep has finished.
+conservative update, the estimates read by updates and victims, and the
+halving at the end of each aging window. A lookup that completes a window
+returns its estimate halved, because its miss compares it with its victim's
+on the halved scale. The predictor halves a region at once, so it holds only
+while the tenant's previous sweep has finished.
 
-The harness checks that every ready, valid and credit output is low while
-``rst_ni`` is low, and stops a test with an error when its cycle watchdog
-expires. The model prints at the end of every test the requests answered by
-opcode and status and the number of per-row order checks made. A test starts
-with the task ``setup``, which resets the block, sets the default hosts and
-gives each tenant one table. Shared steps are harness tasks, so a change of
-timing is made in one place: ``drain`` (every request answered, then 300
-cycles for retirements and writes), ``read_counter`` and ``expect_delta``,
+The harness checks the outputs in reset (Interface specification, section
+Reset) and stops a test when its cycle watchdog expires. At the end the model
+prints the requests answered by opcode and status and the per-row order
+checks made. A test starts with ``setup``, which resets the block, sets the
+default hosts and gives each tenant one table. Shared steps are harness tasks,
+so a change of timing is made in one place: ``drain`` (every request
+answered, then 300 cycles), ``read_counter``, ``expect_delta``,
 ``sum_counter``, ``clear_counters``, ``set_way_masks``, ``fixed_memory``,
-``fill_every_way`` (a dirty row in every way) and ``key_of``.
-
-Two includes hold processes of a test module: the count of AW handshakes per
-row (``dv/tb/bzt_aw_count.svh``) and the start-up and counting of the two
-miss bandwidth tests with dirty victims (``dv/tb/bzt_miss_stream.svh``). They
-stand where the tests had them, because the random streams of a module's
-processes depend on their order.
-
-The hosts follow the credit rules of the Interface specification. A response
-credit granted in the cycle in which a response starts counts for it, and
-``pay_tready_o`` may be low in the first cycle after reset.
+``fill_every_way`` (a dirty row in every way) and ``key_of``. The includes
+``dv/tb/bzt_aw_count.svh`` (AW handshakes per row) and
+``dv/tb/bzt_miss_stream.svh`` (the two miss bandwidth tests with dirty
+victims) hold processes of a test module and stand where the tests had them,
+because a module's random streams depend on the order of its processes.
 
 Pooling engine
 ~~~~~~~~~~~~~~
 
-``tb_pool_top`` instantiates ``bzt_pool_train_top``, or ``bzt_pool_infer_top``
-where the file list defines ``BZT_POOL_INFER``, with the row-server model,
-the index and gradient stream drivers, an APB master and the engine's
-reference model (``dv/pool/model/bzt_pool_ref_pkg.sv``). Its file lists are
+``tb_pool_top`` instantiates ``bzt_pool_train_top``, or
+``bzt_pool_infer_top`` under ``BZT_POOL_INFER``, with the row-server model,
+the index and gradient stream drivers, an APB master and the reference model
+(``dv/pool/model/bzt_pool_ref_pkg.sv``). Its file lists are
 ``dv/pool/tb/train.f``, ``train_layout.f``, ``infer.f`` and
-``infer_layout.f``. The row server is connected by the cache's host port
-macros and the APB master by the cache's APB macro, which takes a prefix for
-the engine's register signals in ``tb_pool_sys``. Each harness connects the
-engine's request ready itself, because the cache has none and
-``tb_pool_sys`` holds it high.
+``infer_layout.f``. It reuses the cache's host port and APB macros (the APB
+macro takes a prefix for the engine's register signals in ``tb_pool_sys``),
+and each harness connects the engine's request ready itself, because the
+cache has none and ``tb_pool_sys`` holds it high.
 
 The row server (``dv/pool/tb/bzt_pool_server.sv``) has fixed or random
-latency and answers in completion order with the order of each row kept. It
-gives POISON by row, DECERR by table or at random, and status 3 in place of
-DECERR on every other such request, returns credits after a random delay,
-and drives random readies on requests and payloads. It can also place beats
-on the response port that answer no request, each held until taken or
-offered for one cycle only, between its responses or in the first cycle after
-reset.
+latency and answers in completion order with each row's order kept. It gives
+POISON by row, DECERR by table or at random with status 3 in place of every
+other DECERR, returns credits after a random delay and drives random
+readies. It can also offer beats that answer no request, held until taken or
+for one cycle only, between responses or in the first cycle after reset.
 
 The engine's arithmetic comes from ``dv/model/bzt_ref_fp.c``. The unit tests
-compare that routine, operand by operand, with the independent paths of
+compare it operand by operand with the independent paths of
 ``dv/pool/model/bzt_pool_ref_fp.c``: the product taken exactly in double and
-rounded once, the product in integers alone, and the rounding to BF16 by the
-distances to both neighbours. That file also classifies the operands that the
+rounded once, the product in integers alone, and the BF16 rounding by the
+distances to both neighbours. That file also classifies the operands the
 tests count (ties, subnormal and overflowing products) and checks the host's
-rounding mode.
-
-The review tests (``tb_pool_review_*``) include
+rounding mode. The review tests (``tb_pool_review_*``) include
 ``dv/pool/review/pool_review_env.svh``, which holds the engine inside each
-test module, selected by ``POOL_INFER``. They are tops of their own and share
-no build.
+test module, and share no build.
 
 Adagrad engine
 ~~~~~~~~~~~~~~
 
 ``tb_ada_top`` instantiates ``bzt_ada_top`` with a host model on the host
 ports, the pooling tests' row server on the row ports, the cache's APB master
-and the engine's reference model. Tests instantiate it through the macro
-``BZT_ADA_HARNESS``. ``dv/ada/tb/train.f`` builds the full size and
-``dv/ada/tb/layout.f`` the layout size of four tenants and 1,024 state words.
+and the reference model ``bzt_ada_ref_model`` (``dv/ada/model/bzt_ada_ref_pkg.sv``),
+and tests instantiate it through ``BZT_ADA_HARNESS``. ``dv/ada/tb/train.f``
+builds the full size and ``dv/ada/tb/layout.f`` the layout size (four
+tenants, 1,024 state words).
 
 .. list-table:: Adagrad engine testbench components
    :header-rows: 1
 
    * - File
-     - Behaviour
+     - Behaviour and checks
    * - ``dv/ada/tb/bzt_ada_host.sv``
-     - the cache's host for the engine's tenant. It presents each request
-       for one cycle within 16 request credits, one a cycle at full rate,
-       with tags distinct among its outstanding requests, and each payload
-       row within 8 payload credits, after its request or up to
-       ``payload_ahead`` rows ahead of it. It grants response credits up to a
-       limit and drives the response ready at random rates. A test can queue
-       requests and payloads of another tenant or beyond the credits, and
-       present a request or a first beat in a chosen cycle. It checks that
-       each response was paid with a credit, names an outstanding tag with
-       its opcode and length, and overtakes no earlier request of its row
+     - The cache's host for the engine's tenant: requests for one cycle each
+       within 16 credits, one a cycle at full rate, tags distinct while
+       outstanding, payloads within 8 credits after their request or up to
+       ``payload_ahead`` rows ahead, response credits up to a limit and a
+       random response ready. A test can add requests and payloads of
+       another tenant or beyond the credits, or present one in a chosen
+       cycle. Checks each response against the Adagrad engine interface
+       specification (section Responses to the host)
    * - ``dv/pool/tb/bzt_pool_server.sv``
-     - the row server, which also checks the row-side request and payload
-       credits and that no payload starts before its request
+     - the row server, also checking the row-side credits and that no
+       payload starts before its request
    * - ``dv/ada/tb/bzt_ada_backdoor.sv``
      - bound into ``bzt_ada_state``. Reads and writes a state word with its
-       check bits in the flop store of the RAM wrapper, and stops a test
-       whose store is built from macros
-   * - ``dv/ada/model/bzt_ada_ref_pkg.sv``
-     - the reference model ``bzt_ada_ref_model``
+       check bits in the RAM wrapper's flop store, and stops a test whose
+       store is built from macros
 
-The reference model keeps the registers as software wrote them, the state
-store, the requests taken and not yet admitted, the payload rows held, and
-what the engine owes downstream and upstream. Every state word is unknown
-after ``reset()`` until an ``INIT`` or ``WRITE`` writes it. At each admission
-the model takes the settings then in force, steps the state word of a
-stepped update, and queues the forwarded request with its payload, or the
-engine's own DECERR or POISON response. It checks every forwarded request and
-its order, every payload beat bit for bit, the row server's beats passed
-upstream unchanged, and each own response after every response owed to an
-earlier forwarded request and before any later request is sent. It accepts
-a ``READ`` that returns the word after any prefix of its updates, and counts
-a stepped update of a word that is still unknown as a mismatch, because the
-specification leaves its outcome open. It keeps no time, so it does not
-predict ``STALLS`` nor which event the log keeps when several come in one
+The model keeps the registers as written, the state store, the requests
+taken and not admitted, the payload rows held, and what the engine owes
+downstream and upstream. Every state word is unknown after ``reset()`` until
+an ``INIT`` or ``WRITE`` writes it. At each admission the model takes the
+settings in force, steps the word of a stepped update, and queues the
+forwarded request with its payload or the engine's own DECERR or POISON. It
+checks every forwarded request and its order, every payload beat bit for
+bit, the row server's beats passed upstream unchanged, and the place of each
+own response (Adagrad engine interface specification, section Order). It
+accepts a ``READ`` that returns the word after any prefix of its updates, and
+counts a stepped update of an unknown word as a mismatch, because the
+specification leaves its outcome open. It keeps no time, so it predicts
+neither ``STALLS`` nor which event the log keeps when several come in one
 cycle. Mismatches are counted in ``errors`` and the first 40 are reported.
 
 A test reports each port event to the model (``take_request``, ``admit``,
-``write_register``, ``row_response_beat`` and the like) in the cycle it
-happened, in this order within a cycle: admissions (each a pulse of
-``host_req_credit_o``), a register write in its access cycle, the requests
-and payload beats taken in the cycle before, then the row and host beats,
-and last the credit pulses that the engine receives. The order follows the
-engine, which counts its intake and payload rows in the cycle after the
-handshake and its credits in the next cycle. The harness itself
-checks that:
+``write_register``, ``row_response_beat`` and the like) in its cycle, in this
+order within a cycle, which follows the engine's counting: admissions (each a
+pulse of ``host_req_credit_o``), a register write in its access cycle, the
+requests and payload beats taken in the cycle before, the row and host beats,
+and last the credit pulses the engine receives. The harness checks these
+rules of the Adagrad engine interface specification:
 
-* every valid, ready and credit output, ``pready_o`` and ``irq_o`` are low
-  in reset from the first clock edge after reset asserts, the host readies
-  and ``row_rsp_tready_o`` are low in the first cycle after reset and high
-  from the second, and no output is unknown,
-* a row request, a row payload beat and a host response beat stay unchanged
-  until taken,
-* ``row_rsp_credit_o`` pulses in exactly the cycle after each row request
-  handshake, credit outputs pulse at the engine's tenant only, a payload
-  credit pulses with the request credit of each update and never alone, and
-  a request credit comes no earlier than three cycles after the request was
-  presented,
-* beat 0 of a row payload leaves after the cycle in which its update
-  request was taken,
-* no update of an Adagrad table is admitted before a ``STATE_STATUS`` read
-  has shown that the ``INIT`` or ``WRITE`` in progress ended, and no command
-  is busy past n + 40 cycles for an ``INIT`` of n words, 41 for a ``WRITE``
-  and 8 for a ``READ``.
+* outputs in reset and in the first cycles after it, and no output unknown
+  (section Reset),
+* credit pulses and their timing (sections Requests and credits and Requests
+  and payloads),
+* beat 0 of a row payload after its request's handshake (section Requests
+  and payloads),
+* no update of an Adagrad table admitted before a ``STATE_STATUS`` read
+  shows the ``INIT`` or ``WRITE`` ended, and each command's end bound
+  (sections Fences and Initialising and saving).
 
-The harness learns that a command ended from the first ``STATE_STATUS`` read
-that shows it idle, or from the first update of an Adagrad table admitted
-after it. ``tb.corrupt_word()`` flips one or two bits of a word through the
-backdoor and tells the model. A test flips a word only while it holds no
-fault, no update has stepped it for 100 cycles and no command is busy, so the
-next update is the first to read it. ``tb.check_registers()`` compares
-``STATUS``, every counter but ``STALLS``, ``ECC_CORRECTED``, ``ERR_COUNT``,
-``IRQ_STATUS``, ``irq_o`` and the error log with the model at a quiet point.
-Where the model counted several events since the log was cleared, the log
-must hold one of them with ``overflow`` set.
+The harness takes a command as ended at the first ``STATE_STATUS`` read that
+shows it idle, or the first update of an Adagrad table admitted after it.
+``tb.corrupt_word()`` flips one or two bits of a word through the backdoor
+and tells the model, only while the word holds no fault, no update has
+stepped it for 100 cycles and no command is busy, so the next update is the
+first to read it. ``tb.check_registers()`` compares ``STATUS``, every counter
+but ``STALLS``, ``ECC_CORRECTED``, ``ERR_COUNT``, ``IRQ_STATUS``, ``irq_o``
+and the error log with the model at a quiet point. Where the model counted
+several events since the log was cleared, the log must hold one of them with
+``overflow`` set.
 
 Random initial state
 ~~~~~~~~~~~~~~~~~~~~
 
-Every test whose harness holds a block starts the block from a random
-two-state register state drawn from the test's seed: the cache in ``tb_top``
-(full size, layout size and inference), the pooling engine in ``tb_pool_top``
-and in its review tests, the cache in ``tb_pool_sys``, and the Adagrad engine
-in ``tb_ada_top`` and ``tb_ada_sys``. ``dv/run_tests.py`` adds the simulator
-options from ``SIM_RANDOM_STATE_OPT`` of the tool settings, with the seed and
-the block's module filled in. The module is taken from the file list, and a
-file list that names the harness without the module stops the run. Set
-``SIM_RANDOM_STATE_OPT`` to an empty string to run from the simulator's
-default state. The unit tests and the harness self-tests against the uncached
-stand-in run without it. Under ``make verilate`` every register starts
-random in any case.
+Every test whose harness holds a block starts it from a random two-state
+register state drawn from the test's seed: the cache in ``tb_top`` and
+``tb_pool_sys``, the pooling engine in ``tb_pool_top`` and its review tests,
+and the Adagrad engine in ``tb_ada_top`` and ``tb_ada_sys``.
+``dv/run_tests.py`` adds ``SIM_RANDOM_STATE_OPT`` of the tool settings with
+the seed and the block's module, taken from the file list, and stops a run
+whose list names the harness without the module. An empty
+``SIM_RANDOM_STATE_OPT`` runs from the simulator's default state. The unit
+tests and the harness self-tests run without it, and under
+``make verilate`` every register starts random in any case.
 
 Assertions and bound rules
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 No test defines ``SYNTHESIS``, so every module's assertions are on in every
-run. The rules of section Formal checks are written once, as checker modules
-in ``dv/checkers/``, and bind files bind them to every instance of their
-unit. The same checkers therefore run in the simulator and in the proofs.
+run. The rules of section Formal checks are checker modules in
+``dv/checkers/``, bound to every instance of their unit, so the same checkers
+run in the simulator and in the proofs. In the simulator they compare keys
+only in cycles where they can change, and the proofs bind them with
+``FullCheck`` set.
 
-.. list-table:: Checkers and where they run in the simulator
+.. list-table:: Checkers bound in the simulator
    :header-rows: 1
 
    * - Checkers
      - Bound in
    * - tagpipe, mshr and wbuf rules
-     - the unit tests ``tb_tagpipe``, ``tb_mshr``, ``tb_wbuf`` and their
-       variants, and every top-level test of the cache
+     - ``tb_tagpipe``, ``tb_mshr``, ``tb_wbuf`` and their variants, and every
+       top-level test of the cache
    * - reorder ring (``bzt_pool_rob_rules``)
-     - the rob and lane chain unit tests, the review tests, the engine
-       tests, the measurements and ``pool_sys_*``
+     - the rob and chain unit tests, the review and engine tests, the
+       measurements and ``pool_sys_*``
    * - gradient buffer (``bzt_pool_grad_rules``)
-     - the cmd unit tests and the same tests on the training top. The
-       inference top has no gradient buffer, so its lists bind the ring's
-       rules alone
-   * - state step (``bzt_ada_state_rules``) and response credits
-       (``bzt_ada_credit_rules``), listed in ``dv/checkers/ada.f``
-     - the state files in ``ada_state``, ``ada_state_macros`` and
-       ``ada_state_full``, the credit files in ``ada_issue``, and both in
-       every test of the engine's RTL top: ``ada_smoke`` and
-       ``ada_smoke_full`` (``dv/ada/tb/smoke.f``), every test of
-       ``tb_ada_top`` (``dv/ada/tb/bench.f``), and ``ada_sys`` and
-       ``ada_sys_full`` (``dv/ada/sys/files.f``)
+     - the cmd unit tests and the same tests on the training top (the
+       inference top has no gradient buffer)
+   * - ``bzt_ada_state_rules`` and ``bzt_ada_credit_rules``
+       (``dv/checkers/ada.f``)
+     - state rules in the ``ada_state*`` entries, credit rules in
+       ``ada_issue``, both in ``ada_smoke*``, every test of ``tb_ada_top``
+       (``dv/ada/tb/bench.f``) and ``ada_sys*``
 
-The checkers compare keys only in the cycles where they can change, which
-keeps the simulator fast. The proof harnesses bind them with ``FullCheck``
-set, so that every key rule is evaluated in every cycle.
+.. list-table:: Checker settings that differ between simulator and proof
+   :header-rows: 1
 
-In the simulator the retirement bounds take the parameters ``EnvLatency``
-(L), ``EnvStall`` (K) and ``RetireBound``. The bind files leave L at zero,
-which selects the loose limit ``HeldLimit`` of 50,000 cycles, because no
-simulation environment meets the bound's assumptions (section Retirement
-bounds). The bound itself is checked only by the proofs.
+   * - Setting
+     - Simulator
+     - Proof
+   * - retirement bound (``EnvLatency`` L, ``EnvStall`` K, ``RetireBound``)
+     - L = 0, which selects ``HeldLimit`` (50,000 cycles), because no
+       simulation environment meets the bound's assumptions
+     - the bound (section Retirement bounds)
+   * - data bits compared by the ring and buffer checkers (``DataCheckW``)
+     - 512
+     - 2
+   * - ``StoreFaults`` of the state checker
+     - a clean word read back uncorrectable is accepted when no earlier
+       update of the word writes at or after the read, because the tests
+       flip bits through the backdoor
+     - 0
+   * - hashed-set invariants of tagpipe
+     - off in ``tb_tagpipe`` only (``BZT_TAGPIPE_FREE_SETS``), which places
+       keys in sets of its choice
+     - on
 
-The ring and buffer checkers compare 512 data bits in the simulator and two
-in the proofs (``DataCheckW``). The state checker lets a clean word read
-from the store come back uncorrectable when no earlier update of the word
-writes at or after the read (``StoreFaults``), because the tests flip bits
-through the backdoor where the checker cannot see them. The proof binds it
-with ``StoreFaults`` at 0. The unit test ``tb_tagpipe`` places keys in sets
-of its own choice, so its file list defines ``BZT_TAGPIPE_FREE_SETS`` and the
-two hashed-set invariants are off in that test only. The gate-level lists
-bind no checker, because the netlist has no units to bind to.
+The gate-level lists bind no checker, because the netlist has no units.
 
 Generated inputs
 ~~~~~~~~~~~~~~~~
 
 The files in ``dv/tests/cases/`` are written from fixed seeds with NumPy and
-ml_dtypes by ``dv/gen/gen_traces.py`` (the cache's), ``dv/pool/gen/`` (the
-pooling engine's ``pool_*``) and ``dv/ada/gen/`` (``ada/*``), and each names
-its generator in its first lines. Run a generator
-from the repository root, for example ``python3 dv/gen/gen_traces.py``.
-``make cases`` runs every generator into the build folder and compares what
-they write with ``dv/tests/cases/``.
+ml_dtypes by ``dv/gen/gen_traces.py`` (the cache's), ``dv/pool/gen/``
+(``pool_*``) and ``dv/ada/gen/`` (``ada/*``), and each names its generator in
+its first lines. Run a generator from the repository root, for example
+``python3 dv/gen/gen_traces.py``. ``make cases`` runs every generator into
+the build folder and compares the output with ``dv/tests/cases/``. The
+Adagrad generators perform row-wise Adagrad in NumPy float32 step by step,
+with the pairwise sum written out level by level, ml_dtypes for BF16 and
+every NaN made canonical after each step. ``gen_ada_sys.py`` takes the
+pooling engine's products and sums and the cache's accumulation from the
+generators of those blocks.
 
 .. list-table:: Generated files
    :header-rows: 1
@@ -405,14 +371,14 @@ they write with ``dv/tests/cases/``.
    * - File
      - Contents
    * - ``fp_vectors.hex``
-     - FP32 and BF16 addition vectors (specials, subnormals, exact ties)
-       with the NumPy float32 and ml_dtypes bfloat16 sums
+     - FP32 and BF16 addition vectors (specials, subnormals, exact ties) with
+       the NumPy float32 and ml_dtypes bfloat16 sums
    * - ``pay_fp32.hex``, ``pay_bf16.hex``
      - 32 update payload rows in each format
    * - ``zipf_trace.hex``, ``zipf_image.hex``
-     - 3,000 requests with Zipf rows (exponent 1.2) over an FP32 table of
-       4,096 rows, 15 percent updates, and the image of every updated row
-       after accumulation in trace order
+     - 3,000 requests, Zipf rows (exponent 1.2) over an FP32 table of 4,096
+       rows, 15 percent updates, and the image after accumulation in trace
+       order
    * - ``scan_trace.hex``, ``scan_image.hex``
      - 1,600 requests scanning 768 rows of a BF16 table with a hot set of 16
        rows that takes every update, and its image
@@ -420,397 +386,340 @@ they write with ``dv/tests/cases/``.
      - 1,241 FP32 products: every pair of 27 special values, 64 halfway
        cases, 192 that underflow or overflow and 256 random pairs
    * - ``pool_narrow.txt``
-     - 263 roundings of FP32 to BF16: the special values, 96 ties, 12 values
-       each near overflow, among the subnormals and among the NaNs, and 128
-       random values
+     - 263 roundings of FP32 to BF16: the specials, 96 ties, 12 values each
+       near overflow, among the subnormals and among the NaNs, 128 random
    * - ``pool_fwd.txt``
-     - 62 forward bags in FP32 and BF16 with weights, rows and pooled row:
-       special values and weights, cancellation, opposite infinities,
-       subnormals, ties, overflow, and random bags of 1 to 64 entries
+     - 62 forward bags in FP32 and BF16 (special values and weights,
+       cancellation, opposite infinities, subnormals, ties, overflow, random
+       bags of 1 to 64 entries)
    * - ``pool_bwd.txt``
-     - 52 backward payloads, each a weight and a gradient row with the
-       payload row that results
+     - 52 backward payloads, each a weight and gradient row with the result
    * - ``pool_sys_train.txt``, ``pool_sys_infer.txt``
-     - bag traces with Zipf rows (exponent 1.1) over three tables of tenant
-       2, with every gradient row, pooled row and updated row: 320 bags (128
-       backward, 8,316 entries, 774 rows updated) for training and 240
-       forward bags (5,649 entries) for inference
+     - Zipf bag traces (exponent 1.1) over three tables of tenant 2 with
+       every gradient, pooled and updated row: 320 bags (128 backward, 8,316
+       entries, 774 rows updated) and 240 forward bags (5,649 entries)
    * - ``ada/ada_rate.txt``
-     - 2,624 factors with the square root and divisor: every special m with
-       seven values of eps, every pair of 20 specials of lr and eps at
-       m = +0, exact roots and quotients, quotients that tie below the
-       normal range, and 1,800 random operands
+     - 2,624 factors with root and divisor: every special m with seven
+       values of eps, every pair of 20 specials of lr and eps at m = +0,
+       exact roots and quotients, ties below the normal range, 1,800 random
    * - ``ada/ada_steps.txt``
      - 68 stepped updates, half in each format, with every intermediate
        value (squares, each level of the sum, G, m, root, divisor, k,
-       products, payload), including zeros, subnormals, infinities, NaN,
+       products, payload), over zeros, subnormals, infinities, NaN,
        overflowing squares or sums, m reaching infinity, NaN and negative m,
-       a zero divisor, lr zero and payloads that overflow BF16
+       a zero divisor, lr zero and payloads overflowing BF16
    * - ``ada/ada_seq.txt``
-     - three request sequences at 1,024 state words with 64 lookups and 129
-       stepped, 46 raw, 61 out-of-range and 7 poisoned updates, shared
-       words, settings, ``INIT`` and ``WRITE`` between requests and words
-       made uncorrectable or given one bit in error, with every word's final
-       value and the count of corrected words
+     - three sequences at 1,024 state words (64 lookups, 129 stepped, 46
+       raw, 61 out-of-range and 7 poisoned updates, shared words, settings,
+       ``INIT`` and ``WRITE`` between requests, words made uncorrectable or
+       given one bit in error), with every final word and the count of
+       corrected words
    * - ``ada/ada_zipf_rows.txt``
-     - 20,000 rows from a Zipf law of exponent 1.2 over 4,096 rows, half in
-       each of two tables, mapped by a fixed permutation. It names 2,602
-       rows, and the two hottest take 2,164 and 2,163 updates
+     - 20,000 Zipf rows (exponent 1.2) over 4,096 rows, half in each of two
+       tables, mapped by a fixed permutation. It names 2,602 rows, and the
+       two hottest take 2,164 and 2,163 updates
    * - ``ada/ada_sys.txt``
-     - the trace of ``tb_ada_sys`` with every expected value (section
-       Adagrad engine system test)
-
-The Adagrad generators perform row-wise Adagrad in NumPy float32 step by
-step, with the pairwise sum written out level by level, ml_dtypes for BF16
-and every NaN made canonical after each step. ``gen_ada_sys.py`` takes the
-pooling engine's products and sums and the cache's accumulation from the
-generators of those blocks.
+     - the trace of ``tb_ada_sys`` with every expected value
 
 Running the tests
 ~~~~~~~~~~~~~~~~~
 
-``make test`` runs every entry of ``dv/tests.txt`` on its seeds and writes
-one log per run under ``build/test``. ``make test TESTS='pool_*'`` runs the
-entries that match. To run one test by hand, give its top, its file list and
-the C model to the simulator, for example with ``SIM_CMD`` of the tool
-settings::
+``make test`` runs every entry of ``dv/tests.txt`` on its seeds, one log a
+run under ``build/test``, and ``make test TESTS='pool_*'`` the entries that
+match. To run one test by hand, give the simulator its top, its file list and
+the C model, for example with ``SIM_CMD`` of the tool settings::
 
     $(SIM_CMD) -f dv/tb/train.f dv/model/bzt_ref_fp.c --top tb_rows --seed 1
 
-A failing seed repeats. ``make test`` starts one run a core (``TEST_JOBS``, from ``nproc``),
-each on one thread (``SIM_RUN_OPT``), and prints each run as it ends with its
-wall and CPU time. Every run compiles its own design, because the simulator
-shares a compile only between runs that load no C code. The times go to ``build/test/times.txt``, and the next run starts
-its longest runs first by it. Without the file, as in CI, the stress runs
-start first and the unit tests last. A run that has not ended after 1,800 s
-of wall time (``--timeout``) is stopped and fails. That limit only catches a
-stuck process, and the testbench's cycle watchdog is what decides that a test
-hangs.
+A failing seed repeats. ``make test`` starts one run a core (``TEST_JOBS``,
+from ``nproc``), each on one thread (``SIM_RUN_OPT``), and prints each run's
+wall and CPU time as it ends. Every run compiles its own design, because the
+simulator shares a compile only between runs that load no C code. The times
+go to ``build/test/times.txt``, by which the next run starts the longest runs
+first. Without the file, as in CI, the stress runs start first and the unit
+tests last. A run still going after 1,800 s of wall time (``--timeout``) is
+stopped and fails. That limit only catches a stuck process, and the
+testbench's cycle watchdog is what decides that a test hangs.
 
 A failing run fails ``make test`` unless its entry is in
-``dv/known_failures.txt``, which lists the two entries of one test:
-
-.. list-table:: Known failures
-   :header-rows: 1
-
-   * - Entry
-     - Reason
-   * - ``pool_first_cycle_own_credit``,
-       ``pool_first_cycle_own_credit_infer``
-     - a pulse on the engine's own tenant bit of ``req_credit_i`` (and of
-       ``pay_credit_i`` on the training top) in the first cycle after reset
-       returns credits that were never spent, which the Pooling engine
-       interface specification (sections Reset and Errors) makes a
-       row-server error. The counts stay at their start values and the
-       assertions ``ReqCreditNotSurplus`` and ``PayCreditNotSurplus`` fire,
-       as specified, so the runs fail by design of their stimulus
+``dv/known_failures.txt``, which lists ``pool_first_cycle_own_credit`` and
+``pool_first_cycle_own_credit_infer``. They pulse the engine's own tenant bit
+of ``req_credit_i`` (and of ``pay_credit_i`` on the training top) in the
+first cycle after reset, returning credits never spent, which the Pooling
+engine interface specification (sections Reset and Errors) makes a
+row-server error. The counts stay at their start values and the assertions
+``ReqCreditNotSurplus`` and ``PayCreditNotSurplus`` fire, as specified, so
+the runs fail by design of their stimulus.
 
 Tests
 -----
 
-The table lists every entry of ``dv/tests.txt`` in its order, with its seeds
-in parentheses, grouped where entries run one test module in one harness.
-Entries whose name ends in ``_layout`` run at the layout size (four tenants,
-32 sets, 16 MSHRs for the cache) and those ending in ``_infer`` on the
-inference top. Every harness test compares every response with its reference
-model, and every cache test that writes ends with a flush and compares the
-memory image with the model. The table gives the stimulus and the checks
-beyond these.
+The table lists every entry of ``dv/tests.txt`` in its order with its seeds,
+one row for the entries that run one test module in one harness. Entries
+ending in ``_layout`` run at the layout size (four tenants, 32 sets and 16
+MSHRs for the cache) and those ending in ``_infer`` on the inference top.
+Every harness test compares every response with its reference model, and
+every cache test that writes ends with a flush and compares the memory image
+with the model. The checks column gives what is checked beyond these. A
+section named there is one of this guide where it is one of its own
+(Isolation bound, Stress test, Adagrad engine system test, Results), and
+otherwise a section of the interface specification of the block under test,
+whose rules the test checks.
 
 .. list-table:: Tests of ``dv/tests.txt``
    :header-rows: 1
-   :widths: 24 76
+   :widths: 22 40 38
 
    * - Entries (seeds)
-     - Stimulus and checks
+     - Stimulus
+     - Checks
    * - ``ram_sp`` (1, 2)
-     - single-port RAM wrapper. Read data shows only in the cycle after a
-       read, as the macros do
+     - single-port RAM wrapper
+     - read data only in the cycle after a read, as the macros give it
    * - ``reg_slice`` (1, 2, 3)
-     - register slice at random valid and ready rates: order, no loss or
-       duplication, a stable stalled output and one transfer a cycle
+     - register slice at random valid and ready rates
+     - order, no loss or duplication, stable stalled output, one transfer a
+       cycle
    * - ``quota`` (1, 2, 3)
-     - quota module against its rule: a take is allowed below the minimum,
-       or below the cap with a spare entry
+     - quota module
+     - a take below the minimum, or below the cap with a spare entry
    * - ``gradacc`` (1, 2, 3)
-     - gradient accumulator against a C reference (``gradacc_ref.c``)
+     - gradient accumulator
+     - against ``gradacc_ref.c``
    * - ``csr`` (1, 2, 3), ``csr_layout`` (1, 2)
-     - register file with the register header read over DPI
-       (``regs_dpi.c``), at full and layout size
+     - register file, full and layout size
+     - against the register header over DPI (``regs_dpi.c``)
    * - ``keyhash`` (1, 2, 3), ``keyhash_layout`` (1, 2)
-     - key hash unit at full and layout size
+     - key hash unit, full and layout size
+     - section Table descriptors
    * - ``axim`` (1, 2, 3)
-     - AXI manager, training and inference builds. DRR picks at weights
-       4:2:1:1 with writes waiting for tenants 0 and 3, checked against the
-       AR term of the isolation bound
+     - AXI manager, both builds, DRR at weights 4:2:1:1 with writes waiting
+       for tenants 0 and 3
+     - picks against section Memory port and the AR term of the isolation
+       bound
    * - ``sketch`` (1, 2, 3, 4)
-     - sketch unit against reference counters of the four rows and the
-       expected admissions
+     - sketch unit
+     - the four rows' counters and the admissions, section Admission and
+       replacement
    * - ``ingress`` (1, 2, 3)
-     - ingress against a model of its port rules, with the payload buffer
-       also run at eight tenants. Five tenants send beat 0 while one
-       tenant's two rows move back to back, which fills both places of bank
-       0's queue, and the test requires that this case is reached
+     - ingress, payload buffer also at eight tenants, five tenants sending
+       beat 0 while one tenant's two rows move back to back
+     - section Request and credits, and both places of bank 0's queue
+       filled (required)
    * - ``egress`` (1, 2, 3, 5, 7)
-     - egress against a model of every response row
+     - egress
+     - every response row against a model
    * - ``dataarr`` (1, 2, 3)
      - data array with its bank scheduler and SECDED
+     - against a model
    * - ``secded`` (1, 2)
-     - every data word clean, under every single flip and under double
-       flips, and columns distinct and of odd weight
+     - every data word clean, every single flip, double flips
+     - correction and detection, columns distinct and of odd weight
    * - ``axi_mem_self`` (1, 2)
-     - the memory model against a simple manager with its own shadow image,
-       with the default memory and each read behaviour, checking every beat
-       and the image in each phase
+     - the memory model under a simple manager, default and each read
+       behaviour
+     - every beat and the image in each phase against the manager's shadow
    * - ``ref_fp_self`` (1)
-     - ``bzt_ref_fp.c`` against ``fp_vectors.hex``, its products and BF16
-       roundings against the pooling case files, and the Adagrad functions
-       on 116 cases worked out from their bit patterns
+     - ``bzt_ref_fp.c``
+     - against ``fp_vectors.hex``, the pooling case files, and 116 Adagrad
+       cases worked from their bit patterns
    * - ``tagpipe`` (1, 2, 3), ``tagpipe_infer`` (1, 2)
-     - tag pipeline, both builds, with the tagpipe rules bound
+     - tag pipeline, both builds
+     - tagpipe rules bound
    * - ``mshr`` (1, 2, 3), ``mshr_infer`` (1, 2)
-     - MSHR unit, both builds, with ready dropped at random, errors, R beats
-       out of order 3 to 40 cycles apart and poisoned forwards
+     - MSHR unit, both builds, ready dropped at random, errors, R beats out
+       of order 3 to 40 cycles apart, poisoned forwards
+     - mshr rules bound
    * - ``harness_rows`` (1, 2), ``harness_trace`` (1)
-     - ``tb_rows`` and ``tb_trace`` against the uncached stand-in
-       (``dv/tb/stub.f``), a self-test of the harness
+     - ``tb_rows`` and ``tb_trace`` on the uncached stand-in
+       (``dv/tb/stub.f``)
+     - the harness itself
    * - ``maint`` (1, 2, 3)
-     - maintenance unit against a reference model, both builds
+     - maintenance unit, both builds
+     - against a reference model
    * - ``wbuf`` (1, 2, 3), ``wbuf_full`` (1, 2)
-     - write-back buffer at the proof size and at full size, including the
-       mark and lift of the poison store. A sent entry whose key is probed
-       in every slot must be released within 12 cycles of its last W beat
+     - write-back buffer at proof and full size, with the poison store's
+       mark and lift
+     - a sent entry probed in every slot released within 12 cycles of its
+       last W beat
    * - ``top_rows`` (1, 2), ``top_rows_layout`` (1)
-     - lookup and update hits and misses in FP32 and BF16, payloads with
-       infinities, NaNs and subnormals, back-to-back requests merging into
-       a pending miss, then 3,000 random requests from four tenants with
-       random backpressure, a flush of everything and more traffic
+     - hits and misses of both formats, special payloads, merges into a
+       pending miss, 3,000 random requests of four tenants, a flush, more
+       traffic
+     - the model
    * - ``top_review_rmw`` (1, 2)
-     - update then lookup of a resident row in consecutive slots, and a
-       random mix of 60 percent updates over six rows per table
+     - update then lookup of a resident row in consecutive slots, 60 percent
+       updates over six rows a table
+     - the model
    * - ``top_review_wbread`` (1, 2)
      - a dirty row evicted by a one-way mask, looked up from the write-back
-       buffer, dropped, and looked up again while its write awaits a B held
-       300 to 400 cycles. No AR overlaps the write
+       buffer, dropped, looked up again with its B held 300 to 400 cycles
+     - no AR overlaps the write
    * - ``top_review_fillbuf`` (1, 2)
-     - 600 update misses, each followed by an update, a lookup and an
-       update of the row back to back, over four tenants with interleaved R.
-       ``RREADY`` never low
+     - 600 update misses, each followed by update, lookup and update of the
+       row, four tenants, interleaved R
+     - ``RREADY`` never low
    * - ``top_maint`` (1, 2), ``top_maint_layout`` (1)
-     - random traffic with 60 to 70 percent updates, a flush of everything,
-       an invalidate of everything, and a flush under traffic. The image
-       after each command, and rows read back after the invalidate
+     - 60 to 70 percent updates, flush and invalidate of everything, a flush
+       under traffic
+     - image after each command, rows read back after the invalidate
    * - ``top_decerr`` (1, 2)
-     - lookups and updates to a disabled table, another tenant's table, one
-       row past the row count and the largest row index, then the tables
-       enabled and disabled again. ``DECERRS`` of the tenant
+     - disabled table, another tenant's table, one row past the count, the
+       largest row index, tables enabled and disabled again
+     - ``DECERRS``, section Errors
    * - ``top_reset`` (1, 2), ``top_reset_layout`` (1)
-     - reset asserted between clock edges in mid-traffic, three times, with
-       a request presented through reset so that it is taken in the first
-       cycle after it. Outputs low in reset, and that request answered
-       DECERR because the descriptors are reset
+     - three resets between clock edges in mid-traffic, a request presented
+       through reset
+     - section Reset, that request answered DECERR (descriptors reset)
    * - ``top_trace`` (1, 2), ``top_trace_layout`` (1)
-     - the Zipf trace on tenant 0 and the scan trace on tenant 1 with
-       disjoint way masks and random backpressure. The image equals the
-       NumPy image bit for bit, and rows never updated keep their contents
+     - Zipf trace on tenant 0, scan trace on tenant 1, disjoint masks,
+       random backpressure
+     - image equal to NumPy's bit for bit, untouched rows unchanged
    * - ``perf_hit`` (1)
-     - 16 lone lookups of resident rows, then 20,000 lookups of 64 resident
-       rows. ``MEASURE hit_latency_cycles`` and ``hit_port_utilisation``
+     - 16 lone lookups of resident rows, then 20,000 lookups of 64 rows
+     - ``hit_latency_cycles``, ``hit_port_utilisation`` (section Results)
    * - ``perf_miss`` (1)
-     - 6,000 lookups of distinct rows over every tenant at a fixed 150-cycle
-       memory. ``MEASURE miss_read_bandwidth``
+     - 6,000 lookups of distinct rows, every tenant, 150-cycle memory
+     - ``miss_read_bandwidth``
    * - ``perf_shares`` (1)
-     - four tenants at weights 4:2:1:1 looking up distinct rows at a
-       150-cycle memory, read bytes over 100,000 cycles.
-       ``MEASURE share_tenant<t>``, each within 5 percent of its share
+     - four tenants at 4:2:1:1 missing at a 150-cycle memory, 100,000 cycles
+     - ``share_tenant<t>`` within 5 percent
    * - ``infer_lookup`` (1, 2), ``infer_lookup_layout`` (1)
-     - inference top: miss, merge and hit on every tenant, decode errors,
-       and 4,000 random lookups with a failing row and backpressure
+     - miss, merge and hit on every tenant, decode errors, 4,000 random
+       lookups with a failing row and backpressure
+     - the model
    * - ``top_review_victim`` (1, 2)
-     - an update and lookups of a reserved victim, swept across the cycles
-       around its MSHR's retirement (one way in the mask, memory latency
-       100)
+     - update and lookups of a reserved victim swept around its MSHR's
+       retirement (one-way mask, latency 100)
+     - the model
    * - ``top_fill_error`` (1, 2)
-     - SLVERR on every fill of ten rows, one SLVERR or DECERR fill with
-       merged lookups and updates, and an error on B during a table flush
-       followed by ``POISON_CLEAR``. ``ERR_STATUS`` and ``ERR_ROW`` for both
-       errors, and the test waits for ``MAINT_DONE`` after the clear
+     - SLVERR on every fill of ten rows, a failed fill with merged waiters,
+       an error on B in a table flush, then ``POISON_CLEAR``
+     - ``ERR_STATUS``, ``ERR_ROW``, ``MAINT_DONE`` after the clear
    * - ``top_model_cases`` (1, 2)
-     - the protocol models' cases that the ports can reach: a rejected
-       update written back and looked up while B is held, the same with an
-       error on B, a clear of a poisoned key with a clean copy resident,
-       flush, update, flush and evict, and a second lookup swept around the
-       first one's retirement, which must make one AR per fill
+     - the protocol models' reachable cases: rejected update written back
+       and looked up with B held, with B failing, clear of a poisoned key
+       with a clean copy, flush-update-flush-evict, a lookup swept around
+       another's retirement
+     - one AR per fill
    * - ``perf_isolation`` (1)
-     - a Zipf tenant (exponent 1.0 over 262,144 rows, ways 7:0) alone for
-       131,072 lookups, then a scanning tenant on ways 15:8. Both age every
-       8,192 lookups in sketch regions of their own, and each window holds
-       32,768 lookups from equal slices of the distribution.
-       ``MEASURE isolation_hit_rate_change`` between the window before the
-       scan and the window with it, where the hit rate is the change of
-       ``HITS`` over the lookups of the window, so merges count as misses
+     - Zipf tenant (exponent 1.0, 262,144 rows, ways 7:0) alone for 131,072
+       lookups, then a scan on ways 15:8, aging every 8,192 lookups, windows
+       of 32,768 lookups
+     - ``isolation_hit_rate_change`` (change of ``HITS`` over the window's
+       lookups, merges counting as misses)
    * - ``perf_update_shares`` (1)
-     - every way filled with dirty rows, then four tenants at 4:2:1:1
-       sending update misses at a 150-cycle memory, read bytes over 100,000
-       cycles. ``MEASURE update_share_tenant<t>``, each within 5 percent
+     - every way dirty, four tenants at 4:2:1:1 sending update misses,
+       150-cycle memory, 100,000 cycles
+     - ``update_share_tenant<t>`` within 5 percent
    * - ``perf_update_miss`` (1)
-     - every way filled with a dirty row, then 6,000 update misses of
-       distinct rows over every tenant at a fixed 150-cycle memory. Each row
-       is first looked up once with an empty way mask, so that its estimate
-       beats a dirty victim's. ``MEASURE update_miss_read_bandwidth`` and
-       ``update_miss_write_bandwidth``, one read and one write per miss,
-       ``MISSES`` and ``WB_BYTES``
+     - every way dirty, 6,000 update misses of distinct rows, each row first
+       looked up with an empty mask so it beats a dirty victim
+     - ``update_miss_read_bandwidth``, ``update_miss_write_bandwidth``, one
+       read and one write a miss, ``MISSES``, ``WB_BYTES``
    * - ``top_poison_window`` (1, 2)
-     - a key poisoned by a failed flush, then ``POISON_CLEAR`` of the table,
-       and after its walk a dirty row evicted by a one-way mask with SLVERR
-       on its B, once with a table clear and B after the done, once with a
-       clear of all and B before it, each followed by a second clear. The
-       earlier key reads HBM's copy after the first clear and the late key
-       answers POISON until the second
+     - a key poisoned by a failed flush, ``POISON_CLEAR``, then a dirty row
+       evicted with SLVERR on B, with B after and before the clear's done,
+       each followed by a second clear
+     - the earlier key reads HBM's copy after the first clear, the late key
+       POISON until the second
    * - ``perf_writeback`` (1)
-     - W held while a flush of everything fills the write-back buffer with
-       16 dirty rows of eight tenants, then released, and then a flush of
-       all 4,096 dirty rows at a 150-cycle memory.
-       ``MEASURE writeback_w_use_backlog`` and ``writeback_w_use_flush``
-       (W beats over the cycles from the first to the last), and no idle W
-       cycle between the 16 queued writes
+     - W held while a flush fills the write-back buffer with 16 rows of
+       eight tenants, then a flush of 4,096 dirty rows at a 150-cycle memory
+     - ``writeback_w_use_backlog``, ``writeback_w_use_flush``, no idle W
+       cycle in the 16 queued writes
    * - ``iso_admission`` (1, 2), ``iso_admission_layout`` (1)
-     - single tenants through a one-way mask, each request alone: a row
-       looked up more often than its victim, a one-touch row, four updates
-       then a lookup, and a lookup that ties. An aging window of 10 lookups
-       over two windows, the second ending on a miss whose estimate and its
-       victim's are both 3, so both 1 after the halving, which must be
-       rejected while the next lookup (2 against 1) is admitted. A one-word
-       region beside a tenant making 120 lookups. Then 16 hot rows in two
-       ways of eight sets looked up six times alone and six times with a
-       fresh one-touch row after each. Each step's change of ``HITS``,
-       ``MISSES``, ``ADMITS`` and ``REJECTS`` equals the sketch predictor's
-       and the decision worked out by hand, each hot phase adds 96 to
-       ``HITS``, and the scan adds its rows to ``MISSES`` and ``REJECTS``
-       only. ``MEASURE scan_hot_hit_rate_alone`` and ``scan_hot_hit_rate_with_scan``
+     - one-way mask, each request alone: frequent row, one-touch row, four
+       updates then a lookup, a tie, an aging window of 10 over two windows
+       (a 3-against-3 miss halved to 1 against 1, then 2 against 1), a
+       one-word region beside 120 lookups, 16 hot rows with and without a
+       one-touch scan
+     - each step's ``HITS``, ``MISSES``, ``ADMITS``, ``REJECTS`` against the
+       predictor and by hand, 96 hits a hot phase, the scan only in
+       ``MISSES`` and ``REJECTS``, ``scan_hot_hit_rate_alone`` and
+       ``_with_scan``
    * - ``iso_quota`` (1, 2), ``iso_quota_layout`` (1)
-     - a flooding tenant (MSHR minimum 4, cap 24) with an empty way mask
-       looks up fresh rows at a 400-cycle memory while a quiet tenant
-       (minimum 8) misses every 300 cycles. Then the flood's cap is raised
-       to the pool, then the flood grants no response credit (response cap
-       16), then AW is held off with the flood's write-back cap at 4 and the
-       quiet tenant's minimum at 2. Limits in section Isolation bound
+     - a flood (minimum 4, cap 24, empty mask) at a 400-cycle memory beside
+       a quiet tenant (minimum 8) missing every 300 cycles, then the cap at
+       the pool, no flood credits (response cap 16), AW held off
+     - section Isolation bound
    * - ``iso_stall`` (1, 2), ``iso_stall_layout`` (1)
-     - a first tenant streams 2,000 hits and then 16 misses, and the first
-       and a second tenant stream 2,000 hits together, alone and while a
-       third tenant stalls without response credits (48 lookups queued,
-       response cap 16) and then on an update whose payload is held back. A
-       flush of the stalled tenant and one of a running tenant are written
-       in each stall, and the running tenant's must complete first.
-       Limits in section Isolation bound
+     - 2,000 hits and 16 misses of one tenant, then two tenants' streams,
+       alone and beside a tenant stalled without credits or on a held
+       payload, a flush of each in each stall
+     - section Isolation bound, the running tenant's flush first
    * - ``iso_wbfull`` (1, 2), ``iso_wbfull_layout`` (1)
-     - with AW held off, 24 update misses of a filler (write-back minimum
-       1, every other tenant 0) fill the buffer. A lookup of another tenant
-       whose victim is the filler's dirty row is sent twice, AW is released,
-       and the row is looked up twice more. Both lookups with the buffer
-       full miss, are admitted and are not placed, the fill does not wait,
-       and after the drain the row is placed and hits. ``WB_BYTES`` adds 256
-       per written row to the tenant whose miss caused it
+     - AW held off, 24 update misses of a filler fill the buffer, another
+       tenant's lookup of a victim row sent twice, AW released, two lookups
+     - section Isolation bound, misses not placed, fill not waiting, row
+       placed and hitting after the drain
    * - ``iso_counters`` (1, 2), ``iso_counters_layout`` (1)
-     - an update whose payload arrives 500 cycles after it, two tenants'
-       back-to-back hit streams, and 3,000 random hits, misses and decode
-       errors while ``HITS``, ``MISSES`` and ``DECERRS`` are each cleared
-       once and ``HITS`` is read 30 times. ``STALLS`` rises by the cycles
-       from the request to the last payload beat, less one to plus four, and
-       not for heads that only wait for a slot or lose the round robin.
-       Reads under traffic never decrease, and a cleared counter ends
-       between the events accepted after the clear and those not answered
-       before it
+     - a payload 500 cycles after its update, two hit streams, 3,000 random
+       requests with counters cleared once and ``HITS`` read 30 times
+     - ``STALLS`` by the request-to-payload cycles (less one to plus four),
+       section Counters
    * - ``iso_reprogram`` (1, 2), ``iso_reprogram_layout`` (1)
-     - four tenants missing at a 150-cycle memory, weights written as
-       4:2:1:1 and then 1:1:4:2, each followed by 300 cycles to settle and
-       100,000 cycles of measurement
-       (``MEASURE reprogram_<first|second>_share_tenant<t>``, each within 5
-       percent). Then every way of eight sets holds a dirty row of one
-       tenant, whose mask shrinks to ways 7:0 under traffic while a second
-       tenant takes ways 15:8. The second tenant places at least one row in
-       the removed ways, and after nine rounds of the first tenant's lookups
-       as many of those rows still hit
+     - weights 4:2:1:1 then 1:1:4:2 under misses, then a mask shrunk to
+       ways 7:0 under traffic while a second tenant takes 15:8
+     - ``reprogram_<first|second>_share_tenant<t>`` within 5 percent, the
+       second tenant's rows in the removed ways still hit
    * - ``top_data_errors`` (1, 2), ``top_data_errors_layout`` (1),
        ``infer_data_errors`` (1, 2)
-     - bits flipped through the backdoor (``train_directed.f``,
-       ``infer_directed.f``). One flipped bit in each beat under a lookup
-       hit, a flush and an update hit. Two flipped bits in each beat under a
-       lookup hit (response ready always and 40 percent of cycles), an
-       update hit, a chain of three updates and a lookup in consecutive
-       slots, a dirty victim's write-back, a flush, and a request of a dirty
-       victim swept in 2-cycle steps across its eviction. Then one tenant's
-       writes fail on B until its poison share is full and its table is
-       poisoned, while another tenant updates, flushes and has its own write
-       error. ``ECC_CORRECTED``, ``ERR_STATUS``, ``ERR_ROW``, ``ERR_COUNT``
-       (exactly two for a write that finds the share full), ``IRQ_STATUS``
-       and ``irq_o`` after each case, ``HITS``, ``MISSES`` and ``ADMITS``,
-       no AW and no memory write of a row with an uncorrectable word, POISON
-       until ``POISON_CLEAR`` and memory's copy after it. The inference top
-       runs the lookup cases only
+     - one and two bits flipped through the backdoor under hits, updates,
+       chains, write-backs, flushes and a swept eviction, then a tenant's
+       writes failing until its poison share is full (lookup cases only on
+       the inference top)
+     - section Errors: counters, log, ``irq_o``, no write of an
+       uncorrectable row, POISON until ``POISON_CLEAR``
    * - ``top_corner_wb_update`` (1, 2), ``top_corner_wb_update_layout`` (1)
-     - a dirty row evicted through a one-way mask, then an update of the row
-       swept in 8-cycle steps from before the eviction to after its B (B
-       latency 250 to 350 cycles), then lookups, then the same at random
-       latencies. The row was written back
+     - update of a row swept in 8-cycle steps across its write-back (B 250
+       to 350 cycles), then lookups, then random latencies
+     - the row written back
    * - ``top_corner_way_mask`` (1, 2), ``top_corner_way_mask_layout`` (1)
-     - sixteen dirty rows fill one set, the mask shrinks to ways 3:0, new
-       rows miss into the set, a flush, more updates, then a second tenant
-       on ways 15:4 misses into the set. Through the backdoor, each dirty row
-       in the lowest free way and every new row inside its mask. ``HITS``
-       and ``MISSES`` for the rows in removed ways, which are written back by
-       the flush and again on eviction
+     - 16 dirty rows in one set, the mask shrunk to ways 3:0, new misses, a
+       flush, a second tenant on ways 15:4
+     - ways through the backdoor, ``HITS`` and ``MISSES`` of rows in removed
+       ways
    * - ``top_corner_fill_merge`` (1, 2), ``top_corner_fill_merge_layout`` (1)
-     - SLVERR or DECERR on the fill of ten groups of merged lookups and
-       updates, a failed fill with a dirty victim, and a second lookup swept
-       in 4-cycle steps across a failed fill. ``ERR_STATUS``, ``ERR_ROW`` and
-       ``ERR_COUNT`` once per fill, ``MISSES`` one per group and again after
-       the failure, the row neither placed nor written, the dirty victim
-       still in way 0 and not written
+     - SLVERR or DECERR on fills of ten merged groups, with a dirty victim,
+       and a lookup swept in 4-cycle steps across a failed fill
+     - error log once a fill, ``MISSES``, the row neither placed nor
+       written, the victim kept
    * - ``top_corner_flush_updates`` (1, 2),
        ``top_corner_flush_updates_layout`` (1)
-     - updates and lookups to 24 rows in four sets with two allowed ways,
-       and eight flushes and invalidates of the table written under the
-       stream. At each completion every row in memory holds its value after
-       all updates accepted before the command, or a later value
+     - updates and lookups to 24 rows with two allowed ways, eight flushes
+       and invalidates under the stream
+     - section Maintenance at each completion
    * - ``sketch_sweep`` (1)
-     - two counters of one sketch word loaded, the aging window completed
-       by that counter or another, and one counter looked up again 4 to 24
-       cycles later plus two cycles per word of the region, for every word
-       of regions of 1, 4 and 16 words. Every counter read from the bank
-       holds its halved value plus the later increment, and the test fails
-       unless some sweep writes are dropped because the increment wrote the
-       word first
+     - a counter looked up again 4 to 24 cycles plus two a word after its
+       window ends, for every word of regions of 1, 4 and 16 words
+     - each counter its halved value plus the increment, some sweep writes
+       dropped (required)
    * - ``top_review_impl`` (1, 2), ``top_review_impl_layout`` (1)
-     - hits and updates on flushed rows, then 400 dirty evictions through
-       one way. A lookup that misses behind the second write of its key
-       while the first write fails on B, and a lookup queued in each cycle
-       from 15 before to 10 after the failing B of its key's write (POISON).
-       Dirty evictions with AWREADY low for 100 cycles and WREADY high (W
-       beats ahead of their AW). A flush of all written while a stalled
-       tenant's flush waits (``PSLVERR`` and ``MAINT_STATUS.refused``)
+     - 400 dirty evictions through one way, lookups around a failing B,
+       AWREADY low 100 cycles with W ahead, a flush of all while a stalled
+       tenant's flush waits
+     - POISON by section Where requests meet, ``PSLVERR`` and
+       ``MAINT_STATUS.refused``
    * - ``perf_mixed_miss`` (1, 2)
-     - as ``perf_update_miss``, with lookups and updates taking turns.
-       ``MEASURE mixed_miss_read_bandwidth`` and ``mixed_miss_write_bandwidth``,
-       one read per miss and at least one write per update
+     - as the update-miss bandwidth test, lookups and updates taking turns
+     - ``mixed_miss_read_bandwidth``, ``mixed_miss_write_bandwidth``
    * - ``perf_merge_miss`` (1)
-     - one tenant sends eight requests to each of 384 rows, updates and
-       lookups taking turns, at a fixed 150-cycle memory, so every request
-       after the first merges. The other tenants have no reserved response
-       rows. ``MEASURE merge_cycles_per_waiter``,
-       ``merge_last_r_to_last_response_cycles`` and ``merge_response_rate``
-       (at most 0.25 by the slot), one read per row
+     - eight requests to each of 384 rows, one tenant, 150-cycle memory
+     - ``merge_cycles_per_waiter``,
+       ``merge_last_r_to_last_response_cycles``, ``merge_response_rate`` (at
+       most 0.25), one read a row
    * - ``top_stress`` (1, 3, 4), ``top_stress_order`` (2),
        ``top_stress_layout`` (1, 3), ``top_stress_infer`` (1, 2),
        ``top_stress_error_count`` (14),
        ``top_stress_layout_error_count`` (2),
        ``top_stress_caps`` (1, 2), ``top_stress_caps_layout`` (1)
-     - every feature at once (section Stress test). The ``_order`` and
-       ``_error_count`` entries keep seeds that found faults, now fixed: a
-       response to a row ahead of an earlier request of the row (seed 2,
-       caught also by the assertion ``NoBeatBehindClosedKey``), and a fill
-       cancelled by its key's failed write that logged an extra event. The
-       ``_caps`` entries add ``+caps_above_pool``
+     - every feature at once, ``_caps`` with ``+caps_above_pool``. The
+       ``_order`` and ``_error_count`` seeds once found faults, now fixed (a
+       response ahead of an earlier request of its row, also caught by
+       ``NoBeatBehindClosedKey``, and an extra event from a fill cancelled
+       by a failed write)
+     - section Stress test
    * - ``axi_r_stress_pause``, ``axi_r_stress_step``,
        ``axi_r_stress_defer``, ``axi_r_stress_layout_pause``,
        ``axi_r_stress_layout_step``, ``axi_r_stress_layout_defer`` (1, 2
@@ -832,308 +741,311 @@ beyond these.
        ``axi_r_iso_reprogram_layout_defer`` (1 each),
        ``axi_r_perf_shares_pause``, ``axi_r_perf_shares_step``,
        ``axi_r_perf_shares_defer`` (1 each)
-     - ``tb_stress``, ``tb_iso_quota``, ``tb_iso_stall``, ``tb_iso_wbfull``,
-       ``tb_iso_reprogram`` and ``tb_shares`` against the read behaviours of
-       the memory model, at 20 percent (stress) or 30 percent. Each
-       isolation test checks its bound against its own figures alone under
-       the same memory. With deferral, ``tb_iso_quota`` and ``tb_iso_stall``
-       space the quiet misses by the largest deferral so that the quiet
-       tenant stays within its minimums. At the layout size the 16 MSHRs,
-       not the port, limit the reads under these memories, so
-       ``tb_iso_reprogram`` reports its shares there without a limit
+     - ``tb_stress`` at 20 percent and the isolation tests and ``tb_shares``
+       at 30 percent of each read behaviour. With deferral the quiet misses
+       of ``tb_iso_quota`` and ``tb_iso_stall`` are spaced by the largest
+       deferral to keep the quiet tenant within its minimums
+     - each bound against the test's own figures under the same memory.
+       ``tb_iso_reprogram`` at layout size reports shares without a limit,
+       because its 16 MSHRs, not the port, limit the reads
    * - ``iso_hit_miss`` (1, 2), ``iso_hit_miss_layout`` (1, 2)
-     - one tenant, each step drained: misses into free ways, hits, merges,
-       update hits, DECERRs, a newcomer against a row looked up 16 times, a
-       dirty row evicted with AW held off, a flush, and at an MSHR cap of 1 a
-       failed write with an update and a lookup waiting (POISON, MSHR freed).
-       ``HITS``, ``MISSES``, ``ADMITS``, ``REJECTS``, ``WB_BYTES`` and
-       ``DECERRS`` change by exactly the counts of each step
+     - one tenant, each step drained (table below), a dirty row evicted with
+       AW held off 2,000 cycles, and at an MSHR cap of 1 a failed write with
+       an update and a lookup waiting
+     - the counts below, POISON and one ``WRITE`` event, the MSHR freed
+       within 5,000 cycles, and ``hit_miss_buffer_lookup_held_to_b``
+       reporting whether the evicted row's lookup waited for its B
    * - ``mshr_replay`` (1)
-     - mshr's replay with a fill buffer that answers every read. Tenant 1's
-       burst pauses for 64 cycles after beat 2 while four fills of tenant 0
-       arrive back to back or interleaved, and each of tenant 0's lookups
-       completes within 8 cycles of its last R beat with no buffer read.
-       Egress refuses beats while three fills arrive, and each lookup reads
-       exactly the beats it missed. A fill with an R error after two taken
-       beats answers both waiters POISON. Ten lookups of tenant 1 on one
-       MSHR and two of tenant 0 on another, tenant 0's fill 0 to 12 cycles
-       after tenant 1's, and tenant 0's merged lookup waits at most 12
-       cycles more than alone
+     - replay with a fill buffer answering every read: tenant 1's burst
+       paused 64 cycles among four fills of tenant 0, egress refusing beats,
+       an R error after two taken beats, two tenants' waiters with fills 0
+       to 12 cycles apart
+     - each lookup within 8 cycles of its last R beat with no buffer read,
+       exactly the beats it missed, both waiters POISON, a merged lookup at
+       most 12 cycles later than alone
    * - ``top_review_wbfwd_error`` (1, 2),
        ``top_review_wbfwd_error_layout`` (1)
-     - two dirty rows evicted by a one-way mask with WREADY low, a row of
-       another set whose beats fill the W queue and slice, then the row
-       under test, whose beats stay in its entry. An update, a lookup, or
-       both follow and are copied from the entry. W is released 8 to 56
-       cycles after the request, and B returns SLVERR 1 or 21 cycles after
-       the last W beat, with an MSHR cap of 1. The copied requests answered
-       with the row, a ``WRITE`` error logged, POISON until a clear, a fresh
-       miss answered. Every round must reach the case
-       (``MEASURE wbfwd_error_copied_rounds``)
+     - update and lookup copied from a write-back entry held by W
+       backpressure, W released 8 to 56 cycles later, SLVERR on B 1 or 21
+       cycles after the last W, MSHR cap 1
+     - copied requests answered with the row, ``WRITE`` logged, POISON until
+       a clear, every round reaching the case
+       (``wbfwd_error_copied_rounds``)
    * - ``top_credit_errors`` (1, 2), ``top_credit_errors_layout`` (1)
-     - one tenant driven at the ports: a ninth payload while eight are
-       held, a lookup while 16 updates wait for payloads, a request and a
-       first payload beat in one cycle while both are full, at the layout
-       size a request and a payload of tenant 4, and 300 response credits
-       granted to an idle tenant. ``ERR_STATUS``, ``ERR_ROW``, ``ERR_COUNT``
-       and ``irq_o`` for each case, ``NO_CREDIT`` logged over
-       ``NO_PAY_CREDIT`` with overflow, one credit pulse per request and per
-       payload, the dropped payload applied to no row, exactly 255 responses
+     - one tenant: a ninth payload, a lookup behind 16 waiting updates, a
+       request and payload in one cycle while full, tenant 4 at layout
+       size, 300 response credits to an idle tenant
+     - section Request and credits and Error log, exactly 255 responses
        started
    * - ``top_reset_writes`` (1, 2), ``top_reset_writes_layout`` (1)
-     - dirty rows of every tenant, then a flush of everything and misses of
-       every tenant behind it at a B latency of 300 to 400, and a reset
-       once at least four writes, one read and one response are
-       outstanding, twice. ``MAINT_STATUS``, ``MAINT_DONE`` and
-       ``IRQ_STATUS`` zero after reset, and the first request answered
-       DECERR
+     - flush of everything and misses behind it (B 300 to 400), reset twice
+       with four writes, a read and a response outstanding
+     - section Reset, the first request answered DECERR
    * - ``top_quota_caps`` (1, 2), ``top_quota_caps_layout`` (1)
-     - a tenant with an MSHR cap of 2 missing beside another, then with a
-       write-back cap of 1 and a one-way mask, clean misses evicting its
-       dirty rows in six sets, at read latency 200 to 300 and B latency 300
-       to 400. At most 2 reads of its table outstanding and 2 reached
+     - MSHR cap 2 beside another tenant, then write-back cap 1 with a
+       one-way mask (reads 200 to 300, B 300 to 400)
+     - at most 2 reads of its table outstanding, and 2 reached
    * - ``pool_csr`` (1, 2, 3), ``pool_csr_infer`` (1, 2)
-     - pooling register file with the register header over DPI, the
-       inference build at the layout size
+     - pooling register file, the inference build at layout size
+     - against the register header over DPI
    * - ``pool_cmd`` (1, 2, 3), ``pool_cmd_infer`` (1, 2)
-     - intake, framing and, in training, the gradient buffer, with the entry
-       packing of the header over DPI
+     - intake, framing and in training the gradient buffer
+     - entry packing of the header over DPI, gradient rules bound
    * - ``pool_issue`` (1, 2, 3), ``pool_issue_layout`` (1, 2),
        ``pool_issue_infer`` (1, 2)
-     - issue at full size, layout size and in the inference build
+     - issue at full and layout size and in the inference build
+     - against a model
    * - ``pool_scale`` (1, 2, 3)
-     - backward payload scaling against both C paths
+     - backward payload scaling
+     - both C paths
    * - ``pool_lanes`` (1, 2, 3)
-     - the multiply and narrowing lanes against both C paths and cases
-       worked by hand
+     - multiply and narrowing lanes
+     - both C paths and cases worked by hand
    * - ``pool_out`` (1, 2, 3)
-     - output unit against a model, with the bag counters
+     - output unit
+     - a model, with the bag counters
    * - ``pool_chain`` (1, 2, 3), ``pool_chain_layout`` (1, 2)
-     - ring, accumulate and output together, with the ring's rules bound
+     - ring, accumulate and output together
+     - ring rules bound
    * - ``pool_mac`` (1, 2, 3)
-     - the accumulate loop over bags of several value profiles
+     - accumulate loop over bags of several value profiles
+     - the C model
    * - ``pool_rob`` (1, 2, 3), ``pool_rob_layout`` (1, 2),
        ``pool_rob_ring4`` (1, 2), ``pool_rob_tenant_cut`` (1, 2),
        ``pool_rob_tenant_cut_layout`` (1)
-     - reorder ring at full size, layout size and four slots
-       (``POOL_ROB_SLOTS``), and with ``+tenant_cut`` a tenant change with a
-       response under way
+     - reorder ring at full and layout size and four slots
+       (``POOL_ROB_SLOTS``), ``+tenant_cut`` changing tenant with a response
+       under way
+     - ring rules bound
    * - ``pool_review_p1`` (1, 2), ``pool_review_p1_layout`` (1)
-     - gradient rows before, between and after the entries of their bags
-       (Design review, section Pooling engine, P1)
+     - gradient rows before, between and after their bags' entries
+     - Design review, section Pooling engine, P1
    * - ``pool_review_p2`` (1, 2), ``pool_review_p2_layout`` (1),
        ``pool_review_p2_infer`` (1, 2)
-     - empty and refused entries, bag framing and gradient rows (P2)
+     - empty and refused entries, framing, gradient rows
+     - P2
    * - ``pool_review_p3`` (1, 2), ``pool_review_p3_layout`` (1),
        ``pool_review_p3_infer`` (1)
-     - ``TENANT`` writes under traffic, refused and logged, and when idle
-       (P3)
+     - ``TENANT`` writes under traffic and when idle
+     - P3, refused and logged under traffic
    * - ``pool_review_p4`` (1, 2), ``pool_review_p4_layout`` (1),
        ``pool_review_p4_infer`` (1)
-     - engine and row server reset together in mid-traffic (P4)
+     - engine and row server reset together in mid-traffic
+     - P4
    * - ``pool_review_p5`` (1, 2)
-     - every pair of 22 special operands and 20,000 random pairs through
-       the multiply lane, and special values through rounding, scale and
-       mac, against a reference that makes every NaN canonical (P5)
+     - every pair of 22 special operands and 20,000 random pairs through the
+       multiply lane, specials through rounding, scale and mac
+     - P5, against a reference with canonical NaNs
    * - ``pool_review_p5_engine`` (1, 2),
        ``pool_review_p5_engine_layout`` (1),
        ``pool_review_p5_engine_infer`` (1)
      - 300 bags of both directions and formats carrying those values
-       through the whole engine (P5)
+     - P5 through the whole engine
    * - ``pool_ref_self`` (1)
-     - every path of both C files against the NumPy and ml_dtypes case
-       files, and the host arithmetic against the exact paths
-   * - ``pool_rows`` (1, 2), ``pool_rows_layout`` (1),
-       ``pool_rows_infer`` (1, 2)
-     - registers after reset and accesses that must be refused, directed
-       forward and backward bags, empty bags and refused entries
+     - both C files
+     - every path against the case files, host arithmetic against the exact
+       paths
+   * - ``pool_rows`` (1, 2), ``pool_rows_layout`` (1), ``pool_rows_infer``
+       (1, 2)
+     - registers, refused accesses, directed bags of both directions, empty
+       bags, refused entries
+     - sections Register map and Index entries and bags
    * - ``pool_stress`` (1, 2, 3), ``pool_stress_layout`` (1),
        ``pool_stress_infer`` (1, 2)
-     - random bags under backpressure and row errors, with format and
-       tenant writes
+     - random bags under backpressure and row errors, format and tenant
+       writes
+     - the model
    * - ``pool_reset`` (1, 2), ``pool_reset_infer`` (1)
-     - the engine and the row server reset together in mid-traffic, over
-       eight tables, four of them BF16
+     - engine and row server reset in mid-traffic over eight tables, four
+       BF16
+     - section Reset
    * - ``pool_first_cycle`` (1, 2), ``pool_first_cycle_layout`` (1),
        ``pool_first_cycle_infer`` (1, 2),
        ``pool_first_cycle_own_credit`` (1, 2),
        ``pool_first_cycle_own_credit_infer`` (1)
-     - 13 rounds (12 on the inference top), each a reset in mid-traffic
-       with a response under way, a payload half sent, the output stopped
-       for 3,000 cycles or a gradient row half taken, then in the first
-       cycle after reset an APB access (``STATUS`` read, ``FORMAT_LO``,
-       ``CTRL`` or ``TENANT`` write), an index entry, a gradient beat, a
-       response beat (offered for one cycle, held, or of another tenant) and
-       credit pulses of the other tenants, alone and together. Checks the
-       APB setup, wait and access cycles, no entry taken before
-       ``CTRL.enable``, the gradient beat and a held response beat taken in
-       the second cycle, a held beat of the engine's tenant dropped as
-       ``RSP_TAG``, the registers, ``ERR_COUNT`` and the log. With
-       ``+own_credit``, three rounds also pulse the engine's own bit of
-       ``req_credit_i`` and ``pay_credit_i`` (known failures)
+     - 13 rounds (12 on the inference top) of a reset in mid-traffic, then
+       in the first cycle after it an APB access, an entry, a gradient beat,
+       a response beat and other tenants' credits, alone and together.
+       ``+own_credit`` also pulses the engine's own credit bits in three
+       rounds (known failures)
+     - section Reset, table Access in the first cycle after reset,
+       ``ERR_COUNT`` and the log
    * - ``pool_tenant_cut`` (1, 2), ``pool_tenant_cut_layout`` (1),
        ``pool_tenant_cut_infer`` (1, 2)
-     - 15 tenant changes of an idle engine, three of each: an old-tenant
-       response cut after two beats and never ended, the same ended after
-       the write, a new-tenant response begun before the write and ended
-       after it, both at once, and old-tenant credit pulses after the write.
-       One ``RSP_TAG`` for each response of the engine's tenant taken up
-       where it stood, nothing for another tenant's beats, the engine idle
-       with every credit, then the new tenant's traffic
+     - 15 tenant changes of an idle engine with responses cut, ended or
+       begun around the write, and old-tenant credits after it
+     - one ``RSP_TAG`` a response of the engine's tenant, none for other
+       tenants' beats, the engine idle with every credit
    * - ``pool_grad_between`` (1, 2), ``pool_grad_between_layout`` (1)
-     - 26 bags, 24 of them backward bags of 9 to 200 entries whose rows
-       come 3 to 2,000 cycles after the bag's first entry is offered: single,
-       back to back and around forward bags, with entry gaps and with output
-       and row-port backpressure at a 20 to 400 cycle row server. Entries of
-       every backward bag were taken both before and after its row
+     - 24 backward bags of 9 to 200 entries among 26, rows 3 to 2,000 cycles
+       after the first entry, backpressure, 20 to 400 cycle row server
+     - entries of every backward bag taken both before and after its row
    * - ``pool_perf_fwd`` (1), ``pool_perf_fwd_slow`` (1)
-     - 20,000 rows of forward bags of 1 to 64 entries, FP32 and BF16 mixed,
-       back to back, at a 20-cycle and (``+latency=400``) a 400-cycle row
-       server. Response-port use
+     - 20,000 rows of forward bags of 1 to 64 entries, both formats, at a 20
+       and (``+latency=400``) 400-cycle row server
+     - response-port use
    * - ``pool_perf_bwd`` (1)
-     - 20,000 updates in bags of 1 to 64 with their gradient rows.
-       Payload-port use
+     - 20,000 updates in bags of 1 to 64 with their rows
+     - payload-port use
    * - ``pool_latency`` (1)
-     - one bag at a time on an idle engine, its last request answered after
-       the others. Output latency from the last response of a bag to its
-       first output beat
+     - one bag at a time, its last request answered last
+     - last response to first output beat
    * - ``pool_perf_bags`` (1)
-     - 1,900 one-entry bags each way. Bags per cycle on the output
+     - 1,900 one-entry bags each way
+     - bags per cycle on the output
    * - ``pool_sys_train`` (1, 2), ``pool_sys_train_small_ring`` (1, 2),
        ``pool_sys_train_full`` (1)
-     - ``pool_sys_train.txt`` through the training engine into the training
-       cache, with a flush of one table at a third of the bags and an
-       invalidate of another at two thirds. Every pooled row, every payload
-       and the memory image against NumPy. The cache at the layout size with
-       the engine's ring at 128 slots, or 32 (``BZT_POOL_SYS_SMALL_RING``),
-       and the cache at full size
+     - ``pool_sys_train.txt`` through the training engine and cache, a
+       table flush at a third and an invalidate at two thirds. Layout-size
+       cache with a ring of 128 slots or 32 (``BZT_POOL_SYS_SMALL_RING``),
+       and full size
+     - every pooled row, payload and the image against NumPy
    * - ``pool_sys_infer`` (1, 2), ``pool_sys_infer_small_ring`` (1, 2),
        ``pool_sys_infer_full`` (1)
-     - ``pool_sys_infer.txt`` through the inference engine and cache, in the
+     - ``pool_sys_infer.txt`` through the inference engine and cache, the
        same three builds
+     - every pooled row against NumPy
    * - ``ada_ref_self`` (1)
-     - the Adagrad model against every case file bit for bit, at every
-       intermediate value and one request at a time, then five faults that
-       the model must flag and responses out of order, a stray and a POISON
-       response to a stepped update that must pass
+     - the Adagrad model on every case file, five faults, responses out of
+       order, a stray, a POISON to a stepped update
+     - every value bit for bit, the faults flagged, the rest passed
    * - ``ada_rate`` (1, 2, 3)
-     - ``bzt_ada_rate``: every triple of 20 special values of m, lr and eps,
-       quotients that tie below the normal range, 4,000 exact and 8,000
-       near-tie roots and quotients, 200,000 random operands, and a reset with
-       inputs in flight. Half the random roots and every near-tie root take
-       lr = sqrt(m) x 2\ :sup:`j`, so a root one unit off shows in k. Every k
-       bit for bit, exactly ``RateLatency`` (33) cycles after its input
+     - every triple of 20 specials of m, lr and eps, ties below the normal
+       range, 4,000 exact and 8,000 near-tie cases, 200,000 random, a reset
+       in flight, lr = sqrt(m) x 2\ :sup:`j` so a root one unit off shows
+     - k bit for bit exactly ``RateLatency`` (33) cycles after its input
    * - ``ada_state`` (1, 2, 3), ``ada_state_macros`` (1, 2),
        ``ada_state_full`` (1)
-     - ``bzt_ada_state`` with 1,024 words in flops, 4,096 words on two
-       ``fakeram7_2048x39`` models, and 262,144 words in flops. Stepped
-       updates at every spacing from 4 to 16 cycles but 7, fenced commands,
-       ``READ`` under traffic, 6,000 random updates with bit flips, and six
-       resets. A ``READ`` returns a state between the last written before it
-       and the last started, and a command ends within
-       ``FenceDrainCycles`` + n cycles (seven for a ``READ``)
+     - 1,024 words in flops, 4,096 on two ``fakeram7_2048x39``, 262,144 in
+       flops: spacings 4 to 16 but 7, fenced commands, ``READ`` under
+       traffic, 6,000 updates with bit flips, six resets
+     - state rules bound, ``READ`` between the last state written and the
+       last started, command end within ``FenceDrainCycles`` + n (seven for
+       ``READ``)
    * - ``ada_intake`` (1, 2, 3)
-     - ``bzt_ada_intake`` against a cycle model of its rules, twelve rounds
-       of 20,000 cycles with other tenants' traffic, requests beyond the
-       credits, setting changes, fences, held pops and two resets a round.
-       After each round the host holds every credit and a lone lookup
-       returns its credit three cycles after it is presented. A run fails if
-       any of 18 listed cases is never reached
+     - twelve rounds of 20,000 cycles with other tenants, excess requests,
+       setting changes, fences, held pops, two resets a round
+     - a cycle model, every credit home after each round, a lone lookup's
+       credit three cycles after it, 18 listed cases reached
    * - ``ada_lanes`` (1, 2, 3)
-     - ``bzt_ada_norm`` and ``bzt_ada_scale`` with models of the gradient
-       buffer and payload queue: the cases of ``ada_steps.txt``, specials in
-       every position, full rate, 2,500 random rows and updates with every
-       place filled, and a reset. Each G bit for bit 32 cycles after beat 0,
-       each payload beat against -(k x g), and a beat in every cycle of the
-       full-rate window
+     - ``bzt_ada_norm`` and ``bzt_ada_scale``: ``ada_steps.txt``, specials
+       in every position, full rate, 2,500 random rows, a reset
+     - G bit for bit 32 cycles after beat 0, each beat against -(k x g), a
+       beat every cycle at full rate
    * - ``ada_csr`` (1, 2, 3), ``ada_csr_layout`` (1, 2)
-     - ``bzt_ada_csr`` against a cycle model of the register map, with the
-       header over DPI: reset values, every field, ``PSLVERR``, region and
-       tenant checks, state commands, counters, the error log, and 20,000
-       random accesses with 20 resets. A run fails if the random part misses
-       any of its listed cases
+     - every field, state commands, counters, the log, 20,000 random
+       accesses with 20 resets
+     - a cycle model and the header over DPI, section Register map, listed
+       cases reached
    * - ``ada_issue`` (1, 2, 3)
-     - ``bzt_ada_issue`` and ``bzt_ada_rsp`` with a row server answering out
-       of order, in phases of about 6,000 cycles (backpressure, scarce
-       credits, own responses, full rate, strays, tenant changes, resets).
-       Order, exact credit counts with saturation at 255, ``RSP_STRAY`` and
-       row error logging, a payload beat in at least 95 percent of full-rate
-       cycles, and a lone lookup on the row port two cycles after its flight
-       entry. A run fails if any of 18 listed cases is never reached
+     - ``bzt_ada_issue`` and ``bzt_ada_rsp`` with an out-of-order row server
+       in phases of about 6,000 cycles
+     - section Row side, credits saturating at 255, a payload beat in 95
+       percent of full-rate cycles, a lone lookup two cycles after its
+       flight entry, 18 listed cases reached
    * - ``ada_rsp_stray`` (1)
-     - ``bzt_ada_rsp`` alone: a single-beat response with tag 3 leaves the
-       input slice in the cycle in which ``fwd_i`` forwards tag 9, and no
-       ``RSP_STRAY`` may be logged. A response with tag 9 sent while nothing
-       is owed must log one ``RSP_STRAY`` with tag 9 and leave ``drained_o``
-       and ``rsp_idle_o`` high
+     - tag 3 leaving the input slice as ``fwd_i`` forwards tag 9, then tag 9
+       with nothing owed
+     - no ``RSP_STRAY``, then one with tag 9, ``drained_o`` and
+       ``rsp_idle_o`` high
    * - ``ada_smoke`` (1, 2), ``ada_smoke_full`` (1)
-     - ``bzt_ada_top`` at layout and full size with a simple host and a
-       row server that answers in order after 20 cycles. Registers, ``INIT``
-       of an FP32 and a BF16 region, a ``WRITE`` and two ``READ``, a lone
-       lookup, then 400 mixed requests with an ``INIT``, a ``WRITE`` and a
-       ``READ`` under traffic. ``STATUS``, counters, log and m of the most
-       updated word against the model. No error response, reset or other
-       tenant
+     - layout and full size, in-order row server at 20 cycles: registers,
+       ``INIT`` of both formats, ``WRITE``, ``READ``, 400 mixed requests with
+       commands under traffic
+     - ``STATUS``, counters, log and the most updated word against the model
    * - ``ada_rows`` (1, 2), ``ada_rows_layout`` (1)
-     - registers after reset and refused writes, stepped updates of both
-       formats with two of one row at every spacing from 0 to 24 cycles,
-       shared state words, special gradients, an uncorrectable word stepped
-       at spacings 0 to 16, row-server errors, state commands with one
-       refused during an ``INIT``, each error code logged first after a
-       clear, traffic beyond the credits or of other tenants, late row
-       credits, ``TENANT`` writes, and 300 response credits of which 255 are
-       held
+     - stepped updates of one row at spacings 0 to 24, shared words, special
+       gradients, an uncorrectable word, row errors, commands, excess and
+       foreign traffic, ``TENANT`` writes, 300 response credits
+     - every error code logged first after a clear, 255 credits held
    * - ``ada_stress`` (1, 2, 3), ``ada_stress_layout`` (1, 2)
-     - eight rounds of 1,500 requests over twelve tables at random rates,
-       row-server latency 20 to 400, up to 3% each of POISON and DECERR,
-       settings, state commands, bit errors, ``TENANT`` writes and a cleared
-       ``CTRL.enable`` under traffic. Every stepped word read back at the
-       end
+     - eight rounds of 1,500 requests over twelve tables, row server 20 to
+       400 cycles, up to 3 percent each of POISON and DECERR, commands, bit
+       errors, ``TENANT`` and ``CTRL.enable`` writes
+     - every stepped word read back at the end
    * - ``ada_fence`` (1, 2), ``ada_fence_layout`` (1)
-     - an ``INIT`` of a 2,048-word region (512 at layout size) and a
-       ``WRITE``, with a lookup and a raw update in the two cycles after the
-       access cycle, then updates of the first and last word and an update
-       of a table without region. Then an update presented 0 to 16 cycles
-       before the access cycle, and ``READ`` while one word is stepped back
-       to back. At least one update must be admitted in or just before the
-       access cycle, and one presented before it held by the fence
+     - ``INIT`` of 2,048 words (512 at layout size) and ``WRITE`` with
+       requests around the access cycle, ``READ`` under a back-to-back word
+     - section Fences, an update admitted just before the access cycle and
+       one held
    * - ``ada_reset`` (1, 2), ``ada_reset_layout`` (1)
-     - seven resets of the engine, host and row server in mid-traffic, one
-       with stepped updates waiting with their state written, one inside an
-       ``INIT`` and one in a run of updates of one row. In the first cycle
-       after each, a lookup, a first payload beat, a response credit, a row
-       response beat of another tenant and the setup cycle of an ``LR``
-       write. The registers after each reset, the lookup refused as
-       ``NO_CREDIT`` and the beat and the update behind it taken
+     - seven resets in mid-traffic (in an ``INIT``, with state written, in a
+       run of one row), then first-cycle traffic
+     - section Reset, the lookup refused as ``NO_CREDIT``
    * - ``ada_perf_update``, ``ada_perf_hot``, ``ada_latency_lookup``,
        ``ada_latency_update`` (1 each)
-     - ``tb_ada_perf`` with ``+measure=update``, ``hot``, ``lookup`` and
-       ``latency`` at full size, a 20-cycle row server and full-rate
-       credits: 20,000 stepped updates over ``ada_zipf_rows.txt``, 20,000 of
-       one FP32 row, and 64 lone lookups and 64 lone updates after the
-       engine is idle and a random wait
+     - ``tb_ada_perf`` with ``+measure=``: 20,000 updates over
+       ``ada_zipf_rows.txt``, 20,000 of one row, 64 lone lookups and
+       updates, 20-cycle row server
+     - section Results
    * - ``ada_sys`` (1, 2), ``ada_sys_full`` (1)
-     - the pooling engine, the Adagrad engine and the cache in a chain
-       (section Adagrad engine system test)
+     - pooling engine, Adagrad engine and cache in a chain
+     - section Adagrad engine system test
 
-Some cases are not run, because the specification makes them no test of
-the block or leaves their outcome open. The Adagrad tests pulse no row
-credit input in the first cycle after reset, which would return a credit
-never spent. They clear counters and the log only at quiet points, because
-the specification does not give the cycle in which a port event reaches a
-counter. ``STALLS`` of the Adagrad engine is not checked, because its model
-keeps no time. Faults of the Adagrad unit tests' kind were also planted by
-hand in copies of intake (9), lanes (10), issue (12) and csr (6), and each
-was reported on seed 1.
+.. list-table:: Counter changes of ``iso_hit_miss`` by step
+   :header-rows: 1
+
+   * - Step
+     - ``HITS``
+     - ``MISSES``
+     - ``ADMITS``
+     - ``REJECTS``
+   * - 24 misses into free ways
+     - 0
+     - 24
+     - 24
+     - 0
+   * - two lookups of each
+     - 48
+     - 0
+     - 0
+     - 0
+   * - merged lookups and updates
+     - 0
+     - 2
+     - 2
+     - 0
+   * - 8 update hits
+     - 8
+     - 0
+     - 0
+     - 0
+   * - a row looked up 16 times against a newcomer looked up twice on one
+       way
+     - 15
+     - 3
+     - 1
+     - 2
+   * - the dirty row's update miss
+     - 0
+     - 1
+     - 1
+     - 0
+   * - the newcomer over it, and the lookup of the dirty row
+     - 0
+     - 2
+     - 1
+     - 1
+
+``DECERRS`` rises by 8 over the 8 DECERRs, and ``WB_BYTES`` by 256 for the
+evicted row and by 2,304 for the flush of 9 rows.
+
+The Adagrad tests pulse no row credit in the first cycle after reset, which
+would return a credit never spent, and clear counters and the log only at
+quiet points, because the specification does not give the cycle in which a
+port event reaches a counter. ``STALLS`` of the Adagrad engine is not
+checked, because its model keeps no time. Faults of the Adagrad unit tests' kind were
+also planted by hand in copies of intake (9), lanes (10), issue (12) and csr
+(6), and each was reported on seed 1.
 
 Isolation bound
 ~~~~~~~~~~~~~~~
 
-The latency limits of the isolation tests come from the Interface
-specification (section Isolation between tenants). Take the other tenants
-that send requests while a quiet tenant is measured, N of them, with weights
-adding up to W and at most M MSHRs held among them. The delay they can add
-to each request of the quiet tenant is at most B, the sum of these terms:
+The latency limits come from the Interface specification (section Isolation
+between tenants). With N other tenants sending requests while a quiet tenant
+is measured, their weights adding up to W and at most M MSHRs held among
+them, the delay they add to each request of the quiet tenant is at most B,
+the sum of these terms:
 
 .. list-table:: Terms of the isolation bound
    :header-rows: 1
@@ -1150,24 +1062,20 @@ to each request of the quiet tenant is at most B, the sum of these terms:
      - 4 N + 3
 
 A maintenance walk would add 4 (W + N) cycles, and no test runs one while it
-measures. A tenant that has sent nothing takes no slot, pick or port cycle
-and is not counted. ``interference_bound`` in ``dv/tb/bzt_iso_common.svh``
-computes B and prints its terms. A latency passes when it is at most the
-largest latency of the same kind (hit or miss) of the same tenant measured
-alone in the same test, plus B. A miss is measured less its memory time.
-The tests keep to the specification's conditions while they measure:
-
-* The quiet tenant grants response credits, keeps ``rsp_tready_i`` high and
-  stays within its MSHR and response-row minimums, and every check fails
-  when the ports show it past either.
-* No other tenant has an operation in a data array bank. The flood of
-  ``tb_iso_quota`` has an empty way mask, the stalled tenant of
-  ``tb_iso_stall`` has stopped issuing, and the filler of ``tb_iso_wbfull``
-  has no request left. Traffic in which another tenant hits is measured
-  with no bound.
-* The quiet tenant of ``tb_iso_wbfull`` has a write-back minimum of 0, so by
-  the specification (section Tenant registers) its miss is not allocated
-  instead of waiting, and the bound applies to that miss.
+measures. A tenant that has sent nothing is not counted.
+``interference_bound`` in ``dv/tb/bzt_iso_common.svh`` computes B and prints
+its terms. A latency passes when it is at most the largest latency of the
+same kind (hit or miss) of the same tenant measured alone in the same test,
+plus B, a miss being measured less its memory time. While they measure, the
+tests keep to the specification's conditions: the quiet tenant grants
+response credits, keeps ``rsp_tready_i`` high and stays within its MSHR and
+response-row minimums (every check fails when the ports show it past
+either), and no other tenant has an operation in a data array bank (the
+flood has an empty way mask, the stalled tenant has stopped issuing, the
+filler has no request left). Traffic in which another tenant hits is
+measured with no bound. The quiet tenant of ``tb_iso_wbfull`` has a
+write-back minimum of 0, so its miss is not allocated instead of waiting
+(section Tenant registers) and the bound applies to it.
 
 .. list-table:: Limits of the isolation tests (layout size in parentheses)
    :header-rows: 1
@@ -1175,58 +1083,65 @@ The tests keep to the specification's conditions while they measure:
    * - Test
      - Limits
    * - ``tb_iso_quota``
-     - W = 1 and N = 1. B is 119 (47) against the flood at its cap
-       (M = 24 (6)), 151 (63) at the pool (M = 32 (10)) and 119 (47) without
-       credits. The quiet tenant holds at most 8 (2) reads and 4 (2)
-       response rows. The flood's reads reach exactly 24 (6) at its cap and
-       32 (10) at the pool, and its response rows exactly 16 (4) without
-       credits. With AW held off the flood makes 24 to 30 (6 to 12) reads
-       (MSHR cap plus write-back cap plus four entries that can drain W
-       ahead of AW), and the quiet tenant's two lookups of its changed rows
-       count two misses and no hit. ``RREADY`` never low
+     - W = 1, N = 1. B is 119 (47) against the flood at its cap (M = 24
+       (6)), 151 (63) at the pool (M = 32 (10)) and 119 (47) without credits.
+       The quiet tenant holds at most 8 (2) reads and 4 (2) response rows.
+       The flood's reads reach exactly 24 (6) at its cap and 32 (10) at the
+       pool, and its response rows exactly 16 (4) without credits. With AW
+       held off the flood makes 24 to 30 (6 to 12) reads (MSHR cap plus
+       write-back cap plus four entries that can drain W ahead of AW), and
+       the quiet tenant's two lookups of its changed rows count two misses
+       and no hit. ``RREADY`` never low
    * - ``tb_iso_stall``
-     - W = 1 and N = 1. Without credits M is the stalled tenant's response
-       cap of 16 (4), so B is 87 (39). With the payload held M = 0 and B is
-       15. The 2,000-hit stream takes at most its cycles alone plus B. The
-       first tenant holds at most 4 (2) reads and 16 (4) response rows, and
-       the stalled tenant exactly 16 (4) rows, and 9 requests outstanding
-       while its payload is held. ``RREADY`` never low
+     - W = 1, N = 1. Without credits M is the stalled tenant's response cap
+       of 16 (4), so B is 87 (39). With the payload held M = 0 and B is 15.
+       The 2,000-hit stream takes at most its cycles alone plus B. The first
+       tenant holds at most 4 (2) reads and 16 (4) response rows, the stalled
+       tenant exactly 16 (4) rows and 9 requests outstanding while its
+       payload is held. ``RREADY`` never low
    * - ``tb_iso_wbfull``
-     - W = 1, N = 1 and M = 24 (16), so B is 119 (87). Each miss with the
-       buffer full adds one to ``MISSES`` and ``ADMITS`` only, and no AW
-       handshake occurs while AW is held off. After the drain the filler has
-       24 misses, 24 rejects and 6,144 ``WB_BYTES``, and the quiet tenant
-       one hit, one miss, one admit and 256 ``WB_BYTES``
+     - W = 1, N = 1, M = 24 (16), so B is 119 (87). Each miss with the buffer
+       full adds one to ``MISSES`` and ``ADMITS`` only, and no AW handshake
+       occurs while AW is held off. After the drain the filler has 24
+       misses, 24 rejects and 6,144 ``WB_BYTES``, and the quiet tenant one
+       hit, one miss, one admit and 256 ``WB_BYTES``
 
 Stress test
 ~~~~~~~~~~~
 
 ``tb_stress`` sends at least 50,000 accepted requests a seed from every
-tenant in two reset epochs. Each epoch draws a new configuration:
+tenant in two reset epochs, each with a new configuration:
 
-* two or three tables a tenant, FP32 or BF16, of 1,500 to 12,000 rows, so
-  most requests miss and evict. One table starts 1 MiB below the top of the
-  address space in the second epoch (and the first on about half the
-  seeds), so its rows past 4,095 wrap to address 0. A tenant sends 10 to 40
-  percent of its requests to 16 hot rows a table and 10 to 60 percent
-  updates (training only). About 1.5 percent of requests are answered
-  DECERR;
-* tenants 0 and 1 on one and two ways and the others on random masks,
-  weights from 0 to 15, MSHR, response-row and write-back minimums that sum
-  to at most the pool with caps from 1 to the pool (with ``+caps_above_pool``
-  one cap in eight from the pool plus one to 255), a write-back minimum of
-  at least 1 for every tenant of the training top, sketch regions of random
-  size, and aging windows of 8 to 1,500 lookups (off for about one tenant in
-  eight);
-* a memory with random 80 to 400 cycle latency, interleaved R beats, B out
-  of order and random readies, SLVERR or DECERR on every fill of three
-  ranges of 4 to 8 rows and three hot rows, and on every write of one or two
-  hot rows of about half the tenants. In the second epoch one tenant gets
-  two failing rows more than its share, so its tables can be poisoned whole;
-* hosts with random request, payload, credit and ready rates redrawn every
-  3,000 to 15,000 cycles, payloads held up to 300 cycles or sent before
-  their request, and one tenant that grants no response credit for 5,000 to
-  40,000 cycles at a time.
+.. list-table:: Configuration of ``tb_stress``, drawn each epoch
+   :header-rows: 1
+
+   * - Part
+     - Draw
+   * - tables
+     - two or three a tenant, FP32 or BF16, 1,500 to 12,000 rows, so most
+       requests miss and evict. One starts 1 MiB below the top of the
+       address space in the second epoch (and the first on about half the
+       seeds), so its rows past 4,095 wrap to address 0. 10 to 40 percent of
+       a tenant's requests go to 16 hot rows a table, 10 to 60 percent are
+       updates (training only), about 1.5 percent are answered DECERR
+   * - tenants
+     - tenants 0 and 1 on one and two ways, the others on random masks,
+       weights 0 to 15, minimums summing to at most the pool with caps from
+       1 to the pool (``+caps_above_pool``: one cap in eight from the pool
+       plus one to 255), a write-back minimum of at least 1 on the training
+       top, sketch regions of random size, aging windows of 8 to 1,500
+       lookups (off for about one tenant in eight)
+   * - memory
+     - random 80 to 400 cycle latency, interleaved R, B out of order, random
+       readies, SLVERR or DECERR on every fill of three ranges of 4 to 8
+       rows and three hot rows, and on every write of one or two hot rows of
+       about half the tenants. In the second epoch one tenant gets two
+       failing rows more than its share, so its tables can be poisoned whole
+   * - hosts
+     - request, payload, credit and ready rates redrawn every 3,000 to
+       15,000 cycles, payloads held up to 300 cycles or sent early, one
+       tenant granting no response credit for 5,000 to 40,000 cycles at a
+       time
 
 Under traffic two workers write flushes and invalidates of a table, a tenant
 or everything and ``POISON_CLEAR`` at random times, and a third rewrites way
@@ -1241,9 +1156,9 @@ are:
   updates answered OKAY or, once the block may have dropped it (after a
   POISON response or while a maintenance command of its table runs), HBM's
   value, and its responses may be POISON;
-* after each maintenance command, every row in scope holds in HBM a value
-  it had between the write of the command and its completion, and after the
-  final flush HBM equals the model;
+* after each maintenance command, every row in scope holds in HBM a value it
+  had between the command's write and its completion, and after the final
+  flush HBM equals the model;
 * per tenant and epoch, ``DECERRS`` equals the model's DECERRs,
   ``HITS + MISSES`` lies between the distinct rows answered OKAY and the
   requests answered without DECERR, ``MISSES`` is at least the tenant's AR
@@ -1257,10 +1172,10 @@ are:
 * after the reset, ``MAINT_STATUS``, ``MAINT_DONE``, ``ERR_STATUS``, the way
   masks, ``HITS`` and ``MISSES`` read their reset values.
 
-Plusargs change the run for investigation: ``+requests=N``,
-``+no_fill_errors``, ``+no_write_errors``, ``+no_poison_full``,
-``+no_error_count`` and ``+wb_minimum_zero`` (write-back minimums from 0,
-which the specification allows only for tenants that send no updates).
+For investigation, ``+requests=N``, ``+no_fill_errors``,
+``+no_write_errors``, ``+no_poison_full``, ``+no_error_count`` and
+``+wb_minimum_zero`` (write-back minimums from 0, which the specification
+allows only for tenants that send no updates) change the run.
 
 Adagrad engine system test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1272,115 +1187,86 @@ request ready and its ``row_req_ready_i`` is tied high. ``ada_sys`` runs the
 cache and store at the layout size (four tenants, 32 sets, 16 MSHRs, 1,024
 state words) and ``ada_sys_full`` at full size. The seed sets the stream
 rates, the output backpressure and the memory latencies. All tables belong
-to tenant 2.
+to tenant 2: 5 and 6 (FP32, 512 and 64 rows, words 0x000 to 0x1FF, with 6 on
+0x1C0 to 0x1FF shared with 5), 17 and 45 (FP32 and BF16, 1,024 rows each,
+raw), 40 (BF16, 384 rows, 0x200 to 0x37F), and 50 and 51 (FP32 and BF16, 32
+rows each, 0x380 to 0x39F and 0x3A0 to 0x3BF).
 
-.. list-table:: Tables of the system test
-   :header-rows: 1
-
-   * - Table
-     - Format and rows
-     - State words
-   * - 5, 6
-     - FP32, 512 and 64
-     - 0x000 to 0x1FF, and 0x1C0 to 0x1FF shared with table 5
-   * - 17, 45
-     - FP32 and BF16, 1,024 each
-     - none (raw)
-   * - 40
-     - BF16, 384
-     - 0x200 to 0x37F
-   * - 50, 51
-     - FP32 and BF16, 32 each
-     - 0x380 to 0x39F and 0x3A0 to 0x3BF
-
-The trace is sent in five runs. Between runs the harness waits until the
-last bag has left and the engine reads idle with every credit home
-(``STATUS`` 0x00081001), and then writes the settings of the next run.
-Other actions are made under traffic once a given number of bags are out.
+The trace is sent in five runs. Between runs the harness waits until the last
+bag has left and the engine reads idle with every credit home (``STATUS``
+0x00081001), then writes the next run's settings. Actions under traffic
+start once a given number of bags are out.
 
 .. list-table:: Runs of the system test
    :header-rows: 1
 
    * - Run
      - Bags
-     - Before the run
-     - Under traffic
+     - Before
+     - Under traffic (after n bags)
    * - 1
-     - 128 over tables 5, 6, 17, 40, 45
-     - ``LR`` 0.1, ``EPS`` 1e-8, ``INIT`` of 5, 6 and 40
-     - cache flush of table 5 after 64 bags
+     - 128 over 5, 6, 17, 40, 45
+     - ``LR`` 0.1, ``EPS`` 1e-8, ``INIT`` of 5, 6, 40
+     - flush of table 5 (64)
    * - 2
-     - 96, no update of table 40
+     - 96, none updating 40
      - ``LR`` 0.05, ``EPS`` 1e-3, ``WRITE`` of the most stepped word of 5
        and 40
-     - ``INIT`` of 40 after 24 bags, cache flush of the tenant after 60
+     - ``INIT`` of 40 (24), flush of the tenant (60)
    * - 3
      - 128
      - none
-     - ``CTRL.enable`` cleared for 3,000 cycles after 32 bags, cache
-       invalidate of table 40 after 64
+     - ``CTRL.enable`` clear for 3,000 cycles (32), invalidate of 40 (64)
    * - 4
-     - 64 over tables 50, 51, 17, 45 with zeros, subnormals, overflowing
-       squares or products, infinities and NaNs
-     - ``INIT`` of 50 and 51
-     - cache flush of table 51 after 32 bags
+     - 64 over 50, 51, 17, 45 with zeros, subnormals, overflows, infinities
+       and NaNs
+     - ``INIT`` of 50, 51
+     - flush of table 51 (32)
    * - 5
-     - 48, each entry of 5, 40, 17 and 45 naming a failing row with
-       probability 0.15
-     - reads of two rows of each of 5 and 17 fail with SLVERR and of 40 and
-       45 with DECERR. No earlier run touches them
-     - cache flush of the tenant after 24 bags
+     - 48, entries of 5, 40, 17, 45 naming a failing row with probability
+       0.15
+     - SLVERR on two rows each of 5 and 17, DECERR on two each of 40 and 45,
+       untouched before
+     - flush of the tenant (24)
 
 Rows are Zipf (exponent 1.1). Bags are backward with probability 0.45 (0.6
 in run 4, 0.5 in run 5), BF16 with 0.45, and hold 1 to 32 entries (16 in runs
 4 and 5). The trace has 464 bags (235 backward, 31 POISON), 6,731 entries,
 3,498 lookups, 1,628 stepped and 1,447 raw updates and 842 updated rows, and
 50 requests name the eight failing rows. The ``INIT`` under traffic rewrites
-a region that no update of its run reaches, and every other command and
-setting comes with the chain drained, so the expected values do not depend
-on timing. By the cache interface specification (section Errors) every
-request of a failing row waits on a failing fill and is answered POISON. The
-state step taken at admission of a stepped update answered POISON stays, and
-the next update of the word uses it. A POISON forward bag's data is not
-compared (Pooling engine interface specification, section Output).
+a region no update of its run reaches, and every other command and setting
+comes with the chain drained, so the expected values do not depend on
+timing. Every request of a failing row is answered POISON (Interface
+specification, section Errors). The state step of a stepped update answered
+POISON stays, and the next update of the word uses it. A POISON forward
+bag's data is not compared (Pooling engine interface specification, section
+Output).
 
-The harness checks the host link (requests in entry order, no tag reused
-before its response, POISON for a failing row and OKAY otherwise), the
-admissions (credit pulses taken in order, payload credits with updates only,
-no stepped update from an ``INIT`` or ``WRITE`` access cycle to the last busy
-``STATE_STATUS`` read, none while ``CTRL.enable`` is clear, command end
-bounds as in the harness), the row link (requests in entry order, one
-response credit the cycle after each request, stepped payloads bit for bit
-against the generator, raw payloads equal to the pooling engine's, POISON
-counts), every output beat, and at the end every updated row of the image
-bit for bit, no write of a failing row, every state word by ``READ``, and
-the counters of all three blocks. The cache's ``ERR_COUNT`` lies between 1
-and the requests of failing rows, because one failed fill can serve several
-requests. No error interrupt is raised before the first failing row and all
-three are raised at the end. The test sends no error on B, no RAM fault, no
-other tenant's request and no reset, and the engine makes no own response.
+The harness checks the host link, the admissions and the row link against
+the rules of the harness (section Adagrad engine, under Testbench), with no
+stepped update admitted while ``CTRL.enable`` is clear, requests in entry
+order, no tag reused before its response, POISON for a failing row and OKAY
+otherwise, stepped payloads bit for bit against the generator, raw payloads
+equal to the pooling engine's, every output beat, and at the end every
+updated row of the image bit for bit, no write of a failing row, every state
+word by ``READ`` and the counters of all three blocks. The cache's
+``ERR_COUNT`` lies between 1 and the requests of failing rows, because one
+failed fill can serve several requests. No error interrupt is raised before
+the first failing row, and all three are raised at the end. The test sends
+no error on B, no RAM fault, no other tenant's request and no reset, and the
+engine makes no own response.
 
 Corner cases
 ~~~~~~~~~~~~
 
-.. list-table:: Corner cases of the requirements
-   :header-rows: 1
-
-   * - Corner case
-     - Entries
-   * - an update to a row whose write-back is in flight, followed by a read
-     - ``top_corner_wb_update``
-   * - a way mask shrunk while dirty rows live in the removed ways
-     - ``top_corner_way_mask``
-   * - a fill error with merged lookups and updates
-     - ``top_corner_fill_merge``
-   * - a sweep halving a counter word that is being incremented
-     - ``sketch_sweep``
-   * - a table flush while updates to it keep arriving
-     - ``top_corner_flush_updates``
-
-The findings of the design review and the protocol models name their tests
-in the Design review document.
+The corner cases of the requirements run in ``top_corner_wb_update`` (an
+update to a row whose write-back is in flight, then a read),
+``top_corner_way_mask`` (a way mask shrunk with dirty rows in the removed
+ways), ``top_corner_fill_merge`` (a fill error with merged lookups and
+updates), ``sketch_sweep`` (a sweep halving a counter word being
+incremented) and ``top_corner_flush_updates`` (a table flush while updates
+to it keep arriving). The findings of the design review and the protocol
+models name their tests in the Design review document.
 
 Results
 -------
@@ -1970,33 +1856,33 @@ of the counter add in ``bzt_ada_csr``, nor the ``default`` of the Adagrad
 state unit's command state. Every test that passes under ``make test`` also
 passes in its coverage build.
 
+
 Formal checks
 -------------
 
 SymbiYosys proves the tag, MSHR and write-back rules on tagpipe, mshr and
-wbuf, each unit alone, at two tenants, four sets, four ways, four MSHRs, four
-response rows, four write trackers and four write-back entries. Each rule is
-one clocked expression (``assert property`` with ``disable iff`` on the
-reset and no implication or sequence), because Yosys reads the design
-through ``read_slang`` and takes nothing more. The units' own assertions are
-left out of the proofs, except the MSHR's ``CopyWaitsForNoWrite``,
-``TakenErrorCurrent`` and ``NoErrorAfterTaken``, which the MSHR harness
-restates as immediate assertions. Each harness in ``formal/`` drives every
-input from a free value and constrains it by assumptions that follow the
-unit interfaces of the microarchitecture pages. Run the default jobs with
-``make formal``, one a core unless ``FORMAL_PARALLEL`` is set, or one job
-with ``make formal FORMAL_JOBS=mshr:check``. It writes each job's log under
-``build/formal`` and prints each job's mode, depth, result and times. A job
-passes only when SymbiYosys reports PASS. A counterexample, a cover point
-not reached, an undecided proof, a job past ``FORMAL_TIMEOUT`` (1,200 s) and
-a job that cannot start all fail.
+wbuf, each unit alone, at two tenants, four sets, four ways, four MSHRs,
+four response rows, four write trackers and four write-back entries, and the
+engines' rules on their units. Each rule is one clocked expression
+(``assert property`` with ``disable iff`` on the reset, no implication or
+sequence), because Yosys reads the design through ``read_slang``. The units'
+own assertions are left out, except the MSHR's ``CopyWaitsForNoWrite``,
+``TakenErrorCurrent`` and ``NoErrorAfterTaken``, which its harness restates.
+Each harness in ``formal/`` drives every input from a free value under
+assumptions that follow the unit interfaces of the microarchitecture pages.
+``make formal`` runs the default jobs, one a core unless
+``FORMAL_PARALLEL`` is set (one job: ``make formal
+FORMAL_JOBS=mshr:check``), logs under ``build/formal`` and prints each job's
+mode, depth, result and times. A job passes only when SymbiYosys reports
+PASS. A counterexample, a cover not reached, an undecided proof, a job past
+``FORMAL_TIMEOUT`` (1,200 s) and a job that cannot start all fail.
 
-A prove job of depth k checks the rules and invariants by BMC for k steps
-from reset and shows that k steps on which they hold are always followed by
-one on which they hold. A rule proved so holds in every reachable state. A
-bounded job (BMC of depth N) shows that no trace from reset breaks a rule
-within N steps, and the last state checked is that of step N - 2. Slots are
-four cycles apart, so depth 24 covers five slots.
+A prove job of depth k runs BMC for k steps from reset and shows that k
+steps on which the rules and invariants hold are always followed by one on
+which they hold, so a rule proved holds in every reachable state. A bounded
+job (BMC of depth N) shows that no trace from reset breaks a rule within N
+steps, the last state checked being that of step N - 2. Slots are four
+cycles apart, so depth 24 covers five slots.
 
 .. list-table:: Formal jobs of ``make formal``
    :header-rows: 1
@@ -2008,28 +1894,28 @@ four cycles apart, so depth 24 covers five slots.
    * - ``tagpipe:prove``, ``mshr:prove``, ``wbuf:prove``
      - ``smtbmc bitwuzla``
      - 7, 8, 8
-     - the unit's unbounded rules and invariants by k-induction
+     - unbounded rules and invariants by k-induction
    * - ``mshr:check``
      - ``abc bmc3``
      - 24
-     - the three MSHR rules that stay bounded, as BMC from reset
+     - the three bounded MSHR rules
    * - ``tagpipe:cover``, ``mshr:cover``, ``wbuf:cover``
      - ``smtbmc bitwuzla``
      - 24
-     - rule triggers, error paths and a trace of the full depth
+     - rule triggers, error paths, a full-depth trace
    * - ``mshr:bound``, ``wbuf:bound``
      - ``abc bmc3``, and ``abc scorr; bmc3``
      - 58, 47
-     - the retirement bound as BMC in its bounded environment
+     - the retirement bound in its bounded environment
    * - ``mshr:reach``, ``wbuf:reach``
      - ``smtbmc yices``
      - 58, 47
-     - the full-depth cover of the bounded environment alone, because
-       ``abc bmc3`` does not check that the assumptions can still be met
+     - full-depth cover of that environment, because ``abc bmc3`` does not
+       check that the assumptions can still be met
    * - ``pool_rob:prove``, ``pool_grad:prove``
      - ``smtbmc bitwuzla``
      - 3
-     - the ring's and the buffer's rules without a bound
+     - ring and buffer rules, unbounded
    * - ``pool_rob:cover``, ``pool_grad:cover``
      - ``smtbmc yices``, ``smtbmc bitwuzla``
      - 24
@@ -2037,252 +1923,251 @@ four cycles apart, so depth 24 covers five slots.
    * - ``ada_state:prove``, ``ada_credit:prove``
      - ``smtbmc bitwuzla``
      - 4, 2
-     - the state step and credit rules without a bound
+     - state step and credit rules, unbounded
    * - ``ada_state:cover``, ``ada_credit:cover``
      - ``smtbmc yices``, ``smtbmc bitwuzla``
      - 42, 16
      - cover points and the full depth
 
-Jobs outside the defaults: ``tagpipe:check`` and ``wbuf:check`` (BMC of the
-rules that the prove jobs decide without a bound), ``pool_rob:check`` and
-``pool_grad:check`` (BMC to depth 24, which passed when tried), and
-``ada_state:check`` and ``ada_credit:check``, which have not been run.
-``mshr:boundcover`` and ``wbuf:boundcover`` cover the bounded environments.
-One run of ``mshr:boundcover`` reached the four error covers by step 22 and
-was stopped at step 50 after 660 s without a hold close to the bound, so it
-failed, and ``wbuf:boundcover`` was not run. In ``make formal`` every prove
-job was decided, no check found a counterexample and every cover point was
-reached.
+In ``make formal`` every prove job was decided, no check found a
+counterexample and every cover point was reached. Jobs outside the defaults
+are ``tagpipe:check`` and ``wbuf:check`` (BMC of rules the prove jobs decide
+unbounded), ``pool_rob:check`` and ``pool_grad:check`` (BMC to depth 24,
+which passed when tried), ``ada_state:check`` and ``ada_credit:check``
+(never run), and ``mshr:boundcover`` and ``wbuf:boundcover``. One run of
+``mshr:boundcover`` reached the four error covers by step 22 and was stopped
+at step 50 after 660 s without a hold close to the bound, so it failed.
+``wbuf:boundcover`` was not run.
 
-.. list-table:: Tag, MSHR and write-back rules
+.. list-table:: Tag, MSHR and write-back rules (U: unbounded, else the BMC depth)
    :header-rows: 1
 
    * - Rule
      - SVA name
-     - Kind
+     - Proof
    * - A key is resident in at most one way
      - ``TagKeyInOneWay``
-     - unbounded
+     - U
    * - A key with an open MSHR is not also resident
      - ``TagPendingNotResident``
-     - unbounded
+     - U
    * - The decision compares the keys that retirements placed
      - ``TagReadAgrees``
-     - unbounded
+     - U
    * - No MSHR is allocated for a key that has an open one
      - ``TagAllocOneOpenPerKey``
-     - unbounded
+     - U
    * - A merge goes into the open MSHR of its key
      - ``TagMergeIntoOpen``
-     - unbounded
+     - U
    * - Allocation only inside the tenant's way mask
      - ``TagAllocInMask``
-     - unbounded
+     - U
    * - A victim never has an open MSHR, so never merged waiters
      - ``TagVictimNotPending``
-     - unbounded
+     - U
    * - A victim way is not reserved by another MSHR
      - ``TagVictimNotReserved``
-     - unbounded
+     - U
    * - At most one open MSHR per key
      - ``MshrOneOpenPerKey``
-     - unbounded
+     - U
    * - The key match names the open MSHR of the key, or none
      - ``MshrMatchTruthful``
-     - unbounded
+     - U
    * - No allocation for a key that has an open MSHR
      - ``MshrAllocNoOpenOfKey``
-     - unbounded
+     - U
    * - A merge goes into an open MSHR of its key
      - ``MshrMergeIntoOpen``
-     - unbounded
+     - U
    * - No tenant reserves an MSHR at or above its cap, unless below its
        minimum
      - ``MshrReserveWithinCap``
-     - unbounded
+     - U
    * - An MSHR allocated from a write-back entry waits for no write
      - ``CopyWaitsForNoWrite``
-     - unbounded
+     - U
    * - No AR of a key before the awaited write has its B, nor after that B
        failed
      - ``MshrNoReadBeforeWriteDone``
-     - depth 24
+     - 24
    * - A retirement taken carries the MSHR's current fill error
      - ``TakenErrorCurrent``
-     - depth 24
+     - 24
    * - An MSHR gains no error once its retirement is taken
      - ``NoErrorAfterTaken``
-     - depth 24
+     - 24
    * - An MSHR allocated by cycle 7 is held at most 48 cycles
      - ``MshrHeldInLimit``
-     - depth 58, bounded environment
+     - 58, bounded environment
    * - One live write-back entry per key
      - ``WbufOneLivePerKey``
-     - unbounded
+     - U
    * - Of two entries of one key the older is superseded
      - ``WbufOlderSuperseded``
-     - unbounded
+     - U
    * - The key probe reports the newest write of the key awaiting B
      - ``WbufProbeShowsWrite``
-     - unbounded
+     - U
    * - At most one write of a key between AW and B
      - ``WbufOneWriteOfKeyInFlight``
-     - unbounded
+     - U
    * - Writes of one key complete in allocation order
      - ``WbufWritesOfKeyInOrder``
-     - unbounded
+     - U
    * - A completion only for a pending write
      - ``WbufDoneForPendingWrite``
-     - unbounded
+     - U
    * - A write-back entry allocated by cycle 4 is held at most 40 cycles
      - ``WbufHeldInLimit``
-     - depth 47, bounded environment
+     - 47, bounded environment
 
-The write-back cap of a tenant is not a formal rule. Three MSHR rules stay
-bounded because an induction step finds states in which the harness's count
-of R and forwarded beats disagrees with what the fill buffer has settled, and
-the invariants that follow each beat through the fill buffer and replay were
+The write-back cap is not a formal rule. Three MSHR rules stay bounded
+because an induction step finds states where the harness's count of R and
+forwarded beats disagrees with what the fill buffer has settled, and the
+invariants that would follow each beat through fill buffer and replay were
 not written. The hold rules stay bounded because an induction step starts
 from any hold count, and bounding each counter by its entry's state was not
 attempted. ``abc pdr`` did not decide the bounds within five minutes.
 
-The invariants that make the rules inductive are assertions proved in the
-same jobs, and none restricts the environment. Those in the checkers also
-run in the simulator:
+The invariants that make the rules inductive are proved in the same jobs,
+and none restricts the environment. Those in the checkers also run in the
+simulator:
 
 * tagpipe: ``TagRamHoldsResident`` (the tag RAM holds every placed key but
   one placed in the last three cycles), ``TagOneOpenPerKey``,
   ``TagOpenWaysDistinct``, ``TagOpenWayReserved``, ``TagReservedByOpen``,
-  ``TagOnlyBuiltWays``, ``TagResidentInHashedSet`` and ``TagOpenInHashedSet``;
+  ``TagOnlyBuiltWays``, ``TagResidentInHashedSet``, ``TagOpenInHashedSet``;
 * mshr: ``MshrTenantInRange``, ``MshrQuotaCountsHeld`` (a tenant's quota
   count is its valid MSHRs plus its undecided reservations),
-  ``MshrHeldInPool``, ``MshrOpenNotRetired``, ``MshrOfferUnused`` and
+  ``MshrHeldInPool``, ``MshrOpenNotRetired``, ``MshrOfferUnused``,
   ``MshrOfferWhileReserved``;
 * wbuf: ``WbufTrackerAgrees`` (the tracker's busy writes are the pending
   writes), ``WbufRequestsFree``, ``WbufEntriesTracked``, ``WbufPendingOrder``
-  (a strict total order) and ``WbufKeyWritesChained``.
+  (a strict total order), ``WbufKeyWritesChained``.
 
 The harness invariants, proved only, tie each harness's models of the
-neighbouring units (the MSHR table, the slot pipeline, the AXI model's W
-order and B owed, the W FIFO and the copy-in beats) to the unit. The wbuf
-harness can send a copy-in beat while that source's skid is full, which the
-unit's assertion ``CopySkidNoOverflow`` forbids but the proof leaves out, so
-the harness is looser than the interface there.
+neighbouring units (MSHR table, slot pipeline, the AXI model's W order and B
+owed, W FIFO, copy-in beats) to the unit. The wbuf harness can send a
+copy-in beat while that source's skid is full, which ``CopySkidNoOverflow``
+forbids but the proof leaves out, so that harness is looser than the
+interface.
 
 Retirement bounds
 ~~~~~~~~~~~~~~~~~
 
 The hold of an entry is the cycles in which it is valid. The bound jobs
-assume memory latency L = 6 and stall K = 0. For mshr, the four R beats of a
-fill arrive within L cycles of its AR, the forwarded beats and an awaited
-write within L of the allocation, the readies of AR, replay, payload,
-gradacc and the write-back offer are never low for more than K cycles, the
-data array reads final rows oldest first, and a slot starts within K cycles
-of the timer. R beats may fail, forwards may be poisoned and writes may fail.
-For wbuf, the copy-in beats arrive within L cycles of the allocation, B
-within L of the last W beat, AW and W ready are low at most K cycles, probes
-hit any key in every slot, and no copy-in beat is poisoned, no B fails and
-the poison store is neither probed nor cleared. With those errors allowed,
-step 46 of ``wbuf:bound`` was not decided in 18 minutes.
+assume memory latency L = 6 and stall K = 0.
+
+.. list-table:: Environment of the bound jobs
+   :header-rows: 1
+
+   * - Job
+     - Assumed
+   * - ``mshr:bound``
+     - the four R beats of a fill within L of its AR, forwarded beats and an
+       awaited write within L of the allocation, the readies of AR, replay,
+       payload, gradacc and the write-back offer never low more than K
+       cycles, final rows read oldest first, a slot within K cycles of the
+       timer. R beats and writes may fail and forwards may be poisoned
+   * - ``wbuf:bound``
+     - copy-in beats within L of the allocation, B within L of the last W
+       beat, AW and W ready low at most K cycles, probes of any key in every
+       slot. No poisoned copy-in, no failing B, the poison store neither
+       probed nor cleared (with those errors allowed, step 46 was not
+       decided in 18 minutes)
 
 With N\ :sub:`m` MSHRs, N\ :sub:`r` response rows and N\ :sub:`e` write-back
 entries, the Microarchitecture page's stage rules give
 B\ :sub:`mshr` = max(L + K, R + C) + K + 1 + L + max(R, T) + C + 2, where
 R = N\ :sub:`r` (4 (K + 1) + 3), T = N\ :sub:`m` (4 + K) + 3 and
 C = 4 (K + 1) N\ :sub:`m`, and B\ :sub:`wbuf` = L + (N\ :sub:`e` - 1)
-(5 (K + 1) + L) + (K + 1) (4 N\ :sub:`e` + 1) + 12. At the proof size these
-are 97 and 68 cycles. The proofs check the tighter 48 and 40, which imply
-them for the entries the depth reaches: an entry allocated up to cycle
-N - B - 3, so only the first MSHR (cycle 5) and the first write-back entry
-(cycle 4). ``mshr:reach`` and ``wbuf:reach`` show that the environments
-allow a trace of the full depth. Copies with smaller bounds fail: mshr at 40
-(depth 56, step 50) and 32 (depth 48, step 42, also under ``abc bmc3``), and
-wbuf at 32 (depth 40, step 38), in an environment that the present one only
-loosens. ``mshr:cover`` shows MSHRs freed after a failed R beat, a failed
-awaited write and a failed write of the entry they were copied from, and
-``wbuf:cover`` entries freed after a poisoned copy-in and a failed write.
+(5 (K + 1) + L) + (K + 1) (4 N\ :sub:`e` + 1) + 12, which are 97 and 68
+cycles at the proof size. The proofs check the tighter 48 and 40, which
+imply them for the entries the depth reaches (allocated up to cycle
+N - B - 3, so only the first MSHR, cycle 5, and the first write-back entry,
+cycle 4). ``mshr:reach`` and ``wbuf:reach`` show a trace of the full depth.
+Copies with smaller bounds fail: mshr at 40 (depth 56, step 50) and 32 (depth
+48, step 42, also under ``abc bmc3``), and wbuf at 32 (depth 40, step 38), in
+an environment that the present one only loosens. ``mshr:cover`` shows MSHRs
+freed after a failed R beat, a failed awaited write and a failed write of the
+entry they were copied from, and ``wbuf:cover`` entries freed after a
+poisoned copy-in and a failed write.
 
 Pooling engine rules
 ~~~~~~~~~~~~~~~~~~~~
 
-The checkers ``bzt_pool_rob_rules`` and ``bzt_pool_grad_rules`` keep their
-own copy of the ring or buffer, built from the unit's ports and decisions,
-and compare the unit with it. ``pool_rob:prove`` and ``pool_grad:prove``
-prove every rule below without a bound, by k-induction of depth 3, with the
-ring at four slots and the buffer at its four rows. The two 3-cycle bounds
-are unbounded proofs too, because an invariant bounds each wait counter by
-the work left ahead of it. The ``.sby`` files flatten the design, map RAMs to
-registers and map to gates before writing the model, so that the data bits
-no assertion reads are dropped.
+``bzt_pool_rob_rules`` and ``bzt_pool_grad_rules`` keep their own copy of the
+ring or buffer, built from the unit's ports and decisions. ``pool_rob:prove``
+and ``pool_grad:prove`` prove every rule below unbounded by k-induction of
+depth 3, at four slots and the buffer's four rows. The two 3-cycle bounds are
+unbounded too, because an invariant bounds each wait counter by the work left
+ahead of it. The ``.sby`` files flatten the design, map RAMs to registers and
+map to gates, so that data bits no assertion reads are dropped.
 
-.. list-table:: Reorder ring and gradient buffer rules
+.. list-table:: Reorder ring (rob) and gradient buffer (grad) rules
    :header-rows: 1
 
    * - Rule
-     - SVA name
-   * - A slot is allocated at the ring's tail with an id inside the ring,
-       only when free or in the cycle of its own free pulse, at most
-       ``NumSlots`` held, and not in the cycle after ``rec_block_o``
-     - ``PoolRobAllocFree``, ``PoolRobHeldInRing``, ``PoolRobRecordPortFree``
-   * - A lookup response is taken only by a waiting lookup slot and an update
-       response by a waiting update slot, one a cycle, and beats are written
-       only into a waiting lookup slot
-     - ``PoolRobTakeWaiting``, ``PoolRobUpdateTakeWaiting``,
-       ``PoolRobOneTake``, ``PoolRobWriteWaiting``
-   * - Rob's slot states agree with the copy, so no slot completes twice
-     - ``PoolRobStatesAgree``
-   * - Slots drain in ring order once complete, four beats in a row with the
-       record, the bag's status so far and the lookup's data
-     - ``PoolRobDrainInOrder``, ``PoolRobDrainBeats``
-   * - A slot is freed after its last drain read, in the cycle of its fourth
-       beat, with one ``slot_free_o`` pulse per drain
-     - ``PoolRobFreeAfterDrain``, ``PoolRobFreePulse``
-   * - ``row_err_o`` reports each drained slot's row error with its fields,
-       in the cycle after the drain starts
-     - ``PoolRobRowError``
-   * - A complete head slot with output credits at hand drains within 3
-       cycles
-     - ``PoolRobDrainWithin``
-   * - Output credits stay between zero and ``OutQueueBeats`` (20), and held
-       plus spent make up that value
-     - ``PoolRobCreditsInRange``, ``PoolRobCreditsCounted``
-   * - The buffer takes no beat beyond its 16, and ``grad_rows_o`` counts the
-       rows begun and not freed
-     - ``PoolGradRoom``, ``PoolGradRowsReported``
-   * - ``grad_present_o`` is high only while the next backward bag's row is
+     - SVA names (prefix ``PoolRob`` or ``PoolGrad``)
+   * - Allocation at the tail with an id inside the ring, only when free or
+       in its own free pulse, at most ``NumSlots`` held, not in the cycle
+       after ``rec_block_o``
+     - ``AllocFree``, ``HeldInRing``, ``RecordPortFree``
+   * - A lookup (update) response taken only by a waiting lookup (update)
+       slot, one a cycle, beats written only into a waiting lookup slot
+     - ``TakeWaiting``, ``UpdateTakeWaiting``, ``OneTake``, ``WriteWaiting``
+   * - Slot states agree with the copy, so no slot completes twice
+     - ``StatesAgree``
+   * - Slots drain in ring order once complete, four beats in a row with
+       record, status so far and data
+     - ``DrainInOrder``, ``DrainBeats``
+   * - A slot freed after its last drain read, in its fourth beat's cycle,
+       one ``slot_free_o`` pulse a drain
+     - ``FreeAfterDrain``, ``FreePulse``
+   * - ``row_err_o`` reports each drained slot's row error in the cycle
+       after the drain starts
+     - ``RowError``
+   * - A complete head slot with output credits drains within 3 cycles
+     - ``DrainWithin``
+   * - Output credits between zero and ``OutQueueBeats`` (20), held plus
+       spent equal to it
+     - ``CreditsInRange``, ``CreditsCounted``
+   * - (grad) No beat beyond 16, ``grad_rows_o`` counts rows begun and not
+       freed
+     - ``Room``, ``RowsReported``
+   * - (grad) ``grad_present_o`` only while the next backward bag's row is
        whole and fewer than four bags wait for release
-     - ``PoolGradPresentWhole``
-   * - Rows are freed in order from the head, only for an unused release,
-       after the bag's last entry and the last payload read of its last
-       update, and within 3 cycles of the release
-     - ``PoolGradFreeInOrder``, ``PoolGradFreeAfterRelease``,
-       ``PoolGradFreeAfterBag``, ``PoolGradFreeAfterReads``,
-       ``PoolGradFreeWithin``
-   * - A payload read returns the beat the port gave for that row and beat
-     - ``PoolGradReadData``
+     - ``PresentWhole``
+   * - (grad) Rows freed in order, only for an unused release, after the
+       bag's last entry and its last payload read, within 3 cycles of the
+       release
+     - ``FreeInOrder``, ``FreeAfterRelease``, ``FreeAfterBag``,
+       ``FreeAfterReads``, ``FreeWithin``
+   * - (grad) A payload read returns the beat given for that row and beat
+     - ``ReadData``
 
-The checkers state three rules of the environment, which the harnesses
-assume and the simulator checks: out returns an output credit only for a
-beat spent (``PoolRobCreditReturnOwed``), issue takes a backward entry only
-with ``grad_present_o`` high (``PoolGradTakenPresent``) and releases only a
-bag whose last entry it took (``PoolGradReleaseForBag``). The harnesses also
-assume reset in the first cycle only, issue allocating in ring order at most
-one slot a cycle (also a cycle early, as the unit tests do), well-formed
-records, free response beats, a tenant change only while issue holds no
-slot, a gradient source that holds each beat and marks every fourth with
-TLAST, and issue reading beats 0 to 3 of an update's row in the four cycles
-after taking it. The checker invariants ``PoolRobRingWindow``,
-``PoolRobHeldAgree`` and ``PoolRobWaitReady`` run in the simulator too, and
-the harness invariants tie rob's and cmd's registers, bank queues and RAMs to
-the checkers. They show that neither unit ever holds a second write in a
-bank queue, although ``BankQueueDepth`` is 2.
+The environment rules, assumed by the harnesses and checked in the
+simulator, are ``PoolRobCreditReturnOwed`` (out returns a credit only for a
+beat spent), ``PoolGradTakenPresent`` (a backward entry taken only with
+``grad_present_o``) and ``PoolGradReleaseForBag`` (a release only for a bag
+whose last entry was taken). The harnesses also assume reset in the first
+cycle only, allocation in ring order at most one slot a cycle (also a cycle
+early), well-formed records, free response beats, a tenant change only while
+issue holds no slot, a gradient source that holds each beat and marks every
+fourth with TLAST, and reads of beats 0 to 3 in the four cycles after an
+update is taken. ``PoolRobRingWindow``, ``PoolRobHeldAgree`` and
+``PoolRobWaitReady`` also run in the simulator. The harness invariants show
+that neither unit holds a second write in a bank queue, although
+``BankQueueDepth`` is 2.
 
-The cover jobs reach, among others, a slot freed from a full ring, a head
-waiting the full 3 cycles, a drain held for output credits, a tenant change
-after traffic, a row freed from a full buffer and a release waiting 3
-cycles. The rules are proved at four slots and four rows only, compare two
-bits of each beat, cover a tenant change only while issue holds no slot, and
-do not check ``rsp_err_o``. Copies of rob or cmd with a slot freed one beat early, the
+The cover jobs reach a slot freed from a full ring, a head waiting the full 3
+cycles, a drain held for credits, a tenant change after traffic, a row freed
+from a full buffer and a release waiting 3 cycles, among others. The rules
+are proved at four slots and four rows only, compare two bits a beat, cover a
+tenant change only while issue holds no slot, and do not check
+``rsp_err_o``. Copies of rob or cmd with a slot freed one beat early, the
 drain reading the wrong slot, or a row freed without waiting for the reads
 failed under ``abc bmc3`` at steps 6, 9 and 9.
 
@@ -2290,38 +2175,34 @@ Adagrad engine rules
 ~~~~~~~~~~~~~~~~~~~~
 
 ``bzt_ada_state_rules`` is bound to ``bzt_ada_state`` and
-``bzt_ada_credit_rules`` to ``bzt_ada_issue``, which holds the upstream
-response credit count. Their port lists are shared with
-``formal/ada_state.sv`` and ``formal/ada_credit.sv``.
-
-The state checker keeps a shadow of every state word: its value, its poison
-bit and whether it is known. Every word is unknown after reset. A word
-becomes known when a stepped update's result leaves on ``rate_o`` (poisoned
-when the status is POISON), and a fence's words become known and clean at
-the end of the cycle of its ``done_o``. In the cycle after each stepped
-update picks m, the checker compares the pick with the shadow, unless the
-word is unknown. The credit checker keeps a ledger, saturating at 1,023, of
-the credits received at the tenant's bit of ``host_rsp_credit_i`` and not
-yet granted on ``row_rsp_credit_o``, and drops from it what issue drops on a
-tenant change. Own responses spend from issue's count but are not in the
-ledger, so only issue's simulator assertion ``RspCreditsFromReceived``
-checks that each is paid.
+``bzt_ada_credit_rules`` to ``bzt_ada_issue``, with port lists shared with
+``formal/ada_state.sv`` and ``formal/ada_credit.sv``. The state checker keeps
+a shadow of every word (value, poison bit, known), all unknown after reset.
+A word becomes known when a stepped update's result leaves on ``rate_o``
+(poisoned under POISON), and a fence's words known and clean at the end of
+its ``done_o`` cycle. In the cycle after each stepped update picks m, the
+pick is compared with the shadow unless the word is unknown. The credit
+checker keeps a ledger, saturating at 1,023, of credits received at the
+tenant's bit of ``host_rsp_credit_i`` and not yet granted on
+``row_rsp_credit_o``, less what issue drops on a tenant change. Own responses
+spend from issue's count but not the ledger, so only the simulator assertion
+``RspCreditsFromReceived`` checks that each is paid.
 
 .. list-table:: Adagrad engine rules
    :header-rows: 1
 
    * - Rule
      - SVA name
-   * - Every stepped update picks the poison bit of the last stepped update
-       of its word or of the last fence that wrote it
+   * - A stepped update picks the poison bit of the last stepped update or
+       fence that wrote its word
      - ``AdaStatePoisonSeen``
-   * - Every stepped update of a word not poisoned picks the value the last
+   * - A stepped update of a word not poisoned picks the value the last
        stepped update or fence wrote
      - ``AdaStateValueSeen``
    * - Issue spends a response credit only while it holds one, and holds at
        most 255
      - ``AdaRspCreditHeld``, ``AdaRspCreditsInRange``
-   * - Every credit granted downstream was received and not granted before
+   * - Every credit granted was received and not granted before
      - ``AdaRspGrantReceived``
    * - Credits received and not granted cover those held and those spent on
        requests not yet granted
@@ -2329,23 +2210,21 @@ checks that each is paid.
    * - At most one grant a cycle
      - ``AdaRspGrantOneHot``
 
-The state checker states five rules of the environment, which the harness
-assumes and the simulator checks: one update a frame
+The state harness assumes, and the simulator checks, one update a frame
 (``AdaStateAdmitSpacing``), no stepped update seven cycles behind another
-(``AdaStatePortSpacing``), no stepped update from the cycle after a write
-command's access cycle to the cycle after its ``done_o``
-(``AdaStateFenceRespected``), one command at a time (``AdaStateCmdWhenFree``)
-and a stepped word inside the store (``AdaStateAddrInStore``). The state
-harness allows any spacing of four cycles or more but seven, G in cycle
-A + 34 with a free value, and ``INIT``, ``READ`` and ``WRITE`` inside the
-store. It takes the unit at ``StateRows`` 4 with the project's RAM wrapper
+(``AdaStatePortSpacing``), none from the cycle after a write command's access
+cycle to the cycle after its ``done_o`` (``AdaStateFenceRespected``), one
+command at a time (``AdaStateCmdWhenFree``) and a stepped word inside the
+store (``AdaStateAddrInStore``). It allows any spacing of four cycles or more
+but seven, G in cycle A + 34 with a free value, and ``INIT``, ``READ`` and
+``WRITE`` inside the store, at ``StateRows`` 4 with the project's RAM wrapper
 and the real ``bzt_fp_add``. The wrapper has no fault input, so poison comes
-only from the store's contents, which are free until first written, and the
-checker is bound with ``StoreFaults`` at 0. The credit harness takes issue
-with two tenants and free flight entries, beats, readies and credits. The
-harness invariants tie the unit's pipelines, slot ring, forwarding and RAM
-words to the shadow and to the checker's pipeline of admissions, which the
-harness binds two cycles longer (``Ages``).
+only from the store's contents (free until first written), and the checker
+is bound with ``StoreFaults`` at 0. The credit harness takes issue with two
+tenants and free flight entries, beats, readies and credits. Harness
+invariants tie the pipelines, slot ring, forwarding and RAM words to the
+shadow and to the checker's pipeline of admissions, bound two cycles longer
+(``Ages``).
 
 ``ada_state:cover`` reaches forwarding at distances 4, 5 and 6, a poisoned
 read from the store, poison taken by forwarding, a known poisoned word picked
@@ -2355,10 +2234,10 @@ and depth 42. ``ada_credit:cover`` reaches a request spending the last
 credit, an own response, a grant with no credit left, a tenant change with a
 grant owed, a full request slice and depth 16. On a copy of the RTL whose
 forwarded pick drops the poison bit (design review finding A2),
-``ada_state:prove`` passed the base case and failed the induction, so the
-job failed. The state rules are proved at four state words only, the
-indirect read is not checked against the shadow, and the saturation of the
-credit count at 255 is proved safe but reached by no cover trace.
+``ada_state:prove`` passed the base case and failed the induction, so the job
+failed. The state rules are proved at four words only, the indirect read is
+not checked against the shadow, and the saturation of the credit count at 255
+is proved safe but reached by no cover trace.
 
 Deliberate faults
 -----------------
