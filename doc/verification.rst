@@ -13,7 +13,6 @@ assertions on, from a random register state of the block, and prints
 ``tb_<name>: PASS`` only when every check passed and every accepted request
 was answered.
 
-
 Testbench
 ---------
 
@@ -371,53 +370,34 @@ generators of those blocks.
    * - File
      - Contents
    * - ``fp_vectors.hex``
-     - FP32 and BF16 addition vectors (specials, subnormals, exact ties) with
-       the NumPy float32 and ml_dtypes bfloat16 sums
+     - FP32 and BF16 sums (specials, subnormals, exact ties)
    * - ``pay_fp32.hex``, ``pay_bf16.hex``
-     - 32 update payload rows in each format
-   * - ``zipf_trace.hex``, ``zipf_image.hex``
-     - 3,000 requests, Zipf rows (exponent 1.2) over an FP32 table of 4,096
-       rows, 15 percent updates, and the image after accumulation in trace
-       order
-   * - ``scan_trace.hex``, ``scan_image.hex``
-     - 1,600 requests scanning 768 rows of a BF16 table with a hot set of 16
-       rows that takes every update, and its image
-   * - ``pool_mul.txt``
-     - 1,241 FP32 products: every pair of 27 special values, 64 halfway
-       cases, 192 that underflow or overflow and 256 random pairs
-   * - ``pool_narrow.txt``
-     - 263 roundings of FP32 to BF16: the specials, 96 ties, 12 values each
-       near overflow, among the subnormals and among the NaNs, 128 random
-   * - ``pool_fwd.txt``
-     - 62 forward bags in FP32 and BF16 (special values and weights,
-       cancellation, opposite infinities, subnormals, ties, overflow, random
-       bags of 1 to 64 entries)
-   * - ``pool_bwd.txt``
-     - 52 backward payloads, each a weight and gradient row with the result
+     - 32 payload rows in each format
+   * - ``zipf_trace.hex``, ``zipf_image.hex``, ``scan_trace.hex``,
+       ``scan_image.hex``
+     - 3,000 Zipf requests (exponent 1.2, 4,096 FP32 rows, 15 percent
+       updates) and 1,600 requests scanning 768 BF16 rows with 16 hot rows
+       taking every update, each with its final image
+   * - ``pool_mul.txt``, ``pool_narrow.txt``
+     - 1,241 FP32 products and 263 roundings to BF16 (specials, ties,
+       underflow, overflow, NaNs, random)
+   * - ``pool_fwd.txt``, ``pool_bwd.txt``
+     - 62 forward bags and 52 backward payloads over special values, ties,
+       cancellation and overflow
    * - ``pool_sys_train.txt``, ``pool_sys_infer.txt``
-     - Zipf bag traces (exponent 1.1) over three tables of tenant 2 with
-       every gradient, pooled and updated row: 320 bags (128 backward, 8,316
-       entries, 774 rows updated) and 240 forward bags (5,649 entries)
-   * - ``ada/ada_rate.txt``
-     - 2,624 factors with root and divisor: every special m with seven
-       values of eps, every pair of 20 specials of lr and eps at m = +0,
-       exact roots and quotients, ties below the normal range, 1,800 random
-   * - ``ada/ada_steps.txt``
-     - 68 stepped updates, half in each format, with every intermediate
-       value (squares, each level of the sum, G, m, root, divisor, k,
-       products, payload), over zeros, subnormals, infinities, NaN,
-       overflowing squares or sums, m reaching infinity, NaN and negative m,
-       a zero divisor, lr zero and payloads overflowing BF16
+     - Zipf bag traces (exponent 1.1, three tables of tenant 2): 320 bags
+       (128 backward, 8,316 entries, 774 rows updated) and 240 forward bags
+       (5,649 entries)
+   * - ``ada/ada_rate.txt``, ``ada/ada_steps.txt``
+     - 2,624 factors and 68 stepped updates with every intermediate value,
+       over special values, ties below the normal range and overflow
    * - ``ada/ada_seq.txt``
-     - three sequences at 1,024 state words (64 lookups, 129 stepped, 46
-       raw, 61 out-of-range and 7 poisoned updates, shared words, settings,
-       ``INIT`` and ``WRITE`` between requests, words made uncorrectable or
-       given one bit in error), with every final word and the count of
-       corrected words
+     - three request sequences at 1,024 state words, with commands, settings
+       and bit errors between requests, every final word and the corrected
+       count
    * - ``ada/ada_zipf_rows.txt``
-     - 20,000 Zipf rows (exponent 1.2) over 4,096 rows, half in each of two
-       tables, mapped by a fixed permutation. It names 2,602 rows, and the
-       two hottest take 2,164 and 2,163 updates
+     - 20,000 Zipf rows (exponent 1.2) over 4,096 rows in two tables, naming
+       2,602 rows, the two hottest taking 2,164 and 2,163 updates
    * - ``ada/ada_sys.txt``
      - the trace of ``tb_ada_sys`` with every expected value
 
@@ -1110,38 +1090,28 @@ Stress test
 ~~~~~~~~~~~
 
 ``tb_stress`` sends at least 50,000 accepted requests a seed from every
-tenant in two reset epochs, each with a new configuration:
+tenant in two reset epochs, each drawing a new configuration:
 
-.. list-table:: Configuration of ``tb_stress``, drawn each epoch
-   :header-rows: 1
-
-   * - Part
-     - Draw
-   * - tables
-     - two or three a tenant, FP32 or BF16, 1,500 to 12,000 rows, so most
-       requests miss and evict. One starts 1 MiB below the top of the
-       address space in the second epoch (and the first on about half the
-       seeds), so its rows past 4,095 wrap to address 0. 10 to 40 percent of
-       a tenant's requests go to 16 hot rows a table, 10 to 60 percent are
-       updates (training only), about 1.5 percent are answered DECERR
-   * - tenants
-     - tenants 0 and 1 on one and two ways, the others on random masks,
-       weights 0 to 15, minimums summing to at most the pool with caps from
-       1 to the pool (``+caps_above_pool``: one cap in eight from the pool
-       plus one to 255), a write-back minimum of at least 1 on the training
-       top, sketch regions of random size, aging windows of 8 to 1,500
-       lookups (off for about one tenant in eight)
-   * - memory
-     - random 80 to 400 cycle latency, interleaved R, B out of order, random
-       readies, SLVERR or DECERR on every fill of three ranges of 4 to 8
-       rows and three hot rows, and on every write of one or two hot rows of
-       about half the tenants. In the second epoch one tenant gets two
-       failing rows more than its share, so its tables can be poisoned whole
-   * - hosts
-     - request, payload, credit and ready rates redrawn every 3,000 to
-       15,000 cycles, payloads held up to 300 cycles or sent early, one
-       tenant granting no response credit for 5,000 to 40,000 cycles at a
-       time
+* tables: two or three a tenant, FP32 or BF16, of 1,500 to 12,000 rows, so
+  most requests miss and evict. One starts 1 MiB below the top of the address
+  space in the second epoch (and the first on about half the seeds), so its
+  rows past 4,095 wrap to address 0. A tenant sends 10 to 40 percent of its
+  requests to 16 hot rows a table and 10 to 60 percent updates (training
+  only), and about 1.5 percent are answered DECERR;
+* tenants: 0 and 1 on one and two ways, the others on random masks, weights
+  0 to 15, minimums summing to at most the pool with caps of 1 to the pool
+  (with ``+caps_above_pool`` one cap in eight from the pool plus one to 255),
+  a write-back minimum of at least 1 on the training top, random sketch
+  regions, and aging windows of 8 to 1,500 lookups (off for about one tenant
+  in eight);
+* memory: 80 to 400 cycles, interleaved R, B out of order, random readies,
+  SLVERR or DECERR on every fill of three ranges of 4 to 8 rows and three hot
+  rows, and on every write of one or two hot rows of about half the tenants.
+  In the second epoch one tenant gets two failing rows more than its share,
+  so its tables can be poisoned whole;
+* hosts: rates redrawn every 3,000 to 15,000 cycles, payloads held up to 300
+  cycles or sent early, and one tenant granting no response credit for
+  5,000 to 40,000 cycles at a time.
 
 Under traffic two workers write flushes and invalidates of a table, a tenant
 or everything and ``POISON_CLEAR`` at random times, and a third rewrites way
@@ -1472,14 +1442,14 @@ Cover points
 ------------
 
 The cover points are covergroups in ``dv/tb/bzt_cover.sv``,
-``dv/pool/tb/bzt_pool_cover.sv`` and ``dv/ada/tb/bzt_ada_cover.sv``. Each is a
-class of groups that a module, bound into its harness by the coverage build
-only, builds at the first clock edge. A class is used because Verilator
+``dv/pool/tb/bzt_pool_cover.sv`` and ``dv/ada/tb/bzt_ada_cover.sv``, each a
+class of groups built at the first clock edge by a module that only the
+coverage build binds into its harness. A class is used because Verilator
 samples a group declared in a module with several instances from one
-instance only, and a shared build holds one instance per test. The report
-of ``make coverage`` reads the bins from the coverage data, where a bin is
-named ``__vlAnonCG_<group>.<point>.<bin>``. An event that lasts several
-cycles is sampled in its first cycle.
+instance only, and a shared build holds one instance per test. The report of
+``make coverage`` reads the bins (``__vlAnonCG_<group>.<point>.<bin>``) from
+the coverage data. An event lasting several cycles is sampled in its first
+cycle.
 
 .. list-table:: Cache covergroups
    :header-rows: 1
@@ -1489,7 +1459,7 @@ cycles is sampled in its first cycle.
      - Sampled from
    * - ``response_cg``
      - opcode x status (OKAY, POISON, DECERR) x table format
-     - last response beat, with the format at acceptance
+     - last response beat, format at acceptance
    * - ``decerr_cg``
      - opcode x cause (disabled, wrong owner, row out of range)
      - keyhash check result
@@ -1502,7 +1472,7 @@ cycles is sampled in its first cycle.
      - tagpipe command to mshr
    * - ``retire_cg``
      - placed clean or changed, rejected and dropped, rejected and written,
-       admitted but not placed (no-allocate fallback), fill error
+       admitted but not placed, fill error
      - tagpipe retirement
    * - ``maint_cg``
      - flush and invalidate of a table, a tenant and all, poison clear of a
@@ -1515,29 +1485,26 @@ cycles is sampled in its first cycle.
      - every error code
      - error events into csr
    * - ``uncorrectable_cg``
-     - uncorrectable word read by a lookup hit, an update hit and a
-       write-back
-     - data array completions and the write-suppressed event
+     - uncorrectable word under a lookup hit, an update hit, a write-back
+     - data array completions, write-suppressed event
    * - ``quota_cg``
-     - a tenant at exactly its cap of response rows, MSHRs and write-back
+     - a tenant at exactly its cap of response rows, MSHRs, write-back
        entries
      - quota counters of egress, mshr and wbuf
    * - ``aging_cg``
-     - end of an aging window, start of a sweep, a lookup of the tenant being
-       swept
+     - end of an aging window, start of a sweep, a lookup of the tenant
+       being swept
      - sketch epoch and sweep registers
    * - ``reset_cg``
-     - reset with reads, writes or responses outstanding, and a request in
-       the first cycle after reset
-     - reset, memory port and reference model. The outstanding counts are
-       those at the last edge before reset, because a test clears the
-       model's requests just before it asserts reset
+     - reset with reads, writes or responses outstanding (counted at the
+       last edge before reset), a request in the first cycle after reset
+     - reset, memory port, reference model
 
-The pooling engine's groups sample its ports only. From the APB port the
-module keeps ``TENANT``, ``CTRL``, ``FORMAT_LO`` and ``FORMAT_HI`` as
-written, and from the row port the requests not answered by tag, the credits
-held and the response it follows, by the Pooling engine interface
-specification (sections Responses and Index entries and bags).
+The pooling engine's groups sample its ports only. The module keeps
+``TENANT``, ``CTRL``, ``FORMAT_LO`` and ``FORMAT_HI`` as written, and the row
+port's unanswered requests by tag, the credits held and the response it
+follows, by the Pooling engine interface specification (sections Responses
+and Index entries and bags).
 
 .. list-table:: Pooling engine covergroups
    :header-rows: 1
@@ -1551,48 +1518,43 @@ specification (sections Responses and Index entries and bags).
      - index entry with TLAST
    * - ``pool_status_cg``
      - direction x status (OKAY, POISON, DECERR)
-     - last output beat, from TUSER
+     - last output beat (TUSER)
    * - ``pool_entry_cg``
-     - lookup, update, an empty bag, an empty entry in a longer bag, entries
-       refused as ``FORMAT``, ``DIRECTION`` and ``BACKWARD``
+     - lookup, update, an empty bag, an empty entry in a longer bag,
+       entries refused as ``FORMAT``, ``DIRECTION`` and ``BACKWARD``
      - every index entry taken
    * - ``pool_flow_cg``
-     - a full ring (``NumSlots`` requests not answered), the output's
-       backpressure reaching issue, a full gradient buffer, a gradient row
-       completed before its bag's first entry, between its entries or after
-       its last
+     - a full ring, output backpressure reaching issue, a full gradient
+       buffer, a gradient row completed before, between or after its bag's
+       entries
      - row, output, index and gradient ports
    * - ``pool_tenant_cg``
-     - a ``TENANT`` write that changes the tenant, one of the same tenant,
-       one refused, one with partial strobes
+     - a ``TENANT`` write that changes the tenant, keeps it, is refused, has
+       partial strobes
      - access cycle of a ``TENANT`` write
    * - ``pool_response_cg``
-     - a response taken with status OKAY, POISON, DECERR or 3, dropped as
+     - a response with status OKAY, POISON, DECERR or 3, dropped as
        ``RSP_TAG``, ``RSP_OPCODE``, too short or too long, of another
-       tenant, and cut by a tenant change
+       tenant, cut by a tenant change
      - response port
    * - ``pool_reset_cg``
-     - reset with requests not answered, a payload half sent or an output
-       beat waiting, and an APB setup, index entry, gradient beat, response
-       beat and credit pulse in the first cycle after reset
+     - reset with requests unanswered, a payload half sent or an output beat
+       waiting, and an APB setup, entry, gradient beat, response beat and
+       credit pulse in the first cycle after reset
      - reset and the first cycle after it
 
-The output's backpressure reaches issue in a cycle in which the output has
-been stalled and no request presented for 32 cycles, while ``CTRL.enable`` is
-set, an entry waits, a request credit (and in training a payload credit) is
-held and every backward bag taken has its row. A gradient row counts as
-before its bag when its last beat is taken before the bag's first entry, and
-as after when all the bag's entries were taken first.
+Backpressure reaches issue in a cycle in which the output has been stalled
+and no request presented for 32 cycles while ``CTRL.enable`` is set, an
+entry waits, the credits are held and every backward bag taken has its row.
+A gradient row is before its bag when its last beat comes before the bag's
+first entry, and after when all the bag's entries came first.
 
 The Adagrad engine's groups sample its ports and its registers as APB shows
 them. The module keeps ``TENANT`` and each table's ``TABLE_CTRL``,
-``TABLE_STATE_BASE`` and ``TABLE_STATE_ROWS`` as written and taken, and the
-intake queue by the Adagrad engine interface specification (section Requests
-and credits): the credit pulses of a cycle are counted before the requests
-taken in the cycle before, a request of another tenant or one that finds 16
-queued is refused, each pulse of ``host_req_credit_o`` admits the head with
-the settings in force, and an admitted request stays in a flight list until
-it is taken on the row port or answered by the engine.
+``TABLE_STATE_BASE`` and ``TABLE_STATE_ROWS``, and the intake queue by the
+Adagrad engine interface specification (section Requests and credits), with
+an admitted request kept in a flight list until taken on the row port or
+answered by the engine.
 
 .. list-table:: Adagrad engine covergroups
    :header-rows: 1
@@ -1604,29 +1566,28 @@ it is taken on the row port or answered by the engine.
      - table format x Adagrad or raw table
      - every update admitted
    * - ``ada_region_cg``
-     - format x place in the state region (row 0, last row, between, at or
-       above the state row count)
-     - every update of an Adagrad table admitted
+     - format x place in the region (row 0, last row, between, at or above
+       the state row count)
+     - every Adagrad update admitted
    * - ``ada_request_cg``
      - lookup, stepped update, raw update
      - row request handshake
    * - ``ada_state_cg``
-     - ``INIT``, ``WRITE`` and ``READ`` taken, an ``INIT`` or ``WRITE``
-       within 38 cycles of a stepped admission, an own POISON whose poisoned
-       state came from the store or from the update before
+     - ``INIT``, ``WRITE``, ``READ`` taken, an ``INIT`` or ``WRITE`` within
+       38 cycles of a stepped admission, an own POISON whose state came from
+       the store or from the update before
      - ``STATE_CMD`` writes, host response port
    * - ``ada_response_cg``
-     - own DECERR, own POISON, and POISON and DECERR (or status 3) from the
-       row server to a stepped update
+     - own DECERR, own POISON, POISON and DECERR (or status 3) from the row
+       server to a stepped update
      - host and row response ports
    * - ``ada_flow_cg``
-     - a full intake queue (16), a full gradient buffer (48 rows), a full
-       flight queue (64), no downstream request or payload credit while one
-       waits
+     - full intake queue (16), gradient buffer (48 rows), flight queue (64),
+       no downstream request or payload credit while one waits
      - host and row ports
    * - ``ada_register_cg``
-     - a ``TENANT`` write refused, a ``TABLE_STATE_BASE`` or
-       ``TABLE_STATE_ROWS`` write refused
+     - a refused ``TENANT``, ``TABLE_STATE_BASE`` or ``TABLE_STATE_ROWS``
+       write
      - APB access cycle, all strobes set
    * - ``ada_error_log_cg``
      - each of the ten codes
@@ -1635,60 +1596,55 @@ it is taken on the row port or answered by the engine.
 An update takes its state from the update before when the last stepped
 update admitted before it is of the same word and at most seven cycles
 earlier. An own response is a last host beat with POISON or DECERR whose tag
-is that of an update admitted and not yet sent downstream. A row-server error
-counts for a stepped update when the last request sent with its tag was one.
-The ports do not show when scale frees a place, so the gradient buffer bin
-counts the payload rows held before admission plus the admitted updates
-whose payload has not left the row port or that the engine has not
-answered. That count can exceed the engine's own by its payload queue and
-slice, so the bin shows 48 rows in the engine or behind it. The flight queue
-likewise counts a request until its handshake, the two entries of the
-request slice included. The error log keeps only the first event after a
-clear, so a code is sampled only where a test clears the log before the
-event.
+is that of an update admitted and not yet sent. A row-server error counts for
+a stepped update when the last request sent with its tag was one. The
+gradient buffer bin counts payload rows held before admission plus admitted
+updates whose payload has not left or that the engine has not answered, so it
+shows 48 rows in the engine or behind it. The flight queue counts a request
+until its handshake, the request slice included. The error log keeps only the
+first event after a clear, so a code is sampled only where a test clears the
+log first.
 
 Coverage
 --------
 
 ``make coverage`` builds the runs under Verilator with line, branch and
 covergroup coverage, merges the data with ``verilator_coverage``, and prints
-each unit's line and branch figures and the hits of every cover bin. Only
-``rtl/`` is instrumented for lines and branches (``dv/coverage.vlt``). A
-block of statements is one line point and each arm of an ``if`` or ``case``
-one branch point. A point counts as hit when any run hit it, in any build,
-size or variant. The merged data is left in ``build/coverage/merged.dat``,
-the annotated sources in ``build/coverage/annotated`` (``%000000`` marks a
-point never hit) and every point and bin not hit in
-``build/coverage/gaps.txt``.
+each unit's line and branch figures and every bin's hits. Only ``rtl/`` is
+instrumented (``dv/coverage.vlt``). A block of statements is one line point
+and each arm of an ``if`` or ``case`` one branch point, hit when any run, in
+any build, size or variant, hit it. The merged data is left in
+``build/coverage/merged.dat``, the annotated sources in
+``build/coverage/annotated`` (``%000000`` marks a point never hit) and the
+points and bins not hit in ``build/coverage/gaps.txt``.
 
 The cache's units are those of the Microarchitecture page, with
 ``bzt_fp_add`` in gradacc and the packages, ``bzt_quota``, ``bzt_ram_sp`` and
 ``bzt_queued_bank`` in ``shared``. The pooling engine's are ``pool_csr``,
 ``pool_cmd`` (with ``bzt_pool_cmd_grad``), ``pool_issue``, ``pool_scale``,
 ``pool_lanes`` (``bzt_fp_mul``, ``bzt_fp_narrow``), ``pool_rob``,
-``pool_mac`` and ``pool_out``. The Adagrad engine's are ``ada_csr``,
-``ada_intake`` (with ``bzt_ada_intake_buffer``), ``ada_norm``, ``ada_state``,
-``ada_rate``, ``ada_scale``, ``ada_issue`` and ``ada_rsp``. The engines' tops
-and cores hold no point, and a shared leaf counts in the unit that already
-holds it.
+``pool_mac`` and ``pool_out``, and the Adagrad engine's ``ada_csr``,
+``ada_intake`` (with ``bzt_ada_intake_buffer``), ``ada_norm``,
+``ada_state``, ``ada_rate``, ``ada_scale``, ``ada_issue`` and ``ada_rsp``.
+The engines' tops and cores hold no point, and a shared leaf counts in the
+unit that already holds it.
 
 The target fails when the line or branch total is below 90 percent, when a
 file of the pooling engine (``rtl/bzt_pool_*.sv``, ``bzt_fp_mul``,
 ``bzt_fp_narrow``) or of the Adagrad engine (``rtl/bzt_ada_*.sv``) is below
 90 percent of its own lines or branches, when a bin is not hit, when a
-covergroup has no data because no run built its harness, when a unit has no
-points or a point lies in a file of no unit, and when a test not in
-``dv/known_failures.txt`` fails, a build fails or a data file is missing.
+covergroup has no data, when a unit has no points or a point lies in no
+unit, and when a test not in ``dv/known_failures.txt`` fails, a build fails
+or a data file is missing.
 
 Coverage runs
 ~~~~~~~~~~~~~
 
 By default, as in CI, ``make coverage`` makes the 13 runs of
-``dv/coverage_runs.txt``, on seed 1, from a random value in every register.
-``make test TEST_ARGS=--leave-coverage-runs``, as CI runs it, leaves these
-runs out, so they run under Verilator only, and a failure here fails CI as
-in ``make test``. Every other seed runs only in the simulator, where no
-coverage is counted.
+``dv/coverage_runs.txt`` on seed 1 from a random value in every register.
+CI's ``make test TEST_ARGS=--leave-coverage-runs`` leaves them out, so they
+run under Verilator only, and a failure there fails CI as in ``make test``.
+Every other seed runs only in the simulator, where no coverage is counted.
 
 .. list-table:: Runs of ``dv/coverage_runs.txt``
    :header-rows: 1
@@ -1709,51 +1665,49 @@ coverage is counted.
    * - ``dv/ada/tb/train.f``
      - ``ada_rows``, ``ada_reset``
 
-No inference build of the cache and no build of the Adagrad engine at the
-layout size is in the list. The list is chosen by ``dv/coverage.py`` from
-the data of candidate runs, and it must be chosen again when the RTL or the
-tests change::
+No inference build of the cache and no layout-size build of the Adagrad
+engine is in the list. ``dv/coverage.py`` chooses the list from the data of
+candidate runs, and it must be chosen again when the RTL or the tests
+change::
 
     make coverage COVERAGE_ARGS=--candidates TESTS="..."
     make coverage COVERAGE_ARGS=--select TESTS="..."
 
-``--candidates`` runs every entry on its first seed (``--all`` runs every
-seed) and keeps each run's data and the CPU time of every build and run.
-It leaves out an entry whose file list has ``_layout`` in its name when
-another entry runs the same test module from a list without it, and skips
-``ref_fp_self``, whose list holds no RTL. ``ada_ref_self`` does not build
-under Verilator 5.052, which lacks a string conversion for a queue of the
-model's event structs. ``--select`` takes runs one at a time, each the run
-that adds the most waived-out line and branch points and bins per CPU
-second, counting a build not yet taken. It goes on until every bin that a
-candidate hit is hit and lines and branches reach 95 percent of the
-candidates' points, then drops runs that later runs made redundant.
-``--add`` replaces the runs of the named tests only, and ``--file-goal 90
---file-pattern 'rtl/bzt_pool_*'`` goes on until each matching file reaches
-that share. The cache's five runs were chosen from 90 candidates (commit
-08c1f30), the pooling engine's six from 15, and the Adagrad engine's two from
-24 (commit 208fd0e, with the system test left out).
+``--candidates`` runs every entry on its first seed (``--all``: every seed)
+and keeps each run's data and CPU times. It leaves out a ``_layout`` list
+when another entry runs the same test module from a list without it, and
+skips ``ref_fp_self``, whose list holds no RTL. ``ada_ref_self`` does not
+build under Verilator 5.052, which lacks a string conversion for a queue of
+the model's event structs. ``--select`` takes, one at a time, the run adding
+the most waived-out points and bins per CPU second, counting a build not yet
+taken, until every bin a candidate hit is hit and lines and branches reach 95
+percent of the candidates' points, then drops runs that later runs made
+redundant. ``--add`` replaces the runs of the named tests only, and
+``--file-goal 90 --file-pattern 'rtl/bzt_pool_*'`` goes on until each
+matching file reaches that share. The cache's five runs were chosen from 90
+candidates (commit 08c1f30), the pooling engine's six from 15, and the
+Adagrad engine's two from 24 (commit 208fd0e, system test left out).
 
-The harness tests of one file list share one build, whose top
-(``tb_shared``) holds one harness and every test of the run, because
-Verilator gives every instance of the block its own code. A unit test keeps
-its own build. Harness builds are compiled at ``-O1`` with functions split
-at 200 statements in 12 pieces (``COVERAGE_CFLAGS``, ``COVERAGE_SPLIT``,
-``COVERAGE_GROUPS``). Unit builds are compiled at ``-O0`` and not split
-(``COVERAGE_UNIT_CFLAGS``), because with split functions the tagpipe unit
-test lost a stimulus struct local to a task and failed in that build only.
-``COVERAGE_JOBS`` builds (one per four cores) with ``COVERAGE_THREADS``
-compilers each and ``COVERAGE_RUNS`` runs go on at once, and ccache, where
-installed, shares one compile of Verilator's runtime.
+The harness tests of one file list share one build (top ``tb_shared``),
+because Verilator gives every instance of the block its own code, and a
+unit test keeps its own. Harness builds are compiled at ``-O1`` with
+functions split at 200 statements in 12 pieces (``COVERAGE_CFLAGS``,
+``COVERAGE_SPLIT``, ``COVERAGE_GROUPS``). Unit builds are compiled at
+``-O0`` and not split (``COVERAGE_UNIT_CFLAGS``), because with split
+functions the tagpipe unit test lost a stimulus struct local to a task and
+failed in that build only. ``COVERAGE_JOBS`` builds (one per four cores)
+with ``COVERAGE_THREADS`` compilers each and ``COVERAGE_RUNS`` runs go on at
+once, and ccache, where installed, shares one compile of Verilator's
+runtime.
 
 Waivers
 ~~~~~~~
 
 A point is left out only when no passing run of a shipped build can reach it
 or Verilator cannot count it. Each waiver stands in
-``dv/coverage_waivers.txt`` with its reason, and the report prints the
-points it removed and how many of those were hit. A waiver names a source
-line, so the other arm of a waived branch is left out with it.
+``dv/coverage_waivers.txt`` with its reason, and the report prints the points
+it removed and how many were hit. A waiver names a source line, so the other
+arm of a waived branch goes with it.
 
 .. list-table:: Waived points
    :header-rows: 1
@@ -1771,9 +1725,9 @@ line, so the other arm of a waived branch is left out with it.
        arm ran 217,045 times
    * - saturation of ``copy_age_q`` in ``bzt_mshr`` and of ``drain_held_q``
        in ``bzt_wbuf``
-     - simulation-only counters read only by the assertions
-       ``CopyServedInLimit`` and ``DrainHoldEnds``, which fail in any cycle
-       where the counter saturates
+     - simulation-only counters read only by ``CopyServedInLimit`` and
+       ``DrainHoldEnds``, which fail in any cycle where the counter
+       saturates
 
 Coverage results
 ~~~~~~~~~~~~~~~~
@@ -1855,7 +1809,6 @@ reaches the saturation arms of the 32-bit counters in ``bzt_pool_csr`` and
 of the counter add in ``bzt_ada_csr``, nor the ``default`` of the Adagrad
 state unit's command state. Every test that passes under ``make test`` also
 passes in its coverage build.
-
 
 Formal checks
 -------------
