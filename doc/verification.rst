@@ -226,8 +226,9 @@ tenants, 1,024 state words).
        ``payload_ahead`` rows ahead, response credits up to a limit and a
        random response ready. A test can add requests and payloads of
        another tenant or beyond the credits, or present one in a chosen
-       cycle. Checks each response against the Adagrad engine interface
-       specification (section Responses to the host)
+       cycle. Checks that each response was paid with a credit, names an
+       outstanding tag with its opcode and length, and overtakes no earlier
+       request of its row
    * - ``dv/pool/tb/bzt_pool_server.sv``
      - the row server, also checking the row-side credits and that no
        payload starts before its request
@@ -471,27 +472,25 @@ whose rules the test checks.
      - against the register header over DPI (``regs_dpi.c``)
    * - ``keyhash`` (1, 2, 3), ``keyhash_layout`` (1, 2)
      - key hash unit, full and layout size
-     - section Table descriptors
+     - the unit test's own checks
    * - ``axim`` (1, 2, 3)
      - AXI manager, both builds, DRR at weights 4:2:1:1 with writes waiting
        for tenants 0 and 3
-     - picks against section Memory port and the AR term of the isolation
-       bound
+     - picks against the AR term of the isolation bound
    * - ``sketch`` (1, 2, 3, 4)
      - sketch unit
-     - the four rows' counters and the admissions, section Admission and
-       replacement
+     - reference counters of the four rows and the expected admissions
    * - ``ingress`` (1, 2, 3)
      - ingress, payload buffer also at eight tenants, five tenants sending
        beat 0 while one tenant's two rows move back to back
-     - section Request and credits, and both places of bank 0's queue
-       filled (required)
+     - a model of its port rules, and both places of bank 0's queue filled
+       (required)
    * - ``egress`` (1, 2, 3, 5, 7)
      - egress
      - every response row against a model
    * - ``dataarr`` (1, 2, 3)
      - data array with its bank scheduler and SECDED
-     - against a model
+     - the unit test's own checks
    * - ``secded`` (1, 2)
      - every data word clean, every single flip, double flips
      - correction and detection, columns distinct and of odd weight
@@ -546,7 +545,7 @@ whose rules the test checks.
    * - ``top_decerr`` (1, 2)
      - disabled table, another tenant's table, one row past the count, the
        largest row index, tables enabled and disabled again
-     - ``DECERRS``, section Errors
+     - ``DECERRS`` of the tenant
    * - ``top_reset`` (1, 2), ``top_reset_layout`` (1)
      - three resets between clock edges in mid-traffic, a request presented
        through reset
@@ -669,7 +668,8 @@ whose rules the test checks.
        ``top_corner_flush_updates_layout`` (1)
      - updates and lookups to 24 rows with two allowed ways, eight flushes
        and invalidates under the stream
-     - section Maintenance at each completion
+     - at each completion every row in memory holds its value after the
+       updates accepted before the command, or a later one
    * - ``sketch_sweep`` (1)
      - a counter looked up again 4 to 24 cycles plus two a word after its
        window ends, for every word of regions of 1, 4 and 16 words
@@ -679,7 +679,7 @@ whose rules the test checks.
      - 400 dirty evictions through one way, lookups around a failing B,
        AWREADY low 100 cycles with W ahead, a flush of all while a stalled
        tenant's flush waits
-     - POISON by section Where requests meet, ``PSLVERR`` and
+     - POISON around the failing B, ``PSLVERR`` and
        ``MAINT_STATUS.refused``
    * - ``perf_mixed_miss`` (1, 2)
      - as the update-miss bandwidth test, lookups and updates taking turns
@@ -774,7 +774,7 @@ whose rules the test checks.
    * - ``pool_issue`` (1, 2, 3), ``pool_issue_layout`` (1, 2),
        ``pool_issue_infer`` (1, 2)
      - issue at full and layout size and in the inference build
-     - against a model
+     - the unit test's own checks
    * - ``pool_scale`` (1, 2, 3)
      - backward payload scaling
      - both C paths
@@ -789,7 +789,7 @@ whose rules the test checks.
      - ring rules bound
    * - ``pool_mac`` (1, 2, 3)
      - accumulate loop over bags of several value profiles
-     - the C model
+     - the unit test's own checks
    * - ``pool_rob`` (1, 2, 3), ``pool_rob_layout`` (1, 2),
        ``pool_rob_ring4`` (1, 2), ``pool_rob_tenant_cut`` (1, 2),
        ``pool_rob_tenant_cut_layout`` (1)
@@ -829,7 +829,7 @@ whose rules the test checks.
        (1, 2)
      - registers, refused accesses, directed bags of both directions, empty
        bags, refused entries
-     - sections Register map and Index entries and bags
+     - registers after reset, refused accesses, the model
    * - ``pool_stress`` (1, 2, 3), ``pool_stress_layout`` (1),
        ``pool_stress_infer`` (1, 2)
      - random bags under backpressure and row errors, format and tenant
@@ -920,7 +920,8 @@ whose rules the test checks.
    * - ``ada_issue`` (1, 2, 3)
      - ``bzt_ada_issue`` and ``bzt_ada_rsp`` with an out-of-order row server
        in phases of about 6,000 cycles
-     - section Row side, credits saturating at 255, a payload beat in 95
+     - order, exact credit counts saturating at 255, ``RSP_STRAY`` and row
+       error logging, a payload beat in 95
        percent of full-rate cycles, a lone lookup two cycles after its
        flight entry, 18 listed cases reached
    * - ``ada_rsp_stray`` (1)
