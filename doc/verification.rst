@@ -1,1099 +1,126 @@
 Verification
 ============
 
-The block is verified at the top level by a module-based SystemVerilog
-testbench. It drives the ports of ``bzt_train_top`` or ``bzt_infer_top``
-through bus-functional models, and checks every response and the final memory
-image against a transaction-level reference model written from the Interface
-specification alone. Units with their own testbenches are listed in
-``dv/tests.txt`` beside the top-level tests.
+Each block is verified at its top level by a module-based SystemVerilog
+testbench. The testbench drives the ports of the top through bus-functional
+models and checks every response, every request the block passes on and the
+final memory image against a transaction-level reference model. The models
+and the tests are written from the interface specifications alone. Expected
+values come from the models, from C routines called over DPI, or from case
+files that NumPy and ml_dtypes write from fixed seeds, never from the design.
+Only the hardest units have a testbench of their own. Every test runs with
+assertions on, from a random register state of the block, and prints
+``tb_<name>: PASS`` only when every check passed and every accepted request
+was answered.
 
 Testbench
 ---------
 
-The harness ``tb_top`` (``dv/tb/tb_top.sv``) instantiates the block, the
-memory model, one host model per tenant and an APB master. Each test is a small
-top module (``tb_<name>``) that instantiates the harness as ``tb`` (the macro
-``BZT_HARNESS``) and runs its sequence with the harness tasks. The inference
-top is chosen by the define ``BZT_INFER`` and the layout size by
-``BZT_LAYOUT``, each set by a file list.
+A test is a small top module (``tb_<name>``) that instantiates its harness
+as ``tb`` and runs its sequence with the harness tasks. The file list chooses
+the top and its size. When a file list defines ``BZT_SHARED_HARNESS``, a
+generated top holds one harness, which each test reaches upwards as ``tb``,
+and a test waits in ``tb.start()`` unless ``+test=tb_<name>`` names it, so
+one build runs every test of its list (section Coverage). Test runs,
+coverage builds and the random start state read the harnesses from the table
+``HARNESSES`` of ``dv/run_tests.py``.
 
-Several tests can also share one build. With ``BZT_SHARED_HARNESS`` defined,
-``BZT_HARNESS`` is empty, and a top beside the tests holds the one harness,
-which each test reaches upwards as ``tb``. Every test waits in
-``tb.start()`` unless the plusarg ``+test=tb_<name>`` names it, so one
-binary runs any of its tests (see Coverage, section Builds).
+.. list-table:: Harnesses
+   :header-rows: 1
 
-.. list-table:: Testbench components
+   * - Harness
+     - Blocks
+     - Inference define
+     - Cover points
+     - Shared builds
+   * - ``tb_top`` (``dv/tb/tb_top.sv``)
+     - ``bzt_train_top``, ``bzt_infer_top``
+     - ``BZT_INFER``
+     - ``dv/tb/bzt_cover.sv``
+     - ``harness_*``
+   * - ``tb_pool_top`` (``dv/pool/tb/tb_pool_top.sv``)
+     - ``bzt_pool_train_top``, ``bzt_pool_infer_top``
+     - ``BZT_POOL_INFER``
+     - ``dv/pool/tb/bzt_pool_cover.sv``
+     - ``pool_harness_*``
+   * - ``tb_pool_sys`` (``dv/pool/sys/tb_pool_sys.sv``), inside each test
+     - pooling engine driving the cache
+     - ``BZT_POOL_SYS_INFER``
+     - none
+     - none
+   * - ``tb_ada_top`` (``dv/ada/tb/tb_ada_top.sv``)
+     - ``bzt_ada_top``
+     - none (one top)
+     - ``dv/ada/tb/bzt_ada_cover.sv``
+     - ``ada_harness_*``
+   * - ``tb_ada_sys`` (``dv/ada/sys/tb_ada_sys.sv``), inside each test
+     - pooling engine, Adagrad engine and cache in a chain
+     - none
+     - none
+     - none
+   * - ``dv/pool/review/pool_review_env.svh``, included by each review test
+     - pooling engine
+     - ``POOL_INFER``
+     - none
+     - none
+
+Cache
+~~~~~
+
+``tb_top`` instantiates the block, the memory model, one host model per
+tenant and an APB master, and tests instantiate it through the macro
+``BZT_HARNESS``. ``BZT_INFER`` selects the inference top and ``BZT_LAYOUT``
+the layout size. The port connections, the memory model, the host port and
+the APB master are macros in ``dv/tb/bzt_tb_ports.svh``, which the other
+harnesses reuse.
+
+.. list-table:: Cache testbench components
    :header-rows: 1
 
    * - File
-     - Component
-     - What it does and checks
-   * - ``dv/tb/bzt_axi_mem.sv``
-     - AXI4 memory
-     - Sparse image of 64-byte lines, whose unwritten lines hold a fixed
-       function of the address. Fixed or random read and write latency (80 to
-       400 cycles by default), R beats of different IDs interleaved, B out of
-       order, up to 64 reads and 64 writes outstanding, random AR, AW and W
-       ready. SLVERR or DECERR by address range or once at an address. It
-       checks the burst fields, ID reuse, WLAST and strobes, that RREADY and
-       BREADY are high from the second cycle out of reset on, that no AR overlaps a write awaiting
-       B, and that no AW overlaps a read in flight or a write awaiting B.
-       Three further read behaviours are off unless a plusarg sets them
-       (see Read data pauses and interleaving).
-   * - ``dv/tb/bzt_host.sv``, ``dv/tb/bzt_host_port.sv``
-     - hosts and port
-     - One host per tenant holds 16 request and 8 payload credits, sends
-       requests and payloads in order, and grants response credits at a random
-       rate. A host can hold each payload back by a random number of cycles
-       and can start an update's payload before its request. The port picks
-       one request and one payload beat a cycle among the tenants, drives a random ``rsp_tready_i``, and assembles responses. It
-       checks that no response starts without a credit, that credits never
-       exceed their depth, that a response is never interleaved, and that a
-       beat is held until it is taken.
-   * - ``dv/tb/bzt_apb.sv``
-     - APB4 master
-     - Write, read, and write expecting ``PSLVERR``, with helpers for table
-       descriptors, way masks, weights, counters and maintenance commands. A
-       transfer cut short by a reset is dropped with ``abort``.
-   * - ``dv/model/bzt_ref_pkg.sv``, ``dv/model/bzt_ref_fp.c``
-     - reference model
-     - Row values in acceptance order, read from the memory model when a row
-       is first used. It predicts the status and data of every response
-       (DECERR from the descriptors, POISON for keys the test marks), checks
-       that each accepted request gets exactly one response with its tag,
-       opcode, length, status and data, and that a tenant's responses to one
-       row come in acceptance order. FP32 and BF16 addition runs in C over DPI
-       with rounding to nearest even, subnormals kept and canonical NaNs. The
-       same C file holds the FP32 multiply and the rounding of FP32 to BF16
-       that the pooling engine's model uses. It
-       also keeps, since the last reset, the requests each tenant had answered
-       with and without DECERR and the rows answered OKAY, the values of each
-       row since a maintenance command was written, and, for rows whose writes
-       to HBM fail, the values the row can hold (see ``tb_stress``).
-   * - ``dv/tb/bzt_data_backdoor.svh``
-     - data array backdoor
-     - Tasks included in a test module that find the way holding a row by
-       its value and flip chosen bits of one 72-bit word in the data RAM
-       storage of the simulation model, as laid out in the Microarchitecture
-       page (section RAMs). It changes no port or RTL file, and fails when
-       the build uses RAM macros, whose storage it does not reach.
-   * - ``dv/tb/bzt_stub_train.sv``
-     - uncached stand-in
-     - A behavioural training top that serves each request straight from
-       memory. The harness self-tests run against it.
-   * - ``dv/tb/bzt_tenant_monitor.sv``
-     - tenant monitor
-     - Watches the request, response and memory ports and keeps, per tenant,
-       the reads outstanding on AR, the read bytes, the response rows held
-       (requests issued and not yet answered) and, for each response, the
-       latency from the request to its first beat. A response is a miss when
-       an AR of its row follows the request, and its latency less the memory
-       time (AR handshake to last R beat) is what the block adds.
-   * - ``dv/model/bzt_sketch_ref_pkg.sv``
-     - sketch predictor
-     - The four sketch rows of the Interface specification (section Admission
-       and replacement), with each tenant's region, the H3 matrices of
-       ``bzt_pkg``, conservative update on lookups, estimates read by updates
-       and victims, and halving at the end of each aging window. A lookup
-       that completes a window returns its estimate halved, because a miss
-       compares it with its victim's on the halved scale. The halving is
-       taken at once, so the predictor holds only while the tenant's
-       previous sweep has finished.
-
-The harness also checks that every ready, valid and credit output is low
-while ``rst_ni`` is low, and stops a test with an error when its cycle
-watchdog expires. A test prints ``tb_<name>: PASS`` only when every check
-passed and every accepted request was answered.
-
-A test starts with the harness task ``setup``, which resets the block, sets
-the default hosts and gives each tenant one table. The steps that several
-tests share are harness tasks too, so that a change of timing is made in one
-place:
-
-.. list-table:: Shared harness tasks
-   :header-rows: 1
-
-   * - Task
-     - What it does
-   * - ``drain``
-     - waits until every request is answered, then 300 cycles (``settle``)
-       for the retirements and writes that follow the last response
-   * - ``read_counter``, ``expect_delta``
-     - read a counter of a tenant, and fail when it moved by other than the
-       expected amount since an earlier reading
-   * - ``sum_counter``, ``clear_counters``, ``set_way_masks``
-     - sum one counter over every tenant, clear every counter, and write one
-       way mask to every tenant
-   * - ``fixed_memory``
-     - gives the memory one fixed latency with AR always ready, and AW and W
-       as well where the test writes back
-   * - ``fill_every_way``
-     - places a dirty row in every way of every set and waits for the fill
-   * - ``key_of``
-     - the key of a table's row, as the reference model takes it
-
-Two includes hold the parts of a test module that are processes: the count
-of AW handshakes per row (``dv/tb/bzt_aw_count.svh``) and the counting and
-start-up of the two miss bandwidth tests with dirty victims
-(``dv/tb/bzt_miss_stream.svh``). They stand where the tests had them, because
-the random streams of a module's processes depend on their order. The port
-connections of both tops, the memory model, the host port and the APB master
-are macros in ``dv/tb/bzt_tb_ports.svh``, shared by the harness and
-``tb_gate_reset``. The gate-level file lists (``dv/tb/gate_train.f`` and
-``dv/tb/gate_infer.f``) define ``BZT_NETLIST``, which makes the harness
-instantiate the netlist without size parameters and stop unless
-``BZT_LAYOUT`` is also defined.
-
-Pooling engine harness
-~~~~~~~~~~~~~~~~~~~~~~
-
-The pooling engine has a harness of its own, ``tb_pool_top``
-(``dv/pool/tb/tb_pool_top.sv``), built the same way. It instantiates
-``bzt_pool_train_top``, or ``bzt_pool_infer_top`` where the file list
-defines ``BZT_POOL_INFER``, with the row-server model, the stream drivers and
-an APB master, and its tests instantiate it as ``tb`` unless
-``BZT_SHARED_HARNESS`` is defined. Every test waits in ``tb.start()`` unless
-``+test=`` names it, so the engine's tests of one file list
-(``dv/pool/tb/train.f``, ``train_layout.f``, ``infer.f`` and
-``infer_layout.f``) also share one build. The port connections of the
-engine's two tops are macros in ``dv/tb/bzt_tb_ports.svh`` too, shared with
-the system harness ``tb_pool_sys`` (``dv/pool/sys``), which drives the engine
-into the cache. The row-server model is connected by the cache's host port
-macros, and both harnesses connect their APB masters by the cache's APB
-macro, which takes a prefix for the engine's register signals in
-``tb_pool_sys``. The request ready of the engine is connected by each harness
-itself, because the cache has none and ``tb_pool_sys`` holds it high.
-Besides its own responses, the row-server model
-(``dv/pool/tb/bzt_pool_server.sv``) can place beats on the response port
-that answer no request, each held until it is taken or offered for one cycle
-only, between its responses or in the first cycle after reset. The tests of
-stray responses use them. The review tests of the engine
-(``tb_pool_review_*``) include an environment of their own
-(``dv/pool/review/pool_review_env.svh``) that holds the engine inside each
-test module, selected by ``POOL_INFER``. They are tops of their own and
-share no build.
-
-The gate-level file lists of the engine (``dv/pool/tb/gate_train.f`` and
-``dv/pool/tb/gate_infer.f``) define ``BZT_NETLIST`` and ``BZT_LAYOUT``, so
-that ``tb_pool_top`` instantiates the synthesized netlist without size
-parameters, on one line that the port check of ``make pnr`` reads. They
-build ``tb_pool_rows`` and ``tb_pool_gate_reset``. The reset test starts the
-netlist from an unknown state, holds reset for 8 cycles, checks that every
-valid, ready, credit and interrupt output, ``pready_o`` and ``pslverr_o``
-are known in reset and for 200 cycles after it, and that the valid, ready
-and credit outputs and ``pready_o`` are low in reset, and then reads the
-identification register. Both tests passed on the synthesized netlists of
-both tops at the layout size (``make pnr-gate-pool_train pnr-gate-pool_infer``,
-commit ff2879b, seed 1), and the routed netlists were proved equal to the
-RTL (Synthesis, section Layout results).
-
-``dv/run_tests.py`` keeps the harnesses in one table (``HARNESSES``) of six
-rows: the cache's ``tb_top``, the pooling engine's ``tb_pool_top`` and
-``tb_pool_sys``, the Adagrad engine's ``tb_ada_top`` and ``tb_ada_sys``
-(Adagrad engine, sections Engine harness and System test), and the
-environment of the pooling engine's review tests. Each row gives the blocks
-the harness instantiates, the define that selects the inference top (none
-for the Adagrad engine, which has one top), the defines of a stand-in block,
-the harness's cover point module and the name of its shared builds
-(``harness_*`` for the cache, ``pool_harness_*`` for the pooling engine and
-``ada_harness_*`` for the Adagrad engine). The two system harnesses and the
-review environment are part of each test's own top, so they have no cover
-point module and share no build. Test runs, coverage builds and the random
-start state all read the harness from it.
-
-Generated inputs
-----------------
-
-The files in ``dv/tests/cases/`` are written from fixed seeds with NumPy and
-ml_dtypes. ``dv/gen/gen_traces.py`` writes the cache's files, and
-``dv/pool/gen/gen_pool_cases.py`` and ``dv/pool/gen/gen_pool_sys.py`` the
-pooling engine's. Run a generator from the repository root, for example with
-``python3 dv/gen/gen_traces.py``. Each file names its generator in its first
-lines. ``make cases`` runs every generator into the build folder and compares
-what they write with ``dv/tests/cases/``.
-
-.. list-table:: Generated files
-   :header-rows: 1
-
-   * - File
-     - Contents
-   * - ``fp_vectors.hex``
-     - FP32 and BF16 addition vectors (specials, subnormals, exact ties) with
-       the NumPy float32 and ml_dtypes bfloat16 sums
-   * - ``pay_fp32.hex``, ``pay_bf16.hex``
-     - 32 update payload rows in each format
-   * - ``zipf_trace.hex``, ``zipf_image.hex``
-     - 3,000 requests with Zipf-distributed rows (exponent 1.2) over an FP32
-       table of 4,096 rows, 15 percent updates, and the expected image of every
-       updated row after accumulation in trace order
-   * - ``scan_trace.hex``, ``scan_image.hex``
-     - 1,600 requests scanning 768 rows of a BF16 table with a hot set of 16
-       rows that takes every update, and its expected image
-   * - ``pool_mul.txt``
-     - 1,241 FP32 products: every pair of 27 special values, 64 products
-       that lie halfway between two FP32 values, 192 that underflow or
-       overflow and 256 random pairs (``gen_pool_cases.py``)
-   * - ``pool_narrow.txt``
-     - 263 roundings of FP32 to BF16: the special values, 96 ties at the
-       BF16 rounding point, 12 values near overflow, among the subnormals and
-       among the NaNs, and 128 random values (``gen_pool_cases.py``)
-   * - ``pool_fwd.txt``
-     - 62 forward bags in FP32 and BF16, each with its weights, rows and
-       pooled row: special values and weights, cancellation to zero,
-       opposite infinities, subnormals, ties in the products and sums,
-       overflow, and random bags of 1 to 64 entries (``gen_pool_cases.py``)
-   * - ``pool_bwd.txt``
-     - 52 backward payloads in FP32 and BF16, each a weight and a gradient
-       row with the payload row that results (``gen_pool_cases.py``)
-   * - ``pool_sys_train.txt``, ``pool_sys_infer.txt``
-     - bag traces with Zipf-distributed rows (exponent 1.1) over three tables
-       of tenant 2, with every gradient row, every pooled row and the image of
-       every updated row after the trace: 320 bags (128 backward, 8,316
-       entries, 774 rows updated) for the training top and 240 forward bags
-       (5,649 entries) for the inference top (``gen_pool_sys.py``)
-   * - ``ada/*.txt``
-     - cases of the Adagrad engine, written by their own generators (see
-       Adagrad engine, sections Case files and System test)
-
-Running the tests
------------------
-
-``make test`` runs every test listed in ``dv/tests.txt`` on its seeds and
-writes one log per run under ``build/test``. To run one test, give its top, its
-file list and the C model to the simulator, for example with the command in
-``SIM_CMD`` of the tool settings::
-
-    $(SIM_CMD) -f dv/tb/train.f dv/model/bzt_ref_fp.c --top tb_rows --seed 1
-
-Use ``dv/tb/train_layout.f`` or ``dv/tb/infer.f`` for the other builds. The
-data error, corner case and implementation review tests are compiled from
-``dv/tb/train_directed.f`` and ``dv/tb/train_directed_layout.f``, which add
-them and the backdoor's include folder to the training lists, and
-``tb_data_errors`` also from ``dv/tb/infer_directed.f``. Every
-test draws its random choices from the seed, so a failing seed repeats.
-
-Every test whose harness is ``tb_top`` with the block in it (full size, layout
-size and inference) starts the block from a random register state drawn from
-the test's seed. ``dv/run_tests.py`` adds the simulator options for this, from
-``SIM_RANDOM_STATE_OPT`` of the tool settings, with the seed and the block's
-module (``bzt_train_top`` or ``bzt_infer_top``) filled in. The module is taken
-from the file list, and a file list that names the harness without the module
-stops the run. Set ``SIM_RANDOM_STATE_OPT`` to an empty string to run from the
-simulator's default state. The unit tests and the harness self-tests against
-the uncached stand-in run without it. The pooling engine's harness tests and
-its review tests start the engine the same way, with ``bzt_pool_train_top``
-or ``bzt_pool_infer_top`` as the module (see Pooling engine harness). Under ``make verilate`` every register
-starts random in any case. Assertions stay on in every test, because no test
-defines ``SYNTHESIS``.
-
-``make test`` starts one run a core (``TEST_JOBS``, from ``nproc``) and
-prints each run as it ends with its wall and CPU time. Because the runs
-already fill the cores, each run simulates and builds on one thread
-(``SIM_RUN_OPT`` of the tool settings). On two otherwise idle cores this
-took ``tb_reset`` from 9.0 to 7.3 CPU seconds and ``tb_shares`` from 31.8
-to 26.6. Every run compiles its own design. The simulator can run many runs
-from one compile only when they load no C code, and every harness test loads
-the C reference model. In a trial of its batch mode on a small design with
-one imported C function, each run was compiled again. The wall and CPU time
-of each run are written to
-``build/test/times.txt``. The next run of ``make test`` starts its longest
-runs first by it, and ``make coverage`` orders its runs by it. Without the
-file, as in CI, the stress runs start first, then the other harness tests
-and the unit tests last.
-
-A run that has not ended after 1,800 s of wall-clock time (``--timeout``) is
-stopped and fails. This limit only catches a stuck process: the longest run,
-``perf_isolation``, took 97 s on an idle core, and the cycle watchdog of the
-testbench is what decides that a test hangs.
-
-Tests
------
-
-.. list-table:: Top-level tests
-   :header-rows: 1
-
-   * - Test
-     - Stimulus
-     - Checks beyond the scoreboard
-   * - ``tb_rows``
-     - Lookup and update hits and misses in FP32 and BF16, update payloads
-       with infinities, NaNs and subnormals, back-to-back lookups and updates
-       merging into a pending miss, then 3,000 random requests from four
-       tenants with random backpressure, a flush of everything and more
-       traffic
-     - memory image equals the model after the flush
-   * - ``tb_review_rmw``
-     - Update then lookup of a resident row in consecutive slots, and a
-       random mix of 60 percent updates over six rows per table
-     - memory image after flush
-   * - ``tb_review_victim``
-     - An update and lookups of a reserved victim, swept across the cycles
-       around its MSHR's retirement (one way in the mask, memory latency 100)
-     - memory image after flush
-   * - ``tb_review_wbread``
-     - A dirty row evicted by a one-way mask, looked up from the write-back
-       buffer, dropped, and looked up again while its write awaits a B held
-       300 to 400 cycles
-     - no AR overlaps the write, image after flush
-   * - ``tb_review_wbfwd_error``
-     - Two dirty rows evicted by a one-way mask with WREADY low, first a row
-       of another set, whose four beats fill the W queue and the W register
-       slice, then the row under test, whose beats stay in its write-back
-       entry. An update, a lookup, or an update and a lookup of the row
-       follow and are copied from the entry. W is released 8 to 56 cycles
-       after the request, and B returns SLVERR for the row 1 or 21 cycles
-       after its last W beat. Tenant 0 has an MSHR cap of 1
-     - the copied requests answered with the row (the merged lookup may
-       also get POISON), a ``WRITE`` error logged for the row, POISON for the
-       key until a poison clear, a fresh miss of the tenant's table answered
-       with data, the row after the clear, image after flush. Every round
-       must reach the case: the first copied request is answered OKAY, the
-       row's B error comes after it was accepted, and eight W beats precede
-       that B (``MEASURE wbfwd_error_copied_rounds``)
-   * - ``tb_review_fillbuf``
-     - 600 update misses, each followed by an update, a lookup and an update
-       of the same row back to back, over four tenants with interleaved R
-     - RREADY never low, image after flush
-   * - ``tb_model_cases``
-     - The directed cases of the protocol models that can be reached from the
-       ports: a rejected update written back and looked up while B is held,
-       the same with an error on B, a clear of a poisoned key with a clean
-       copy resident, flush, update, flush and evict, and a second lookup
-       swept around the retirement of the first
-     - one AR per fill in the last case, image after flush
-   * - ``tb_maint``
-     - Random traffic with 60 to 70 percent updates, a flush of everything,
-       an invalidate of everything, and a flush while traffic arrives
-     - image after each command, and rows read back after invalidate
-   * - ``tb_decerr``
-     - Lookups and updates to a disabled table, to a table of another
-       tenant, one row past the row count and at the largest row index, then
-       the same tables enabled and disabled again
-     - ``DECERRS`` of the tenant
-   * - ``tb_fill_error``
-     - SLVERR on every fill of ten rows, one SLVERR or DECERR fill with merged
-       lookups and updates, and an error on B during a table flush followed
-       by ``POISON_CLEAR``
-     - ``ERR_STATUS`` and ``ERR_ROW`` for the fill error and the write error
-   * - ``tb_poison_window``
-     - A key of one table poisoned by a failed flush, then ``POISON_CLEAR``
-       of the table, and after its walk a dirty row of the table evicted by a
-       one-way mask with SLVERR on its B. Once with a table clear and the B
-       after the done, once with a clear of all and the B before the done,
-       each followed by a second clear
-     - the earlier key reads HBM's copy after the first clear, the late key
-       answers POISON until the second clear, ``ERR_STATUS`` and ``ERR_ROW``,
-       image after flush
-   * - ``tb_reset``
-     - Reset asserted between clock edges in mid-traffic, three times, with a
-       request presented through reset so that it is taken in the first cycle
-       after it
-     - outputs low in reset, the first request answered with DECERR because
-       the descriptors are reset, image after flush
-   * - ``tb_reset_writes``
-     - Dirty rows of every tenant, then a flush of everything written
-       without waiting and misses of every tenant behind it, with B latency
-       300 to 400 cycles. Reset once at least four writes, one read and one
-       response are outstanding, with a request presented through reset.
-       Two rounds
-     - ``MAINT_STATUS``, ``MAINT_DONE`` and ``IRQ_STATUS`` zero after reset,
-       the first request answered with DECERR, rows read back from HBM,
-       image after flush
-   * - ``tb_quota_caps``
-     - One tenant with an MSHR cap of 2 missing beside another tenant, then
-       with a write-back cap of 1 and a one-way mask, clean misses evicting
-       its dirty rows in six sets, three rounds. Read latency 200 to 300
-       cycles, B latency 300 to 400
-     - at most 2 reads of the tenant's table outstanding, and 2 reached, at
-       least one write of its rows, image after flush
-   * - ``tb_credit_errors``
-     - One tenant driven directly at the ports. A ninth payload while eight
-       are held, then the updates that take the held ones. A lookup while
-       the queue holds 16 updates without payloads. A request and the first
-       beat of a payload in one cycle while both are full (response cap 2,
-       no response credits). At the layout size, a request and a payload of
-       tenant 4. Then 300 response credits granted to an idle tenant and 300
-       lookups sent without more
-     - ``ERR_STATUS``, ``ERR_ROW``, ``ERR_COUNT`` and ``irq_o`` for each
-       case, ``NO_CREDIT`` logged over ``NO_PAY_CREDIT`` with overflow, one
-       credit pulse per request and per payload, the dropped payload applied
-       to no row, exactly 255 responses started, image after flush
-   * - ``tb_trace``
-     - The Zipf trace on tenant 0 and the scan trace on tenant 1, with
-       disjoint way masks and random backpressure
-     - image after flush equals the NumPy image bit for bit, and rows never
-       updated keep their contents
-   * - ``tb_data_errors``
-     - Bits flipped through the backdoor. One flipped bit (data or check
-       byte) under a lookup hit in each beat, a flush and an update hit.
-       Two flipped bits in each beat under a lookup hit (response ready
-       always and 40 percent of cycles), an update hit, a chain of three
-       updates and a lookup in consecutive slots, a dirty victim's write-back,
-       a flush, and a request of a dirty victim swept in 2-cycle steps across
-       its eviction. Then one tenant's writes fail on B until its poison share
-       is full and its table is poisoned, while another tenant updates,
-       flushes and has its own write error
-     - ``ECC_CORRECTED``, ``ERR_STATUS``, ``ERR_ROW``, ``ERR_COUNT``,
-       ``IRQ_STATUS`` and ``irq_o`` after every case, ``HITS``, ``MISSES``
-       and ``ADMITS``, no AW and no memory write of a row with an
-       uncorrectable word, POISON until ``POISON_CLEAR`` and memory's copy
-       after it, the row unchanged once a dropped update's word is repaired
-   * - ``tb_corner_wb_update``
-     - A dirty row evicted through a one-way mask, then an update of the row
-       swept in 8-cycle steps from before the eviction to after its B (B
-       latency 250 to 350 cycles), followed by lookups, then the same with
-       random latencies
-     - the row was written back, image after flush
-   * - ``tb_corner_way_mask``
-     - Sixteen dirty rows fill one set, the mask shrinks to ways 3:0, new
-       rows of the tenant miss into the set, a flush, more updates, then a
-       second tenant allowed ways 15:4 misses into the set
-     - through the backdoor, each dirty row in the lowest free way and every
-       new row inside its tenant's mask. ``HITS`` and ``MISSES`` for the
-       rows in removed ways, which are written back once by the flush and
-       again on eviction, image after flush
-   * - ``tb_corner_fill_merge``
-     - SLVERR or DECERR on the fill of ten groups of merged lookups and
-       updates, a failed fill whose victim is dirty, and a second lookup
-       swept in 4-cycle steps across a failed fill
-     - ``ERR_STATUS``, ``ERR_ROW`` and ``ERR_COUNT`` once per fill,
-       ``MISSES`` one per group and again after the failure, the row not
-       placed and not written, the dirty victim still in way 0 and not
-       written, image after flush
-   * - ``tb_corner_flush_updates``
-     - A stream of updates and lookups to 24 rows in four sets with two
-       allowed ways, and eight flushes and invalidates of the table written
-       while the stream runs
-     - at each completion, every row in memory holds its value after all
-       updates accepted before the command, or a later value of its history
-   * - ``tb_review_impl``
-     - Hits and updates on flushed rows, then 400 dirty evictions through one
-       way. A lookup that misses behind the second write of its key while
-       the first write fails on B, and a lookup queued in each cycle from 15
-       before to 10 after the failing B of its key's write. Dirty evictions with AWREADY low for 100
-       cycles and WREADY high. A flush of all written while a stalled
-       tenant's flush waits
-     - the traffic drains, POISON for the held lookups, W beats ahead of
-       their AW, ``PSLVERR`` and ``MAINT_STATUS.refused`` for the refused
-       command, image after flush
-   * - ``tb_perf_hit``
-     - 16 lookups of resident rows one at a time, then 20,000 lookups of 64
-       resident rows
-     - ``MEASURE hit_latency_cycles`` (limit 12) and
-       ``MEASURE hit_port_utilisation`` (target 0.95)
-   * - ``tb_perf_miss``
-     - 6,000 lookups of distinct rows spread over every tenant, memory
-       latency fixed at 150 cycles
-     - ``MEASURE miss_read_bandwidth`` (target 0.90)
-   * - ``tb_shares``
-     - Four tenants at weights 4:2:1:1 looking up distinct rows continuously,
-       memory latency 150 cycles, read bytes counted over 100,000 cycles
-     - ``MEASURE share_tenant<t>``, each within 5 percent of its share
-   * - ``tb_perf_update_miss``
-     - Every way filled with a dirty row, then 6,000 update misses of
-       distinct rows spread over every tenant, memory latency fixed at 150
-       cycles. Each row is first looked up once with an empty way mask, so
-       that its sketch estimate can beat a dirty victim's
-     - ``MEASURE update_miss_read_bandwidth`` (target 0.90) and
-       ``update_miss_write_bandwidth``, one read and one write per miss, the
-       ``MISSES`` and ``WB_BYTES`` counters, image after flush
-   * - ``tb_perf_mixed_miss``
-     - Every way filled with a dirty row, then 6,000 misses of distinct rows
-       over every tenant, lookups and updates taking turns, memory latency
-       fixed at 150 cycles. Each row is first looked up once with an empty
-       way mask, as in ``tb_perf_update_miss``
-     - ``MEASURE mixed_miss_read_bandwidth`` (target 0.90) and
-       ``mixed_miss_write_bandwidth``, one read per miss, at least one write
-       per update, the ``MISSES`` and ``WB_BYTES`` counters, image after flush
-   * - ``tb_perf_merge_miss``
-     - One tenant sends eight requests to each of 384 rows, updates and
-       lookups taking turns (the first an update on even rows and a lookup on
-       odd rows), memory latency fixed at 150 cycles, so that every request
-       after the first merges into the row's MSHR. The other tenants have no
-       reserved response rows
-     - ``MEASURE merge_cycles_per_waiter`` (mean cycles between the first and
-       last response of a row, over seven), ``merge_last_r_to_last_response_cycles``
-       and ``merge_response_rate`` (responses per cycle, at most 0.25 by the
-       slot), one read per row, image after flush
-   * - ``tb_perf_update_shares``
-     - Every way filled with dirty rows, then four tenants at weights 4:2:1:1
-       sending update misses continuously, memory latency 150 cycles, read
-       bytes counted over 100,000 cycles
-     - ``MEASURE update_share_tenant<t>``, each within 5 percent of its share,
-       image after flush
-   * - ``tb_perf_writeback``
-     - W held while a flush of everything fills the write-back buffer with
-       16 dirty rows of eight tenants, then released. Then every way filled
-       with a dirty row and the same done for a flush of all 4,096 rows.
-       Memory latency 150 cycles, W ready high once released
-     - ``MEASURE writeback_w_use_backlog`` and ``writeback_w_use_flush``, W
-       beats over the cycles from the first to the last. No idle W cycle
-       between the 16 queued writes
-   * - ``tb_perf_isolation``
-     - A Zipf tenant (exponent 1.0 over 262,144 rows, ways 7:0) alone for
-       131,072 lookups, then a scanning tenant on ways 15:8 starts. Both age
-       every 8,192 lookups in sketch regions of their own. Each window holds
-       32,768 lookups drawn from equal slices of the distribution with a
-       fixed seed
-     - ``MEASURE isolation_hit_rate_change`` between the window just before
-       the scan and the window with it (limit 0.01). The hit rate is the
-       change of ``HITS`` read over APB divided by the lookups of the window,
-       so merges count as misses
-   * - ``tb_infer_lookup``
-     - Inference top: miss, merge and hit on every tenant, decode errors, and
-       4,000 random lookups with a failing row and backpressure
-     - scoreboard only
-   * - ``tb_iso_admission``
-     - Directed requests of single tenants through a one-way mask, each sent
-       alone: a row looked up more often than the victim, a one-touch row,
-       four updates of a row and then a lookup of it, and a lookup that ties
-       with the victim. A tenant with an aging window of 10 lookups, over two
-       windows. The second window ends on a miss whose estimate and its
-       victim's are both 3, and so both 1 after the halving. A tenant whose
-       one-word region sits beside that of a tenant making 120 lookups. Then
-       16 hot rows in two ways of eight sets, looked up six times over alone
-       and six times with a fresh one-touch row of the same sets after each
-       hot lookup
-     - each step's change of ``HITS``, ``MISSES``, ``ADMITS`` and ``REJECTS``
-       equals the sketch predictor's, and each decision equals the one
-       worked out by hand for the sequence. The miss that ends the second
-       window is rejected. Every hot lookup hits in both phases and
-       ``REJECTS`` counts every scan row.
-       ``MEASURE scan_hot_hit_rate_alone`` and ``scan_hot_hit_rate_with_scan``
-   * - ``tb_iso_quota``
-     - A flooding tenant (MSHR minimum 4, cap 24) with an empty way mask looks
-       up fresh rows against a 400-cycle memory while a quiet tenant
-       (minimum 8) misses every 300 cycles. Then the flood's cap is raised to the pool, then the flood
-       grants no response credit (response cap 16), then AW is held off with
-       the flood's write-back cap at 4 and the quiet tenant's minimum at 2
-     - the flood's reads outstanding never exceed its cap and reach it, or
-       reach exactly the MSHRs not owed to other minimums. Its response rows
-       reach their cap and no more. Each quiet miss stays within the
-       isolation bound over its largest miss alone. With AW held off the flood makes at most its MSHR cap plus its
-       write-back cap plus four reads (four entries can drain their W beats
-       ahead of AW, two of them with their AW in the AW register slice), and the quiet tenant's two changed rows retire into its
-       reserved entries, so its lookups of them count as misses and do not
-       merge. ``RREADY`` never low, image after flush
-   * - ``tb_iso_stall``
-     - A first tenant streams 2,000 lookup hits and then 16 misses, and the
-       first and a second tenant stream 2,000 hits together. Each runs alone
-       and while a third tenant is stalled, first without response credits
-       (48 lookups queued, response cap 16) and then on an update whose
-       payload is held back. A flush of the stalled tenant and one of a
-       running tenant are written in each stall
-     - the first tenant's hit stream takes at most the cycles it took alone
-       plus the isolation bound, and each of its hit and miss latencies
-       stays within its largest alone plus the bound. The stream of both
-       tenants is measured with no bound. The stalled tenant holds exactly
-       its response cap. The running tenant's flush completes while the
-       stalled tenant's waits, and completes once the stall ends.
-       ``RREADY`` never low, every response checked after the stall
-   * - ``tb_iso_wbfull``
-     - With AW held off, 24 update misses of a filling tenant whose changed
-       rows need entries fill the buffer. The filler has a write-back
-       minimum of 1 because it sends updates, and every other tenant has 0.
-       A lookup of another tenant whose victim is the filler's dirty row is
-       then sent twice, AW is released, and the row is looked up twice more
-     - both lookups with the buffer full miss, are admitted and answered
-       within the isolation bound, so the row was not placed and the fill did
-       not wait. After the drain the row is placed on its next miss and then
-       hits. ``WB_BYTES`` adds 256 per written row, charged to the tenant
-       whose miss caused it, also for the filler's row evicted by the other
-       tenant
-   * - ``tb_iso_counters``
-     - An update whose payload arrives 500 cycles after it, two tenants'
-       back-to-back hit streams, and 3,000 random hits, misses and decode
-       errors while ``HITS``, ``MISSES`` and ``DECERRS`` are each cleared
-       once and ``HITS`` is read 30 times
-     - ``STALLS`` rises by the cycles from the request to the last payload
-       beat, within one cycle less and four more (the block sees a payload
-       one to three cycles after its last beat). It does not rise for heads
-       that only wait for a slot or lose the round robin. Reads under traffic
-       never decrease. A cleared counter ends between the events accepted
-       after the clear and the events not answered before it
-   * - ``tb_iso_hit_miss``
-     - One tenant, each step drained before the next: 24 misses into free
-       ways of 24 sets, two lookups of each, a lookup miss followed by two
-       lookups and an update miss followed by a lookup and an update (all
-       merged), 8 update hits and 8 requests answered DECERR. Then, on one
-       way, a row looked up 16 times against a newcomer looked up twice, and
-       a dirty row evicted with AW held off for 2,000 cycles and then looked
-       up. A flush of the table follows. Last, with an MSHR cap of 1, a dirty
-       row is evicted the same way and its write fails on B while an update
-       and a lookup of it wait, and then a fresh row is looked up
-     - ``HITS``, ``MISSES``, ``ADMITS``, ``REJECTS``, ``WB_BYTES`` and
-       ``DECERRS`` change by exactly the counts of each step, and the sketch
-       predictor agrees with each intended admission decision
-   * - ``tb_iso_reprogram``
-     - Four tenants missing continuously at a 150-cycle memory. Weights are
-       written as 4:2:1:1 and then 1:1:4:2, each followed by 300 cycles to
-       settle (two memory latencies) and 100,000 cycles of measurement. Then
-       every way of eight sets holds a dirty row of one tenant, whose mask
-       shrinks to ways 7:0 under lookups and updates, a second tenant takes
-       ways 15:8, and the first tenant's new rows are looked up nine times
-       each so that they beat the second tenant's estimates
-     - ``MEASURE reprogram_<first|second>_share_tenant<t>``, each within 5
-       percent of its share. Every row of the second tenant resident before
-       the first tenant's misses still hits after them, and the image after
-       the flush keeps every update
-   * - ``tb_stress``
-     - At least 50,000 accepted requests a seed from every tenant, in two
-       reset epochs, described below
-     - scoreboard, memory image after each maintenance command and after
-       the final flush, counters at the end of each epoch, registers at
-       their reset values after the reset
-
-The ``tb_iso_*`` tests are built from ``dv/tb/isolation.f`` and
-``dv/tb/isolation_layout.f``, which add the tenant monitor, the sketch
-predictor and the tests to the training lists, and each runs at full and at
-layout size.
-
-Pooling engine tests
-~~~~~~~~~~~~~~~~~~~~
-
-The pooling engine's tests stand in ``dv/tests.txt`` after the cache's and
-ahead of the Adagrad engine's, in four groups: unit tests, review findings,
-the model's self-test with the engine tests and targets, and the system
-tests, in which the engine drives the cache. The table below gives the tests
-of the first cycle, the tenant cut and the gradient rows a row of their own,
-although they stand in the third group. The tests run with the cache's tests
-in ``make test``. To run them alone, give their pattern::
-
-    make test TESTS='pool_*'
-
-.. list-table:: Pooling engine groups of ``dv/tests.txt``
-   :header-rows: 1
-
-   * - Group
-     - Entries
-     - Runs
-     - Tests
-   * - unit tests
-     - 18
-     - 44
-     - csr and cmd (both variants), issue (full, layout and inference
-       size), scale, the multiply and narrowing lanes, out, the lane chain,
-       mac, and rob at full size, layout size, a ring of four and with a
-       tenant cut (``+tenant_cut``)
-   * - review findings
-     - 15
-     - 22
-     - one test for each of the review findings P1 to P5, at full size,
-       layout size and on the inference top where the finding applies
-   * - model self-test, engine tests and targets
-     - 14
-     - 20
-     - the reference model's self-test, the engine tests ``tb_pool_rows``,
-       ``tb_pool_stress`` and ``tb_pool_reset`` on both tops, and the
-       measurements of response-port use at 20 and 400 cycles, payload-port
-       use, output latency and one-entry bags
-   * - first cycle after reset, tenant cut and gradient rows between
-       entries
-     - 10
-     - 16
-     - ``tb_pool_first_cycle`` on both tops and at the layout size, and on
-       both tops with credit pulses of the engine's own tenant
-       (``+own_credit``), ``tb_pool_tenant_cut`` on both tops and at the
-       layout size, and ``tb_pool_grad_between`` on the training top at full
-       and layout size
-   * - system tests
-     - 6
-     - 10
-     - ``tb_pool_sys_train`` and ``tb_pool_sys_infer`` with the cache at the
-       layout size and the engine's ring at 128 and at 32 slots, and with
-       the cache at full size
-
-The tests of the first cycle, the tenant cut and the gradient rows close
-the gaps that the design review table left in rows P1, P3 and P4 (Design
-review, section Pooling engine). Each test drives the engine in its harness
-and checks every request, payload beat and output beat against the reference
-model.
-
-.. list-table:: Engine tests of the first cycle, the tenant cut and the gradient rows
-   :header-rows: 1
-
-   * - Test
-     - Stimulus
+     - Behaviour
      - Checks
-   * - ``tb_pool_first_cycle``
-     - 13 rounds (12 in the inference top), each a reset in mid-traffic with
-       a response under way, a payload half sent, the output stopped for
-       3,000 cycles or a gradient row half taken, followed by transfers in
-       the first cycle after reset: an APB access (``STATUS`` read,
-       ``FORMAT_LO``, ``CTRL`` or ``TENANT`` write), an index entry, a
-       gradient beat, a response beat (offered for one cycle, held, or of
-       another tenant) and credit pulses of the other tenants, each alone
-       and then together
-     - the APB setup, wait and access cycles, no entry taken before
-       ``CTRL.enable``, the gradient beat and a held response beat taken in
-       the second cycle, a held beat of the engine's tenant dropped and
-       logged as ``RSP_TAG``, ``STATUS``, the register written, ``ERR_COUNT``
-       and the log, then the traffic that follows, the counters and the log
-       against the model
-   * - ``tb_pool_first_cycle`` with ``+own_credit``
-     - three of the rounds above with a pulse on the engine's own bit of
-       ``req_credit_i`` and ``pay_credit_i`` in the first cycle
-     - as above, with the credits held at their start values. The engine's
-       credit assertions fire, so both entries are listed in
-       ``dv/known_failures.txt``
-   * - ``tb_pool_tenant_cut``
-     - 15 tenant changes of an idle engine, three of each case: an
-       old-tenant response cut after two beats and never ended, the same
-       ended by its last beats after the write, a new-tenant response begun
-       before the write and ended after it, both at once, and old-tenant
-       credit pulses after the write
-     - one ``RSP_TAG`` for each response of the engine's tenant taken up
-       where it stood, nothing for beats of another tenant, ``ERR_COUNT``
-       and the log, the engine idle with every credit, then the new tenant's
-       traffic against the model
-   * - ``tb_pool_grad_between``
-     - 26 bags, 24 of them backward bags of 9 to 200 entries whose rows the
-       gradient source sends 3 to 2,000 cycles after the bag's first entry
-       is offered: single bags, bags back to back and around forward bags,
-       entries with gaps, and output and row-port backpressure with a row
-       server at 20 to 400 cycles
-     - that entries of every backward bag were taken both before and after
-       its row, every payload and output against the model, the counters,
-       and the engine idle at the end
+   * - ``dv/tb/bzt_axi_mem.sv``
+     - Sparse image of 64-byte lines (an unwritten line is a fixed function
+       of its address), fixed or random latency (80 to 400 cycles by
+       default), R beats of different IDs interleaved, B out of order, 64
+       reads and 64 writes outstanding, random AR, AW and W ready, SLVERR or
+       DECERR by address range or once at an address
+     - burst fields, ID reuse, WLAST and strobes, and the rules of the
+       Interface specification, sections Memory port and Reset
+   * - ``dv/tb/bzt_host.sv``, ``dv/tb/bzt_host_port.sv``
+     - One host per tenant with 16 request and 8 payload credits, requests
+       and payloads in order, response credits at a random rate, payloads
+       held back at random or started before their request. The port picks
+       one request and one payload beat a cycle and drives a random
+       ``rsp_tready_i``
+     - Interface specification, sections Request and credits and Responses.
+       A response credit granted in the cycle a response starts counts for
+       it, and ``pay_tready_o`` may be low in the first cycle after reset
+   * - ``dv/tb/bzt_apb.sv``
+     - APB4 master: write, read, write expecting ``PSLVERR``, helpers for
+       descriptors, masks, weights, counters and maintenance, and ``abort``
+       for a transfer cut short by reset
+     - none
+   * - ``dv/tb/bzt_data_backdoor.svh``
+     - finds the way holding a row by its value and flips chosen bits of one
+       72-bit word in the data RAM's flop model (Microarchitecture, section
+       RAMs)
+     - stops a build with RAM macros
+   * - ``dv/tb/bzt_tenant_monitor.sv``
+     - per tenant, the reads outstanding, read bytes, response rows held and
+       each response's latency to its first beat. A response is a miss when
+       an AR of its row follows the request, and its latency less the memory
+       time (AR handshake to last R beat) is what the block adds
+     - none
+   * - ``dv/tb/bzt_stub_train.sv``
+     - a behavioural training top serving each request from memory, for the
+       harness self-tests
+     - none
 
-The rules of the reorder ring and the gradient buffer (section Pooling
-engine rules) are bound into every one of these tests that builds rob or
-cmd, and into the system tests.
-
-The engine's expected values come from the shared C routine
-(``dv/model/bzt_ref_fp.c``). The unit tests compare it, operand by operand,
-with the independent paths of ``dv/pool/model/bzt_pool_ref_fp.c``: the
-product taken exactly in double and rounded once, the product in integers
-alone, and the rounding to BF16 by the distances to both neighbours. That
-file also holds the operand classes that the tests count (ties, subnormal
-and overflowing products) and a check of the host's rounding mode. The
-model's self-test ``tb_pool_ref_self`` checks every path against the NumPy
-and ml-dtypes case files.
-
-``make BUILD=build/pool_ci test TESTS='pool_*' TEST_JOBS=3`` on three of the
-machine's cores (``taskset -c 2-7``, shared with other work) passed all 86
-runs in 37 s of wall time and 109 CPU seconds, and an earlier pass of the
-same runs, before the engine's tests started from a random state, took 145
-CPU seconds. The longest run, ``pool_perf_fwd_slow``, took 4.6 CPU seconds.
-With the tests of the last group, ``make BUILD=build/pool_all test
-TESTS='pool_*' TEST_JOBS=2`` on commit 5c87dac, on cores shared with other
-work (load about 30), ran 112 runs, the system tests included: 109 passed,
-and the three runs of ``pool_first_cycle_own_credit`` and
-``pool_first_cycle_own_credit_infer`` failed as listed in
-``dv/known_failures.txt``. It took 300 s of wall time and 370 CPU seconds,
-and gave the same measurements. The measurements were:
-
-.. list-table:: Pooling engine measurements of ``make test``
-   :header-rows: 1
-
-   * - Measurement
-     - Target
-     - Result
-     - Test
-   * - response-port use, 20,000 rows, 20-cycle row server
-     - at least 95%
-     - 100%
-     - ``pool_perf_fwd``
-   * - response-port use, 20,000 rows, 400-cycle row server
-     - at least 95%
-     - 100%
-     - ``pool_perf_fwd_slow``
-   * - payload-port use, 20,000 updates
-     - at least 95%
-     - 100%
-     - ``pool_perf_bwd``
-   * - output latency, 24 samples
-     - at most 16 cycles
-     - 12 cycles
-     - ``pool_latency``
-   * - one-entry bags, 1,900 bags each way
-     - one bag per 4 cycles
-     - 4.0 cycles a bag forward and backward
-     - ``pool_perf_bags``
-
-Isolation bound
-~~~~~~~~~~~~~~~
-
-The latency limits of the isolation tests come from the Interface
-specification (section Isolation between tenants). Take the other tenants
-that send requests while a quiet tenant is measured, with weights adding up
-to W, N of them, and at most M MSHRs held among them. The delay that they can
-add to each request of the quiet tenant is at most the sum B of these terms:
-
-.. list-table:: Terms of the isolation bound
-   :header-rows: 1
-
-   * - Term
-     - Cycles
-   * - issue slots of the other tenants ahead of the request, and one slot
-       already started without a request
-     - 4 (W + N - 1) + 3
-   * - AR picks of the other tenants
-     - W + N - 1
-   * - replayed waiters of the other tenants' fills, one per MSHR held and
-       two already taken for replay, when M is not zero
-     - 4 (M + 2)
-   * - other tenants at the response port, and one response under way
-     - 4 N + 3
-
-A maintenance walk would add 4 (W + N) cycles of issue, and no test
-runs one while it measures. Tenants that have sent nothing are not
-counted, because a tenant without a request takes no issue slot, AR pick or
-port cycle. ``interference_bound`` in ``dv/tb/bzt_iso_common.svh`` computes B and
-prints its four terms. A latency passes when it is at most the largest
-latency of the same kind (hit or miss) of the same tenant measured alone in
-the same test, plus B. The latency of a miss is taken less the memory time
-from its AR handshake to its last R beat.
-
-The specification states the bound only under conditions, and the tests keep
-to them while they measure:
-
-* The quiet tenant grants response credits, keeps ``rsp_tready_i`` high and
-  stays within its MSHR and response-row minimums. Every check also reads
-  the quiet tenant's reads outstanding and response rows held from the ports
-  and fails when either went past its minimum.
-* No other tenant has an operation in a data array bank. The flooding tenant
-  of ``tb_iso_quota`` has an empty way mask, so none of its misses is
-  admitted or placed. The stalled tenant of ``tb_iso_stall`` has stopped
-  issuing before the measurement, and the filler of ``tb_iso_wbfull`` has
-  no request left, its changed rows held in the write-back buffer and in
-  MSHRs. Traffic in which another tenant hits is
-  measured with no bound (the stream of both running tenants in
-  ``tb_iso_stall``).
-
-The quiet tenant of ``tb_iso_wbfull`` has a write-back minimum of 0, so it
-cannot be below it. The specification (section Tenant registers) says that
-such a tenant's miss is not allocated instead of waiting for an entry, which
-is the outcome the test checks, and the bound is applied to that miss.
-
-.. list-table:: Pass criteria of the isolation tests (layout size in parentheses)
-   :header-rows: 1
-
-   * - Test
-     - Pass criterion
-   * - ``tb_iso_admission``
-     - Every step's change of ``HITS``, ``MISSES``, ``ADMITS`` and
-       ``REJECTS`` equals the sketch predictor's, ``WB_BYTES`` and
-       ``STALLS`` not checked, and every predicted decision equals the one
-       worked out by hand. In the second aging window the miss that
-       completes the window has estimate 3 after its increment against a
-       victim of 3, both read as 1 after the halving, and is rejected. The
-       next lookup of the row (2 against 1) is admitted. Each hot phase adds
-       96 to ``HITS``, the scan phase adds its scan rows to ``MISSES`` and
-       ``REJECTS`` and nothing to ``ADMITS``. Memory image after the flush
-   * - ``tb_iso_quota``
-     - With W = 1 and N = 1, every quiet miss is at most its largest alone
-       plus B. B is 119 (47) against the flood at its cap (M = 24 (6)), 151
-       (63) at the pool (M = 32 (10)) and 119 (47) without credits. The
-       quiet tenant holds at most 8 (2) reads and 4 (2) response rows. The
-       flood's reads outstanding reach exactly 24 (6) at its cap and 32 (10)
-       at the pool, and its response rows exactly 16 (4) without credits.
-       With AW held off the flood makes 24 to 30 (6 to 12) reads and the
-       quiet tenant's two lookups of its changed rows count two misses and
-       no hit. ``RREADY`` never low. Memory image after the flush
-   * - ``tb_iso_stall``
-     - With W = 1 and N = 1, the first tenant's 2,000-hit stream takes at
-       most its cycles alone plus B, and every hit and miss of it is at most
-       its largest alone plus B. Without credits M is the stalled tenant's
-       response cap of 16 (4), because each of its lookups holds a response
-       row until it is answered, so B is 87 (39). With the payload held
-       nothing of the stalled tenant has issued, so M = 0 and B is 15. The
-       first tenant holds at most 4 (2) reads and 16 (4) response rows, its
-       own minimums, the second raised from the reset value for this test.
-       The stalled tenant holds exactly 16 (4) response rows, and 9 requests
-       outstanding while its payload is held. The running tenant's flush
-       completes while the stalled tenant's waits.
-       ``RREADY`` never low. Memory image after the flush
-   * - ``tb_iso_wbfull``
-     - With W = 1, N = 1 and M = 24 (16), the MSHRs that the filler's 24
-       misses can hold, B is 119 (87), and both misses with the buffer full
-       are at most the miss alone plus B. Each adds one to ``MISSES`` and
-       ``ADMITS`` and nothing to ``REJECTS`` or ``WB_BYTES``. No AW
-       handshake while AW is held off. After the drain the filler's
-       counters have risen by 24 misses, 24 rejects and 6,144 ``WB_BYTES``,
-       and the quiet tenant's by one hit, one miss, one admit and 256
-       ``WB_BYTES``. Memory image after the flush
-   * - ``tb_iso_counters``
-     - ``STALLS`` over a payload held after its update rises by the cycles
-       from the request to the last payload beat, less one to plus four. In
-       the two hit streams ``HITS`` rises by 2,000 for each tenant and no
-       other counter changes. ``HITS`` read 30 times under traffic never
-       decreases. Each counter cleared under traffic ends between the events
-       accepted after its clear and the events not answered before it.
-       Memory image after the flush
-   * - ``tb_iso_hit_miss``
-     - Changes of (``HITS``, ``MISSES``, ``ADMITS``, ``REJECTS``): 24 misses
-       (0, 24, 24, 0), the hits (48, 0, 0, 0), the merges (0, 2, 2, 0), the
-       update hits (8, 0, 0, 0), the newcomer (15, 3, 1, 2), the dirty row's
-       update miss (0, 1, 1, 0), the newcomer over it and the lookup of the
-       dirty row (0, 2, 1, 1). ``DECERRS`` rises by 8 in the decode error step
-       only. ``WB_BYTES`` rises by 256 for the evicted row and by 2,304 for the
-       flush of 9 dirty rows. ``MEASURE hit_miss_buffer_lookup_held_to_b``
-       tells whether the lookup of the evicted row waited for the row's B.
-       The update and lookup held by the failed write are answered POISON,
-       the log holds one ``WRITE`` event for the row with no overflow, the
-       fresh row at the cap of 1 is answered within 5,000 cycles, so the
-       MSHR was freed, and ``MISSES`` rises by 3 with ``ADMITS`` and
-       ``REJECTS`` adding up to it. After ``POISON_CLEAR`` the row reads its
-       value in HBM. Memory image after the flush
-   * - ``tb_iso_reprogram``
-     - Each tenant's read share over 100,000 cycles, from 300 cycles after
-       the weights are written, is within 5 percent of its weight share, at
-       4:2:1:1 and then at 1:1:4:2. The second tenant places at least one
-       row in the ways removed from the first, and after the first tenant's
-       nine rounds of lookups at least as many of those rows still hit.
-       Memory image after the flush
-
-``tb_stress`` runs every feature at once. It is listed as ``top_stress``
-(full size, four seeds), ``top_stress_layout`` and ``top_stress_infer`` (two
-seeds each), under two more names for seeds that found a fault, and as
-``top_stress_caps`` and ``top_stress_caps_layout`` with caps above the pool
-(see Results). Each epoch draws a new configuration:
-
-* two or three tables a tenant, FP32 or BF16 at random, of 1,500 to 12,000
-  rows, so that most requests miss and evict. One table starts 1 MiB below
-  the top of the address space in the second epoch (and in the first on
-  about half the seeds), so that its rows past 4,095 wrap to address 0. A
-  tenant sends 10 to 40 percent of its requests to 16 hot rows a table and 10 to 60
-  percent updates (training only). About 1.5 percent of the requests are
-  answered DECERR (row past the count, another tenant's table, a disabled
-  table);
-* tenants 0 and 1 on one and two ways, the others on random masks or all
-  ways, random weights from 0 to 15, MSHR, response-row and write-back
-  minimums that sum to at most the pool with caps from 1 to the pool, or with
-  ``+caps_above_pool`` one cap in eight from the pool plus one to 255 (on the
-  training top every tenant sends updates, so its write-back minimum is at
-  least 1), sketch
-  regions of random size that do not overlap, and aging windows of 8 to
-  1,500 lookups (off for about one tenant in eight);
-* a memory with random 80 to 400 cycle latency, interleaved R beats,
-  B out of order and random AR, AW and W readiness, SLVERR or DECERR on every
-  fill of three ranges of 4 to 8 rows and three hot rows, and SLVERR or DECERR
-  on every write of one or two hot rows (up to the share of the poison store)
-  of about half the tenants. In the second epoch one tenant gets two failing
-  rows more than its share, so that its tables can be poisoned whole
-  (``POISON_FULL``);
-* hosts with random request, payload, response credit and TREADY rates,
-  redrawn every 3,000 to 15,000 cycles, payloads held back up to 300 cycles or
-  sent before their request, and one tenant that grants no response credit
-  for stretches of 5,000 to 40,000 cycles.
-
-While traffic runs, two workers write flushes and invalidates of a table, a
-tenant or everything and ``POISON_CLEAR`` of a table or of every table at
-random times, each waiting for its place to be free, and a third rewrites way
-masks and weights. A refusal is a failure unless another command was busy or
-the same place finished a poison clear less than 5,000 cycles before. The
-first epoch ends with a drain, a flush of everything and the counter check.
-The second epoch starts with reset asserted between clock edges while traffic
-and maintenance run, after which the model and the configuration start over,
-and it ends the same way as the first.
-
-The checks are these:
-
-* every response against the model. A row whose writes fail holds either the
-  value built by its updates answered OKAY or, once the block may have
-  dropped it (after a POISON response or while a maintenance command of its
-  table runs), HBM's value, so its status and value are decided when each
-  response arrives, and its responses may be POISON;
-* after each maintenance command completes, every row in scope that the
-  model holds has in HBM a value it had between the write of the command and
-  its completion. After the final flush, HBM equals the model exactly;
-* at the end of each epoch, for each tenant, ``DECERRS`` equals the requests
-  the model answered with DECERR. The Interface specification does not let
-  the model tell a hit from a miss or a merge, so for ``HITS`` and ``MISSES``
-  the test checks what the specification does give: ``HITS + MISSES`` is at
-  most the requests answered without DECERR and at least the distinct rows
-  answered OKAY, ``MISSES`` is at least the tenant's AR bursts, and
-  ``ADMITS + REJECTS`` equals ``MISSES``. Write-backs may be charged to a
-  tenant other than the row's owner, so ``WB_BYTES`` is checked as a sum: 256
-  times the AW handshakes of the epoch;
-* at the end of each epoch, ``ERR_COUNT`` equals the failed fills (R bursts
-  with an error beat) plus the failed writes (B with an error). In the second
-  epoch a failed write may add a ``POISON_FULL`` event, so there the count may
-  be up to the failed fills plus twice the failed writes;
-* a row of a table that can be poisoned whole, whose writes succeed, keeps its
-  value while the table answers POISON, and after the final flush HBM holds
-  its value;
-* after the reset, ``MAINT_STATUS``, ``MAINT_DONE``, ``ERR_STATUS``, the way
-  masks and the ``HITS`` and ``MISSES`` counters read their reset values.
-
-Plusargs change the run for investigation: ``+requests=N`` (default 50,000),
-``+no_fill_errors``, ``+no_write_errors``, ``+no_poison_full`` (no tenant
-over its share in the second epoch) and ``+no_error_count`` (no
-``ERR_COUNT`` read, which also keeps the APB timing of runs made before that
-check existed) and ``+wb_minimum_zero`` (write-back minimums from 0, which
-the Interface specification allows only for tenants that send no updates).
-``+caps_above_pool`` draws some caps above the pool size, which the 8-bit cap
-fields allow and which bind nothing. Of the entries in ``dv/tests.txt`` only
-``top_stress_caps`` and ``top_stress_caps_layout`` use one, that last.
-
-The hosts follow the credit rules of the Interface specification: a response
-credit granted in the cycle in which a response starts counts for it, and
-``pay_tready_o`` may be low in the first cycle after reset.
-
-The unit test ``tb_sketch_sweep`` (``dv/unit/sketch``) loads two counters of
-one sketch word, completes the tenant's aging window, and looks one counter up
-again 4 to 24 cycles later, plus two cycles per word of the region. It
-repeats this for every word of regions of 1, 4 and 16 words, with the window
-completed by that counter or by another, and reads every counter of the region from the bank storage once the sweep has
-finished. Each must hold its exact halved value plus the later increment, and
-the test fails unless some cases drop a sweep write because the increment
-wrote the word first.
-
-The unit test ``tb_mshr_replay`` (``dv/unit/mshr``) drives the replay of
-mshr alone with lookups and a fill buffer that answers every read. Tenant 1's
-allocating lookup takes beats 0 to 2 and its burst then pauses for 64 cycles,
-while four fills of tenant 0 arrive back to back or interleaved beat by beat.
-Each of tenant 0's lookups must complete within 8 cycles of its last R beat
-with no fill-buffer read. Egress then refuses beats while three fills arrive,
-and each lookup must read from the buffer exactly the beats it missed. A fill
-with an R error after two taken beats must answer both its waiters POISON.
-Last, tenant 1 has ten lookups on one MSHR and tenant 0 two on another, with
-tenant 0's fill completing 0 to 12 cycles after tenant 1's, on two pairs of
-MSHR ids. Tenant 0's merged lookup may wait at most 12 cycles longer than
-alone, for the three waiters of tenant 1 that the isolation bound allows.
-Every beat is checked against the fill data, and every completion against
-merge order.
-
-The corner cases of the requirements are tested as follows.
-
-.. list-table:: Corner cases
-   :header-rows: 1
-
-   * - Corner case
-     - Test
-   * - an update to a row whose write-back is in flight, followed by a read
-     - ``tb_corner_wb_update``
-   * - a way mask shrunk while dirty rows live in the removed ways
-     - ``tb_corner_way_mask``
-   * - a fill error with merged lookups and updates
-     - ``tb_corner_fill_merge``
-   * - a sweep halving a counter word that is being incremented
-     - ``tb_sketch_sweep``
-   * - a table flush while updates to it keep arriving
-     - ``tb_corner_flush_updates``
-
-The self-tests ``tb_axi_mem_self`` (the memory model against a simple
-manager with its own shadow image) and ``tb_ref_fp_self`` (the C
-arithmetic against the generated vectors, and its products and BF16
-roundings against the NumPy and ml-dtypes files of the pooling engine) run
-without the block. ``tb_axi_mem_self``
-runs the default memory and then each of the three read behaviours of the
-next section, checking the data of every beat and the image in each phase.
-The harness self-tests run ``tb_rows`` and ``tb_trace`` against the uncached
-stand-in.
-
-Read data pauses and interleaving
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-By default the memory model sends a burst's beats back to back unless
-another read is due at the same time, when it picks among the due reads beat
-by beat. AXI4 also lets a memory pause inside a burst and hold one burst open
-while other IDs go ahead. These behaviours are selected by plusargs, and each
-is off when its plusarg is absent, so every other run draws the same random
-stream as before.
+The memory model has three read behaviours, off unless a plusarg sets them
+so that every other run draws the same random stream, and prints how many
+pauses, set-aside bursts and deferred bursts it made.
 
 .. list-table:: Read behaviours of the memory model
    :header-rows: 1
@@ -1101,42 +128,1270 @@ stream as before.
    * - Plusarg
      - Behaviour
    * - ``+axi_r_pause=P``
-     - after P percent of the beats that are not the last of their burst,
-       ``m_axi_rvalid_i`` stays low for 1 to ``+axi_r_pause_max`` cycles
-       (default 32)
+     - after P percent of the beats not last in their burst,
+       ``m_axi_rvalid_i`` stays low for 1 to ``+axi_r_pause_max`` cycles (32)
    * - ``+axi_r_step=P``
      - after P percent of such beats the burst is set aside for 1 to
-       ``+axi_r_step_max`` cycles (default 64), and beats of other IDs that
-       are due go first
+       ``+axi_r_step_max`` cycles (64) while due beats of other IDs go first
    * - ``+axi_r_defer=P``
-     - P percent of the bursts get 1 to ``+axi_r_defer_max`` cycles (default
-       200) more latency at their AR, and every burst is sent whole, so
-       later bursts overtake the deferred ones
+     - P percent of the bursts get 1 to ``+axi_r_defer_max`` cycles (200) more
+       latency at their AR, and every burst is sent whole, so later bursts
+       overtake them
 
-The memory prints at the end of the run how many pause cycles, bursts set
-aside and deferred bursts it made. The runs ``axi_r_*`` of ``dv/tests.txt``
-repeat ``tb_stress`` (full and layout size, seeds 1 and 2, and the inference
-top, seed 1) and the isolation tests ``tb_iso_quota``, ``tb_iso_stall``,
-``tb_iso_wbfull`` and ``tb_iso_reprogram``, and ``tb_shares``, with each
-behaviour at 20 percent (stress) or 30 percent. They check every response and
-the memory image, and each isolation test checks its bound against its own
-figures alone under the same memory, with the memory time of each miss held
-out as the Interface specification (section Isolation between tenants) says.
-Where the memory adds deferral, ``tb_iso_quota`` and ``tb_iso_stall`` space
-the quiet tenant's misses out by the largest deferral, so that the quiet
-tenant stays within its minimums.
+The reference model (``dv/model/bzt_ref_pkg.sv``) keeps every row's value
+in acceptance order, read from the memory model at first use, and predicts
+the status and data of every response (DECERR from the descriptors, POISON
+for the keys the test marks). It checks that each accepted request gets one
+response with its tag, opcode, length, status and data, and that a tenant's
+responses to one row come in acceptance order. Since the last reset it also
+keeps each tenant's requests answered with and without DECERR, the rows
+answered OKAY, each row's values since a maintenance command was written and,
+for a row whose writes fail, the values it can hold. ``dv/model/bzt_ref_fp.c``
+does the FP32 and BF16 arithmetic over DPI (round to nearest even, subnormals
+kept, canonical NaNs), with the FP32 multiply, the rounding to BF16 and the
+Adagrad engine's square root, divide and scaling.
 
-.. list-table:: Quiet tenant's largest miss latency less memory time against the read behaviours, ``make test`` (``axi_r_iso_quota_*``), largest over the seeds run, limit in parentheses
+The sketch predictor (``dv/model/bzt_sketch_ref_pkg.sv``) holds the four
+sketch rows of the Interface specification (section Admission and
+replacement), each tenant's region, the H3 matrices of ``bzt_pkg``,
+conservative update, the estimates read by updates and victims, and the
+halving at the end of each aging window. A lookup that completes a window
+returns its estimate halved, because its miss compares it with its victim's
+on the halved scale. The predictor halves a region at once, so it holds only
+while the tenant's previous sweep has finished.
+
+The harness checks the outputs in reset (Interface specification, section
+Reset) and stops a test when its cycle watchdog expires. At the end the model
+prints the requests answered by opcode and status and the per-row order
+checks made. A test starts with ``setup``, which resets the block, sets the
+default hosts and gives each tenant one table. Shared steps are harness tasks,
+so a change of timing is made in one place: ``drain`` (every request
+answered, then 300 cycles), ``read_counter``, ``expect_delta``,
+``sum_counter``, ``clear_counters``, ``set_way_masks``, ``fixed_memory``,
+``fill_every_way`` (a dirty row in every way) and ``key_of``. The includes
+``dv/tb/bzt_aw_count.svh`` (AW handshakes per row) and
+``dv/tb/bzt_miss_stream.svh`` (the two miss bandwidth tests with dirty
+victims) hold processes of a test module and stand where the tests had them,
+because a module's random streams depend on the order of its processes.
+
+Pooling engine
+~~~~~~~~~~~~~~
+
+``tb_pool_top`` instantiates ``bzt_pool_train_top``, or
+``bzt_pool_infer_top`` under ``BZT_POOL_INFER``, with the row-server model,
+the index and gradient stream drivers, an APB master and the reference model
+(``dv/pool/model/bzt_pool_ref_pkg.sv``). Its file lists are
+``dv/pool/tb/train.f``, ``train_layout.f``, ``infer.f`` and
+``infer_layout.f``. It reuses the cache's host port and APB macros (the APB
+macro takes a prefix for the engine's register signals in ``tb_pool_sys``),
+and each harness connects the engine's request ready itself, because the
+cache has none and ``tb_pool_sys`` holds it high.
+
+The row server (``dv/pool/tb/bzt_pool_server.sv``) has fixed or random
+latency and answers in completion order with each row's order kept. It gives
+POISON by row, DECERR by table or at random with status 3 in place of every
+other DECERR, returns credits after a random delay and drives random
+readies. It can also offer beats that answer no request, held until taken or
+for one cycle only, between responses or in the first cycle after reset.
+
+The engine's arithmetic comes from ``dv/model/bzt_ref_fp.c``. The unit tests
+compare it operand by operand with the independent paths of
+``dv/pool/model/bzt_pool_ref_fp.c``: the product taken exactly in double and
+rounded once, the product in integers alone, and the BF16 rounding by the
+distances to both neighbours. That file also classifies the operands the
+tests count (ties, subnormal and overflowing products) and checks the host's
+rounding mode. The review tests (``tb_pool_review_*``) include
+``dv/pool/review/pool_review_env.svh``, which holds the engine inside each
+test module, and share no build.
+
+Adagrad engine
+~~~~~~~~~~~~~~
+
+``tb_ada_top`` instantiates ``bzt_ada_top`` with a host model on the host
+ports, the pooling tests' row server on the row ports, the cache's APB master
+and the reference model ``bzt_ada_ref_model`` (``dv/ada/model/bzt_ada_ref_pkg.sv``),
+and tests instantiate it through ``BZT_ADA_HARNESS``. ``dv/ada/tb/train.f``
+builds the full size and ``dv/ada/tb/layout.f`` the layout size (four
+tenants, 1,024 state words).
+
+.. list-table:: Adagrad engine testbench components
+   :header-rows: 1
+
+   * - File
+     - Behaviour and checks
+   * - ``dv/ada/tb/bzt_ada_host.sv``
+     - The cache's host for the engine's tenant: requests for one cycle each
+       within 16 credits, one a cycle at full rate, tags distinct while
+       outstanding, payloads within 8 credits after their request or up to
+       ``payload_ahead`` rows ahead, response credits up to a limit and a
+       random response ready. A test can add requests and payloads of
+       another tenant or beyond the credits, or present one in a chosen
+       cycle. Checks that each response was paid with a credit, names an
+       outstanding tag with its opcode and length, and overtakes no earlier
+       request of its row
+   * - ``dv/pool/tb/bzt_pool_server.sv``
+     - the row server, also checking the row-side credits and that no
+       payload starts before its request
+   * - ``dv/ada/tb/bzt_ada_backdoor.sv``
+     - bound into ``bzt_ada_state``. Reads and writes a state word with its
+       check bits in the RAM wrapper's flop store, and stops a test whose
+       store is built from macros
+
+The model keeps the registers as written, the state store, the requests
+taken and not admitted, the payload rows held, and what the engine owes
+downstream and upstream. Every state word is unknown after ``reset()`` until
+an ``INIT`` or ``WRITE`` writes it. At each admission the model takes the
+settings in force, steps the word of a stepped update, and queues the
+forwarded request with its payload or the engine's own DECERR or POISON. It
+checks every forwarded request and its order, every payload beat bit for
+bit, the row server's beats passed upstream unchanged, and the place of each
+own response (Adagrad engine interface specification, section Order). It
+accepts a ``READ`` that returns the word after any prefix of its updates, and
+counts a stepped update of an unknown word as a mismatch, because the
+specification leaves its outcome open. It keeps no time, so it predicts
+neither ``STALLS`` nor which event the log keeps when several come in one
+cycle. Mismatches are counted in ``errors`` and the first 40 are reported.
+
+A test reports each port event to the model (``take_request``, ``admit``,
+``write_register``, ``row_response_beat`` and the like) in its cycle, in this
+order within a cycle, which follows the engine's counting: admissions (each a
+pulse of ``host_req_credit_o``), a register write in its access cycle, the
+requests and payload beats taken in the cycle before, the row and host beats,
+and last the credit pulses the engine receives. The harness checks these
+rules of the Adagrad engine interface specification:
+
+* outputs in reset and in the first cycles after it, and no output unknown
+  (section Reset),
+* credit pulses and their timing (sections Requests and credits and Requests
+  and payloads),
+* beat 0 of a row payload after its request's handshake (section Requests
+  and payloads),
+* no update of an Adagrad table admitted before a ``STATE_STATUS`` read
+  shows the ``INIT`` or ``WRITE`` ended, and each command's end bound
+  (sections Fences and Initialising and saving).
+
+The harness takes a command as ended at the first ``STATE_STATUS`` read that
+shows it idle, or the first update of an Adagrad table admitted after it.
+``tb.corrupt_word()`` flips one or two bits of a word through the backdoor
+and tells the model, only while the word holds no fault, no update has
+stepped it for 100 cycles and no command is busy, so the next update is the
+first to read it. ``tb.check_registers()`` compares ``STATUS``, every counter
+but ``STALLS``, ``ECC_CORRECTED``, ``ERR_COUNT``, ``IRQ_STATUS``, ``irq_o``
+and the error log with the model at a quiet point. Where the model counted
+several events since the log was cleared, the log must hold one of them with
+``overflow`` set.
+
+Random initial state
+~~~~~~~~~~~~~~~~~~~~
+
+Every test whose harness holds a block starts it from a random two-state
+register state drawn from the test's seed: the cache in ``tb_top`` and
+``tb_pool_sys``, the pooling engine in ``tb_pool_top`` and its review tests,
+and the Adagrad engine in ``tb_ada_top`` and ``tb_ada_sys``.
+``dv/run_tests.py`` adds ``SIM_RANDOM_STATE_OPT`` of the tool settings with
+the seed and the block's module, taken from the file list, and stops a run
+whose list names the harness without the module. An empty
+``SIM_RANDOM_STATE_OPT`` runs from the simulator's default state. The unit
+tests and the harness self-tests run without it, and under
+``make verilate`` every register starts random in any case.
+
+Assertions and bound rules
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No test defines ``SYNTHESIS``, so every module's assertions are on in every
+run. The rules of section Formal checks are checker modules in
+``dv/checkers/``, bound to every instance of their unit, so the same checkers
+run in the simulator and in the proofs. In the simulator they compare keys
+only in cycles where they can change, and the proofs bind them with
+``FullCheck`` set.
+
+.. list-table:: Checkers bound in the simulator
+   :header-rows: 1
+
+   * - Checkers
+     - Bound in
+   * - tagpipe, mshr and wbuf rules
+     - ``tb_tagpipe``, ``tb_mshr``, ``tb_wbuf`` and their variants, and every
+       top-level test of the cache
+   * - reorder ring (``bzt_pool_rob_rules``)
+     - the rob and chain unit tests, the review and engine tests, the
+       measurements and ``pool_sys_*``
+   * - gradient buffer (``bzt_pool_grad_rules``)
+     - the cmd unit tests and the same tests on the training top (the
+       inference top has no gradient buffer)
+   * - ``bzt_ada_state_rules`` and ``bzt_ada_credit_rules``
+       (``dv/checkers/ada.f``)
+     - state rules in the ``ada_state*`` entries, credit rules in
+       ``ada_issue``, both in ``ada_smoke*``, every test of ``tb_ada_top``
+       (``dv/ada/tb/bench.f``) and ``ada_sys*``
+
+.. list-table:: Checker settings that differ between simulator and proof
+   :header-rows: 1
+
+   * - Setting
+     - Simulator
+     - Proof
+   * - retirement bound (``EnvLatency`` L, ``EnvStall`` K, ``RetireBound``)
+     - L = 0, which selects ``HeldLimit`` (50,000 cycles), because no
+       simulation environment meets the bound's assumptions
+     - the bound (section Retirement bounds)
+   * - data bits compared by the ring and buffer checkers (``DataCheckW``)
+     - 512
+     - 2
+   * - ``StoreFaults`` of the state checker
+     - a clean word read back uncorrectable is accepted when no earlier
+       update of the word writes at or after the read, because the tests
+       flip bits through the backdoor
+     - 0
+   * - hashed-set invariants of tagpipe
+     - off in ``tb_tagpipe`` only (``BZT_TAGPIPE_FREE_SETS``), which places
+       keys in sets of its choice
+     - on
+
+The gate-level lists bind no checker, because the netlist has no units.
+
+Generated inputs
+~~~~~~~~~~~~~~~~
+
+The files in ``dv/tests/cases/`` are written from fixed seeds with NumPy and
+ml_dtypes by ``dv/gen/gen_traces.py`` (the cache's), ``dv/pool/gen/``
+(``pool_*``) and ``dv/ada/gen/`` (``ada/*``), and each names its generator in
+its first lines. Run a generator from the repository root, for example
+``python3 dv/gen/gen_traces.py``. ``make cases`` runs every generator into
+the build folder and compares the output with ``dv/tests/cases/``. The
+Adagrad generators perform row-wise Adagrad in NumPy float32 step by step,
+with the pairwise sum written out level by level, ml_dtypes for BF16 and
+every NaN made canonical after each step. ``gen_ada_sys.py`` takes the
+pooling engine's products and sums and the cache's accumulation from the
+generators of those blocks.
+
+.. list-table:: Generated files
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``fp_vectors.hex``
+     - FP32 and BF16 sums (specials, subnormals, exact ties)
+   * - ``pay_fp32.hex``, ``pay_bf16.hex``
+     - 32 payload rows in each format
+   * - ``zipf_trace.hex``, ``zipf_image.hex``, ``scan_trace.hex``,
+       ``scan_image.hex``
+     - 3,000 Zipf requests (exponent 1.2, 4,096 FP32 rows, 15 percent
+       updates) and 1,600 requests scanning 768 BF16 rows with 16 hot rows
+       taking every update, each with its final image
+   * - ``pool_mul.txt``, ``pool_narrow.txt``
+     - 1,241 FP32 products and 263 roundings to BF16 (specials, ties,
+       underflow, overflow, NaNs, random)
+   * - ``pool_fwd.txt``, ``pool_bwd.txt``
+     - 62 forward bags and 52 backward payloads over special values, ties,
+       cancellation and overflow
+   * - ``pool_sys_train.txt``, ``pool_sys_infer.txt``
+     - Zipf bag traces (exponent 1.1, three tables of tenant 2): 320 bags
+       (128 backward, 8,316 entries, 774 rows updated) and 240 forward bags
+       (5,649 entries)
+   * - ``ada/ada_rate.txt``, ``ada/ada_steps.txt``
+     - 2,624 factors and 68 stepped updates with every intermediate value,
+       over special values, ties below the normal range and overflow
+   * - ``ada/ada_seq.txt``
+     - three request sequences at 1,024 state words, with commands, settings
+       and bit errors between requests, every final word and the corrected
+       count
+   * - ``ada/ada_zipf_rows.txt``
+     - 20,000 Zipf rows (exponent 1.2) over 4,096 rows in two tables, naming
+       2,602 rows, the two hottest taking 2,164 and 2,163 updates
+   * - ``ada/ada_sys.txt``
+     - the trace of ``tb_ada_sys`` with every expected value
+
+Running the tests
+~~~~~~~~~~~~~~~~~
+
+``make test`` runs every entry of ``dv/tests.txt`` on its seeds, one log a
+run under ``build/test``, and ``make test TESTS='pool_*'`` the entries that
+match. To run one test by hand, give the simulator its top, its file list and
+the C model, for example with ``SIM_CMD`` of the tool settings::
+
+    $(SIM_CMD) -f dv/tb/train.f dv/model/bzt_ref_fp.c --top tb_rows --seed 1
+
+A failing seed repeats. ``make test`` starts one run a core (``TEST_JOBS``,
+from ``nproc``), each on one thread (``SIM_RUN_OPT``), and prints each run's
+wall and CPU time as it ends. Every run compiles its own design, because the
+simulator shares a compile only between runs that load no C code. The times
+go to ``build/test/times.txt``, by which the next run starts the longest runs
+first. Without the file, as in CI, the stress runs start first and the unit
+tests last. A run still going after 1,800 s of wall time (``--timeout``) is
+stopped and fails. That limit only catches a stuck process, and the
+testbench's cycle watchdog is what decides that a test hangs.
+
+A failing run fails ``make test`` unless its entry is in
+``dv/known_failures.txt``, which lists ``pool_first_cycle_own_credit`` and
+``pool_first_cycle_own_credit_infer``. They pulse the engine's own tenant bit
+of ``req_credit_i`` (and of ``pay_credit_i`` on the training top) in the
+first cycle after reset, returning credits never spent, which the Pooling
+engine interface specification (sections Reset and Errors) makes a
+row-server error. The counts stay at their start values and the assertions
+``ReqCreditNotSurplus`` and ``PayCreditNotSurplus`` fire, as specified, so
+the runs fail by design of their stimulus.
+
+Tests
+-----
+
+The table lists every entry of ``dv/tests.txt`` in its order with its seeds,
+one row for the entries that run one test module in one harness. Entries
+ending in ``_layout`` run at the layout size (four tenants, 32 sets and 16
+MSHRs for the cache) and those ending in ``_infer`` on the inference top.
+Every harness test compares every response with its reference model, and
+every cache test that writes ends with a flush and compares the memory image
+with the model. The checks column gives what is checked beyond these. A
+section named there is one of this guide where it is one of its own
+(Isolation bound, Stress test, Adagrad engine system test, Results), and
+otherwise a section of the interface specification of the block under test,
+whose rules the test checks.
+
+.. list-table:: Tests of ``dv/tests.txt``
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Entries (seeds)
+     - Stimulus
+     - Checks
+   * - ``ram_sp`` (1, 2)
+     - single-port RAM wrapper
+     - read data only in the cycle after a read, as the macros give it
+   * - ``reg_slice`` (1, 2, 3)
+     - register slice at random valid and ready rates
+     - order, no loss or duplication, stable stalled output, one transfer a
+       cycle
+   * - ``quota`` (1, 2, 3)
+     - quota module
+     - a take below the minimum, or below the cap with a spare entry
+   * - ``gradacc`` (1, 2, 3)
+     - gradient accumulator
+     - against ``gradacc_ref.c``
+   * - ``csr`` (1, 2, 3), ``csr_layout`` (1, 2)
+     - register file, full and layout size
+     - against the register header over DPI (``regs_dpi.c``)
+   * - ``keyhash`` (1, 2, 3), ``keyhash_layout`` (1, 2)
+     - key hash unit, full and layout size
+     - the unit test's own checks
+   * - ``axim`` (1, 2, 3)
+     - AXI manager, both builds, DRR at weights 4:2:1:1 with writes waiting
+       for tenants 0 and 3
+     - picks against the AR term of the isolation bound
+   * - ``sketch`` (1, 2, 3, 4)
+     - sketch unit
+     - reference counters of the four rows and the expected admissions
+   * - ``ingress`` (1, 2, 3)
+     - ingress, payload buffer also at eight tenants, five tenants sending
+       beat 0 while one tenant's two rows move back to back
+     - a model of its port rules, and both places of bank 0's queue filled
+       (required)
+   * - ``egress`` (1, 2, 3, 5, 7)
+     - egress
+     - every response row against a model
+   * - ``dataarr`` (1, 2, 3)
+     - data array with its bank scheduler and SECDED
+     - the unit test's own checks
+   * - ``secded`` (1, 2)
+     - every data word clean, every single flip, double flips
+     - correction and detection, columns distinct and of odd weight
+   * - ``axi_mem_self`` (1, 2)
+     - the memory model under a simple manager, default and each read
+       behaviour
+     - every beat and the image in each phase against the manager's shadow
+   * - ``ref_fp_self`` (1)
+     - ``bzt_ref_fp.c``
+     - against ``fp_vectors.hex``, the pooling case files, and 116 Adagrad
+       cases worked from their bit patterns
+   * - ``tagpipe`` (1, 2, 3), ``tagpipe_infer`` (1, 2)
+     - tag pipeline, both builds
+     - tagpipe rules bound
+   * - ``mshr`` (1, 2, 3), ``mshr_infer`` (1, 2)
+     - MSHR unit, both builds, ready dropped at random, errors, R beats out
+       of order 3 to 40 cycles apart, poisoned forwards
+     - mshr rules bound
+   * - ``harness_rows`` (1, 2), ``harness_trace`` (1)
+     - ``tb_rows`` and ``tb_trace`` on the uncached stand-in
+       (``dv/tb/stub.f``)
+     - the harness itself
+   * - ``maint`` (1, 2, 3)
+     - maintenance unit, both builds
+     - against a reference model
+   * - ``wbuf`` (1, 2, 3), ``wbuf_full`` (1, 2)
+     - write-back buffer at proof and full size, with the poison store's
+       mark and lift
+     - a sent entry probed in every slot released within 12 cycles of its
+       last W beat
+   * - ``top_rows`` (1, 2), ``top_rows_layout`` (1)
+     - hits and misses of both formats, special payloads, merges into a
+       pending miss, 3,000 random requests of four tenants, a flush, more
+       traffic
+     - the model
+   * - ``top_review_rmw`` (1, 2)
+     - update then lookup of a resident row in consecutive slots, 60 percent
+       updates over six rows a table
+     - the model
+   * - ``top_review_wbread`` (1, 2)
+     - a dirty row evicted by a one-way mask, looked up from the write-back
+       buffer, dropped, looked up again with its B held 300 to 400 cycles
+     - no AR overlaps the write
+   * - ``top_review_fillbuf`` (1, 2)
+     - 600 update misses, each followed by update, lookup and update of the
+       row, four tenants, interleaved R
+     - ``RREADY`` never low
+   * - ``top_maint`` (1, 2), ``top_maint_layout`` (1)
+     - 60 to 70 percent updates, flush and invalidate of everything, a flush
+       under traffic
+     - image after each command, rows read back after the invalidate
+   * - ``top_decerr`` (1, 2)
+     - disabled table, another tenant's table, one row past the count, the
+       largest row index, tables enabled and disabled again
+     - ``DECERRS`` of the tenant
+   * - ``top_reset`` (1, 2), ``top_reset_layout`` (1)
+     - three resets between clock edges in mid-traffic, a request presented
+       through reset
+     - section Reset, that request answered DECERR (descriptors reset)
+   * - ``top_trace`` (1, 2), ``top_trace_layout`` (1)
+     - Zipf trace on tenant 0, scan trace on tenant 1, disjoint masks,
+       random backpressure
+     - image equal to NumPy's bit for bit, untouched rows unchanged
+   * - ``perf_hit`` (1)
+     - 16 lone lookups of resident rows, then 20,000 lookups of 64 rows
+     - ``hit_latency_cycles``, ``hit_port_utilisation`` (section Results)
+   * - ``perf_miss`` (1)
+     - 6,000 lookups of distinct rows, every tenant, 150-cycle memory
+     - ``miss_read_bandwidth``
+   * - ``perf_shares`` (1)
+     - four tenants at 4:2:1:1 missing at a 150-cycle memory, 100,000 cycles
+     - ``share_tenant<t>`` within 5 percent
+   * - ``infer_lookup`` (1, 2), ``infer_lookup_layout`` (1)
+     - miss, merge and hit on every tenant, decode errors, 4,000 random
+       lookups with a failing row and backpressure
+     - the model
+   * - ``top_review_victim`` (1, 2)
+     - update and lookups of a reserved victim swept around its MSHR's
+       retirement (one-way mask, latency 100)
+     - the model
+   * - ``top_fill_error`` (1, 2)
+     - SLVERR on every fill of ten rows, a failed fill with merged waiters,
+       an error on B in a table flush, then ``POISON_CLEAR``
+     - ``ERR_STATUS``, ``ERR_ROW``, ``MAINT_DONE`` after the clear
+   * - ``top_model_cases`` (1, 2)
+     - the protocol models' reachable cases: rejected update written back
+       and looked up with B held, with B failing, clear of a poisoned key
+       with a clean copy, flush-update-flush-evict, a lookup swept around
+       another's retirement
+     - one AR per fill
+   * - ``perf_isolation`` (1)
+     - Zipf tenant (exponent 1.0, 262,144 rows, ways 7:0) alone for 131,072
+       lookups, then a scan on ways 15:8, aging every 8,192 lookups, windows
+       of 32,768 lookups
+     - ``isolation_hit_rate_change`` (change of ``HITS`` over the window's
+       lookups, merges counting as misses)
+   * - ``perf_update_shares`` (1)
+     - every way dirty, four tenants at 4:2:1:1 sending update misses,
+       150-cycle memory, 100,000 cycles
+     - ``update_share_tenant<t>`` within 5 percent
+   * - ``perf_update_miss`` (1)
+     - every way dirty, 6,000 update misses of distinct rows, each row first
+       looked up with an empty mask so it beats a dirty victim
+     - ``update_miss_read_bandwidth``, ``update_miss_write_bandwidth``, one
+       read and one write a miss, ``MISSES``, ``WB_BYTES``
+   * - ``top_poison_window`` (1, 2)
+     - a key poisoned by a failed flush, ``POISON_CLEAR``, then a dirty row
+       evicted with SLVERR on B, with B after and before the clear's done,
+       each followed by a second clear
+     - the earlier key reads HBM's copy after the first clear, the late key
+       POISON until the second
+   * - ``perf_writeback`` (1)
+     - W held while a flush fills the write-back buffer with 16 rows of
+       eight tenants, then a flush of 4,096 dirty rows at a 150-cycle memory
+     - ``writeback_w_use_backlog``, ``writeback_w_use_flush``, no idle W
+       cycle in the 16 queued writes
+   * - ``iso_admission`` (1, 2), ``iso_admission_layout`` (1)
+     - one-way mask, each request alone: frequent row, one-touch row, four
+       updates then a lookup, a tie, an aging window of 10 over two windows
+       (a 3-against-3 miss halved to 1 against 1, then 2 against 1), a
+       one-word region beside 120 lookups, 16 hot rows with and without a
+       one-touch scan
+     - each step's ``HITS``, ``MISSES``, ``ADMITS``, ``REJECTS`` against the
+       predictor and by hand, 96 hits a hot phase, the scan only in
+       ``MISSES`` and ``REJECTS``, ``scan_hot_hit_rate_alone`` and
+       ``_with_scan``
+   * - ``iso_quota`` (1, 2), ``iso_quota_layout`` (1)
+     - a flood (minimum 4, cap 24, empty mask) at a 400-cycle memory beside
+       a quiet tenant (minimum 8) missing every 300 cycles, then the cap at
+       the pool, no flood credits (response cap 16), AW held off
+     - section Isolation bound
+   * - ``iso_stall`` (1, 2), ``iso_stall_layout`` (1)
+     - 2,000 hits and 16 misses of one tenant, then two tenants' streams,
+       alone and beside a tenant stalled without credits or on a held
+       payload, a flush of each in each stall
+     - section Isolation bound, the running tenant's flush first
+   * - ``iso_wbfull`` (1, 2), ``iso_wbfull_layout`` (1)
+     - AW held off, 24 update misses of a filler fill the buffer, another
+       tenant's lookup of a victim row sent twice, AW released, two lookups
+     - section Isolation bound, misses not placed, fill not waiting, row
+       placed and hitting after the drain
+   * - ``iso_counters`` (1, 2), ``iso_counters_layout`` (1)
+     - a payload 500 cycles after its update, two hit streams, 3,000 random
+       requests with counters cleared once and ``HITS`` read 30 times
+     - ``STALLS`` by the request-to-payload cycles (less one to plus four),
+       section Counters
+   * - ``iso_reprogram`` (1, 2), ``iso_reprogram_layout`` (1)
+     - weights 4:2:1:1 then 1:1:4:2 under misses, then a mask shrunk to
+       ways 7:0 under traffic while a second tenant takes 15:8
+     - ``reprogram_<first|second>_share_tenant<t>`` within 5 percent, the
+       second tenant's rows in the removed ways still hit
+   * - ``top_data_errors`` (1, 2), ``top_data_errors_layout`` (1),
+       ``infer_data_errors`` (1, 2)
+     - one and two bits flipped through the backdoor under hits, updates,
+       chains, write-backs, flushes and a swept eviction, then a tenant's
+       writes failing until its poison share is full (lookup cases only on
+       the inference top)
+     - section Errors: counters, log, ``irq_o``, no write of an
+       uncorrectable row, POISON until ``POISON_CLEAR``
+   * - ``top_corner_wb_update`` (1, 2), ``top_corner_wb_update_layout`` (1)
+     - update of a row swept in 8-cycle steps across its write-back (B 250
+       to 350 cycles), then lookups, then random latencies
+     - the row written back
+   * - ``top_corner_way_mask`` (1, 2), ``top_corner_way_mask_layout`` (1)
+     - 16 dirty rows in one set, the mask shrunk to ways 3:0, new misses, a
+       flush, a second tenant on ways 15:4
+     - ways through the backdoor, ``HITS`` and ``MISSES`` of rows in removed
+       ways
+   * - ``top_corner_fill_merge`` (1, 2), ``top_corner_fill_merge_layout`` (1)
+     - SLVERR or DECERR on fills of ten merged groups, with a dirty victim,
+       and a lookup swept in 4-cycle steps across a failed fill
+     - error log once a fill, ``MISSES``, the row neither placed nor
+       written, the victim kept
+   * - ``top_corner_flush_updates`` (1, 2),
+       ``top_corner_flush_updates_layout`` (1)
+     - updates and lookups to 24 rows with two allowed ways, eight flushes
+       and invalidates under the stream
+     - at each completion every row in memory holds its value after the
+       updates accepted before the command, or a later one
+   * - ``sketch_sweep`` (1)
+     - a counter looked up again 4 to 24 cycles plus two a word after its
+       window ends, for every word of regions of 1, 4 and 16 words
+     - each counter its halved value plus the increment, some sweep writes
+       dropped (required)
+   * - ``top_review_impl`` (1, 2), ``top_review_impl_layout`` (1)
+     - 400 dirty evictions through one way, lookups around a failing B,
+       AWREADY low 100 cycles with W ahead, a flush of all while a stalled
+       tenant's flush waits
+     - POISON around the failing B, ``PSLVERR`` and
+       ``MAINT_STATUS.refused``
+   * - ``perf_mixed_miss`` (1, 2)
+     - as the update-miss bandwidth test, lookups and updates taking turns
+     - ``mixed_miss_read_bandwidth``, ``mixed_miss_write_bandwidth``
+   * - ``perf_merge_miss`` (1)
+     - eight requests to each of 384 rows, one tenant, 150-cycle memory
+     - ``merge_cycles_per_waiter``,
+       ``merge_last_r_to_last_response_cycles``, ``merge_response_rate`` (at
+       most 0.25), one read a row
+   * - ``top_stress`` (1, 3, 4), ``top_stress_order`` (2),
+       ``top_stress_layout`` (1, 3), ``top_stress_infer`` (1, 2),
+       ``top_stress_error_count`` (14),
+       ``top_stress_layout_error_count`` (2),
+       ``top_stress_caps`` (1, 2), ``top_stress_caps_layout`` (1)
+     - every feature at once, ``_caps`` with ``+caps_above_pool``. The
+       ``_order`` and ``_error_count`` seeds once found faults, now fixed (a
+       response ahead of an earlier request of its row, also caught by
+       ``NoBeatBehindClosedKey``, and an extra event from a fill cancelled
+       by a failed write)
+     - section Stress test
+   * - ``axi_r_stress_pause``, ``axi_r_stress_step``,
+       ``axi_r_stress_defer``, ``axi_r_stress_layout_pause``,
+       ``axi_r_stress_layout_step``, ``axi_r_stress_layout_defer`` (1, 2
+       each), ``axi_r_stress_infer_step`` (1),
+       ``axi_r_iso_quota_pause``, ``axi_r_iso_quota_step``,
+       ``axi_r_iso_quota_defer`` (1, 2, 3 each),
+       ``axi_r_iso_quota_layout_pause``, ``axi_r_iso_quota_layout_step``,
+       ``axi_r_iso_quota_layout_defer`` (1, 2 each),
+       ``axi_r_iso_stall_pause``, ``axi_r_iso_stall_step``,
+       ``axi_r_iso_stall_defer`` (1, 2, 3 each),
+       ``axi_r_iso_stall_layout_pause``, ``axi_r_iso_stall_layout_step``,
+       ``axi_r_iso_stall_layout_defer`` (1, 2 each),
+       ``axi_r_iso_wbfull_pause``, ``axi_r_iso_wbfull_step``,
+       ``axi_r_iso_wbfull_defer`` (1, 2 each),
+       ``axi_r_iso_wbfull_layout_step`` (1),
+       ``axi_r_iso_reprogram_pause``, ``axi_r_iso_reprogram_step``,
+       ``axi_r_iso_reprogram_defer`` (1, 2 each),
+       ``axi_r_iso_reprogram_layout_step``,
+       ``axi_r_iso_reprogram_layout_defer`` (1 each),
+       ``axi_r_perf_shares_pause``, ``axi_r_perf_shares_step``,
+       ``axi_r_perf_shares_defer`` (1 each)
+     - ``tb_stress`` at 20 percent and the isolation tests and ``tb_shares``
+       at 30 percent of each read behaviour. With deferral the quiet misses
+       of ``tb_iso_quota`` and ``tb_iso_stall`` are spaced by the largest
+       deferral to keep the quiet tenant within its minimums
+     - each bound against the test's own figures under the same memory.
+       ``tb_iso_reprogram`` at layout size reports shares without a limit,
+       because its 16 MSHRs, not the port, limit the reads
+   * - ``iso_hit_miss`` (1, 2), ``iso_hit_miss_layout`` (1, 2)
+     - one tenant, each step drained (table below), a dirty row evicted with
+       AW held off 2,000 cycles, and at an MSHR cap of 1 a failed write with
+       an update and a lookup waiting
+     - the counts below, POISON and one ``WRITE`` event, the MSHR freed
+       within 5,000 cycles, and ``hit_miss_buffer_lookup_held_to_b``
+       reporting whether the evicted row's lookup waited for its B
+   * - ``mshr_replay`` (1)
+     - replay with a fill buffer answering every read: tenant 1's burst
+       paused 64 cycles among four fills of tenant 0, egress refusing beats,
+       an R error after two taken beats, two tenants' waiters with fills 0
+       to 12 cycles apart
+     - each lookup within 8 cycles of its last R beat with no buffer read,
+       exactly the beats it missed, both waiters POISON, a merged lookup at
+       most 12 cycles later than alone
+   * - ``top_review_wbfwd_error`` (1, 2),
+       ``top_review_wbfwd_error_layout`` (1)
+     - update and lookup copied from a write-back entry held by W
+       backpressure, W released 8 to 56 cycles later, SLVERR on B 1 or 21
+       cycles after the last W, MSHR cap 1
+     - copied requests answered with the row, ``WRITE`` logged, POISON until
+       a clear, every round reaching the case
+       (``wbfwd_error_copied_rounds``)
+   * - ``top_credit_errors`` (1, 2), ``top_credit_errors_layout`` (1)
+     - one tenant: a ninth payload, a lookup behind 16 waiting updates, a
+       request and payload in one cycle while full, tenant 4 at layout
+       size, 300 response credits to an idle tenant
+     - section Request and credits and Error log, exactly 255 responses
+       started
+   * - ``top_reset_writes`` (1, 2), ``top_reset_writes_layout`` (1)
+     - flush of everything and misses behind it (B 300 to 400), reset twice
+       with four writes, a read and a response outstanding
+     - section Reset, the first request answered DECERR
+   * - ``top_quota_caps`` (1, 2), ``top_quota_caps_layout`` (1)
+     - MSHR cap 2 beside another tenant, then write-back cap 1 with a
+       one-way mask (reads 200 to 300, B 300 to 400)
+     - at most 2 reads of its table outstanding, and 2 reached
+   * - ``pool_csr`` (1, 2, 3), ``pool_csr_infer`` (1, 2)
+     - pooling register file, the inference build at layout size
+     - against the register header over DPI
+   * - ``pool_cmd`` (1, 2, 3), ``pool_cmd_infer`` (1, 2)
+     - intake, framing and in training the gradient buffer
+     - entry packing of the header over DPI, gradient rules bound
+   * - ``pool_issue`` (1, 2, 3), ``pool_issue_layout`` (1, 2),
+       ``pool_issue_infer`` (1, 2)
+     - issue at full and layout size and in the inference build
+     - the unit test's own checks
+   * - ``pool_scale`` (1, 2, 3)
+     - backward payload scaling
+     - both C paths
+   * - ``pool_lanes`` (1, 2, 3)
+     - multiply and narrowing lanes
+     - both C paths and cases worked by hand
+   * - ``pool_out`` (1, 2, 3)
+     - output unit
+     - a model, with the bag counters
+   * - ``pool_chain`` (1, 2, 3), ``pool_chain_layout`` (1, 2)
+     - ring, accumulate and output together
+     - ring rules bound
+   * - ``pool_mac`` (1, 2, 3)
+     - accumulate loop over bags of several value profiles
+     - the unit test's own checks
+   * - ``pool_rob`` (1, 2, 3), ``pool_rob_layout`` (1, 2),
+       ``pool_rob_ring4`` (1, 2), ``pool_rob_tenant_cut`` (1, 2),
+       ``pool_rob_tenant_cut_layout`` (1)
+     - reorder ring at full and layout size and four slots
+       (``POOL_ROB_SLOTS``), ``+tenant_cut`` changing tenant with a response
+       under way
+     - ring rules bound
+   * - ``pool_review_p1`` (1, 2), ``pool_review_p1_layout`` (1)
+     - gradient rows before, between and after their bags' entries
+     - Design review, section Pooling engine, P1
+   * - ``pool_review_p2`` (1, 2), ``pool_review_p2_layout`` (1),
+       ``pool_review_p2_infer`` (1, 2)
+     - empty and refused entries, framing, gradient rows
+     - P2
+   * - ``pool_review_p3`` (1, 2), ``pool_review_p3_layout`` (1),
+       ``pool_review_p3_infer`` (1)
+     - ``TENANT`` writes under traffic and when idle
+     - P3, refused and logged under traffic
+   * - ``pool_review_p4`` (1, 2), ``pool_review_p4_layout`` (1),
+       ``pool_review_p4_infer`` (1)
+     - engine and row server reset together in mid-traffic
+     - P4
+   * - ``pool_review_p5`` (1, 2)
+     - every pair of 22 special operands and 20,000 random pairs through the
+       multiply lane, specials through rounding, scale and mac
+     - P5, against a reference with canonical NaNs
+   * - ``pool_review_p5_engine`` (1, 2),
+       ``pool_review_p5_engine_layout`` (1),
+       ``pool_review_p5_engine_infer`` (1)
+     - 300 bags of both directions and formats carrying those values
+     - P5 through the whole engine
+   * - ``pool_ref_self`` (1)
+     - both C files
+     - every path against the case files, host arithmetic against the exact
+       paths
+   * - ``pool_rows`` (1, 2), ``pool_rows_layout`` (1), ``pool_rows_infer``
+       (1, 2)
+     - registers, refused accesses, directed bags of both directions, empty
+       bags, refused entries
+     - registers after reset, refused accesses, the model
+   * - ``pool_stress`` (1, 2, 3), ``pool_stress_layout`` (1),
+       ``pool_stress_infer`` (1, 2)
+     - random bags under backpressure and row errors, format and tenant
+       writes
+     - the model
+   * - ``pool_reset`` (1, 2), ``pool_reset_infer`` (1)
+     - engine and row server reset in mid-traffic over eight tables, four
+       BF16
+     - section Reset
+   * - ``pool_first_cycle`` (1, 2), ``pool_first_cycle_layout`` (1),
+       ``pool_first_cycle_infer`` (1, 2),
+       ``pool_first_cycle_own_credit`` (1, 2),
+       ``pool_first_cycle_own_credit_infer`` (1)
+     - 13 rounds (12 on the inference top) of a reset in mid-traffic, then
+       in the first cycle after it an APB access, an entry, a gradient beat,
+       a response beat and other tenants' credits, alone and together.
+       ``+own_credit`` also pulses the engine's own credit bits in three
+       rounds (known failures)
+     - section Reset, table Access in the first cycle after reset,
+       ``ERR_COUNT`` and the log
+   * - ``pool_tenant_cut`` (1, 2), ``pool_tenant_cut_layout`` (1),
+       ``pool_tenant_cut_infer`` (1, 2)
+     - 15 tenant changes of an idle engine with responses cut, ended or
+       begun around the write, and old-tenant credits after it
+     - one ``RSP_TAG`` a response of the engine's tenant, none for other
+       tenants' beats, the engine idle with every credit
+   * - ``pool_grad_between`` (1, 2), ``pool_grad_between_layout`` (1)
+     - 24 backward bags of 9 to 200 entries among 26, rows 3 to 2,000 cycles
+       after the first entry, backpressure, 20 to 400 cycle row server
+     - entries of every backward bag taken both before and after its row
+   * - ``pool_perf_fwd`` (1), ``pool_perf_fwd_slow`` (1)
+     - 20,000 rows of forward bags of 1 to 64 entries, both formats, at a 20
+       and (``+latency=400``) 400-cycle row server
+     - response-port use
+   * - ``pool_perf_bwd`` (1)
+     - 20,000 updates in bags of 1 to 64 with their rows
+     - payload-port use
+   * - ``pool_latency`` (1)
+     - one bag at a time, its last request answered last
+     - last response to first output beat
+   * - ``pool_perf_bags`` (1)
+     - 1,900 one-entry bags each way
+     - bags per cycle on the output
+   * - ``pool_sys_train`` (1, 2), ``pool_sys_train_small_ring`` (1, 2),
+       ``pool_sys_train_full`` (1)
+     - ``pool_sys_train.txt`` through the training engine and cache, a
+       table flush at a third and an invalidate at two thirds. Layout-size
+       cache with a ring of 128 slots or 32 (``BZT_POOL_SYS_SMALL_RING``),
+       and full size
+     - every pooled row, payload and the image against NumPy
+   * - ``pool_sys_infer`` (1, 2), ``pool_sys_infer_small_ring`` (1, 2),
+       ``pool_sys_infer_full`` (1)
+     - ``pool_sys_infer.txt`` through the inference engine and cache, the
+       same three builds
+     - every pooled row against NumPy
+   * - ``ada_ref_self`` (1)
+     - the Adagrad model on every case file, five faults, responses out of
+       order, a stray, a POISON to a stepped update
+     - every value bit for bit, the faults flagged, the rest passed
+   * - ``ada_rate`` (1, 2, 3)
+     - every triple of 20 specials of m, lr and eps, ties below the normal
+       range, 4,000 exact and 8,000 near-tie cases, 200,000 random, a reset
+       in flight, lr = sqrt(m) x 2\ :sup:`j` so a root one unit off shows
+     - k bit for bit exactly ``RateLatency`` (33) cycles after its input
+   * - ``ada_state`` (1, 2, 3), ``ada_state_macros`` (1, 2),
+       ``ada_state_full`` (1)
+     - 1,024 words in flops, 4,096 on two ``fakeram7_2048x39``, 262,144 in
+       flops: spacings 4 to 16 but 7, fenced commands, ``READ`` under
+       traffic, 6,000 updates with bit flips, six resets
+     - state rules bound, ``READ`` between the last state written and the
+       last started, command end within ``FenceDrainCycles`` + n (seven for
+       ``READ``)
+   * - ``ada_intake`` (1, 2, 3)
+     - twelve rounds of 20,000 cycles with other tenants, excess requests,
+       setting changes, fences, held pops, two resets a round
+     - a cycle model, every credit home after each round, a lone lookup's
+       credit three cycles after it, 18 listed cases reached
+   * - ``ada_lanes`` (1, 2, 3)
+     - ``bzt_ada_norm`` and ``bzt_ada_scale``: ``ada_steps.txt``, specials
+       in every position, full rate, 2,500 random rows, a reset
+     - G bit for bit 32 cycles after beat 0, each beat against -(k x g), a
+       beat every cycle at full rate
+   * - ``ada_csr`` (1, 2, 3), ``ada_csr_layout`` (1, 2)
+     - every field, state commands, counters, the log, 20,000 random
+       accesses with 20 resets
+     - a cycle model and the header over DPI, section Register map, listed
+       cases reached
+   * - ``ada_issue`` (1, 2, 3)
+     - ``bzt_ada_issue`` and ``bzt_ada_rsp`` with an out-of-order row server
+       in phases of about 6,000 cycles
+     - order, exact credit counts saturating at 255, ``RSP_STRAY`` and row
+       error logging, a payload beat in 95
+       percent of full-rate cycles, a lone lookup two cycles after its
+       flight entry, 18 listed cases reached
+   * - ``ada_rsp_stray`` (1)
+     - tag 3 leaving the input slice as ``fwd_i`` forwards tag 9, then tag 9
+       with nothing owed
+     - no ``RSP_STRAY``, then one with tag 9, ``drained_o`` and
+       ``rsp_idle_o`` high
+   * - ``ada_smoke`` (1, 2), ``ada_smoke_full`` (1)
+     - layout and full size, in-order row server at 20 cycles: registers,
+       ``INIT`` of both formats, ``WRITE``, ``READ``, 400 mixed requests with
+       commands under traffic
+     - ``STATUS``, counters, log and the most updated word against the model
+   * - ``ada_rows`` (1, 2), ``ada_rows_layout`` (1)
+     - stepped updates of one row at spacings 0 to 24, shared words, special
+       gradients, an uncorrectable word, row errors, commands, excess and
+       foreign traffic, ``TENANT`` writes, 300 response credits
+     - every error code logged first after a clear, 255 credits held
+   * - ``ada_stress`` (1, 2, 3), ``ada_stress_layout`` (1, 2)
+     - eight rounds of 1,500 requests over twelve tables, row server 20 to
+       400 cycles, up to 3 percent each of POISON and DECERR, commands, bit
+       errors, ``TENANT`` and ``CTRL.enable`` writes
+     - every stepped word read back at the end
+   * - ``ada_fence`` (1, 2), ``ada_fence_layout`` (1)
+     - ``INIT`` of 2,048 words (512 at layout size) and ``WRITE`` with
+       requests around the access cycle, ``READ`` under a back-to-back word
+     - section Fences, an update admitted just before the access cycle and
+       one held
+   * - ``ada_reset`` (1, 2), ``ada_reset_layout`` (1)
+     - seven resets in mid-traffic (in an ``INIT``, with state written, in a
+       run of one row), then first-cycle traffic
+     - section Reset, the lookup refused as ``NO_CREDIT``
+   * - ``ada_perf_update``, ``ada_perf_hot``, ``ada_latency_lookup``,
+       ``ada_latency_update`` (1 each)
+     - ``tb_ada_perf`` with ``+measure=``: 20,000 updates over
+       ``ada_zipf_rows.txt``, 20,000 of one row, 64 lone lookups and
+       updates, 20-cycle row server
+     - section Results
+   * - ``ada_sys`` (1, 2), ``ada_sys_full`` (1)
+     - pooling engine, Adagrad engine and cache in a chain
+     - section Adagrad engine system test
+
+.. list-table:: Counter changes of ``iso_hit_miss`` by step
+   :header-rows: 1
+
+   * - Step
+     - ``HITS``
+     - ``MISSES``
+     - ``ADMITS``
+     - ``REJECTS``
+   * - 24 misses into free ways
+     - 0
+     - 24
+     - 24
+     - 0
+   * - two lookups of each
+     - 48
+     - 0
+     - 0
+     - 0
+   * - merged lookups and updates
+     - 0
+     - 2
+     - 2
+     - 0
+   * - 8 update hits
+     - 8
+     - 0
+     - 0
+     - 0
+   * - a row looked up 16 times against a newcomer looked up twice on one
+       way
+     - 15
+     - 3
+     - 1
+     - 2
+   * - the dirty row's update miss
+     - 0
+     - 1
+     - 1
+     - 0
+   * - the newcomer over it, and the lookup of the dirty row
+     - 0
+     - 2
+     - 1
+     - 1
+
+``DECERRS`` rises by 8 over the 8 DECERRs, and ``WB_BYTES`` by 256 for the
+evicted row and by 2,304 for the flush of 9 rows.
+
+The Adagrad tests pulse no row credit in the first cycle after reset, which
+would return a credit never spent, and clear counters and the log only at
+quiet points, because the specification does not give the cycle in which a
+port event reaches a counter. ``STALLS`` of the Adagrad engine is not
+checked, because its model keeps no time. Faults of the Adagrad unit tests' kind were
+also planted by hand in copies of intake (9), lanes (10), issue (12) and csr
+(6), and each was reported on seed 1.
+
+Isolation bound
+~~~~~~~~~~~~~~~
+
+The latency limits come from the Interface specification (section Isolation
+between tenants). With N other tenants sending requests while a quiet tenant
+is measured, their weights adding up to W and at most M MSHRs held among
+them, the delay they add to each request of the quiet tenant is at most B,
+the sum of these terms:
+
+.. list-table:: Terms of the isolation bound
+   :header-rows: 1
+
+   * - Term
+     - Cycles
+   * - issue slots of the other tenants, and one slot already started
+     - 4 (W + N - 1) + 3
+   * - AR picks of the other tenants
+     - W + N - 1
+   * - replayed waiters of the other tenants' fills, when M is not zero
+     - 4 (M + 2)
+   * - other tenants at the response port, and one response under way
+     - 4 N + 3
+
+A maintenance walk would add 4 (W + N) cycles, and no test runs one while it
+measures. A tenant that has sent nothing is not counted.
+``interference_bound`` in ``dv/tb/bzt_iso_common.svh`` computes B and prints
+its terms. A latency passes when it is at most the largest latency of the
+same kind (hit or miss) of the same tenant measured alone in the same test,
+plus B, a miss being measured less its memory time. While they measure, the
+tests keep to the specification's conditions: the quiet tenant grants
+response credits, keeps ``rsp_tready_i`` high and stays within its MSHR and
+response-row minimums (every check fails when the ports show it past
+either), and no other tenant has an operation in a data array bank (the
+flood has an empty way mask, the stalled tenant has stopped issuing, the
+filler has no request left). Traffic in which another tenant hits is
+measured with no bound. The quiet tenant of ``tb_iso_wbfull`` has a
+write-back minimum of 0, so its miss is not allocated instead of waiting
+(section Tenant registers) and the bound applies to it.
+
+.. list-table:: Limits of the isolation tests (layout size in parentheses)
+   :header-rows: 1
+
+   * - Test
+     - Limits
+   * - ``tb_iso_quota``
+     - W = 1, N = 1. B is 119 (47) against the flood at its cap (M = 24
+       (6)), 151 (63) at the pool (M = 32 (10)) and 119 (47) without credits.
+       The quiet tenant holds at most 8 (2) reads and 4 (2) response rows.
+       The flood's reads reach exactly 24 (6) at its cap and 32 (10) at the
+       pool, and its response rows exactly 16 (4) without credits. With AW
+       held off the flood makes 24 to 30 (6 to 12) reads (MSHR cap plus
+       write-back cap plus four entries that can drain W ahead of AW), and
+       the quiet tenant's two lookups of its changed rows count two misses
+       and no hit. ``RREADY`` never low
+   * - ``tb_iso_stall``
+     - W = 1, N = 1. Without credits M is the stalled tenant's response cap
+       of 16 (4), so B is 87 (39). With the payload held M = 0 and B is 15.
+       The 2,000-hit stream takes at most its cycles alone plus B. The first
+       tenant holds at most 4 (2) reads and 16 (4) response rows, the stalled
+       tenant exactly 16 (4) rows and 9 requests outstanding while its
+       payload is held. ``RREADY`` never low
+   * - ``tb_iso_wbfull``
+     - W = 1, N = 1, M = 24 (16), so B is 119 (87). Each miss with the buffer
+       full adds one to ``MISSES`` and ``ADMITS`` only, and no AW handshake
+       occurs while AW is held off. After the drain the filler has 24
+       misses, 24 rejects and 6,144 ``WB_BYTES``, and the quiet tenant one
+       hit, one miss, one admit and 256 ``WB_BYTES``
+
+Stress test
+~~~~~~~~~~~
+
+``tb_stress`` sends at least 50,000 accepted requests a seed from every
+tenant in two reset epochs, each drawing a new configuration:
+
+* tables: two or three a tenant, FP32 or BF16, of 1,500 to 12,000 rows, so
+  most requests miss and evict. One starts 1 MiB below the top of the address
+  space in the second epoch (and the first on about half the seeds), so its
+  rows past 4,095 wrap to address 0. A tenant sends 10 to 40 percent of its
+  requests to 16 hot rows a table and 10 to 60 percent updates (training
+  only), and about 1.5 percent are answered DECERR;
+* tenants: 0 and 1 on one and two ways, the others on random masks, weights
+  0 to 15, minimums summing to at most the pool with caps of 1 to the pool
+  (with ``+caps_above_pool`` one cap in eight from the pool plus one to 255),
+  a write-back minimum of at least 1 on the training top, random sketch
+  regions, and aging windows of 8 to 1,500 lookups (off for about one tenant
+  in eight);
+* memory: 80 to 400 cycles, interleaved R, B out of order, random readies,
+  SLVERR or DECERR on every fill of three ranges of 4 to 8 rows and three hot
+  rows, and on every write of one or two hot rows of about half the tenants.
+  In the second epoch one tenant gets two failing rows more than its share,
+  so its tables can be poisoned whole;
+* hosts: rates redrawn every 3,000 to 15,000 cycles, payloads held up to 300
+  cycles or sent early, and one tenant granting no response credit for
+  5,000 to 40,000 cycles at a time.
+
+Under traffic two workers write flushes and invalidates of a table, a tenant
+or everything and ``POISON_CLEAR`` at random times, and a third rewrites way
+masks and weights. A refusal fails the test unless another command was busy
+or the same place finished a poison clear less than 5,000 cycles before.
+Each epoch ends with a drain, a flush of everything and the counter check.
+The second starts with reset asserted between clock edges under traffic and
+maintenance, after which the model and configuration start over. The checks
+are:
+
+* every response. A row whose writes fail holds the value built by its
+  updates answered OKAY or, once the block may have dropped it (after a
+  POISON response or while a maintenance command of its table runs), HBM's
+  value, and its responses may be POISON;
+* after each maintenance command, every row in scope holds in HBM a value it
+  had between the command's write and its completion, and after the final
+  flush HBM equals the model;
+* per tenant and epoch, ``DECERRS`` equals the model's DECERRs,
+  ``HITS + MISSES`` lies between the distinct rows answered OKAY and the
+  requests answered without DECERR, ``MISSES`` is at least the tenant's AR
+  bursts and ``ADMITS + REJECTS`` equals ``MISSES``. ``WB_BYTES`` summed over
+  the tenants is 256 times the AW handshakes, because a write-back may be
+  charged to a tenant other than the row's owner;
+* ``ERR_COUNT`` equals the failed fills plus the failed writes, and in the
+  second epoch at most the failed fills plus twice the failed writes,
+  because a failed write may add a ``POISON_FULL`` event;
+* a row of a wholly poisoned table whose writes succeed keeps its value;
+* after the reset, ``MAINT_STATUS``, ``MAINT_DONE``, ``ERR_STATUS``, the way
+  masks, ``HITS`` and ``MISSES`` read their reset values.
+
+For investigation, ``+requests=N``, ``+no_fill_errors``,
+``+no_write_errors``, ``+no_poison_full``, ``+no_error_count`` and
+``+wb_minimum_zero`` (write-back minimums from 0, which the specification
+allows only for tenants that send no updates) change the run.
+
+Adagrad engine system test
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_ada_sys`` (``dv/ada/sys/``) places the Adagrad engine between
+``bzt_pool_train_top`` and ``bzt_train_top``, with the memory model at 80 to
+400 cycles. The engine's ``host_req_ready_o`` drives the pooling engine's
+request ready and its ``row_req_ready_i`` is tied high. ``ada_sys`` runs the
+cache and store at the layout size (four tenants, 32 sets, 16 MSHRs, 1,024
+state words) and ``ada_sys_full`` at full size. The seed sets the stream
+rates, the output backpressure and the memory latencies. All tables belong
+to tenant 2: 5 and 6 (FP32, 512 and 64 rows, words 0x000 to 0x1FF, with 6 on
+0x1C0 to 0x1FF shared with 5), 17 and 45 (FP32 and BF16, 1,024 rows each,
+raw), 40 (BF16, 384 rows, 0x200 to 0x37F), and 50 and 51 (FP32 and BF16, 32
+rows each, 0x380 to 0x39F and 0x3A0 to 0x3BF).
+
+The trace is sent in five runs. Between runs the harness waits until the last
+bag has left and the engine reads idle with every credit home (``STATUS``
+0x00081001), then writes the next run's settings. Actions under traffic
+start once a given number of bags are out.
+
+.. list-table:: Runs of the system test
+   :header-rows: 1
+
+   * - Run
+     - Bags
+     - Before
+     - Under traffic (after n bags)
+   * - 1
+     - 128 over 5, 6, 17, 40, 45
+     - ``LR`` 0.1, ``EPS`` 1e-8, ``INIT`` of 5, 6, 40
+     - flush of table 5 (64)
+   * - 2
+     - 96, none updating 40
+     - ``LR`` 0.05, ``EPS`` 1e-3, ``WRITE`` of the most stepped word of 5
+       and 40
+     - ``INIT`` of 40 (24), flush of the tenant (60)
+   * - 3
+     - 128
+     - none
+     - ``CTRL.enable`` clear for 3,000 cycles (32), invalidate of 40 (64)
+   * - 4
+     - 64 over 50, 51, 17, 45 with zeros, subnormals, overflows, infinities
+       and NaNs
+     - ``INIT`` of 50, 51
+     - flush of table 51 (32)
+   * - 5
+     - 48, entries of 5, 40, 17, 45 naming a failing row with probability
+       0.15
+     - SLVERR on two rows each of 5 and 17, DECERR on two each of 40 and 45,
+       untouched before
+     - flush of the tenant (24)
+
+Rows are Zipf (exponent 1.1). Bags are backward with probability 0.45 (0.6
+in run 4, 0.5 in run 5), BF16 with 0.45, and hold 1 to 32 entries (16 in runs
+4 and 5). The trace has 464 bags (235 backward, 31 POISON), 6,731 entries,
+3,498 lookups, 1,628 stepped and 1,447 raw updates and 842 updated rows, and
+50 requests name the eight failing rows. The ``INIT`` under traffic rewrites
+a region no update of its run reaches, and every other command and setting
+comes with the chain drained, so the expected values do not depend on
+timing. Every request of a failing row is answered POISON (Interface
+specification, section Errors). The state step of a stepped update answered
+POISON stays, and the next update of the word uses it. A POISON forward
+bag's data is not compared (Pooling engine interface specification, section
+Output).
+
+The harness checks the host link, the admissions and the row link against
+the rules of the harness (section Adagrad engine, under Testbench), with no
+stepped update admitted while ``CTRL.enable`` is clear, requests in entry
+order, no tag reused before its response, POISON for a failing row and OKAY
+otherwise, stepped payloads bit for bit against the generator, raw payloads
+equal to the pooling engine's, every output beat, and at the end every
+updated row of the image bit for bit, no write of a failing row, every state
+word by ``READ`` and the counters of all three blocks. The cache's
+``ERR_COUNT`` lies between 1 and the requests of failing rows, because one
+failed fill can serve several requests. No error interrupt is raised before
+the first failing row, and all three are raised at the end. The test sends
+no error on B, no RAM fault, no other tenant's request and no reset, and the
+engine makes no own response.
+
+Corner cases
+~~~~~~~~~~~~
+
+The corner cases of the requirements run in ``top_corner_wb_update`` (an
+update to a row whose write-back is in flight, then a read),
+``top_corner_way_mask`` (a way mask shrunk with dirty rows in the removed
+ways), ``top_corner_fill_merge`` (a fill error with merged lookups and
+updates), ``sketch_sweep`` (a sweep halving a counter word being
+incremented) and ``top_corner_flush_updates`` (a table flush while updates
+to it keep arriving). The findings of the design review and the protocol
+models name their tests in the Design review document.
+
+Results
+-------
+
+The figures below were measured by ``make test`` on seed 1 at full size,
+unless another seed or size is named. Every measured target is met. The
+pooling engine's figures were measured again, unchanged, in
+``make test TESTS='pool_*'`` on commit 5c87dac.
+
+.. list-table:: Measured figures of ``make test``
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Entry
+   * - cache hit latency, cycles
+     - at most 12
+     - 11
+     - ``perf_hit``
+   * - cache response-port use, all hits
+     - at least 0.95
+     - 1.00
+     - ``perf_hit``
+   * - AXI read bandwidth, all misses, 150-cycle memory
+     - at least 0.90
+     - 0.99
+     - ``perf_miss``
+   * - the same, update misses with dirty victims
+     - at least 0.90
+     - 0.925, write bandwidth 0.927
+     - ``perf_update_miss``
+   * - the same, half lookups and half updates with dirty victims
+     - at least 0.90
+     - 0.993 (0.994 on seed 2), write bandwidth 0.987 (0.980)
+     - ``perf_mixed_miss``
+   * - read shares at weights 4:2:1:1, lookups and then update misses
+     - within 5 percent of 0.5, 0.25, 0.125, 0.125
+     - 0.500, 0.250, 0.125, 0.125 in both
+     - ``perf_shares``, ``perf_update_shares``
+   * - Zipf tenant's hit rate change when a scan on disjoint ways starts
+     - at most 0.01
+     - +0.0013 (0.5662 alone, 0.5675 with the scan)
+     - ``perf_isolation``
+   * - eight waiters per miss: cycles between responses of a row, last R
+       beat to last response, responses per cycle
+     - none set (the replay issues one beat a cycle)
+     - 8.40, 85.2, 0.246
+     - ``perf_merge_miss``
+   * - W use, 16 queued write-backs, and a flush of 4,096 dirty rows
+     - none set
+     - 1.00 and 0.80
+     - ``perf_writeback``
+   * - pooling response-port use, 20,000 rows, 20 and 400-cycle row server
+     - at least 95%
+     - 100% and 100%
+     - ``pool_perf_fwd``, ``pool_perf_fwd_slow``
+   * - pooling payload-port use, 20,000 updates
+     - at least 95%
+     - 100%
+     - ``pool_perf_bwd``
+   * - pooling output latency, 24 samples
+     - at most 16 cycles
+     - 12 cycles
+     - ``pool_latency``
+   * - one-entry bags, 1,900 each way
+     - one bag per 4 cycles
+     - 4.0 cycles a bag both ways
+     - ``pool_perf_bags``
+   * - Adagrad row payload cycles with a beat, Zipf rows, and one hot row
+     - at least 95%
+     - 100% (80,000 beats in 80,000 cycles) and 100%
+     - ``ada_perf_update``, ``ada_perf_hot``
+   * - lone lookup, host request port to row request port, 64 samples
+     - at most 6 cycles
+     - 5 in every sample
+     - ``ada_latency_lookup``
+   * - lone update with every credit held, last host payload beat to row
+       request port, 64 samples
+     - at most 128 cycles
+     - at most 84, 82.1 on average
+     - ``ada_latency_update``
+   * - update, payload credit pulse to row request port
+     - at most 152 cycles
+     - at most 78 (also in ``ada_perf_hot``)
+     - ``ada_perf_update``
+   * - row held from its payload credit pulse to its last payload beat (H)
+     - at most 150 cycles
+     - at most 83 in both rate runs
+     - ``ada_perf_update``, ``ada_perf_hot``
+
+The flush figure of ``perf_writeback`` is bound by the walk, which copies one
+dirty row every five cycles (4,096 writes in 20,463 cycles), not by W. Two
+windows of the Zipf tenant alone gave 0.5679 and 0.5670, so that measurement
+repeats to about 0.001.
+
+.. list-table:: Tenant isolation figures of ``make test`` (``iso_*``, seed 1, layout size in parentheses where it differs)
+   :header-rows: 1
+
+   * - Figure
+     - Limit
+     - Measured
+   * - flood's reads outstanding at cap 24 (6), and at the pool
+     - the cap, reached, and 32 (10)
+     - 24 (6) and 32 (10)
+   * - flood's response rows without credits, cap 16 (4)
+     - the cap, reached
+     - 16 (4)
+   * - flood's reads with AW held off
+     - 32 (14)
+     - 31 (13)
+   * - quiet tenant's largest miss alone, then against the flood at its
+       cap, at the pool and without credits
+     - alone plus 119, 151, 119 (47, 63, 47)
+     - 20, then 27, 23, 27 (20, then 27, 27, 27)
+   * - first tenant's 2,000-hit stream alone, beside a tenant without
+       credits, beside a tenant holding its payload
+     - alone plus 87 (39), then plus 15
+     - 8,012, 8,012 and 8,012 cycles
+   * - that stream's largest hit and miss latency in the three cases
+     - alone plus 87 (39), then plus 15
+     - hits 71, misses 20 in every case
+   * - both running tenants' stream in the three cases
+     - none
+     - 8,012 cycles in every case
+   * - miss whose dirty victim meets a full write-back buffer
+     - alone plus 119 (87)
+     - 20, as alone
+   * - hot rows' hit rate alone and with a one-touch scan
+     - every hot lookup hits
+     - 1.0000 and 1.0000
+   * - ``STALLS`` over a payload 504 cycles after its update
+     - 503 to 508
+     - 504
+   * - read shares after writing 4:2:1:1, then 1:1:4:2
+     - within 5 percent
+     - 0.500, 0.250, 0.125, 0.125, then 0.125, 0.125, 0.500, 0.250
+       (0.4998, 0.2500, 0.1251, 0.1251, then 0.1251, 0.1251, 0.4999, 0.2499)
+   * - second tenant's rows in the removed ways, before and after the first
+       tenant's misses
+     - none lost
+     - 64 and 64
+
+Against the read behaviours of the memory model, the quiet tenant alone
+measured 20 cycles, or 22 on seeds 2 and 3 with deferred bursts, and each
+limit is that plus B.
+
+.. list-table:: Quiet tenant's largest miss less memory time, ``axi_r_iso_quota_*`` of ``make test``, largest over the seeds, limit in parentheses
    :header-rows: 1
 
    * - Memory
      - At the flood's cap
      - At the pool
      - Without credits
-   * - default (``iso_quota``), seed 1
-     - 27 (139)
-     - 23 (171)
-     - 27 (139)
    * - pauses, seeds 1 to 3
      - 26 (139)
      - 29 (171)
@@ -1145,7 +1400,7 @@ tenant stays within its minimums.
      - 26 (139)
      - 25 (171)
      - 24 (139)
-   * - deferred whole bursts, seeds 1 to 3
+   * - deferred bursts, seeds 1 to 3
      - 23 (141)
      - 24 (173)
      - 23 (141)
@@ -1157,1208 +1412,100 @@ tenant stays within its minimums.
      - 21 (67)
      - 24 (83)
      - 23 (67)
-   * - deferred whole bursts, layout size, seeds 1 and 2
+   * - deferred bursts, layout size, seeds 1 and 2
      - 23 (67)
      - 23 (83)
      - 22 (67)
 
-The quiet tenant alone measured 20 cycles under every behaviour, but 22 on
-seeds 2 and 3 of deferred whole bursts, and each limit is that plus B. The
-port registers add four cycles to a miss alone (request, AR, R and response),
-which measured 16 before them. Before the replay sent a lookup's beats on as they
-arrive from R, the same runs measured up to 273 at the cap and 381 at the
-pool with pauses, 193 and 224 with bursts set aside, and up to 115 at layout
-size. With pauses and whole bursts (``+axi_r_pause=30 +axi_r_defer=1
-+axi_r_defer_max=1``, seed 1, run by hand) that design had stayed within the
-bound, because the excess came only where the quiet tenant's burst ended
-while a burst of the flooding tenant was still open.
-
-``tb_iso_reprogram`` and ``tb_shares`` at full size kept every share within
-2.2 percent of its target under every behaviour (0.1277 against 0.125 with
-pauses, seed 2). At layout size the 16 MSHRs cover a memory of about 150
-cycles, and a memory that pauses, sets bursts aside or defers them is slower,
-so the MSHRs and not the port limit the reads. The Interface specification
-(section Memory port) does not tie the shares to the weights in that case,
-and ``tb_iso_reprogram`` reports them without a limit (weight 4 had 0.4644
-with bursts set aside and 0.4545 with deferred bursts, seed 1). Every run of
-this section passes on the present design, and none is listed in
-``dv/known_failures.txt``. In each stress run the memory reported 23,364 to
-26,096 bursts set aside, 366,798 to 400,215 pause cycles or 11,226 to 12,606
-deferred bursts, out of 37,000 to 43,300 bursts.
-
-Adagrad engine
---------------
-
-The Adagrad engine is checked against a transaction-level reference model
-written from the Adagrad engine interface specification. NumPy case files
-check the model. Every unit below the core has a testbench, norm and scale
-sharing one and issue and rsp another, and the core is tested through the
-top. The entries stand at the end of ``dv/tests.txt`` in four groups: the
-model's self-test and the unit tests, the top-level smoke test, the tests in
-the engine's harness with the targets, and the system test. You run them
-with ``make test TESTS='ada_*'``.
-
-Reference model
-~~~~~~~~~~~~~~~
-
-``bzt_ada_ref_pkg`` (``dv/ada/model/bzt_ada_ref_pkg.sv``) holds the class
-``bzt_ada_ref_model``. It keeps the registers as software wrote them, the
-state store, the requests taken and not yet admitted, the payload rows held,
-and what the engine owes downstream and upstream. Every word of the store is
-unknown after ``reset()`` until an ``INIT`` or ``WRITE`` writes it. At each
-admission the model takes the settings then in force, steps the state word of
-a stepped update, and queues the forwarded request with its payload, or the
-engine's own DECERR or POISON response. The arithmetic of the step is done by
-the C routine ``dv/model/bzt_ref_fp.c``, which has, beside the add, the FP32
-multiply, scaling by 2\ :sup:`-6` or 2\ :sup:`-7`, square root, divide,
-negation and BF16 rounding, each rounded to nearest even with NaN results
-made canonical. ``tb_ref_fp_self`` checks these functions on 116 cases
-worked out by hand from their bit patterns.
-
-A test tells the model what happened at the engine's ports, in the order it
-happened. Within one cycle, give the admissions first, so that a register
-write or state command in its access cycle applies to the requests admitted
-after it, as the specification orders them.
-
-.. list-table:: Model calls
-   :header-rows: 1
-
-   * - Call
-     - When
-   * - ``reset()``
-     - the engine, host and row server are reset
-   * - ``write_register(addr, data, strobes)``
-     - an APB write, in its wait cycle. Returns the expected ``PSLVERR``
-   * - ``state_done()``
-     - ``STATE_STATUS.busy`` falls
-   * - ``take_request(req, first_cycle)``, ``take_payload_beat(tid, data)``
-     - a handshake on the host request or payload port. Each returns the
-       refusal that it logs
-   * - ``admit()``
-     - a pulse on ``host_req_credit_o``
-   * - ``grant_response_credit()``, ``return_row_credits(requests, rows)``
-     - credit pulses on ``host_rsp_credit_i`` and the row credit inputs
-   * - ``row_response_beat(tid, data, last, user)``
-     - a handshake on the row response port
-   * - ``check_row_request``, ``check_row_payload_beat``,
-       ``check_host_response_beat``, ``check_state_read``
-     - an output to check
-   * - ``corrupt_word(word, uncorrectable)``
-     - a fault injected into a state word
-   * - ``settle()``
-     - every admitted update has made its state write, for example once
-       ``STATUS.idle`` has been read
-
-The model checks every forwarded request and its order, every payload beat,
-the row server's beats passed upstream unchanged, and each own response
-after every response owed to an earlier forwarded request and before any
-later request is sent. It checks the request, payload and response credits,
-and accepts a ``READ`` that returns the word after any prefix of its
-updates. ``counter()``, ``ecc_corrected``, ``err_status()``, ``err_row()``,
-``irq()`` and ``state_word()`` give the expected registers and store. The
-model keeps no time. It does not predict ``STALLS``, nor which event the log
-keeps when several come in one cycle, and it decides the idle state of a
-``TENANT`` write from what it was told. A stepped update of a word that is
-still unknown counts as a mismatch, because the specification leaves its
-outcome open. Mismatches are counted in ``errors``, and the first 40 are
-reported.
-
-Case files
-~~~~~~~~~~
-
-``dv/ada/gen/gen_ada_cases.py`` writes the files in ``dv/tests/cases/ada/``
-from fixed seeds, and ``make cases`` runs it with the other generators. It
-performs row-wise Adagrad in NumPy float32 step by step, with the pairwise
-sum written out level by level, ml_dtypes for BF16 and every NaN made
-canonical after each step.
-
-.. list-table:: Adagrad case files
-   :header-rows: 1
-
-   * - File
-     - Contents
-   * - ``ada_rate.txt``
-     - 2,624 factors with the square root and the divisor: every special m
-       with seven values of eps, every pair of 20 special values of lr and
-       eps at m = +0 (so that the divisor is eps), exact roots and
-       quotients, quotients that tie below the normal range, and 1,800
-       random operands
-   * - ``ada_steps.txt``
-     - 68 stepped updates, half in each format, with every intermediate
-       value: squares, each level of the sum, G, m, the root, the divisor,
-       k, the products and the payload. Among them are zeros, subnormals,
-       infinities, NaN, huge gradients whose squares or sums overflow, m
-       reaching infinity, NaN and negative m, a zero divisor, lr zero and
-       payloads that overflow BF16
-   * - ``ada_seq.txt``
-     - three request sequences at 1,024 state words with 64 lookups and 129
-       stepped, 46 raw, 61 out-of-range and 7 poisoned updates. Two tables
-       share words, settings, ``INIT`` and ``WRITE`` come between requests,
-       and words are made uncorrectable or given one bit in error. Each ends
-       with the value of every word written and the count of corrected words
-
-``tb_ada_ref_self`` (entry ``ada_ref_self``) checks the model against every
-case bit for bit. It checks each factor step by step and each stepped update
-at every intermediate value, and it drives each sequence through the model
-one request at a time, as a test of the engine would, with a ``READ`` after
-every ``WRITE`` and of every word at the end. It then gives the model five
-faults that it must flag: a request sent past an own response before the
-responses ahead of it, an own response ahead of an earlier response, a
-payload beat with no update sent, an update admitted during a fence and a
-stepped update of an unknown word. Last, responses out of request order, an
-own response behind them, a stray and a POISON response to a stepped update
-must pass with the state step kept and the events logged in order. Cases
-written with a sequential sum in place of the pairwise one fail 62 of its
-checks.
-
-Rate unit
-~~~~~~~~~
-
-``tb_ada_rate`` (``dv/ada/rate/``, entry ``ada_rate`` on seeds 1, 2 and 3)
-drives ``bzt_ada_rate`` with the side band of the core, ``AdaSideW`` bits,
-and checks every k bit for bit against the C routine.
-
-.. list-table:: Rate unit inputs
-   :header-rows: 1
-
-   * - Set
-     - Inputs
-   * - special
-     - every triple of 20 special values for m, lr and eps (8,000): zeros,
-       the smallest and largest subnormals, the smallest normal, the largest
-       finite value and one, each of both signs, both infinities, and quiet
-       and signalling NaNs of both signs. With m = ±0 the divisor is eps, so
-       every pair of specials reaches the divide. Then 192 quotients that tie
-       below the normal range
-   * - exact
-     - 4,000 exact roots and quotients, from significands of 12 bits
-   * - near tie
-     - 4,000 roots and 4,000 quotients within 2\ :sup:`-12` of a unit in the
-       last place from a tie, half above and half below it. The testbench
-       first checks that the C routine rounds each away from the tie
-   * - root
-     - 100,000 random m with eps zero, one every cycle
-   * - quotient
-     - 100,000 random m, lr and eps, eps near sqrt(m), far from it or zero,
-       with random gaps
-   * - reset
-     - a reset with inputs in flight, and inputs from the first cycle after it
-
-Random operands reach subnormals, overflow and both signs of m. Because
-only k leaves the unit, half of the random roots and every near-tie root
-take lr = sqrt(m) x 2\ :sup:`j`, as the C routine rounds it, so that k is
-exactly 2\ :sup:`j` when the root is right and a root one unit off shows in
-k. The testbench checks the side band, that ``valid_o`` follows ``valid_i`` by
-exactly ``RateLatency`` cycles, that nothing comes out of an idle unit, that
-``valid_o`` falls at once when reset is asserted, and that inputs in flight at
-a reset never come out. With the reference rounded toward zero instead, about
-half of the random results and none of the exact ones differ, which shows
-that the random inputs exercise the rounding.
-
-On the present design, ``make test TESTS=ada_rate`` passes its three runs.
-Each seed of ``ada_rate`` checks 220,194 results in about 268,000 cycles, all
-of them right and at the latency of 33 cycles that ``RateLatency`` gives, in
-under 2 CPU seconds.
-
-State unit
-~~~~~~~~~~
-
-``tb_ada_state`` (``dv/ada/state/``) drives ``bzt_ada_state`` as intake, norm
-and csr do: each update on ``admit_i``, the G of a stepped update on ``g_i``
-33 cycles later, and state commands on ``cmd_i``, with stepped updates held
-back from a command's cycle to two cycles after its ``done_o`` as a fence
-holds them. It checks every ``rate_o``, ``err_o``, ``ctr_corrected_o`` and
-``done_o`` against a model that adds G to m in admission order with the C FP32
-add of ``dv/model/bzt_ref_fp.c`` and keeps whether each word is clean,
-correctable or poisoned. A ``READ`` must return one of the word's states from
-the last one written before the command to the last one started before it.
-Faults are flipped into a word that no update is stepping, through a backdoor
-into the RAM model: one bit for a correctable word, two for an uncorrectable
-one.
-
-.. list-table:: State unit runs
-   :header-rows: 1
-
-   * - Entry
-     - Store
-     - Seeds
-   * - ``ada_state``
-     - 1,024 words in flops (layout size)
-     - 1, 2, 3
-   * - ``ada_state_macros``
-     - 4,096 words on two ``fakeram7_2048x39`` models, through the wrapper's
-       macro tiling
-     - 1, 2
-   * - ``ada_state_full``
-     - 262,144 words in flops (full size)
-     - 1
-
-.. list-table:: State unit sequences
-   :header-rows: 1
-
-   * - Sequence
-     - Traffic
-   * - hazard
-     - bursts of 10 stepped updates at each spacing from 4 to 16 cycles but
-       7, on one word, on two words alternating, in pairs and at random,
-       with the first word clean, correctable or poisoned. A poisoned word is
-       then rewritten with ``WRITE`` and stepped again. Intake makes only
-       multiples of four, and at 7 a read would meet the write before it
-   * - fences
-     - 24 ``INIT`` or ``WRITE`` commands, some of no words, each with stepped
-       updates of its region up to its own cycle and raw and range updates
-       during the fence, then the first stepped update that the fence lets
-       through, to the last word walked, and a ``READ`` among them
-   * - reads under traffic
-     - six ``READ`` commands while one word is stepped every four or five
-       cycles, 20 times
-   * - random
-     - 6,000 updates over eight words, G with zeros, subnormals, infinities,
-       NaN and negative values, with ``READ``, ``WRITE``, ``INIT`` and flips
-       between them
-   * - reset
-     - six resets in mid-traffic, one inside a walk and one inside a read,
-       with an ``INIT`` and a raw update in the first cycle after each
-
-The testbench also checks that no output is valid in reset and that a
-command ends within ``FenceDrainCycles`` + n cycles (``INIT`` of n words,
-``WRITE`` as one) or seven (``READ``). On the present design,
-``make test TESTS='ada_state*'`` passes all six runs. A seed of ``ada_state``
-checks about 8,550 rate outputs, of which about 1,300 took a forwarded m,
-900 to 1,100 were poisoned and about 60 used a corrected word, and about 620
-reads, in about 85,000 cycles and 1 CPU second.
-
-Intake
-~~~~~~
-
-``tb_ada_intake`` (``dv/ada/intake/``, entry ``ada_intake`` on seeds 1, 2 and
-3) drives ``bzt_ada_intake`` at full size and stands in for its neighbours:
-a host, csr, issue popping flight entries and scale reading and releasing
-rows. A small model in the testbench, written from the intake's rules in the
-Adagrad engine microarchitecture page and the host side of the interface
-specification, predicts every output cycle by cycle: the admissions with
-their kind, buffer row, state word, lr and eps, the credit pulses, the
-errors with their fields, the stall and idle bits, the frame phase, the four
-norm beats of each stepped update with the data of its paired row, and the
-beat that each scale read returns.
-
-Each seed runs twelve rounds of 20,000 cycles with their own request, update,
-payload, pop and scale rates. The host keeps its credits and sends payload
-rows up to three ahead of their updates, with random gaps, while requests
-and beats of other tenants, requests beyond the credits and rows beyond the
-payload credits arrive at random. Csr changes lr, eps and the table settings
-under traffic, and windows of held pops, held scale, fences and a cleared
-enable fill the flight queue, the places and the buffer. Two resets a round
-fall in mid-traffic, and a request and a payload beat are presented at
-random in the first cycle after each. After every round the traffic drains,
-the host must hold all its credits again, and a lone lookup must return its
-credit three cycles after it is presented. The tenant changes after rounds 1, 4, 7 and 10.
-A run fails if any of 18 listed cases, from a full flight queue to a row
-beyond the credits being kept, is never reached.
-
-The intake was also run on copies with one deliberate test bug each, on
-seed 1: admitting updates in any phase, a fence that held every update, a
-state row limit one higher, the payload row limit one lower, a row completed
-by its beat 2, norm's data always from bank 0, a stall count that ignored
-places, and two faults in the queue's head. The model reported each of them,
-four of them with the unit's assertions compiled out.
-
-On the present design, ``make test TESTS=ada_intake`` passes its three
-runs. Each seed covers about 246,000 cycles and 24 resets in under 4 CPU
-seconds.
-
-Norm and scale
-~~~~~~~~~~~~~~
-
-``tb_ada_lanes`` (``dv/ada/lanes/``, entry ``ada_lanes`` on seeds 1, 2 and 3)
-drives ``bzt_ada_norm`` and ``bzt_ada_scale`` side by side, as intake, rate
-and issue would. Norm gets the four beats of a row in consecutive cycles.
-Each G is compared bit for bit, in the 32nd cycle after beat 0
-(``AdmitToG - AdmitToNormBeat``), with a pairwise sum that the testbench
-forms level by level through the C routine and scales by 2\ :sup:`-6` or
-2\ :sup:`-7`. Scale gets k and the side band of an update in a cycle of
-phase 2 whenever one of the 40 places is free. It reads its rows from a model
-of the gradient buffer, which spoils a row when it is released, and puts its
-entries into a model of issue's payload queue, which sends one a cycle at a
-random rate and frees the place in the cycle after. Every payload beat is
-compared with -(k x g) through the C routine, rounded again to BF16 for a
-BF16 row, and a raw row with its input bits.
-
-.. list-table:: Norm and scale inputs
-   :header-rows: 1
-
-   * - Set
-     - Inputs
-   * - case
-     - the 68 stepped updates of ``ada_steps.txt``, the row to norm and the
-       case's k with the row to scale. The testbench first checks its own G
-       and payload against the case's
-   * - special
-     - each of the 20 special values of the rate unit test, once among
-       mid-range elements and in every element of a row, in both formats, to
-       norm. To scale, each as k against rows with a few specials and as
-       every element of a stepped and a raw row. Then 30 BF16 rows next to
-       the largest finite value with k just above 1.0, whose products round
-       to a BF16 infinity
-   * - full rate
-     - 200 rows back to back into norm, and an update every frame into scale
-       with the payload queue drained at once
-   * - random
-     - 2,500 rows and 2,500 updates in five rounds of different update and
-       drain rates. In one round the queue drains in 5% of the cycles, so
-       that all 40 places and all 16 payload queue places fill. Updates are
-       60% stepped, 20% raw with random bits, 10% POISON and 10% DECERR.
-       Rows mix mid-range, tiny (G below the normal range), huge (squares
-       and sums that overflow), special, zero and random-bit elements
-   * - reset
-     - a reset of both units with traffic in flight, then a row into norm
-       in the first cycle after it and updates into scale from the first
-       cycle of phase 2
-
-The testbench also checks that nothing leaves either unit during reset or
-without an input, that each beat is read in its bank's slot and in order,
-that a row is released in the cycle after the read of its beat 3, and the
-row of an answered update two cycles before its own entry, that the payload
-queue never holds more than 16 entries, and that the full-rate window has a
-payload beat in every cycle. It requires a minimum count of NaN, infinite,
-zero and subnormal G, of NaN, infinite, subnormal and zero payload elements,
-BF16 ties and overflows, raw BF16 NaNs kept, own entries of each status, all
-places held and a full payload queue.
-
-On the present design, ``make test TESTS=ada_lanes`` passes all three seeds,
-each in about 6 s. Each seed checks about 2,870 values of G (143 to 164 of
-them subnormal and 569 to 660 infinite) and about 2,970 updates in 9,750 to
-9,890 payload beats, with 498 to 532 own entries, and the full-rate window
-has a beat in all of its 784 cycles. ``make verilate TESTS=ada_lanes`` passes
-the same seeds. Faults planted one at a time in copies of the units each
-failed seed 1: the final add given the pair sum of beats 0 and 1 twice, the
-scale to G of the other format, the upper squares started for FP32 beats,
-the even beat's sum held on the wrong beat, k not negated, the upper bits of
-a raw FP32 word or a raw BF16 element taken one bit off, the status of an
-own entry dropped, a forwarded row counted as three places, and the release
-one cycle early.
-
-Issue and response units
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-``tb_ada_issue`` (``dv/ada/issue/``, entry ``ada_issue`` on seeds 1, 2 and
-3) connects ``bzt_ada_issue`` and ``bzt_ada_rsp`` as the core does, at full
-size, and stands in for their neighbours: intake offering flight entries
-within the 64 free entries, scale sending payload beats and own entries
-within its 16 places after a random delay and with random gaps, a row
-server, and a host with its response credits and ready. The row server
-takes requests and beats with random readies, checks that it never holds
-more requests or payloads than the credits allow, returns credits after
-random delays, and answers each request out of order with a random status,
-paying each response with a credit that issue granted. It mixes in
-responses of other tenants, and now and then answers an update before its
-payload has arrived.
-
-A model in the testbench, written from the Adagrad engine interface
-specification and the issue and rsp rules of the microarchitecture page,
-checks every cycle:
-
-* the order of forwarded requests and own responses against the admission
-  order and scale's entries, the fields on ``fwd_o`` and ``own_o``, and
-  ``flight_pop_o`` and ``pay_free_o``,
-* every row request and payload beat, their stability while held, and that
-  beat 0 leaves after its request is accepted,
-* one ``row_rsp_credit_o`` pulse in the cycle after each request handshake,
-  and the request, payload and response credit counts of ``issue_status_o``
-  exactly, saturation at 255 and the clear on a tenant change included,
-* that an own response is decided only when every forwarded request has been
-  answered, and that no request behind it is presented before then,
-* every host response beat: the row server's beats of the tenant in their
-  order and each own response after the responses to every request
-  forwarded before it and ahead of any later one, a stray being free to
-  pass an own response,
-* the counters and ``err_o``, with ``ROW_POISON`` and ``ROW_DECERR`` for an
-  error response whose tag was last forwarded by a stepped update and
-  ``RSP_STRAY`` for a response sent while nothing is owed, each no earlier
-  than two cycles after its last beat on the row port and out before that
-  beat reaches the host port,
-* the idle bits, which may be set only when nothing is held.
-
-A seed runs phases of about 6,000 cycles each: random traffic, host
-backpressure, slow row ports, slow downstream credits, scarce response
-credits, many own responses, own responses back to back, full rate, a full
-flight queue, strays alone and beside own responses, saturated response
-credits, two tenant changes while idle and two resets in mid-traffic with a
-response beat and a response credit in the first cycle after each. In the
-full-rate phase the row payload port must carry a beat in at least 95
-percent of 6,000 cycles. After the first phase, a lone lookup must reach the
-row request port two cycles after its flight entry and a lone raw update two
-cycles after beat 0 of its payload, which with intake's three cycles gives
-the interface's five from the host port. A run fails if any of 18 listed cases, from a full
-flight queue to an update answered before its payload, is never reached.
-
-The testbench was also run on copies of the units with one deliberate test
-bug each, on seed 1 and with the units' assertions compiled out: an own
-response without the drain, an answered update forwarded, beat 0 sent
-before its request is accepted, the response credit granted at the send, an
-own response inside a response, no stray check, a tag bit never cleared,
-credits kept across a tenant change, a payload place freed when the beat
-enters the slice, an own response without a response credit, beats of
-another tenant passed, a lookup sent without a response credit, and a drain
-that ignores a forward in flight. The model reported every one of them.
-
-On the present design, ``make test TESTS=ada_issue`` passes all three runs,
-and ``make verilate TESTS=ada_issue`` passes the same seeds. Each seed covers
-about 68,000 cycles, about 9,400 admitted requests and 1,200 own responses,
-with the payload port at 6,000 beats in 6,000 cycles in the full-rate phase,
-in under 2 CPU seconds.
-
-The random traffic of ``tb_ada_issue`` sends strays only while nothing is
-owed, so it never ends a stray in the cycle in which a request is forwarded.
-By the Adagrad engine interface specification (section Responses from the
-row server) the request is owed from that cycle, and such a response settles
-it. ``tb_ada_rsp_stray`` (``dv/ada/issue/stray.f``, entry ``ada_rsp_stray``
-on seed 1) is the only test that reaches that cycle. It drives ``bzt_ada_rsp``
-alone with the host always ready. It presents a single-beat OKAY response
-with tag 3 on the row response port, so that the beat leaves the input slice
-in the cycle in which ``fwd_i`` forwards a request with tag 9, and checks
-four cycles later that no ``RSP_STRAY`` was logged. It then sends the
-response with tag 9, which ends while nothing is owed, and checks that one
-``RSP_STRAY`` was logged, with tag 9, and that ``drained_o`` and
-``rsp_idle_o`` are high. The test failed on the RTL before commit d1f2f4e,
-in which rsp counted a request as owed from the cycle after its ``fwd_i``
-and logged the first response as a stray. ``make test TESTS=ada_rsp_stray``
-passes on the RTL of that commit and later.
-
-Register file
-~~~~~~~~~~~~~
-
-``tb_ada_csr`` (``dv/ada/csr/``) drives ``bzt_ada_csr`` through an APB
-master, at full size as entry ``ada_csr`` on seeds 1, 2 and 3, and at the
-layout size of four tenants and 1,024 state words as ``ada_csr_layout`` on
-seeds 1 and 2. It stands in for the rest of the engine: error events on the
-five links with their own codes and random fields, counter pulses, the three
-idle inputs and the credit counts, and a state unit that ends each command
-1 to 40 cycles after it with random read data and flags. A cycle model of the
-register map, written from the interface specification, predicts every
-output in every cycle: ``pready_o``, ``prdata_o``, ``pslverr_o``, ``irq_o``,
-the settings and all 64 table outputs, ``fence_o``, and ``cmd_o`` with the
-region that an ``INIT`` resolves. The register header is compiled into a
-small C file (``ada_regs_dpi.c``) and read over DPI, and every offset, field
-shift and mask, error code, op, table address macro and the packing of
-``STATE_CMD`` is compared with the specification.
-
-.. list-table:: Register file test
-   :header-rows: 1
-
-   * - Part
-     - What it does
-   * - reset values
-     - reads every register and every table register after reset, with
-       ``CONFIG`` and ``STATUS`` also against the specification's literal
-       values for the build
-   * - read and write
-     - every writable field of every register and table, the bits above each
-       field, address bits 1:0, write-only registers, and 64 random unlisted
-       offsets, the fourth word of a table's registers among them
-   * - PSLVERR
-     - a partial write to every register and table register and to an
-       unlisted offset, and a full write to every read-only register. None
-       may change anything or log an event
-   * - region check
-     - on ten tables: a region of the whole store and one word more, the
-       last word alone, a region moved by clearing its count first, the
-       largest field values, and random pairs
-   * - tenant
-     - a write refused by each idle input alone, and logged, an idle input
-       changed between the setup and the wait cycle both ways, a tenant
-       beyond the build, and a partial write that is refused and not logged
-   * - state commands
-     - an ``INIT`` resolved to its table's region, ``fence_o`` and
-       ``STATE_STATUS.busy`` held until the end, each op refused while busy,
-       op 0, ``READ`` and ``WRITE`` at an address past the store (at the
-       layout size only, because at full size every ``STATE_ADDR`` value is a
-       word), the result of a ``READ`` kept through a later ``WRITE``, and
-       the interrupt of each end
-   * - counters
-     - each counter and ``ECC_CORRECTED`` counted and cleared, and cleared
-       in the wait cycle of an event, which still counts
-   * - error log
-     - each link and code with the fields it names, every pair of links and
-       all five in one cycle, an event on a full log, a refused tenant write
-       beside a response error, a log clear and an interrupt clear in the
-       cycle of an event, and the enable masking the level
-   * - random
-     - 20,000 accesses, back to back or spaced, to listed, table and random
-       offsets with random strobes, under random events, idle bits and
-       command ends, then 20 resets in mid-traffic, each followed by an
-       access whose setup cycle is the first cycle after reset, and 2,000
-       accesses more
-
-A run fails if the random part never refuses a tenant write, takes one,
-overflows the log, refuses a region or a command, takes each op, or clears
-the log in the cycle of an event. The saturation of ``ERR_COUNT`` and
-``ECC_CORRECTED`` is not reached, because it needs 2\ :sup:`32` events.
-
-The testbench was also run on copies of the unit with one deliberate test bug
-each, on seed 1 of ``ada_csr_layout`` with the assertions compiled in: the
-region check refusing a region that ends at the end of the store, a fence
-held past the end of its command, a write to ``ECC_CORRECTED`` that does not
-clear it, ``STATE_RDATA`` taken at the end of every command, the tag of
-``RSP_STRAY`` not kept, and the admission and state links in each other's
-priority. The model reported each of them.
-
-On the present design, ``make test TESTS='ada_csr*'`` passes all five runs,
-each in about 3 s. A seed makes about 12,000 reads and 11,900 writes, of
-which 3,700 to 4,200 get ``PSLVERR``, takes 50 to 70 commands of each op,
-and compares about 990,000 outputs with the model. ``make verilate
-TESTS=ada_csr`` passes seeds 1, 2 and 3.
-
-Top-level smoke test
-~~~~~~~~~~~~~~~~~~~~
-
-``tb_ada_smoke`` (``dv/ada/tb/``) shows that the core connects its units. It
-is not one of the engine's top-level tests, which are written from the
-specification alone. It runs ``bzt_ada_top`` at the layout size as entry
-``ada_smoke`` on seeds 1 and 2, and at full size as ``ada_smoke_full`` on
-seed 1. A host keeps its credits, grants one response credit with each
-request and takes responses with a random ready. A row-server stand-in takes
-requests and beats with random readies, answers in order 20 cycles after a
-request with the row it holds or, for an update, with one beat after adding
-the payload to its row, and returns the credits as it answers. Every port
-event goes to ``bzt_ada_ref_model``, which checks each row request, each
-payload beat bit for bit, each host response and each ``READ`` result.
-
-The test sets the registers, initialises an FP32 and a BF16 region with
-``INIT``, writes one word and reads two back, and sends one lookup alone,
-whose latency it prints. It then sends 400 requests: lookups, stepped
-updates of both formats with runs on one row, raw updates of both formats,
-and updates beyond a region that the engine answers with DECERR. Under this
-traffic it writes the FP32 region with ``INIT``, the run's row with
-``WRITE``, and reads that word back. The model learns of each command's end
-from the rise of ``irq_o``, with only ``IRQ_ENABLE[1]`` set, and of each
-register write in its access cycle, after the admissions of that cycle. At
-the end
-``STATUS`` must be idle, and ``LOOKUPS``, ``UPDATES``, ``RAW_UPDATES``,
-``OWN_RSPS``, ``ROW_ERRORS``, ``ERR_COUNT``, ``ERR_STATUS``, ``ERR_ROW`` and
-``ECC_CORRECTED`` must equal the model's, and a ``READ`` of the run's most
-updated word must give the model's m. The test sends no error response, no
-reset in mid-traffic and no request of another tenant.
-
-On the present design, ``make test TESTS='ada_smoke*'`` passes all three
-runs, each in about 3 s. A seed checks 380 to 390 row requests, 291 to 322
-payloads and 401 host responses with 11 to 21 own responses, and the lone
-lookup reaches the row request port 5 cycles after it is presented. Seed 5
-also passed once when run by hand from a random register state of the top
-(the simulator's random two-state start). ``make verilate TESTS=ada_smoke``
-passes seeds 1 and 2. A copy of csr whose commands never raised the fence failed
-seed 1, with the model reporting updates admitted during the fence.
-
-The smoke test is also the engine's gate-level top-level test. Its gate file
-list ``dv/ada/tb/gate.f`` defines ``BZT_NETLIST``, so that the test
-instantiates the synthesized netlist without size parameters and stops
-unless it runs at the layout size, on one line that the port check of
-``make pnr`` reads. The same list builds ``tb_ada_gate_reset``, which starts
-the netlist from an unknown state, holds reset for 8 cycles, checks that every
-handshake, credit and interrupt output and ``pslverr_o`` is known in reset
-and for 200 cycles after it, and that the handshake, credit and interrupt
-outputs and ``pready_o`` are low in reset, and then reads ``ID`` and
-``CONFIG``. Both passed on the netlist synthesized for the layout
-(``make pnr-gate-ada``, seed 1), and the routed netlist was proved equal to
-the RTL (Synthesis, section Adagrad engine layout).
-
-Engine harness
-~~~~~~~~~~~~~~
-
-The engine's top-level tests run in the harness ``tb_ada_top``
-(``dv/ada/tb/tb_ada_top.sv``), which is built like the pooling engine's. It
-instantiates ``bzt_ada_top`` with a host model on the host ports, the pooling
-tests' row-server model on the row ports, the cache's APB master and the
-engine's reference model, and its tests instantiate it as ``tb`` through the
-macro ``BZT_ADA_HARNESS``. With ``BZT_SHARED_HARNESS`` defined the tests of
-one file list share one build. ``dv/ada/tb/train.f`` builds the full size,
-and ``dv/ada/tb/layout.f`` the layout size of four tenants and 1,024 state
-words. The harness has its own row in the ``HARNESSES`` table of
-``dv/run_tests.py``, so every run starts ``bzt_ada_top`` from a random
-two-state register state drawn from its seed, and its shared builds are
-named ``ada_harness_*``.
-
-.. list-table:: Adagrad engine harness components
-   :header-rows: 1
-
-   * - File
-     - Contents
-   * - ``dv/ada/tb/bzt_ada_host.sv``
-     - host of the cache for the engine's tenant. It presents each request
-       for one cycle, as to the cache, within its 16 request credits, one a
-       cycle at full rate, with tags kept distinct among its outstanding
-       requests. It sends each payload row within its 8 payload credits,
-       after its request or up to ``payload_ahead`` rows ahead of it, with a
-       random delay, and it grants response credits up to a limit and drives
-       the response ready at random rates. A test can also queue requests
-       and payload rows of another tenant, a request beyond the credits, a
-       payload row beyond them, and present a request or a first beat by
-       hand in a chosen cycle
-   * - ``dv/pool/tb/bzt_pool_server.sv``
-     - the pooling tests' row server: fixed or random latency, responses in
-       completion order with the order of each row kept, POISON by row,
-       DECERR by table or at random, status 3 for DECERR on every other
-       request, credit returns after a random delay, random readies on
-       requests and payloads, and beats that a test places on the response
-       port
-   * - ``dv/tb/bzt_apb.sv``
-     - the cache's APB master
-   * - ``dv/ada/tb/bzt_ada_backdoor.sv``
-     - a module bound into ``bzt_ada_state``, through which a test reads and
-       writes a word of the state store with its check bits. It reaches the
-       flop store of the RAM wrapper and stops a test that builds the store
-       from macros
-   * - ``dv/ada/model/bzt_ada_ref_pkg.sv``
-     - the reference model
-
-The harness tells the model every port event in its cycle: first the
-admissions, each at a pulse of ``host_req_credit_o``, then a register write
-in its access cycle, then the requests and payload beats taken in the cycle
-before, because the engine counts its intake queue and its payload rows in
-the cycle after the handshake. Row requests, row payload beats, host
-response beats and row response beats follow, and the credit pulses that
-the engine receives come last, because the engine counts them in the next
-cycle. The model checks every forwarded request, every payload beat bit for
-bit and every response. The harness itself checks that:
-
-* every valid, ready and credit output, ``pready_o`` and ``irq_o`` are low in
-  reset from the first clock edge after reset asserts, that the host ready
-  outputs and ``row_rsp_tready_o`` are low in the first cycle after reset,
-  that the host readies are high from the second on and ``row_rsp_tready_o``
-  in the second, and that no output is unknown,
-* a row request stays unchanged until it is taken, and so do a row payload
-  beat and a host response beat,
-* ``row_rsp_credit_o`` pulses in exactly the cycle after each row request
-  handshake, credit outputs pulse at the engine's tenant only, a payload
-  credit pulses with the request credit of each update and never alone, and
-  a request credit comes no earlier than three cycles after the request was
-  presented,
-* beat 0 of a row payload leaves after the cycle in which its update request
-  was taken,
-* no update of an Adagrad table is admitted before a ``STATE_STATUS`` read
-  has shown that the ``INIT`` or ``WRITE`` in progress ended, and no command
-  is still busy past its limit (n + 40 cycles for an ``INIT`` of n words, 41
-  for a ``WRITE``, 8 for a ``READ``).
-
-The harness learns that a command ended from the first ``STATE_STATUS`` read
-that shows it idle, or from the first update of an Adagrad table admitted
-after it. The host model checks that each response was paid with a credit,
-names an outstanding tag with its opcode and length, and overtakes no earlier
-request of its row. The row server checks the request and payload credits of
-the row side, and that no payload starts before its request.
-``tb.corrupt_word()`` flips one or two bits of a word through the backdoor and
-tells the model. A test flips a word only while it holds no fault, no update
-has stepped it for 100 cycles and no command is busy, so that the next update
-is the first to read it. ``tb.check_registers()`` compares ``STATUS``, the
-counters but ``STALLS``, ``ECC_CORRECTED``, ``ERR_COUNT``, ``IRQ_STATUS``,
-``irq_o`` and the error log with the model at a quiet point. Where the model
-counted several events since the log was cleared, the log must hold one of
-them with ``overflow`` set, because the model does not order events of one
-cycle.
-
-Engine tests
-~~~~~~~~~~~~
-
-.. list-table:: Adagrad engine top-level tests
-   :header-rows: 1
-
-   * - Entries
-     - Test
-     - What it runs
-   * - ``ada_rows`` (seeds 1, 2), ``ada_rows_layout`` (1)
-     - ``tb_ada_rows``
-     - every register after reset, then writes that must be refused
-       (partial strobes, read-only registers, regions past the store, a
-       ``TENANT`` beyond the build, ``STATE_CMD`` op 0 and addresses past the
-       store) and unlisted offsets. Lookups, stepped updates of FP32 and
-       BF16 tables, back to back and two of one row at every spacing from 0
-       to 24 cycles, tables that share state words, zero, subnormal and
-       overflowing gradients, raw updates with NaN bit patterns, rows past
-       the region, an uncorrectable word stepped at every spacing from 0 to
-       16 cycles and then rewritten, a word with one bit in error read
-       twice and stepped, POISON, DECERR and status 3 from the row server on
-       stepped updates, ``WRITE``, ``READ`` and ``INIT`` with a command
-       refused while an ``INIT`` walks, counters and the log cleared,
-       requests and payload beats of another tenant, each error code logged
-       first after a clear of the log, a request beyond the
-       intake credits, a payload row beyond the payload credits, payloads
-       ahead of their requests, responses from the row server while none is
-       owed, of the engine's tenant and of another, lookups and raw updates
-       while the row server returns its credits 200 cycles late, a
-       ``TENANT`` write refused under traffic and taken when idle, a ``TENANT`` write of the tenant already served,
-       which keeps the response credits, and 300 response credits granted,
-       of which 255 are held
-   * - ``ada_stress`` (1, 2, 3), ``ada_stress_layout`` (1, 2)
-     - ``tb_ada_stress``
-     - eight rounds of 1,500 requests over twelve tables: lookups, stepped
-       and raw updates of both formats and updates beyond small regions, at
-       random host rates, response credit limits from 2 to 128, payloads up
-       to three rows ahead, row-server latencies from 20 to 400 cycles,
-       readies down to 40%, credit returns up to 40 cycles late and up to 3%
-       each of POISON and DECERR. One round in four runs at full rate. Under
-       the traffic ``LR``, ``EPS``, the Adagrad bit of two tables and the
-       region of two more are written, ``READ``, ``WRITE`` and ``INIT`` run,
-       words of the busiest rows get one or two bits in error, ``TENANT`` is
-       written while busy and ``CTRL.enable`` is cleared for up to 600
-       cycles. Every state word that an update stepped is read back at the
-       end
-   * - ``ada_fence`` (1, 2), ``ada_fence_layout`` (1)
-     - ``tb_ada_fence``
-     - for an ``INIT`` of a 2,048-word region (512 at the layout size) and a
-       ``WRITE``: a lookup and a raw update presented in the two cycles after
-       the command's access cycle, then updates of the first and the last
-       word written, an update of an Adagrad table with no region and a
-       lookup behind them. Then an update presented 0 to 16 cycles before
-       the access cycle of a ``WRITE`` of its word and of an ``INIT`` of its
-       region, and ``READ`` commands while one word is stepped back to back
-   * - ``ada_reset`` (1, 2), ``ada_reset_layout`` (1)
-     - ``tb_ada_reset``
-     - seven resets of the engine, the host model and the row server in
-       mid-traffic, one while the row server takes no request so that
-       stepped updates wait with their state written, one inside an
-       ``INIT`` walk and one in a run of updates of one row. In the first
-       cycle after each, the host presents a lookup and the first beat of a
-       payload, grants a response credit, a row response beat of another
-       tenant is offered and an APB write of ``LR`` has its setup cycle.
-       Software then sets the tables and initialises the regions again, and
-       traffic is checked against the model, restarted at the reset
-   * - ``ada_perf_update``, ``ada_perf_hot``, ``ada_latency_lookup``,
-       ``ada_latency_update`` (1)
-     - ``tb_ada_perf``, with ``+measure=update``, ``hot``, ``lookup`` and
-       ``latency``
-     - the targets of the interface specification, at full size, with the
-       row server at a fixed 20-cycle latency and the cache's credits and
-       the host at full rate: 20,000 stepped updates of an FP32 and a BF16
-       table over the rows of ``ada_zipf_rows.txt``, 20,000 stepped updates
-       of one FP32 row, and 64 lone lookups and 64 lone updates of both
-       formats, each after the engine is idle and a random wait
-
-The checks of the tests themselves go beyond the model's in a few places.
-``tb_ada_rows`` reads every register after reset, and checks that a command
-is refused while an ``INIT`` walks, that ``STATUS.fence`` is set during the
-walk, that a refused write changes nothing and that ``irq_o`` follows
-``IRQ_STATUS`` and ``IRQ_ENABLE``. ``tb_ada_fence`` checks that the lookup
-and the raw update were admitted before the fenced update and the lookup
-behind it after. It requires at least one update admitted in the access
-cycle or the cycle before it, and one presented before the access cycle and
-held by the fence. ``tb_ada_reset`` checks the registers after each reset,
-that the lookup of the first cycle was refused and logged as ``NO_CREDIT``
-with its fields, and that the payload beat of that cycle and the update
-behind the lookup were taken.
-
-``ada_zipf_rows.txt`` in ``dv/tests/cases/ada/`` holds 20,000 rows drawn by
-``dv/ada/gen/gen_ada_zipf.py`` from a Zipf law of exponent 1.2 over 4,096
-rows, half of them in each table, mapped to rows by a fixed permutation. It
-names 2,602 rows, and the two hottest take 2,164 and 2,163 updates. ``make
-cases`` runs the generator with the others.
-
-Some cases are not run, because the specification makes them no test of the
-engine or leaves their outcome open:
-
-* The row credit inputs are not pulsed in the first cycle after reset. A
-  pulse there returns a credit that was never spent, which a row server must
-  not do and which the engine checks with an assertion.
-* A response while none is owed is sent only when the engine is idle, in
-  ``tb_ada_rows``. The interface specification lets such a response settle
-  a request that is waiting on the row request port, and the model does not
-  follow that rule yet.
-* In ``tb_ada_stress`` the counters, ``ECC_CORRECTED`` and the error log are
-  cleared only at quiet points. The specification orders a clear against an
-  event in the same cycle, but it does not give the cycle in which a port
-  event reaches a counter, and the error log may take three cycles.
-* ``STALLS`` is not checked, because the model does not keep time.
-
-The figures below were measured before ``tb_ada_rows`` gained its steps that
-log each error code first and hold back the row server's credits. With them,
-``make test TEST_JOBS=2 TESTS='ada_rows ada_rows_layout'`` passes its three
-runs in 3.0 to 3.3 CPU seconds each, and both full-size and layout runs also
-pass under ``make coverage`` (section Choosing the coverage runs).
-
-On the present design, ``make test TEST_JOBS=2 TESTS='ada_smoke ada_rows
-ada_rows_layout ada_stress ada_stress_layout ada_fence ada_fence_layout
-ada_reset ada_reset_layout ada_perf_update ada_perf_hot ada_latency_lookup
-ada_latency_update'`` passes all 20 runs, and none of these entries is listed
-in ``dv/known_failures.txt``. The 18 runs of the top-level tests took 138 CPU
-seconds, on cores shared with other work, and the longest, seed 2 of
-``ada_stress_layout``, took 15.3. A seed of ``ada_stress`` checks 10,997 to
-11,157 row requests, 8,024 to 8,129 payloads and 11,865 to 11,888 host
-responses, of which 387 to 481 are POISON and 650 to 785 DECERR or status 3,
-and the engine refuses 59 to 65 requests of other tenants. A seed of
-``ada_reset`` checks 2,799 to 3,015 row requests and 2,630 to 2,823 host
-responses. A seed of ``ada_fence`` admits 25 to 27 of the swept updates up to
-the access cycle, one of them in the access cycle itself, and holds 7 to 9
-by the fence, 5 to 7 of which were presented before the access cycle.
-The measurements were:
-
-.. list-table:: Adagrad engine measurements of ``make test``
-   :header-rows: 1
-
-   * - Measurement
-     - Target
-     - Result
-     - Entry
-   * - row payload cycles that carry a beat, 20,000 stepped updates of the
-       Zipf row list, FP32 and BF16 mixed
-     - at least 95%
-     - 100% (80,000 beats in 80,000 cycles)
-     - ``ada_perf_update``
-   * - the same with every update of one FP32 row
-     - at least 95%
-     - 100%
-     - ``ada_perf_hot``
-   * - lone lookup, host request port to row request port, 64 samples
-     - at most 6 cycles
-     - 5 cycles in every sample
-     - ``ada_latency_lookup``
-   * - lone update with every credit held, last payload beat on the host
-       port to the row request port, 64 samples of both formats
-     - at most 128 cycles
-     - at most 84 cycles, 82.1 on average
-     - ``ada_latency_update``
-   * - update, payload credit pulse to the row request port, over the run of
-       ``ada_perf_update``
-     - at most 152 cycles
-     - at most 78 cycles (also 78 in ``ada_perf_hot``)
-     - ``ada_perf_update``
-   * - row held from its update's payload credit pulse to the last beat of
-       its payload on the row port (H)
-     - at most 150 cycles
-     - at most 83 cycles, in both rate runs
-     - ``ada_perf_update``, ``ada_perf_hot``
-
-The runs above were made before the state and credit rules (section
-Adagrad engine rules) were bound in the engine's harness. With them bound,
-on commit e77a1ef, ``make test TESTS="ada_rows ada_rows_layout ada_stress
-ada_fence ada_reset ada_reset_layout ada_perf_update ada_latency_lookup
-ada_latency_update ada_smoke ada_sys ada_sys_full"`` passed all 19 runs, and
-``make verilate TESTS=ada_rows_layout`` built and passed under Verilator.
-On commit d9ca31c, ``make test TESTS="ada_stress_layout ada_fence_layout
-ada_perf_hot ada_rsp_stray ada_issue ada_state"`` passed all 11 runs with
-the rules bound, so every entry of the engine's harness has run with them.
-
-Under Verilator, ``make verilate VERILATE_JOBS=2 TESTS='ada_rows ada_stress
-ada_fence ada_reset ada_perf_* ada_latency_*'`` passes the 13 runs of the
-full-size entries, with the same measurements but a mean of 82.5 cycles for
-the lone updates, whose random waits differ. Its one shared build took 7
-minutes on four threads. The layout-size entries were not in that run.
-``ada_rows`` and ``ada_reset`` (seed 1) run under Verilator in ``make
-coverage`` (section Coverage results), as ``ada_rows_layout`` and
-``ada_reset_layout`` did before the runs were chosen again, and
-``ada_rows_layout`` passed ``make verilate`` with the rules bound (above).
-
-System test
-~~~~~~~~~~~
-
-``tb_ada_sys`` (``dv/ada/sys/``) runs the Adagrad engine where it is meant
-to sit. ``bzt_pool_train_top`` drives its host ports, its row ports drive
-``bzt_train_top``, and the cache's memory port goes to the AXI memory model
-with latencies of 80 to 400 cycles. The engine's ``host_req_ready_o`` drives
-the pooling engine's request ready, and its ``row_req_ready_i`` is tied high
-because the cache has no request ready. Entry ``ada_sys`` runs the cache and
-the state store at the layout size (four tenants, 32 sets, 16 MSHRs and
-1,024 state words) on seeds 1 and 2, and ``ada_sys_full`` runs them at full
-size on seed 1. Each run starts the Adagrad engine from a random register
-state drawn from its seed, and the file lists bind the rule checkers of the
-cache, the pooling engine and the Adagrad engine. The seed sets the index
-and gradient stream rates, the phases of output backpressure and the memory
-latencies.
-
-``dv/ada/gen/gen_ada_sys.py`` writes the case file
-``dv/tests/cases/ada/ada_sys.txt`` from a fixed seed, and ``make cases``
-runs it with the other generators. It takes the pooling engine's products
-and sums and the cache's accumulation from the generators of those blocks,
-and performs row-wise Adagrad itself in NumPy float32, step by step as the
-Adagrad engine interface specification gives it (section Arithmetic): the
-squares, the pairwise sum level by level, G, m, the root, the divisor, k and
-the negated products, with ml_dtypes for BF16 and every NaN made canonical
-after each step. It applies the requests in entry order, which is the
-acceptance order at every block of the chain, and writes every pooled row,
-every payload that the engine forwards for a stepped update, the counts of
-forwarded requests, every updated row after the final flush and every word
-of every state region. All tables belong to tenant 2.
-
-The case file also names failing rows, whose reads the memory model answers
-with SLVERR or DECERR from the run they precede. By the cache interface
-specification (section Errors) every request of such a row waits on a fill
-that fails, so it is answered POISON and the row is never placed. The
-generator follows the Adagrad engine interface specification for a stepped
-update answered POISON by the row server: the weights keep their value, but
-the state step taken at admission stays, and the next update of the word
-uses the advanced m. A bag with a request of a failing row has status POISON.
-The generator writes the data of such a forward bag as zero, and the harness
-does not compare it, because the pooling engine interface specification
-(section Output) says it must not be used.
-
-.. list-table:: Tables of the system test
-   :header-rows: 1
-
-   * - Table
-     - Format
-     - Rows
-     - Adagrad state words
-   * - 5
-     - FP32
-     - 512
-     - 0x000 to 0x1FF
-   * - 6
-     - FP32
-     - 64
-     - 0x1C0 to 0x1FF, shared with table 5
-   * - 17
-     - FP32
-     - 1,024
-     - none (raw)
-   * - 40
-     - BF16
-     - 384
-     - 0x200 to 0x37F
-   * - 45
-     - BF16
-     - 1,024
-     - none (raw)
-   * - 50
-     - FP32
-     - 32
-     - 0x380 to 0x39F
-   * - 51
-     - BF16
-     - 32
-     - 0x3A0 to 0x3BF
-
-The trace is sent in five runs. The harness releases a run's entries and
-gradient rows, waits until its last bag has left the output and the engine
-reads idle with every credit home (``STATUS`` 0x00081001), and then makes
-the register writes that come before the next run. A run's other actions
-are made under traffic once a given number of its bags are out.
-
-.. list-table:: Runs of the system test
-   :header-rows: 1
-
-   * - Run
-     - Bags
-     - Before the run
-     - Under traffic
-   * - 1
-     - 128 over tables 5, 6, 17, 40 and 45
-     - ``LR`` 0.1, ``EPS`` 1e-8, ``INIT`` of tables 5, 6 (whose value
-       then holds in the shared words) and 40
-     - cache flush of table 5 after 64 bags
-   * - 2
-     - 96 over the same tables, with no update of table 40
-     - ``LR`` 0.05, ``EPS`` 1e-3, ``WRITE`` of the most stepped word of
-       tables 5 and 40
-     - ``INIT`` of table 40 after 24 bags, cache flush of the tenant after
-       60
-   * - 3
-     - 128 over the same tables
-     - none
-     - ``CTRL.enable`` of the Adagrad engine cleared for 3,000 cycles after
-       32 bags, cache invalidate of table 40 after 64
-   * - 4
-     - 64 over tables 50, 51, 17 and 45, with zeros and subnormals in the
-       gradients and, in some rows, a value whose square or product
-       overflows, an infinity or a NaN
-     - ``INIT`` of tables 50 and 51
-     - cache flush of table 51 after 32 bags
-   * - 5
-     - 48 over tables 5, 6, 17, 40 and 45, each entry of tables 5, 40, 17
-       and 45 naming one of its table's failing rows with a probability of
-       0.15
-     - reads of two rows of each of tables 5 and 17 fail with SLVERR, and of
-       two rows of each of tables 40 and 45 with DECERR. No earlier run
-       touches these rows, so no copy of them is in the cache
-     - cache flush of the tenant after 24 bags
-
-Rows are drawn from a Zipf distribution (exponent 1.1) over each table.
-Bags are backward with a probability of 0.45 (0.6 in run 4 and 0.5 in run 5)
-and BF16 with 0.45, hold 1 to 32 entries (16 in runs 4 and 5) of the tables
-of their format, and have a few empty entries and empty bags. The trace has
-464 bags (235 backward, 31 of them POISON), 6,731 entries, 3,498 lookups,
-1,628 stepped and 1,447 raw updates, and 842 updated rows. Of these requests,
-50 name the eight failing rows: 25 lookups, 10 stepped and 15 raw updates. The ``INIT`` under traffic rewrites a region
-that no update of its run reaches, and every other state command and
-setting comes with the chain drained, so the expected values do not depend
-on timing.
-
-.. list-table:: System test checks
-   :header-rows: 1
-
-   * - Where
-     - What is checked
-   * - host link
-     - every request in entry order with the tenant, no tag sent again before
-       its response, every response to a waiting tag with its opcode and
-       status, POISON for a request of a failing row and OKAY for any other
-   * - admissions
-     - each request credit pulse taken as the admission of the oldest request
-       not yet admitted, with a payload credit pulse in the same cycle for an
-       update and only then, and no pulse at another tenant's bit. No
-       stepped update is admitted after the access cycle of an ``INIT`` or
-       ``WRITE`` up to the wait cycle of the last ``STATE_STATUS`` read that
-       shows it busy, and no request while ``CTRL.enable`` is clear. No busy
-       reading lies past the end bound of its command (n + 40 cycles for an
-       ``INIT`` of n words, 41 for a ``WRITE`` and 8 for a ``READ``)
-   * - row link
-     - every request in entry order with the tenant, a response credit pulse
-       in the cycle after each request and at no other time, every stepped
-       payload bit for bit against the generator, every raw payload equal to
-       the pooling engine's payload of the same update, and every cache
-       response with status POISON for a request of a failing row and OKAY
-       for any other. The count of POISON responses on each link equals
-       the generator's count of requests of failing rows
-   * - output
-     - every beat of every bag: the pooled row of a forward bag with status
-       OKAY, the zero beat of a backward bag, bag id, direction and the
-       status that the generator gives
-   * - end
-     - after a flush of every table, each updated row of the memory image
-       bit for bit, every other line written equal to the memory default,
-       and no line of a failing row written. Every word of the seven
-       regions read with ``READ``, neither corrected nor uncorrectable, so
-       the words of failing rows hold every state step of their updates.
-       ``LOOKUPS``, ``UPDATES`` and ``RAW_UPDATES`` against the generator's
-       counts. ``ROW_ERRORS`` and ``ERR_COUNT`` equal to the stepped updates
-       of failing rows, ``ERR_STATUS`` valid with code ``ROW_POISON``, table
-       zero and overflow set (its tag is not checked), ``OWN_RSPS`` and
-       ``ECC_CORRECTED`` zero. The pooling engine's bag and request
-       counters, ``ERR_BAGS`` equal to the POISON bags and ``ERR_COUNT``
-       equal to the requests of failing rows. The cache's ``ERR_COUNT``
-       between 1 and the requests of failing rows, because each failed fill
-       is one event and a fill can serve several waiting requests, and its
-       DECERR counter zero
-   * - throughout
-     - no error interrupt of any of the three blocks before the first
-       failing row is set, all three raised at the end, and no unknown
-       valid, ready or credit on either link
-
-The read errors of run 5 are the only errors of the test. It sends no
-error on B, because a write error poisons its key and which later requests
-see POISON then depends on timing. It injects no error into the cache's or
-the engine's RAMs, and sends no request of another tenant and no reset in
-mid-traffic, and the engine makes no response of its own. Settings are
-written only with the chain drained, because the updates that a write under
-traffic reaches depend on timing.
-
-Case files made by copies of the generator with one deliberate test bug
-each were run on seed 1 at the layout size, and each failed: a sequential
-sum in place of the pairwise one, the ``INIT`` under traffic left out of the
-model, and ``LR`` left at 0.1 after its write. These three were run on the
-trace before run 5 was added. Two more were run on seed 1 with run 5, and
-each failed. A generator that dropped the state step of a stepped update
-answered POISON gave four stepped payloads and four state words of failing
-rows that differ. A harness that named the failing rows but set no error
-range in the memory model saw status OKAY where POISON was expected on both
-links and at the output. A copy of the harness that
-widened the window of the ``CTRL.enable`` check by 100 cycles on each side
-reported admissions just before the clear.
-
-On the present design, ``make test TESTS='ada_sys*'`` passes all three
-runs, in 43 and 44 CPU seconds for the two layout-size seeds, each about
-71,000 cycles, and 61 CPU seconds at full size, about 45,000 cycles. The
-``INIT`` under traffic took 396 cycles from its first register write, while
-45 to 71 requests crossed the row link. In run 5, 50 POISON responses
-crossed each link, and the cache counted 37 and 35 failed fills on the two
-layout-size seeds and 27 at full size. These runs were made before the
-Adagrad engine's rules were bound in the system test. With them bound, both
-entries passed their three runs on commit e77a1ef, in the run given in
-section Engine tests.
+Under the same behaviours ``tb_iso_reprogram`` and ``tb_shares`` at full size
+kept every share within 2.2 percent of its target (0.1277 against 0.125 with
+pauses, seed 2). At layout size ``tb_iso_reprogram`` reported weight 4 at
+0.4644 with bursts set aside and 0.4545 with deferred bursts (seed 1), with
+no limit. In each stress run the memory made 23,364 to 26,096 set-aside
+bursts, 366,798 to 400,215 pause cycles or 11,226 to 12,606 deferred bursts,
+out of 37,000 to 43,300 bursts.
+
+The gate-level lists define ``BZT_NETLIST``, so the harness instantiates the
+synthesized netlist without size parameters and stops unless it runs at the
+layout size. The engines' reset tests (``tb_pool_gate_reset``,
+``tb_ada_gate_reset``) start the netlist from an unknown state, hold reset
+for 8 cycles, check that the handshake, credit and interrupt outputs, ``pready_o`` and
+``pslverr_o`` are known in reset and for 200 cycles after it, that the
+handshake and credit outputs and ``pready_o`` are low in reset, and read the
+identification registers. With ``tb_pool_rows`` they
+passed on both pooling tops (``make pnr-gate-pool_train
+pnr-gate-pool_infer``, commit ff2879b, seed 1), and with ``tb_ada_smoke`` on
+the Adagrad engine (``make pnr-gate-ada``, seed 1). The routed netlists were
+proved equal to their RTL (Synthesis, sections Layout results and Adagrad
+engine layout).
 
 Cover points
 ------------
 
-The cover points of the test plan are covergroups in ``dv/tb/bzt_cover.sv``.
-The module is bound into the harness by the coverage build only, and samples
-the ports of the block and, where a point is internal, the unit interfaces
-named in the Microarchitecture page and a few registers of the sketch unit.
-Each group is built at the first clock edge of the harness that runs, and
-its bins are read from the coverage data by the report of ``make coverage``
-(Verilator's ``get_coverage()`` returns 0). The groups are members of a
-class that each bound instance builds, because Verilator samples a group
-declared in a module with several instances from the variables of one
-instance only, and a shared build holds one instance per test. In the data
-a bin is named ``__vlAnonCG_<group>.<point>.<bin>``. The bins of ``reset_cg`` take
-the reads, writes and responses outstanding at the last clock edge before
-reset asserts, because a test clears the model's requests just before it
-asserts reset. The model also prints, at the end of every test, the requests
-answered by opcode and status and the number of per-row order checks made.
+The cover points are covergroups in ``dv/tb/bzt_cover.sv``,
+``dv/pool/tb/bzt_pool_cover.sv`` and ``dv/ada/tb/bzt_ada_cover.sv``, each a
+class of groups built at the first clock edge by a module that only the
+coverage build binds into its harness. A class is used because Verilator
+samples a group declared in a module with several instances from one
+instance only, and a shared build holds one instance per test. The report of
+``make coverage`` reads the bins (``__vlAnonCG_<group>.<point>.<bin>``) from
+the coverage data. An event lasting several cycles is sampled in its first
+cycle.
 
-.. list-table:: Covergroups and the tests expected to reach them
+.. list-table:: Cache covergroups
    :header-rows: 1
 
    * - Group
      - Bins
      - Sampled from
-     - Tests
    * - ``response_cg``
      - opcode x status (OKAY, POISON, DECERR) x table format
-     - last response beat, with the format of the table at acceptance
-     - ``tb_rows``, ``tb_trace``, ``tb_fill_error``, ``tb_decerr``
+     - last response beat, format at acceptance
    * - ``decerr_cg``
      - opcode x cause (disabled, wrong owner, row out of range)
      - keyhash check result
-     - ``tb_decerr``
    * - ``miss_cg``
      - opcode x MSHR allocation or merge
      - tagpipe command to mshr
-     - ``tb_rows``, ``tb_review_fillbuf``
    * - ``forward_cg``
      - opcode x allocation from a write-back entry, or held for a write
        awaiting B
      - tagpipe command to mshr
-     - ``tb_review_wbread``, ``tb_model_cases``
    * - ``retire_cg``
      - placed clean or changed, rejected and dropped, rejected and written,
-       admitted clean row not placed (the no-allocate fallback), fill error
-     - tagpipe retirement and its outcome
-     - ``tb_perf_update_miss``, ``tb_fill_error``, ``tb_quota_caps``
+       admitted but not placed, fill error
+     - tagpipe retirement
    * - ``maint_cg``
      - flush and invalidate of a table, a tenant and all, poison clear of a
        table and of all, a refused command, a command under traffic
-     - APB writes of ``MAINT_CMD`` and ``POISON_CLEAR`` with all strobes set
-     - ``tb_maint``, ``tb_fill_error``, ``tb_model_cases``, ``tb_decerr``,
-       stress test
+     - APB writes of ``MAINT_CMD`` and ``POISON_CLEAR``, all strobes set
    * - ``error_cg``
      - SLVERR and DECERR on R and on B
      - memory port
-     - ``tb_fill_error``, ``tb_model_cases``
    * - ``error_log_cg``
      - every error code
      - error events into csr
-     - ``tb_fill_error``, ``tb_data_errors``, ``tb_credit_errors``, stress
-       test
    * - ``uncorrectable_cg``
-     - uncorrectable word read by a lookup hit, an update hit and a
-       write-back
-     - data array completions and the write-suppressed event
-     - backdoor tests of uncorrectable words
+     - uncorrectable word under a lookup hit, an update hit, a write-back
+     - data array completions, write-suppressed event
    * - ``quota_cg``
-     - a tenant holding exactly its cap of response rows, MSHRs and
-       write-back entries
+     - a tenant at exactly its cap of response rows, MSHRs, write-back
+       entries
      - quota counters of egress, mshr and wbuf
-     - ``tb_iso_quota``, ``tb_iso_stall``, ``tb_quota_caps``,
-       ``tb_credit_errors``
    * - ``aging_cg``
      - end of an aging window, start of a sweep, a lookup of the tenant
-       whose region is being swept
+       being swept
      - sketch epoch and sweep registers
-     - ``tb_perf_isolation``
    * - ``reset_cg``
-     - reset with reads, writes or responses outstanding, and a request in
-       the first cycle after reset
-     - reset, memory port and reference model
-     - ``tb_reset``, ``tb_reset_writes``, stress test
+     - reset with reads, writes or responses outstanding (counted at the
+       last edge before reset), a request in the first cycle after reset
+     - reset, memory port, reference model
 
-The pooling engine's cover points are covergroups in
-``dv/pool/tb/bzt_pool_cover.sv``, written in the same way: a class of groups
-in ``bzt_pool_cover_pkg``, built at the first clock edge by a module that the
-coverage build binds into the engine's harness (``tb_pool_top``). Their
-names begin with ``pool_``. They sample the engine's ports only. From the APB
-port the module keeps the ``TENANT``, ``CTRL``, ``FORMAT_LO`` and
-``FORMAT_HI`` values written, and from the row port the requests presented
-and not answered by tag, the request and payload credits held, and the
-response it follows, by the rules of the Pooling engine interface
-specification (sections Responses and Index entries and bags). An event that
-lasts several cycles, such as a full ring, is sampled in its first cycle.
+The pooling engine's groups sample its ports only. The module keeps
+``TENANT``, ``CTRL``, ``FORMAT_LO`` and ``FORMAT_HI`` as written, and the row
+port's unanswered requests by tag, the credits held and the response it
+follows, by the Pooling engine interface specification (sections Responses
+and Index entries and bags).
 
 .. list-table:: Pooling engine covergroups
    :header-rows: 1
@@ -2367,60 +1514,48 @@ lasts several cycles, such as a full ring, is sampled in its first cycle.
      - Bins
      - Sampled from
    * - ``pool_bag_cg``
-     - bag size (one empty entry, one entry, 2 to 8 entries, 9 to 64, over
-       64) x direction x format of the bag's first entry
+     - bag size (one empty entry, one entry, 2 to 8, 9 to 64, over 64) x
+       direction x format of the first entry
      - index entry with TLAST
    * - ``pool_status_cg``
      - direction x status (OKAY, POISON, DECERR)
-     - last output beat of a bag, from TUSER
+     - last output beat (TUSER)
    * - ``pool_entry_cg``
-     - lookup, update, an empty bag, an empty entry in a longer bag, and
+     - lookup, update, an empty bag, an empty entry in a longer bag,
        entries refused as ``FORMAT``, ``DIRECTION`` and ``BACKWARD``
      - every index entry taken
    * - ``pool_flow_cg``
-     - a full ring (``NumSlots`` requests presented and not answered), the
-       output's backpressure reaching issue, a full gradient buffer, and a
-       gradient row completed before its bag's first entry, between its
-       bag's entries or after its last
-     - row port, output, index and gradient ports
+     - a full ring, output backpressure reaching issue, a full gradient
+       buffer, a gradient row completed before, between or after its bag's
+       entries
+     - row, output, index and gradient ports
    * - ``pool_tenant_cg``
-     - a ``TENANT`` write that changes the tenant, one that writes the same
-       tenant, one refused, and one with partial strobes
+     - a ``TENANT`` write that changes the tenant, keeps it, is refused, has
+       partial strobes
      - access cycle of a ``TENANT`` write
    * - ``pool_response_cg``
-     - a response taken with status OKAY, POISON, DECERR or 3, one dropped as
-       ``RSP_TAG``, ``RSP_OPCODE``, too short or too long, a response of
-       another tenant, and a response under way ended by a tenant change
+     - a response with status OKAY, POISON, DECERR or 3, dropped as
+       ``RSP_TAG``, ``RSP_OPCODE``, too short or too long, of another
+       tenant, cut by a tenant change
      - response port
    * - ``pool_reset_cg``
-     - reset with requests not answered, with a payload half sent and with an
-       output beat waiting, and an APB setup, index entry, gradient beat,
-       response beat and credit pulse in the first cycle after reset
-     - reset and the ports in the first cycle after it
+     - reset with requests unanswered, a payload half sent or an output beat
+       waiting, and an APB setup, entry, gradient beat, response beat and
+       credit pulse in the first cycle after reset
+     - reset and the first cycle after it
 
-The output's backpressure reaches issue in a cycle in which the output has
-been stalled and no request has been presented for 32 cycles, while
-``CTRL.enable`` is set, an entry waits on the index port, a request credit
-and, in the training top, a payload credit are held, and every backward bag
-taken has its gradient row. Issue is then stopped by a full ring, which the
-output holds. A gradient row counts as before its bag when its last beat is
-taken before the bag's first entry, and as after its bag when all the bag's
-entries were taken first.
+Backpressure reaches issue in a cycle in which the output has been stalled
+and no request presented for 32 cycles while ``CTRL.enable`` is set, an
+entry waits, the credits are held and every backward bag taken has its row.
+A gradient row is before its bag when its last beat comes before the bag's
+first entry, and after when all the bag's entries came first.
 
-The Adagrad engine's cover points are covergroups in
-``dv/ada/tb/bzt_ada_cover.sv``, in the same form: a class of groups in
-``bzt_ada_cover_pkg``, built at the first clock edge by a module that the
-coverage build binds into ``tb_ada_top``. Their names begin with ``ada_``,
-and they sample the engine's ports and its registers as APB writes and reads
-show them. From the APB port the module keeps ``TENANT`` and each table's
-``TABLE_CTRL``, ``TABLE_STATE_BASE`` and ``TABLE_STATE_ROWS`` as written and
-taken. From the host ports it keeps the intake queue by the rules of the
-Adagrad engine interface specification (section Requests and credits): the
-credit pulses of a cycle are counted before the requests taken in the cycle
-before, and a request of another tenant or one that finds 16 requests queued
-is refused. Each pulse of ``host_req_credit_o`` admits the head of that queue
-with the table settings in force, and the admitted request stays in a flight
-list until it is taken on the row request port or answered by the engine.
+The Adagrad engine's groups sample its ports and its registers as APB shows
+them. The module keeps ``TENANT`` and each table's ``TABLE_CTRL``,
+``TABLE_STATE_BASE`` and ``TABLE_STATE_ROWS``, and the intake queue by the
+Adagrad engine interface specification (section Requests and credits), with
+an admitted request kept in a flight list until taken on the row port or
+answered by the engine.
 
 .. list-table:: Adagrad engine covergroups
    :header-rows: 1
@@ -2432,538 +1567,196 @@ list until it is taken on the row request port or answered by the engine.
      - table format x Adagrad or raw table
      - every update admitted
    * - ``ada_region_cg``
-     - table format x the row's place in its state region (row 0, the last
-       row, a row between, a row at or above the state row count)
-     - every update of an Adagrad table admitted
+     - format x place in the region (row 0, last row, between, at or above
+       the state row count)
+     - every Adagrad update admitted
    * - ``ada_request_cg``
-     - lookup, stepped update and raw update
+     - lookup, stepped update, raw update
      - row request handshake
    * - ``ada_state_cg``
-     - ``INIT``, ``WRITE`` and ``READ`` taken, an ``INIT`` or ``WRITE`` taken
-       within 38 cycles of the admission of a stepped update, and an own
-       POISON to an update whose poisoned state came from the store or from
-       the update before
+     - ``INIT``, ``WRITE``, ``READ`` taken, an ``INIT`` or ``WRITE`` within
+       38 cycles of a stepped admission, an own POISON whose state came from
+       the store or from the update before
      - ``STATE_CMD`` writes, host response port
    * - ``ada_response_cg``
-     - own DECERR, own POISON, and POISON and DECERR (or status 3) from the
-       row server to a stepped update
+     - own DECERR, own POISON, POISON and DECERR (or status 3) from the row
+       server to a stepped update
      - host and row response ports
    * - ``ada_flow_cg``
-     - a full intake queue (16 requests), a full gradient buffer (48 rows),
-       a full flight queue (64 requests), and no downstream request credit
-       or no payload credit while a request or update waits to be sent
+     - full intake queue (16), gradient buffer (48 rows), flight queue (64),
+       no downstream request or payload credit while one waits
      - host and row ports
    * - ``ada_register_cg``
-     - a ``TENANT`` write refused with ``PSLVERR``, and a
-       ``TABLE_STATE_BASE`` or ``TABLE_STATE_ROWS`` write refused
-     - APB access cycle of writes with all strobes set
+     - a refused ``TENANT``, ``TABLE_STATE_BASE`` or ``TABLE_STATE_ROWS``
+       write
+     - APB access cycle, all strobes set
    * - ``ada_error_log_cg``
      - each of the ten codes
      - ``ERR_STATUS`` reads with the valid bit set
 
-An update takes its state from the update before it when the last stepped
-update admitted before it is of the same word and was admitted at most seven
-cycles earlier, so that its state write comes after this update's read. An
-own response is a last beat on the host response port with status POISON or
-DECERR whose tag is that of an update admitted and not yet sent downstream.
-A row server error counts for a stepped update when the last request sent
-with its tag was one. The ports do not show when scale frees a place, so the
-gradient buffer counts the payload rows held before admission and the
-updates admitted whose payload has not left the row payload port or that the
-engine has not answered. This count can exceed the engine's own by the rows
-waiting in its payload queue and slice, so the bin shows that 48 rows were
-in the engine or behind it, not that no place was free. The flight queue
-likewise counts a request until its handshake, the two entries of the
-request slice included. An event that lasts several cycles is sampled in its
-first cycle. The error log keeps only the first event after a clear, so a
-code is sampled only where a test clears the log before the event and reads
-it after.
+An update takes its state from the update before when the last stepped
+update admitted before it is of the same word and at most seven cycles
+earlier. An own response is a last host beat with POISON or DECERR whose tag
+is that of an update admitted and not yet sent. A row-server error counts for
+a stepped update when the last request sent with its tag was one. The
+gradient buffer bin counts payload rows held before admission plus admitted
+updates whose payload has not left or that the engine has not answered, so it
+shows 48 rows in the engine or behind it. The flight queue counts a request
+until its handshake, the request slice included. The error log keeps only the
+first event after a clear, so a code is sampled only where a test clears the
+log first.
 
 Coverage
 --------
 
-``make coverage`` runs the tests of ``dv/tests.txt`` under Verilator with
-line, branch and covergroup coverage, merges the data with
-``verilator_coverage``, and prints the line and branch figures of each unit
-of ``rtl/`` and the hits of every cover bin. Only the RTL is instrumented for
-lines and branches: ``dv/coverage.vlt`` turns that coverage off for the
-testbench, model and checker files, and the covergroups of
-``dv/tb/bzt_cover.sv``, ``dv/pool/tb/bzt_pool_cover.sv`` and
-``dv/ada/tb/bzt_ada_cover.sv`` are counted all the same. The figures count points as
-Verilator places them (a block of statements is one line point, and each arm
-of an ``if`` or ``case`` is one branch point). A point counts as hit when any
-test hit it in any build, at any size and in either variant, unit tests
-included. The ``gradacc`` unit holds ``bzt_fp_add`` beside the
-accumulator, and the ``shared`` unit the packages, ``bzt_quota``,
-``bzt_ram_sp`` and ``bzt_queued_bank``. The pooling engine's units are
-``pool_csr``, ``pool_cmd``
-(``bzt_pool_cmd`` and ``bzt_pool_cmd_grad``), ``pool_issue``, ``pool_scale``,
-``pool_lanes`` (``bzt_fp_mul`` and ``bzt_fp_narrow``), ``pool_rob``,
-``pool_mac`` and ``pool_out``. Its two tops and ``bzt_pool_core`` only
-connect the units and hold no line or branch point, so they form no unit.
-The Adagrad engine's units are ``ada_csr``, ``ada_intake`` (``bzt_ada_intake``
-and ``bzt_ada_intake_buffer``), ``ada_norm``, ``ada_state``, ``ada_rate``,
-``ada_scale``, ``ada_issue`` and ``ada_rsp``, and its top and
-``bzt_ada_core`` hold no point either. The shared leaves that the engine
-instantiates count in the units that already hold them (``bzt_fp_add`` in
-gradacc, ``bzt_fp_mul`` and ``bzt_fp_narrow`` in pool_lanes, the SECDED
-coder in dataarr, ``bzt_reg_slice`` in ports, the RAM and bank queue in
-shared). A point that appears in a file of no unit fails the report until a
-unit is added for it.
+``make coverage`` builds the runs under Verilator with line, branch and
+covergroup coverage, merges the data with ``verilator_coverage``, and prints
+each unit's line and branch figures and every bin's hits. Only ``rtl/`` is
+instrumented (``dv/coverage.vlt``). A block of statements is one line point
+and each arm of an ``if`` or ``case`` one branch point, hit when any run, in
+any build, size or variant, hit it. The merged data is left in
+``build/coverage/merged.dat``, the annotated sources in
+``build/coverage/annotated`` (``%000000`` marks a point never hit) and the
+points and bins not hit in ``build/coverage/gaps.txt``.
+
+The cache's units are those of the Microarchitecture page, with
+``bzt_fp_add`` in gradacc and the packages, ``bzt_quota``, ``bzt_ram_sp`` and
+``bzt_queued_bank`` in ``shared``. The pooling engine's are ``pool_csr``,
+``pool_cmd`` (with ``bzt_pool_cmd_grad``), ``pool_issue``, ``pool_scale``,
+``pool_lanes`` (``bzt_fp_mul``, ``bzt_fp_narrow``), ``pool_rob``,
+``pool_mac`` and ``pool_out``, and the Adagrad engine's ``ada_csr``,
+``ada_intake`` (with ``bzt_ada_intake_buffer``), ``ada_norm``,
+``ada_state``, ``ada_rate``, ``ada_scale``, ``ada_issue`` and ``ada_rsp``.
+The engines' tops and cores hold no point, and a shared leaf counts in the
+unit that already holds it.
 
 The target fails when the line or branch total is below 90 percent, when a
-cover bin is not hit, when a covergroup of a harness's cover point file
-(``dv/tb/bzt_cover.sv``, ``dv/pool/tb/bzt_pool_cover.sv`` or
-``dv/ada/tb/bzt_ada_cover.sv``) has no bins in the data because no run built
-that harness, when a test fails that is not listed in
-``dv/known_failures.txt``, when a build fails, when a data file is missing or
-cannot be read, when a unit has no points at all, or when a file of the
-pooling engine (``rtl/bzt_pool_*.sv`` and the lanes ``bzt_fp_mul`` and
+file of the pooling engine (``rtl/bzt_pool_*.sv``, ``bzt_fp_mul``,
 ``bzt_fp_narrow``) or of the Adagrad engine (``rtl/bzt_ada_*.sv``) is below
-90 percent of its own lines or branches. Each of these was made
-to happen once and failed the target: a build command that fails, a test with
-a planted ``$error`` in a copy of the tree, a data file removed before a
-report, a report of ``tb_review_rmw`` alone (88.7 percent of branches), and
-a report of part of the tests with bins not hit. The merged
-data is left in ``build/coverage/merged.dat``, the annotated sources in
-``build/coverage/annotated`` (``%000000`` marks a point never hit), and every
-point and bin not hit in ``build/coverage/gaps.txt``.
+90 percent of its own lines or branches, when a bin is not hit, when a
+covergroup has no data, when a unit has no points or a point lies in no
+unit, and when a test not in ``dv/known_failures.txt`` fails, a build fails
+or a data file is missing.
 
-By default, which is what CI runs, ``make coverage`` makes the runs listed
-in ``dv/coverage_runs.txt`` (see Choosing the coverage runs). In CI these
-runs are made only here: ``make test TEST_ARGS=--leave-coverage-runs``
-leaves them out, and a run that fails here fails the check as it would fail
-``make test``. They run under Verilator, from a random value in every
-register, instead of in the simulator of ``make test``. Every other seed of
-CI runs in the simulator, which runs the same test several times faster
-(``perf_isolation`` took 94 CPU seconds there and 1,172 under coverage).
-``COVERAGE_ARGS=--candidates`` runs every entry on its first seed, and
-``COVERAGE_ARGS=--all`` runs every entry on every seed. The candidates leave
-out an entry whose file list has ``_layout`` in its name when another entry
-runs the same test module from a file list without it. In ``dv/tests.txt``
-that leaves out 47 entries, the cache's 37 and ten of the pooling engine
-(the five review entries, ``pool_rows``, ``pool_stress``,
-``pool_first_cycle``, ``pool_tenant_cut`` and ``pool_grad_between`` at the
-layout size), and gives 170 candidate runs with ``ref_fp_self`` skipped
-(below). The rule goes by the file list's name, not by the size, so
-layout-size entries whose list is named otherwise are candidates:
-``pool_rob_layout``, ``pool_rob_tenant_cut_layout`` and
-``pool_chain_layout`` (``dv/pool/rob/layout.f`` and
-``dv/pool/chain/layout.f``), the Adagrad engine's four harness entries at
-the layout size (``dv/ada/tb/layout.f``), and the unit entries whose list is
-the full-size one, such as ``csr_layout``. The self-test of the rounding
-routine (``ref_fp_self``) is skipped, because its file list holds no RTL.
+Coverage runs
+~~~~~~~~~~~~~
 
-Choosing the coverage runs
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+By default, as in CI, ``make coverage`` makes the 13 runs of
+``dv/coverage_runs.txt`` on seed 1 from a random value in every register.
+CI's ``make test TEST_ARGS=--leave-coverage-runs`` leaves them out, so they
+run under Verilator only, and a failure there fails CI as in ``make test``.
+Every other seed runs only in the simulator, where no coverage is counted.
 
-The list is written by ``dv/coverage.py --select`` from the data of a
-``--candidates`` run, which keeps the data file of every run and the wall
-and CPU time of every build and run (``times.txt`` and ``builds.txt`` in
-the build folder)::
-
-    make coverage COVERAGE_ARGS=--candidates
-    make coverage COVERAGE_ARGS=--select
-
-The selection counts the line and branch points of ``rtl/`` that each run
-holds and hits, with the waived points left out, and the bins that it hits.
-It takes runs one at a time, each time the run that adds the most per CPU
-second, where a run whose build is not yet taken also pays for that build.
-It first takes runs until every bin that any candidate hit is hit, then
-until lines and branches both reach 95 percent of the points of all
-candidates. The five points above the target of 90 percent leave room for
-changes of the RTL. It then drops every run that the later runs made
-redundant, the costliest first. Because the unit builds are cheap but
-together cost more than one harness build, and most points are reached from
-the harness anyway, this keeps the harness builds whose tests alone hit a
-bin and leaves out every unit build.
-
-The cache's runs of the list were first chosen on the working tree of
-commit b894438 from 69 of the 90 candidate runs. The other 21 were left out
-to save time, since the four of them timed in the coverage of earlier CI
-runs took 8 to 20 minutes each: ``perf_isolation``,
-``top_stress_order``, ``top_stress_infer``, ``top_stress_error_count``,
-``top_stress_caps``, the three ``axi_r_stress`` entries at full size,
-``axi_r_stress_infer_step`` and the twelve ``axi_r_iso`` entries at full
-size. ``top_stress`` seed 1 was measured in a later run. The cache's runs
-were chosen again on commit 08c1f30 from all 90 candidate runs, these 21
-included, and the selection took the same five runs. The figures that
-follow are those of the first selection. The 69 runs hold
-668 line and 1,246 branch points and hit all 86 bins. The CPU times of the
-``train.f``, ``train_directed.f`` and isolation builds were measured on two
-idle cores in builds of the selected tests (447, 646 and 301 s). The other
-builds were measured only in the candidate runs, which shared the machine
-with other work at a load of 15 to 30, and for the inference, stub and
-other harness builds the figure is the build's wall time times its
-processes. The selection took these runs:
-
-.. list-table:: Runs of ``dv/coverage_runs.txt``, in the order taken
+.. list-table:: Runs of ``dv/coverage_runs.txt``
    :header-rows: 1
 
-   * - Run
-     - Build
-     - Lines after it
-     - Branches after it
-     - Bins after it
-   * - ``top_stress`` seed 1
-     - ``train.f``
-     - 99.9%
-     - 97.2%
-     - 77 of 86
-   * - ``top_decerr`` seed 1
-     - ``train.f``
-     - 99.9%
-     - 97.3%
-     - 78
-   * - ``top_credit_errors`` seed 1
-     - ``train.f``
-     - 99.9%
-     - 97.8%
-     - 80
-   * - ``top_reset_writes`` seed 1
-     - ``train.f``
-     - 99.9%
-     - 97.8%
-     - 81
-   * - ``top_data_errors`` seed 1
-     - ``train_directed.f``
-     - 99.9%
-     - 98.7%
-     - 86
+   * - Build
+     - Runs
+   * - ``dv/tb/train.f``
+     - ``top_stress``, ``top_decerr``, ``top_credit_errors``,
+       ``top_reset_writes``
+   * - ``dv/tb/train_directed.f``
+     - ``top_data_errors``, the only test that reaches an uncorrectable word
+       under an update hit and in a write-back, and a full poison share
+   * - ``dv/pool/tb/infer.f``
+     - ``pool_rows_infer``, ``pool_first_cycle_infer``,
+       ``pool_tenant_cut_infer``
+   * - ``dv/pool/tb/train.f``
+     - ``pool_stress``, ``pool_reset``, ``pool_perf_fwd_slow``
+   * - ``dv/ada/tb/train.f``
+     - ``ada_rows``, ``ada_reset``
 
-``tb_data_errors`` is the only test that hits the uncorrectable word under
-an update hit and in a write-back, and the full poison store share, and it
-needs the backdoor of ``train_directed.f``. Without ``top_stress`` seed 1
-the selection took nine runs in three builds, the isolation build among
-them for three aging bins, and two bins (a write answered DECERR and an
-invalidate of a tenant) were hit by no measured candidate. One
-``top_stress`` run hits 77 of the 86 bins, those three and these two
-included.
-
-To choose again after a change of the RTL or the tests, run the candidates
-and select from their data. A test named in ``TESTS`` limits both steps to
-those tests, as was done here::
+No inference build of the cache and no layout-size build of the Adagrad
+engine is in the list. ``dv/coverage.py`` chooses the list from the data of
+candidate runs, and it must be chosen again when the RTL or the tests
+change::
 
     make coverage COVERAGE_ARGS=--candidates TESTS="..."
     make coverage COVERAGE_ARGS=--select TESTS="..."
 
-The selection stops with an error when a candidate run has no data file or
-no time.
+``--candidates`` runs every entry on its first seed (``--all``: every seed)
+and keeps each run's data and CPU times. It leaves out a ``_layout`` list
+when another entry runs the same test module from a list without it, and
+skips ``ref_fp_self``, whose list holds no RTL. ``ada_ref_self`` does not
+build under Verilator 5.052, which lacks a string conversion for a queue of
+the model's event structs. ``--select`` takes, one at a time, the run adding
+the most waived-out points and bins per CPU second, counting a build not yet
+taken, until every bin a candidate hit is hit and lines and branches reach 95
+percent of the candidates' points, then drops runs that later runs made
+redundant. ``--add`` replaces the runs of the named tests only, and
+``--file-goal 90 --file-pattern 'rtl/bzt_pool_*'`` goes on until each
+matching file reaches that share. The cache's five runs were chosen from 90
+candidates (commit 08c1f30), the pooling engine's six from 15, and the
+Adagrad engine's two from 24 (commit 208fd0e, system test left out).
 
-The pooling engine's runs were chosen the same way and added to the list
-without changing the five runs above. ``--add`` keeps the listed runs of
-every test that the patterns leave out and replaces those of the tests they
-name, under a heading of their own. ``--file-goal`` makes the selection go on
-until each file that matches ``--file-pattern`` reaches that percent of its
-lines and branches among the candidates' points, after the bins and the
-total goal::
-
-    make coverage COVERAGE_ARGS=--candidates TESTS='pool_*'
-    make coverage COVERAGE_ARGS="--select --add --file-goal 90 --file-pattern 'rtl/bzt_pool_*'" TESTS="..."
-
-where ``TESTS`` names the candidate tests that have data.
-
-The first selection, before the engine had cover points, took its
-candidates from the first seeds of the 34 engine entries that then built in
-Verilator. The three ``pool_issue`` entries stopped in Verilator 5.052 with
-an internal error (``V3Premit``) on a testbench line that copied an element
-of an associative array of unpacked arrays into another associative array.
-The testbench now holds each gradient row as a packed array of beats, and
-the three entries build and pass under ``make verilate``, but no selection
-has been made with them. The 34 candidates hold 170 line and 416 branch
-points, and the selection chose ``pool_review_p3``, ``pool_csr_infer`` and
-``pool_rob``, which hit 99.4 percent of those lines and 98.3 percent of
-those branches.
-
-Once the engine's covergroups were bound into its harness, the engine's
-section was chosen again from 15 candidates: the three runs above, and the
-first seeds of ``pool_rows``, ``pool_stress``, ``pool_first_cycle``,
-``pool_tenant_cut``, ``pool_grad_between``, ``pool_reset`` and
-``pool_perf_fwd_slow`` in the training harness and of ``pool_rows_infer``,
-``pool_stress_infer``, ``pool_first_cycle_infer``, ``pool_tenant_cut_infer``
-and ``pool_reset_infer`` in the inference harness. They ran in two
-``--candidates`` runs, one build of two compiler processes and two runs at a
-time, on cores shared with other work (load 16 to 28), whose data, run times
-and build times were then put in one build folder for ``--select``. Every
-run passed. The candidates hold the same 170 line and 416 branch points and
-hit all 75 bins of the engine. The selection took five runs of the
-inference harness for its bins and lines, then ``pool_stress``,
-``pool_reset`` (a reset with a payload half sent) and ``pool_perf_fwd_slow``
-(the only candidate with a full ring of requests) of the training harness,
-and dropped ``pool_stress_infer`` and ``pool_reset_infer``, which the later
-runs made redundant. The six runs left, in two builds, cost 1,280 CPU
-seconds in the candidate runs, hit all 75 bins, 170 of 170 line points and
-413 of 416 branch points, and replace the three runs of the first
-selection:
-
-.. list-table:: Pooling engine runs of ``dv/coverage_runs.txt``
-   :header-rows: 1
-
-   * - Run
-     - Build
-     - Build CPU
-     - Run CPU
-   * - ``pool_rows_infer``, ``pool_first_cycle_infer`` and
-       ``pool_tenant_cut_infer`` seed 1
-     - ``dv/pool/tb/infer.f``, full-size inference top
-     - 312 s
-     - 1, 3 and 2 s
-   * - ``pool_stress``, ``pool_reset`` and ``pool_perf_fwd_slow`` seed 1
-     - ``dv/pool/tb/train.f``, full-size training top
-     - 937 s
-     - 8, 1 and 17 s
-
-The training harness build is the largest of the engine's and took three
-times the inference build's CPU time at that load. The unit builds of the
-first selection took 61 to 158 CPU seconds each in the same runs.
-
-The Adagrad engine's section was chosen in the same way, once its
-covergroups were bound into ``tb_ada_top``, and replaced its former three
-runs (``ada_issue``, ``ada_rate`` and ``ada_smoke_full``, chosen before the
-top-level tests and their cover points existed). The candidates were the
-first seeds of every engine entry that builds under Verilator: the nine unit
-entries, ``ada_smoke`` and ``ada_smoke_full``, and the twelve harness
-entries, ``ada_rows``, ``ada_stress``, ``ada_fence``, ``ada_reset``,
-``ada_perf_update``, ``ada_perf_hot``, ``ada_latency_lookup`` and
-``ada_latency_update`` in the full-size harness build and the four
-layout-size entries in the layout build. The layout entries are candidates
-because the rule that leaves out layout-size entries looks for ``_layout``
-in the file list's name, and the engine's list is ``dv/ada/tb/layout.f``.
-``ada_rsp_stray`` was not in the tree on which the candidates ran, so it is
-not among them.
-``ada_ref_self`` is no candidate: its build stops in the C++ compiler, where
-Verilator 5.052 has no string conversion for a queue of the model's event
-structs, and its file list holds only the packages of ``rtl/``, which carry
-no point. The unit candidates ran in one ``--candidates`` run and the
-harness candidates in another, with one and two builds of three compiler
-processes at a time on cores shared with other work (load 20 to 38). Every
-run passed. Their data, run times and build times were put in one build
-folder for ``--select``::
-
-    make coverage COVERAGE_ARGS="--select --add --file-goal 90 --file-pattern 'rtl/bzt_ada_*'" TESTS="..."
-
-The 23 candidates hold 284 line and 602 branch points and hit all 52 bins of
-the engine. This first selection, since made again (section Coverage
-results), took ``ada_rows_layout`` seed 1, which alone hits
-49 bins, and then ``ada_reset_layout`` seed 1 for the other three, both in
-the layout harness build, which met the total and the file goals without a
-further run:
-
-.. list-table:: Adagrad engine runs of ``dv/coverage_runs.txt``
-   :header-rows: 1
-
-   * - Run
-     - Lines after it
-     - Branches after it
-     - Bins after it
-   * - ``ada_rows_layout`` seed 1
-     - 95.1%
-     - 96.0%
-     - 49 of 52
-   * - ``ada_reset_layout`` seed 1
-     - 95.4%
-     - 98.5%
-     - 52
-
-In the candidate runs the layout harness build took 690 CPU seconds and the
-full-size harness build 721, and the two runs 3.9 and 7.3 CPU seconds, so
-the engine's section costs about 701 CPU seconds there. Against the
-candidates' points the two runs hit at least 92.7 percent of the lines and
-95.7 percent of the branches of each engine file (the lowest is
-``bzt_ada_rate``, 38 of 41 lines and 44 of 46 branches). The full-size
-harness build is not in the list, so ``make coverage`` counts the engine as
-built at the layout size, and the full-size entries run in the simulator of
-``make test`` only.
-
-Builds
-~~~~~~
-
-The harness tests of one file list share one build. The script writes a
-top (``tb_shared``) that holds one harness and every test module of the
-list, and defines ``BZT_SHARED_HARNESS`` (see Testbench). Each run passes
-``+test=tb_<name>``, so one binary runs every test and seed of its list. A
-build holds only the tests of the run, so the default run has five builds:
-``train.f`` with ``tb_stress``, ``tb_decerr``, ``tb_credit_errors`` and
-``tb_reset_writes``, ``tb_data_errors`` alone from ``train_directed.f``,
-which needs no shared top, the pooling engine's inference and training
-harnesses with three tests each, and the Adagrad engine's layout-size
-harness (``dv/ada/tb/layout.f``) with ``tb_ada_rows`` and ``tb_ada_reset``. A unit test keeps a build of its own, because
-its module instantiates its own unit. The file list and the top of each
-shared build are left in its folder under ``build/coverage/obj``.
-
-One harness per build matters because Verilator gives every instance of the
-block its own code. A binary with six tests that each held a harness had six
-copies of the block's C++. One with 39 such tests took over 6 GB and 10 CPU
-minutes in Verilator's front end and emitted the harness's code once per
-test, and it was stopped before it compiled. The tests that do not run still
-see the shared harness's clock, so their monitors count into their own
-variables. The stress test checks the running test's name before it checks
-the addresses or the progress of the traffic.
-
-A run in a shared build takes more CPU time than in a build of its own test,
-and more the more tests the build holds. In the profile of the larger build,
-part of the block's logic runs in Verilator's active region, which the tests'
-references into the harness and the block probably cause. ``tb_reset`` took
-about 2.5 CPU seconds in its own build, 3.5 in the ``train.f`` build and 5.5 in one build of ``train.f``, ``isolation.f`` and
-``train_directed.f``, where ``tb_shares`` took 51 against 35 in the
-``train.f`` build. The file lists are therefore not merged. In a ``train.f``
-build of eight tests, ``top_stress`` seed 1 took 85 CPU seconds, about as
-long as in the simulator (90), while the stress runs of the 34-test build
-of earlier CI runs took 460 s and more.
-
-The C++ of a harness build is compiled at ``-O1`` with functions split at
-200 statements (``--output-split-cfuncs 200``) in 12 pieces
-(``--output-groups 12``). A full-size build of ``tb_rows`` alone then takes
-161 CPU seconds, against 377 unsplit at ``-O1``, and runs as fast. At ``-O0``
-the same build took 115 CPU seconds, but its test ran five times slower.
-One build of the tests of ``train.f``, ``isolation.f`` and
-``train_directed.f`` holds about 200 MB of C++ and took 2,319 CPU seconds in
-12 pieces, against 2,355 in three, where each compiler took up to 3 GB. The
-``train.f`` build alone took 798 CPU seconds. These settings were not
-measured again for the two builds of the default run. By the figures of
-``tb_rows``, ``-O0`` would save about a third of each build (150 and 210 CPU
-seconds) and make its runs five times slower (about 370 and 200 CPU seconds
-more), so ``-O1`` stays. Each model runs on one thread, because the runs go
-in parallel one a core.
-
-Unit tests run for seconds, so their builds are compiled at ``-O0`` and are
-not split. With split functions the tagpipe unit test lost part of the
-stimulus struct local to one of its tasks and failed in that build alone,
-while it passes unsplit and in the simulator of ``make test``. The harness
-tests compare every response with the reference model, so a lost stimulus
-there shows as a failure. Set ``COVERAGE_CFLAGS``, ``COVERAGE_UNIT_CFLAGS``,
-``COVERAGE_SPLIT`` and ``COVERAGE_GROUPS`` to change these. Where ccache is
-installed, the builds share one compile of Verilator's runtime library
-(cache in ``build/coverage/ccache``). CI installs it.
-
-``COVERAGE_JOBS`` builds run at a time (one for every four cores), each with
-``COVERAGE_THREADS`` compiler processes (the cores shared among the builds),
-and ``COVERAGE_RUNS`` test runs (one a core) go on beside them. The builds
-that feed the most runs start first, and the runs of a build start in the
-order of their times in ``build/test/times.txt``, the longest first. In CI,
-where ``make test`` leaves these seeds out, a run takes the time of its
-test's longest other seed, and a test with one seed, mostly a long
-measurement, starts before the others.
+The harness tests of one file list share one build (top ``tb_shared``),
+because Verilator gives every instance of the block its own code, and a
+unit test keeps its own. Harness builds are compiled at ``-O1`` with
+functions split at 200 statements in 12 pieces (``COVERAGE_CFLAGS``,
+``COVERAGE_SPLIT``, ``COVERAGE_GROUPS``). Unit builds are compiled at
+``-O0`` and not split (``COVERAGE_UNIT_CFLAGS``), because with split
+functions the tagpipe unit test lost a stimulus struct local to a task and
+failed in that build only. ``COVERAGE_JOBS`` builds (one per four cores)
+with ``COVERAGE_THREADS`` compilers each and ``COVERAGE_RUNS`` runs go on at
+once, and ccache, where installed, shares one compile of Verilator's
+runtime.
 
 Waivers
 ~~~~~~~
 
-A point is left out of the figures only when no passing run of a shipped
-build can reach it, or when Verilator cannot count it. Each such waiver
-stands in ``dv/coverage_waivers.txt`` with its reason, and the report prints
-how many points each waiver removed and how many of those were hit. A waiver
-names a source line, so the other arm of a waived branch, which may be hit,
-is left out with it.
+A point is left out only when no passing run of a shipped build can reach it
+or Verilator cannot count it. Each waiver stands in
+``dv/coverage_waivers.txt`` with its reason, and the report prints the points
+it removed and how many were hit. A waiver names a source line, so the other
+arm of a waived branch goes with it.
 
 .. list-table:: Waived points
    :header-rows: 1
 
    * - Points
      - Reason
-   * - function ``place_mask`` of ``bzt_csr`` (one line and its loop)
-     - evaluated only at elaboration, to set the localparam ``PlaceMask``
-   * - ``default`` arm of the unique case on ``decision`` in ``bzt_tagpipe``
-     - every path of the block that sets ``decision`` gives one of its six
-       named values
+   * - function ``place_mask`` of ``bzt_csr``
+     - evaluated only at elaboration, for the localparam ``PlaceMask``
+   * - ``default`` arm of the case on ``decision`` in ``bzt_tagpipe``
+     - every path that sets ``decision`` gives one of its six values
    * - the two early-return lines of ``port_of`` in ``bzt_dataarr_bank``
-       (four branch points)
      - Verilator 5.052 never counts the taken arm of an ``if`` whose body is
-       a ``return`` inside a function. In the coverage build of the dataarr
-       unit test the function was entered 881,504 times and the else arm of
-       the first ``if`` counted 664,459 times, so its return arm ran 217,045
-       times and shows as not hit
-   * - saturation of ``copy_age_q`` in ``bzt_mshr`` (two branch points)
-     - the counter feeds only the assertion ``CopyServedInLimit``, and it
-       reaches its limit only in a cycle where that assertion fails
-   * - saturation of ``drain_held_q`` in ``bzt_wbuf`` (two branch points)
-     - the simulation-only counter feeds only the assertion
-       ``DrainHoldEnds``, and it reaches 3 only in a cycle where that
-       assertion fails
+       a ``return`` in a function. In the dataarr unit test the function was
+       entered 881,504 times and the else arm counted 664,459, so the return
+       arm ran 217,045 times
+   * - saturation of ``copy_age_q`` in ``bzt_mshr`` and of ``drain_held_q``
+       in ``bzt_wbuf``
+     - simulation-only counters read only by ``CopyServedInLimit`` and
+       ``DrainHoldEnds``, which fail in any cycle where the counter
+       saturates
 
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-On commit 208fd0e the Adagrad engine's runs were chosen again, from 24
-candidates measured on the RTL after the engine's review changes, with
-``ada_rsp_stray`` among them (``ada_ref_self`` does not build under
-Verilator, and the system test, whose points are mostly the cache's and the
-pooling engine's, was left out of the selection). The candidates hold 286
-line and 604 branch points and hit all 52 bins. The selection took
-``ada_rows`` seed 1 and ``ada_reset`` seed 1 of the full-size harness build,
-which measured 685 CPU seconds against 693 for the layout-size build of the
-earlier choice, and reached 95.1 percent of lines, 98.5 percent of branches
-and every bin. ``make coverage`` then passed on that commit, on six cores
-otherwise idle, in 753 s of wall time: all 213 bins, 1,053 of 1,059 line
-points (99.4 percent) and 2,098 of 2,120 branch points (99.0 percent), every
-file of both engines at 90 percent or more (``bzt_ada_rate`` lowest at 90.2
-percent of lines and 95.7 percent of branches), and 28 points not hit. The
-engine's units reached 219 of 224 lines and 486 of 490 branches. The run
-described next is the one of commit 6470678, with the earlier choice.
+On commit 208fd0e, ``make coverage`` passed with the 13 runs: all 213 bins
+(86 of the cache, 75 of the pooling engine, 52 of the Adagrad engine), 1,053
+of 1,059 line points (99.4 percent), 2,098 of 2,120 branch points (99.0
+percent), 11 points waived (4 of them hit), every engine file at 90 percent
+or more (``bzt_ada_rate`` lowest, 90.2 percent of lines and 95.7 of
+branches), and 28 points not hit. The Adagrad engine's units reached 219 of
+224 lines and 486 of 490 branches. The table gives each unit as measured on
+commit 6470678, with the Adagrad engine's former layout-size runs.
 
-``make BUILD=build/ci PYTHON=<venv> COVERAGE_JOBS=2 COVERAGE_RUNS=2
-coverage``, as CI runs it but with two runs at a time, made the 13 runs of
-``dv/coverage_runs.txt`` on commit 6470678: the cache's five, the pooling
-engine's six and the Adagrad engine's two. It ran under ``taskset -c 2-7
-nice``, on six cores shared with other work (load 20 to 30), with two builds
-of three compiler processes at a time and a compiler cache that started
-empty. All 13 runs passed and the target passed. The runs hit all 213 cover
-bins (86 of the cache, 75 of the pooling engine, 52 of the Adagrad engine),
-1,052 of 1,057 line points (99.5 percent) and 2,096 of 2,118 branch points
-(99.0 percent), with 11 points waived (4 of them hit). Every file of both
-engines reached 90 percent of its lines and branches. The check took 1,090 s
-of wall time, 2,807 CPU seconds in its five builds and 226 in its runs:
-
-.. list-table:: Builds and runs of ``make coverage``, commit 6470678
-   :header-rows: 1
-
-   * - Build
-     - Runs
-     - Build CPU
-     - Run CPU
-   * - ``dv/tb/train.f``
-     - ``top_stress``, ``top_decerr``, ``top_credit_errors``,
-       ``top_reset_writes``
-     - 752 s
-     - 116, 1, 4 and 4 s
-   * - ``dv/tb/train_directed.f``
-     - ``top_data_errors``
-     - 981 s
-     - 63 s
-   * - ``dv/pool/tb/infer.f``
-     - ``pool_rows_infer``, ``pool_first_cycle_infer``,
-       ``pool_tenant_cut_infer``
-     - 266 s
-     - 1, 4 and 2 s
-   * - ``dv/pool/tb/train.f``
-     - ``pool_stress``, ``pool_reset``, ``pool_perf_fwd_slow``
-     - 304 s
-     - 7, 1 and 14 s
-   * - ``dv/ada/tb/layout.f``
-     - ``ada_rows_layout``, ``ada_reset_layout``
-     - 503 s
-     - 3 and 6 s
-
-.. list-table:: Line and branch points hit, by unit, commit 6470678
+.. list-table:: Line and branch points hit by unit, ``make coverage``, commit 6470678
    :header-rows: 1
 
    * - Unit
      - Line
      - Branch
-   * - top
-     - 1 of 1
-     - none
-   * - ports
-     - 12 of 12
-     - 28 of 28
+   * - top, ports, keyhash, gradacc, egress, shared
+     - every point (146)
+     - every point (208)
    * - csr
      - 50 of 50
      - 140 of 142
    * - ingress
      - 19 of 19
      - 53 of 54
-   * - keyhash
-     - 18 of 18
-     - 8 of 8
    * - tagpipe
      - 66 of 67
      - 106 of 106
@@ -2976,9 +1769,6 @@ of wall time, 2,807 CPU seconds in its five builds and 226 in its runs:
    * - dataarr
      - 114 of 114
      - 141 of 142
-   * - gradacc
-     - 27 of 27
-     - 72 of 72
    * - wbuf
      - 80 of 80
      - 161 of 164
@@ -2988,12 +1778,6 @@ of wall time, 2,807 CPU seconds in its five builds and 226 in its runs:
    * - maint
      - 41 of 41
      - 49 of 50
-   * - egress
-     - 30 of 30
-     - 64 of 64
-   * - shared
-     - 16 of 16
-     - 36 of 36
    * - pool_csr
      - 20 of 20
      - 60 of 62
@@ -3004,698 +1788,488 @@ of wall time, 2,807 CPU seconds in its five builds and 226 in its runs:
    * - ada_csr
      - 25 of 25
      - 101 of 102
-   * - ada_intake
-     - 37 of 37
-     - 90 of 90
-   * - ada_norm
-     - 10 of 10
-     - 22 of 22
+   * - ada_intake, ada_norm, ada_scale, ada_issue, ada_rsp
+     - every point (119)
+     - every point (246)
    * - ada_state
      - 36 of 37
      - 93 of 94
    * - ada_rate
      - 38 of 41
      - 44 of 46
-   * - ada_scale
-     - 36 of 36
-     - 50 of 50
-   * - ada_issue
-     - 22 of 22
-     - 66 of 66
-   * - ada_rsp
-     - 14 of 14
-     - 18 of 18
    * - total
      - 1,052 of 1,057 (99.5 percent)
      - 2,096 of 2,118 (99.0 percent)
 
-The eight engine points not hit are the saturation arm of the counter add
-in ``bzt_ada_csr``, the subnormal exponent arms of both divide operands, the
-far-shift arm of the quotient and the infinite and overflowing norm arms in
-``bzt_ada_rate``, and, in ``bzt_ada_state``, the arm of a command that is
-not a read and the ``default`` of its command state. The 23 candidate runs
-together miss only two of them, the counter saturation and the ``default``,
-and the unit tests that hit the other six run in the simulator in CI. The
-other 19 points not hit lie in the units of the cache and the pooling
-engine, whose runs are unchanged.
+The points not hit are not waived, because runs that CI makes in the
+simulator only reach them. Among the cache's are three arms that only the
+inference variant takes (``Training`` false in ``bzt_dataarr_egress``,
+``bzt_mshr_replay`` and ``bzt_maint``) and the weight-0 arms of ``bzt_axim``
+and ``bzt_ingress``, all hit by the cache's 90 candidates. No candidate
+reaches the saturation arms of the 32-bit counters in ``bzt_pool_csr`` and
+of the counter add in ``bzt_ada_csr``, nor the ``default`` of the Adagrad
+state unit's command state. Every test that passes under ``make test`` also
+passes in its coverage build.
 
-Before the engine's runs were chosen again, ``make BUILD=build/step1
-COVERAGE_JOBS=1 COVERAGE_THREADS=3 COVERAGE_RUNS=1 coverage`` made the 14
-runs of the former list, with the engine's ``ada_issue``, ``ada_rate`` and
-``ada_smoke_full``, on commit 35f775e with the engine's cover point file
-already named in ``dv/run_tests.py``. Every run passed, every file had a
-unit, and lines (1,052 of 1,057), branches (2,091 of 2,118), each engine
-file (``bzt_ada_csr`` lowest, 23 of 25 lines and 97 of 102 branches) and the
-bins of the cache and the pooling engine met the target. It failed only
-because no run built the engine's harness, so the engine's covergroups had
-no data.
+Formal checks
+-------------
 
-``make coverage`` with the five runs of ``dv/coverage_runs.txt``, on the
-working tree of commit b894438 before these changes were committed, passed
-all five runs, hit all 86 cover bins, 667 of 668 line points (99.9 percent)
-and 1,230 of 1,246 branch points (98.7 percent), with 8 points waived. It
-ran on two cores that nothing else used, with one build of two compiler
-processes and two runs at a time. The 17 points not hit are listed in
-``build/coverage/gaps.txt``. Three of them are arms that only the inference
-variant takes (``Training`` false in ``bzt_dataarr_egress``,
-``bzt_mshr_replay`` and ``bzt_maint``), since no inference build is in the
-runs, and two are the arms for a weight of 0 in ``bzt_axim`` and
-``bzt_ingress``. The others lie in ``bzt_csr_events``, ``bzt_mshr``,
-``bzt_mshr_fill``, ``bzt_sketch``, ``bzt_tagpipe`` and ``bzt_wbuf_poison``.
-The 69 candidate runs together hit every line and branch point, so each of
-these was reached under coverage by a test that CI now runs only in the
-simulator, where no coverage is counted.
+SymbiYosys proves the tag, MSHR and write-back rules on tagpipe, mshr and
+wbuf, each unit alone, at two tenants, four sets, four ways, four MSHRs,
+four response rows, four write trackers and four write-back entries, and the
+engines' rules on their units. Each rule is one clocked expression
+(``assert property`` with ``disable iff`` on the reset, no implication or
+sequence), because Yosys reads the design through ``read_slang``. The units'
+own assertions are left out, except the MSHR's ``CopyWaitsForNoWrite``,
+``TakenErrorCurrent`` and ``NoErrorAfterTaken``, which its harness restates.
+Each harness in ``formal/`` drives every input from a free value under
+assumptions that follow the unit interfaces of the microarchitecture pages.
+``make formal`` runs the default jobs, one a core unless
+``FORMAL_PARALLEL`` is set (one job: ``make formal
+FORMAL_JOBS=mshr:check``), logs under ``build/formal`` and prints each job's
+mode, depth, result and times. A job passes only when SymbiYosys reports
+PASS. A counterexample, a cover not reached, an undecided proof, a job past
+``FORMAL_TIMEOUT`` (1,200 s) and a job that cannot start all fail.
 
-``make BUILD=build/pool_ci coverage`` with the eight runs of
-``dv/coverage_runs.txt``, the five above and the pooling engine's three, on
-the working tree of commit a9d7ea1 with the engine's files, passed all eight
-runs, hit all 86 cover bins, 816 of 818 line points (99.8 percent) and 1,581
-of 1,602 branch points (98.7 percent), with the same 8 points waived. It ran
-with one build of three compiler processes and two runs at a time on cores
-shared with other work, and took 455 s of wall time and 1,159 CPU seconds
-(builds 1,014, runs 144). The engine's three builds took 7 to 12 CPU seconds
-each there, because the compiler cache held their objects from the
-candidate run. Without it they take 163 CPU seconds (see Choosing the
-coverage runs), so the engine adds about 175 CPU seconds to the check. Every
-file of the engine reached 90 percent of its lines and branches:
+A prove job of depth k runs BMC for k steps from reset and shows that k
+steps on which the rules and invariants hold are always followed by one on
+which they hold, so a rule proved holds in every reachable state. A bounded
+job (BMC of depth N) shows that no trace from reset breaks a rule within N
+steps, the last state checked being that of step N - 2. Slots are four
+cycles apart, so depth 24 covers five slots.
 
-.. list-table:: Pooling engine files in ``make coverage``
+.. list-table:: Formal jobs of ``make formal``
    :header-rows: 1
 
-   * - File
-     - Line
-     - Branch
-   * - ``bzt_pool_cmd.sv``
-     - 16 of 17
-     - 23 of 24
-   * - ``bzt_pool_cmd_grad.sv``
-     - 11 of 11
-     - 40 of 40
-   * - ``bzt_pool_csr.sv``
-     - 20 of 20
-     - 61 of 62
-   * - ``bzt_pool_issue.sv``
-     - 21 of 21
-     - 51 of 54
-   * - ``bzt_pool_mac.sv``, ``bzt_fp_mul.sv``, ``bzt_fp_narrow.sv``,
-       ``bzt_pool_out.sv``, ``bzt_pool_rob.sv``, ``bzt_pool_scale.sv``
-     - every point
-     - every point
+   * - Job
+     - Engine
+     - Depth
+     - What it runs
+   * - ``tagpipe:prove``, ``mshr:prove``, ``wbuf:prove``
+     - ``smtbmc bitwuzla``
+     - 7, 8, 8
+     - unbounded rules and invariants by k-induction
+   * - ``mshr:check``
+     - ``abc bmc3``
+     - 24
+     - the three bounded MSHR rules
+   * - ``tagpipe:cover``, ``mshr:cover``, ``wbuf:cover``
+     - ``smtbmc bitwuzla``
+     - 24
+     - rule triggers, error paths, a full-depth trace
+   * - ``mshr:bound``, ``wbuf:bound``
+     - ``abc bmc3``, and ``abc scorr; bmc3``
+     - 58, 47
+     - the retirement bound in its bounded environment
+   * - ``mshr:reach``, ``wbuf:reach``
+     - ``smtbmc yices``
+     - 58, 47
+     - full-depth cover of that environment, because ``abc bmc3`` does not
+       check that the assumptions can still be met
+   * - ``pool_rob:prove``, ``pool_grad:prove``
+     - ``smtbmc bitwuzla``
+     - 3
+     - ring and buffer rules, unbounded
+   * - ``pool_rob:cover``, ``pool_grad:cover``
+     - ``smtbmc yices``, ``smtbmc bitwuzla``
+     - 24
+     - cover points and the full depth
+   * - ``ada_state:prove``, ``ada_credit:prove``
+     - ``smtbmc bitwuzla``
+     - 4, 2
+     - state step and credit rules, unbounded
+   * - ``ada_state:cover``, ``ada_credit:cover``
+     - ``smtbmc yices``, ``smtbmc bitwuzla``
+     - 42, 16
+     - cover points and the full depth
 
-Of the six engine points not hit, four are arms that only the inference top
-takes (``Training`` false in ``bzt_pool_cmd`` and three in
-``bzt_pool_issue``), since no run of the list builds the inference engine.
-The fifth is the refusal of a backward bag in ``bzt_pool_cmd``, and the
-sixth the saturation of a 32-bit counter in ``bzt_pool_csr``. The candidate
-runs together hit every engine point but that saturation, so none is
-waived. The ``pool_issue`` unit tests, which did not build in Verilator when
-the candidates ran, are not among them.
+In ``make formal`` every prove job was decided, no check found a
+counterexample and every cover point was reached. Jobs outside the defaults
+are ``tagpipe:check`` and ``wbuf:check`` (BMC of rules the prove jobs decide
+unbounded), ``pool_rob:check`` and ``pool_grad:check`` (BMC to depth 24,
+which passed when tried), ``ada_state:check`` and ``ada_credit:check``
+(never run), and ``mshr:boundcover`` and ``wbuf:boundcover``. One run of
+``mshr:boundcover`` reached the four error covers by step 22 and was stopped
+at step 50 after 660 s without a hold close to the bound, so it failed.
+``wbuf:boundcover`` was not run.
 
-``make BUILD=build/covfinal2 coverage TESTS='pool_*'`` made the engine's six
-runs of the present list on commit 5c87dac, with one build of two compiler
-processes and two runs at a time on cores shared with other work (load about
-30). All six passed. The two builds took 555 CPU seconds (239 for the
-inference harness, 316 for the training harness) and the runs 24, in 687 s
-of wall time. The runs hit all 75 bins of the engine's covergroups, every
-line point of the engine's build (168) and 409 of its 412 branch points. The
-three not hit are the two saturation arms of the 32-bit counters in
-``bzt_pool_csr`` and the narrow rounding arm of ``bzt_fp_add``, which only
-the cache's accumulator takes. The target failed as it does for a partial
-run, on the cache's units and covergroups, of which it held no data. The
-same six runs on commit 88064e1, before a change of the engine's beat
-banks, hit all 75 bins, 170 of 170 line points and 413 of 416 branch points.
-No ``make coverage`` with both blocks' runs was made on this change.
-
-The run of ``make coverage`` inside ``.ci/run`` on commit 0b0f59c, with the
-port boundary, the split units and the waivers of section Waivers, passed
-all 90 runs, hit every cover bin of the test plan, 668 of 668 line points
-and 1,245 of 1,246 branch points, with 8 points waived (4 of them hit). The
-one point not hit is the last arm of the choice of ``w_rd_valid`` in
-``bzt_wbuf``, taken while both writes at the head of the memory port's order
-have been read. Every unit reached 100 percent of its lines
-and branches except wbuf (163 of 164 branch points), and the new unit of the
-port boundary hit 11 of 11 lines and 26 of 26 branch points.
-
-The waivers were checked on the data of the mshr, wbuf and dataarr unit
-tests, where they left out exactly these lines (eight branch points, four of
-them hit).
-
-The table gives each unit's figures in the ``make coverage`` of the two-core
-CI run on commit a9d7ea1 (section Continuous integration), from the five runs
-of ``dv/coverage_runs.txt``, after the waivers. Every cover bin of the test
-plan was hit. The 17 points not hit are listed in ``build/coverage/gaps.txt``
-of that run.
-
-.. list-table:: Line and branch points hit, by unit, commit a9d7ea1
+.. list-table:: Tag, MSHR and write-back rules (U: unbounded, else the BMC depth)
    :header-rows: 1
 
-   * - Unit
-     - Line
-     - Branch
-   * - top
-     - 1 of 1
-     - none
-   * - ports
-     - 11 of 11
-     - 26 of 26
-   * - csr
-     - 49 of 49
-     - 138 of 140
-   * - ingress
-     - 23 of 23
-     - 67 of 68
-   * - keyhash
-     - 18 of 18
-     - 8 of 8
-   * - tagpipe
-     - 61 of 62
-     - 100 of 100
-   * - sketch
-     - 51 of 51
-     - 86 of 88
-   * - mshr
-     - 124 of 124
-     - 231 of 236
-   * - dataarr
-     - 108 of 108
-     - 131 of 132
-   * - gradacc
-     - 27 of 27
-     - 72 of 72
-   * - wbuf
-     - 80 of 80
-     - 161 of 164
-   * - axim
-     - 36 of 36
-     - 89 of 90
-   * - maint
-     - 40 of 40
-     - 47 of 48
-   * - egress
-     - 29 of 29
-     - 62 of 62
-   * - shared
-     - 9 of 9
-     - 12 of 12
-   * - total
-     - 667 of 668 (99.9 percent)
-     - 1,230 of 1,246 (98.7 percent)
+   * - Rule
+     - SVA name
+     - Proof
+   * - A key is resident in at most one way
+     - ``TagKeyInOneWay``
+     - U
+   * - A key with an open MSHR is not also resident
+     - ``TagPendingNotResident``
+     - U
+   * - The decision compares the keys that retirements placed
+     - ``TagReadAgrees``
+     - U
+   * - No MSHR is allocated for a key that has an open one
+     - ``TagAllocOneOpenPerKey``
+     - U
+   * - A merge goes into the open MSHR of its key
+     - ``TagMergeIntoOpen``
+     - U
+   * - Allocation only inside the tenant's way mask
+     - ``TagAllocInMask``
+     - U
+   * - A victim never has an open MSHR, so never merged waiters
+     - ``TagVictimNotPending``
+     - U
+   * - A victim way is not reserved by another MSHR
+     - ``TagVictimNotReserved``
+     - U
+   * - At most one open MSHR per key
+     - ``MshrOneOpenPerKey``
+     - U
+   * - The key match names the open MSHR of the key, or none
+     - ``MshrMatchTruthful``
+     - U
+   * - No allocation for a key that has an open MSHR
+     - ``MshrAllocNoOpenOfKey``
+     - U
+   * - A merge goes into an open MSHR of its key
+     - ``MshrMergeIntoOpen``
+     - U
+   * - No tenant reserves an MSHR at or above its cap, unless below its
+       minimum
+     - ``MshrReserveWithinCap``
+     - U
+   * - An MSHR allocated from a write-back entry waits for no write
+     - ``CopyWaitsForNoWrite``
+     - U
+   * - No AR of a key before the awaited write has its B, nor after that B
+       failed
+     - ``MshrNoReadBeforeWriteDone``
+     - 24
+   * - A retirement taken carries the MSHR's current fill error
+     - ``TakenErrorCurrent``
+     - 24
+   * - An MSHR gains no error once its retirement is taken
+     - ``NoErrorAfterTaken``
+     - 24
+   * - An MSHR allocated by cycle 7 is held at most 48 cycles
+     - ``MshrHeldInLimit``
+     - 58, bounded environment
+   * - One live write-back entry per key
+     - ``WbufOneLivePerKey``
+     - U
+   * - Of two entries of one key the older is superseded
+     - ``WbufOlderSuperseded``
+     - U
+   * - The key probe reports the newest write of the key awaiting B
+     - ``WbufProbeShowsWrite``
+     - U
+   * - At most one write of a key between AW and B
+     - ``WbufOneWriteOfKeyInFlight``
+     - U
+   * - Writes of one key complete in allocation order
+     - ``WbufWritesOfKeyInOrder``
+     - U
+   * - A completion only for a pending write
+     - ``WbufDoneForPendingWrite``
+     - U
+   * - A write-back entry allocated by cycle 4 is held at most 40 cycles
+     - ``WbufHeldInLimit``
+     - 47, bounded environment
 
-These figures and the engine's below were measured while ingress, rob and
-cmd's gradient buffer still held their own bank queues, which now count in
-the ``shared`` unit as ``bzt_queued_bank``. The coverage run on commit
-6470678 measured every unit again with the shared bank, and its figures are
-in the table Line and branch points hit, by unit, commit 6470678.
+The write-back cap is not a formal rule. Three MSHR rules stay bounded
+because an induction step finds states where the harness's count of R and
+forwarded beats disagrees with what the fill buffer has settled, and the
+invariants that would follow each beat through fill buffer and replay were
+not written. The hold rules stay bounded because an induction step starts
+from any hold count, and bounding each counter by its entry's state was not
+attempted. ``abc pdr`` did not decide the bounds within five minutes.
 
-Known limits of these figures:
+The invariants that make the rules inductive are proved in the same jobs,
+and none restricts the environment. Those in the checkers also run in the
+simulator:
 
-- Verilator 5.052 never counts the taken arm of an ``if`` whose body is a
-  ``return`` inside a function. The two such arms of ``port_of`` in
-  ``bzt_dataarr_bank`` are waived for this reason, and any new one would
-  show as not hit.
-- A module that no build instantiates has no points, so it does not lower
-  the figures. Only a unit without any points fails the target.
-- Every test that passes under ``make test`` also passes in its coverage
-  build. The tagpipe unit test failed there only while its build used split
-  functions (see Builds), and ``tb_wbuf_full`` seed 2 only on a testbench
-  whose clear case could poison the whole table by chance, which has been
-  fixed.
+* tagpipe: ``TagRamHoldsResident`` (the tag RAM holds every placed key but
+  one placed in the last three cycles), ``TagOneOpenPerKey``,
+  ``TagOpenWaysDistinct``, ``TagOpenWayReserved``, ``TagReservedByOpen``,
+  ``TagOnlyBuiltWays``, ``TagResidentInHashedSet``, ``TagOpenInHashedSet``;
+* mshr: ``MshrTenantInRange``, ``MshrQuotaCountsHeld`` (a tenant's quota
+  count is its valid MSHRs plus its undecided reservations),
+  ``MshrHeldInPool``, ``MshrOpenNotRetired``, ``MshrOfferUnused``,
+  ``MshrOfferWhileReserved``;
+* wbuf: ``WbufTrackerAgrees`` (the tracker's busy writes are the pending
+  writes), ``WbufRequestsFree``, ``WbufEntriesTracked``, ``WbufPendingOrder``
+  (a strict total order), ``WbufKeyWritesChained``.
 
-The directed and stress tests also reach the cases below, which are checked by
-the tests themselves and printed in their logs rather than sampled by a
-covergroup.
+The harness invariants, proved only, tie each harness's models of the
+neighbouring units (MSHR table, slot pipeline, the AXI model's W order and B
+owed, W FIFO, copy-in beats) to the unit. The wbuf harness can send a
+copy-in beat while that source's skid is full, which ``CopySkidNoOverflow``
+forbids but the proof leaves out, so that harness is looser than the
+interface.
 
-.. list-table:: Cases reached by directed and stress tests
+Retirement bounds
+~~~~~~~~~~~~~~~~~
+
+The hold of an entry is the cycles in which it is valid. The bound jobs
+assume memory latency L = 6 and stall K = 0.
+
+.. list-table:: Environment of the bound jobs
    :header-rows: 1
 
-   * - Case
-     - Test
-   * - flush and invalidate of everything, and of one table
-     - ``tb_maint``, ``tb_fill_error``, ``tb_model_cases``
-   * - reset in mid-traffic, request in the first cycle after reset
-     - ``tb_reset``
-   * - reset in mid-traffic with maintenance running, every tenant active
-     - ``tb_stress``
-   * - flush and invalidate of a table, a tenant and everything, and poison
-       clear of a table and of everything, under traffic
-     - ``tb_stress``
-   * - way masks and weights rewritten under traffic, one- and two-way masks
-     - ``tb_stress``, ``tb_maint``
-   * - write errors on B, with the key answered POISON and read back after a
-       clear
-     - ``tb_stress``, ``tb_fill_error``
-   * - a tenant without response credits for long stretches while the others
-       run
-     - ``tb_stress``, ``tb_maint``
-   * - payloads held back, and payloads ahead of their request
-     - ``tb_stress``
-   * - rows wrapping past the top of the address space
-     - ``tb_stress``
-   * - corrected word under a lookup, an update and a flush
-     - ``tb_data_errors``
-   * - uncorrectable word in each beat under a lookup hit, an update hit, an
-       update chain, a dirty victim, a flush and a copy from a write-back
-       entry
-     - ``tb_data_errors``
-   * - poison store share full and a poisoned table
-     - ``tb_data_errors``
-   * - sweep write dropped after an increment of its word
-     - ``tb_sketch_sweep``
-   * - W beats ahead of their AW, refused maintenance command
-     - ``tb_review_impl``
+   * - Job
+     - Assumed
+   * - ``mshr:bound``
+     - the four R beats of a fill within L of its AR, forwarded beats and an
+       awaited write within L of the allocation, the readies of AR, replay,
+       payload, gradacc and the write-back offer never low more than K
+       cycles, final rows read oldest first, a slot within K cycles of the
+       timer. R beats and writes may fail and forwards may be poisoned
+   * - ``wbuf:bound``
+     - copy-in beats within L of the allocation, B within L of the last W
+       beat, AW and W ready low at most K cycles, probes of any key in every
+       slot. No poisoned copy-in, no failing B, the poison store neither
+       probed nor cleared (with those errors allowed, step 46 was not
+       decided in 18 minutes)
+
+With N\ :sub:`m` MSHRs, N\ :sub:`r` response rows and N\ :sub:`e` write-back
+entries, the Microarchitecture page's stage rules give
+B\ :sub:`mshr` = max(L + K, R + C) + K + 1 + L + max(R, T) + C + 2, where
+R = N\ :sub:`r` (4 (K + 1) + 3), T = N\ :sub:`m` (4 + K) + 3 and
+C = 4 (K + 1) N\ :sub:`m`, and B\ :sub:`wbuf` = L + (N\ :sub:`e` - 1)
+(5 (K + 1) + L) + (K + 1) (4 N\ :sub:`e` + 1) + 12, which are 97 and 68
+cycles at the proof size. The proofs check the tighter 48 and 40, which
+imply them for the entries the depth reaches (allocated up to cycle
+N - B - 3, so only the first MSHR, cycle 5, and the first write-back entry,
+cycle 4). ``mshr:reach`` and ``wbuf:reach`` show a trace of the full depth.
+Copies with smaller bounds fail: mshr at 40 (depth 56, step 50) and 32 (depth
+48, step 42, also under ``abc bmc3``), and wbuf at 32 (depth 40, step 38), in
+an environment that the present one only loosens. ``mshr:cover`` shows MSHRs
+freed after a failed R beat, a failed awaited write and a failed write of the
+entry they were copied from, and ``wbuf:cover`` entries freed after a
+poisoned copy-in and a failed write.
+
+Pooling engine rules
+~~~~~~~~~~~~~~~~~~~~
+
+``bzt_pool_rob_rules`` and ``bzt_pool_grad_rules`` keep their own copy of the
+ring or buffer, built from the unit's ports and decisions. ``pool_rob:prove``
+and ``pool_grad:prove`` prove every rule below unbounded by k-induction of
+depth 3, at four slots and the buffer's four rows. The two 3-cycle bounds are
+unbounded too, because an invariant bounds each wait counter by the work left
+ahead of it. The ``.sby`` files flatten the design, map RAMs to registers and
+map to gates, so that data bits no assertion reads are dropped.
+
+.. list-table:: Reorder ring (rob) and gradient buffer (grad) rules
+   :header-rows: 1
+
+   * - Rule
+     - SVA names (prefix ``PoolRob`` or ``PoolGrad``)
+   * - Allocation at the tail with an id inside the ring, only when free or
+       in its own free pulse, at most ``NumSlots`` held, not in the cycle
+       after ``rec_block_o``
+     - ``AllocFree``, ``HeldInRing``, ``RecordPortFree``
+   * - A lookup (update) response taken only by a waiting lookup (update)
+       slot, one a cycle, beats written only into a waiting lookup slot
+     - ``TakeWaiting``, ``UpdateTakeWaiting``, ``OneTake``, ``WriteWaiting``
+   * - Slot states agree with the copy, so no slot completes twice
+     - ``StatesAgree``
+   * - Slots drain in ring order once complete, four beats in a row with
+       record, status so far and data
+     - ``DrainInOrder``, ``DrainBeats``
+   * - A slot freed after its last drain read, in its fourth beat's cycle,
+       one ``slot_free_o`` pulse a drain
+     - ``FreeAfterDrain``, ``FreePulse``
+   * - ``row_err_o`` reports each drained slot's row error in the cycle
+       after the drain starts
+     - ``RowError``
+   * - A complete head slot with output credits drains within 3 cycles
+     - ``DrainWithin``
+   * - Output credits between zero and ``OutQueueBeats`` (20), held plus
+       spent equal to it
+     - ``CreditsInRange``, ``CreditsCounted``
+   * - (grad) No beat beyond 16, ``grad_rows_o`` counts rows begun and not
+       freed
+     - ``Room``, ``RowsReported``
+   * - (grad) ``grad_present_o`` only while the next backward bag's row is
+       whole and fewer than four bags wait for release
+     - ``PresentWhole``
+   * - (grad) Rows freed in order, only for an unused release, after the
+       bag's last entry and its last payload read, within 3 cycles of the
+       release
+     - ``FreeInOrder``, ``FreeAfterRelease``, ``FreeAfterBag``,
+       ``FreeAfterReads``, ``FreeWithin``
+   * - (grad) A payload read returns the beat given for that row and beat
+     - ``ReadData``
+
+The environment rules, assumed by the harnesses and checked in the
+simulator, are ``PoolRobCreditReturnOwed`` (out returns a credit only for a
+beat spent), ``PoolGradTakenPresent`` (a backward entry taken only with
+``grad_present_o``) and ``PoolGradReleaseForBag`` (a release only for a bag
+whose last entry was taken). The harnesses also assume reset in the first
+cycle only, allocation in ring order at most one slot a cycle (also a cycle
+early), well-formed records, free response beats, a tenant change only while
+issue holds no slot, a gradient source that holds each beat and marks every
+fourth with TLAST, and reads of beats 0 to 3 in the four cycles after an
+update is taken. ``PoolRobRingWindow``, ``PoolRobHeldAgree`` and
+``PoolRobWaitReady`` also run in the simulator. The harness invariants show
+that neither unit holds a second write in a bank queue, although
+``BankQueueDepth`` is 2.
+
+The cover jobs reach a slot freed from a full ring, a head waiting the full 3
+cycles, a drain held for credits, a tenant change after traffic, a row freed
+from a full buffer and a release waiting 3 cycles, among others. The rules
+are proved at four slots and four rows only, compare two bits a beat, cover a
+tenant change only while issue holds no slot, and do not check
+``rsp_err_o``. Copies of rob or cmd with a slot freed one beat early, the
+drain reading the wrong slot, or a row freed without waiting for the reads
+failed under ``abc bmc3`` at steps 6, 9 and 9.
+
+Adagrad engine rules
+~~~~~~~~~~~~~~~~~~~~
+
+``bzt_ada_state_rules`` is bound to ``bzt_ada_state`` and
+``bzt_ada_credit_rules`` to ``bzt_ada_issue``, with port lists shared with
+``formal/ada_state.sv`` and ``formal/ada_credit.sv``. The state checker keeps
+a shadow of every word (value, poison bit, known), all unknown after reset.
+A word becomes known when a stepped update's result leaves on ``rate_o``
+(poisoned under POISON), and a fence's words known and clean at the end of
+its ``done_o`` cycle. In the cycle after each stepped update picks m, the
+pick is compared with the shadow unless the word is unknown. The credit
+checker keeps a ledger, saturating at 1,023, of credits received at the
+tenant's bit of ``host_rsp_credit_i`` and not yet granted on
+``row_rsp_credit_o``, less what issue drops on a tenant change. Own responses
+spend from issue's count but not the ledger, so only the simulator assertion
+``RspCreditsFromReceived`` checks that each is paid.
+
+.. list-table:: Adagrad engine rules
+   :header-rows: 1
+
+   * - Rule
+     - SVA name
+   * - A stepped update picks the poison bit of the last stepped update or
+       fence that wrote its word
+     - ``AdaStatePoisonSeen``
+   * - A stepped update of a word not poisoned picks the value the last
+       stepped update or fence wrote
+     - ``AdaStateValueSeen``
+   * - Issue spends a response credit only while it holds one, and holds at
+       most 255
+     - ``AdaRspCreditHeld``, ``AdaRspCreditsInRange``
+   * - Every credit granted was received and not granted before
+     - ``AdaRspGrantReceived``
+   * - Credits received and not granted cover those held and those spent on
+       requests not yet granted
+     - ``AdaRspCreditsCovered``
+   * - At most one grant a cycle
+     - ``AdaRspGrantOneHot``
+
+The state harness assumes, and the simulator checks, one update a frame
+(``AdaStateAdmitSpacing``), no stepped update seven cycles behind another
+(``AdaStatePortSpacing``), none from the cycle after a write command's access
+cycle to the cycle after its ``done_o`` (``AdaStateFenceRespected``), one
+command at a time (``AdaStateCmdWhenFree``) and a stepped word inside the
+store (``AdaStateAddrInStore``). It allows any spacing of four cycles or more
+but seven, G in cycle A + 34 with a free value, and ``INIT``, ``READ`` and
+``WRITE`` inside the store, at ``StateRows`` 4 with the project's RAM wrapper
+and the real ``bzt_fp_add``. The wrapper has no fault input, so poison comes
+only from the store's contents (free until first written), and the checker
+is bound with ``StoreFaults`` at 0. The credit harness takes issue with two
+tenants and free flight entries, beats, readies and credits. Harness
+invariants tie the pipelines, slot ring, forwarding and RAM words to the
+shadow and to the checker's pipeline of admissions, bound two cycles longer
+(``Ages``).
+
+``ada_state:cover`` reaches forwarding at distances 4, 5 and 6, a poisoned
+read from the store, poison taken by forwarding, a known poisoned word picked
+again, a read of a known word, a read after a fence, an ``INIT`` of two words
+or more, a ``WRITE``, a fence waiting for updates in flight, an indirect read
+and depth 42. ``ada_credit:cover`` reaches a request spending the last
+credit, an own response, a grant with no credit left, a tenant change with a
+grant owed, a full request slice and depth 16. On a copy of the RTL whose
+forwarded pick drops the poison bit (design review finding A2),
+``ada_state:prove`` passed the base case and failed the induction, so the job
+failed. The state rules are proved at four words only, the indirect read is
+not checked against the shadow, and the saturation of the credit count at 255
+is proved safe but reached by no cover trace.
 
 Deliberate faults
 -----------------
 
-``make mutants`` applies each one-line fault of ``dv/mutants.tsv`` to a copy
-of the tree under ``$(BUILD)/mutants`` and runs the test that its row names
-on every seed of that test in ``dv/tests.txt``. These faults are deliberate
+``make mutants`` applies each one-line fault of ``dv/mutants.tsv`` (old text,
+new text, class and test) to a copy of the tree under ``$(BUILD)/mutants`` and
+runs its test on every seed of ``dv/tests.txt``. These faults are deliberate
 test bugs and never reach the product. A fault is caught when a seed fails,
-its cycle watchdog included. A fault that does not build, or a run stopped at
-the wall-clock limit, is not a catch and fails the target, as does a
-survivor that ``dv/mutants_waived.txt`` does not settle. The units run in CI
-are those of ``dv/mutant_units.txt``.
+its cycle watchdog included. A fault that does not build, a run stopped at
+the wall-clock limit and a survivor that ``dv/mutants_waived.txt`` does not
+settle fail the target. CI runs the units of ``dv/mutant_units.txt``.
 
-The rows are drawn by ``scripts/mutants.py draw UNIT TEST``, which takes
-the lines that the unit's share lacks with ``shuf`` from a fixed random
-stream, half of the share from control logic and half from data, and
-applies the first operator of a fixed list that fits the line. Assertions,
-simulation-only code and lines already in the table are never drawn. Rows
-are only added, and a new row takes the number after the highest. A row
-leaves the table only when it no longer builds or its line is gone. A row
-whose line moved keeps its place, because the run takes the nearest line of
-the same text, and one whose line moved unchanged into another file follows
-it there. A draw after a row has left adds only its replacement, and
-``--file PATH`` draws it from the module that took over the unit's lines.
+``scripts/mutants.py draw UNIT TEST`` draws the lines that a unit's share
+lacks with ``shuf`` from a fixed random stream, half from control logic and
+half from data, and applies the first operator of a fixed list that fits the
+line. Assertions, simulation-only code and lines already drawn are never
+drawn. Rows are only added, numbered after the highest. A row leaves only
+when it no longer builds or its line is gone. A moved line is followed to
+the nearest line of the same text, also into another file. M11 (ingress) and
+M31 (pool_cmd) left because their lines moved into ``bzt_queued_bank`` in
+another form, and their replacements M41 and M42 were drawn from that module
+with ``--file rtl/bzt_queued_bank.sv``. M41 needs the ingress test's payload
+buffer at eight tenants, the only place that fills a queue's second entry,
+and is caught by the bank's assertion ``WriteInOrder``.
 
-M11 (ingress) and M31 (pool_cmd) faulted the queue count of their unit's own
-bank queues. That logic is now ``bzt_queued_bank``, where the line reads
-differently, so both rows left. Their replacements were drawn from that
-module::
-
-    scripts/mutants.py draw ingress ingress --file rtl/bzt_queued_bank.sv
-    scripts/mutants.py draw pool_cmd pool_cmd --file rtl/bzt_queued_bank.sv
-
-M41 (ingress, data) takes the queue's second entry from outside the queue
-when the head is written. Only the payload buffer at eight tenants ever
-fills that entry (Microarchitecture, section Ingress), so the ingress unit
-test, whose block has four tenants, also runs the payload buffer at eight
-tenants. Five tenants send beat 0 while one tenant's two rows move back to
-back, which fills both places of bank 0's queue, and the check requires it.
-M41 is caught there by the assertion ``WriteInOrder`` of the bank. The cache
-keeps 30 rows (M01 to M10, M12 to M30 and M41).
-
-The pooling engine's share is 10 rows (M32 to M40 and M42), drawn for its
-units with their unit tests: two each for cmd (``pool_cmd``), issue
-(``pool_issue``), rob (``pool_rob``) and mac (``pool_mac``), and one each for
-csr (``pool_csr``) and out (``pool_out``). Six rows are in control logic and
-four in data. ``make BUILD=build/pool_ci mutants MUTANT_UNITS='pool_cmd
-pool_issue pool_rob pool_mac pool_csr pool_out' MUTANT_JOBS=1`` caught all 10
-on their first seed, in 20 s of wall time and 21 CPU seconds, and the whole
-table (``make BUILD=build/pool_ci mutants MUTANT_JOBS=3``) caught 39 of 40,
-with M16 proved equivalent as before, in 25 s and 75 CPU seconds. These two
-runs were made with M31, before it was replaced by M42. With M41 and M42 in
-the table, ``make BUILD=build/mut_all mutants MUTANT_JOBS=2`` caught 39 of 40
-on their first seed, with M16 proved equivalent, in 385 s of wall time on a
-machine shared with other work. Each engine fault was run again by hand on
-seed 1 to read the check that failed.
-
-.. list-table:: Pooling engine rows of ``dv/mutants.tsv``
+.. list-table:: Rows of ``dv/mutants.tsv``
    :header-rows: 1
 
-   * - Row
-     - File
-     - Class
-     - Fault
-     - Caught by, first failing check on seed 1
-   * - M32
-     - ``bzt_pool_cmd_grad.sv``
-     - data
-     - the gradient buffer's ready term for one beat computed with ``-``
-     - ``pool_cmd``, gradient beats taken ahead of their bags
-   * - M33
-     - ``bzt_pool_issue.sv``
-     - control
-     - the read-pending term inverted against the last beat
-     - ``pool_issue``, gradient read valid
-   * - M34
-     - ``bzt_pool_issue.sv``
-     - data
-     - a payload credit returned as a decrement
-     - ``pool_issue``, payload credit count
-   * - M35
-     - ``bzt_pool_rob.sv``
-     - control
-     - the status check of a slot inverted on its kind
-     - ``pool_rob``, row error missing for a slot
-   * - M36
-     - ``bzt_pool_rob.sv``
-     - data
-     - the next head moving backwards
-     - ``pool_rob``, ring did not drain
-   * - M37
-     - ``bzt_pool_mac.sv``
-     - control
-     - the in-bag flag never cleared
-     - ``pool_mac``, assertion ``BagFramed``
-   * - M38
-     - ``bzt_pool_mac.sv``
-     - data
-     - the following-beat compare against the previous beat less one
-     - ``pool_mac``, assertion ``BeatsInRow``
-   * - M39
-     - ``bzt_pool_csr.sv``
-     - control
-     - the error count register selected on every other address
-     - ``pool_csr``, assertion ``OneRegSelected``
-   * - M40
-     - ``bzt_pool_out.sv``
-     - control
-     - the backward-bag flag set on forward bags
-     - ``pool_out``, bag counters
-   * - M42
-     - ``bzt_queued_bank.sv``
-     - control
-     - the queue head written while the queue is empty
-     - ``pool_cmd``, assertion ``WriteHasSource`` of the queued bank
+   * - Block
+     - Rows
+     - Units, each run against its unit test
+   * - cache
+     - 30: M01 to M10, M12 to M30, M41
+     - csr, keyhash, axim, sketch, ingress, egress, gradacc, dataarr,
+       tagpipe, mshr, wbuf, maint
+   * - pooling engine
+     - 10: M32 to M40, M42, six control and four data
+     - two each for cmd, issue, rob and mac, one each for csr and out
+   * - Adagrad engine
+     - 12: M43 to M54, one control and one data per unit
+     - rate, state, intake, lanes (both rows in norm), issue (both in issue)
+       and csr
 
-The Adagrad engine's share is 12 rows (M43 to M54), two for each unit,
-drawn with the unit's own test: rate (``ada_rate``), state (``ada_state``),
-intake (``ada_intake``, drawn from ``bzt_ada_intake.sv`` and
-``bzt_ada_intake_buffer.sv``), lanes (``ada_lanes``, from ``bzt_ada_norm.sv``
-and ``bzt_ada_scale.sv``), issue (``ada_issue``, from ``bzt_ada_issue.sv``
-and ``bzt_ada_rsp.sv``) and csr (``ada_csr``). In each pair one row comes
-from the control operators and one from the data operators. The script
-lists the files of lanes and issue, whose modules do not carry the unit's
-name, and draws a unit's data row from all of its files, not only from the
-file of its control row. Both lanes rows
-fell in norm and both issue rows in issue, so scale and rsp carry none.
-``make mutants MUTANT_UNITS='ada_rate ada_state ada_intake ada_lanes
-ada_issue ada_csr' MUTANT_JOBS=2`` caught all 12 on their first seed, in
-15 s of wall time and 19 CPU seconds, with no survivor, so no test was
-added and no row was proved equivalent. The six tests had passed all their
-seeds on the unchanged tree just before. Each fault was run again by hand
-on seed 1 to read the check that failed.
-
-.. list-table:: Adagrad engine rows of ``dv/mutants.tsv``
-   :header-rows: 1
-
-   * - Row
-     - File
-     - Class
-     - Fault
-     - Caught by, first failing check on seed 1
-   * - M43
-     - ``bzt_ada_rate.sv``
-     - control
-     - the dividend's leading-zero count extended with a one in the quotient exponent
-     - ``ada_rate``, special case k = lr / eps, k 2f800000 for 3f800000
-   * - M44
-     - ``bzt_ada_rate.sv``
-     - data
-     - the square root of zero built two bits too wide, so its sign is dropped
-     - ``ada_rate``, special case with m of -0, k 7f800000 for ff800000
-   * - M45
-     - ``bzt_ada_state.sv``
-     - control
-     - the row address of a state command never stepped
-     - ``ada_state``, state word m unknown where a value was expected
-   * - M46
-     - ``bzt_ada_state.sv``
-     - data
-     - the state RAM's port request defaulting high
-     - ``ada_state``, assertions ``PortKnown`` of the unit and ``AddrInRange`` of the RAM
-   * - M47
-     - ``bzt_ada_intake_buffer.sv``
-     - control
-     - every beat of the own tenant refused, not only a first beat without room
-     - ``ada_intake``, payload error valid where none was expected
-   * - M48
-     - ``bzt_ada_intake.sv``
-     - data
-     - the flight entry's valid set where it is cleared
-     - ``ada_intake``, valid output high in reset
-   * - M49
-     - ``bzt_ada_norm.sv``
-     - control
-     - the lane valid taken on a valid beat or a BF16 format, where both are required
-     - ``ada_lanes``, assertion ``UpperSquaresBf16``
-   * - M50
-     - ``bzt_ada_norm.sv``
-     - data
-     - a pipeline stage taking the valid of the stage four places earlier
-     - ``ada_lanes``, G of an FP32 row
-   * - M51
-     - ``bzt_ada_issue.sv``
-     - control
-     - the started flag set where it is cleared
-     - ``ada_issue``, payload started before its update was accepted
-   * - M52
-     - ``bzt_ada_issue.sv``
-     - data
-     - the forward register's valid set where it is cleared
-     - ``ada_issue``, request forwarded with no flight entry
-   * - M53
-     - ``bzt_ada_csr.sv``
-     - control
-     - the error log's overflow bit never set
-     - ``ada_csr``, ERR_STATUS of refused tenant writes
-   * - M54
-     - ``bzt_ada_csr.sv``
-     - data
-     - the APB slave error set where it is cleared
-     - ``ada_csr``, pslverr in reset
+In the release 1.1 CI run (commit 01a3de9) ``make mutants`` caught 50 of the
+51 faults, and M16 (gradacc) is proved equivalent by
+``scripts/mutant_equiv.sh M16``: the shift count is 5 bits wide, so a cast to
+7 or 9 bits keeps its value. That run held 51 rows, and the table now holds
+52.
 
 Continuous integration
 ----------------------
 
-CI runs ``.ci/run`` on the machine that submits the change, which has 2 or 8
-cores, and a run must end within two hours. The script installs the Debian
-packages that it misses (make, g++, ccache, the Python virtual environment
-and the like), creates a virtual environment in a temporary folder and
-installs NumPy and ml-dtypes into it, because the system Python may refuse
-installs. It runs with an empty or unwritable home folder. Every Python step
-of the Makefile runs under ``$(PYTHON)``, which the script sets to the
-environment's interpreter. The checks then run one after the other, and each
-prints its wall and CPU time::
+CI runs ``.ci/run`` on the submitting machine (2 or 8 cores), which must end
+within two hours. The script installs the Debian packages it misses, creates
+a virtual environment in a temporary folder with NumPy and ml-dtypes, because
+the system Python may refuse installs, and runs with an empty or unwritable
+home folder. Every Python step runs under ``$(PYTHON)``. The checks run one
+after the other, each printing its wall and CPU time::
 
     make lint test elab cases mutants formal coverage
 
 ``make test``, ``make mutants``, ``make formal`` and ``make coverage`` take
-their parallel jobs from the number of cores (``nproc``), so a machine with 2
-cores runs 2 at a time. ``make test`` leaves to ``make coverage`` the runs
-of ``dv/coverage_runs.txt`` (see Coverage), so that no seed runs twice, and
-every other seed of ``dv/tests.txt`` runs in the simulator at its full
-length.
-
-The run of ``.ci/run`` on commit b894438, on an idle 8-core machine, passed
-in 54 minutes with 322 CPU minutes, which a 2-core machine would need over
-160 minutes for. Most of it was coverage (11,880 CPU seconds, 30 builds and
-90 runs) and ``make test`` (5,071 CPU seconds). Three changes bring the CPU
-time down:
-
-- Each simulator run uses one thread (see Running the tests).
-- ``make coverage`` makes only the five runs chosen from the measured
-  contributions (see Choosing the coverage runs), in two builds instead of
-  30, and the other 85 runs of its former set run in the simulator.
-- Each per-run wall-clock limit is far above the longest run (1,800 s
-  against 97 s in ``make test``, 7,200 s against 85 s in ``make
-  coverage``), so a loaded machine does not fail a run that is still
-  working.
-
-No seed was moved out of CI, because CI fits its time with every seed, and
+their parallel jobs from ``nproc``. ``make test`` leaves the runs of
+``dv/coverage_runs.txt`` to ``make coverage``, so no seed runs twice, and
+every other seed runs at its full length. No seed was moved out of CI, and
 there is no ``make regress`` target.
 
-``.ci/run`` was run as CI runs it, from a clean clone of commit a9d7ea1 with
-an empty home folder, on two cores that nothing else used (``taskset -c
-0,1``, so ``nproc`` gave 2), while a layout run used other cores of the
-machine. It passed in 2,809 s (47 minutes), installs included. Every run
-passed: 231 in ``make test``, 29 of the 30 deliberate faults caught (the
-other, M16, is proved equivalent), 11 formal jobs, and the five runs
-of ``make coverage``.
+For release 1.1, ``.ci/run`` ran from a clean clone of commit 01a3de9 with
+an empty home folder on two otherwise unused cores (``taskset -c 0,1``).
+During its first 25 minutes four layout runs used the other six cores. It
+passed in 92 minutes, over the 75 minutes set for two cores and within CI's
+limit. Every check passed: 381 runs of ``make test`` beside the three known
+failures, 51 deliberate faults, 19 formal jobs and 13 coverage runs. Later
+commits change only documents, except that the Adagrad engine's coverage
+runs were chosen again on commit 208fd0e, where ``make coverage`` passed on
+its own.
 
-.. list-table:: ``.ci/run`` on 2 cores, commit a9d7ea1 (CPU time is user plus system)
-   :header-rows: 1
-
-   * - Check
-     - Wall
-     - CPU
-   * - ``lint``
-     - 22 s
-     - 22 s
-   * - ``test``
-     - 1,636 s (231 runs)
-     - 3,255 s
-   * - ``elab``
-     - 2 s
-     - 1 s
-   * - ``cases``
-     - under 1 s
-     - under 1 s
-   * - ``mutants``
-     - 23 s
-     - 44 s
-   * - ``formal``
-     - 435 s (11 jobs)
-     - 863 s
-   * - ``coverage``
-     - 675 s (2 builds, 5 runs)
-     - 1,246 s
-   * - total, with installs
-     - 2,809 s (47 minutes)
-     - about 5,430 s
-
-Against the run of b894438 (54 minutes on 8 cores, about 322 CPU minutes),
-the CPU time fell to about 90 minutes. Two builds took 1,093 of the 1,246
-CPU seconds of ``make coverage``. The longest formal job, ``mshr:check``,
-held one core for 274 of the 435 s of ``make formal`` while the other core
-ran the remaining ten jobs.
-
-The run on 8 cores is given in the table below. It was made later, on
-commit 67990bd, which adds the pooling engine's tests, coverage runs and
-deliberate faults to the checks of a9d7ea1 and changes no RTL of the cache,
-so it is an upper bound for the release. That machine was otherwise idle.
-Every run passed: 324 in ``make test``, 39 of the 40 deliberate faults
-caught (the other, M16, is proved equivalent), 11 formal jobs and the
-eight runs of ``make coverage``. Its runs took more CPU time than the same
-runs on two cores (``make test`` 4,531 CPU seconds, of which the engine's
-tests take about 190), probably because eight runs at a time share the
-memory and caches of the machine.
-
-.. list-table:: ``.ci/run`` on 8 cores, commit 67990bd
-   :header-rows: 1
-
-   * - Check
-     - Wall
-     - CPU
-   * - ``lint``
-     - 35 s
-     - 36 s
-   * - ``test``
-     - 571 s (324 runs)
-     - 4,531 s
-   * - ``elab``
-     - 3 s
-     - 2 s
-   * - ``cases``
-     - 7 s
-     - 9 s
-   * - ``mutants``
-     - 15 s (40 faults)
-     - 99 s
-   * - ``formal``
-     - 338 s (11 jobs)
-     - 1,094 s
-   * - ``coverage``
-     - 221 s (5 builds, 8 runs)
-     - 1,241 s
-   * - total, with installs
-     - 1,203 s (20 minutes)
-     - 7,027 s
-
-The pooling engine's share of these checks was measured on its own, on three
-of the machine's cores shared with other work, with ``BUILD=build/pool_ci``:
-
-.. list-table:: CPU time added by the pooling engine (user plus system)
-   :header-rows: 1
-
-   * - Check
-     - What ran
-     - CPU time
-   * - ``lint``
-     - Verilator and slang on both engine tops
-     - 8 s
-   * - ``test``
-     - ``TESTS='pool_*' TEST_ARGS=--leave-coverage-runs``, 83 runs
-     - 112 s
-   * - ``elab``
-     - both engine tops
-     - under 1 s
-   * - ``cases``
-     - ``dv/pool/gen/gen_pool_cases.py``
-     - 2 s
-   * - ``mutants``
-     - the engine's 10 rows, one job
-     - 21 s
-   * - ``coverage``
-     - the engine's 3 runs and 3 builds, from the candidate run
-     - about 175 s
-   * - total
-     -
-     - about 320 s
-
-On two cores this added about three minutes to the wall time of ``.ci/run``.
-The engine's cover points replaced its three coverage runs by six runs in
-the two harness builds, which took 579 CPU seconds in ``make coverage`` at a
-load of about 30 (1,280 in the candidate runs, at a load of 16 to 28), and
-the tests of the first cycle, the tenant cut and
-the gradient rows add 16 runs, two of which ``make coverage`` makes. The 16
-took 57 CPU seconds in ``make test`` at a load of about 20. ``.ci/run`` was
-not timed again.
-
-The Adagrad engine's top-level tests add 18 runs to ``make test`` and the
-Zipf generator to ``make cases``. They were measured on their own, on
-cores shared with other work:
-
-.. list-table:: CPU time added by the Adagrad engine's top-level tests (user plus system)
-   :header-rows: 1
-
-   * - Entry
-     - Seeds
-     - CPU time
-   * - ``ada_rows``, ``ada_rows_layout``
-     - 1, 2 and 1
-     - 3.1, 2.9 and 2.5 s
-   * - ``ada_stress``, ``ada_stress_layout``
-     - 1, 2, 3 and 1, 2
-     - 11.4, 15.1, 12.9 and 14.4, 15.3 s
-   * - ``ada_fence``, ``ada_fence_layout``
-     - 1, 2 and 1
-     - 4.8, 4.1 and 4.0 s
-   * - ``ada_reset``, ``ada_reset_layout``
-     - 1, 2 and 1
-     - 7.9, 8.2 and 7.8 s
-   * - ``ada_perf_update``, ``ada_perf_hot``
-     - 1
-     - 9.6 and 8.6 s
-   * - ``ada_latency_lookup``, ``ada_latency_update``
-     - 1
-     - 2.7 and 3.1 s
-   * - ``dv/ada/gen/gen_ada_zipf.py`` in ``make cases``
-     -
-     - under 1 s
-   * - total
-     -
-     - about 139 s
-
-Seed 1 of ``ada_rows`` and of ``ada_reset`` is in ``dv/coverage_runs.txt``,
-so CI makes those two runs under Verilator in ``make coverage`` and every
-other seed of these entries in the simulator. Before the runs were chosen
-again, these were the layout-size entries. The engine's share of ``make
-coverage`` was then the layout harness build and its two runs, 503 and 9
-CPU seconds in the run of commit 6470678, in
-place of the three unit and smoke builds of its former runs (187 CPU seconds of
-builds and 11 of runs in a run of those three alone). ``.ci/run`` was not
-timed with them.
-
-Release 1.1 run
-~~~~~~~~~~~~~~~
-
-``.ci/run`` was run as CI runs it, from a clean clone of commit 01a3de9
-with an empty home folder, on two cores that nothing else used
-(``taskset -c 0,1``, so ``nproc`` gave 2). During its first 25 minutes four
-layout runs and their equivalence runs used the other six cores of the
-machine, and from then on the machine was otherwise idle. It passed in
-5,544 s (92 minutes), installs included, over the 75 minutes set for it and
-within CI's limit of two hours. Every check passed: 381 runs of ``make
-test`` (and the three known failures of ``dv/known_failures.txt``), 51
-deliberate faults (50 caught and M16 proved equivalent), 19 formal jobs and
-the 13 runs of ``make coverage``. The commits after 01a3de9 change only
-documents, except that the Adagrad engine's two coverage runs were chosen
-again on commit 208fd0e (section Coverage results), where ``make coverage``
-passed on its own.
-
-.. list-table:: ``.ci/run`` on 2 cores, commit 01a3de9 (CPU time is user plus system)
+.. list-table:: ``.ci/run`` on 2 cores, commit 01a3de9 (CPU is user plus system)
    :header-rows: 1
 
    * - Check
@@ -3728,1899 +2302,50 @@ passed on its own.
 
 The Adagrad engine's share is about 1,070 CPU seconds: 381 in its runs of
 ``make test``, 194 in its four formal jobs and 483 in its coverage build.
-``mshr:check`` (596 s) holds one core for most of ``make formal`` while the
-other core runs the remaining 18 jobs. The longest runs of ``make test``,
-which start first, shared the memory and caches of the machine with the
-layouts, so the first part of the run is not a measure of an idle machine.
-
-Review and model findings
--------------------------
-
-.. list-table:: Findings and the tests that cover them
-   :header-rows: 1
-
-   * - Finding (Design review)
-     - Test
-   * - 1, read-modify-write ordering (``top_update_then_lookup``,
-       ``top_update_reserved_victim``, ``top_random_same_row``)
-     - ``tb_review_rmw``, ``tb_review_victim``
-   * - 2, read overtaking a superseded write-back
-       (``top_writeback_then_miss_lookup``)
-     - ``tb_review_wbread``, ``tb_model_cases``, and the memory model's
-       overlap check in every test
-   * - 3, flush completion with evictions during the walk
-     - ``tb_maint`` (flush under traffic)
-   * - 4, write errors and uncorrectable words poison the key
-     - ``tb_data_errors``, ``tb_fill_error``, ``tb_model_cases``
-   * - 6, write-back entries and update-miss bandwidth
-       (``perf_update_miss_bandwidth``)
-     - ``tb_perf_update_miss``, ``tb_perf_mixed_miss``
-   * - 7, payload rows and update-miss shares (``perf_update_miss_shares``)
-     - ``tb_perf_update_miss``, ``tb_perf_update_shares``
-   * - 9, fill buffer accesses with merged update misses
-       (``perf_update_miss_merged``)
-     - ``tb_review_fillbuf`` with the RREADY check
-   * - 10, flush, update, flush (``top_flush_update_flush``)
-     - ``tb_model_cases``
-   * - 11, held fill behind a failed write, and a copy from an entry with an
-       uncorrectable word
-     - ``tb_model_cases``, ``tb_data_errors``
-   * - 12, poison store share
-     - ``tb_data_errors``
-   * - 13, forwarded result of an update on an uncorrectable word
-     - ``tb_data_errors``
-   * - 14, status on the last beat
-     - ``tb_data_errors``
-   * - 15, one waiting command per tenant
-     - ``tb_maint``, ``tb_review_impl``
-   * - 16, clear with a clean copy resident
-     - ``tb_model_cases``, ``tb_data_errors``
-   * - 17, write-back entry matched while it drains
-     - ``tb_corner_wb_update`` passes through the window, without targeting
-       the cycle
-   * - 18, miss behind a suppressed write
-     - ``tb_data_errors`` passes through the window, without targeting the
-       cycle
-   * - 19, update after an update in consecutive slots
-     - ``tb_review_rmw``, ``tb_review_fillbuf``, ``tb_data_errors``
-   * - C1, walk step and retirement in one slot and set
-     - ``tb_corner_flush_updates``, ``tb_model_cases``, reached by chance
-       only
-   * - C2, hits on flushed rows
-     - ``tb_review_impl``, ``tb_model_cases``
-   * - C3, read behind a newer write whose older write fails
-     - ``tb_review_impl``
-   * - C4, no AW for a suppressed write, and W before AW
-     - ``tb_data_errors``, ``tb_review_impl``
-   * - C5, table clear drops clean copies
-     - ``tb_data_errors``, ``tb_model_cases``
-   * - C6, refusal of an overlapping command
-     - ``tb_review_impl``
-   * - Protocol models, ``top_lookup_at_retirement``
-     - ``tb_model_cases``
-   * - C10, a write failing between a poison clear's walk and its lift
-       (``top_poison_window``)
-     - ``tb_poison_window``
-
-Results
--------
-
-Every top-level test and self-test in ``dv/tests.txt`` passed on its listed
-seeds, started from a random register state, except the runs listed in
-``dv/known_failures.txt``.
-The measured figures below come from ``make test`` (tests ``perf_hit``,
-``perf_miss``, ``perf_shares``, ``perf_update_shares``, ``perf_isolation``,
-``perf_writeback``, ``perf_update_miss``, ``perf_mixed_miss`` and
-``perf_merge_miss``, full size, seed 1).
-
-.. list-table:: Measured figures
-   :header-rows: 1
-
-   * - Figure
-     - Target
-     - Measured
-   * - hit latency, cycles
-     - at most 12
-     - 11
-   * - response port utilisation, all hits
-     - at least 0.95
-     - 1.00
-   * - AXI read bandwidth, all misses, 150-cycle memory
-     - at least 0.90
-     - 0.99
-   * - read shares at weights 4:2:1:1
-     - within 5 percent of 0.5, 0.25, 0.125, 0.125
-     - 0.500, 0.250, 0.125, 0.125
-   * - AXI read bandwidth, update misses with dirty victims, 150-cycle memory
-     - at least 0.90
-     - 0.925 (0.927 on seed 2, run by hand before the replay change),
-       write bandwidth 0.927
-   * - AXI read bandwidth, misses half lookups and half updates with dirty
-       victims, 150-cycle memory
-     - at least 0.90
-     - 0.993 (0.994 on seed 2), write bandwidth 0.987 (0.980 on seed 2)
-   * - eight waiters per miss, half updates: cycles between responses of one
-       row, last R beat to last response, responses per cycle
-     - none set. The replay issues one beat a cycle (Microarchitecture, Mshr)
-     - 8.40 cycles, 85.2 cycles, 0.246 (6.86, 67.4 and 0.246 before the
-       port registers)
-   * - read shares at weights 4:2:1:1, update misses with dirty victims
-     - within 5 percent of 0.5, 0.25, 0.125, 0.125
-     - 0.500, 0.250, 0.125, 0.125
-   * - Zipf tenant hit rate change when a scan on disjoint ways starts
-     - at most 0.01
-     - +0.0013 (0.5662 alone, 0.5675 with the scan)
-   * - W use, 16 queued write-backs (``perf_writeback``)
-     - none stated
-     - 1.00 (0.81 before axim named the write after the head)
-   * - W use, flush of 4,096 dirty rows (``perf_writeback``)
-     - none stated
-     - 0.80
-
-The mixed-miss read bandwidth fell by 0.002 to 0.003 on seeds 1 to 3 when the
-replay queue stopped holding a lookup's beats, with one deficit for reads and
-writes. With separate read and write deficits at the memory port it is back at
-0.994 on seeds 1 and 2.
-
-Two windows of the Zipf tenant alone gave 0.5679 and 0.5670, so the
-measurement repeats to about 0.001. A copy of ``tb_perf_isolation`` with both
-way masks set to all ways, run by hand, measured a change of -0.0345, so the
-test sees a scan that can take the Zipf tenant's ways.
-
-In the flush of 4,096 rows the 4,096 writes take 20,463 cycles, one row
-every five cycles, which is the rate at which the walk copies dirty rows into
-the write-back buffer. That figure is bound by the walk, not by W. A copy of
-the write-back buffer that let W reads go ahead of copy-in beats, run by
-hand, gave 0.80 again, with W waiting for rows.
-
-The register decode of csr was rewritten to decode each address once, with
-no change in behaviour intended. Besides ``tb_csr`` and ``tb_csr_layout``, the
-equivalence checker proved the synthesized netlist of the new csr equal to
-the RTL before the rewrite, at full and at layout size, in runs made by
-hand.
-
-Every measured target is met, and no test of the cache is listed in
-``dv/known_failures.txt``. The file lists two tests of the pooling engine,
-``pool_first_cycle_own_credit`` and ``pool_first_cycle_own_credit_infer``.
-Each pulses the engine's own tenant bit of ``req_credit_i`` (and of
-``pay_credit_i`` on the training top) in the first cycle after reset, which
-returns credits that were never spent. The pooling engine interface
-specification (sections Reset and Errors) makes that a row-server error,
-which the engine's credit assertions flag as specified, so both fail by
-design of their stimulus (section Pooling engine tests).
-
-The update-miss bandwidth was 0.75 before each miss's allocating request was
-served from its R beats on the way into the fill buffer and W carried a beat
-every cycle across back-to-back writes (Microarchitecture, sections Miss
-stream budget and Memory port). The new tests were also run by hand against
-that earlier design, which gave 0.865 in ``tb_perf_mixed_miss`` (under its
-0.90 target) and 24.1 cycles per waiter, 202 cycles from the last R beat to
-the last response and 0.233 responses per cycle in ``tb_perf_merge_miss``.
-
-The tenant isolation figures below come from ``make test`` (tests
-``iso_quota``, ``iso_stall``, ``iso_wbfull``, ``iso_admission``,
-``iso_counters`` and ``iso_reprogram``, seed 1). Where the layout size
-differs, its figure follows in parentheses. Latencies are in cycles from the
-request to the first response beat, less the memory time of a miss.
-
-.. list-table:: Tenant isolation figures
-   :header-rows: 1
-
-   * - Figure
-     - Limit
-     - Measured
-   * - flooding tenant's reads outstanding, cap 24 (6)
-     - at most the cap, and reached
-     - 24 (6)
-   * - flooding tenant's reads outstanding, cap of the pool
-     - exactly the MSHRs not owed to other minimums, 32 (10)
-     - 32 (10)
-   * - flooding tenant's response rows without credits, cap 16 (4)
-     - at most the cap, and reached
-     - 16 (4)
-   * - flooding tenant's reads with AW held off
-     - MSHR cap plus write-back cap plus 4, 32 (14)
-     - 31 (13)
-   * - quiet tenant's largest miss latency alone, then against the flood at
-       its cap, at the pool and without credits
-     - alone plus 119, 151 and 119 (47, 63 and 47)
-     - 20, then 27, 23 and 27 (20, then 27, 27 and 27)
-   * - first tenant's 2,000-hit stream alone, with a tenant without
-       credits, with a tenant holding its payload
-     - alone plus 87 (39), then alone plus 15
-     - 8,012, 8,012 and 8,012 cycles
-   * - first tenant's largest hit latency in that stream, and largest miss
-       latency, in the same three cases
-     - alone plus 87 (39), then alone plus 15
-     - hits 71, 71 and 71, misses 20, 20 and 20
-   * - both running tenants' 2,000-hit stream in the same three cases
-     - none, another tenant hits in the data array
-     - 8,012, 8,012 and 8,012 cycles
-   * - miss latency whose dirty victim meets a full write-back buffer
-     - alone plus 119 (87)
-     - 20, as alone
-   * - hot rows' hit rate alone and with a one-touch scan in their ways
-     - every hot lookup hits
-     - 1.0000 and 1.0000
-   * - ``STALLS`` over a payload 504 cycles after its update
-     - 503 to 508
-     - 504
-   * - read shares after writing weights 4:2:1:1, then 1:1:4:2
-     - within 5 percent of each share
-     - 0.500, 0.250, 0.125, 0.125, then 0.125, 0.125, 0.500, 0.250
-       (0.4998, 0.2500, 0.1251, 0.1251, then 0.1251, 0.1251, 0.4999, 0.2499)
-   * - second tenant's rows resident in the removed ways, before and after
-       the first tenant's misses
-     - none lost
-     - 64 and 64
-
-The admission decisions of ``tb_iso_admission`` matched the predictor and
-the hand-worked sequences on every step, once the sketch fault in the table
-below was fixed. A copy of ``tb_iso_reprogram`` with
-the first tenant's mask left at all ways, run by hand, lost 32 of the second
-tenant's 64 rows, so the test sees an allocation outside a mask. A copy of
-``tb_iso_quota`` with the flood's way mask at all ways, so that its rows are
-placed in the data array, run by hand at full size on seed 1, measured the
-quiet tenant's largest miss at 27, 27 and 27 cycles. That is within the
-limits, although the specification states no bound for that traffic. Every
-``tb_iso_*`` test also passed, run by hand at full size on seed 3, from a
-random two-state start of ``bzt_train_top``.
-
-Five tests failed on the design when they were first run, and each found a
-fault that has since been fixed in the RTL:
-
-.. list-table:: Faults found by the top-level tests
-   :header-rows: 1
-
-   * - Test
-     - Fault, now fixed
-   * - ``tb_review_victim`` (full and layout size)
-     - A lookup of a row that follows an update of the row, issued while the
-       row is the reserved victim of a retiring miss, was never answered, and
-       the tenant stopped. The write-back buffer lost a supersede of an entry
-       allocated in the same cycle.
-   * - ``tb_fill_error``, ``tb_model_cases`` (full and layout size)
-     - After ``POISON_CLEAR``, a lookup returned the clean copy left in the
-       cache by the failed flush instead of HBM's copy. A clear now runs an
-       invalidate of the table and lifts the poison when it completes, so the
-       tests wait for ``MAINT_DONE`` after the clear.
-   * - ``tb_maint`` (layout size)
-     - A write ID was reused before its B during random update traffic. A
-       changed row's retirement was offered with a write-back entry that the
-       slot before had taken.
-   * - ``tb_poison_window`` (full size, seeds 1 and 2)
-     - A write of the table sent after the walk of a poison clear, whose B
-       carried SLVERR before the clear took effect, was lifted with the
-       clear, and lookups of its row returned HBM's older copy as OKAY. The
-       poison store now marks what a clear lifts when the clear is written.
-   * - ``tb_iso_admission`` (full size, seeds 1 and 2, and layout size)
-     - The miss that completes the second aging window, with estimate 3
-       against a victim of 3, was admitted. The sketch compared the miss's
-       own estimate from before the halving with the victim's halved
-       estimate (3 against 1) instead of both halved (1 against 1).
-   * - ``tb_perf_update_shares`` (full size, seed 1), with the rule checkers
-     - MSHRs whose changed rows were rejected by admission waited over 50,000
-       cycles for their copy into a write-back entry while the four-tenant
-       update stream ran, so the checkers' hold limit fired. The copy picker
-       of the MSHR unit never moved its start, so low entries always won. It
-       now rotates, and an assertion bounds the wait of a ready copy.
-
-``tb_stress`` was run by hand on full-size seeds 1 to 44, layout seeds 1 to 12
-and inference seeds 1 to 6 before its seeds were chosen. Every response and
-image check, and every counter check but ``ERR_COUNT``, passed on all of
-them. It found two faults:
-
-.. list-table:: Faults found by the stress test
-   :header-rows: 1
-
-   * - Case
-     - Expected
-     - Seen
-     - State
-   * - Fill errors and write errors in one epoch, no tenant over its share of
-       the poison store (``top_stress_error_count``, full size, seed 14, and
-       ``top_stress_layout_error_count``, layout size, seed 2)
-     - ``ERR_COUNT`` equals the failed fills plus the failed writes (Interface
-       specification, Error log)
-     - one to three events more (81 against 53 and 26 at seed 14), on 4 of
-       44 full-size seeds and 4 of 12 layout seeds
-     - fixed. A fill cancelled by its key's failed write logged a FILL event
-       besides the WRITE event. Both entries stay as regression tests
-   * - Full size, seed 12, second epoch after a reset in mid-traffic, every
-       feature running (plusargs ``+no_poison_full``, ``+no_error_count`` and
-       ``+wb_minimum_zero`` on the present test)
-     - no assertion fires, and every maintenance command completes
-     - the fill buffer assertion ``PoolNeverFull`` of the MSHR fires at cycle
-       229,527, and two invalidates written afterwards never complete
-     - fixed. An update beat offered to gradacc while the fill buffer pool had
-       room stayed offered while R beats filled the pool, and the offer now
-       checks the pool room in every cycle. The run draws
-       write-back minimums of 0 for tenants that send updates, which the
-       Interface specification no longer allows and which explains the hang,
-       and with the other design fixes it passes, so it is not listed in
-       ``dv/tests.txt``
-
-At commit a9f5e59, full-size seed 2 of ``tb_stress`` answered a lookup of a
-row (tag 87 of tenant 0, table 16, row 3649) ahead of an earlier request to
-the same row (tag 81), at about cycle 130,000, with every value correct. Tag
-81 was the allocating lookup of an MSHR that retired by drop while its lookup
-still waited to replay. The closed MSHR no longer matched its key, so tag 87
-allocated a new MSHR and was served from its own R beats first. A new MSHR is
-now held before its AR while a closed MSHR of its key is still valid, and the
-assertion ``NoBeatBehindClosedKey`` of the MSHR unit fires on that seed at
-a9f5e59 without the fix. Later timing changes had already hidden the fault on
-that seed, which runs as its own entry, ``top_stress_order``.
-
-Formal checks
--------------
-
-SymbiYosys checks the MSHR, write-back-buffer and tag rules on tagpipe, mshr
-and wbuf, each unit alone, at two tenants, four sets, four ways, four MSHRs,
-four response rows, four write trackers and four write-back entries. The rules
-are written once, as checker modules in ``dv/checkers/`` that are bound to
-every instance of their unit. The same checkers therefore run in the simulator
-in the unit tests (``tb_tagpipe``, ``tb_mshr``, ``tb_wbuf`` and their
-variants) and in every top-level test, where the other units drive the unit's
-inputs. Each rule is one clocked expression (``assert property`` with
-``disable iff`` on the reset and no implication or sequence), because Yosys,
-which reads the design for SymbiYosys through ``read_slang``, takes nothing
-more. The units' own assertions are left out of the proofs for the same
-reason, except the three error assertions of the MSHR below
-(``CopyWaitsForNoWrite`` in ``bzt_mshr_fill``, ``TakenErrorCurrent`` and
-``NoErrorAfterTaken`` in ``bzt_mshr``). The MSHR harness restates them as
-immediate assertions, and ``NoErrorAfterTaken``, which compares two cycles,
-takes its antecedent from a register.
-
-The pooling engine's reorder ring and gradient row buffer are proved in the
-same way, at four slots and four rows (section Pooling engine rules), and so
-are the Adagrad engine's state step, at four state words, and its response
-credits (section Adagrad engine rules).
-
-Each unit has a harness in ``formal/`` with its ``.sby`` file. The harness
-instantiates the unit, drives every input from a free value, and constrains
-the free values by assumptions that follow the unit interfaces of the
-Microarchitecture page. Run the checks with::
-
-    make formal
-
-It runs the default jobs below in parallel, one a core unless you set
-``FORMAL_PARALLEL``, and writes each job's folder and log under
-``build/formal``. It ends with a table of each job's mode, depth, result,
-wall-clock time and CPU time, the CPU time of all jobs, and a count of passed
-and failed jobs. The CPU time is the one that SymbiYosys reports for the job,
-which includes its solvers.
-A job passes only when SymbiYosys reports PASS. A check that finds a
-counterexample, a cover point that is not reached, a proof that is not
-decided, a job that runs past its time-out (``FORMAL_TIMEOUT``, 1,200 s by
-default) and a job that cannot
-start all fail. To run one job, name it, for example ``make formal
-FORMAL_JOBS=mshr:check``.
-
-.. list-table:: Formal jobs
-   :header-rows: 1
-
-   * - Job
-     - Engine
-     - What it runs
-   * - ``tagpipe:prove``, ``mshr:prove``, ``wbuf:prove``
-     - ``smtbmc bitwuzla``
-     - the unit's rules and the invariants of section Invariants for the
-       proofs by k-induction, without a bound
-   * - ``mshr:check``
-     - ``abc bmc3``
-     - the MSHR rules as bounded model checks (BMC) from reset, for the rules
-       that ``mshr:prove`` leaves out
-   * - ``tagpipe:check``, ``wbuf:check``
-     - ``smtbmc bitwuzla``
-     - the unit's rules and invariants as BMC from reset. Not in the default
-       jobs, because the prove jobs decide the same rules without a bound
-   * - ``tagpipe:cover``, ``mshr:cover``, ``wbuf:cover``
-     - ``smtbmc bitwuzla``
-     - cover points that show the rules' triggers and the error paths are
-       reached, and that the assumptions allow a trace of the full depth
-   * - ``mshr:bound``
-     - ``abc bmc3``
-     - the retirement bound as BMC from reset, in the bounded environment of
-       section Retirement bounds
-   * - ``wbuf:bound``
-     - ``abc scorr; bmc3``
-     - the same. ABC first merges the registers and gates that signal
-       correspondence proves equal in every reachable state, then runs the BMC
-   * - ``mshr:reach``, ``wbuf:reach``
-     - ``smtbmc yices``
-     - the cover point of the full depth alone, in the bounded environment,
-       without the rules. It shows that the assumptions of the bound job allow
-       a trace of its full depth. This is needed because ``abc bmc3``, unlike
-       ``smtbmc``, does not check that the assumptions can still be met
-   * - ``mshr:boundcover``, ``wbuf:boundcover``
-     - ``smtbmc yices``
-     - the cover points in the bounded environment, among them an entry freed
-       after a hold close to the bound. Not in the default jobs. One run of
-       ``mshr:boundcover`` with a time-out of 660 s reached the four error
-       cover points by step 22 and stopped at step 50 without reaching the
-       hold close to the bound or the full depth, so it failed.
-       ``wbuf:boundcover`` was not run
-   * - ``pool_rob:prove``, ``pool_grad:prove``
-     - ``smtbmc bitwuzla``
-     - the reorder ring's and the gradient buffer's rules and invariants by
-       k-induction, without a bound (section Pooling engine rules)
-   * - ``pool_rob:cover``
-     - ``smtbmc yices``
-     - cover points of the reorder ring harness and its full depth
-   * - ``pool_grad:cover``
-     - ``smtbmc bitwuzla``
-     - cover points of the gradient buffer harness and its full depth
-   * - ``pool_rob:check``, ``pool_grad:check``
-     - ``abc bmc3``
-     - the same rules and invariants as BMC from reset to depth 24. Not in the
-       default jobs, because the prove jobs decide them without a bound
-   * - ``ada_state:prove``, ``ada_credit:prove``
-     - ``smtbmc bitwuzla``
-     - the Adagrad engine's state step rules at four state words and its
-       response credit rules, with their invariants, by k-induction, without
-       a bound (section Adagrad engine rules)
-   * - ``ada_state:cover``
-     - ``smtbmc yices``
-     - cover points of the state harness, among them forwarding at each
-       in-flight distance, poison from the store and by forwarding, and both
-       fences, and its full depth of 42
-   * - ``ada_credit:cover``
-     - ``smtbmc bitwuzla``
-     - cover points of the credit harness and its full depth of 16
-
-A rule marked unbounded holds in every state reachable from reset. The prove
-job of depth k checks the rules and invariants by BMC for k steps from reset
-(the base case), and shows that k consecutive steps on which they all hold
-are always followed by a step on which they hold (the induction step). The
-induction step starts from any state, reachable or not, so the rules alone are
-not inductive. The invariants of section Invariants for the proofs rule out
-the unreachable states that break them, and are proved in the same job.
-``abc pdr``, which the prove jobs ran before, decided none of the rules
-without these invariants.
-
-A rule marked bounded is checked by BMC only. A BMC of depth N, as SymbiYosys
-counts it, shows that no trace from reset breaks the rule within that many
-steps. A clocked rule is checked on the values before each clock edge, so the
-last state checked is that of step N - 2. Slots are four cycles apart, so a
-depth of 24 covers five slots.
-
-.. list-table:: Rules and results (``make formal``)
-   :header-rows: 1
-
-   * - Rule
-     - Unit
-     - SVA name
-     - Kind
-     - Engine
-   * - A key is resident in at most one way
-     - tagpipe
-     - ``TagKeyInOneWay``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - A key with an open MSHR is not also resident
-     - tagpipe
-     - ``TagPendingNotResident``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - The decision compares the keys that retirements placed
-     - tagpipe
-     - ``TagReadAgrees``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - No MSHR is allocated for a key that has an open one
-     - tagpipe
-     - ``TagAllocOneOpenPerKey``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - A merge goes into the open MSHR of its key
-     - tagpipe
-     - ``TagMergeIntoOpen``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - Allocation only inside the tenant's way mask
-     - tagpipe
-     - ``TagAllocInMask``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - A victim never has an open MSHR, so never merged waiters
-     - tagpipe
-     - ``TagVictimNotPending``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - A victim way is not reserved by another MSHR
-     - tagpipe
-     - ``TagVictimNotReserved``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - At most one open MSHR per key
-     - mshr
-     - ``MshrOneOpenPerKey``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - The key match names the open MSHR of the key, or none
-     - mshr
-     - ``MshrMatchTruthful``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - No allocation for a key that has an open MSHR
-     - mshr
-     - ``MshrAllocNoOpenOfKey``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - A merge goes into an open MSHR of its key
-     - mshr
-     - ``MshrMergeIntoOpen``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - No tenant reserves an MSHR at or above its cap, unless below its minimum
-     - mshr
-     - ``MshrReserveWithinCap``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - No AR of a key before the awaited write of the key has its B, nor after that B failed
-     - mshr
-     - ``MshrNoReadBeforeWriteDone``
-     - bounded, depth 24
-     - abc bmc3
-   * - An MSHR allocated from a write-back entry waits for no write
-     - mshr
-     - ``CopyWaitsForNoWrite``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - A retirement taken carries the MSHR's current fill error
-     - mshr
-     - ``TakenErrorCurrent``
-     - bounded, depth 24
-     - abc bmc3
-   * - An MSHR gains no error once its retirement is taken
-     - mshr
-     - ``NoErrorAfterTaken``
-     - bounded, depth 24
-     - abc bmc3
-   * - An MSHR allocated by cycle 7 is held at most 48 cycles (bounded environment)
-     - mshr
-     - ``MshrHeldInLimit``
-     - bounded, depth 58
-     - abc bmc3
-   * - One live write-back entry per key
-     - wbuf
-     - ``WbufOneLivePerKey``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - Of two entries of one key the older is superseded
-     - wbuf
-     - ``WbufOlderSuperseded``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - The key probe reports the newest write of the key still awaiting B
-     - wbuf
-     - ``WbufProbeShowsWrite``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - At most one write of a key between AW and B
-     - wbuf
-     - ``WbufOneWriteOfKeyInFlight``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - Writes of one key complete in allocation order
-     - wbuf
-     - ``WbufWritesOfKeyInOrder``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - A completion only for a write that is pending
-     - wbuf
-     - ``WbufDoneForPendingWrite``
-     - unbounded, k-induction
-     - smtbmc bitwuzla
-   * - A write-back entry allocated by cycle 4 is held at most 40 cycles (bounded environment)
-     - wbuf
-     - ``WbufHeldInLimit``
-     - bounded, depth 47
-     - abc scorr, then bmc3
-
-In ``make formal`` every prove job was decided (proved), no check found a
-counterexample and every cover point was reached. A job checks all the rules
-of its unit at once, except that the bound jobs check only the hold rule and
-``mshr:prove`` leaves out the rules that stay bounded. The three error
-assertions of ``bzt_mshr`` are checked in ``mshr:check`` and left out of
-``mshr:bound``, because with them steps 28 and 29 of the bound job alone
-took over two minutes under ``smtbmc yices``, its former engine.
-
-The write-back cap of a tenant is not a formal rule.
-
-Engines and run time
-~~~~~~~~~~~~~~~~~~~~
-
-The engine of each job was chosen by its CPU time. Each candidate ran as a
-job of its own from a copy of the ``.sby`` file that changed only the engine
-or the assertions kept, under ``taskset -c 2-7`` on the eight-core machine,
-while other work kept the load average between 10 and 30. The figures are the
-CPU seconds that SymbiYosys reports for the job. Wall-clock times under that
-load say little and are not compared. A candidate that had fallen far behind
-the chosen engine at the same step was stopped and is listed with the step it
-had reached. Its CPU time is that of its processes when stopped, as the
-operating system counted it. The former engines of the prove jobs and of
-``mshr:bound`` were not run again, and their figures come from the earlier
-run of ``make formal FORMAL_PARALLEL=3`` with the former default jobs, at a
-load average of about 43 (1,991 CPU seconds in all).
-
-.. list-table:: Engine trials (CPU seconds)
-   :header-rows: 1
-
-   * - Job
-     - Engine, and the rules kept where not all
-     - Result
-     - CPU seconds
-   * - ``tagpipe:prove``
-     - ``smtbmc yices`` (earlier run)
-     - pass
-     - 194
-   * - ``tagpipe:prove``
-     - ``smtbmc bitwuzla``
-     - pass
-     - 26
-   * - ``wbuf:prove``
-     - ``smtbmc yices`` (earlier run)
-     - pass
-     - 323
-   * - ``wbuf:prove``
-     - ``smtbmc bitwuzla``
-     - pass
-     - 29
-   * - ``mshr:bound``
-     - ``smtbmc yices`` (earlier run)
-     - pass
-     - 314
-   * - ``mshr:bound``
-     - ``abc bmc3``
-     - pass
-     - 12
-   * - ``wbuf:bound``
-     - ``abc bmc3``
-     - pass
-     - 437, and 419 in a second run beside the next
-   * - ``wbuf:bound``
-     - ``abc scorr; bmc3``
-     - pass
-     - 310, and 250 in a second run beside the former
-   * - ``wbuf:bound``
-     - ``abc scorr; bmc3 -g`` (Glucose)
-     - pass
-     - 327
-   * - ``wbuf:bound``
-     - ``abc scorr; dc2; bmc3``
-     - stopped in step 46
-     - 171
-   * - ``wbuf:bound``
-     - ``abc bmc3 -c`` (CaDiCaL)
-     - stopped in step 46. It took four times as long as plain ``abc bmc3``
-       to reach step 45
-     - 93
-   * - ``mshr:check``
-     - ``abc bmc3``
-     - pass
-     - 338
-   * - ``mshr:check``
-     - ``abc scorr; bmc3``
-     - pass
-     - 357
-   * - ``mshr:check``
-     - ``abc bmc3 -g`` (Glucose)
-     - pass
-     - 286
-   * - ``mshr:check``
-     - ``smtbmc yices``
-     - stopped in step 21, after 229 CPU s in the solver. ``abc bmc3`` had
-       passed step 21 within 176 CPU s
-     - not counted
-   * - ``mshr:check``
-     - ``abc bmc3``, ``MshrNoReadBeforeWriteDone`` only
-     - pass
-     - 22
-   * - ``mshr:check``
-     - ``abc bmc3``, ``TakenErrorCurrent`` and ``NoErrorAfterTaken`` only
-     - stopped in step 22, after 185 CPU s to step 21, where all rules
-       together had taken 92 CPU s to step 20
-     - 196
-   * - ``mshr:reach``
-     - ``smtbmc yices``
-     - pass
-     - 20
-   * - ``wbuf:reach``
-     - ``smtbmc yices``
-     - pass
-     - 209
-   * - ``wbuf:reach``
-     - ``smtbmc bitwuzla``
-     - stopped in step 26, which Yices passed in a few seconds
-     - 70
-
-Bitwuzla proves both long induction proofs in about a tenth of Yices's CPU
-time. ``abc bmc3`` takes the MSHR bound from 314 to 12 CPU seconds, where
-``smtbmc`` spent most of its time. On ``wbuf:bound`` signal correspondence
-(``scorr``) before the BMC saved 29% in separate runs and 40% in two runs
-side by side, so it is kept. One job's CPU time varies with the load. The
-former ``wbuf:bound`` took 437 and 419 CPU seconds here and 619 in the
-earlier run, and ``mshr:check`` 338 in its trial and 275 in the run below,
-so a gain of less than a quarter in one run is not taken as real. For that reason ``mshr:check`` stays on plain ``abc bmc3``,
-although Glucose took 16% less in its one run. ``mshr:cover``,
-``tagpipe:cover`` and ``wbuf:cover`` keep Bitwuzla, and ``mshr:prove``
-changed to it with the other prove jobs.
-
-No job is split. In ``mshr:check`` the rule ``MshrNoReadBeforeWriteDone``
-alone takes 22 CPU seconds, but the two error rules alone were slower than
-all the rules together, so a split by rule adds CPU time and leaves the
-longest job as long. A split by depth range does not help either, because
-each part of a BMC must still unroll from reset, and the last step of each
-bounded job (step 46 of ``wbuf:bound``, steps 22 and 23 of ``mshr:check``)
-takes most of its time. The default jobs instead start longest first, so
-that on two cores the two bounded checks run side by side from the start and
-the short jobs fill in behind them.
-
-The run below is one run of the default jobs with ``make formal
-FORMAL_PARALLEL=2 FORMAL_TIMEOUT=3000`` under ``taskset -c 2-7``, two jobs at
-a time while other work kept the load average between 13 and 18. The two
-cores kept for two-core measurements were busy, so the run stands in for a
-two-core machine. The time-out was raised because the load stretches wall
-time, and CI keeps the default of 1,200 s. The run took 486 s of wall time
-and 921 CPU seconds, against 1,991 CPU seconds for the former default jobs
-in the earlier run. Started longest first, the jobs kept both cores busy to
-within 12 s of the end. ``mshr:check`` is the longest job, at 289 of
-the 486 s, and ``wbuf:bound`` and ``wbuf:reach`` ran one after the other
-beside it.
-
-.. list-table:: Run times (``make formal FORMAL_PARALLEL=2``)
-   :header-rows: 1
-
-   * - Job
-     - Engine
-     - Depth
-     - Seconds
-     - CPU seconds
-   * - ``mshr:check``
-     - ``abc bmc3``
-     - 24
-     - 289
-     - 275
-   * - ``wbuf:bound``
-     - ``abc scorr; bmc3``
-     - 47
-     - 247
-     - 233
-   * - ``wbuf:reach``
-     - ``smtbmc yices``
-     - 47
-     - 202
-     - 197
-   * - ``wbuf:cover``
-     - ``smtbmc bitwuzla``
-     - 24
-     - 74
-     - 71
-   * - ``mshr:cover``
-     - ``smtbmc bitwuzla``
-     - 24
-     - 29
-     - 27
-   * - ``tagpipe:cover``
-     - ``smtbmc bitwuzla``
-     - 24
-     - 17
-     - 16
-   * - ``wbuf:prove``
-     - ``smtbmc bitwuzla``
-     - 8
-     - 23
-     - 25
-   * - ``tagpipe:prove``
-     - ``smtbmc bitwuzla``
-     - 7
-     - 26
-     - 27
-   * - ``mshr:reach``
-     - ``smtbmc yices``
-     - 58
-     - 23
-     - 21
-   * - ``mshr:prove``
-     - ``smtbmc bitwuzla``
-     - 8
-     - 15
-     - 16
-   * - ``mshr:bound``
-     - ``abc bmc3``
-     - 58
-     - 14
-     - 13
-
-``wbuf:reach`` is new and takes a fifth of the CPU time, because Yices needs
-most of it to find a trace through the last step. The jobs ``tagpipe:check``
-and ``wbuf:check``, outside the default jobs, were not run again.
-
-Invariants for the proofs
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The invariants below are what the prove jobs need besides the rules. Each is
-an assertion, proved with the rules, and none restricts the environment. The
-ones written as rules in ``dv/checkers/`` run in the simulator with the
-rules, in the unit tests and in every top-level test. The harness invariants
-relate the harness's own models of the neighbouring units to the unit. They
-have no counterpart in the simulator, where those units are real, and are
-proved only.
-
-The checkers compare keys only in the cycles where they can change, which
-keeps the simulator fast. The proof harnesses bind the checkers with
-``FullCheck`` set, so that ``TagKeyInOneWay``, ``TagPendingNotResident``,
-``MshrOneOpenPerKey``, ``WbufOneWriteOfKeyInFlight`` and the invariants are
-evaluated in every cycle, because an induction step starts from any state.
-
-.. list-table:: Invariants of the checkers (simulator and proofs)
-   :header-rows: 1
-
-   * - Invariant
-     - Unit
-     - SVA name
-   * - The tag RAM holds the key placed in every valid way, except a key
-       placed in the last three cycles, which the RAM takes three cycles after
-       the retirement
-     - tagpipe
-     - ``TagRamHoldsResident``
-   * - Open MSHRs have distinct keys
-     - tagpipe
-     - ``TagOneOpenPerKey``
-   * - Open MSHRs that reserved a way reserved distinct ways
-     - tagpipe
-     - ``TagOpenWaysDistinct``
-   * - The way of every open MSHR is built and reserved
-     - tagpipe
-     - ``TagOpenWayReserved``
-   * - As many ways are reserved as open MSHRs hold
-     - tagpipe
-     - ``TagReservedByOpen``
-   * - No way above the built ways is valid or reserved
-     - tagpipe
-     - ``TagOnlyBuiltWays``
-   * - A resident key sits in the set that its hash selects
-     - tagpipe
-     - ``TagResidentInHashedSet``
-   * - An open MSHR names the set that its key hashes to
-     - tagpipe
-     - ``TagOpenInHashedSet``
-   * - Every valid MSHR belongs to a tenant of the block
-     - mshr
-     - ``MshrTenantInRange``
-   * - The quota's count of each tenant is its valid MSHRs plus its
-       reservations not yet decided
-     - mshr
-     - ``MshrQuotaCountsHeld``
-   * - No tenant holds more reservations than MSHRs, and all tenants together
-       hold at most the pool
-     - mshr
-     - ``MshrHeldInPool``
-   * - An open MSHR has no retirement acknowledged
-     - mshr
-     - ``MshrOpenNotRetired``
-   * - The MSHR offered for allocation is unused
-     - mshr
-     - ``MshrOfferUnused``
-   * - An MSHR is offered while any reservation is outstanding
-     - mshr
-     - ``MshrOfferWhileReserved``
-   * - The tracker's busy writes are the pending writes, with their keys and
-       AW flags. A completion names a busy write that waits for no older one,
-       and no write past its AW waits or is idle
-     - wbuf
-     - ``WbufTrackerAgrees``
-   * - A write in the pick or request stage belongs to an unsent entry and to
-       a busy tracker with no AW that waits for nothing, and the two stages
-       hold different writes
-     - wbuf
-     - ``WbufRequestsFree``
-   * - A sent entry was picked, and a picked entry is complete and not
-       poisoned. An unsent entry holds a busy tracker of its key that names
-       it, shares it with no other unsent entry, and is picked exactly when
-       its write is in a request stage or past its AW
-     - wbuf
-     - ``WbufEntriesTracked``
-   * - The allocation order of pending writes is a strict total order
-     - wbuf
-     - ``WbufPendingOrder``
-   * - The newest write of a key has no newer write of the key pending. A
-       write with an older write of its key busy waits, before its AW, for the
-       newest of them
-     - wbuf
-     - ``WbufKeyWritesChained``
-
-.. list-table:: Harness invariants (proofs only)
-   :header-rows: 1
-
-   * - Harness
-     - Invariant
-   * - tagpipe
-     - The harness's MSHR table is the checker's record of open MSHRs, with
-       the same keys, sets and ways
-   * - tagpipe
-     - Resident and open keys lie in the key range that slots use
-   * - tagpipe
-     - The slot pipeline holds at most one slot, at the stage that the slot
-       spacing counter gives
-   * - mshr
-     - The checker's count of each tenant's reservations is the number of
-       its requests between reservation and decision
-   * - mshr
-     - The slot and retirement pipelines hold at most one slot, and a
-       retirement on its way to the acknowledgement names a valid, closed
-       MSHR with no retirement acknowledged
-   * - wbuf
-     - The writes in the AXI model's W order and those owed a B are exactly
-       the tracker's busy writes past their AW, less one completing. A write
-       in the W order belongs to a valid unsent entry, and no unsent entry
-       holds a write owed a B
-   * - wbuf
-     - The W beats read and not yet taken are the next beats of the head
-       write, and the W FIFO's pointers agree with its count
-   * - wbuf
-     - Every copy-in beat written or waiting in a skid was sent, and an
-       entry freed had all four beats sent
-
-The wbuf harness can send a copy-in beat from each source for one bank while
-that source's skid is full, which loses a beat and leaves the entry
-incomplete. The unit's own assertion ``CopySkidNoOverflow`` forbids this, but
-it is not part of the proofs. The harness is therefore looser than the unit
-interface there, which adds traces but removes none, and the copy-in
-invariant states only that the beats written were sent.
-
-The unit test ``tb_tagpipe`` places keys in sets of its own choice rather
-than by their hash, so its file list defines ``BZT_TAGPIPE_FREE_SETS`` and
-the two hashed-set invariants are off in that test only.
-
-The rules below stay bounded, at the depth of their job:
-
-* ``MshrNoReadBeforeWriteDone``, ``TakenErrorCurrent`` and
-  ``NoErrorAfterTaken`` (``mshr:check``, depth 24). An induction step finds
-  states in which the harness's count of R and forwarded beats disagrees with
-  the beats that the fill buffer has settled, so that a beat or an error
-  arrives for an MSHR whose fill is done, or in which the fill buffer settles
-  beats of an MSHR that has not sent its AR. Making them inductive needs
-  invariants that follow each beat through the fill buffer and the replay,
-  which were not written.
-* ``MshrHeldInLimit`` (``mshr:bound``, depth 58) and ``WbufHeldInLimit``
-  (``wbuf:bound``, depth 47). A hold bound counts cycles per entry in the
-  bounded environment, and an induction step starts from any count. Bounding
-  every hold counter by the state of its entry was not attempted.
-
-Retirement bounds
-~~~~~~~~~~~~~~~~~
-
-The hold of an entry is the number of cycles in which it is valid, from the
-cycle after its allocation to the cycle it is freed. The hold depends on
-how fast the rest of the block answers, so the bound is stated for an
-environment limited by two figures: the latency L and the stall K. In
-the proofs L is 6 and K is 0.
-
-.. list-table:: Environment of the bound jobs
-   :header-rows: 1
-
-   * - Unit
-     - Assumption
-   * - mshr
-     - the four R beats of a fill arrive within L cycles of its AR handshake
-   * - mshr
-     - the four forwarded beats of an MSHR allocated from a write-back entry
-       arrive within L cycles of the allocation
-   * - mshr
-     - the write an MSHR waits for is done within L cycles of the allocation
-   * - mshr
-     - AR ready, the replay's response, payload and gradacc ready and the
-       tenant's write-back entry offer are never low for more than K cycles
-       in a row. The offer falls only in the cycle after a slot
-   * - mshr
-     - the data array reads a final row placed in a way oldest first, and its
-       read port idles at most K cycles while a row waits
-   * - mshr
-     - a slot starts at most K cycles after the slot timer allows it
-   * - wbuf
-     - the four copy-in beats of an entry arrive within L cycles of its
-       allocation
-   * - wbuf
-     - the B of a write arrives within L cycles of its last W beat
-   * - wbuf
-     - AW and W ready are never low for more than K cycles in a row
-   * - wbuf
-     - no copy-in beat is poisoned, no B carries an error, and the poison
-       store is neither probed nor cleared
-
-The MSHR bound is checked with errors. R beats may fail, forwarded beats may
-be poisoned and every write completion may carry an error, in any cycle the
-interface allows. An MSHR allocated from a write-back entry waits for no
-write, so it retires by its outcome and must be freed even when the write of
-that entry later fails on B. The ``mshr:cover`` job shows three MSHRs freed
-within 24 steps: one whose fill had a failed R beat, one whose awaited write
-failed, and one allocated from a write-back entry whose write failed.
-
-The write-back bound is checked with probes of any key in every slot,
-including the key of the previous slot. A write-back entry stops matching
-probes once its last W beat has left, so a run of probes no longer extends
-its hold, and the bound of 40 cycles holds at depth 47 without the former
-assumption. The error paths of wbuf are still left out of the bound job.
-With poisoned copy-in beats, B errors and free probes and clears of the
-poison store allowed, step 46 of ``wbuf:bound`` was not decided after 18
-minutes, while the whole job without them took 634 s in the same run, so
-the job would not finish within the run time of ``make formal``.
-The ``wbuf:check`` and ``wbuf:cover`` jobs do drive errors and the poison
-store, and ``wbuf:cover`` shows an entry freed after a poisoned copy-in, an
-entry freed after a failed write, and a probe that hits a poisoned key.
-
-The bound is derived from the stage rules of the Microarchitecture page, with
-N\ :sub:`m` MSHRs, N\ :sub:`r` response rows and N\ :sub:`e` write-back
-entries. For an MSHR:
-
-.. list-table:: MSHR hold terms
-   :header-rows: 1
-
-   * - Term
-     - Value
-     - Reason
-   * - wait before the fill
-     - max(L + K, R + C)
-     - the awaited write, or a closed MSHR of the key, which is freed only
-       after its replay and copy
-   * - AR and fill
-     - K + 1 + L
-     - AR handshake, then the last R beat
-   * - replay or retirement, R or T
-     - max(R, T)
-     - R = N\ :sub:`r` (4 (K + 1) + 3): every outstanding waiter's four
-       beats, and gradacc's three cycles for a waiter behind an update.
-       T = N\ :sub:`m` (4 + K) + 3: one retirement per slot
-   * - copy, C
-     - 4 (K + 1) N\ :sub:`m`
-     - four reads of each final row, oldest first
-   * - hand-offs
-     - 2
-     - final flag and free
-
-B\ :sub:`mshr` = max(L + K, R + C) + K + 1 + L + max(R, T) + C + 2. For a
-write-back entry, B\ :sub:`wbuf` = L + (N\ :sub:`e` - 1) (5 (K + 1) + L) +
-(K + 1) (4 N\ :sub:`e` + 1) + 12: the copy-in, the AW, W and B of every older
-write of the key, its own AW and W behind those of all other entries, and 12
-cycles for a forward to an MSHR allocated from it and a probe's hold. At the
-proof size (N\ :sub:`m` = N\ :sub:`r` = N\ :sub:`e` = 4, L = 6, K = 0)
-these give 97 and 68 cycles.
-
-The proofs check tighter figures, 48 cycles for an MSHR and 40 for a
-write-back entry, which imply the derived bounds at that size for the entries
-that the depth reaches. Only the figures at the proof size are checked, and
-the derivation at other sizes is not.
-
-.. list-table:: Retirement bound results
-   :header-rows: 1
-
-   * - Unit
-     - Bound checked
-     - Depth
-     - Entries checked
-     - Result
-   * - mshr
-     - 48 cycles
-     - 58
-     - allocated by cycle 7, so only the first MSHR (cycle 5)
-     - no counterexample, with errors. At depth 64, in the former
-       environment without errors, the MSHR allocated in cycle 8 was not
-       decided after 10 minutes
-   * - wbuf
-     - 40 cycles
-     - 47
-     - allocated by cycle 4, so only the first entry
-     - no counterexample, with probes of any key in every slot. Step 46
-       takes nearly all of the job's time. At depth 50, in the former environment, steps 47
-       to 49 were not decided, and smtbmc with yices, bitwuzla or boolector
-       was slower than abc bmc3
-
-A bound job is a BMC from reset. The first MSHR can be allocated in cycle 5
-and the first write-back entry in cycle 4, and a rule is checked up to step
-N - 2, so the bound is checked for every entry allocated up to cycle N - B - 3
-(the column Entries checked). A hold above the bound from an entry allocated
-later is not seen. ABC's ``bmc3`` does not check that the assumptions can
-still be met, so a bound job could pass because no trace reaches its last
-steps. The jobs ``mshr:reach`` and ``wbuf:reach`` rule this out. Each reaches
-the cover point of the full depth in the bounded environment of its unit,
-which shows that the environment allows a trace of that depth. The longest holds found came from entries allocated in the
-first two slots, when other entries were allocated in the following slots.
-
-To show that the bound jobs can fail, copies of the ``.sby`` files with
-smaller bounds were run once, and each fails. These runs used the former
-environment, without errors in ``mshr`` and with no two request slots in a
-row probing one key in ``wbuf``, and were not repeated. The present
-environment only drops assumptions, so it still allows the traces they found:
-
-* ``mshr`` with a bound of 40 at depth 56 fails at step 50. The MSHR
-  allocated in cycle 8 is held 41 cycles: its four waiters replay from cycle
-  21 to 47, because a waiter behind an update of the same beat waits for the
-  update's result from gradacc, and its copy to the way follows. A bound of 32
-  at depth 48 fails at step 42 in the same way.
-* ``wbuf`` with a bound of 32 at depth 40 fails at step 38 after three
-  minutes. The entry allocated in cycle 4 is held 33 cycles and is freed
-  after two entries allocated after it, while the W beats of all three and
-  the copy-in of a fourth share the cycles from 16 to 37. A bound of 24 fails
-  at step 30 in an earlier run.
-
-``mshr:bound`` moved from ``smtbmc yices`` to ``abc bmc3``, so the copy with
-a bound of 32 at depth 48 was run again in the present environment with
-``abc bmc3``. It fails at step 42, as before, and ``smtbmc`` replays the trace
-to the same failed assertion (431 CPU seconds). The copy with a bound of 40 at
-depth 56 passed every step up to 49 within seconds under ``abc bmc3`` and had
-not decided step 50 when it was stopped after 17 minutes. ``wbuf:bound`` kept
-``abc bmc3`` with signal correspondence added, and its copies with smaller
-bounds were not run again.
-
-``abc pdr`` was tried on each bound alone in the bounded environment for five
-minutes, and earlier on each bound together with its unit's rules for six
-minutes (mshr) and two minutes (wbuf). None decided, so no bound is proved
-unbounded.
-
-In the simulator the checkers take the same bound from parameters
-``EnvLatency`` (L), ``EnvStall`` (K) and ``RetireBound``. With L given and
-``RetireBound`` zero they compute B\ :sub:`mshr` or B\ :sub:`wbuf` from L, K
-and their sizes. The bind files leave L at zero, which selects the loose
-limit ``HeldLimit`` of 50,000 cycles, because no simulation environment
-meets the assumptions: the ``mshr`` and ``wbuf`` unit tests drop ready at
-random with no limit on the run and send errors, the ``mshr`` test answers R
-beats out of order 3 to 40 cycles apart, and the top-level memory takes 80 to
-400 cycles. The
-bound is therefore checked only by the proofs. The harnesses bind the same
-checkers with L, K and the bound of the job.
-
-Pooling engine rules
-~~~~~~~~~~~~~~~~~~~~
-
-The reorder ring (``bzt_pool_rob``) and the gradient row buffer
-(``bzt_pool_cmd_grad``) of the pooling engine each have a checker in
-``dv/checkers/``, ``bzt_pool_rob_rules`` and ``bzt_pool_grad_rules``. The
-bind files ``bzt_pool_rob_bind.sv`` and ``bzt_pool_grad_bind.sv`` bind them to
-every instance, and their port lists ``bzt_pool_rob_ports.svh`` and
-``bzt_pool_grad_ports.svh`` are shared with the harnesses
-``formal/pool_rob.sv`` and ``formal/pool_grad.sv``. In the simulator the ring's
-rules run in the rob and lane chain unit tests, the review tests, the engine
-tests, the measurement tests and the system tests ``pool_sys_*``, and the
-buffer's rules in the cmd unit tests and in the same tests of the training
-top. The inference top has no gradient buffer, so its file lists bind the
-ring's rules alone.
-
-Each checker keeps its own copy of the ring or the buffer, built from the
-unit's ports and from the unit's decisions (a response taken, a beat written,
-a drain started, a row freed), and compares the unit with it. The proofs take
-each unit with its beat banks, which are the shared ``bzt_queued_bank``. Every rule
-below is proved without a bound by ``pool_rob:prove`` or ``pool_grad:prove``,
-by k-induction of depth 3, with the ring at four slots (``NumSlots`` 4) and
-the buffer at its four rows. The two bounds of the table, three cycles each,
-are proved without a depth limit too, because an invariant bounds each wait
-counter by the cycles left of the work that holds it up.
-
-.. list-table:: Reorder ring and gradient buffer rules (``make formal``)
-   :header-rows: 1
-
-   * - Rule
-     - Unit
-     - SVA name
-   * - A slot is allocated at the tail of the ring, only once rob and the
-       rules hold it free or in the cycle of its own free pulse, and with an
-       id inside the ring
-     - rob
-     - ``PoolRobAllocFree``
-   * - The ring holds at most ``NumSlots`` slots
-     - rob
-     - ``PoolRobHeldInRing``
-   * - No allocation in the cycle after ``rec_block_o``
-     - rob
-     - ``PoolRobRecordPortFree``
-   * - A lookup response is taken only by a lookup slot waiting for its
-       response, and an update response only by a waiting update slot, so
-       that every issued slot takes at most one response
-     - rob
-     - ``PoolRobTakeWaiting``, ``PoolRobUpdateTakeWaiting``
-   * - At most one response is taken in a cycle
-     - rob
-     - ``PoolRobOneTake``
-   * - A response beat is written only into a lookup slot waiting for its
-       response
-     - rob
-     - ``PoolRobWriteWaiting``
-   * - Rob's state of every slot agrees with the rules' copy. A slot is issued
-       only while it waits or its taken response completes, and complete only
-       after its response was taken, or from its allocation for an empty or
-       refused entry, so that no slot completes twice
-     - rob
-     - ``PoolRobStatesAgree``
-   * - Slots drain in ring order, each only once complete
-     - rob
-     - ``PoolRobDrainInOrder``
-   * - A drain gives four beats in a row, each with its slot's record, the
-       bag's status so far and, for a lookup, the data of the response taken
-     - rob
-     - ``PoolRobDrainBeats``
-   * - A slot is freed only after the last bank read of its drain, in the
-       cycle of its fourth drain beat, and ``slot_free_o`` pulses once for
-       each drain
-     - rob
-     - ``PoolRobFreeAfterDrain``, ``PoolRobFreePulse``
-   * - ``row_err_o`` reports the row error of each lookup or update slot
-       drained, with its tag, table, row and bag id, in the cycle after the
-       drain starts
-     - rob
-     - ``PoolRobRowError``
-   * - A complete head slot whose output credits are at hand starts its
-       drain within 3 cycles
-     - rob
-     - ``PoolRobDrainWithin``
-   * - Output credits stay between zero and their start value
-       (``OutQueueBeats``, 20), and the credits held plus those spent and not
-       yet returned make up the start value
-     - rob
-     - ``PoolRobCreditsInRange``, ``PoolRobCreditsCounted``
-   * - The buffer takes no beat beyond its 16, and ``grad_rows_o`` counts the
-       rows begun and not yet freed
-     - cmd
-     - ``PoolGradRoom``, ``PoolGradRowsReported``
-   * - ``grad_present_o`` is high only while the next backward bag's row has
-       all four beats taken on the port and fewer than four bags wait for
-       their release
-     - cmd
-     - ``PoolGradPresentWhole``
-   * - Rows are freed in order, from the head row
-     - cmd
-     - ``PoolGradFreeInOrder``
-   * - A row is freed only for a release not yet used, only after its bag's
-       last entry, and only after the last payload read of the bag's last
-       update, never in the cycle in which an update of its bag is taken
-     - cmd
-     - ``PoolGradFreeAfterRelease``, ``PoolGradFreeAfterBag``,
-       ``PoolGradFreeAfterReads``
-   * - A release frees its row within 3 cycles
-     - cmd
-     - ``PoolGradFreeWithin``
-   * - A payload read returns the beat that the gradient port gave for that
-       row and beat
-     - cmd
-     - ``PoolGradReadData``
-
-Together the release rules free each row exactly once: never without a
-release that has not yet freed a row, and within three cycles of each
-release. The checkers also state three rules of the environment, which the
-harnesses assume and the simulator checks: out returns an output credit only
-for a beat already spent for (``PoolRobCreditReturnOwed``), issue takes a
-backward entry only with ``grad_present_o`` high (``PoolGradTakenPresent``),
-and it sends a release only for a bag whose last entry it has taken
-(``PoolGradReleaseForBag``).
-
-The data rules compare 512 bits in the simulator and the low two bits of each
-beat in the proofs (``DataCheckW``). Two bits tell a beat apart from the one
-it should have replaced, and the other bits take the same path. The harnesses
-bind the checkers with that width and with the bounds of 3 cycles, which are
-also the defaults of the bind files.
-
-The harnesses drive every input from a free value and assume only what the
-Pooling engine interface specification and the Pooling engine
-microarchitecture state of the unit's neighbours.
-
-.. list-table:: Assumptions of the pooling engine harnesses
-   :header-rows: 1
-
-   * - Harness
-     - Assumption
-   * - both
-     - reset in the first cycle only
-   * - rob
-     - issue allocates in ring order, at most one slot a cycle, while it holds
-       fewer than ``NumSlots`` slots, and never in the cycle after
-       ``rec_block_o`` is high. It counts a slot free from the cycle of the
-       slot's free pulse. Issue itself counts it free only a cycle later and
-       allocates a cycle after its decision, so the harness also allows the
-       earlier allocations that the rob and lane chain unit tests make
-   * - rob
-     - a record is a lookup, an update or an empty or refused entry. A lookup
-       is forward and an update backward, a lookup or update has status OKAY
-       and an empty or refused entry OKAY or DECERR. ``first`` is set on the
-       entry after a ``last``, and the later entries of a bag keep its
-       direction, format and bag id
-   * - rob
-     - every response beat is free: valid, tenant, tag, opcode, TLAST,
-       status and data in every cycle
-   * - rob
-     - the tenant changes only while issue holds no slot, and not in a cycle
-       in which issue decides an allocation, as csr takes a ``TENANT`` write
-       only while the engine is idle
-   * - rob
-     - out returns an output credit only for a beat already spent for
-   * - cmd
-     - the gradient source holds a beat until it is taken, and TLAST marks
-       every fourth beat
-   * - cmd
-     - issue takes an update or a bag's last entry only while
-       ``grad_present_o`` is high, reads beats 0 to 3 of the update's row in
-       the four cycles after it, and takes the next update no sooner than the
-       cycle of the last read
-   * - cmd
-     - a release comes only while fewer releases than backward bags have
-       been sent. This allows a release in any cycle after the bag's last
-       entry, which includes the cycles that issue uses
-
-The invariants below make the rules inductive. Each is an assertion, proved
-in the same job, and none restricts the environment. Those of the checkers
-also run in the simulator. The harness invariants name rob's and cmd's
-registers, bank queues and RAMs, and are proved only.
-
-.. list-table:: Invariants of the pooling engine checkers (simulator and proofs)
-   :header-rows: 1
-
-   * - Invariant
-     - Unit
-     - SVA name
-   * - The held slots run from the oldest to the tail. The slot draining is
-       the oldest, the next slot to drain follows it, and rob's head is that
-       next slot
-     - rob
-     - ``PoolRobRingWindow``
-   * - Every held slot has in rob the kind and status of the rules' copy, and
-       a waiting slot is a lookup or update, a taken one a lookup
-     - rob
-     - ``PoolRobHeldAgree``
-   * - A head slot counted as waiting is still complete with its credits at
-       hand
-     - rob
-     - ``PoolRobWaitReady``
-
-.. list-table:: Harness invariants of the pooling engine (proofs only)
-   :header-rows: 1
-
-   * - Harness
-     - Invariant
-   * - rob
-     - issue's count and tail are the checker's
-   * - rob
-     - rob's drain registers, head pointers, bag status, row error and free
-       pulse agree with the checker's drain, and the drain register holds the
-       draining slot's record and bag status
-   * - rob
-     - the record register holds the head's record, and a record read under
-       way is of the head. The record RAM holds the record of every held slot,
-       and the head is held exactly when its record is in the register or
-       being read
-   * - rob
-     - a complete head waits no longer than the rest of the drain before it
-       and of its record read
-   * - rob
-     - a response under way belongs to a waiting lookup slot whose earlier
-       beats were written, and rob's input register holds the beat the
-       checker took
-   * - rob
-     - a bank queue holds at most one write, only in the cycle after a drain
-       read of its bank, for a waiting or taken lookup slot, with the
-       response under way past that beat. A taken lookup that is not yet
-       complete has its beat 3 in the queue
-   * - rob
-     - every beat written holds the checker's data in its bank or queue, a
-       taken lookup had all four beats written, and the drain's bank reads
-       so far hold the draining slot's beats
-   * - rob
-     - the tenant differs from rob's registered tenant only while issue holds
-       no slot
-   * - cmd
-     - the write position, head row, beat count, row count, open bags, held
-       releases and next row follow the checker's counts of port beats, bags,
-       releases and rows freed
-   * - cmd
-     - ``grad_present_o`` is its registered condition, the read row and read
-       state follow the last update, and the row being read is whole
-   * - cmd
-     - a release waits no longer than the reads of the head row still to
-       come
-   * - cmd
-     - a bank queue holds at most one write, only in the cycle after a read
-       of its bank, with no write for that bank behind it
-   * - cmd
-     - a beat is marked written exactly when it was taken on the port and is
-       neither in the input register nor in a queue. Every beat written holds
-       the port's data, and a read's bank output holds the beat read
-
-The bank queue invariants show, under these assumptions, that neither unit
-ever holds a second write in a bank queue, although ``BankQueueDepth`` is 2.
-
-``pool_rob:cover`` reaches a lookup drained to its fourth beat, a slot freed
-from a full ring, a backward bag with an error status, a head waiting the
-full 3 cycles, a write waiting in a bank queue, a fifth allocation, a length
-error, a poisoned row, a drain held back for output credits (step 21), a
-tenant change after traffic and a slot allocated in the cycle of its own free
-pulse. ``pool_grad:cover`` reaches a row freed from a
-full buffer, a beat of the second lap, a release waiting the full 3 cycles, a
-write waiting in a bank queue, two releases held back and a bag done before
-the previous bag's release. Both reach their full depth of 24.
-
-To see that the proofs can fail, three copies of rob or cmd with a planted
-fault were checked once with ``abc bmc3``. These faults were made on copies
-and never in the product. Freeing a slot one beat early in its drain failed
-at step 6, reading the drain's later banks from the head slot instead of the
-draining one failed at step 9, and freeing a gradient row without holding it
-back for an update's reads failed ``PoolGradFreeAfterReads`` at step 9. The
-first two stopped on harness invariants before the rules.
-
-Yosys keeps every bit of a word register or RAM that any bit of it feeds, so
-the 512-bit beats of the banks, queues and input registers stayed in the
-model although the rules read two bits of them. Both ``.sby`` files therefore
-flatten the design, map the RAMs to registers and map the design to gates
-(``techmap``) before the model is written, and the bits that no assertion
-reads are then dropped. Before this step a BMC of the ring under ``smtbmc
-bitwuzla`` took more than two minutes for step 15.
-
-.. list-table:: Pooling engine engine trials (CPU seconds, one job at a time
-                or two side by side, load average 19 to 38)
-   :header-rows: 1
-
-   * - Job
-     - Engine and model
-     - Result
-     - CPU seconds
-   * - ``pool_rob:prove``
-     - ``smtbmc bitwuzla``, gates
-     - pass
-     - 36, and 29 in ``make formal``
-   * - ``pool_rob:prove``
-     - ``smtbmc yices``, gates
-     - pass
-     - 40 and 34
-   * - ``pool_rob:prove``
-     - ``smtbmc boolector``, gates
-     - pass
-     - 113
-   * - ``pool_rob:prove``
-     - ``smtbmc bitwuzla``, words
-     - pass
-     - 86
-   * - ``pool_rob:prove``
-     - ``abc pdr``, gates
-     - stopped after 600 s of wall time, not decided
-     - not counted
-   * - ``pool_grad:prove``
-     - ``smtbmc bitwuzla``, gates
-     - pass
-     - 13 and 12
-   * - ``pool_grad:prove``
-     - ``smtbmc yices``, gates
-     - pass
-     - 10 and 11
-   * - ``pool_grad:prove``
-     - ``smtbmc boolector``, gates
-     - pass
-     - 12
-   * - ``pool_grad:prove``
-     - ``smtbmc bitwuzla``, words
-     - pass
-     - 84
-   * - ``pool_rob:cover``
-     - ``smtbmc bitwuzla``, gates
-     - pass
-     - 26
-   * - ``pool_rob:cover``
-     - ``smtbmc yices``, gates
-     - pass
-     - 12 and 12
-   * - ``pool_rob:cover``
-     - ``smtbmc bitwuzla``, words
-     - pass
-     - 25
-   * - ``pool_grad:cover``
-     - ``smtbmc bitwuzla``, gates
-     - pass
-     - 13 and 14
-   * - ``pool_grad:cover``
-     - ``smtbmc yices``, gates
-     - pass
-     - 10 and 11
-   * - ``pool_rob:check``
-     - ``abc bmc3``, gates
-     - pass, depth 24
-     - 213
-   * - ``pool_grad:check``
-     - ``abc bmc3``, gates
-     - pass, depth 24
-     - 14
-
-Yices halves the CPU time of ``pool_rob:cover``, so that job uses it. Its
-gains on ``pool_grad:prove`` and ``pool_grad:cover`` are below a quarter, and
-those jobs keep Bitwuzla with the other prove and cover jobs. The gate-level
-model takes the prove jobs from 86 and 84 CPU seconds to 36 and 13.
-
-``make formal FORMAL_JOBS="pool_rob:prove pool_grad:prove pool_grad:cover
-pool_rob:cover" FORMAL_PARALLEL=2`` passed the four jobs in 46 s of wall time
-and 76 CPU seconds, at a load average of about 20 on the eight cores. The
-default jobs of ``make formal`` grow by these four jobs, about a tenth of the
-CPU time of the others.
-
-.. list-table:: Pooling engine run times (``make formal``, two jobs at a time)
-   :header-rows: 1
-
-   * - Job
-     - Engine
-     - Depth
-     - Seconds
-     - CPU seconds
-   * - ``pool_rob:prove``
-     - ``smtbmc bitwuzla``
-     - 3
-     - 32
-     - 34
-   * - ``pool_grad:prove``
-     - ``smtbmc bitwuzla``
-     - 3
-     - 14
-     - 13
-   * - ``pool_grad:cover``
-     - ``smtbmc bitwuzla``
-     - 24
-     - 14
-     - 13
-   * - ``pool_rob:cover``
-     - ``smtbmc yices``
-     - 24
-     - 17
-     - 16
-
-The engine trials ran on rob and cmd with their own bank queues, before the
-shared ``bzt_queued_bank`` replaced them, and on a harness whose issue
-allocated a cycle later. The run times above are those of the shared bank and
-the present harnesses.
-
-With the checkers bound, ``make test TESTS='pool_*' TEST_JOBS=2`` ran the 112
-runs of the 63 pooling engine tests, the system tests included, in 208 s of
-wall time and 544 CPU seconds at a load average of about 20. 109 passed, and
-the three runs of ``pool_first_cycle_own_credit`` failed as listed in
-``dv/known_failures.txt``, on the issue unit's credit assertions alone. The
-rob and review p3 tests also passed under Verilator (``make verilate``), as
-``make coverage`` builds them. The cost of the
-checkers in the simulator was not told apart from the load. Two runs of
-``pool_stress``, ``pool_perf_fwd_slow`` and ``pool_chain`` on seed 1 took 6.5
-and 5.4, 6.3 and 5.7, and 5.6 and 6.3 CPU seconds with the checkers, and 4.5
-and 4.0, 6.8 and 6.6, and 7.5 and 4.5 without them.
-
-Adagrad engine rules
-~~~~~~~~~~~~~~~~~~~~
-
-The state step of the Adagrad engine (``bzt_ada_state``) and its upstream
-response credit count have a checker each in ``dv/checkers/``,
-``bzt_ada_state_rules`` and ``bzt_ada_credit_rules``. The response credit
-count lives in the issue unit (``bzt_ada_issue``), so the credit checker is
-bound there. The bind files ``bzt_ada_state_bind.sv`` and
-``bzt_ada_credit_bind.sv`` bind them to every instance, and their port lists
-``bzt_ada_state_ports.svh`` and ``bzt_ada_credit_ports.svh`` are shared with
-the harnesses ``formal/ada_state.sv`` and ``formal/ada_credit.sv``.
-``dv/checkers/ada.f`` lists the four checker files. The unit file lists of
-``ada_state``, ``ada_state_macros`` and ``ada_state_full`` name the state
-files, and that of ``ada_issue`` the credit files. Both rules run in every
-test that builds the engine's RTL top: through ``dv/ada/tb/smoke.f`` in
-``ada_smoke`` and ``ada_smoke_full``, through ``dv/ada/tb/bench.f`` in every
-test of the engine's harness ``tb_ada_top`` (rows, stress, fence, reset,
-rate and latency, at full and layout size), and through
-``dv/ada/sys/files.f`` in ``ada_sys`` and ``ada_sys_full``. The gate-level
-list ``dv/ada/tb/gate.f`` binds neither, because the netlist has no units
-to bind them to.
-
-The state checker keeps a shadow of every state word: its value, its poison
-bit and whether it is known. Every word is unknown after reset, because the
-store's contents are. A word becomes known, with the new m and with the poison
-bit set when the status is POISON, when a stepped update's result leaves on
-``rate_o``, and a fence's words become known, clean and with the command's
-value, at the end of the cycle of its ``done_o``. In the cycle after each stepped update
-picks m, the checker compares the picked value and poison bit with the shadow
-of the update's word. A word that is still unknown is not compared, since
-any value is right for it, and the proof shows what such a read gives (below).
-
-The testbench flips bits of quiet words through the backdoor, which the
-checker cannot see. In the simulator the checker therefore lets a clean word
-read from the store come back uncorrectable, when no earlier update of the
-word writes at or after the read (``StoreFaults``). The proof harness binds
-the checker with ``StoreFaults`` at 0, so there a clean word never reads
-poisoned.
-
-The credit checker keeps a ledger of the response credits received at the
-tenant's bit on ``host_rsp_credit_i`` and not yet granted downstream on
-``row_rsp_credit_o``. The ledger saturates at 1,023, far above the 255 that
-issue holds, and a tenant change drops from it the credits that issue drops.
-Own responses also spend a credit from issue's count, but they are not in the
-ledger, so the proof shows that they never take the count below zero but not
-that each one is paid. Issue's own simulator assertion
-``RspCreditsFromReceived`` checks that.
-
-.. list-table:: Adagrad engine rules (``make formal``)
-   :header-rows: 1
-
-   * - Rule
-     - Unit
-     - SVA name
-   * - Every stepped update picks the poison bit of the last stepped update
-       of its word or of the last fence that wrote it
-     - state
-     - ``AdaStatePoisonSeen``
-   * - Every stepped update whose word is not poisoned picks the value that
-       the last stepped update of its word wrote, or that the last fence
-       wrote
-     - state
-     - ``AdaStateValueSeen``
-   * - Issue spends a response credit, for a forwarded request or an own
-       response, only while it holds one, and holds at most 255
-     - issue
-     - ``AdaRspCreditHeld``, ``AdaRspCreditsInRange``
-   * - Every response credit granted downstream was received from upstream
-       and not granted before
-     - issue
-     - ``AdaRspGrantReceived``
-   * - The credits received and not granted cover those held and those spent
-       on requests not yet granted
-     - issue
-     - ``AdaRspCreditsCovered``
-   * - At most one grant downstream a cycle
-     - issue
-     - ``AdaRspGrantOneHot``
-
-Both harnesses drive every input from a free value. The state checker also
-states five rules of the environment, which the state harness assumes and the
-simulator checks: one update a frame (``AdaStateAdmitSpacing``), no stepped
-update seven cycles behind another, whose read would meet the other's write on
-the port (``AdaStatePortSpacing``), no stepped update admitted from the cycle
-after a write command's access cycle to the cycle after its ``done_o``, as
-csr raises ``fence_o`` (``AdaStateFenceRespected``), one command at a time
-(``AdaStateCmdWhenFree``), and a stepped update's word inside the store
-(``AdaStateAddrInStore``).
-
-.. list-table:: Assumptions of the Adagrad engine harnesses
-   :header-rows: 1
-
-   * - Harness
-     - Assumption
-   * - both
-     - reset in the first cycle only
-   * - state
-     - updates of any kind but lookups, at any spacing of four cycles or more
-       but seven, with the word inside the store for a stepped update and
-       address zero for the others. Intake admits at multiples of four
-       cycles, so the harness allows more
-   * - state
-     - G arrives in A + 34 of every stepped update with a free value
-   * - state
-     - commands one at a time, ``INIT`` inside the store, ``READ`` and
-       ``WRITE`` of a word inside it, and no stepped update admitted under
-       the fence of an ``INIT`` or ``WRITE`` as above
-   * - credit
-     - the tenant is below ``NumTenants``. Flight entries, payload beats,
-       ``drained_i``, ``own_ready_i``, the row port's ready inputs and all
-       credit inputs are free in every cycle
-
-The state harness takes the unit at ``StateRows`` 4, the smallest size the
-unit's parameter takes without a change of behaviour: the store is a power of
-two, the slot ring, the pipeline and the forwarding do not depend on the
-size, and 4 words of 39 bits stay in the RAM wrapper's flop model. The RAM is
-the project's wrapper with its flop model, and the add lane is the real
-``bzt_fp_add``. The wrapper has no fault input, so double-bit errors come
-from the store's contents, which are free after reset: any word may read
-clean, correctable or uncorrectable until it is first written. A fault that
-arises after a word was written is not modelled in the proof. The credit
-harness takes issue with two tenants and the default credit sizes.
-
-The harness invariants relate the unit's age pipelines, slot ring, port
-command, forwarding register, pick and rate registers and the RAM's words to
-the checker's shadow and to its pipeline of admitted updates, which the
-harness binds two cycles longer (``Ages``), and bound the command state. Each is an assertion proved in the same job.
-For a word still unknown, the harness compares the read and the pick with the
-store's own contents.
-
-.. list-table:: Adagrad engine proofs (``make formal``)
-   :header-rows: 1
-
-   * - Job
-     - Engine
-     - What it shows
-   * - ``ada_state:prove``
-     - ``smtbmc bitwuzla``, k-induction of depth 4
-     - ``AdaStatePoisonSeen`` and ``AdaStateValueSeen`` without a bound, at
-       four state words
-   * - ``ada_state:cover``
-     - ``smtbmc yices``, depth 42
-     - forwarding at each in-flight distance (4, 5 and 6 cycles), a poisoned
-       read from the store, poison taken by forwarding, a known poisoned word
-       picked again, a read of a known word from the store, a read after a
-       fence, an ``INIT`` of two words or more, a ``WRITE``, a fence that
-       waits for updates in flight, an indirect read and the full depth
-   * - ``ada_credit:prove``
-     - ``smtbmc bitwuzla``, k-induction of depth 2
-     - the credit rules without a bound
-   * - ``ada_credit:cover``
-     - ``smtbmc bitwuzla``, depth 16
-     - a request that spends the last credit, an own response, a grant
-       downstream with no credit left, a tenant change with a grant owed, a
-       full request slice and the full depth
-   * - ``ada_state:check``, ``ada_credit:check``
-     - ``abc bmc3``
-     - the same rules as BMC from reset. Not in the default jobs, and not run
-
-The indirect read is not checked against the shadow, and the saturation of
-the credit count at 255 is proved safe but not shown reachable, because it
-takes 255 grants. As a check that the state proof is not vacuous,
-``ada_state:prove`` was run on a copy of the RTL in which a forwarded pick
-drops the poison bit, the fault of design review finding A2. The base case
-passed and the induction failed on the pick invariant, so the job failed.
-
-The four jobs ran with ``make formal FORMAL_JOBS='ada_state:cover
-ada_state:prove' FORMAL_PARALLEL=2`` and ``make formal
-FORMAL_JOBS='ada_credit:prove ada_credit:cover' FORMAL_PARALLEL=1`` under
-``taskset -c 2-7`` while layout runs held those cores. The figures are the CPU
-seconds that SymbiYosys reports. ``ada_state:prove`` is the one new job over a
-minute of CPU time. An earlier run of the same job, before the harness took its
-pipeline of updates from the checker, took 127 CPU seconds, so its time varies
-by about a fifth with the load. Most of it goes to the last induction step, and the trials
-below did not shorten it.
-
-.. list-table:: Adagrad engine run times (``make formal``)
-   :header-rows: 1
-
-   * - Job
-     - Engine
-     - Depth
-     - Seconds
-     - CPU seconds
-   * - ``ada_state:prove``
-     - ``smtbmc bitwuzla``
-     - 4
-     - 177
-     - 151
-   * - ``ada_state:cover``
-     - ``smtbmc yices``
-     - 42
-     - 82
-     - 63
-   * - ``ada_credit:cover``
-     - ``smtbmc bitwuzla``
-     - 16
-     - 19
-     - 14
-   * - ``ada_credit:prove``
-     - ``smtbmc bitwuzla``
-     - 2
-     - 8
-     - 6
-
-.. list-table:: Adagrad engine trials
-   :header-rows: 1
-
-   * - Job
-     - Engine or change
-     - Result
-     - CPU seconds
-   * - ``ada_state:prove``
-     - ``smtbmc bitwuzla``, depth 2
-     - induction failed on the store invariant, not inductive at that depth
-     - 39
-   * - ``ada_state:prove``
-     - ``smtbmc bitwuzla``, depth 3, add lane cut to a free output
-     - pass
-     - 98
-   * - ``ada_state:prove``
-     - ``smtbmc yices``, depth 4
-     - stopped in induction step 1 after over two minutes, not decided
-     - not counted
-   * - ``ada_state:prove``
-     - ``abc pdr``
-     - stopped after about four minutes, not decided
-     - not counted
-   * - ``ada_state:cover``
-     - ``smtbmc bitwuzla``, depth 48
-     - stopped in step 43 after eight minutes of wall time, with every cover
-       point but the full depth reached by step 40
-     - not counted
-
-The cut add lane is kept out of the job, because it saved a quarter at most
-and the job then no longer proves the unit as built. With the checkers bound,
-``make test TESTS='ada_state ada_state_macros ada_state_full ada_issue
-ada_smoke ada_smoke_full' TEST_JOBS=2`` passed all 12 runs, and ``make mutants
-MUTANT_UNITS=ada_state`` killed both deliberate test bugs of the unit. A
-copy of the state checker with ``AdaStateValueSeen`` inverted failed every
-``ada_state`` seed, which shows that the rules are bound and checked there.
-Once the rules were bound in the engine's harness and the system test, the
-19 runs of the harness, smoke and system tests given in section Engine tests
-passed on commit e77a1ef, and ``ada_rows_layout`` passed under Verilator.
+``mshr:check`` (596 s) holds one core for most of ``make formal``. Earlier
+runs measured the cache alone at 47 minutes on two cores (commit a9d7ea1,
+231 runs, 30 faults, 11 formal jobs, five coverage runs) and the cache with
+the pooling engine at 20 minutes on an idle 8-core machine (commit 67990bd,
+324 runs, 40 faults, 11 formal jobs, eight coverage runs).
 
 Limits
 ------
 
-Data errors are injected through the backdoor into the flop model of the data
-RAMs. A build with RAM macros is not reached, and no other RAM (tags, fill
-buffers, write-back data) is corrupted. On the inference top the test runs
-its lookup cases only. When a write fails on B and finds its tenant's poison
-share full, the block logs two events. ``tb_data_errors`` expects the log to
-hold ``WRITE`` with the overflow bit set and ``ERR_COUNT`` at exactly two, as
-the Interface specification (section Errors) states, and it checks the table
-poisoning by the responses.
+These cases are not tested or not proved:
 
-Several review cases are passed through by sweeps with steps of two to eight
-cycles, or reached by chance, rather than hit at an exact cycle: findings 17
-and 18, and C1 and C2 of the implementation review. The sweep for C3 moves in
-single cycles, counted from the host queue rather than from the slot. A pause
-in response credits under an all-hit stream (C8) is not tested.
+* Data errors are injected only into the flop model of the data RAMs. A
+  build with RAM macros is not reached, and no other RAM (tags, fill
+  buffers, write-back data, the Adagrad store after a word is written in
+  the proof) is corrupted.
+* Findings 17 and 18 and C1 and C2 of the implementation review are passed
+  through by sweeps of two to eight cycles or reached by chance, not hit at
+  an exact cycle. The sweep for C3 moves in single cycles counted from the
+  host queue. A pause in response credits under an all-hit stream (C8) is
+  not tested.
+* ``tb_stress`` checks ``HITS`` and ``MISSES`` only against the
+  specification's bounds and ``WB_BYTES`` only as a sum. ``tb_iso_hit_miss``
+  and ``tb_iso_admission`` check them exactly on directed sequences, with
+  ``ADMITS`` and ``REJECTS`` predicted only through a one-way mask and for
+  misses read from HBM.
+* No counter is taken to its wrap, which needs 2\ :sup:`32` events. The
+  soonest, ``WB_BYTES``, needs 2\ :sup:`24` write-backs, about four hours of
+  simulation. ``ERR_COUNT`` and ``ECC_CORRECTED`` of the Adagrad engine and
+  the pooling engine's 32-bit counters do not saturate in any test.
+* Aging is checked with the window written before the tenant's first
+  lookup, and not with a sweep still running at the next window.
+* In ``tb_iso_hit_miss`` a lookup of a row whose W beats left ahead of its
+  AW is held to the row's B and read from HBM, which the Interface
+  specification (section Where requests meet) allows. A lookup answered from
+  the buffer before its write started is not reached.
+* The write-back entries a tenant holds are not visible at the ports, and
+  their bound from reads with AW held off is loose by two. The MSHR that a
+  hit reserves is not visible either.
+* ``STALLS`` is checked exactly only for a held payload and always-eligible
+  heads, not for response-row or MSHR caps.
+* No latency is bounded while another tenant has an operation in the data
+  array, while the quiet tenant sends updates, during a maintenance walk, at
+  other weights above 1, or while another tenant has reads and writes
+  waiting. The AR term with writes waiting is checked in picks by the
+  ``axim`` unit test. No memory that holds every burst open is run.
 
-``tb_stress`` only accepts POISON for a table that can be poisoned whole and
-checks the values of its rows. It checks ``HITS`` and ``MISSES`` only against
-the bounds the Interface specification gives, and ``WB_BYTES`` only as a sum
-over the tenants. ``tb_iso_hit_miss`` and ``tb_iso_admission`` check them
-exactly on directed sequences. The set of a row is the set hash given in the Interface
-specification (section Admission and replacement).
-
-The isolation tests leave these out:
-
-* No counter is taken to its wrap. The Interface specification (section
-  Counters) lets software clear a counter but not preset it, so a wrap needs
-  2\ :sup:`32` events. The soonest is ``WB_BYTES``, after 2\ :sup:`24`
-  write-backs. At the flush rate of ``perf_writeback`` (one row every five
-  cycles) that is about 84 million cycles, and the full-size tests simulate
-  about 6,000 cycles a second, so it would take about four hours and is not
-  run. ``STALLS`` needs 2\ :sup:`32` cycles and the other counters
-  2\ :sup:`32` requests.
-* In ``tb_iso_hit_miss`` the lookup of a row evicted into the write-back
-  buffer while AW is held off, whose W beats have already left ahead of AW,
-  is held until the row's B and then read again from HBM (seeds 1 and 2,
-  both sizes). The Interface specification (section Where requests meet)
-  holds a request to a row whose write awaits B, so the test accepts this and
-  only reports it. A lookup answered from the buffer before its write has
-  started is not reached.
-* The write-back entries a tenant holds cannot be seen at the ports. They are
-  bounded from the reads the tenant makes while AW is held off, and the two
-  entries that may drain their W beats ahead of AW leave that bound loose by
-  two.
-* ``ADMITS`` and ``REJECTS`` are predicted only for a tenant whose mask holds
-  one way, so that the victim needs no RRIP prediction, and only for misses
-  read from HBM, not from the write-back buffer.
-* Aging is checked with the window written before the tenant's first lookup,
-  over two windows, and not with a sweep still running at the next window.
-  The predictor halves a region at once, so it does not model a halving
-  that waits for the tenant's previous sweep, nor the miss compared
-  unhalved in that case.
-* ``STALLS`` is checked exactly only for a held payload and for heads that are
-  always eligible, not for response-row or MSHR caps.
-* The latency limits hold the memory time out, so the memory's own ordering
-  of R beats is not judged. The ``axi_r_*`` runs measure the bound against
-  pauses, bursts set aside and deferred bursts (section Read data pauses and
-  interleaving), not against a memory that holds every burst open.
-* The isolation bound is checked only where the specification states it. No
-  latency is bounded while another tenant has an operation in the data array
-  banks, for example its hits, or while the quiet tenant sends updates. No
-  latency is measured during a maintenance walk, at other tenants' weights
-  above 1, or while another tenant has both reads and writes waiting, so the
-  walk term is not exercised. The AR term with writes waiting is checked in
-  picks, not in latency, by the ``axim`` unit test (four tenants at 4:2:1:1,
-  writes waiting for tenants 0 and 3).
-* The quiet tenant's MSHR minimum is checked from its reads outstanding. The
-  MSHR that a hit reserves in case it misses is not seen at the ports.
-
-Three MSHR rules and the retirement bounds are proved only to a bounded depth
-(section Formal checks), and the other rules without a bound. The retirement
-bounds are checked only at L = 6 and K = 0, and only for the first MSHR (allocated
-in cycle 5) and the first write-back entry (allocated in cycle 4), because a
-later allocation plus the bound lies beyond the depth. The MSHR bound
-includes failed fills, poisoned forwards and failed writes. The write-back
-bound does not include poisoned copy-in beats, B errors or the poison store,
-so the hold of an entry whose write fails is not bounded by a proof.
-
-The pooling engine's rules are proved at four slots and four gradient rows
-only, and the larger rings of the layout and full sizes are not proved. The
-proofs compare two bits of each data beat, and cover a tenant change only
-while issue holds no slot. The rules do not check ``rsp_err_o``, the error
-events of the response checks.
-
-The Adagrad engine's state rules are proved at four state words only, and
-the larger stores of the layout and full sizes are not proved. Double-bit
-errors come only from the store's contents after reset, so a fault that
-arises in a word after it was written is not modelled. The indirect read is
-not checked against the checker's shadow. The credit proof shows that an own
-response never takes issue's count below zero, but not that each one is
-paid, which only the simulator assertion ``RspCreditsFromReceived`` checks.
-The saturation of the credit count at 255 is proved safe, but no cover trace
-shows it reached, because it takes 255 grants. The ``check`` tasks of
-``formal/ada_state.sby`` and ``formal/ada_credit.sby`` (BMC from reset) are
-not in ``FORMAL_JOBS`` and have not been run (section Adagrad engine rules).
+The limits of the proofs are given in section Formal checks.
