@@ -54,7 +54,7 @@ UNITS = [
     ("axim", r"bzt_axim.*\.sv"),
     ("maint", r"bzt_maint\.sv"),
     ("egress", r"bzt_egress.*\.sv"),
-    ("shared", r"bzt_(pkg|fp_pkg|quota|ram_sp|queued_bank)\.sv"),
+    ("shared", r"bzt_(pkg|fp_pkg|quota|ram_sp|queued_bank|apb_port)\.sv"),
     ("pool_csr", r"bzt_pool_csr\.sv"),
     ("pool_cmd", r"bzt_pool_cmd.*\.sv"),
     ("pool_issue", r"bzt_pool_issue\.sv"),

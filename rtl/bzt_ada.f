@@ -10,6 +10,7 @@ rtl/bzt_fp_mul.sv
 rtl/bzt_fp_narrow.sv
 rtl/bzt_secded_enc.sv
 rtl/bzt_secded_dec.sv
+rtl/bzt_apb_port.sv
 rtl/bzt_ada_csr.sv
 rtl/bzt_ada_intake_buffer.sv
 rtl/bzt_ada_intake.sv

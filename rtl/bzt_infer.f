@@ -4,6 +4,7 @@ rtl/bzt_ram_sp.sv
 rtl/bzt_queued_bank.sv
 rtl/bzt_reg_slice.sv
 rtl/bzt_quota.sv
+rtl/bzt_apb_port.sv
 rtl/bzt_csr_tenants.sv
 rtl/bzt_csr_events.sv
 rtl/bzt_csr.sv

@@ -8,6 +8,7 @@ rtl/bzt_reg_slice.sv
 rtl/bzt_fp_add.sv
 rtl/bzt_fp_mul.sv
 rtl/bzt_fp_narrow.sv
+rtl/bzt_apb_port.sv
 rtl/bzt_pool_csr.sv
 rtl/bzt_pool_cmd.sv
 rtl/bzt_pool_issue.sv

@@ -7,6 +7,7 @@ rtl/bzt_reg_slice.sv
 rtl/bzt_quota.sv
 rtl/bzt_fp_add.sv
 rtl/bzt_gradacc.sv
+rtl/bzt_apb_port.sv
 rtl/bzt_csr_tenants.sv
 rtl/bzt_csr_events.sv
 rtl/bzt_csr.sv
