@@ -125,35 +125,38 @@ module bzt_csr
   // APB front end
   // ---------------------------------------------------------------------------
 
-  // Take the transfer into registers in the setup cycle, check it in the
-  // first access cycle and answer in the second. The manager holds the bus
-  // until pready_o, so the copies equal the bus. A transfer starts on psel_i
-  // alone, so that one whose setup fell in reset still completes.
-  logic                check_q;
-  logic                check_d;
-  logic                ready_q;
-  logic                ready_d;
-  logic                sample;
-  logic                write_q;
-  logic                write_d;
-  logic [ApbAddrW-1:0] addr_q;
-  logic [ApbAddrW-1:0] addr_d;
-  logic [ApbDataW-1:0] wdata_q;
-  logic [ApbDataW-1:0] wdata_d;
-  logic [ApbStrbW-1:0] strb_q;
-  logic [ApbStrbW-1:0] strb_d;
+  logic                check;
+  logic                write;
+  logic [ApbAddrW-1:0] addr;
+  logic [ApbDataW-1:0] wdata;
+  logic                bad_strobe;
+  logic                accept;
+  logic [ApbDataW-1:0] read_data;
+  logic                refuse_access;
 
-  assign sample  = psel_i && !check_q && !ready_q;
-  assign check_d = sample;
-  assign ready_d = check_q;
-  assign write_d = sample ? pwrite_i : write_q;
-  assign addr_d  = sample ? {paddr_i[ApbAddrW-1:2], 2'b00} : addr_q;
-  assign wdata_d = sample ? pwdata_i : wdata_q;
-  assign strb_d  = sample ? pstrb_i : strb_q;
-
-  // Protection is not checked
-  logic unused_prot;
-  assign unused_prot = ^pprot_i;
+  // Check the transfer in the first access cycle, answer in the second
+  bzt_apb_port u_apb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .psel_i          (psel_i),
+      .penable_i       (penable_i),
+      .pwrite_i        (pwrite_i),
+      .paddr_i         (paddr_i),
+      .pwdata_i        (pwdata_i),
+      .pstrb_i         (pstrb_i),
+      .pprot_i         (pprot_i),
+      .pready_o        (pready_o),
+      .prdata_o        (prdata_o),
+      .pslverr_o       (pslverr_o),
+      .check_o         (check),
+      .write_o         (write),
+      .addr_o          (addr),
+      .wdata_o         (wdata),
+      .partial_strobe_o(bad_strobe),
+      .accept_o        (accept),
+      .rdata_i         (read_data),
+      .refuse_i        (refuse_access)
+  );
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -165,10 +168,10 @@ module bzt_csr
   table_t                table_sel;
   logic   [ApbAddrW-1:0] table_reg;
 
-  assign table_rel = addr_q - RegTableBase;
+  assign table_rel = addr - RegTableBase;
 
-  assign in_global = addr_q < RegTenantBase;
-  assign in_table  = (addr_q >= RegTableBase) && (table_rel < ApbAddrW'(NumTables * TableStride));
+  assign in_global = addr < RegTenantBase;
+  assign in_table  = (addr >= RegTableBase) && (table_rel < ApbAddrW'(NumTables * TableStride));
 
   assign table_sel = table_rel[TableRegW+:TableW];
   assign table_reg = ApbAddrW'(table_rel[TableRegW-1:0]);
@@ -198,14 +201,14 @@ module bzt_csr
   logic         [NumTables-1:0] table_onehot;
 
   always_comb begin
-    global_sel.id           = in_global && (addr_q == RegId);
-    global_sel.block_config = in_global && (addr_q == RegConfig);
-    global_sel.maint_cmd    = in_global && (addr_q == RegMaintCmd);
-    global_sel.maint_status = in_global && (addr_q == RegMaintStatus);
-    global_sel.err_status   = in_global && (addr_q == RegErrStatus);
-    global_sel.err_row      = in_global && (addr_q == RegErrKey);
-    global_sel.err_count    = in_global && (addr_q == RegErrCount);
-    global_sel.poison_clear = in_global && (addr_q == RegPoisonClear);
+    global_sel.id           = in_global && (addr == RegId);
+    global_sel.block_config = in_global && (addr == RegConfig);
+    global_sel.maint_cmd    = in_global && (addr == RegMaintCmd);
+    global_sel.maint_status = in_global && (addr == RegMaintStatus);
+    global_sel.err_status   = in_global && (addr == RegErrStatus);
+    global_sel.err_row      = in_global && (addr == RegErrKey);
+    global_sel.err_count    = in_global && (addr == RegErrCount);
+    global_sel.poison_clear = in_global && (addr == RegPoisonClear);
 
     table_field.ctrl        = table_reg == RegTableCtrl;
     table_field.base_lo     = table_reg == RegTableBaseLo;
@@ -233,10 +236,8 @@ module bzt_csr
   poison_clear_t                                     poison_mark_d;
   poison_clear_t                                     poison_clear_q;
   poison_clear_t                                     poison_clear_d;
-  logic           [   ApbDataW-1:0]                  rdata_q;
-  logic           [   ApbDataW-1:0]                  rdata_d;
-  logic                                              slverr_q;
-  logic                                              slverr_d;
+  logic                                              accepted_q;
+  logic                                              accepted_d;
   logic                                              refuse_q;
   logic                                              refuse_d;
   logic           [MaintPlaces-1:0]                  clear_pending_q;
@@ -257,7 +258,7 @@ module bzt_csr
   logic           [MaintPlaces-1:0]                  place_busy;
   logic                                              cmd_refused;
 
-  assign cmd_reg = maint_cmd_reg_t'(wdata_q);
+  assign cmd_reg = maint_cmd_reg_t'(wdata);
 
   // Find the place: the table's current owner, the tenant, or all
   always_comb begin
@@ -298,7 +299,7 @@ module bzt_csr
   logic              [MaintPlaces-1:0] lift_ready;
   logic              [MaintPlaces-1:0] lift_pick;
 
-  assign poison_reg = poison_clear_reg_t'(wdata_q);
+  assign poison_reg = poison_clear_reg_t'(wdata);
 
   // Find the place: the table's current owner, or all
   always_comb begin
@@ -334,12 +335,11 @@ module bzt_csr
   // ---------------------------------------------------------------------------
 
   logic                             write_to_ro;
-  logic                             bad_strobe;
   logic                             maint_write;
   logic                             clear_write;
+  logic                             place_refused;
   logic              [ApbDataW-1:0] read_global;
   logic              [ApbDataW-1:0] read_table;
-  logic              [ApbDataW-1:0] read_data;
   logic              [ApbDataW-1:0] tenants_rdata;
   logic              [ApbDataW-1:0] events_rdata;
   descriptor_t                      desc_view;
@@ -403,18 +403,13 @@ module bzt_csr
   // Refuse writes to read-only registers, partial strobes and busy places
   assign write_to_ro = global_sel.id || global_sel.block_config || global_sel.maint_status ||
       global_sel.err_status || global_sel.err_row || global_sel.err_count;
-  assign bad_strobe = strb_q != '1;
   assign maint_write = global_sel.maint_cmd;
   assign clear_write = global_sel.poison_clear;
 
-  assign rdata_d = (check_q && !write_q) ? read_data : '0;
-  assign refuse_d = check_q && write_q && !bad_strobe &&
-      ((maint_write && cmd_refused) || (clear_write && clear_refused));
-  assign slverr_d = (check_q && write_q && (bad_strobe || write_to_ro)) || refuse_d;
-
-  assign pready_o = ready_q;
-  assign prdata_o = rdata_q;
-  assign pslverr_o = slverr_q;
+  assign place_refused = (maint_write && cmd_refused) || (clear_write && clear_refused);
+  assign refuse_access = write_to_ro || place_refused;
+  assign refuse_d = check && write && !bad_strobe && place_refused;
+  assign accepted_d = accept;
 
   // ---------------------------------------------------------------------------
   // Answer cycle: writes and hardware updates
@@ -426,13 +421,13 @@ module bzt_csr
   table_base_hi_reg_t write_table_base_hi;
   table_rows_reg_t    write_table_rows;
 
-  assign write_fire = ready_q && write_q && !slverr_q;
+  assign write_fire = accepted_q;
 
   // View the write data in each layout
-  assign write_table_ctrl = wdata_q;
-  assign write_table_base_lo = wdata_q;
-  assign write_table_base_hi = wdata_q;
-  assign write_table_rows = wdata_q;
+  assign write_table_ctrl = wdata;
+  assign write_table_base_lo = wdata;
+  assign write_table_base_hi = wdata;
+  assign write_table_rows = wdata;
 
   // Reserved bits of written values are dropped
   logic unused_reserved;
@@ -449,9 +444,9 @@ module bzt_csr
   ) u_tenants (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .addr_i      (addr_q),
+      .addr_i      (addr),
       .write_i     (write_fire),
-      .wdata_i     (wdata_q),
+      .wdata_i     (wdata),
       .rdata_o     (tenants_rdata),
       .tenant_cfg_o(tenant_cfg_o)
   );
@@ -464,9 +459,9 @@ module bzt_csr
   ) u_events (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .addr_i         (addr_q),
+      .addr_i         (addr),
       .write_i        (write_fire),
-      .wdata_i        (wdata_q),
+      .wdata_i        (wdata),
       .rdata_o        (events_rdata),
       .ctr_inc_i      (ctr_inc_i),
       .err_i          (err_i),
@@ -505,7 +500,7 @@ module bzt_csr
       maint_cmd_d.tenant = cmd_tenant;
       claim_d[0] = cmd_place;
     end
-    if (ready_q && refuse_q && (refused_q != '1)) begin
+    if (refuse_q && (refused_q != '1)) begin
       refused_d = refused_q + RefusedW'(1);
     end
 
@@ -552,14 +547,7 @@ module bzt_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check_q  <= 1'b0;
-      ready_q  <= 1'b0;
-      write_q  <= 1'b0;
-      addr_q   <= '0;
-      wdata_q  <= '0;
-      strb_q   <= '0;
-      rdata_q  <= '0;
-      slverr_q <= 1'b0;
+      accepted_q <= 1'b0;
       refuse_q <= 1'b0;
       for (int table_index = 0; table_index < int'(NumTables); table_index++) begin
         desc_q[table_index] <= '0;
@@ -573,14 +561,7 @@ module bzt_csr
       clear_table_q <= '0;
       lift_q <= '0;
     end else begin
-      check_q <= check_d;
-      ready_q <= ready_d;
-      write_q <= write_d;
-      addr_q <= addr_d;
-      wdata_q <= wdata_d;
-      strb_q <= strb_d;
-      rdata_q <= rdata_d;
-      slverr_q <= slverr_d;
+      accepted_q <= accepted_d;
       refuse_q <= refuse_d;
       desc_q <= desc_d;
       refused_q <= refused_d;
@@ -606,23 +587,6 @@ module bzt_csr
   `BZT_ASSERT_INIT(TenantsInRange, (NumTenants > 0) && (NumTenants <= MaxTenants))
   `BZT_ASSERT_INIT(SetsInRange, (NumSets > 1) && (NumSets <= MaxSets))
   `BZT_ASSERT_INIT(ErrSourcesInRange, NumErrSources > 0)
-
-  // Check the manager's side of the handshake
-  `BZT_ASSERT(ApbSetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i)
-  `BZT_ASSERT(ApbHeldUntilReady, psel_i && penable_i && !pready_o |=> psel_i && penable_i)
-  `BZT_ASSERT(ApbStableInTransfer, psel_i && !(penable_i && pready_o) |=> $stable(paddr_i)
-                                   && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i))
-
-  // Check the slave's side
-  `BZT_ASSERT(ApbOneWaitState, psel_i && !penable_i |=> !pready_o ##1 pready_o)
-  `BZT_ASSERT(ApbReadyInAccess, pready_o |-> psel_i && penable_i)
-  `BZT_ASSERT(ApbErrorWithReady, pslverr_o |-> pready_o)
-  `BZT_ASSERT(ApbReadDataIdle, !pready_o |-> prdata_o == '0)
-
-  // Keep the registered transfer equal to the bus while it runs
-  `BZT_ASSERT(ApbAddressHeld, check_q || ready_q |-> addr_q[ApbAddrW-1:2] == paddr_i[ApbAddrW-1:2])
-  `BZT_ASSERT(ApbWriteHeld, check_q || ready_q |-> write_q == pwrite_i)
-  `BZT_ASSERT(ApbDataHeld, check_q || ready_q |-> (wdata_q == pwdata_i) && (strb_q == pstrb_i))
 
   // Let one register bank drive the read data at a time
   `BZT_ASSERT_ONEHOT0(OneReadSource, {|tenants_rdata, |events_rdata, in_global && |read_global,
