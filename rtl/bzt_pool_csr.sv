@@ -137,41 +137,39 @@ module bzt_pool_csr
   // APB front end
   // ---------------------------------------------------------------------------
 
-  // Capture the bus every cycle. The captured setup cycle marks the wait
-  // cycle, in which the access is decided; pready_o rises in the next.
-  logic                psel_q;
-  logic                penable_q;
-  logic                pwrite_q;
-  logic [ApbAddrW-1:0] paddr_q;
-  logic [ApbDataW-1:0] pwdata_q;
-  logic [ApbStrbW-1:0] pstrb_q;
+  // Decide the access in its first access cycle, the wait cycle; pready_o
+  // rises in the next
   logic                wait_cycle;
+  logic                pwrite_q;
   logic [ApbAddrW-1:0] addr;
+  logic [ApbDataW-1:0] pwdata_q;
+  logic                bad_strobe;
+  logic                write_fire;
+  logic [ApbDataW-1:0] read_data;
+  logic                refuse_access;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      psel_q    <= 1'b0;
-      penable_q <= 1'b0;
-      pwrite_q  <= 1'b0;
-      paddr_q   <= '0;
-      pwdata_q  <= '0;
-      pstrb_q   <= '0;
-    end else begin
-      psel_q    <= psel_i;
-      penable_q <= penable_i;
-      pwrite_q  <= pwrite_i;
-      paddr_q   <= paddr_i;
-      pwdata_q  <= pwdata_i;
-      pstrb_q   <= pstrb_i;
-    end
-  end
-
-  assign wait_cycle = psel_q && !penable_q;
-  assign addr = {paddr_q[ApbAddrW-1:2], 2'b00};
-
-  // Protection is not checked
-  logic unused_prot;
-  assign unused_prot = ^pprot_i;
+  bzt_apb_port u_apb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .psel_i          (psel_i),
+      .penable_i       (penable_i),
+      .pwrite_i        (pwrite_i),
+      .paddr_i         (paddr_i),
+      .pwdata_i        (pwdata_i),
+      .pstrb_i         (pstrb_i),
+      .pprot_i         (pprot_i),
+      .pready_o        (pready_o),
+      .prdata_o        (prdata_o),
+      .pslverr_o       (pslverr_o),
+      .check_o         (wait_cycle),
+      .write_o         (pwrite_q),
+      .addr_o          (addr),
+      .wdata_o         (pwdata_q),
+      .partial_strobe_o(bad_strobe),
+      .accept_o        (write_fire),
+      .rdata_i         (read_data),
+      .refuse_i        (refuse_access)
+  );
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -221,12 +219,6 @@ module bzt_pool_csr
   // State
   // ---------------------------------------------------------------------------
 
-  logic                                                ready_q;
-  logic                                                ready_d;
-  logic            [       ApbDataW-1:0]               rdata_q;
-  logic            [       ApbDataW-1:0]               rdata_d;
-  logic                                                slverr_q;
-  logic                                                slverr_d;
   logic                                                enable_q;
   logic                                                enable_d;
   tenant_t                                             tenant_q;
@@ -256,11 +248,8 @@ module bzt_pool_csr
   status_reg_t                                         status_value;
   err_status_reg_t                                     err_status_value;
   tenant_reg_t                                         write_tenant;
-  logic            [       ApbDataW-1:0]               read_data;
-  logic                                                bad_strobe;
   logic                                                write_to_ro;
   logic                                                tenant_refused;
-  logic                                                write_fire;
   logic                                                access_write;
 
   always_comb begin
@@ -312,16 +301,12 @@ module bzt_pool_csr
   // write unless the engine is idle and the tenant exists
   assign write_tenant = tenant_reg_t'(pwdata_q);
   assign access_write = wait_cycle && pwrite_q;
-  assign bad_strobe = pstrb_q != '1;
   assign write_to_ro = sel.id || sel.block_config || sel.status || sel.err_status ||
       sel.err_row || sel.err_bag || sel.err_count;
   assign tenant_refused = sel.tenant &&
       (!status_i.idle || (32'(write_tenant.tenant) >= NumTenants));
 
-  assign ready_d = wait_cycle;
-  assign rdata_d = (wait_cycle && !pwrite_q) ? read_data : '0;
-  assign slverr_d = access_write && (bad_strobe || write_to_ro || tenant_refused);
-  assign write_fire = access_write && !slverr_d;
+  assign refuse_access = write_to_ro || tenant_refused;
 
   // Reserved bits of written values are dropped
   logic unused_reserved;
@@ -416,9 +401,6 @@ module bzt_pool_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q <= 1'b0;
-      rdata_q <= '0;
-      slverr_q <= 1'b0;
       enable_q <= 1'b0;
       tenant_q <= '0;
       format_q <= '0;
@@ -430,9 +412,6 @@ module bzt_pool_csr
       err_count_q <= '0;
       counter_q <= '0;
     end else begin
-      ready_q <= ready_d;
-      rdata_q <= rdata_d;
-      slverr_q <= slverr_d;
       enable_q <= enable_d;
       tenant_q <= tenant_d;
       format_q <= format_d;
@@ -446,9 +425,6 @@ module bzt_pool_csr
     end
   end
 
-  assign pready_o = ready_q;
-  assign prdata_o = rdata_q;
-  assign pslverr_o = slverr_q;
   assign irq_o = irq_q;
   assign enable_o = enable_q;
   assign format_o = format_q;
@@ -464,24 +440,6 @@ module bzt_pool_csr
   `BZT_ASSERT_INIT(ReqCreditsInRange, (ReqCredits > 0) && (ReqCredits <= 255))
   `BZT_ASSERT_INIT(PayCreditsInRange, PayCredits <= 15)
   `BZT_ASSERT_INIT(FormatRegsFit, FormatRegs * ApbDataW == NumTables)
-
-  // Check the manager's side of the handshake
-  `BZT_ASSERT(ApbSetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i)
-  `BZT_ASSERT(ApbHeldUntilReady, psel_i && penable_i && !pready_o |=> psel_i && penable_i)
-  `BZT_ASSERT(ApbStableInTransfer, psel_i && !(penable_i && pready_o) |=> $stable(paddr_i)
-                                   && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i))
-
-  // Check the slave's side
-  `BZT_ASSERT(ApbOneWaitState, psel_i && !penable_i |=> !pready_o ##1 pready_o)
-  `BZT_ASSERT(ApbReadyInAccess, pready_o |-> psel_i && penable_i)
-  `BZT_ASSERT(ApbErrorWithReady, pslverr_o |-> pready_o)
-  `BZT_ASSERT(ApbReadDataIdle, !pready_o |-> prdata_o == '0)
-  `BZT_ASSERT(ApbNoReadError, pready_o && !pwrite_i |-> !pslverr_o)
-
-  // Keep the captured transfer equal to the bus while it is decided
-  `BZT_ASSERT(
-      ApbCaptureHeld,
-      wait_cycle |-> psel_i && penable_i && (pwrite_q == pwrite_i) && (paddr_q == paddr_i) && (pwdata_q == pwdata_i))
 
   // Check the error links: one event a link, each with its own codes
   `BZT_ASSERT(
