@@ -162,41 +162,39 @@ module bzt_ada_csr
   // APB front end
   // ---------------------------------------------------------------------------
 
-  // Capture the bus every cycle. The captured setup cycle marks the wait
-  // cycle, in which the access is decided; pready_o rises in the next.
-  logic                psel_q;
-  logic                penable_q;
-  logic                pwrite_q;
-  logic [ApbAddrW-1:0] paddr_q;
-  logic [ApbDataW-1:0] pwdata_q;
-  logic [ApbStrbW-1:0] pstrb_q;
+  // Decide the access in its first access cycle, the wait cycle; pready_o
+  // rises in the next
   logic                wait_cycle;
+  logic                pwrite_q;
   logic [ApbAddrW-1:0] addr;
+  logic [ApbDataW-1:0] pwdata_q;
+  logic                bad_strobe;
+  logic                write_fire;
+  logic [ApbDataW-1:0] read_data;
+  logic                refuse_access;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      psel_q    <= 1'b0;
-      penable_q <= 1'b0;
-      pwrite_q  <= 1'b0;
-      paddr_q   <= '0;
-      pwdata_q  <= '0;
-      pstrb_q   <= '0;
-    end else begin
-      psel_q    <= psel_i;
-      penable_q <= penable_i;
-      pwrite_q  <= pwrite_i;
-      paddr_q   <= paddr_i;
-      pwdata_q  <= pwdata_i;
-      pstrb_q   <= pstrb_i;
-    end
-  end
-
-  assign wait_cycle = psel_q && !penable_q;
-  assign addr = {paddr_q[ApbAddrW-1:2], 2'b00};
-
-  // Protection is not checked
-  logic unused_prot;
-  assign unused_prot = ^pprot_i;
+  bzt_apb_port u_apb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .psel_i          (psel_i),
+      .penable_i       (penable_i),
+      .pwrite_i        (pwrite_i),
+      .paddr_i         (paddr_i),
+      .pwdata_i        (pwdata_i),
+      .pstrb_i         (pstrb_i),
+      .pprot_i         (pprot_i),
+      .pready_o        (pready_o),
+      .prdata_o        (prdata_o),
+      .pslverr_o       (pslverr_o),
+      .check_o         (wait_cycle),
+      .write_o         (pwrite_q),
+      .addr_o          (addr),
+      .wdata_o         (pwdata_q),
+      .partial_strobe_o(bad_strobe),
+      .accept_o        (write_fire),
+      .rdata_i         (read_data),
+      .refuse_i        (refuse_access)
+  );
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -277,12 +275,6 @@ module bzt_ada_csr
   // State
   // ---------------------------------------------------------------------------
 
-  logic                                                 ready_q;
-  logic                                                 ready_d;
-  logic              [      ApbDataW-1:0]               rdata_q;
-  logic              [      ApbDataW-1:0]               rdata_d;
-  logic                                                 slverr_q;
-  logic                                                 slverr_d;
   logic                                                 enable_q;
   logic                                                 enable_d;
   tenant_t                                              tenant_q;
@@ -335,7 +327,6 @@ module bzt_ada_csr
   err_status_reg_t                                      err_status_value;
   state_status_reg_t                                    state_status_value;
   ada_table_cfg_t                                       table_value;
-  logic              [      ApbDataW-1:0]               read_data;
   logic                                                 idle;
 
   assign idle = intake_idle_i && rsp_idle_i && issue_status_i.idle;
@@ -414,10 +405,8 @@ module bzt_ada_csr
   logic                          cmd_refused;
   logic                          cmd_fence;
   logic                          tenant_refused;
-  logic                          bad_strobe;
   logic                          write_to_ro;
   logic                          access_write;
-  logic                          write_fire;
 
   assign write_tenant = tenant_reg_t'(pwdata_q);
   assign write_cmd = state_cmd_reg_t'(pwdata_q);
@@ -446,15 +435,10 @@ module bzt_ada_csr
   // Refuse partial strobes at any address, read-only registers, and the
   // checks above
   assign access_write = wait_cycle && pwrite_q;
-  assign bad_strobe = pstrb_q != '1;
   assign write_to_ro = sel.id || sel.block_config || sel.status || sel.err_status ||
       sel.err_row || sel.err_count || sel.state_rdata || sel.state_status;
 
-  assign ready_d = wait_cycle;
-  assign rdata_d = (wait_cycle && !pwrite_q) ? read_data : '0;
-  assign slverr_d = access_write &&
-      (bad_strobe || write_to_ro || tenant_refused || region_refused || cmd_refused);
-  assign write_fire = access_write && !slverr_d;
+  assign refuse_access = write_to_ro || tenant_refused || region_refused || cmd_refused;
 
   // Reserved bits of written values are dropped
   logic unused_reserved;
@@ -624,9 +608,6 @@ module bzt_ada_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q <= 1'b0;
-      rdata_q <= '0;
-      slverr_q <= 1'b0;
       enable_q <= 1'b0;
       tenant_q <= '0;
       lr_q <= '0;
@@ -649,9 +630,6 @@ module bzt_ada_csr
       fence_q <= 1'b0;
       cmd_q <= '0;
     end else begin
-      ready_q <= ready_d;
-      rdata_q <= rdata_d;
-      slverr_q <= slverr_d;
       enable_q <= enable_d;
       tenant_q <= tenant_d;
       lr_q <= lr_d;
@@ -676,9 +654,6 @@ module bzt_ada_csr
     end
   end
 
-  assign pready_o = ready_q;
-  assign prdata_o = rdata_q;
-  assign pslverr_o = slverr_q;
   assign irq_o = irq_q;
   assign enable_o = enable_q;
   assign tenant_o = tenant_q;
@@ -698,26 +673,6 @@ module bzt_ada_csr
   `BZT_ASSERT_INIT(StateRowsInRange, (StateRows > 1) && (StateRows <= MaxStateRows))
   `BZT_ASSERT_INIT(StateRowsPowerOfTwo, (StateRows & (StateRows - 1)) == 0)
   `BZT_ASSERT_INIT(TableWindowAligned, (32'(AdaRegTableBase) % (NumTables * AdaTableStride)) == 0)
-
-  // Check the manager's side of the handshake: one access at a time
-  `BZT_ASSERT(ApbSetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i)
-  `BZT_ASSERT(ApbHeldUntilReady, psel_i && penable_i && !pready_o |=> psel_i && penable_i)
-  `BZT_ASSERT(ApbStableInTransfer, psel_i && !(penable_i && pready_o) |=> $stable(paddr_i)
-                                   && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i))
-
-  // Check the slave's side
-  `BZT_ASSERT(ApbOneWaitState, psel_i && !penable_i |=> !pready_o ##1 pready_o)
-  `BZT_ASSERT(ApbReadyInAccess, pready_o |-> psel_i && penable_i)
-  `BZT_ASSERT(ApbReadyOneCycle, pready_o |=> !pready_o)
-  `BZT_ASSERT(ApbErrorWithReady, pslverr_o |-> pready_o)
-  `BZT_ASSERT(ApbReadDataIdle, !pready_o |-> prdata_o == '0)
-  `BZT_ASSERT(ApbNoReadError, pready_o && !pwrite_i |-> !pslverr_o)
-  `BZT_ASSERT(ApbStrobeError, pready_o && pwrite_i && (pstrb_i != '1) |-> pslverr_o)
-
-  // Keep the captured transfer equal to the bus while it is decided
-  `BZT_ASSERT(
-      ApbCaptureHeld,
-      wait_cycle |-> psel_i && penable_i && (pwrite_q == pwrite_i) && (paddr_q == paddr_i) && (pwdata_q == pwdata_i))
 
   // Check the error links: one event a link, each with its own codes
   `BZT_ASSERT(ReqErrCodes,
