@@ -643,8 +643,8 @@ Csr
      - from state: ``logic``
      - one corrected word used
 
-Csr captures the APB inputs every cycle and answers each access in its wait
-cycle. Read data, ``PSLVERR``, the tenant check, the region check and the
+Csr takes each transfer into registers in its setup cycle through the
+shared APB port (``bzt_apb_port``), and answers it in its wait cycle. Read data, ``PSLVERR``, the tenant check, the region check and the
 state command check come from the state in that cycle, and a write takes
 effect at its end. The table registers are decoded from address bits 11:10
 and 3:0, with bits 9:4 as the table, so each check reads one table's

@@ -1288,9 +1288,11 @@ Csr
      - from dataarr
      - corrected words this cycle
 
-Csr holds the register map of the interface specification. It takes the
-address, direction, write data and strobes of a transfer into registers in
-the setup cycle, so no APB input reaches its state. In the first access
+Csr holds the register map of the interface specification. Its APB port
+(``bzt_apb_port``, shared with the register files of the pooling and
+Adagrad engines) takes the address, direction, write data and strobes of a
+transfer into registers in the setup cycle, so no APB input reaches its
+state. In the first access
 cycle it computes the read data, ``PSLVERR`` and any refusal from those
 registers into the output flops, and in the second it raises ``pready_o``
 and makes the write. A place counts as busy for two cycles after its command

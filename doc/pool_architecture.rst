@@ -515,9 +515,10 @@ Csr
      - from out: ``logic``
      - one bag sent, and whether its status was not OKAY
 
-Csr captures the APB inputs every cycle and answers each access in its wait
-cycle: read data, ``PSLVERR`` and the tenant check come from the state in
-that cycle, and a write takes effect at its end. ``tenant_hold_o`` keeps
+Csr takes each transfer into registers in its setup cycle through the
+shared APB port (``bzt_apb_port``), and answers it in its wait cycle: read
+data, ``PSLVERR`` and the tenant check come from the state in that cycle,
+and a write takes effect at its end. ``tenant_hold_o`` keeps
 issue from taking an entry in the wait cycle of a ``TENANT`` write, so
 ``status_i.idle``, which includes every allocation decided in the cycle
 before, cannot go stale while the write is decided. Csr zeroes the fields
