@@ -126,7 +126,7 @@ module bzt_apb_port
   // Keep ready and error low in reset. The first edge of a reset is skipped,
   // because a reset held from time zero has no falling edge and the flops
   // clear only at that clock edge.
-  `BZT_ASSERT(ApbQuietInReset, !rst_ni && $past(!rst_ni) |-> !pready_o && !pslverr_o, clk_i, 1'b1)
+  `BZT_ASSERT(ApbQuietInReset, !rst_ni ##1 !rst_ni |-> !pready_o && !pslverr_o, clk_i, 1'b1)
 
   // Keep the registered transfer equal to the bus while it runs
   `BZT_ASSERT(ApbAddressHeld, check_q || ready_q |-> addr_q[ApbAddrW-1:2] == paddr_i[ApbAddrW-1:2])
