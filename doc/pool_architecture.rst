@@ -505,8 +505,8 @@ Csr
    * - ``grad_rows_i``
      - from cmd: ``logic [GradRowCountW-1:0]``
      - gradient rows buffered
-   * - ``cmd_err_i``, ``rsp_err_i``, ``row_err_i``
-     - from cmd and rob: ``pool_err_evt_t``
+   * - ``cmd_err_i``, ``rsp_err_i``, ``row_err_i``, ``credit_err_i``
+     - from cmd, rob and issue: ``pool_err_evt_t``
      - error events, at most one on each link a cycle
    * - ``ctr_row_i``, ``ctr_update_i``, ``ctr_stall_i``
      - from issue: ``logic``
@@ -615,10 +615,16 @@ Issue
    * - ``ctr_row_o``, ``ctr_update_o``, ``ctr_stall_o``
      - to csr: ``logic``
      - lookup or update accepted on the row port, stall cycle
+   * - ``credit_err_o``
+     - to csr: ``pool_err_evt_t``, from a register
+     - ``CREDIT_SURPLUS`` event, the cycle after a surplus return
 
 Issue selects the bits of the engine's tenant from ``req_credit_i`` and
 ``pay_credit_i`` after their input registers, and counts each from its start
-value without passing it. ``pay_tready_i`` drives the payload slice and,
+value without passing it. A return that finds its count at the start value,
+in a cycle in which no entry taken spends a credit of its kind, is a
+surplus: the count holds, and a register raises ``credit_err_o`` in the next
+cycle, once for a cycle with either surplus or both. ``pay_tready_i`` drives the payload slice and,
 through one gate, the flop that returns a reserved place. In the inference
 top issue has no payload queue, no payload credits and no gradient links,
 and every non-empty entry it takes is a lookup.

@@ -433,8 +433,10 @@ each request. Every cycle in which ``req_credit_i`` is high at the engine's
 tenant returns one credit. Payload credits work the same way on
 ``pay_credit_i``, and an update is presented only while the engine also
 holds a payload credit, which it spends with the update. The row server must
-never return more credits than were spent. The engine checks this with an
-assertion in simulation, and its counts never rise above their start values.
+never return more credits than were spent. A pulse that returns a credit
+never spent leaves its count at the start value and is logged as
+``CREDIT_SURPLUS`` (section Errors), so the counts never rise above their
+start values.
 
 The engine grants one response credit with every request, as a pulse on
 ``rsp_credit_o`` in the first cycle in which the request is presented. The
@@ -693,9 +695,9 @@ Errors
    * - Any write with strobes other than ``4'hF``, at any address, listed or
        not (``TENANT`` included), or a write to a read-only register
      - ``PSLVERR``, no effect, not logged
-   * - More credits returned than spent
-     - the count stays at its start value. Checked by an assertion in
-       simulation only
+   * - Credit pulse at the engine's tenant that returns a credit never
+       spent
+     - the count stays at its start value, logged as ``CREDIT_SURPLUS``
 
 A dropped response leaves the state of every slot as it was, so a slot that
 was waiting for a response still waits. The cache never sends such a
@@ -703,6 +705,18 @@ response, so a dropped response means the engine and the row server
 disagree, and unless a correct response to the waiting slot follows, the
 ring stops at that slot until both are reset. Every error event adds one to
 ``ERR_COUNT`` and sets ``IRQ_STATUS[0]``.
+
+The engine counts a pulse on ``req_credit_i`` or ``pay_credit_i`` in the
+cycle after it. If the count of that kind (``STATUS`` request or payload
+credits) is then at its start value, and no entry spends a credit of that
+kind in that cycle, the pulse returns a credit that was never spent. An entry
+spends its credits when it takes its slot, before its request is presented,
+so while the engine is idle and accepts no entry every pulse at its tenant is
+such a pulse. The count stays at its start value. A cycle with a surplus
+pulse on either input or on both is one ``CREDIT_SURPLUS`` event. A surplus
+pulse in cycle P is in the log, ``ERR_COUNT``, ``IRQ_STATUS`` and ``irq_o``
+from cycle P + 3. The engine and the row server no longer agree on the
+credits, so reset both.
 
 Error log
 ~~~~~~~~~
@@ -776,6 +790,11 @@ R + 3 or later returns it.
      - 4
      - none
      - ``TENANT`` write refused
+   * - 10
+     - ``CREDIT_SURPLUS``
+     - 5 (lowest)
+     - none
+     - request credit, payload credit or both returned never spent
 
 At most one event of each priority occurs in a cycle.
 
@@ -828,8 +847,9 @@ cycle. An access in the first cycle has the outcome below.
      - a pulse of another tenant is ignored. A pulse at the engine's own
        tenant returns a credit that was never spent, because the row server
        is reset with the engine, so it is a row-server error (section
-       Errors, more credits returned than spent): the count stays at its
-       start value and the simulation assertion fires
+       Errors): the count stays at its start value, and one
+       ``CREDIT_SURPLUS`` event for the pulses of that cycle is in the log
+       from the fourth cycle
    * - APB
      - a setup cycle is served as usual
 

@@ -106,6 +106,7 @@ module bzt_pool_core
   logic                              slot_free;
   pool_err_evt_t                     rsp_err;
   pool_err_evt_t                     row_err;
+  pool_err_evt_t                     credit_err;
   pool_drain_t                       drain;
   pool_result_t                      result;
   logic                              out_free;
@@ -146,6 +147,7 @@ module bzt_pool_core
       .cmd_err_i    (cmd_err),
       .rsp_err_i    (rsp_err),
       .row_err_i    (row_err),
+      .credit_err_i (credit_err),
       .ctr_row_i    (ctr_row),
       .ctr_update_i (ctr_update),
       .ctr_stall_i  (ctr_stall),
@@ -206,6 +208,7 @@ module bzt_pool_core
       .ctr_row_o     (ctr_row),
       .ctr_update_o  (ctr_update),
       .ctr_stall_o   (ctr_stall),
+      .credit_err_o  (credit_err),
       .alloc_o       (alloc),
       .rec_block_i   (rec_block),
       .slot_free_i   (slot_free),

@@ -40,6 +40,7 @@ module bzt_pool_csr
     input pool_err_evt_t cmd_err_i,
     input pool_err_evt_t rsp_err_i,
     input pool_err_evt_t row_err_i,
+    input pool_err_evt_t credit_err_i,
 
     // Counter events
     input logic ctr_row_i,
@@ -53,7 +54,7 @@ module bzt_pool_csr
   `include "bzt_assert.svh"
 
   localparam int unsigned CounterW = 32;
-  localparam int unsigned NumErrSources = 4;
+  localparam int unsigned NumErrSources = 5;
   localparam int unsigned ErrCountW = $clog2(NumErrSources + 1);
   localparam int unsigned FormatRegs = NumTables / ApbDataW;
 
@@ -334,7 +335,7 @@ module bzt_pool_csr
   end
 
   // Sources in priority order, highest first
-  assign err_source = {tenant_err, cmd_err_i, row_err_i, rsp_err_i};
+  assign err_source = {credit_err_i, tenant_err, cmd_err_i, row_err_i, rsp_err_i};
   assign err_clear  = write_fire && sel.err_clear;
 
   // Configuration registers
@@ -450,6 +451,7 @@ module bzt_pool_csr
       rsp_err_i.valid |-> rsp_err_i.code inside {POOL_ERR_RSP_TAG, POOL_ERR_RSP_LENGTH, POOL_ERR_RSP_OPCODE})
   `BZT_ASSERT(RowErrCodes,
               row_err_i.valid |-> row_err_i.code inside {POOL_ERR_ROW_POISON, POOL_ERR_ROW_DECERR})
+  `BZT_ASSERT(CreditErrCodes, credit_err_i.valid |-> credit_err_i.code == POOL_ERR_CREDIT_SURPLUS)
 
   `BZT_ASSERT_ONEHOT0(OneRegSelected, {sel, counter_sel})
   `BZT_ASSERT(TenantExists, 32'(tenant_o) < NumTenants)

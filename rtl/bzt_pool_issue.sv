@@ -26,6 +26,7 @@ module bzt_pool_issue
     output logic         ctr_row_o,
     output logic         ctr_update_o,
     output logic         ctr_stall_o,
+    output pool_err_evt_t credit_err_o,
 
     // Rob
     output pool_alloc_t alloc_o,
@@ -223,6 +224,35 @@ module bzt_pool_issue
       idle_q      <= idle_d;
       ctr_stall_o <= stall_d;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Credit surplus
+  // ---------------------------------------------------------------------------
+
+  // A return that finds its count at the start value, with no take spending
+  // a credit of its kind in the same cycle, returns a credit that was never
+  // spent. The count holds, and one error event goes to csr from a register.
+  logic req_surplus;
+  logic pay_surplus;
+  logic surplus_q;
+
+  assign req_surplus = req_return && (req_credits_q == credit_t'(ReqCredits)) && !take_request;
+  assign pay_surplus = Training && pay_return && (pay_credits_q == credit_t'(PayCredits)) &&
+                       !take_update;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      surplus_q <= 1'b0;
+    end else begin
+      surplus_q <= req_surplus || pay_surplus;
+    end
+  end
+
+  always_comb begin
+    credit_err_o       = '0;
+    credit_err_o.valid = surplus_q;
+    credit_err_o.code  = POOL_ERR_CREDIT_SURPLUS;
   end
 
   always_comb begin
@@ -578,10 +608,11 @@ module bzt_pool_issue
   `BZT_ASSERT(SlotFreedWhileHeld, slot_free_i |-> (slots_q != '0) || take)
   `BZT_ASSERT(ReqCreditsBounded, req_credits_q <= credit_t'(ReqCredits))
   `BZT_ASSERT(PayCreditsBounded, pay_credits_q <= credit_t'(Training ? PayCredits : 0))
-  `BZT_ASSERT(ReqCreditNotSurplus,
-              req_return |-> (req_credits_q != credit_t'(ReqCredits)) || take_request)
-  `BZT_ASSERT(PayCreditNotSurplus,
-              pay_return |-> (pay_credits_q != credit_t'(PayCredits)) || take_update)
+  `BZT_ASSERT(ReqSurplusLogged, req_surplus |=> credit_err_o.valid)
+  `BZT_ASSERT(PaySurplusLogged, pay_surplus |=> credit_err_o.valid)
+  `BZT_ASSERT(SurplusOnlyLogged, credit_err_o.valid |-> $past(req_surplus || pay_surplus))
+  `BZT_ASSERT(ReqSurplusHeld, req_surplus |=> req_credits_q == credit_t'(ReqCredits))
+  `BZT_ASSERT(PaySurplusHeld, pay_surplus |=> pay_credits_q == credit_t'(PayCredits))
   `BZT_ASSERT(
       IdleMatchesCounts,
       idle_q == ((slots_q == '0) && (req_credits_q == credit_t'(ReqCredits)) && (!Training || (pay_credits_q == credit_t'(PayCredits)))))
@@ -614,6 +645,13 @@ module bzt_pool_issue
   `BZT_COVER(CloseDuringReads, take_close && !is_update && read_pending)
   `BZT_COVER(ReleasesBackToBack, release_q && release_d)
   `BZT_COVER(ReleaseOwed, owed_q)
+  `BZT_COVER(ReqCreditSurplus, req_surplus)
+  `BZT_COVER(PayCreditSurplus, pay_surplus)
+  `BZT_COVER(BothCreditsSurplus, req_surplus && pay_surplus)
+  `BZT_COVER(ReqReturnAtStartWithTake, req_return && (req_credits_q == credit_t'(ReqCredits))
+                                       && take_request)
+  `BZT_COVER(PayReturnAtStartWithTake, pay_return && (pay_credits_q == credit_t'(PayCredits))
+                                       && take_update)
 `endif
 
 endmodule

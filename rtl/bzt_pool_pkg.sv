@@ -222,16 +222,17 @@ package bzt_pool_pkg;
   localparam int unsigned PoolNumCounters = 6;
 
   typedef enum logic [3:0] {
-    POOL_ERR_NONE       = 4'd0,
-    POOL_ERR_ROW_POISON = 4'd1,
-    POOL_ERR_ROW_DECERR = 4'd2,
-    POOL_ERR_FORMAT     = 4'd3,
-    POOL_ERR_DIRECTION  = 4'd4,
-    POOL_ERR_BACKWARD   = 4'd5,
-    POOL_ERR_RSP_TAG    = 4'd6,
-    POOL_ERR_RSP_LENGTH = 4'd7,
-    POOL_ERR_RSP_OPCODE = 4'd8,
-    POOL_ERR_TENANT     = 4'd9
+    POOL_ERR_NONE           = 4'd0,
+    POOL_ERR_ROW_POISON     = 4'd1,
+    POOL_ERR_ROW_DECERR     = 4'd2,
+    POOL_ERR_FORMAT         = 4'd3,
+    POOL_ERR_DIRECTION      = 4'd4,
+    POOL_ERR_BACKWARD       = 4'd5,
+    POOL_ERR_RSP_TAG        = 4'd6,
+    POOL_ERR_RSP_LENGTH     = 4'd7,
+    POOL_ERR_RSP_OPCODE     = 4'd8,
+    POOL_ERR_TENANT         = 4'd9,
+    POOL_ERR_CREDIT_SURPLUS = 4'd10
   } pool_err_e;
 
   // Fields not named by the event's code are zero

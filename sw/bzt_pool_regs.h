@@ -97,15 +97,16 @@
 #define BZT_POOL_ERR_BAG_BAG_MASK          0x0000FFFFu
 
 /* Error codes in ERR_STATUS.CODE */
-#define BZT_POOL_ERR_ROW_POISON     1u
-#define BZT_POOL_ERR_ROW_DECERR     2u
-#define BZT_POOL_ERR_FORMAT         3u
-#define BZT_POOL_ERR_DIRECTION      4u
-#define BZT_POOL_ERR_BACKWARD       5u
-#define BZT_POOL_ERR_RSP_TAG        6u
-#define BZT_POOL_ERR_RSP_LENGTH     7u
-#define BZT_POOL_ERR_RSP_OPCODE     8u
-#define BZT_POOL_ERR_TENANT         9u
+#define BZT_POOL_ERR_ROW_POISON      1u
+#define BZT_POOL_ERR_ROW_DECERR      2u
+#define BZT_POOL_ERR_FORMAT          3u
+#define BZT_POOL_ERR_DIRECTION       4u
+#define BZT_POOL_ERR_BACKWARD        5u
+#define BZT_POOL_ERR_RSP_TAG         6u
+#define BZT_POOL_ERR_RSP_LENGTH      7u
+#define BZT_POOL_ERR_RSP_OPCODE      8u
+#define BZT_POOL_ERR_TENANT          9u
+#define BZT_POOL_ERR_CREDIT_SURPLUS 10u
 
 /* Index entry, 96 bits as three little-endian words on the index port */
 #define BZT_POOL_ENTRY_WORDS              3u

@@ -51,6 +51,7 @@ module tb_pool_csr #(
   pool_err_evt_t                     cmd_err = '0;
   pool_err_evt_t                     rsp_err = '0;
   pool_err_evt_t                     row_err = '0;
+  pool_err_evt_t                     credit_err = '0;
   logic          [     Counters-1:0] ctr = '0;
 
   bzt_pool_csr #(
@@ -82,6 +83,7 @@ module tb_pool_csr #(
       .cmd_err_i    (cmd_err),
       .rsp_err_i    (rsp_err),
       .row_err_i    (row_err),
+      .credit_err_i (credit_err),
       .ctr_row_i    (ctr[PCTR_ROWS]),
       .ctr_update_i (ctr[PCTR_UPDATES]),
       .ctr_stall_i  (ctr[PCTR_STALLS]),
@@ -349,7 +351,7 @@ module tb_pool_csr #(
   // Advance the model by the cycle that ends: the access decided in a wait
   // cycle, then its write, then the events of the cycle
   function automatic void model_step();
-    pool_err_evt_t        sources                        [4];
+    pool_err_evt_t        sources                        [5];
     bit                   tenant_event = 1'b0;
     bit                   clear_log = 1'b0;
     bit                   irq_clear = 1'b0;
@@ -407,6 +409,7 @@ module tb_pool_csr #(
     sources[3] = '0;
     sources[3].valid = tenant_event;
     sources[3].code = POOL_ERR_TENANT;
+    sources[4] = credit_err;
     if (clear_log) begin
       m_err_valid = 1'b0;
       m_err_overflow = 1'b0;
@@ -465,6 +468,7 @@ module tb_pool_csr #(
   pool_err_evt_t       hook_rsp = '0;
   pool_err_evt_t       hook_row = '0;
   pool_err_evt_t       hook_cmd = '0;
+  pool_err_evt_t       hook_credit = '0;
   bit            [5:0] hook_ctr = '0;
   bit                  hook_idle_set = 1'b0;
   bit                  hook_idle = 1'b0;
@@ -487,6 +491,7 @@ module tb_pool_csr #(
       rsp_err = hook_rsp;
       row_err = hook_row;
       cmd_err = hook_cmd;
+      credit_err = hook_credit;
       ctr = hook_ctr;
       if (hook_idle_set) status.idle = hook_idle;
     end
@@ -497,6 +502,7 @@ module tb_pool_csr #(
       rsp_err = '0;
       row_err = '0;
       cmd_err = '0;
+      credit_err = '0;
       ctr = '0;
       hook_on = 1'b0;
     end
@@ -571,7 +577,8 @@ module tb_pool_csr #(
     case (link)
       0: event_value.code = pool_err_e'(POOL_ERR_RSP_TAG + $urandom_range(2));
       1: event_value.code = pool_err_e'(POOL_ERR_ROW_POISON + $urandom_range(1));
-      default: event_value.code = pool_err_e'(POOL_ERR_FORMAT + $urandom_range(2));
+      2: event_value.code = pool_err_e'(POOL_ERR_FORMAT + $urandom_range(2));
+      default: event_value.code = POOL_ERR_CREDIT_SURPLUS;
     endcase
     return event_value;
   endfunction
@@ -592,6 +599,7 @@ module tb_pool_csr #(
       rsp_err = ($urandom_range(99) < p_err) ? random_event(0) : '0;
       row_err = ($urandom_range(99) < p_err) ? random_event(1) : '0;
       cmd_err = ($urandom_range(99) < p_err) ? random_event(2) : '0;
+      credit_err = ($urandom_range(99) < p_err) ? random_event(3) : '0;
       if ($urandom_range(99) < p_status) random_status();
     end
   end
@@ -603,6 +611,7 @@ module tb_pool_csr #(
     rsp_err = '0;
     row_err = '0;
     cmd_err = '0;
+    credit_err = '0;
   endtask
 
   function automatic void status_idle();
@@ -638,8 +647,8 @@ module tb_pool_csr #(
                   {"BZT_POOL_", fields[index].name, "_MASK"}), mask);
     end
     check_equal("header ID value", hdr("BZT_POOL_ID_VALUE"), 32'h425A_504C);
-    for (int code = 1; code <= 9; code++) begin
-      string names[9] = '{
+    for (int code = 1; code <= 10; code++) begin
+      string names[10] = '{
           "ROW_POISON",
           "ROW_DECERR",
           "FORMAT",
@@ -648,7 +657,8 @@ module tb_pool_csr #(
           "RSP_TAG",
           "RSP_LENGTH",
           "RSP_OPCODE",
-          "TENANT"
+          "TENANT",
+          "CREDIT_SURPLUS"
       };
       check_equal({"header code of ", names[code-1]}, hdr({"BZT_POOL_ERR_", names[code-1]}), code);
     end
@@ -848,7 +858,7 @@ module tb_pool_csr #(
     check_equal("irq_o after clear", irq, 1'b0);
 
     // One event of each code, fields it does not name read zero
-    for (int link = 0; link < 3; link++) begin
+    for (int link = 0; link < 4; link++) begin
       for (int repeat_index = 0; repeat_index < 3; repeat_index++) begin
         event_value = random_event(link);
         write_expect(reg_addr("ERR_CLEAR"), '0, 1'b0);
@@ -856,12 +866,14 @@ module tb_pool_csr #(
         case (link)
           0: rsp_err = event_value;
           1: row_err = event_value;
-          default: cmd_err = event_value;
+          2: cmd_err = event_value;
+          default: credit_err = event_value;
         endcase
         @(negedge clk);
         rsp_err = '0;
         row_err = '0;
         cmd_err = '0;
+        credit_err = '0;
         event_value = named_fields(event_value);
         read_expect(reg_addr("ERR_STATUS"),
                     32'h1 | (32'(event_value.code) << 4) |
@@ -884,6 +896,7 @@ module tb_pool_csr #(
     rsp_err = '0;
     row_err = '0;
     cmd_err = '0;
+    credit_err = '0;
     read_expect(reg_addr("ERR_STATUS"),
                 32'h3 | (32'(event_value.code) << 4) | (32'(event_value.tag) << 8));
     read_expect(reg_addr("ERR_COUNT"), 32'h3);
@@ -897,6 +910,7 @@ module tb_pool_csr #(
     @(negedge clk);
     row_err = '0;
     cmd_err = '0;
+    credit_err = '0;
     read_expect(reg_addr("ERR_STATUS"),
                 32'h3 | (32'(event_value.code) << 4) |
                 (32'(event_value.tag) << 8) | (32'(event_value.table_id) << 16));
@@ -915,6 +929,29 @@ module tb_pool_csr #(
     read_expect(reg_addr("ERR_STATUS"),
                 32'h3 | (32'(event_value.code) << 4) | (32'(event_value.table_id) << 16));
     read_expect(reg_addr("ERR_COUNT"), 32'h2);
+
+    // A refused tenant write with a credit surplus in its wait cycle: the
+    // tenant refusal wins, both count
+    write_expect(reg_addr("ERR_CLEAR"), '0, 1'b0);
+    status.idle = 1'b0;
+    hook_on = 1'b1;
+    hook_credit = random_event(3);
+    write_expect(reg_addr("TENANT"), 32'h1, 1'b1);
+    hook_credit = '0;
+    status_idle();
+    read_expect(reg_addr("ERR_STATUS"), 32'h3 | (32'(POOL_ERR_TENANT) << 4));
+    read_expect(reg_addr("ERR_COUNT"), 32'h2);
+
+    // A credit surplus alone: no fields, whatever the link carries
+    write_expect(reg_addr("ERR_CLEAR"), '0, 1'b0);
+    @(negedge clk);
+    credit_err = random_event(3);
+    @(negedge clk);
+    credit_err = '0;
+    read_expect(reg_addr("ERR_STATUS"), 32'h1 | (32'(POOL_ERR_CREDIT_SURPLUS) << 4));
+    read_expect(reg_addr("ERR_ROW"), 32'h0);
+    read_expect(reg_addr("ERR_BAG"), 32'h0);
+    read_expect(reg_addr("ERR_COUNT"), 32'h1);
 
     // A clear in the cycle of an event: the event is logged and counted
     hook_on = 1'b1;
@@ -944,6 +981,7 @@ module tb_pool_csr #(
     cmd_err = random_event(2);
     @(negedge clk);
     cmd_err = '0;
+    credit_err = '0;
     read_expect(reg_addr("IRQ_STATUS"), 32'h1);
     check_equal("irq_o while disabled", irq, 1'b0);
     write_expect(reg_addr("IRQ_ENABLE"), 32'h1, 1'b0);
@@ -1016,6 +1054,7 @@ module tb_pool_csr #(
       rsp_err = '0;
       row_err = '0;
       cmd_err = '0;
+      credit_err = '0;
       psel = 1'b0;
       penable = 1'b0;
       @(posedge clk);

@@ -29,6 +29,7 @@ module tb_pool_issue #(
   logic                           ctr_row;
   logic                           ctr_update;
   logic                           ctr_stall;
+  pool_err_evt_t                  credit_err;
   pool_alloc_t                    alloc;
   logic                           rec_block;
   logic                           slot_free;
@@ -71,6 +72,7 @@ module tb_pool_issue #(
       .ctr_row_o     (ctr_row),
       .ctr_update_o  (ctr_update),
       .ctr_stall_o   (ctr_stall),
+      .credit_err_o  (credit_err),
       .alloc_o       (alloc),
       .rec_block_i   (rec_block),
       .slot_free_i   (slot_free),
@@ -148,6 +150,8 @@ module tb_pool_issue #(
   bit          offer_entries;
   bit          plan_more;
   bit          quiet_credits;
+  int          surplus_rate;
+  bit          surplus_at_release;
 
   // Stimulus and expectations
   entry_plan_t entries                     [$];
@@ -164,6 +168,7 @@ module tb_pool_issue #(
   int          model_pay_credits;
   bit          req_return_q;
   bit          pay_return_q;
+  bit          surplus_expected_q;
   bit          take_prev;
   entry_plan_t take_prev_plan;
   bit          req_first_expected;
@@ -213,6 +218,10 @@ module tb_pool_issue #(
   int          req_credit_empty_cycles = 0;
   int          pay_credit_empty_cycles = 0;
   int          grad_waits = 0;
+  int          req_surplus_events = 0;
+  int          pay_surplus_events = 0;
+  int          both_surplus_events = 0;
+  int          returns_at_start_with_take = 0;
   int          resets = 0;
 
   function automatic void report_error(string text);
@@ -288,6 +297,16 @@ module tb_pool_issue #(
     int          releases_due;
 
     if (!rst_n) return;
+
+    // One credit surplus event after a cycle that counted an unspent credit
+    if (credit_err.valid !== surplus_expected_q) begin
+      report_error($sformatf("credit surplus event %b, expected %b", credit_err.valid,
+                             surplus_expected_q));
+    end else if (surplus_expected_q && (credit_err.code !== POOL_ERR_CREDIT_SURPLUS ||
+                                        credit_err.tag !== '0 || credit_err.table_id !== '0 ||
+                                        credit_err.row !== '0 || credit_err.bag_id !== '0)) begin
+      report_error($sformatf("credit surplus event with code %0d or fields set", credit_err.code));
+    end
 
     // Slot record of the entry taken in the cycle before
     if (alloc.valid !== take_prev) begin
@@ -445,6 +464,8 @@ module tb_pool_issue #(
     bit                    pay_accept;
     bit                    free_now;
     bit                    grad_take_ok;
+    bit                    req_surplus;
+    bit                    pay_surplus;
     logic [NumTenants-1:0] noise;
     logic [          95:0] junk;
     int                    delay;
@@ -482,6 +503,22 @@ module tb_pool_issue #(
     if (pay_returns.size() > 0 && pay_returns[0] <= cycle) begin
       void'(pay_returns.pop_front());
       pay_credit = pay_credit | tenant_bit(tenant);
+    end
+
+    // Credits never spent: pulses while a count is at its start value, and
+    // both pulses in the first cycle after a reset
+    if (surplus_rate != 0 && model_req_credits == ReqCredits &&
+        $urandom_range(99) < surplus_rate) begin
+      req_credit = req_credit | tenant_bit(tenant);
+    end
+    if (Training && surplus_rate != 0 && model_pay_credits == PayCredits &&
+        $urandom_range(99) < surplus_rate) begin
+      pay_credit = pay_credit | tenant_bit(tenant);
+    end
+    if (surplus_at_release && rst_n) begin
+      req_credit = req_credit | tenant_bit(tenant);
+      pay_credit = pay_credit | (Training ? tenant_bit(tenant) : '0);
+      surplus_at_release = 1'b0;
     end
 
     // Scaled beat of a read made ScaleLatency cycles ago
@@ -622,11 +659,24 @@ module tb_pool_issue #(
       scale_jobs[cycle] = '{beat: scale.beat, weight: scale.weight, format: scale.format};
     end
 
-    // Credit counts as the engine keeps them, from its input registers
+    // Credit counts as the engine keeps them, from its input registers. A
+    // return that finds its count at the start value, with no take of its
+    // kind, is a surplus: the count holds and one event follows.
+    req_surplus = req_return_q && (model_req_credits == ReqCredits) &&
+        !(take && cmd_plan.entry.kind != KIND_NONE);
+    pay_surplus = pay_return_q && (model_pay_credits == PayCredits) &&
+        !(take && cmd_plan.entry.kind == KIND_UPDATE);
+    if (req_surplus) req_surplus_events++;
+    if (pay_surplus) pay_surplus_events++;
+    if (req_surplus && pay_surplus) both_surplus_events++;
+    if (req_return_q && !req_surplus && model_req_credits == ReqCredits) begin
+      returns_at_start_with_take++;
+    end
+    surplus_expected_q = req_surplus || pay_surplus;
     if (take && cmd_plan.entry.kind != KIND_NONE) model_req_credits--;
     if (take && cmd_plan.entry.kind == KIND_UPDATE) model_pay_credits--;
-    if (req_return_q) model_req_credits++;
-    if (pay_return_q) model_pay_credits++;
+    if (req_return_q && !req_surplus) model_req_credits++;
+    if (pay_return_q && !pay_surplus) model_pay_credits++;
     req_return_q = rst_n && req_credit[tenant];
     pay_return_q = rst_n && Training && pay_credit[tenant];
     slots_held   = slots_held + int'(take) - int'(free_now && rst_n);
@@ -674,6 +724,7 @@ module tb_pool_issue #(
     offer_entries  = 1'b1;
     plan_more      = 1'b1;
     quiet_credits  = 1'b0;
+    surplus_rate   = 0;
   endtask
 
   task automatic run_phase(string label, int cycles);
@@ -747,6 +798,8 @@ module tb_pool_issue #(
     model_pay_credits   = Training ? PayCredits : 0;
     req_return_q        = 1'b0;
     pay_return_q        = 1'b0;
+    surplus_expected_q  = 1'b0;
+    surplus_at_release  = 1'b0;
     take_prev           = 1'b0;
     req_first_expected  = 1'b1;
     ctr_row_expected    = 1'b0;
@@ -849,13 +902,31 @@ module tb_pool_issue #(
       run_phase("after tenant write", PhaseCycles / 3);
     end
 
-    // Reset in mid-traffic, then traffic from the first cycle after it
+    // Credits never spent, returned while idle and under traffic
+    drain();
+    offer_entries = 1'b0;
+    surplus_rate  = 30;
+    run_phase("surplus credits while idle", PhaseCycles / 20);
+    offer_entries  = 1'b1;
+    entry_rate     = 100;
+    rec_block_rate = 0;
+    hold_rate      = 0;
+    req_ready_rate = 100;
+    req_return_max = 2;
+    pay_return_max = 2;
+    surplus_rate   = 10;
+    run_phase("surplus credits under traffic", PhaseCycles / 3);
+    set_defaults();
+
+    // Reset in mid-traffic, then traffic from the first cycle after it,
+    // with both credits returned unspent in that cycle
     $display("%s: reset in mid-traffic", Name);
     rst_n = 1'b0;
     #1;
     reset_models();
     repeat (2) step();
     rst_n = 1'b1;
+    surplus_at_release = 1'b1;
     resets++;
     run_phase("after reset", PhaseCycles);
 
@@ -872,6 +943,10 @@ module tb_pool_issue #(
           ));
     end
     if (tenant_changes != 3) report_error("tenant writes missing");
+    if (req_surplus_events == 0) report_error("no request credit surplus");
+    if (Training && pay_surplus_events == 0) report_error("no payload credit surplus");
+    if (Training && both_surplus_events == 0) report_error("no cycle with both surpluses");
+    if (returns_at_start_with_take == 0) report_error("no return at the start value with a take");
 
     $display("%s: %0d entries taken: %0d lookups, %0d updates, %0d without a request", Name, takes,
              lookups, updates, nones);
@@ -879,6 +954,9 @@ module tb_pool_issue #(
              releases, stalls);
     $display("%s: waits: ring full %0d, request credits %0d, payload credits %0d, gradient %0d",
              Name, ring_full_cycles, req_credit_empty_cycles, pay_credit_empty_cycles, grad_waits);
+    $display("%s: credit surplus cycles: request %0d, payload %0d, both %0d, spent at once %0d",
+             Name, req_surplus_events, pay_surplus_events, both_surplus_events,
+             returns_at_start_with_take);
     if (errors != 0) begin
       $error("%s: FAIL with %0d errors", Name, errors);
       $finish(1);
