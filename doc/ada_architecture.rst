@@ -322,9 +322,11 @@ Admission
 
 A request is checked in its input register, in the cycle after it is
 presented. It is refused with ``REQ_TENANT`` when its tenant is not
-``tenant_i``, and otherwise with ``NO_CREDIT`` when it was presented while
-``host_req_ready_o`` was low or when the intake queue holds
-``AdaIntakeDepth`` requests in that cycle. An admission in the same cycle
+``tenant_i``, and otherwise with ``NO_CREDIT`` when the intake queue holds
+``AdaIntakeDepth`` requests in that cycle. The input register is out of
+reset at the end of the first cycle after reset, so a request presented in
+that cycle is checked like any other, and ``host_req_ready_o`` is ``rst_ni``
+itself. An admission in the same cycle
 does not make room for it, because a host within its credits never needs it.
 The queue is a head register and a ring of ``AdaIntakeDepth`` - 1 entries
 behind it. The head's table is also held one-hot, so that the table's
@@ -921,5 +923,6 @@ owed count, the valid pipelines of every lane and of the rate unit, the
 fence, the counters, the error log and every register of the map. RAM
 contents, queue data and lane data are not reset. None is read before it is
 written, except the state store, whose contents the interface specification
-declares unknown after any reset. ``host_req_ready_o``, ``host_pay_tready_o``
-and ``row_rsp_tready_o`` are low in reset and in the first cycle after it.
+declares unknown after any reset. ``host_req_ready_o`` is low in reset only.
+``host_pay_tready_o`` and ``row_rsp_tready_o`` are low in reset and in the
+first cycle after it.

@@ -97,10 +97,10 @@ Host request
    * - ``host_req_ready_o``
      - out
      - 1
-     - low during reset and in the first cycle after it, high from then on.
-       A request is taken in a cycle in which valid and ready are both high.
-       A host with a ready input (the pooling engine) can be driven by it,
-       and a host of the cache can ignore it
+     - low during reset and high from the first cycle after it, as
+       ``rst_ni`` is. A request is taken in a cycle in which valid and ready
+       are both high. A host with a ready input (the pooling engine) can be
+       driven by it, and a host of the cache can ignore it
    * - ``host_req_tenant_i``
      - in
      - 3
@@ -416,9 +416,11 @@ the earliest three cycles after the cycle in which the request was presented.
 A request is refused, gets no response and is logged in these cases:
 
 * its tenant is not the one in ``TENANT`` (``REQ_TENANT``),
-* the intake queue holds 16 requests (``NO_CREDIT``),
-* it is presented in the first cycle after reset, while
-  ``host_req_ready_o`` is low (``NO_CREDIT``).
+* the intake queue holds 16 requests (``NO_CREDIT``).
+
+A request presented in the first cycle after reset is taken like any other,
+as the cache takes it. Its payload follows on the payload port from the
+second cycle, because ``host_pay_tready_o`` is still low in the first.
 
 The intake queue is counted in the cycle after the request is presented. It
 holds every request taken before whose credit pulse has not come by that
@@ -708,8 +710,7 @@ Nothing is dropped on backpressure. Each port stops as follows.
    * - Port
      - Stops when
    * - host request
-     - never, after the first cycle after reset. The host's credits keep the
-       intake queue from overflowing
+     - never. The host's credits keep the intake queue from overflowing
    * - host payload
      - never, after the first cycle after reset. The host's credits keep the
        buffer from overflowing
@@ -739,9 +740,11 @@ Registered boundary
 -------------------
 
 Every input port is captured in a register before any logic, and every
-output port is driven from a register. ``row_req_ready_i``,
-``row_pay_tready_i`` and ``host_rsp_tready_i`` drive only register slices,
-credit flops and counter event flops.
+output port but ``host_req_ready_o`` is driven from a register.
+``host_req_ready_o`` is ``rst_ni``, which the integrator releases from a
+synchronizer register, so that it is high in the first cycle after reset.
+``row_req_ready_i``, ``row_pay_tready_i`` and ``host_rsp_tready_i`` drive
+only register slices, credit flops and counter event flops.
 
 .. list-table:: Cycles added at the ports
    :header-rows: 1
@@ -788,8 +791,7 @@ Errors
        logged as ``STATE_POISON``
    * - Correctable state word
      - corrected value used and written back, ``ECC_CORRECTED`` incremented
-   * - Request of another tenant, request with the intake queue full or in
-       the first cycle after reset
+   * - Request of another tenant, or request with the intake queue full
      - refused, logged as ``REQ_TENANT`` or ``NO_CREDIT``
    * - Payload beat of another tenant
      - dropped, logged as ``PAY_TENANT``
@@ -871,7 +873,7 @@ host response path is full.
      - ``NO_CREDIT``
      - 1 (highest)
      - tag, table, row
-     - request refused for a full intake queue or in the first cycle
+     - request refused for a full intake queue
    * - 7
      - ``NO_PAY_CREDIT``
      - 2
@@ -927,7 +929,11 @@ After reset:
   Adagrad bit are clear.
 
 The first cycle after reset is the cycle that ends at the first rising edge
-of ``clk_i`` at which ``rst_ni`` is high.
+of ``clk_i`` at which ``rst_ni`` is high. The host request port, the credit
+inputs and the APB port take a transfer in that cycle, because the registers
+that capture them are out of reset at that edge. The host payload and row
+response ports take one from the second cycle, as the cache's payload port
+does.
 
 .. list-table:: Access in the first cycle after reset
    :header-rows: 1
@@ -935,8 +941,9 @@ of ``clk_i`` at which ``rst_ni`` is high.
    * - Port
      - Outcome
    * - host request
-     - not taken, because ``host_req_ready_o`` is low. Logged as
-       ``NO_CREDIT``
+     - taken, because ``host_req_ready_o`` is high. A request of the
+       engine's tenant, lookup or update, is served like any other, and the
+       payload of an update is the first payload row taken after reset
    * - host payload
      - not taken. ``host_pay_tready_o`` rises in the second cycle
    * - row response

@@ -359,14 +359,15 @@ module bzt_ada_core
   // Assertions
   // ---------------------------------------------------------------------------
 
-  // No port takes a transfer in reset or in the first cycle after it. Before
-  // the first reset edge of a simulation the outputs may be unknown, so the
+  // No port takes a transfer in reset. The host request port takes one from
+  // the first cycle after reset, the other ports from the second. Before the
+  // first reset edge of a simulation the outputs may be unknown, so the
   // checks in reset refuse a one only.
   `BZT_ASSERT(ReqReadyInReset, !rst_ni |-> host_req_ready_o !== 1'b1, clk_i, 1'b1)
   `BZT_ASSERT(PayReadyInReset, !rst_ni |-> host_pay_tready_o !== 1'b1, clk_i, 1'b1)
   `BZT_ASSERT(RspReadyInReset, !rst_ni |-> row_rsp_tready_o !== 1'b1, clk_i, 1'b1)
   `BZT_ASSERT(ApbReadyInReset, !rst_ni |-> pready_o !== 1'b1, clk_i, 1'b1)
-  `BZT_ASSERT(ReqReadyAfterReset, $rose(rst_ni) |-> !host_req_ready_o, clk_i, 1'b1)
+  `BZT_ASSERT(ReqReadyAfterReset, $rose(rst_ni) |-> host_req_ready_o, clk_i, 1'b1)
   `BZT_ASSERT(PayReadyAfterReset, $rose(rst_ni) |-> !host_pay_tready_o, clk_i, 1'b1)
   `BZT_ASSERT(RspReadyAfterReset, $rose(rst_ni) |-> !row_rsp_tready_o, clk_i, 1'b1)
 

@@ -92,23 +92,15 @@ module bzt_ada_intake
   // Request input register
   // ---------------------------------------------------------------------------
 
-  // Capture every request, also one presented while the ready output is still
-  // low, so that it can be refused and logged
-  logic          req_ready_q;
   logic          in_valid_q;
-  logic          in_early_q;
   tenant_t       in_tenant_q;
   intake_entry_t in_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_ready_q <= 1'b0;
-      in_valid_q  <= 1'b0;
-      in_early_q  <= 1'b0;
+      in_valid_q <= 1'b0;
     end else begin
-      req_ready_q <= 1'b1;
-      in_valid_q  <= host_req_valid_i;
-      in_early_q  <= !req_ready_q;
+      in_valid_q <= host_req_valid_i;
     end
   end
 
@@ -124,7 +116,11 @@ module bzt_ada_intake
     end
   end
 
-  assign host_req_ready_o = req_ready_q;
+  // Drive the ready from the reset itself, because the input register takes
+  // a request from the first cycle after reset, as the cache does, and a
+  // registered ready could only rise one cycle later. The reset comes from
+  // the integrator's synchronizer, so the port still starts at a register.
+  assign host_req_ready_o = rst_ni;
 
   // ---------------------------------------------------------------------------
   // Intake queue
@@ -155,7 +151,7 @@ module bzt_ada_intake
 
   assign in_own = (in_tenant_q == tenant_i);
   assign queue_full = (count_q == QueueCountW'(AdaIntakeDepth));
-  assign accept = in_valid_q && in_own && !in_early_q && !queue_full;
+  assign accept = in_valid_q && in_own && !queue_full;
 
   assign body_empty = (body_count_q == '0);
   assign head_load = admit || !head_valid_q;
@@ -451,11 +447,12 @@ module bzt_ada_intake
   `BZT_ASSERT(GradReadPhase,
               grad_rd_i.valid |-> (phase_q == frame_phase_t'(ScaleReadPhase + 32'(grad_rd_i.beat))))
 
-  // Ready outputs rise in the second cycle after reset and stay high, and a
-  // request presented before is refused
-  `BZT_ASSERT(EarlyRequestRefused, (in_valid_q && !$past(req_ready_q)) |-> !accept)
-  `BZT_ASSERT(ReadyStays, $past(host_req_ready_o) |-> host_req_ready_o)
-  `BZT_ASSERT(ReadiesTogether, host_req_ready_o == host_pay_tready_o)
+  // The request port takes a request from the first cycle after reset, the
+  // payload port from the second
+  `BZT_ASSERT(ReqReadyOutOfReset, host_req_ready_o)
+  `BZT_ASSERT(ReadyStays, $past(host_pay_tready_o) |-> host_pay_tready_o)
+  `BZT_ASSERT(PayReadyAfterReq, host_pay_tready_o |-> $past(host_req_ready_o))
+  `BZT_ASSERT(FirstRequestTaken, (in_valid_q && !$past(host_pay_tready_o) && in_own) |-> accept)
 
   `BZT_ASSERT_KNOWN(ReqValidKnown, host_req_valid_i)
   `BZT_ASSERT_KNOWN(PayValidKnown, host_pay_tvalid_i)
@@ -503,6 +500,7 @@ module bzt_ada_intake
   `BZT_COVER(LookupBehindLookup, flight_o.valid && admit)
   `BZT_COVER(QueueFull, queue_full)
   `BZT_COVER(RequestRefused, in_valid_q && !accept)
+  `BZT_COVER(FirstCycleRequest, in_valid_q && !$past(host_pay_tready_o))
   `BZT_COVER(FenceHoldsUpdate, head_valid && head_update && fence_block && enable_i)
   `BZT_COVER(RangeAdmitted, admit_err_o.valid)
 

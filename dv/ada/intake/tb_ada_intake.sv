@@ -253,6 +253,8 @@ module tb_ada_intake;
   int           stat_extra_rows_kept = 0;
   int           stat_first_cycle_requests = 0;
   int           stat_first_cycle_beats = 0;
+  int           stat_first_cycle_taken = 0;
+  int           stat_first_cycle_updates = 0;
   int           stat_resets = 0;
   int           stat_tenant_changes = 0;
   int           stat_stalls = 0;
@@ -475,11 +477,6 @@ module tb_ada_intake;
 
     if (phase !== frame_phase_t'(cycle - first_cycle)) begin
       fail($sformatf("phase_o %0d, expected %0d", phase, frame_phase_t'(cycle - first_cycle)));
-    end
-    if (host_req_ready !== (cycle != first_cycle)) begin
-      fail($sformatf(
-           "host_req_ready_o %b in the cycle %0d after reset", host_req_ready, cycle - first_cycle
-           ));
     end
     if (host_pay_tready !== (cycle != first_cycle)) begin
       fail($sformatf(
@@ -810,10 +807,14 @@ module tb_ada_intake;
     nx_req_err_valid = 1'b0;
     if (reg_req_valid) begin
       own = (reg_req_tenant == tenant);
-      accept = own && !reg_req_early && (m_queue.size() + 32'(admit_now) < AdaIntakeDepth);
+      accept = own && (m_queue.size() + 32'(admit_now) < AdaIntakeDepth);
       if (accept) begin
         m_queue.push_back(reg_req);
         if (reg_req_source == SRC_EXTRA) stat_extra_taken++;
+        if (reg_req_early) begin
+          stat_first_cycle_taken++;
+          if (reg_req.opcode == OP_UPDATE) stat_first_cycle_updates++;
+        end
       end else begin
         nx_req_err_valid = 1'b1;
         nx_req_err = '{
@@ -953,13 +954,13 @@ module tb_ada_intake;
       enable = enable_next;
       tenant = tenant_next;
       if (cycle == first_cycle) begin
-        // Access the ports in the first cycle after reset
+        // Access the ports in the first cycle after reset. The request port
+        // takes a request of the host's own, update or lookup, within its
+        // credits.
         host_req_valid = 1'b0;
         host_pay_tvalid = 1'b0;
         reg_req_source_next = SRC_JUNK;
-        if (chance(50)) begin
-          present_request(chance(80) ? tenant : other_tenant(), random_request(1'b0));
-        end
+        if (chance(70)) drive_requests();
         drive_payload();
         flight_pop = 1'b0;
         release_row = 1'b0;
@@ -977,6 +978,15 @@ module tb_ada_intake;
 
   initial begin
     #1 rst_n = 1'b0;
+  end
+
+  // The request ready follows the reset, so check it at the clock edge, where
+  // the first cycle after reset has settled
+  always @(posedge clk) begin
+    if (rst_n && !in_reset && host_req_ready !== 1'b1) begin
+      fail($sformatf("host_req_ready_o %b in the cycle %0d after reset", host_req_ready,
+                     cycle - first_cycle));
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -1156,6 +1166,8 @@ module tb_ada_intake;
              stat_extra_rows_kept);
     $display("%s: %0d requests and %0d beats in the first cycle after reset", Name,
              stat_first_cycle_requests, stat_first_cycle_beats);
+    $display("%s: %0d requests taken in the first cycle after reset, %0d of them updates", Name,
+             stat_first_cycle_taken, stat_first_cycle_updates);
     $display("%s: %0d stall cycles, %0d with the flight queue full, %0d without a place", Name,
              stat_stalls, stat_flight_full, stat_places_out);
     $display("%s: %0d cycles with the buffer full, %0d updates held by a fence", Name,
@@ -1173,6 +1185,8 @@ module tb_ada_intake;
     check_reached("rows beyond credits kept", stat_extra_rows_kept);
     check_reached("requests in the first cycle after reset", stat_first_cycle_requests);
     check_reached("beats in the first cycle after reset", stat_first_cycle_beats);
+    check_reached("requests taken in the first cycle after reset", stat_first_cycle_taken);
+    check_reached("updates taken in the first cycle after reset", stat_first_cycle_updates);
     check_reached("resets in traffic", stat_resets);
     check_reached("tenant changes", stat_tenant_changes);
     check_reached("full flight queue", stat_flight_full);
