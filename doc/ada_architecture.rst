@@ -520,6 +520,14 @@ enters the payload slice in the next cycle, so it leaves the port no earlier
 than two cycles after the request's handshake. The beats of one payload
 follow in order, one a cycle while the slice has room.
 
+Issue keeps an 8-bit upstream response credit count for every tenant, each
+counting the registered pulses of its own bit of ``host_rsp_credit_i`` and
+saturating at ``AdaRspCreditMax``. A send or an own response spends from the
+count of ``tenant_i`` only. Beside each count sits a registered flag that
+the count is not zero, formed from the old count, the grant and the spend
+rather than from the new count, and the send decision reads only the flag
+of ``tenant_i`` through a one-bit select.
+
 When the entry at the claim pointer is an own entry, issue waits until it is
 at the head of the payload queue and the payload slice is empty, and for
 ``drained_i``, ``own_ready_i`` and an upstream response credit. It then
@@ -844,8 +852,8 @@ Issue
        response
    * - ``tenant_i``
      - from csr: ``tenant_t``
-     - tenant of the downstream ports and of the credit bits. A change of it
-       clears the upstream response credits held
+     - tenant of the downstream ports and of the credit bits, and the
+       tenant whose upstream response credits are spent
    * - ``issue_status_o``
      - to csr: ``ada_issue_status_t``
      - idle when the flight queue, the payload queue and both port slices
@@ -918,8 +926,8 @@ Reset
 
 ``rst_ni`` resets every control register: the frame counter, queue pointers
 and counts, the buffer ring, places, credit counts (downstream to
-``ReqCredits`` and ``PayCredits``, upstream response credits to zero), the
-owed count, the valid pipelines of every lane and of the rate unit, the
+``ReqCredits`` and ``PayCredits``, every tenant's upstream response credits
+to zero), the owed count, the valid pipelines of every lane and of the rate unit, the
 fence, the counters, the error log and every register of the map. RAM
 contents, queue data and lane data are not reset. None is read before it is
 written, except the state store, whose contents the interface specification

@@ -202,8 +202,8 @@ Host response
    * - ``host_rsp_credit_i``
      - in
      - ``NumTenants``
-     - one pulse grants one response credit. Only the bit of the engine's
-       tenant is counted
+     - one pulse grants one response credit to the tenant of its bit. Every
+       bit is counted (section Requests and credits)
 
 Row request
 ~~~~~~~~~~~
@@ -440,13 +440,16 @@ The rows are counted in the cycle after the handshake of that first beat. A
 row is held there if its first beat was taken before and its payload credit
 pulse has not come by that cycle.
 
-Response credits start at zero after reset. A pulse on ``host_rsp_credit_i``
-at the engine's tenant grants one. The engine counts the grant in the cycle
-after the pulse, and the count saturates at 255. Each request forwarded
-downstream and each response of the engine's own spends one. A ``TENANT``
-write that is taken and changes the tenant clears the count, because those
-credits were granted for the old tenant. A write of the same tenant keeps
-it.
+The engine keeps one response credit count for each tenant, as the cache
+does, because a host can grant credits for a tenant before ``TENANT`` names
+it. Each count is zero after reset. A pulse on bit t of
+``host_rsp_credit_i`` grants one credit to tenant t, whatever the tenant in
+``TENANT``. The engine counts the grant in the cycle after the pulse, and
+each count saturates at 255. Each request forwarded downstream and each
+response of the engine's own spends one credit of the tenant in ``TENANT``,
+and the counts of the other tenants never change but by grants. A ``TENANT``
+write clears no count, so after a switch from tenant a to tenant b and back,
+tenant a holds the credits it held before, plus any granted meanwhile.
 
 Responses to the host
 ~~~~~~~~~~~~~~~~~~~~~
@@ -922,8 +925,8 @@ sends updates of Adagrad tables.
 After reset:
 
 * the engine holds ``ReqCredits`` request credits and ``PayCredits`` payload
-  credits downstream and no upstream response credit, and the host holds 16
-  request and 8 payload credits,
+  credits downstream and no upstream response credit of any tenant, and the
+  host holds 16 request and 8 payload credits,
 * every queue and the pipeline are empty, and no response is owed,
 * every register holds its reset value, so ``CTRL.enable`` and every table's
   Adagrad bit are clear.
@@ -1010,7 +1013,7 @@ read zero.
      - 0x00081001 at the default credits
      - [0] idle, [1] fence, [15:8] downstream request credits held, [19:16]
        downstream payload credits held, [31:24] upstream response credits
-       held
+       held by the tenant in ``TENANT``
    * - 0x020
      - ``LR``
      - RW

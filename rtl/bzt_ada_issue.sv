@@ -111,34 +111,25 @@ module bzt_ada_issue
   logic        [NumTenants-1:0] req_credit_q;
   logic        [NumTenants-1:0] pay_credit_q;
   logic        [NumTenants-1:0] rsp_grant_q;
-  tenant_t                      tenant_q;
   tenant_idx_t                  tenant_idx;
   logic                         req_return;
   logic                         pay_return;
-  logic                         rsp_grant;
-  logic                         tenant_change;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_credit_q <= '0;
       pay_credit_q <= '0;
       rsp_grant_q  <= '0;
-      tenant_q     <= '0;
     end else begin
       req_credit_q <= row_req_credit_i;
       pay_credit_q <= row_pay_credit_i;
       rsp_grant_q  <= host_rsp_credit_i;
-      tenant_q     <= tenant_i;
     end
   end
 
-  assign tenant_idx    = tenant_idx_t'(tenant_i);
-  assign req_return    = req_credit_q[tenant_idx];
-  assign pay_return    = pay_credit_q[tenant_idx];
-  assign rsp_grant     = rsp_grant_q[tenant_idx];
-
-  // Upstream response credits were granted for the old tenant
-  assign tenant_change = (tenant_q != tenant_i);
+  assign tenant_idx = tenant_idx_t'(tenant_i);
+  assign req_return = req_credit_q[tenant_idx];
+  assign pay_return = pay_credit_q[tenant_idx];
 
   // ---------------------------------------------------------------------------
   // Flight queue
@@ -348,7 +339,8 @@ module bzt_ada_issue
 
   credit_t req_credits_d, req_credits_q;
   credit_t pay_credits_d, pay_credits_q;
-  credit_t rsp_credits_d, rsp_credits_q;
+  credit_t rsp_credits_q;
+  logic rsp_held;
   logic is_lookup;
   logic is_update;
   logic req_room;
@@ -359,7 +351,7 @@ module bzt_ada_issue
 
   assign is_lookup = head_valid_q && (head_q.kind == ADA_KIND_LOOKUP);
   assign is_update = head_valid_q && (head_q.kind != ADA_KIND_LOOKUP);
-  assign req_ok = (req_credits_q != '0) && (rsp_credits_q != '0) && req_room;
+  assign req_ok = (req_credits_q != '0) && rsp_held && req_room;
 
   // A forwarded update needs its first beat queued. An answered update
   // waits until its own entry is at the queue's head and the port slice
@@ -370,7 +362,7 @@ module bzt_ada_issue
                        !claim_own;
   assign send = send_lookup || send_update;
   assign own_take = is_update && (fifo_count_q != '0) && head_own && pay_slice_empty &&
-                    drained_i && own_ready_i && !own_q && (rsp_credits_q != '0);
+                    drained_i && own_ready_i && !own_q && rsp_held;
   assign pop = send || own_take;
 
   // ---------------------------------------------------------------------------
@@ -462,29 +454,63 @@ module bzt_ada_issue
       pay_credits_d = pay_credits_q - credit_t'(!pay_return);
     end
 
-    rsp_credits_d = rsp_credits_q;
-    if (rsp_grant && (rsp_credits_q != credit_t'(AdaRspCreditMax))) begin
-      rsp_credits_d = rsp_credits_q + 1'b1;
-    end
-    if (rsp_spend) begin
-      rsp_credits_d = rsp_credits_q - credit_t'(!rsp_grant);
-    end
-    if (tenant_change) begin
-      rsp_credits_d = '0;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_credits_q <= credit_t'(ReqCredits);
       pay_credits_q <= credit_t'(PayCredits);
-      rsp_credits_q <= '0;
     end else begin
       req_credits_q <= req_credits_d;
       pay_credits_q <= pay_credits_d;
-      rsp_credits_q <= rsp_credits_d;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Response credits, one count per tenant
+  // ---------------------------------------------------------------------------
+
+  // Every bit of the credit input counts for its own tenant, and only the
+  // tenant served spends, so credits granted before a TENANT write are kept.
+  // Each tenant also keeps a registered nonzero flag, so that the send
+  // decision reads one bit through the tenant select instead of a count.
+  credit_t [NumTenants-1:0] rsp_counts_d;
+  credit_t [NumTenants-1:0] rsp_counts_q;
+  logic    [NumTenants-1:0] rsp_nonzero_d;
+  logic    [NumTenants-1:0] rsp_nonzero_q;
+  logic    [NumTenants-1:0] rsp_spend_bit;
+
+  assign rsp_spend_bit = rsp_spend ? tenant_bit(tenant_i) : '0;
+
+  for (genvar tenant = 0; tenant < NumTenants; tenant++) begin : g_rsp_count
+    always_comb begin
+      rsp_counts_d[tenant] = rsp_counts_q[tenant];
+      if (rsp_grant_q[tenant] && (rsp_counts_q[tenant] != credit_t'(AdaRspCreditMax))) begin
+        rsp_counts_d[tenant] = rsp_counts_q[tenant] + 1'b1;
+      end
+      if (rsp_spend_bit[tenant]) begin
+        rsp_counts_d[tenant] = rsp_counts_q[tenant] - credit_t'(!rsp_grant_q[tenant]);
+      end
+    end
+
+    // Form the flag from the old count, without waiting for the decrement
+    assign rsp_nonzero_d[tenant] = rsp_grant_q[tenant] ||
+        (rsp_counts_q[tenant] > credit_t'(1)) ||
+        ((rsp_counts_q[tenant] == credit_t'(1)) && !rsp_spend_bit[tenant]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_counts_q  <= '0;
+      rsp_nonzero_q <= '0;
+    end else begin
+      rsp_counts_q  <= rsp_counts_d;
+      rsp_nonzero_q <= rsp_nonzero_d;
+    end
+  end
+
+  assign rsp_held      = rsp_nonzero_q[tenant_idx];
+  assign rsp_credits_q = rsp_counts_q[tenant_idx];
 
   // ---------------------------------------------------------------------------
   // Links to intake, scale, rsp and csr
@@ -558,8 +584,10 @@ module bzt_ada_issue
   logic    [ModelW-1:0] updates_accepted_q;
   logic    [ModelW-1:0] payloads_started_q;
   beat_t                port_next_q;
-  logic    [ModelW-1:0] received_q;
-  logic    [ModelW-1:0] spent_q;
+  logic    [ModelW-1:0] tenant_received_q [NumTenants];
+  logic    [ModelW-1:0] tenant_spent_q    [NumTenants];
+  tenant_t              tenant_q;
+  logic                 tenant_change;
   logic    [ModelW-1:0] sent_q;
   logic    [ModelW-1:0] granted_q;
   logic    [ModelW-1:0] slice_beats;
@@ -571,6 +599,7 @@ module bzt_ada_issue
   assign pay_accept  = row_pay_tvalid_o && row_pay_tready_i;
   assign slice_beats = ModelW'(row_pay_tvalid_o) + ModelW'(!pay_room);
   assign unit_ready  = (units_q != '0);
+  assign tenant_change = (tenant_q != tenant_i);
 
   always_comb begin
     claim_beat   = '0;
@@ -588,8 +617,7 @@ module bzt_ada_issue
       updates_accepted_q <= '0;
       payloads_started_q <= '0;
       port_next_q        <= '0;
-      received_q         <= '0;
-      spent_q            <= '0;
+      tenant_q           <= '0;
       sent_q             <= '0;
       granted_q          <= '0;
     end else begin
@@ -602,15 +630,25 @@ module bzt_ada_issue
         port_next_q <= port_next_q + 1'b1;
         payloads_started_q <= payloads_started_q + ModelW'(port_next_q == '0);
       end
-      if (tenant_change) begin
-        received_q <= spent_q + ModelW'(rsp_spend);
-      end else begin
-        received_q <= received_q + ModelW'(rsp_grant && (rsp_spend ||
-                                                          (rsp_credits_q != credit_t'(AdaRspCreditMax))));
-      end
-      spent_q   <= spent_q + ModelW'(rsp_spend);
+      tenant_q  <= tenant_i;
       sent_q    <= sent_q + ModelW'(send);
       granted_q <= granted_q + ModelW'(row_rsp_credit_o != '0);
+    end
+  end
+
+  // Credits received and spent by each tenant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int tenant = 0; tenant < NumTenants; tenant++) begin
+        tenant_received_q[tenant] <= '0;
+        tenant_spent_q[tenant]    <= '0;
+      end
+    end else begin
+      for (int tenant = 0; tenant < NumTenants; tenant++) begin
+        tenant_received_q[tenant] <= tenant_received_q[tenant] + ModelW'(rsp_grant_q[tenant] && (
+            rsp_spend_bit[tenant] || (rsp_counts_q[tenant] != credit_t'(AdaRspCreditMax))));
+        tenant_spent_q[tenant] <= tenant_spent_q[tenant] + ModelW'(rsp_spend_bit[tenant]);
+      end
     end
   end
 
@@ -688,7 +726,15 @@ module bzt_ada_issue
 
   // Response credits: each one granted downstream pays for a request that
   // spent one received from upstream
-  `BZT_ASSERT(RspCreditsFromReceived, ModelW'(rsp_credits_q) + spent_q == received_q)
+  for (genvar tenant = 0; tenant < NumTenants; tenant++) begin : g_rsp_rules
+    `BZT_ASSERT(RspCreditsFromReceived,
+                ModelW'(rsp_counts_q[tenant]) + tenant_spent_q[tenant] == tenant_received_q[tenant])
+    `BZT_ASSERT(RspNonzeroMatchesCount, rsp_nonzero_q[tenant] == (rsp_counts_q[tenant] != '0))
+    `BZT_ASSERT(RspCreditsInRange, 32'(rsp_counts_q[tenant]) <= AdaRspCreditMax)
+    `BZT_ASSERT(RspSpendOwnTenant, rsp_spend_bit[tenant] |-> (tenant_idx_t'(tenant) == tenant_idx))
+    `BZT_COVER(RspCountsSaturated, rsp_counts_q[tenant] == credit_t'(AdaRspCreditMax))
+    `BZT_COVER(RspGrantedToOther, rsp_grant_q[tenant] && (tenant_idx_t'(tenant) != tenant_idx))
+  end
   `BZT_ASSERT(GrantsFromSends, granted_q <= sent_q)
   `BZT_ASSERT(GrantAfterAccept, (row_rsp_credit_o != '0) |-> $past(req_accept))
   `BZT_ASSERT(RspCreditTenantOnly, (row_rsp_credit_o & ~tenant_bit(tenant_i)) == '0)
@@ -724,6 +770,7 @@ module bzt_ada_issue
   `BZT_COVER(RspCreditsOut, head_valid_q && (rsp_credits_q == '0))
   `BZT_COVER(PayCreditsOut, is_update && (pay_credits_q == '0))
   `BZT_COVER(TenantChange, tenant_change)
+  `BZT_COVER(TenantChangeWithCredits, tenant_change && (rsp_credits_q != '0))
 `endif
 
 endmodule

@@ -295,6 +295,8 @@ module tb_ada_issue;
   int          model_req;
   int          model_pay;
   int          model_rsp;
+  int          model_rsp_held          [NumTenants];
+  logic        [NumTenants-1:0] grant_bits [2];
   bit          req_pulse               [      2];
   bit          pay_pulse               [      2];
   bit          grant_pulse             [      2];
@@ -321,6 +323,8 @@ module tb_ada_issue;
   int          host_beats;
   int          resets;
   int          tenant_changes;
+  int          tenant_changes_with_credits;
+  int          tenant_returns_with_credits;
   int          flight_full_cycles;
   int          places_full_cycles;
   int          req_credit_out_cycles;
@@ -503,13 +507,15 @@ module tb_ada_issue;
     if (send_update) model_pay--;
     else if (pay_pulse[1] && model_pay != int'(PayCredits)) model_pay++;
     if (send_update && pay_pulse[1]) model_pay++;
-    if (tenant_before[1] != tenant_before[0]) begin
-      model_rsp = 0;
-    end else begin
-      if (spend) model_rsp--;
-      else if (grant_pulse[1] && model_rsp != int'(AdaRspCreditMax)) model_rsp++;
-      if (spend && grant_pulse[1]) model_rsp++;
+    // Every tenant counts its own grants, and only the tenant served spends
+    for (int other = 0; other < NumTenants; other++) begin
+      if (spend && tenant_t'(other) == tenant) model_rsp_held[other]--;
+      else if (grant_bits[1][other] && model_rsp_held[other] != int'(AdaRspCreditMax))
+        model_rsp_held[other]++;
+      if (spend && tenant_t'(other) == tenant && grant_bits[1][other]) model_rsp_held[other]++;
+      if (model_rsp_held[other] < 0) report_error($sformatf("tenant %0d response credits below zero", other));
     end
+    model_rsp = model_rsp_held[tenant_before[0]];
 
     if (int'(issue_status.req_credits) != model_req || int'(issue_status.pay_credits) != model_pay ||
         int'(issue_status.rsp_credits) != model_rsp) begin
@@ -1175,6 +1181,8 @@ module tb_ada_issue;
     pay_pulse[0]     = rst_n && row_pay_credit[tenant];
     grant_pulse[1]   = grant_pulse[0];
     grant_pulse[0]   = rst_n && host_rsp_credit[tenant];
+    grant_bits[1]    = grant_bits[0];
+    grant_bits[0]    = rst_n ? host_rsp_credit : '0;
     tenant_before[1] = tenant_before[0];
     tenant_before[0] = tenant;
 
@@ -1278,6 +1286,7 @@ module tb_ada_issue;
 
   // Change the tenant while the units are idle, as csr allows it
   task automatic change_tenant();
+    tenant_t previous;
     drain();
     offer_flights   = 1'b0;
     noise_credits   = 1'b0;
@@ -1286,15 +1295,23 @@ module tb_ada_issue;
     // Let a response of another tenant leave, which may carry the new tenant
     for (int index = 0; index < DrainLimit && server_beats.size() > 0; index++) step();
     repeat (4) step();
+    previous = tenant;
     tenant = tenant_t'((int'(tenant) + 1 + $urandom_range(NumTenants - 2)) % NumTenants);
     tenant_changes++;
+    if (model_rsp_held[tenant] > 0) tenant_changes_with_credits++;
     repeat (3) step();
-    if (issue_status.rsp_credits !== '0)
-      report_error("response credits kept across a tenant change");
-    // The host grants anew for the new tenant
-    host_granted = host_received;
+    // Switch back now and then, to a tenant that still holds its credits
+    if ($urandom_range(1) == 1) begin
+      if (model_rsp_held[previous] > 0) tenant_returns_with_credits++;
+      tenant = previous;
+      tenant_changes++;
+      repeat (3) step();
+    end
+    // The host holds as granted what the tenant's count holds, which
+    // includes grants made before the tenant was served
+    host_granted = host_received + longint'(model_rsp_held[tenant]);
     set_defaults();
-    $display("%s: tenant now %0d", Name, tenant);
+    $display("%s: tenant now %0d with %0d response credits", Name, tenant, model_rsp_held[tenant]);
   endtask
 
   task automatic reset_models();
@@ -1340,6 +1357,8 @@ module tb_ada_issue;
     model_req               = ReqCredits;
     model_pay               = PayCredits;
     model_rsp               = 0;
+    model_rsp_held          = '{default: 0};
+    grant_bits              = '{'0, '0};
     req_pulse               = '{1'b0, 1'b0};
     pay_pulse               = '{1'b0, 1'b0};
     grant_pulse             = '{1'b0, 1'b0};
@@ -1564,6 +1583,8 @@ module tb_ada_issue;
     check_reached("host response held", host_port_held_cycles);
     check_reached("row response refused", row_rsp_held_cycles);
     check_reached("tenant change", tenant_changes);
+    check_reached("tenant change to a tenant holding credits", tenant_changes_with_credits);
+    check_reached("return to a tenant holding credits", tenant_returns_with_credits);
     check_reached("reset in mid-traffic", resets);
 
     $display("%s: %0d lookups, %0d stepped and %0d raw updates admitted, %0d own responses", Name,
