@@ -541,26 +541,36 @@ wait, so its response leaves upstream after every response to an earlier
 request and before any response to a later one.
 
 Rsp takes row response beats into its input slice from the second cycle
-after reset. It passes every beat of the engine's tenant to its output
-slice, drops beats of other tenants, and counts the responses owed: one more
-for each ``fwd_i``, one less at the last beat of each response passed. The
-count holds up to 255, which a host that keeps at most 255 response credits
-outstanding never exceeds.
+after reset. It drops beats of other tenants and counts the responses owed:
+one more for each ``fwd_i``, one less at the last beat of each response
+passed. A request whose ``fwd_i`` is valid counts as owed in that cycle,
+because it is already on the row request port. The count holds up to 255,
+which a host that keeps at most 255 response credits outstanding never
+exceeds.
+
+Whether a response of the engine's tenant is passed or dropped is decided
+at its first beat. When nothing is owed and ``fwd_i`` is not valid, the
+response is a stray. A stray flag then drops its beats without waiting for
+room in the output slice, up to its last, where it raises ``RSP_STRAY`` and
+leaves the owed count as it is. Every other response passes to the output
+slice beat by beat and settles at its last beat.
+
 Rsp keeps a bit per tag, set by a stepped ``fwd_i`` and cleared by any other
-``fwd_i`` of that tag. At the last beat of a response with status POISON,
-DECERR or 3 whose tag bit is set, it raises ``ROW_POISON`` or ``ROW_DECERR``
-and counts it on ``ctr_row_error_o``. The opcode in TUSER is not checked,
-because the tag alone names the request. A response that ends while nothing
-is owed raises ``RSP_STRAY``, is passed and is not counted as a row error.
-A request whose ``fwd_i`` is valid in that cycle counts as owed, because it
-is already on the row request port.
-These events are raised in the cycle after the last beat passes to the
-output slice, which host backpressure can delay.
+``fwd_i`` of that tag. At the last beat of a response passed with status
+POISON, DECERR or 3, it raises ``ROW_POISON`` or ``ROW_DECERR`` and counts it
+on ``ctr_row_error_o`` when the response belongs to a stepped update. That is
+the bit of its tag, except that a ``fwd_i`` valid in the same cycle decides
+instead when it has the same tag or when nothing else is owed, because the
+response then settles that request. The opcode in TUSER is not checked,
+because the tag alone names the request. These events are raised in the
+cycle after the last beat leaves the input slice, which host backpressure
+can delay.
 
 An own response waits in a one-entry register and enters the output slice
 between two responses, ahead of any beat waiting in the input slice. Issue
 sends it only once every forwarded request has had its response, so such a
-beat belongs to a later request or is a stray.
+beat belongs to a later request or is a stray. A stray dropped meanwhile
+does not hold it back.
 
 Unit interfaces
 ---------------
@@ -892,8 +902,8 @@ Rsp
    * - ``err_o``, ``ctr_row_error_o``, ``rsp_idle_o``
      - to csr
      - ``ROW_POISON``, ``ROW_DECERR`` or ``RSP_STRAY`` with the tag, a
-       counted error response, and idle when nothing is owed and no own
-       response waits
+       counted error response, and idle when nothing is owed, no own
+       response waits and no stray is part way through
 
 RAMs
 ----

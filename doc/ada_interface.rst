@@ -456,7 +456,8 @@ Responses to the host
 
 Every request taken gets exactly one response on the host response port.
 Responses come from the row server and pass unchanged, or are made by the
-engine.
+engine. A response of the row server that no request is owed is dropped
+(section Responses from the row server).
 
 The engine passes every beat of the row server's responses that carries its
 tenant, with its data, TID, TLAST and TUSER unchanged, at the earliest two
@@ -539,12 +540,24 @@ Responses from the row server
 
 The engine owes a response for each request it has sent. A response is the
 run of beats of the engine's tenant up to and including a beat with
-``row_rsp_tlast_i`` high, and it is settled at its last beat. A response that
-ends while no response is owed is passed upstream and logged as
-``RSP_STRAY``. A request is owed from the cycle after the engine decides to
-send it, which is the first cycle in which it is presented on the row
-request port, so a stray that ends while a request waits there settles that
-request instead.
+``row_rsp_tlast_i`` high. Its beats leave the row response slice in order,
+each one cycle after its handshake on the row response port or later while
+beats ahead of it wait for the host response path. A request is owed from
+the first cycle in which it is presented on the row request port.
+
+A response whose first beat leaves the slice while a response is owed is
+passed upstream and settles one owed response at its last beat. A response
+whose first beat leaves the slice while none is owed is a stray. No upstream
+response credit pays for it, so every beat of it is dropped, and it is
+logged once as ``RSP_STRAY`` with the tag of its last beat. A stray settles
+nothing, also when a request is presented on the row request port while its
+later beats leave, so that request stays owed.
+
+A response that leaves the slice in the first cycle in which a request is
+presented, with no other response owed, settles that request. It is passed
+upstream, and it counts as a response to a stepped update by that request's
+kind, whatever its tag. The row server's own response to that request is
+then a stray.
 
 Order
 -----
@@ -669,9 +682,9 @@ Where requests meet
    * - Responses of the row server out of request order
      - order free. They pass upstream in the order the row server sends
        them, as the cache's own responses would
-   * - An own response and a response of the row server that is owed to no
-       request, at one time
-     - order free
+   * - An own response and a stray from the row server, at one time
+     - the stray is dropped, and the own response leaves as it would
+       without it
    * - An update of an Adagrad table during a fence
      - waits, and uses the state written by the command (section Fences)
    * - An ``INIT`` or ``WRITE`` while another command is busy
@@ -801,7 +814,7 @@ Errors
    * - Payload whose first beat arrives while 8 rows are held
      - dropped whole, logged as ``NO_PAY_CREDIT``
    * - Response from the row server while none is owed
-     - passed upstream, logged as ``RSP_STRAY``
+     - dropped whole, not passed upstream, logged as ``RSP_STRAY``
    * - Response POISON, DECERR or status 3 from the row server to a
        forwarded stepped update
      - passed upstream, state step kept, counted in ``ROW_ERRORS``, logged
@@ -835,9 +848,9 @@ highest priority is logged and the others set ``overflow``. ``ERR_CLEAR``
 zeroes the log and ``ERR_COUNT``. An event is in the log, ``ERR_COUNT``,
 ``IRQ_STATUS`` and ``irq_o`` at most three cycles after the cycle in which
 the engine sees it: the request or beat reaching its input register, the
-admission or state step of the update, or the response's last beat passing
-from the row response slice toward the host. That last step waits while the
-host response path is full.
+admission or state step of the update, or the response's last beat leaving
+the row response slice, toward the host or dropped. That last step waits
+while the host response path is full.
 
 .. list-table::
    :header-rows: 1
@@ -1084,8 +1097,8 @@ read zero.
 
 The engine is idle when it holds no request in the intake queue and no
 payload beat, holds no admitted request, holds every downstream request and
-payload credit, is owed no response by the row server and has no own
-response waiting. ``STATUS.idle`` reads that state, and a ``TENANT`` write is
+payload credit, is owed no response by the row server, is not part way
+through dropping a stray and has no own response waiting. ``STATUS.idle`` reads that state, and a ``TENANT`` write is
 refused unless the engine is idle in its wait cycle. To change the tenant,
 stop the host, wait for ``STATUS.idle``, write ``TENANT``, and restart the
 host for the new tenant.

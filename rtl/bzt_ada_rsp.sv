@@ -136,25 +136,42 @@ module bzt_ada_rsp
   // waits in the input slice. Issue sends it only once every forwarded
   // request has had its response, so such a beat belongs to a later request
   // or is a stray.
+  //
+  // A response whose first beat leaves the input slice while nothing is
+  // owed is a stray. No upstream credit pays for it, so all its beats are
+  // dropped. A request counts as owed from the cycle of its fwd_i, in which
+  // it is already on the row request port.
+  owed_t       owed_q;
   logic        ours;
   logic        inside_q;
+  logic        stray_q;
+  logic        stray_beat;
   logic        out_room;
   logic        pass;
+  logic        drop;
   beat_slice_t out_in;
   beat_slice_t out_beat;
 
   assign ours       = (in_beat.tid == tenant_i);
+  assign stray_beat = stray_q || (!inside_q && (owed_q == '0) && !fwd_i.valid);
   assign own_first  = own_valid_q && !inside_q;
   assign own_select = own_first && out_room;
-  assign pass       = in_valid && ours && out_room && !own_first;
-  assign in_take    = in_valid && (!ours || pass);
+  assign drop       = in_valid && ours && stray_beat;
+  assign pass       = in_valid && ours && !stray_beat && out_room && !own_first;
+  assign in_take    = in_valid && (!ours || drop || pass);
   assign out_in     = own_first ? own_beat : in_beat;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inside_q <= 1'b0;
-    end else if (pass) begin
-      inside_q <= !in_beat.last;
+      stray_q  <= 1'b0;
+    end else begin
+      if (pass) begin
+        inside_q <= !in_beat.last;
+      end
+      if (drop) begin
+        stray_q <= !in_beat.last;
+      end
     end
   end
 
@@ -180,12 +197,14 @@ module bzt_ada_rsp
   // Responses owed and errors of stepped updates
   // ---------------------------------------------------------------------------
 
-  // A response settles at its last beat. One that ends while nothing is owed
-  // is a stray, passed and logged. A request is owed from the cycle of its
-  // fwd_i, in which it is already on the row request port, so a response
-  // ending then settles it.
-  owed_t                      owed_q;
+  // A response passed settles at its last beat, and a stray is logged at
+  // its last beat. The last request forwarded with a tag decides whether
+  // the response counts as one of a stepped update, and a forward in the
+  // cycle of the last beat is the last one. A response that settles the
+  // request forwarded in its own cycle, with nothing else owed, takes that
+  // request's flag whatever its tag.
   logic         [NumTags-1:0] stepped_q;
+  logic                       stepped;
   logic                       settle;
   logic                       stray;
   logic                       row_error;
@@ -194,9 +213,10 @@ module bzt_ada_rsp
   logic                       ctr_row_error_q;
 
   assign settle = pass && in_beat.last;
-  assign stray = settle && (owed_q == '0) && !fwd_i.valid;
-  assign row_error = settle && !stray && (in_beat.user.status != ST_OKAY) &&
-                     stepped_q[in_beat.user.tag];
+  assign stray = drop && in_beat.last;
+  assign stepped = (fwd_i.valid && ((owed_q == '0) || (fwd_i.tag == in_beat.user.tag))) ?
+      fwd_i.stepped : stepped_q[in_beat.user.tag];
+  assign row_error = settle && (in_beat.user.status != ST_OKAY) && stepped;
 
   // Status 3 is logged as DECERR
   always_comb begin
@@ -215,8 +235,6 @@ module bzt_ada_rsp
     end
   end
 
-  // The last request forwarded with a tag decides whether its response
-  // counts as one of a stepped update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q          <= '0;
@@ -224,7 +242,7 @@ module bzt_ada_rsp
       err_q           <= '0;
       ctr_row_error_q <= 1'b0;
     end else begin
-      owed_q <= owed_q + owed_t'(fwd_i.valid) - owed_t'(settle && !stray);
+      owed_q <= owed_q + owed_t'(fwd_i.valid) - owed_t'(settle);
       if (fwd_i.valid) begin
         stepped_q[fwd_i.tag] <= fwd_i.stepped;
       end
@@ -238,7 +256,7 @@ module bzt_ada_rsp
 
   assign drained_o       = (owed_q == '0) && !fwd_i.valid;
   assign own_ready_o     = !own_valid_q;
-  assign rsp_idle_o      = (owed_q == '0) && !own_valid_q;
+  assign rsp_idle_o      = (owed_q == '0) && !own_valid_q && !stray_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -257,14 +275,21 @@ module bzt_ada_rsp
       settled_q   <= '0;
     end else begin
       forwarded_q <= forwarded_q + ModelW'(fwd_i.valid);
-      settled_q   <= settled_q + ModelW'(settle && !stray);
+      settled_q   <= settled_q + ModelW'(settle);
     end
   end
 
   // Exactly one response passed up for every forwarded request
   `BZT_ASSERT(OwedIsForwardedLessSettled, ModelW'(owed_q) == forwarded_q - settled_q)
   `BZT_ASSERT(SettledWithinForwarded, settled_q <= forwarded_q)
-  `BZT_ASSERT(OwedNoOverflow, fwd_i.valid |-> (owed_q != '1) || (settle && !stray))
+  `BZT_ASSERT(OwedNoOverflow, fwd_i.valid |-> (owed_q != '1) || settle)
+  `BZT_ASSERT(SettleOwed, settle |-> (owed_q != '0) || fwd_i.valid)
+
+  // A stray is dropped whole and never reaches the host
+  `BZT_ASSERT(StrayDropped, drop |-> !pass)
+  `BZT_ASSERT(StrayStartsUnowed, (drop && !stray_q) |-> (owed_q == '0) && !fwd_i.valid && !inside_q)
+  `BZT_ASSERT(StrayNotInside, !(stray_q && inside_q))
+  `BZT_ASSERT(StrayKeepsOwed, stray |-> !settle)
 
   // Own responses behind the fence and ahead of later responses, whole
   `BZT_ASSERT(OwnIntoEmpty, own_i.valid |-> !own_valid_q)
@@ -309,6 +334,11 @@ module bzt_ada_rsp
   `BZT_COVER(OwnWaitsForRoom, own_valid_q && !inside_q && !out_room)
   `BZT_COVER(OwnAheadOfWaitingBeat, own_select && in_valid && ours)
   `BZT_COVER(StrayResponse, stray)
+  `BZT_COVER(StrayLongDropped, drop && !in_beat.last)
+  `BZT_COVER(StrayAcrossForward, stray_q && fwd_i.valid)
+  `BZT_COVER(SettleInForwardCycle, settle && (owed_q == '0) && fwd_i.valid)
+  `BZT_COVER(SettleTakesForwardStep, settle && fwd_i.valid && (fwd_i.tag == in_beat.user.tag) &&
+                                     (fwd_i.stepped != stepped_q[in_beat.user.tag]))
   `BZT_COVER(RowErrorCounted, row_error)
   `BZT_COVER(OtherTenantDropped, in_take && !ours)
   `BZT_COVER(InputSliceFull, !in_room)

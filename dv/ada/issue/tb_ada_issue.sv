@@ -222,6 +222,7 @@ module tb_ada_issue;
   int          rsp_error_rate;
   int          rsp_gap_rate;
   int          other_rate;
+  int          stray_rate;
   int          early_rate;
   int          host_ready_rate;
   int          host_grant_rate;
@@ -319,6 +320,14 @@ module tb_ada_issue;
   int          row_errors;
   int          strays;
   int          others_dropped;
+  rsp_beat_t   slice_beats             [      $];
+  bit          model_inside;
+  bit          model_stray;
+  int          strays_dropped;
+  int          long_strays;
+  int          strays_across_forward;
+  int          forward_cycle_settles;
+  int          forward_cycle_errors;
   int          payload_beats;
   int          host_beats;
   int          resets;
@@ -721,7 +730,6 @@ module tb_ada_issue;
     own_due = (owns_expected.size() > 0) && !host_inside &&
               (host_settled >= owns_expected[0].barrier);
     take_own = own_due;
-    if (own_due && host_expected.size() > 0 && host_expected[0].stray) own_beside_stray++;
     if (own_due && host_expected.size() > 0 && host_expected[0].stray &&
         seen === host_expected[0].beat) begin
       take_own = 1'b0;
@@ -928,9 +936,13 @@ module tb_ada_issue;
           eligible.push_back(index);
         end
       end
-      if (stray_wanted && pending.size() == 0 && row_expected.size() == 0 &&
-          row_settled == forwarded && !row_inside && (stray_with_own || owns_expected.size() == 0) &&
-          !decisions_forward_left()) begin
+      if ((stray_wanted && pending.size() == 0 && row_expected.size() == 0 &&
+           row_settled == forwarded && slice_beats.size() == 0 && !row_inside &&
+           (stray_with_own || owns_expected.size() == 0) && !decisions_forward_left()) ||
+          (row_settled == forwarded && slice_beats.size() == 0 && !row_inside &&
+           $urandom_range(99) < stray_rate)) begin
+        // A stray may still meet a forward on its way, so it takes a tag that
+        // no request holds
         stray_wanted = 1'b0;
         server_ours = 1'b1;
         server_stray = 1'b1;
@@ -945,6 +957,12 @@ module tb_ada_issue;
           beat.user.status = status;
           beat.data = random_data();
           server_beats.push_back(beat);
+        end
+        for (int tag = 0; tag < NumTags; tag++) begin
+          if (!tag_used[(int'(server_beats[0].user.tag) + tag) % NumTags]) begin
+            server_beats[0].user.tag = tag_t'((int'(server_beats[0].user.tag) + tag) % NumTags);
+            break;
+          end
         end
         for (int index = 0; index < length; index++)
         server_beats[index].user.tag = server_beats[0].user.tag;
@@ -1012,6 +1030,7 @@ module tb_ada_issue;
 
   function automatic bit stray_in_flight();
     if (server_stray && server_beats.size() > 0) return 1'b1;
+    if (slice_beats.size() > 0 || model_stray) return 1'b1;
     foreach (host_expected[index]) if (host_expected[index].stray) return 1'b1;
     return 1'b0;
   endfunction
@@ -1040,6 +1059,57 @@ module tb_ada_issue;
     end
   endtask
 
+  // A beat leaves the input slice, and beats of another tenant are dropped. A response whose first beat
+  // leaves while nothing is owed is a stray, dropped whole and logged at its
+  // last beat. Forwards of this cycle count as owed and as the last forward
+  // of their tag, and check_decisions has counted them already.
+  task automatic classify_beat();
+    rsp_beat_t beat;
+    bit        first;
+    bit        stepped;
+
+    if (slice_beats.size() == 0) begin
+      report_error("a beat left the response input slice with none taken");
+      return;
+    end
+    beat  = slice_beats.pop_front();
+    if (beat.tid != tenant) return;
+    first = !model_inside && !model_stray;
+    if (model_stray || (first && row_settled == forwarded)) begin
+      model_stray = !beat.last;
+      if (fwd.valid === 1'b1) strays_across_forward++;
+      if (owns_expected.size() > 0) own_beside_stray++;
+      if (beat.last) begin
+        events_expected.push_back('{code: ADA_ERR_RSP_STRAY, tag: beat.user.tag,
+                                  index: row_responses, earliest: cycle + 1});
+        strays_dropped++;
+        if (!first) long_strays++;
+        row_responses++;
+      end
+      return;
+    end
+    host_expected.push_back('{beat: beat, stray: 1'b0, index: row_responses});
+    model_inside = !beat.last;
+    if (beat.last) begin
+      // A response settling the forward of its own cycle takes the forwarded
+      // request's stepped bit
+      stepped = tag_stepped[beat.user.tag];
+      if (row_settled + 1 == forwarded && fwd.valid === 1'b1) begin
+        forward_cycle_settles++;
+        stepped = tag_stepped[fwd.tag];
+        if (beat.user.status != ST_OKAY && stepped) forward_cycle_errors++;
+      end
+      row_settled++;
+      if (beat.user.status != ST_OKAY && stepped) begin
+        events_expected.push_back(
+            '{
+            code: (beat.user.status == ST_POISON) ? ADA_ERR_ROW_POISON : ADA_ERR_ROW_DECERR,
+            tag: beat.user.tag, index: row_responses, earliest: cycle + 1});
+      end
+      row_responses++;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Cycle loop
   // ---------------------------------------------------------------------------
@@ -1048,6 +1118,7 @@ module tb_ada_issue;
     bit        req_accept;
     bit        pay_accept;
     bit        row_rsp_accept;
+    bit        slice_exit;
     bit        host_accept;
     bit        pop_seen;
     bit        free_seen;
@@ -1087,6 +1158,9 @@ module tb_ada_issue;
     req_accept     = rst_n && (row_req_valid === 1'b1) && row_req_ready;
     pay_accept     = rst_n && (row_pay_tvalid === 1'b1) && row_pay_tready;
     row_rsp_accept = rst_n && row_rsp_tvalid && (row_rsp_tready === 1'b1);
+    // The unit decides what a response is when its beats leave the input
+    // slice, so time the model by that slice's handshake
+    slice_exit     = rst_n && (dut_rsp.in_valid === 1'b1) && (dut_rsp.in_take === 1'b1);
     host_accept    = rst_n && (host_rsp_tvalid === 1'b1) && host_rsp_tready;
 
     if (rst_n && row_req_valid === 1'b1 && !row_req_ready) req_port_held_cycles++;
@@ -1140,26 +1214,11 @@ module tb_ada_issue;
     if (row_rsp_accept) begin
       beat = server_beats.pop_front();
       server_showing = 1'b0;
-      if (server_ours) begin
-        host_expected.push_back('{beat: beat, stray: server_stray, index: row_responses});
-        row_inside = !beat.last;
-        if (beat.last) begin
-          if (server_stray) begin
-            events_expected.push_back('{code: ADA_ERR_RSP_STRAY, tag: beat.user.tag,
-                                      index: row_responses, earliest: cycle + 2});
-          end else begin
-            row_settled++;
-            if (beat.user.status != ST_OKAY && tag_stepped[beat.user.tag]) begin
-              events_expected.push_back(
-                  '{
-                  code: (beat.user.status == ST_POISON) ? ADA_ERR_ROW_POISON : ADA_ERR_ROW_DECERR,
-                  tag: beat.user.tag, index: row_responses, earliest: cycle + 2});
-            end
-          end
-          row_responses++;
-        end
-      end
+      slice_beats.push_back(beat);
+      if (server_ours) row_inside = !beat.last;
     end
+
+    if (slice_exit) classify_beat();
 
     host_shown_beat = '{
         tid: host_rsp_tid,
@@ -1210,6 +1269,7 @@ module tb_ada_issue;
     rsp_error_rate  = 15;
     rsp_gap_rate    = 20;
     other_rate      = 5;
+    stray_rate      = 3;
     early_rate      = 5;
     host_ready_rate = 80;
     host_grant_rate = 60;
@@ -1236,6 +1296,7 @@ module tb_ada_issue;
     host_ready_rate = 90;
     host_grant_rate = 80;
     other_rate      = 0;
+    stray_rate      = 0;
     for (int index = 0; index < DrainLimit; index++) begin
       step();
       if (decisions.size() == 0 && scale_jobs.size() == 0 && !scale_busy && pending.size() == 0 &&
@@ -1285,7 +1346,7 @@ module tb_ada_issue;
   endtask
 
   // Change the tenant while the units are idle, as csr allows it
-  task automatic change_tenant();
+  task automatic change_tenant(bit back);
     tenant_t previous;
     drain();
     offer_flights   = 1'b0;
@@ -1301,7 +1362,7 @@ module tb_ada_issue;
     if (model_rsp_held[tenant] > 0) tenant_changes_with_credits++;
     repeat (3) step();
     // Switch back now and then, to a tenant that still holds its credits
-    if ($urandom_range(1) == 1) begin
+    if (back) begin
       if (model_rsp_held[previous] > 0) tenant_returns_with_credits++;
       tenant = previous;
       tenant_changes++;
@@ -1348,6 +1409,9 @@ module tb_ada_issue;
     row_settled             = 0;
     row_responses           = 0;
     row_inside              = 1'b0;
+    slice_beats.delete();
+    model_inside            = 1'b0;
+    model_stray             = 1'b0;
     stray_wanted            = 1'b0;
     host_inside             = 1'b0;
     host_settled            = 0;
@@ -1506,6 +1570,7 @@ module tb_ada_issue;
     host_buffer = 200;
     rsp_gap_rate = 0;
     other_rate = 0;
+    stray_rate = 0;
     run_phase("full rate warm-up", 200);
     beats_before = payload_beats;
     run_phase("full rate", PhaseCycles);
@@ -1520,6 +1585,14 @@ module tb_ada_issue;
     flight_rate = 100;
     req_ready_rate = 1;
     run_phase("flight queue full", PhaseCycles / 2);
+    set_defaults();
+
+    // Strays at random among sparse requests, so that some leave the input
+    // slice in the cycle of a forward and settle it
+    flight_rate = 15;
+    stray_rate = 40;
+    rsp_delay_max = 4;
+    run_phase("strays among forwards", PhaseCycles);
     set_defaults();
 
     // Strays while nothing is owed, alone and beside own responses
@@ -1550,7 +1623,7 @@ module tb_ada_issue;
 
     // Tenant writes while idle
     for (int index = 0; index < 2; index++) begin
-      change_tenant();
+      change_tenant(index == 1);
       run_phase("after a tenant change", PhaseCycles / 2);
     end
 
@@ -1575,6 +1648,10 @@ module tb_ada_issue;
     check_reached("own responses three cycles apart", owns_back_to_back);
     check_reached("own response beside a stray", own_beside_stray);
     check_reached("stray response", strays);
+    check_reached("four-beat stray dropped", long_strays);
+    check_reached("stray dropped across a forward", strays_across_forward);
+    check_reached("response settling the forward of its cycle", forward_cycle_settles);
+    check_reached("row error settling a stepped forward of its cycle", forward_cycle_errors);
     check_reached("error response of a stepped update", row_errors);
     check_reached("beats of another tenant", others_dropped);
     check_reached("update answered before its payload", early_responses);
@@ -1591,6 +1668,9 @@ module tb_ada_issue;
              lookups, updates, raws, owns);
     $display("%s: %0d payload beats, %0d host beats, %0d row errors, %0d strays, %0d resets", Name,
              payload_beats, host_beats, row_errors, strays, resets);
+    $display("%s: %0d strays dropped, %0d of four beats, %0d across a forward, %0d responses settling the forward of their cycle, %0d of them row errors",
+             Name, strays_dropped, long_strays, strays_across_forward, forward_cycle_settles,
+             forward_cycle_errors);
     $display("%s: %0d cycles", Name, cycle);
     $display(
         "%s: flight full %0d cycles, places full %0d, credits out: request %0d payload %0d response %0d",
