@@ -383,8 +383,7 @@ until its step. For a stepped update, with T = A + 34 the cycle of its G:
      - Work
    * - T - 4
      - the read is registered as the port command, and the update is marked
-       to forward if the last stepped update has read the same word and has
-       not yet written it
+       to forward or not by the rule below
    * - T - 3
      - read the word at the update's address
    * - T - 2
@@ -405,22 +404,20 @@ until its step. For a stepped update, with T = A + 34 the cycle of its G:
    * - T + 4
      - the word is written, unless the update is poisoned
 
-The next stepped update of the same word can be admitted one frame later.
-Its read in T + 1 comes before this write in T + 4, so at its pick in T + 3
-it takes the new m from the rate register, which holds it from T + 3 until
-the next sum. An update admitted two or more frames later reads the RAM
-after the write. No other update can be in flight on the word, so one
-forwarding register is enough. The loop from the rate register through the
-pick and the add back to the rate register takes exactly one frame, and the
-add lane starts from a register.
-
-State decides forwarding by the order of the accesses rather than by the
-phase: an update forwards when the last stepped update before it is the same
-word and writes at or after its read. At one update a frame this is the
-update of the previous frame. The unit works the same at any spacing of four
-cycles or more but seven, at which a read would meet the write of the update
-before it on the port, so the unit testbench also drives spacings that
-intake cannot make.
+An update forwards when the last stepped update before it has the same word
+and writes that word at or after the later update's read. State decides
+this from the order of the accesses, not from the phase. Counted from the
+earlier update's T, an update admitted one frame later reads in T + 1,
+before the write in T + 4, so at its pick in T + 3 it takes the new m from
+the rate register, which holds it from T + 3 until the next sum. An update
+admitted two frames later, eight cycles apart, reads in T + 5, after the
+write, and takes the word from the RAM. No other update can be in flight on
+the word, so one forwarding register is enough. The loop from the rate
+register through the pick and the add back to the rate register takes
+exactly one frame, and the add lane starts from a register. The unit works
+the same at any spacing of four cycles or more but seven, at which a read
+would meet the write of the update before it on the port, so the unit
+testbench also drives spacings that intake cannot make.
 
 Poison travels with the value. An update is poisoned when the decoded word it
 picks is uncorrectable or when it picks a forwarded value that is poisoned.

@@ -979,7 +979,8 @@ high. Read data, ``PSLVERR`` and the checks of a write are decided in the
 wait cycle from the state in that cycle, and a write takes effect at the end
 of the wait cycle. Reads never get ``PSLVERR``. Unlisted offsets read zero and
 ignore writes with all strobes set without ``PSLVERR``. Write-only registers
-read zero.
+read zero. A WC register is cleared by a write of any value with all strobes
+set, which gets no ``PSLVERR``, as the counters are.
 
 .. list-table::
    :header-rows: 1
@@ -1091,7 +1092,7 @@ read zero.
      - FP32 value for ``INIT``
    * - 0x058
      - ``ECC_CORRECTED``
-     - RO, write clears
+     - WC
      - 0
      - corrected words used by updates, saturating
 

@@ -25,6 +25,7 @@
 #define BZT_ADA_STATE_RDATA        0x04Cu
 #define BZT_ADA_STATE_STATUS       0x050u
 #define BZT_ADA_STATE_INIT         0x054u
+/* ECC_CORRECTED, cleared by a write of any value */
 #define BZT_ADA_ECC_CORRECTED      0x058u
 
 /* Counters */

@@ -1029,7 +1029,7 @@ module tb_ada_csr #(
   endfunction
 
   // Partial strobes at any address and read-only registers give PSLVERR
-  // without effect; reads never do
+  // without effect, counters take a full write; reads never do
   task automatic test_slverr();
     bit [31:0] unused;
     bit        slave_error;
@@ -1046,6 +1046,11 @@ module tb_ada_csr #(
       read_expect(regs[index].offset, model_read(regs[index].offset));
       if (regs[index].access == ACC_RO) begin
         write_expect(regs[index].offset, 32'hFFFF_FFFF, 1'b1);
+        read_expect(regs[index].offset, model_read(regs[index].offset));
+      end
+      // Counters, ECC_CORRECTED among them, take a full write and clear
+      if (regs[index].access == ACC_COUNTER) begin
+        write_expect(regs[index].offset, 32'hFFFF_FFFF, 1'b0);
         read_expect(regs[index].offset, model_read(regs[index].offset));
       end
     end
