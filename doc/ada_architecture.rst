@@ -643,10 +643,10 @@ Csr
      - from issue: ``ada_issue_status_t``
      - issue's idle bit and the credits held, as at the start of the cycle
    * - ``req_err_i``, ``pay_err_i``, ``admit_err_i``, ``state_err_i``,
-       ``rsp_err_i``
-     - from intake, state and rsp: ``ada_err_evt_t``
+       ``rsp_err_i``, ``issue_err_i``
+     - from intake, state, rsp and issue: ``ada_err_evt_t``
      - error events, at most one on each link a cycle, in that order of
-       priority, ``TENANT`` last
+       priority, with ``TENANT`` between ``rsp_err_i`` and ``issue_err_i``
    * - ``ctr_lookup_i``, ``ctr_update_i``, ``ctr_raw_i``, ``ctr_own_i``
      - from issue: ``logic``
      - one request sent or own response started
@@ -668,7 +668,7 @@ and 3:0, with bits 9:4 as the table, so each check reads one table's
 settings through a 64-to-1 select. Csr keeps the op of the busy command, so
 that an ``INIT`` or ``WRITE`` leaves ``STATE_RDATA`` and its flags as the
 last ``READ`` set them. Csr zeroes the fields that an event's code does not
-name before it logs the event. Each of the six sources can raise one event
+name before it logs the event. Each of the seven sources can raise one event
 a cycle, and all of them are counted in ``ERR_COUNT`` in that cycle.
 
 Intake
@@ -870,6 +870,10 @@ Issue
      - to csr: ``logic``
      - lookup, stepped update or raw update accepted on the row request
        port, own response passed to rsp
+   * - ``err_o``
+     - to csr: ``ada_err_evt_t``
+     - ``CREDIT_SURPLUS`` in the cycle after a request or payload credit
+       return that found its count at the start value
 
 Rsp
 ~~~

@@ -517,10 +517,15 @@ After reset the engine holds ``ReqCredits`` request credits and
 request credit and an upstream response credit, and an update only while it
 also holds a payload credit. Each request spends the first two, and an update
 also the payload credit. Every cycle in which ``row_req_credit_i`` or
-``row_pay_credit_i`` is high at the engine's tenant returns one credit. The
-row server must never return more credits than were spent. The engine checks
-this with an assertion in simulation, and its counts never rise above their
-start values.
+``row_pay_credit_i`` is high at the engine's tenant returns one credit. A
+pulse that finds its count at the start value returns a credit that was never
+spent, which is an error of the row server. The engine does not count it and
+logs it as ``CREDIT_SURPLUS``, also when a credit of the same kind is spent in
+that cycle, so its counts never rise above their start values. A request
+credit surplus and a payload credit surplus in one cycle are one event. The
+engine counts a pulse in the cycle after it is on the port, and the pulse is
+a surplus when no credit of its kind is spent and unreturned at the start of
+that cycle.
 
 The engine grants one response credit for every request it sends, as a pulse
 on ``row_rsp_credit_o`` in the cycle after the request's handshake. The
@@ -708,7 +713,8 @@ Where requests meet
      - requests are still taken into the intake queue, but none is admitted
        after the access cycle. Requests admitted earlier are completed
    * - A credit pulse in the cycle in which a credit is spent
-     - both are counted
+     - both are counted, unless the pulse is a surplus (section Requests and
+       payloads)
    * - A counter, ``ECC_CORRECTED`` or the error log cleared in the cycle of
        an event on it
      - the clear takes effect first and the event is still counted or logged
@@ -831,9 +837,9 @@ Errors
    * - Any write with strobes other than ``4'hF``, or to a read-only
        register
      - refused with ``PSLVERR``, no effect, not logged
-   * - More credits returned than spent on the row side
-     - the count stays at its start value. Checked by an assertion in
-       simulation only
+   * - Request or payload credit returned on the row side while its count
+       is at its start value
+     - not counted, logged as ``CREDIT_SURPLUS``
 
 Every error event adds one to ``ERR_COUNT`` and sets ``IRQ_STATUS[0]``.
 
@@ -910,6 +916,12 @@ while the host response path is full.
      - 6
      - none
      - ``TENANT`` write refused
+   * - 11
+     - ``CREDIT_SURPLUS``
+     - 7 (lowest)
+     - none
+     - request or payload credit returned by the row server beyond those
+       spent
 
 At most one event of each priority occurs in a cycle.
 
@@ -966,7 +978,9 @@ does.
      - not taken. ``row_rsp_tready_o`` rises in the second cycle, and a row
        server reset at the same time has nothing to send
    * - credit inputs
-     - counted. Downstream counts stay at their start values
+     - counted. A pulse of ``row_req_credit_i`` or ``row_pay_credit_i`` at
+       the engine's tenant is a surplus, logged as ``CREDIT_SURPLUS``,
+       because the row server is reset with the engine
    * - APB
      - a setup cycle is served as usual
 

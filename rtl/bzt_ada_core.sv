@@ -132,6 +132,7 @@ module bzt_ada_core
   logic                              ctr_raw;
   logic                              ctr_own;
   ada_err_evt_t                      rsp_err;
+  ada_err_evt_t                      issue_err;
   logic                              ctr_row_error;
   logic                              rsp_idle;
 
@@ -174,6 +175,7 @@ module bzt_ada_core
       .admit_err_i    (admit_err),
       .state_err_i    (state_err),
       .rsp_err_i      (rsp_err),
+      .issue_err_i    (issue_err),
       .ctr_lookup_i   (ctr_lookup),
       .ctr_update_i   (ctr_update),
       .ctr_raw_i      (ctr_raw),
@@ -312,6 +314,7 @@ module bzt_ada_core
       .ctr_update_o     (ctr_update),
       .ctr_raw_o        (ctr_raw),
       .ctr_own_o        (ctr_own),
+      .err_o            (issue_err),
       .row_req_valid_o  (row_req_valid_o),
       .row_req_ready_i  (row_req_ready_i),
       .row_req_tenant_o (row_req_tenant_o),

@@ -49,6 +49,7 @@ module bzt_ada_csr
     input ada_err_evt_t admit_err_i,
     input ada_err_evt_t state_err_i,
     input ada_err_evt_t rsp_err_i,
+    input ada_err_evt_t issue_err_i,
 
     // Counter events
     input logic ctr_lookup_i,
@@ -63,7 +64,7 @@ module bzt_ada_csr
   `include "bzt_assert.svh"
 
   localparam int unsigned CounterW = 32;
-  localparam int unsigned NumErrSources = 6;
+  localparam int unsigned NumErrSources = 7;
   localparam int unsigned ErrCountW = $clog2(NumErrSources + 1);
   localparam int unsigned TableRegW = $clog2(AdaTableStride);
   localparam int unsigned TableSpanW = TableRegW + TableW;
@@ -563,7 +564,9 @@ module bzt_ada_csr
   end
 
   // Sources in priority order, highest first
-  assign err_source = {tenant_err, rsp_err_i, state_err_i, admit_err_i, pay_err_i, req_err_i};
+  assign err_source = {
+    issue_err_i, tenant_err, rsp_err_i, state_err_i, admit_err_i, pay_err_i, req_err_i
+  };
   assign err_clear  = write_fire && sel.err_clear;
 
   // Log the first error after a clear; the clear goes first, so an event of
@@ -729,6 +732,7 @@ module bzt_ada_csr
   `BZT_ASSERT(
       RspErrCodes,
       rsp_err_i.valid |-> rsp_err_i.code inside {ADA_ERR_ROW_POISON, ADA_ERR_ROW_DECERR, ADA_ERR_RSP_STRAY})
+  `BZT_ASSERT(IssueErrCodes, issue_err_i.valid |-> issue_err_i.code == ADA_ERR_CREDIT_SURPLUS)
 
   // Check the PSLVERR rules against the state the access was decided on
   `BZT_ASSERT(TenantExists, 32'(tenant_o) < NumTenants)

@@ -33,6 +33,7 @@ module bzt_ada_issue
     output logic              ctr_update_o,
     output logic              ctr_raw_o,
     output logic              ctr_own_o,
+    output ada_err_evt_t      err_o,
 
     // Row requests
     output logic                     row_req_valid_o,
@@ -437,24 +438,49 @@ module bzt_ada_issue
 
   assign rsp_spend = send || own_take;
 
+  // A return that finds its count at the start value returns a credit that
+  // was never spent. It is a row-server error, logged and not counted, also
+  // when a credit is spent in the same cycle.
+  logic req_surplus;
+  logic pay_surplus;
+  logic req_add;
+  logic pay_add;
+
+  assign req_surplus = req_return && (req_credits_q == credit_t'(ReqCredits));
+  assign pay_surplus = pay_return && (pay_credits_q == credit_t'(PayCredits));
+  assign req_add     = req_return && !req_surplus;
+  assign pay_add     = pay_return && !pay_surplus;
+
   always_comb begin
     req_credits_d = req_credits_q;
-    if (req_return && (req_credits_q != credit_t'(ReqCredits))) begin
+    if (req_add && !send) begin
       req_credits_d = req_credits_q + 1'b1;
-    end
-    if (send) begin
-      req_credits_d = req_credits_q - credit_t'(!req_return);
+    end else if (!req_add && send) begin
+      req_credits_d = req_credits_q - 1'b1;
     end
 
     pay_credits_d = pay_credits_q;
-    if (pay_return && (pay_credits_q != credit_t'(PayCredits))) begin
+    if (pay_add && !send_update) begin
       pay_credits_d = pay_credits_q + 1'b1;
+    end else if (!pay_add && send_update) begin
+      pay_credits_d = pay_credits_q - 1'b1;
     end
-    if (send_update) begin
-      pay_credits_d = pay_credits_q - credit_t'(!pay_return);
-    end
-
   end
+
+  // Log a cycle with either surplus as one event
+  ada_err_evt_t err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q       <= '0;
+      err_q.valid <= req_surplus || pay_surplus;
+      err_q.code  <= (req_surplus || pay_surplus) ? ADA_ERR_CREDIT_SURPLUS : ADA_ERR_NONE;
+    end
+  end
+
+  assign err_o = err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -720,9 +746,15 @@ module bzt_ada_issue
   `BZT_ASSERT(ReqCreditHeld, send |-> (req_credits_q != '0))
   `BZT_ASSERT(PayCreditHeld, send_update |-> (pay_credits_q != '0))
   `BZT_ASSERT(RspCreditHeld, rsp_spend |-> (rsp_credits_q != '0))
-  `BZT_ASSERT(ReqCreditNotSurplus, req_return |-> (req_credits_q != credit_t'(ReqCredits)) || send)
-  `BZT_ASSERT(PayCreditNotSurplus,
-              pay_return |-> (pay_credits_q != credit_t'(PayCredits)) || send_update)
+  // A surplus return is logged in the next cycle and leaves its count
+  // where the spends of the cycle put it
+  `BZT_ASSERT(ReqSurplusLogged, req_surplus |=> err_o.valid && (err_o.code == ADA_ERR_CREDIT_SURPLUS))
+  `BZT_ASSERT(PaySurplusLogged, pay_surplus |=> err_o.valid && (err_o.code == ADA_ERR_CREDIT_SURPLUS))
+  `BZT_ASSERT(ReqSurplusHolds, req_surplus |=> (req_credits_q == credit_t'(ReqCredits) - credit_t'($past(send))))
+  `BZT_ASSERT(PaySurplusHolds,
+              pay_surplus |=> (pay_credits_q == credit_t'(PayCredits) - credit_t'($past(send_update))))
+  `BZT_ASSERT(SurplusOnlyLogged, err_o.valid |-> $past(req_surplus || pay_surplus))
+  `BZT_ASSERT(SurplusFields, err_o.valid |-> (err_o.tag == '0) && (err_o.table_id == '0) && (err_o.row == '0))
 
   // Response credits: each one granted downstream pays for a request that
   // spent one received from upstream
@@ -770,6 +802,10 @@ module bzt_ada_issue
   `BZT_COVER(RspCreditsOut, head_valid_q && (rsp_credits_q == '0))
   `BZT_COVER(PayCreditsOut, is_update && (pay_credits_q == '0))
   `BZT_COVER(TenantChange, tenant_change)
+  `BZT_COVER(ReqCreditSurplus, req_surplus)
+  `BZT_COVER(PayCreditSurplus, pay_surplus)
+  `BZT_COVER(BothSurplus, req_surplus && pay_surplus)
+  `BZT_COVER(SurplusWithSend, req_surplus && send)
   `BZT_COVER(TenantChangeWithCredits, tenant_change && (rsp_credits_q != '0))
 `endif
 

@@ -327,7 +327,8 @@ package bzt_ada_pkg;
     ADA_ERR_NO_PAY_CREDIT = 4'd7,
     ADA_ERR_REQ_TENANT    = 4'd8,
     ADA_ERR_PAY_TENANT    = 4'd9,
-    ADA_ERR_TENANT        = 4'd10
+    ADA_ERR_TENANT        = 4'd10,
+    ADA_ERR_CREDIT_SURPLUS = 4'd11
   } ada_err_e;
 
   // Fields not named by the event's code are zero

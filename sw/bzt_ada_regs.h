@@ -112,6 +112,7 @@
 #define BZT_ADA_ERR_REQ_TENANT      8u
 #define BZT_ADA_ERR_PAY_TENANT      9u
 #define BZT_ADA_ERR_TENANT          10u
+#define BZT_ADA_ERR_CREDIT_SURPLUS  11u
 
 /* STATE_CMD, refused with PSLVERR while STATE_STATUS.BUSY is set */
 #define BZT_ADA_STATE_CMD_OP_SHIFT          0

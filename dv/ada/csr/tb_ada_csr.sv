@@ -65,6 +65,7 @@ module tb_ada_csr #(
   ada_err_evt_t                      admit_err = '0;
   ada_err_evt_t                      state_err = '0;
   ada_err_evt_t                      rsp_err = '0;
+  ada_err_evt_t                      issue_err = '0;
   logic              [ Counters-1:0] ctr = '0;
   logic                              ctr_corrected = 1'b0;
 
@@ -103,6 +104,7 @@ module tb_ada_csr #(
       .admit_err_i    (admit_err),
       .state_err_i    (state_err),
       .rsp_err_i      (rsp_err),
+      .issue_err_i    (issue_err),
       .ctr_lookup_i   (ctr[ACTR_LOOKUPS]),
       .ctr_update_i   (ctr[ACTR_UPDATES]),
       .ctr_raw_i      (ctr[ACTR_RAW_UPDATES]),
@@ -465,7 +467,7 @@ module tb_ada_csr #(
   // Advance the model by the cycle that ends: the access decided in a wait
   // cycle, then its write, then the events of the cycle
   function automatic void model_step();
-    ada_err_evt_t          sources                        [6];
+    ada_err_evt_t          sources                        [7];
     bit                    tenant_event = 1'b0;
     bit                    clear_log = 1'b0;
     bit             [ 1:0] irq_clear = '0;
@@ -594,6 +596,7 @@ module tb_ada_csr #(
     sources[5] = '0;
     sources[5].valid = tenant_event;
     sources[5].code = ADA_ERR_TENANT;
+    sources[6] = issue_err;
     if (clear_log) begin
       m_err_valid = 1'b0;
       m_err_overflow = 1'b0;
@@ -800,7 +803,8 @@ module tb_ada_csr #(
       1: event_value.code = $urandom_range(1) ? ADA_ERR_NO_PAY_CREDIT : ADA_ERR_PAY_TENANT;
       2: event_value.code = ADA_ERR_STATE_RANGE;
       3: event_value.code = ADA_ERR_STATE_POISON;
-      default: event_value.code = ada_err_e'(ADA_ERR_ROW_POISON + $urandom_range(2));
+      4: event_value.code = ada_err_e'(ADA_ERR_ROW_POISON + $urandom_range(2));
+      default: event_value.code = ADA_ERR_CREDIT_SURPLUS;
     endcase
     return event_value;
   endfunction
@@ -833,7 +837,8 @@ module tb_ada_csr #(
       1: pay_err = event_value;
       2: admit_err = event_value;
       3: state_err = event_value;
-      default: rsp_err = event_value;
+      4: rsp_err = event_value;
+      default: issue_err = event_value;
     endcase
   endfunction
 
@@ -843,6 +848,7 @@ module tb_ada_csr #(
     admit_err = '0;
     state_err = '0;
     rsp_err = '0;
+    issue_err = '0;
     ctr = '0;
     ctr_corrected = 1'b0;
   endfunction
@@ -851,7 +857,7 @@ module tb_ada_csr #(
     if (events_on && rst_n) begin
       for (int index = 0; index < int'(Counters); index++) ctr[index] = $urandom_range(99) < p_ctr;
       ctr_corrected = $urandom_range(99) < p_ctr;
-      for (int link = 0; link < 5; link++) begin
+      for (int link = 0; link < 6; link++) begin
         drive_event(link, ($urandom_range(99) < p_err) ? random_event(link) : '0);
       end
       if ($urandom_range(99) < p_status) random_status();
@@ -1313,7 +1319,7 @@ module tb_ada_csr #(
   // Error log: the first event, overflow, priority in one cycle, fields
   task automatic test_error_log();
     ada_err_evt_t event_value;
-    ada_err_evt_t pair[5];
+    ada_err_evt_t pair[6];
     $display("%s: error log", Name);
     write_expect(reg_addr("ERR_CLEAR"), '0, 1'b0);
     write_expect(reg_addr("IRQ_ENABLE"), 32'h1, 1'b0);
@@ -1321,7 +1327,7 @@ module tb_ada_csr #(
     check_equal("irq_o after clear", irq, 1'b0);
 
     // Each link and code, fields it does not name read zero
-    for (int link = 0; link < 5; link++) begin
+    for (int link = 0; link < 6; link++) begin
       for (int repeat_index = 0; repeat_index < 4; repeat_index++) begin
         event_value = random_event(link);
         write_expect(reg_addr("ERR_CLEAR"), '0, 1'b0);
@@ -1340,8 +1346,8 @@ module tb_ada_csr #(
 
     // Every pair of links in one cycle: the higher priority is logged, the
     // other sets overflow, both count
-    for (int high = 0; high < 5; high++) begin
-      for (int low = high + 1; low < 5; low++) begin
+    for (int high = 0; high < 6; high++) begin
+      for (int low = high + 1; low < 6; low++) begin
         write_expect(reg_addr("ERR_CLEAR"), '0, 1'b0);
         @(negedge clk);
         pair[high] = random_event(high);
@@ -1359,10 +1365,10 @@ module tb_ada_csr #(
       end
     end
 
-    // All five links at once, then an event that finds the log full
+    // All six links at once, then an event that finds the log full
     write_expect(reg_addr("ERR_CLEAR"), '0, 1'b0);
     @(negedge clk);
-    for (int link = 0; link < 5; link++) drive_event(link, random_event(link));
+    for (int link = 0; link < 6; link++) drive_event(link, random_event(link));
     event_value = named_fields(req_err);
     @(negedge clk);
     clear_events();
@@ -1372,7 +1378,7 @@ module tb_ada_csr #(
     read_expect(reg_addr("ERR_STATUS"),
                 32'h3 | (32'(event_value.code) << 4) |
                 (32'(event_value.tag) << 8) | (32'(event_value.table_id) << 16));
-    read_expect(reg_addr("ERR_COUNT"), 32'h6);
+    read_expect(reg_addr("ERR_COUNT"), 32'h7);
 
     // A refused tenant write with a response error in its wait cycle: the
     // response error wins, both count

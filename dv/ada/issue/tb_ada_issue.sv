@@ -118,6 +118,7 @@ module tb_ada_issue;
   logic              [NumTenants-1:0] host_rsp_credit;
   logic              [NumTenants-1:0] row_rsp_credit;
   ada_err_evt_t                       rsp_err;
+  ada_err_evt_t                       issue_err;
   logic                               ctr_row_error;
   logic                               rsp_idle;
   logic                               row_rsp_tvalid;
@@ -154,6 +155,7 @@ module tb_ada_issue;
       .ctr_update_o     (ctr_update),
       .ctr_raw_o        (ctr_raw),
       .ctr_own_o        (ctr_own),
+      .err_o            (issue_err),
       .row_req_valid_o  (row_req_valid),
       .row_req_ready_i  (row_req_ready),
       .row_req_tenant_o (row_req_tenant),
@@ -332,6 +334,10 @@ module tb_ada_issue;
   int          host_beats;
   int          resets;
   int          tenant_changes;
+  bit          surplus_due;
+  int          surplus_events;
+  int          surplus_with_send;
+  int          surplus_rate;
   int          tenant_changes_with_credits;
   int          tenant_returns_with_credits;
   int          flight_full_cycles;
@@ -510,12 +516,24 @@ module tb_ada_issue;
         is_update(row_expected[row_expected.size()-1].entry.kind);
     spend = send || (own.valid === 1'b1);
 
+    // A return that finds the count at its start value is a surplus,
+    // logged in the cycle in which the count would have shown it, and not
+    // counted
+    surplus_due = (req_pulse[1] && model_req == int'(ReqCredits)) ||
+                  (pay_pulse[1] && model_pay == int'(PayCredits));
+    if (issue_err.valid !== surplus_due) begin
+      report_error($sformatf("credit surplus event %b, expected %b", issue_err.valid, surplus_due));
+    end
+    if (issue_err.valid === 1'b1 && (issue_err.code !== ADA_ERR_CREDIT_SURPLUS || issue_err.tag !== '0 ||
+                                     issue_err.table_id !== '0 || issue_err.row !== '0)) begin
+      report_error($sformatf("credit surplus event with code %0d", issue_err.code));
+    end
+    if (surplus_due) surplus_events++;
+    if (surplus_due && send) surplus_with_send++;
+    if (req_pulse[1] && model_req != int'(ReqCredits)) model_req++;
     if (send) model_req--;
-    else if (req_pulse[1] && model_req != int'(ReqCredits)) model_req++;
-    if (send && req_pulse[1]) model_req++;
+    if (pay_pulse[1] && model_pay != int'(PayCredits)) model_pay++;
     if (send_update) model_pay--;
-    else if (pay_pulse[1] && model_pay != int'(PayCredits)) model_pay++;
-    if (send_update && pay_pulse[1]) model_pay++;
     // Every tenant counts its own grants, and only the tenant served spends
     for (int other = 0; other < NumTenants; other++) begin
       if (spend && tenant_t'(other) == tenant) model_rsp_held[other]--;
@@ -535,7 +553,10 @@ module tb_ada_issue;
                    issue_status.rsp_credits,
                    model_req,
                    model_pay,
-                   model_rsp
+                   model_rsp,
+                   host_granted,
+                   host_received,
+                   host_buffer
                    ));
     end
     if (model_req < 0 || model_pay < 0 || model_rsp < 0)
@@ -918,6 +939,14 @@ module tb_ada_issue;
       void'(pay_returns.pop_front());
       row_pay_credit |= tenant_bit(tenant);
       server_pay_held--;
+    end
+    // A row server returning credits it never took, only while it holds
+    // none, so that the engine's counts are at their start values
+    if (server_req_held == 0 && req_returns.size() == 0 && $urandom_range(99) < surplus_rate) begin
+      row_req_credit |= tenant_bit(tenant);
+    end
+    if (server_pay_held == 0 && pay_returns.size() == 0 && $urandom_range(99) < surplus_rate) begin
+      row_pay_credit |= tenant_bit(tenant);
     end
     if (!rst_n) begin
       row_req_credit = '0;
@@ -1315,7 +1344,8 @@ module tb_ada_issue;
       report_error($sformatf(
                    {
                      "not drained: %0d decisions, %0d at the server, %0d host beats, ",
-                     "%0d own responses, %0d events, idle %b %b, places %0d, flight %0d"
+                     "%0d own responses, %0d events, idle %b %b, places %0d, flight %0d, ",
+                     "credits %0d %0d %0d, host %0d %0d %0d"
                    },
                    decisions.size(),
                    pending.size(),
@@ -1325,7 +1355,13 @@ module tb_ada_issue;
                    issue_status.idle,
                    rsp_idle,
                    scale_places,
-                   flight_free
+                   flight_free,
+                   model_req,
+                   model_pay,
+                   model_rsp,
+                   host_granted,
+                   host_received,
+                   host_buffer
                    ));
     end
     set_defaults();
@@ -1422,6 +1458,7 @@ module tb_ada_issue;
     model_pay               = PayCredits;
     model_rsp               = 0;
     model_rsp_held          = '{default: 0};
+    surplus_due             = 1'b0;
     grant_bits              = '{'0, '0};
     req_pulse               = '{1'b0, 1'b0};
     pay_pulse               = '{1'b0, 1'b0};
@@ -1627,6 +1664,23 @@ module tb_ada_issue;
       run_phase("after a tenant change", PhaseCycles / 2);
     end
 
+    // Credits returned beyond those spent, while nothing is sent, each a
+    // logged surplus that leaves the counts at their start values
+    drain();
+    $display("%s: credit surplus", Name);
+    offer_flights = 1'b0;
+    flight_rate = 0;
+    surplus_rate = 20;
+    repeat (400) step();
+    surplus_rate = 0;
+    repeat (4) step();
+    if (issue_status.req_credits !== 8'(ReqCredits) || issue_status.pay_credits !== 8'(PayCredits))
+      report_error($sformatf("credit counts %0d and %0d after a surplus, expected %0d and %0d",
+                             issue_status.req_credits, issue_status.pay_credits, ReqCredits,
+                             PayCredits));
+    set_defaults();
+    run_phase("after a credit surplus", PhaseCycles / 4);
+
     // Resets in mid-traffic, with traffic from the first cycle after each
     reset_in_traffic($urandom_range(200, 2000));
     answer_rate = 30;
@@ -1660,6 +1714,7 @@ module tb_ada_issue;
     check_reached("host response held", host_port_held_cycles);
     check_reached("row response refused", row_rsp_held_cycles);
     check_reached("tenant change", tenant_changes);
+    check_reached("credit surplus", surplus_events);
     check_reached("tenant change to a tenant holding credits", tenant_changes_with_credits);
     check_reached("return to a tenant holding credits", tenant_returns_with_credits);
     check_reached("reset in mid-traffic", resets);
