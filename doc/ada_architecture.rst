@@ -322,9 +322,11 @@ Admission
 
 A request is checked in its input register, in the cycle after it is
 presented. It is refused with ``REQ_TENANT`` when its tenant is not
-``tenant_i``, and otherwise with ``NO_CREDIT`` when it was presented while
-``host_req_ready_o`` was low or when the intake queue holds
-``AdaIntakeDepth`` requests in that cycle. An admission in the same cycle
+``tenant_i``, and otherwise with ``NO_CREDIT`` when the intake queue holds
+``AdaIntakeDepth`` requests in that cycle. The input register is out of
+reset at the end of the first cycle after reset, so a request presented in
+that cycle is checked like any other, and ``host_req_ready_o`` is ``rst_ni``
+itself. An admission in the same cycle
 does not make room for it, because a host within its credits never needs it.
 The queue is a head register and a ring of ``AdaIntakeDepth`` - 1 entries
 behind it. The head's table is also held one-hot, so that the table's
@@ -381,8 +383,7 @@ until its step. For a stepped update, with T = A + 34 the cycle of its G:
      - Work
    * - T - 4
      - the read is registered as the port command, and the update is marked
-       to forward if the last stepped update has read the same word and has
-       not yet written it
+       to forward or not by the rule below
    * - T - 3
      - read the word at the update's address
    * - T - 2
@@ -403,22 +404,20 @@ until its step. For a stepped update, with T = A + 34 the cycle of its G:
    * - T + 4
      - the word is written, unless the update is poisoned
 
-The next stepped update of the same word can be admitted one frame later.
-Its read in T + 1 comes before this write in T + 4, so at its pick in T + 3
-it takes the new m from the rate register, which holds it from T + 3 until
-the next sum. An update admitted two or more frames later reads the RAM
-after the write. No other update can be in flight on the word, so one
-forwarding register is enough. The loop from the rate register through the
-pick and the add back to the rate register takes exactly one frame, and the
-add lane starts from a register.
-
-State decides forwarding by the order of the accesses rather than by the
-phase: an update forwards when the last stepped update before it is the same
-word and writes at or after its read. At one update a frame this is the
-update of the previous frame. The unit works the same at any spacing of four
-cycles or more but seven, at which a read would meet the write of the update
-before it on the port, so the unit testbench also drives spacings that
-intake cannot make.
+An update forwards when the last stepped update before it has the same word
+and writes that word at or after the later update's read. State decides
+this from the order of the accesses, not from the phase. Counted from the
+earlier update's T, an update admitted one frame later reads in T + 1,
+before the write in T + 4, so at its pick in T + 3 it takes the new m from
+the rate register, which holds it from T + 3 until the next sum. An update
+admitted two frames later, eight cycles apart, reads in T + 5, after the
+write, and takes the word from the RAM. No other update can be in flight on
+the word, so one forwarding register is enough. The loop from the rate
+register through the pick and the add back to the rate register takes
+exactly one frame, and the add lane starts from a register. The unit works
+the same at any spacing of four cycles or more but seven, at which a read
+would meet the write of the update before it on the port, so the unit
+testbench also drives spacings that intake cannot make.
 
 Poison travels with the value. An update is poisoned when the decoded word it
 picks is uncorrectable or when it picks a forwarded value that is poisoned.
@@ -518,6 +517,14 @@ enters the payload slice in the next cycle, so it leaves the port no earlier
 than two cycles after the request's handshake. The beats of one payload
 follow in order, one a cycle while the slice has room.
 
+Issue keeps an 8-bit upstream response credit count for every tenant, each
+counting the registered pulses of its own bit of ``host_rsp_credit_i`` and
+saturating at ``AdaRspCreditMax``. A send or an own response spends from the
+count of ``tenant_i`` only. Beside each count sits a registered flag that
+the count is not zero, formed from the old count, the grant and the spend
+rather than from the new count, and the send decision reads only the flag
+of ``tenant_i`` through a one-bit select.
+
 When the entry at the claim pointer is an own entry, issue waits until it is
 at the head of the payload queue and the payload slice is empty, and for
 ``drained_i``, ``own_ready_i`` and an upstream response credit. It then
@@ -531,26 +538,36 @@ wait, so its response leaves upstream after every response to an earlier
 request and before any response to a later one.
 
 Rsp takes row response beats into its input slice from the second cycle
-after reset. It passes every beat of the engine's tenant to its output
-slice, drops beats of other tenants, and counts the responses owed: one more
-for each ``fwd_i``, one less at the last beat of each response passed. The
-count holds up to 255, which a host that keeps at most 255 response credits
-outstanding never exceeds.
+after reset. It drops beats of other tenants and counts the responses owed:
+one more for each ``fwd_i``, one less at the last beat of each response
+passed. A request whose ``fwd_i`` is valid counts as owed in that cycle,
+because it is already on the row request port. The count holds up to 255,
+which a host that keeps at most 255 response credits outstanding never
+exceeds.
+
+Whether a response of the engine's tenant is passed or dropped is decided
+at its first beat. When nothing is owed and ``fwd_i`` is not valid, the
+response is a stray. A stray flag then drops its beats without waiting for
+room in the output slice, up to its last, where it raises ``RSP_STRAY`` and
+leaves the owed count as it is. Every other response passes to the output
+slice beat by beat and settles at its last beat.
+
 Rsp keeps a bit per tag, set by a stepped ``fwd_i`` and cleared by any other
-``fwd_i`` of that tag. At the last beat of a response with status POISON,
-DECERR or 3 whose tag bit is set, it raises ``ROW_POISON`` or ``ROW_DECERR``
-and counts it on ``ctr_row_error_o``. The opcode in TUSER is not checked,
-because the tag alone names the request. A response that ends while nothing
-is owed raises ``RSP_STRAY``, is passed and is not counted as a row error.
-A request whose ``fwd_i`` is valid in that cycle counts as owed, because it
-is already on the row request port.
-These events are raised in the cycle after the last beat passes to the
-output slice, which host backpressure can delay.
+``fwd_i`` of that tag. At the last beat of a response passed with status
+POISON, DECERR or 3, it raises ``ROW_POISON`` or ``ROW_DECERR`` and counts it
+on ``ctr_row_error_o`` when the response belongs to a stepped update. That is
+the bit of its tag, except that a ``fwd_i`` valid in the same cycle decides
+instead when it has the same tag or when nothing else is owed, because the
+response then settles that request. The opcode in TUSER is not checked,
+because the tag alone names the request. These events are raised in the
+cycle after the last beat leaves the input slice, which host backpressure
+can delay.
 
 An own response waits in a one-entry register and enters the output slice
 between two responses, ahead of any beat waiting in the input slice. Issue
 sends it only once every forwarded request has had its response, so such a
-beat belongs to a later request or is a stray.
+beat belongs to a later request or is a stray. A stray dropped meanwhile
+does not hold it back.
 
 Unit interfaces
 ---------------
@@ -626,10 +643,10 @@ Csr
      - from issue: ``ada_issue_status_t``
      - issue's idle bit and the credits held, as at the start of the cycle
    * - ``req_err_i``, ``pay_err_i``, ``admit_err_i``, ``state_err_i``,
-       ``rsp_err_i``
-     - from intake, state and rsp: ``ada_err_evt_t``
+       ``rsp_err_i``, ``issue_err_i``
+     - from intake, state, rsp and issue: ``ada_err_evt_t``
      - error events, at most one on each link a cycle, in that order of
-       priority, ``TENANT`` last
+       priority, with ``TENANT`` between ``rsp_err_i`` and ``issue_err_i``
    * - ``ctr_lookup_i``, ``ctr_update_i``, ``ctr_raw_i``, ``ctr_own_i``
      - from issue: ``logic``
      - one request sent or own response started
@@ -651,7 +668,7 @@ and 3:0, with bits 9:4 as the table, so each check reads one table's
 settings through a 64-to-1 select. Csr keeps the op of the busy command, so
 that an ``INIT`` or ``WRITE`` leaves ``STATE_RDATA`` and its flags as the
 last ``READ`` set them. Csr zeroes the fields that an event's code does not
-name before it logs the event. Each of the six sources can raise one event
+name before it logs the event. Each of the seven sources can raise one event
 a cycle, and all of them are counted in ``ERR_COUNT`` in that cycle.
 
 Intake
@@ -842,8 +859,8 @@ Issue
        response
    * - ``tenant_i``
      - from csr: ``tenant_t``
-     - tenant of the downstream ports and of the credit bits. A change of it
-       clears the upstream response credits held
+     - tenant of the downstream ports and of the credit bits, and the
+       tenant whose upstream response credits are spent
    * - ``issue_status_o``
      - to csr: ``ada_issue_status_t``
      - idle when the flight queue, the payload queue and both port slices
@@ -853,6 +870,10 @@ Issue
      - to csr: ``logic``
      - lookup, stepped update or raw update accepted on the row request
        port, own response passed to rsp
+   * - ``err_o``
+     - to csr: ``ada_err_evt_t``
+     - ``CREDIT_SURPLUS`` in the cycle after a request or payload credit
+       return that found its count at the start value
 
 Rsp
 ~~~
@@ -882,8 +903,8 @@ Rsp
    * - ``err_o``, ``ctr_row_error_o``, ``rsp_idle_o``
      - to csr
      - ``ROW_POISON``, ``ROW_DECERR`` or ``RSP_STRAY`` with the tag, a
-       counted error response, and idle when nothing is owed and no own
-       response waits
+       counted error response, and idle when nothing is owed, no own
+       response waits and no stray is part way through
 
 RAMs
 ----
@@ -916,10 +937,11 @@ Reset
 
 ``rst_ni`` resets every control register: the frame counter, queue pointers
 and counts, the buffer ring, places, credit counts (downstream to
-``ReqCredits`` and ``PayCredits``, upstream response credits to zero), the
-owed count, the valid pipelines of every lane and of the rate unit, the
+``ReqCredits`` and ``PayCredits``, every tenant's upstream response credits
+to zero), the owed count, the valid pipelines of every lane and of the rate unit, the
 fence, the counters, the error log and every register of the map. RAM
 contents, queue data and lane data are not reset. None is read before it is
 written, except the state store, whose contents the interface specification
-declares unknown after any reset. ``host_req_ready_o``, ``host_pay_tready_o``
-and ``row_rsp_tready_o`` are low in reset and in the first cycle after it.
+declares unknown after any reset. ``host_req_ready_o`` is low in reset only.
+``host_pay_tready_o`` and ``row_rsp_tready_o`` are low in reset and in the
+first cycle after it.

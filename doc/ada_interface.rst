@@ -97,10 +97,10 @@ Host request
    * - ``host_req_ready_o``
      - out
      - 1
-     - low during reset and in the first cycle after it, high from then on.
-       A request is taken in a cycle in which valid and ready are both high.
-       A host with a ready input (the pooling engine) can be driven by it,
-       and a host of the cache can ignore it
+     - low during reset and high from the first cycle after it, as
+       ``rst_ni`` is. A request is taken in a cycle in which valid and ready
+       are both high. A host with a ready input (the pooling engine) can be
+       driven by it, and a host of the cache can ignore it
    * - ``host_req_tenant_i``
      - in
      - 3
@@ -202,8 +202,8 @@ Host response
    * - ``host_rsp_credit_i``
      - in
      - ``NumTenants``
-     - one pulse grants one response credit. Only the bit of the engine's
-       tenant is counted
+     - one pulse grants one response credit to the tenant of its bit. Every
+       bit is counted (section Requests and credits)
 
 Row request
 ~~~~~~~~~~~
@@ -416,9 +416,11 @@ the earliest three cycles after the cycle in which the request was presented.
 A request is refused, gets no response and is logged in these cases:
 
 * its tenant is not the one in ``TENANT`` (``REQ_TENANT``),
-* the intake queue holds 16 requests (``NO_CREDIT``),
-* it is presented in the first cycle after reset, while
-  ``host_req_ready_o`` is low (``NO_CREDIT``).
+* the intake queue holds 16 requests (``NO_CREDIT``).
+
+A request presented in the first cycle after reset is taken like any other,
+as the cache takes it. Its payload follows on the payload port from the
+second cycle, because ``host_pay_tready_o`` is still low in the first.
 
 The intake queue is counted in the cycle after the request is presented. It
 holds every request taken before whose credit pulse has not come by that
@@ -438,20 +440,24 @@ The rows are counted in the cycle after the handshake of that first beat. A
 row is held there if its first beat was taken before and its payload credit
 pulse has not come by that cycle.
 
-Response credits start at zero after reset. A pulse on ``host_rsp_credit_i``
-at the engine's tenant grants one. The engine counts the grant in the cycle
-after the pulse, and the count saturates at 255. Each request forwarded
-downstream and each response of the engine's own spends one. A ``TENANT``
-write that is taken and changes the tenant clears the count, because those
-credits were granted for the old tenant. A write of the same tenant keeps
-it.
+The engine keeps one response credit count for each tenant, as the cache
+does, because a host can grant credits for a tenant before ``TENANT`` names
+it. Each count is zero after reset. A pulse on bit t of
+``host_rsp_credit_i`` grants one credit to tenant t, whatever the tenant in
+``TENANT``. The engine counts the grant in the cycle after the pulse, and
+each count saturates at 255. Each request forwarded downstream and each
+response of the engine's own spends one credit of the tenant in ``TENANT``,
+and the counts of the other tenants never change but by grants. A ``TENANT``
+write clears no count, so after a switch from tenant a to tenant b and back,
+tenant a holds the credits it held before, plus any granted meanwhile.
 
 Responses to the host
 ~~~~~~~~~~~~~~~~~~~~~
 
 Every request taken gets exactly one response on the host response port.
 Responses come from the row server and pass unchanged, or are made by the
-engine.
+engine. A response of the row server that no request is owed is dropped
+(section Responses from the row server).
 
 The engine passes every beat of the row server's responses that carries its
 tenant, with its data, TID, TLAST and TUSER unchanged, at the earliest two
@@ -511,10 +517,15 @@ After reset the engine holds ``ReqCredits`` request credits and
 request credit and an upstream response credit, and an update only while it
 also holds a payload credit. Each request spends the first two, and an update
 also the payload credit. Every cycle in which ``row_req_credit_i`` or
-``row_pay_credit_i`` is high at the engine's tenant returns one credit. The
-row server must never return more credits than were spent. The engine checks
-this with an assertion in simulation, and its counts never rise above their
-start values.
+``row_pay_credit_i`` is high at the engine's tenant returns one credit. A
+pulse that finds its count at the start value returns a credit that was never
+spent, which is an error of the row server. The engine does not count it and
+logs it as ``CREDIT_SURPLUS``, also when a credit of the same kind is spent in
+that cycle, so its counts never rise above their start values. A request
+credit surplus and a payload credit surplus in one cycle are one event. The
+engine counts a pulse in the cycle after it is on the port, and the pulse is
+a surplus when no credit of its kind is spent and unreturned at the start of
+that cycle.
 
 The engine grants one response credit for every request it sends, as a pulse
 on ``row_rsp_credit_o`` in the cycle after the request's handshake. The
@@ -534,12 +545,24 @@ Responses from the row server
 
 The engine owes a response for each request it has sent. A response is the
 run of beats of the engine's tenant up to and including a beat with
-``row_rsp_tlast_i`` high, and it is settled at its last beat. A response that
-ends while no response is owed is passed upstream and logged as
-``RSP_STRAY``. A request is owed from the cycle after the engine decides to
-send it, which is the first cycle in which it is presented on the row
-request port, so a stray that ends while a request waits there settles that
-request instead.
+``row_rsp_tlast_i`` high. Its beats leave the row response slice in order,
+each one cycle after its handshake on the row response port or later while
+beats ahead of it wait for the host response path. A request is owed from
+the first cycle in which it is presented on the row request port.
+
+A response whose first beat leaves the slice while a response is owed is
+passed upstream and settles one owed response at its last beat. A response
+whose first beat leaves the slice while none is owed is a stray. No upstream
+response credit pays for it, so every beat of it is dropped, and it is
+logged once as ``RSP_STRAY`` with the tag of its last beat. A stray settles
+nothing, also when a request is presented on the row request port while its
+later beats leave, so that request stays owed.
+
+A response that leaves the slice in the first cycle in which a request is
+presented, with no other response owed, settles that request. It is passed
+upstream, and it counts as a response to a stepped update by that request's
+kind, whatever its tag. The row server's own response to that request is
+then a stray.
 
 Order
 -----
@@ -664,9 +687,9 @@ Where requests meet
    * - Responses of the row server out of request order
      - order free. They pass upstream in the order the row server sends
        them, as the cache's own responses would
-   * - An own response and a response of the row server that is owed to no
-       request, at one time
-     - order free
+   * - An own response and a stray from the row server, at one time
+     - the stray is dropped, and the own response leaves as it would
+       without it
    * - An update of an Adagrad table during a fence
      - waits, and uses the state written by the command (section Fences)
    * - An ``INIT`` or ``WRITE`` while another command is busy
@@ -690,7 +713,8 @@ Where requests meet
      - requests are still taken into the intake queue, but none is admitted
        after the access cycle. Requests admitted earlier are completed
    * - A credit pulse in the cycle in which a credit is spent
-     - both are counted
+     - both are counted, unless the pulse is a surplus (section Requests and
+       payloads)
    * - A counter, ``ECC_CORRECTED`` or the error log cleared in the cycle of
        an event on it
      - the clear takes effect first and the event is still counted or logged
@@ -708,8 +732,7 @@ Nothing is dropped on backpressure. Each port stops as follows.
    * - Port
      - Stops when
    * - host request
-     - never, after the first cycle after reset. The host's credits keep the
-       intake queue from overflowing
+     - never. The host's credits keep the intake queue from overflowing
    * - host payload
      - never, after the first cycle after reset. The host's credits keep the
        buffer from overflowing
@@ -739,9 +762,11 @@ Registered boundary
 -------------------
 
 Every input port is captured in a register before any logic, and every
-output port is driven from a register. ``row_req_ready_i``,
-``row_pay_tready_i`` and ``host_rsp_tready_i`` drive only register slices,
-credit flops and counter event flops.
+output port but ``host_req_ready_o`` is driven from a register.
+``host_req_ready_o`` is ``rst_ni``, which the integrator releases from a
+synchronizer register, so that it is high in the first cycle after reset.
+``row_req_ready_i``, ``row_pay_tready_i`` and ``host_rsp_tready_i`` drive
+only register slices, credit flops and counter event flops.
 
 .. list-table:: Cycles added at the ports
    :header-rows: 1
@@ -788,15 +813,14 @@ Errors
        logged as ``STATE_POISON``
    * - Correctable state word
      - corrected value used and written back, ``ECC_CORRECTED`` incremented
-   * - Request of another tenant, request with the intake queue full or in
-       the first cycle after reset
+   * - Request of another tenant, or request with the intake queue full
      - refused, logged as ``REQ_TENANT`` or ``NO_CREDIT``
    * - Payload beat of another tenant
      - dropped, logged as ``PAY_TENANT``
    * - Payload whose first beat arrives while 8 rows are held
      - dropped whole, logged as ``NO_PAY_CREDIT``
    * - Response from the row server while none is owed
-     - passed upstream, logged as ``RSP_STRAY``
+     - dropped whole, not passed upstream, logged as ``RSP_STRAY``
    * - Response POISON, DECERR or status 3 from the row server to a
        forwarded stepped update
      - passed upstream, state step kept, counted in ``ROW_ERRORS``, logged
@@ -813,9 +837,9 @@ Errors
    * - Any write with strobes other than ``4'hF``, or to a read-only
        register
      - refused with ``PSLVERR``, no effect, not logged
-   * - More credits returned than spent on the row side
-     - the count stays at its start value. Checked by an assertion in
-       simulation only
+   * - Request or payload credit returned on the row side while its count
+       is at its start value
+     - not counted, logged as ``CREDIT_SURPLUS``
 
 Every error event adds one to ``ERR_COUNT`` and sets ``IRQ_STATUS[0]``.
 
@@ -830,9 +854,9 @@ highest priority is logged and the others set ``overflow``. ``ERR_CLEAR``
 zeroes the log and ``ERR_COUNT``. An event is in the log, ``ERR_COUNT``,
 ``IRQ_STATUS`` and ``irq_o`` at most three cycles after the cycle in which
 the engine sees it: the request or beat reaching its input register, the
-admission or state step of the update, or the response's last beat passing
-from the row response slice toward the host. That last step waits while the
-host response path is full.
+admission or state step of the update, or the response's last beat leaving
+the row response slice, toward the host or dropped. That last step waits
+while the host response path is full.
 
 .. list-table::
    :header-rows: 1
@@ -871,7 +895,7 @@ host response path is full.
      - ``NO_CREDIT``
      - 1 (highest)
      - tag, table, row
-     - request refused for a full intake queue or in the first cycle
+     - request refused for a full intake queue
    * - 7
      - ``NO_PAY_CREDIT``
      - 2
@@ -892,6 +916,12 @@ host response path is full.
      - 6
      - none
      - ``TENANT`` write refused
+   * - 11
+     - ``CREDIT_SURPLUS``
+     - 7 (lowest)
+     - none
+     - request or payload credit returned by the row server beyond those
+       spent
 
 At most one event of each priority occurs in a cycle.
 
@@ -920,14 +950,18 @@ sends updates of Adagrad tables.
 After reset:
 
 * the engine holds ``ReqCredits`` request credits and ``PayCredits`` payload
-  credits downstream and no upstream response credit, and the host holds 16
-  request and 8 payload credits,
+  credits downstream and no upstream response credit of any tenant, and the
+  host holds 16 request and 8 payload credits,
 * every queue and the pipeline are empty, and no response is owed,
 * every register holds its reset value, so ``CTRL.enable`` and every table's
   Adagrad bit are clear.
 
 The first cycle after reset is the cycle that ends at the first rising edge
-of ``clk_i`` at which ``rst_ni`` is high.
+of ``clk_i`` at which ``rst_ni`` is high. The host request port, the credit
+inputs and the APB port take a transfer in that cycle, because the registers
+that capture them are out of reset at that edge. The host payload and row
+response ports take one from the second cycle, as the cache's payload port
+does.
 
 .. list-table:: Access in the first cycle after reset
    :header-rows: 1
@@ -935,15 +969,18 @@ of ``clk_i`` at which ``rst_ni`` is high.
    * - Port
      - Outcome
    * - host request
-     - not taken, because ``host_req_ready_o`` is low. Logged as
-       ``NO_CREDIT``
+     - taken, because ``host_req_ready_o`` is high. A request of the
+       engine's tenant, lookup or update, is served like any other, and the
+       payload of an update is the first payload row taken after reset
    * - host payload
      - not taken. ``host_pay_tready_o`` rises in the second cycle
    * - row response
      - not taken. ``row_rsp_tready_o`` rises in the second cycle, and a row
        server reset at the same time has nothing to send
    * - credit inputs
-     - counted. Downstream counts stay at their start values
+     - counted. A pulse of ``row_req_credit_i`` or ``row_pay_credit_i`` at
+       the engine's tenant is a surplus, logged as ``CREDIT_SURPLUS``,
+       because the row server is reset with the engine
    * - APB
      - a setup cycle is served as usual
 
@@ -956,7 +993,8 @@ high. Read data, ``PSLVERR`` and the checks of a write are decided in the
 wait cycle from the state in that cycle, and a write takes effect at the end
 of the wait cycle. Reads never get ``PSLVERR``. Unlisted offsets read zero and
 ignore writes with all strobes set without ``PSLVERR``. Write-only registers
-read zero.
+read zero. A WC register is cleared by a write of any value with all strobes
+set, which gets no ``PSLVERR``, as the counters are.
 
 .. list-table::
    :header-rows: 1
@@ -1003,7 +1041,7 @@ read zero.
      - 0x00081001 at the default credits
      - [0] idle, [1] fence, [15:8] downstream request credits held, [19:16]
        downstream payload credits held, [31:24] upstream response credits
-       held
+       held by the tenant in ``TENANT``
    * - 0x020
      - ``LR``
      - RW
@@ -1068,14 +1106,14 @@ read zero.
      - FP32 value for ``INIT``
    * - 0x058
      - ``ECC_CORRECTED``
-     - RO, write clears
+     - WC
      - 0
      - corrected words used by updates, saturating
 
 The engine is idle when it holds no request in the intake queue and no
 payload beat, holds no admitted request, holds every downstream request and
-payload credit, is owed no response by the row server and has no own
-response waiting. ``STATUS.idle`` reads that state, and a ``TENANT`` write is
+payload credit, is owed no response by the row server, is not part way
+through dropping a stray and has no own response waiting. ``STATUS.idle`` reads that state, and a ``TENANT`` write is
 refused unless the engine is idle in its wait cycle. To change the tenant,
 stop the host, wait for ``STATUS.idle``, write ``TENANT``, and restart the
 host for the new tenant.

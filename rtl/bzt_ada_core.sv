@@ -132,6 +132,7 @@ module bzt_ada_core
   logic                              ctr_raw;
   logic                              ctr_own;
   ada_err_evt_t                      rsp_err;
+  ada_err_evt_t                      issue_err;
   logic                              ctr_row_error;
   logic                              rsp_idle;
 
@@ -174,6 +175,7 @@ module bzt_ada_core
       .admit_err_i    (admit_err),
       .state_err_i    (state_err),
       .rsp_err_i      (rsp_err),
+      .issue_err_i    (issue_err),
       .ctr_lookup_i   (ctr_lookup),
       .ctr_update_i   (ctr_update),
       .ctr_raw_i      (ctr_raw),
@@ -312,6 +314,7 @@ module bzt_ada_core
       .ctr_update_o     (ctr_update),
       .ctr_raw_o        (ctr_raw),
       .ctr_own_o        (ctr_own),
+      .err_o            (issue_err),
       .row_req_valid_o  (row_req_valid_o),
       .row_req_ready_i  (row_req_ready_i),
       .row_req_tenant_o (row_req_tenant_o),
@@ -359,14 +362,15 @@ module bzt_ada_core
   // Assertions
   // ---------------------------------------------------------------------------
 
-  // No port takes a transfer in reset or in the first cycle after it. Before
-  // the first reset edge of a simulation the outputs may be unknown, so the
+  // No port takes a transfer in reset. The host request port takes one from
+  // the first cycle after reset, the other ports from the second. Before the
+  // first reset edge of a simulation the outputs may be unknown, so the
   // checks in reset refuse a one only.
   `BZT_ASSERT(ReqReadyInReset, !rst_ni |-> host_req_ready_o !== 1'b1, clk_i, 1'b1)
   `BZT_ASSERT(PayReadyInReset, !rst_ni |-> host_pay_tready_o !== 1'b1, clk_i, 1'b1)
   `BZT_ASSERT(RspReadyInReset, !rst_ni |-> row_rsp_tready_o !== 1'b1, clk_i, 1'b1)
   `BZT_ASSERT(ApbReadyInReset, !rst_ni |-> pready_o !== 1'b1, clk_i, 1'b1)
-  `BZT_ASSERT(ReqReadyAfterReset, $rose(rst_ni) |-> !host_req_ready_o, clk_i, 1'b1)
+  `BZT_ASSERT(ReqReadyAfterReset, $rose(rst_ni) |-> host_req_ready_o, clk_i, 1'b1)
   `BZT_ASSERT(PayReadyAfterReset, $rose(rst_ni) |-> !host_pay_tready_o, clk_i, 1'b1)
   `BZT_ASSERT(RspReadyAfterReset, $rose(rst_ni) |-> !row_rsp_tready_o, clk_i, 1'b1)
 

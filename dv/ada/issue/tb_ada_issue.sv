@@ -118,6 +118,7 @@ module tb_ada_issue;
   logic              [NumTenants-1:0] host_rsp_credit;
   logic              [NumTenants-1:0] row_rsp_credit;
   ada_err_evt_t                       rsp_err;
+  ada_err_evt_t                       issue_err;
   logic                               ctr_row_error;
   logic                               rsp_idle;
   logic                               row_rsp_tvalid;
@@ -154,6 +155,7 @@ module tb_ada_issue;
       .ctr_update_o     (ctr_update),
       .ctr_raw_o        (ctr_raw),
       .ctr_own_o        (ctr_own),
+      .err_o            (issue_err),
       .row_req_valid_o  (row_req_valid),
       .row_req_ready_i  (row_req_ready),
       .row_req_tenant_o (row_req_tenant),
@@ -222,6 +224,7 @@ module tb_ada_issue;
   int          rsp_error_rate;
   int          rsp_gap_rate;
   int          other_rate;
+  int          stray_rate;
   int          early_rate;
   int          host_ready_rate;
   int          host_grant_rate;
@@ -295,6 +298,8 @@ module tb_ada_issue;
   int          model_req;
   int          model_pay;
   int          model_rsp;
+  int          model_rsp_held          [NumTenants];
+  logic        [NumTenants-1:0] grant_bits [2];
   bit          req_pulse               [      2];
   bit          pay_pulse               [      2];
   bit          grant_pulse             [      2];
@@ -317,10 +322,24 @@ module tb_ada_issue;
   int          row_errors;
   int          strays;
   int          others_dropped;
+  rsp_beat_t   slice_beats             [      $];
+  bit          model_inside;
+  bit          model_stray;
+  int          strays_dropped;
+  int          long_strays;
+  int          strays_across_forward;
+  int          forward_cycle_settles;
+  int          forward_cycle_errors;
   int          payload_beats;
   int          host_beats;
   int          resets;
   int          tenant_changes;
+  bit          surplus_due;
+  int          surplus_events;
+  int          surplus_with_send;
+  int          surplus_rate;
+  int          tenant_changes_with_credits;
+  int          tenant_returns_with_credits;
   int          flight_full_cycles;
   int          places_full_cycles;
   int          req_credit_out_cycles;
@@ -497,19 +516,33 @@ module tb_ada_issue;
         is_update(row_expected[row_expected.size()-1].entry.kind);
     spend = send || (own.valid === 1'b1);
 
-    if (send) model_req--;
-    else if (req_pulse[1] && model_req != int'(ReqCredits)) model_req++;
-    if (send && req_pulse[1]) model_req++;
-    if (send_update) model_pay--;
-    else if (pay_pulse[1] && model_pay != int'(PayCredits)) model_pay++;
-    if (send_update && pay_pulse[1]) model_pay++;
-    if (tenant_before[1] != tenant_before[0]) begin
-      model_rsp = 0;
-    end else begin
-      if (spend) model_rsp--;
-      else if (grant_pulse[1] && model_rsp != int'(AdaRspCreditMax)) model_rsp++;
-      if (spend && grant_pulse[1]) model_rsp++;
+    // A return that finds the count at its start value is a surplus,
+    // logged in the cycle in which the count would have shown it, and not
+    // counted
+    surplus_due = (req_pulse[1] && model_req == int'(ReqCredits)) ||
+                  (pay_pulse[1] && model_pay == int'(PayCredits));
+    if (issue_err.valid !== surplus_due) begin
+      report_error($sformatf("credit surplus event %b, expected %b", issue_err.valid, surplus_due));
     end
+    if (issue_err.valid === 1'b1 && (issue_err.code !== ADA_ERR_CREDIT_SURPLUS || issue_err.tag !== '0 ||
+                                     issue_err.table_id !== '0 || issue_err.row !== '0)) begin
+      report_error($sformatf("credit surplus event with code %0d", issue_err.code));
+    end
+    if (surplus_due) surplus_events++;
+    if (surplus_due && send) surplus_with_send++;
+    if (req_pulse[1] && model_req != int'(ReqCredits)) model_req++;
+    if (send) model_req--;
+    if (pay_pulse[1] && model_pay != int'(PayCredits)) model_pay++;
+    if (send_update) model_pay--;
+    // Every tenant counts its own grants, and only the tenant served spends
+    for (int other = 0; other < NumTenants; other++) begin
+      if (spend && tenant_t'(other) == tenant) model_rsp_held[other]--;
+      else if (grant_bits[1][other] && model_rsp_held[other] != int'(AdaRspCreditMax))
+        model_rsp_held[other]++;
+      if (spend && tenant_t'(other) == tenant && grant_bits[1][other]) model_rsp_held[other]++;
+      if (model_rsp_held[other] < 0) report_error($sformatf("tenant %0d response credits below zero", other));
+    end
+    model_rsp = model_rsp_held[tenant_before[0]];
 
     if (int'(issue_status.req_credits) != model_req || int'(issue_status.pay_credits) != model_pay ||
         int'(issue_status.rsp_credits) != model_rsp) begin
@@ -520,7 +553,10 @@ module tb_ada_issue;
                    issue_status.rsp_credits,
                    model_req,
                    model_pay,
-                   model_rsp
+                   model_rsp,
+                   host_granted,
+                   host_received,
+                   host_buffer
                    ));
     end
     if (model_req < 0 || model_pay < 0 || model_rsp < 0)
@@ -715,7 +751,6 @@ module tb_ada_issue;
     own_due = (owns_expected.size() > 0) && !host_inside &&
               (host_settled >= owns_expected[0].barrier);
     take_own = own_due;
-    if (own_due && host_expected.size() > 0 && host_expected[0].stray) own_beside_stray++;
     if (own_due && host_expected.size() > 0 && host_expected[0].stray &&
         seen === host_expected[0].beat) begin
       take_own = 1'b0;
@@ -905,6 +940,14 @@ module tb_ada_issue;
       row_pay_credit |= tenant_bit(tenant);
       server_pay_held--;
     end
+    // A row server returning credits it never took, only while it holds
+    // none, so that the engine's counts are at their start values
+    if (server_req_held == 0 && req_returns.size() == 0 && $urandom_range(99) < surplus_rate) begin
+      row_req_credit |= tenant_bit(tenant);
+    end
+    if (server_pay_held == 0 && pay_returns.size() == 0 && $urandom_range(99) < surplus_rate) begin
+      row_pay_credit |= tenant_bit(tenant);
+    end
     if (!rst_n) begin
       row_req_credit = '0;
       row_pay_credit = '0;
@@ -922,9 +965,13 @@ module tb_ada_issue;
           eligible.push_back(index);
         end
       end
-      if (stray_wanted && pending.size() == 0 && row_expected.size() == 0 &&
-          row_settled == forwarded && !row_inside && (stray_with_own || owns_expected.size() == 0) &&
-          !decisions_forward_left()) begin
+      if ((stray_wanted && pending.size() == 0 && row_expected.size() == 0 &&
+           row_settled == forwarded && slice_beats.size() == 0 && !row_inside &&
+           (stray_with_own || owns_expected.size() == 0) && !decisions_forward_left()) ||
+          (row_settled == forwarded && slice_beats.size() == 0 && !row_inside &&
+           $urandom_range(99) < stray_rate)) begin
+        // A stray may still meet a forward on its way, so it takes a tag that
+        // no request holds
         stray_wanted = 1'b0;
         server_ours = 1'b1;
         server_stray = 1'b1;
@@ -939,6 +986,12 @@ module tb_ada_issue;
           beat.user.status = status;
           beat.data = random_data();
           server_beats.push_back(beat);
+        end
+        for (int tag = 0; tag < NumTags; tag++) begin
+          if (!tag_used[(int'(server_beats[0].user.tag) + tag) % NumTags]) begin
+            server_beats[0].user.tag = tag_t'((int'(server_beats[0].user.tag) + tag) % NumTags);
+            break;
+          end
         end
         for (int index = 0; index < length; index++)
         server_beats[index].user.tag = server_beats[0].user.tag;
@@ -1006,6 +1059,7 @@ module tb_ada_issue;
 
   function automatic bit stray_in_flight();
     if (server_stray && server_beats.size() > 0) return 1'b1;
+    if (slice_beats.size() > 0 || model_stray) return 1'b1;
     foreach (host_expected[index]) if (host_expected[index].stray) return 1'b1;
     return 1'b0;
   endfunction
@@ -1034,6 +1088,57 @@ module tb_ada_issue;
     end
   endtask
 
+  // A beat leaves the input slice, and beats of another tenant are dropped. A response whose first beat
+  // leaves while nothing is owed is a stray, dropped whole and logged at its
+  // last beat. Forwards of this cycle count as owed and as the last forward
+  // of their tag, and check_decisions has counted them already.
+  task automatic classify_beat();
+    rsp_beat_t beat;
+    bit        first;
+    bit        stepped;
+
+    if (slice_beats.size() == 0) begin
+      report_error("a beat left the response input slice with none taken");
+      return;
+    end
+    beat  = slice_beats.pop_front();
+    if (beat.tid != tenant) return;
+    first = !model_inside && !model_stray;
+    if (model_stray || (first && row_settled == forwarded)) begin
+      model_stray = !beat.last;
+      if (fwd.valid === 1'b1) strays_across_forward++;
+      if (owns_expected.size() > 0) own_beside_stray++;
+      if (beat.last) begin
+        events_expected.push_back('{code: ADA_ERR_RSP_STRAY, tag: beat.user.tag,
+                                  index: row_responses, earliest: cycle + 1});
+        strays_dropped++;
+        if (!first) long_strays++;
+        row_responses++;
+      end
+      return;
+    end
+    host_expected.push_back('{beat: beat, stray: 1'b0, index: row_responses});
+    model_inside = !beat.last;
+    if (beat.last) begin
+      // A response settling the forward of its own cycle takes the forwarded
+      // request's stepped bit
+      stepped = tag_stepped[beat.user.tag];
+      if (row_settled + 1 == forwarded && fwd.valid === 1'b1) begin
+        forward_cycle_settles++;
+        stepped = tag_stepped[fwd.tag];
+        if (beat.user.status != ST_OKAY && stepped) forward_cycle_errors++;
+      end
+      row_settled++;
+      if (beat.user.status != ST_OKAY && stepped) begin
+        events_expected.push_back(
+            '{
+            code: (beat.user.status == ST_POISON) ? ADA_ERR_ROW_POISON : ADA_ERR_ROW_DECERR,
+            tag: beat.user.tag, index: row_responses, earliest: cycle + 1});
+      end
+      row_responses++;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Cycle loop
   // ---------------------------------------------------------------------------
@@ -1042,6 +1147,7 @@ module tb_ada_issue;
     bit        req_accept;
     bit        pay_accept;
     bit        row_rsp_accept;
+    bit        slice_exit;
     bit        host_accept;
     bit        pop_seen;
     bit        free_seen;
@@ -1081,6 +1187,9 @@ module tb_ada_issue;
     req_accept     = rst_n && (row_req_valid === 1'b1) && row_req_ready;
     pay_accept     = rst_n && (row_pay_tvalid === 1'b1) && row_pay_tready;
     row_rsp_accept = rst_n && row_rsp_tvalid && (row_rsp_tready === 1'b1);
+    // The unit decides what a response is when its beats leave the input
+    // slice, so time the model by that slice's handshake
+    slice_exit     = rst_n && (dut_rsp.in_valid === 1'b1) && (dut_rsp.in_take === 1'b1);
     host_accept    = rst_n && (host_rsp_tvalid === 1'b1) && host_rsp_tready;
 
     if (rst_n && row_req_valid === 1'b1 && !row_req_ready) req_port_held_cycles++;
@@ -1134,26 +1243,11 @@ module tb_ada_issue;
     if (row_rsp_accept) begin
       beat = server_beats.pop_front();
       server_showing = 1'b0;
-      if (server_ours) begin
-        host_expected.push_back('{beat: beat, stray: server_stray, index: row_responses});
-        row_inside = !beat.last;
-        if (beat.last) begin
-          if (server_stray) begin
-            events_expected.push_back('{code: ADA_ERR_RSP_STRAY, tag: beat.user.tag,
-                                      index: row_responses, earliest: cycle + 2});
-          end else begin
-            row_settled++;
-            if (beat.user.status != ST_OKAY && tag_stepped[beat.user.tag]) begin
-              events_expected.push_back(
-                  '{
-                  code: (beat.user.status == ST_POISON) ? ADA_ERR_ROW_POISON : ADA_ERR_ROW_DECERR,
-                  tag: beat.user.tag, index: row_responses, earliest: cycle + 2});
-            end
-          end
-          row_responses++;
-        end
-      end
+      slice_beats.push_back(beat);
+      if (server_ours) row_inside = !beat.last;
     end
+
+    if (slice_exit) classify_beat();
 
     host_shown_beat = '{
         tid: host_rsp_tid,
@@ -1175,6 +1269,8 @@ module tb_ada_issue;
     pay_pulse[0]     = rst_n && row_pay_credit[tenant];
     grant_pulse[1]   = grant_pulse[0];
     grant_pulse[0]   = rst_n && host_rsp_credit[tenant];
+    grant_bits[1]    = grant_bits[0];
+    grant_bits[0]    = rst_n ? host_rsp_credit : '0;
     tenant_before[1] = tenant_before[0];
     tenant_before[0] = tenant;
 
@@ -1202,6 +1298,7 @@ module tb_ada_issue;
     rsp_error_rate  = 15;
     rsp_gap_rate    = 20;
     other_rate      = 5;
+    stray_rate      = 3;
     early_rate      = 5;
     host_ready_rate = 80;
     host_grant_rate = 60;
@@ -1228,6 +1325,7 @@ module tb_ada_issue;
     host_ready_rate = 90;
     host_grant_rate = 80;
     other_rate      = 0;
+    stray_rate      = 0;
     for (int index = 0; index < DrainLimit; index++) begin
       step();
       if (decisions.size() == 0 && scale_jobs.size() == 0 && !scale_busy && pending.size() == 0 &&
@@ -1246,7 +1344,8 @@ module tb_ada_issue;
       report_error($sformatf(
                    {
                      "not drained: %0d decisions, %0d at the server, %0d host beats, ",
-                     "%0d own responses, %0d events, idle %b %b, places %0d, flight %0d"
+                     "%0d own responses, %0d events, idle %b %b, places %0d, flight %0d, ",
+                     "credits %0d %0d %0d, host %0d %0d %0d"
                    },
                    decisions.size(),
                    pending.size(),
@@ -1256,7 +1355,13 @@ module tb_ada_issue;
                    issue_status.idle,
                    rsp_idle,
                    scale_places,
-                   flight_free
+                   flight_free,
+                   model_req,
+                   model_pay,
+                   model_rsp,
+                   host_granted,
+                   host_received,
+                   host_buffer
                    ));
     end
     set_defaults();
@@ -1277,7 +1382,8 @@ module tb_ada_issue;
   endtask
 
   // Change the tenant while the units are idle, as csr allows it
-  task automatic change_tenant();
+  task automatic change_tenant(bit back);
+    tenant_t previous;
     drain();
     offer_flights   = 1'b0;
     noise_credits   = 1'b0;
@@ -1286,15 +1392,23 @@ module tb_ada_issue;
     // Let a response of another tenant leave, which may carry the new tenant
     for (int index = 0; index < DrainLimit && server_beats.size() > 0; index++) step();
     repeat (4) step();
+    previous = tenant;
     tenant = tenant_t'((int'(tenant) + 1 + $urandom_range(NumTenants - 2)) % NumTenants);
     tenant_changes++;
+    if (model_rsp_held[tenant] > 0) tenant_changes_with_credits++;
     repeat (3) step();
-    if (issue_status.rsp_credits !== '0)
-      report_error("response credits kept across a tenant change");
-    // The host grants anew for the new tenant
-    host_granted = host_received;
+    // Switch back now and then, to a tenant that still holds its credits
+    if (back) begin
+      if (model_rsp_held[previous] > 0) tenant_returns_with_credits++;
+      tenant = previous;
+      tenant_changes++;
+      repeat (3) step();
+    end
+    // The host holds as granted what the tenant's count holds, which
+    // includes grants made before the tenant was served
+    host_granted = host_received + longint'(model_rsp_held[tenant]);
     set_defaults();
-    $display("%s: tenant now %0d", Name, tenant);
+    $display("%s: tenant now %0d with %0d response credits", Name, tenant, model_rsp_held[tenant]);
   endtask
 
   task automatic reset_models();
@@ -1331,6 +1445,9 @@ module tb_ada_issue;
     row_settled             = 0;
     row_responses           = 0;
     row_inside              = 1'b0;
+    slice_beats.delete();
+    model_inside            = 1'b0;
+    model_stray             = 1'b0;
     stray_wanted            = 1'b0;
     host_inside             = 1'b0;
     host_settled            = 0;
@@ -1340,6 +1457,9 @@ module tb_ada_issue;
     model_req               = ReqCredits;
     model_pay               = PayCredits;
     model_rsp               = 0;
+    model_rsp_held          = '{default: 0};
+    surplus_due             = 1'b0;
+    grant_bits              = '{'0, '0};
     req_pulse               = '{1'b0, 1'b0};
     pay_pulse               = '{1'b0, 1'b0};
     grant_pulse             = '{1'b0, 1'b0};
@@ -1487,6 +1607,7 @@ module tb_ada_issue;
     host_buffer = 200;
     rsp_gap_rate = 0;
     other_rate = 0;
+    stray_rate = 0;
     run_phase("full rate warm-up", 200);
     beats_before = payload_beats;
     run_phase("full rate", PhaseCycles);
@@ -1501,6 +1622,14 @@ module tb_ada_issue;
     flight_rate = 100;
     req_ready_rate = 1;
     run_phase("flight queue full", PhaseCycles / 2);
+    set_defaults();
+
+    // Strays at random among sparse requests, so that some leave the input
+    // slice in the cycle of a forward and settle it
+    flight_rate = 15;
+    stray_rate = 40;
+    rsp_delay_max = 4;
+    run_phase("strays among forwards", PhaseCycles);
     set_defaults();
 
     // Strays while nothing is owed, alone and beside own responses
@@ -1531,9 +1660,26 @@ module tb_ada_issue;
 
     // Tenant writes while idle
     for (int index = 0; index < 2; index++) begin
-      change_tenant();
+      change_tenant(index == 1);
       run_phase("after a tenant change", PhaseCycles / 2);
     end
+
+    // Credits returned beyond those spent, while nothing is sent, each a
+    // logged surplus that leaves the counts at their start values
+    drain();
+    $display("%s: credit surplus", Name);
+    offer_flights = 1'b0;
+    flight_rate = 0;
+    surplus_rate = 20;
+    repeat (400) step();
+    surplus_rate = 0;
+    repeat (4) step();
+    if (issue_status.req_credits !== 8'(ReqCredits) || issue_status.pay_credits !== 8'(PayCredits))
+      report_error($sformatf("credit counts %0d and %0d after a surplus, expected %0d and %0d",
+                             issue_status.req_credits, issue_status.pay_credits, ReqCredits,
+                             PayCredits));
+    set_defaults();
+    run_phase("after a credit surplus", PhaseCycles / 4);
 
     // Resets in mid-traffic, with traffic from the first cycle after each
     reset_in_traffic($urandom_range(200, 2000));
@@ -1556,6 +1702,10 @@ module tb_ada_issue;
     check_reached("own responses three cycles apart", owns_back_to_back);
     check_reached("own response beside a stray", own_beside_stray);
     check_reached("stray response", strays);
+    check_reached("four-beat stray dropped", long_strays);
+    check_reached("stray dropped across a forward", strays_across_forward);
+    check_reached("response settling the forward of its cycle", forward_cycle_settles);
+    check_reached("row error settling a stepped forward of its cycle", forward_cycle_errors);
     check_reached("error response of a stepped update", row_errors);
     check_reached("beats of another tenant", others_dropped);
     check_reached("update answered before its payload", early_responses);
@@ -1564,12 +1714,18 @@ module tb_ada_issue;
     check_reached("host response held", host_port_held_cycles);
     check_reached("row response refused", row_rsp_held_cycles);
     check_reached("tenant change", tenant_changes);
+    check_reached("credit surplus", surplus_events);
+    check_reached("tenant change to a tenant holding credits", tenant_changes_with_credits);
+    check_reached("return to a tenant holding credits", tenant_returns_with_credits);
     check_reached("reset in mid-traffic", resets);
 
     $display("%s: %0d lookups, %0d stepped and %0d raw updates admitted, %0d own responses", Name,
              lookups, updates, raws, owns);
     $display("%s: %0d payload beats, %0d host beats, %0d row errors, %0d strays, %0d resets", Name,
              payload_beats, host_beats, row_errors, strays, resets);
+    $display("%s: %0d strays dropped, %0d of four beats, %0d across a forward, %0d responses settling the forward of their cycle, %0d of them row errors",
+             Name, strays_dropped, long_strays, strays_across_forward, forward_cycle_settles,
+             forward_cycle_errors);
     $display("%s: %0d cycles", Name, cycle);
     $display(
         "%s: flight full %0d cycles, places full %0d, credits out: request %0d payload %0d response %0d",
