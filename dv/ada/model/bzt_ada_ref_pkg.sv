@@ -895,6 +895,18 @@ package bzt_ada_ref_pkg;
       return |(irq_status & irq_enable);
     endfunction
 
+    // Events since the last clear, one field at a time, because some
+    // simulators cannot format a queue of structs with %p
+    function string events_text();
+      string text;
+      text = "";
+      foreach (events[index])
+        text = {text, index > 0 ? ", " : "", $sformatf("%s tag %0d table %0d row %0d",
+                                                       events[index].code.name(), events[index].tag,
+                                                       events[index].table_id, events[index].row)};
+      return {"{", text, "}"};
+    endfunction
+
     function void report(input string name);
       $display(
           "%s: model checked %0d row requests, %0d payloads, %0d host responses, %0d mismatches",

@@ -627,7 +627,7 @@ module tb_ada_ref_self;
       mismatch("counters after the order checks");
     if (model.events.size() != 3 || model.events[0].code != ADA_ERR_STATE_RANGE ||
         model.events[1].code != ADA_ERR_ROW_POISON || model.events[2].code != ADA_ERR_RSP_STRAY)
-      mismatch($sformatf("events after the order checks: %p", model.events));
+      mismatch($sformatf("events after the order checks: %s", model.events_text()));
     $display("tb_ada_ref_self: responses out of order, an own response, a stray and a row error");
   endtask
 
