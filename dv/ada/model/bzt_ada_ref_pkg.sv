@@ -36,6 +36,9 @@ package bzt_ada_ref_pkg;
 
   typedef bit [BeatsPerRow*DataW-1:0] ada_row_t;
 
+  // Error code of a credit returned on the row side that was never spent
+  localparam ada_err_e AdaErrCreditSurplus = ada_err_e'(4'd11);
+
   // Every intermediate value of one stepped update
   typedef struct {
     format_e   format;
@@ -178,7 +181,6 @@ package bzt_ada_ref_pkg;
     bit              last;
     rsp_user_t       user;
     longint unsigned response;
-    bit              maybe_stray;
   } ada_ref_beat_t;
 
   typedef struct {
@@ -203,7 +205,7 @@ package bzt_ada_ref_pkg;
   //   take_request(req)              host request handshake, returns the refusal
   //   take_payload_beat(tid, data)   host payload handshake, returns the refusal
   //   admit()                        pulse on host_req_credit_o
-  //   grant_response_credit()        pulse on host_rsp_credit_i at the tenant
+  //   grant_response_credit(tenant)  pulse on one bit of host_rsp_credit_i
   //   return_row_credits(req, pay)   pulses on row_req_credit_i, row_pay_credit_i
   //   row_response_beat(...)         row response handshake
   //
@@ -268,11 +270,11 @@ package bzt_ada_ref_pkg;
     longint unsigned        host_settled;
     bit                     row_in_response;
     longint unsigned        row_response_index;
-    bit                     row_response_maybe_stray;
+    bit                     row_response_stray;
     bit                     host_in_response;
     int unsigned            req_credits;
     int unsigned            pay_credits;
-    int unsigned            rsp_credits;
+    int unsigned            rsp_credits                 [     MaxTenants];
 
     // Counters, error events since the last clear, and the model's own count
     // of mismatches
@@ -344,7 +346,7 @@ package bzt_ada_ref_pkg;
       host_in_response = 1'b0;
       req_credits = req_credit_start;
       pay_credits = pay_credit_start;
-      rsp_credits = 0;
+      foreach (rsp_credits[index]) rsp_credits[index] = 0;
       foreach (counters[index]) counters[index] = 0;
       ecc_corrected = 0;
       err_count = 0;
@@ -474,8 +476,7 @@ package bzt_ada_ref_pkg;
             log_event(ADA_ERR_TENANT);
             return 1'b1;
           end
-          // Credits granted for another tenant are dropped
-          if (data[2:0] != tenant) rsp_credits = 0;
+          // Each tenant keeps the response credits granted for it
           tenant = data[2:0];
         end
         AdaRegLr: lr = data;
@@ -533,12 +534,12 @@ package bzt_ada_ref_pkg;
     // -------------------------------------------------------------------------
 
     // Request handshake. Returns the refusal, or ADA_ERR_NONE if taken.
-    function ada_err_e take_request(input req_t req, input bit first_cycle = 1'b0);
+    function ada_err_e take_request(input req_t req);
       if (req.tenant != tenant) begin
         log_event(ADA_ERR_REQ_TENANT, req.tag, req.table_id, req.row);
         return ADA_ERR_REQ_TENANT;
       end
-      if (first_cycle || taken.size() >= AdaIntakeDepth) begin
+      if (taken.size() >= AdaIntakeDepth) begin
         log_event(ADA_ERR_NO_CREDIT, req.tag, req.table_id, req.row);
         return ADA_ERR_NO_CREDIT;
       end
@@ -666,18 +667,32 @@ package bzt_ada_ref_pkg;
       own_barrier = forwarded_admitted;
     endfunction
 
-    function void grant_response_credit();
-      if (rsp_credits < AdaRspCreditMax) rsp_credits++;
+    // A pulse on any tenant's bit is counted for that tenant. A tenant of -1
+    // is the one served.
+    function void grant_response_credit(input int tenant_index = -1);
+      int unsigned index;
+      index = tenant_index < 0 ? int'(tenant) : tenant_index;
+      if (index >= num_tenants) begin
+        error($sformatf("response credit of tenant %0d, beyond the %0d built", index, num_tenants));
+        return;
+      end
+      if (rsp_credits[index] < AdaRspCreditMax) rsp_credits[index]++;
+    endfunction
+
+    // Response credits of the tenant served, as STATUS reads them
+    function int unsigned rsp_credits_held();
+      return rsp_credits[tenant];
     endfunction
 
     // -------------------------------------------------------------------------
     // Row side
     // -------------------------------------------------------------------------
 
+    // A credit returned beyond those spent is logged once for the cycle, and
+    // the count stays at its start value
     function void return_row_credits(input int unsigned requests, input int unsigned rows);
-      if (req_credits + requests > req_credit_start)
-        error("more request credits returned than spent");
-      if (pay_credits + rows > pay_credit_start) error("more payload credits returned than spent");
+      if (req_credits + requests > req_credit_start || pay_credits + rows > pay_credit_start)
+        log_event(AdaErrCreditSurplus);
       req_credits = req_credits + requests > req_credit_start ? req_credit_start :
           req_credits + requests;
       pay_credits = pay_credits + rows > pay_credit_start ? pay_credit_start : pay_credits + rows;
@@ -726,9 +741,9 @@ package bzt_ada_ref_pkg;
       if (req_credits == 0)
         error($sformatf("row request %s without a request credit", expected.what));
       else req_credits--;
-      if (rsp_credits == 0)
+      if (rsp_credits[tenant] == 0)
         error($sformatf("row request %s without a response credit", expected.what));
-      else rsp_credits--;
+      else rsp_credits[tenant]--;
       if (expected.req.opcode == OP_UPDATE) begin
         if (pay_credits == 0) error($sformatf("update %s without a payload credit", expected.what));
         else pay_credits--;
@@ -770,21 +785,22 @@ package bzt_ada_ref_pkg;
     endfunction
 
     // Beat taken on the row response port. A response is settled at its last
-    // beat, and one that ends while none is owed is a stray.
+    // beat. One that starts while none is owed is a stray: its beats are
+    // dropped and it is logged once, at its last beat.
     function void row_response_beat(input tenant_t tid, input data_t data, input bit last,
                                     input rsp_user_t user);
       if (tid != tenant) return;
       if (!row_in_response) begin
         row_response_index = settled;
-        row_response_maybe_stray = forwarded_sent == settled;
+        row_response_stray = forwarded_sent == settled;
       end
-      host_beats.push_back('{tid, data, last, user, row_response_index, row_response_maybe_stray});
       row_in_response = !last;
-      if (!last) return;
-      if (forwarded_sent == settled) begin
-        log_event(ADA_ERR_RSP_STRAY, user.tag);
+      if (row_response_stray) begin
+        if (last) log_event(ADA_ERR_RSP_STRAY, user.tag);
         return;
       end
+      host_beats.push_back('{tid, data, last, user, row_response_index});
+      if (!last) return;
       settled++;
       if (user.status != ST_OKAY && tag_stepped[user.tag]) begin
         counters[ACTR_ROW_ERRORS]++;
@@ -797,16 +813,8 @@ package bzt_ada_ref_pkg;
     // has passed
     function void check_host_response_beat(input tenant_t tid, input data_t data, input bit last,
                                            input rsp_user_t user);
-      bit own_due;
       bit take_own;
-      own_due  = owns.size() > 0 && !host_in_response && host_settled >= owns[0].forwarded_before;
-      take_own = own_due;
-
-      // A stray may pass at any time, so match it by content
-      if (own_due && host_beats.size() > 0 && host_beats[0].maybe_stray &&
-          host_beats[0].data === data && host_beats[0].last === last &&
-          host_beats[0].user === user)
-        take_own = 1'b0;
+      take_own = owns.size() > 0 && !host_in_response && host_settled >= owns[0].forwarded_before;
       checked_responses += last;
 
       if (take_own) begin
@@ -829,9 +837,9 @@ package bzt_ada_ref_pkg;
                 user,
                 data
                 ));
-        if (rsp_credits == 0)
+        if (rsp_credits[tenant] == 0)
           error($sformatf("own response tag %0d without a response credit", own.tag));
-        else rsp_credits--;
+        else rsp_credits[tenant]--;
         counters[ACTR_OWN_RSPS]++;
         return;
       end
@@ -856,7 +864,7 @@ package bzt_ada_ref_pkg;
               user,
               data
               ));
-      if (host_beats[0].last && !host_beats[0].maybe_stray) host_settled++;
+      if (host_beats[0].last) host_settled++;
       host_in_response = !host_beats[0].last;
       void'(host_beats.pop_front());
     endfunction

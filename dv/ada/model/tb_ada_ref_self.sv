@@ -600,13 +600,13 @@ module tb_ada_ref_self;
       model.check_row_payload_beat(3'd0, model.payloads[0].payload[beat*DataW+:DataW],
                                    beat == BeatsPerRow - 1);
 
-    // POISON to the stepped update, then a stray once nothing is owed
+    // POISON to the stepped update, then a stray once nothing is owed, which
+    // is dropped
     model.row_response_beat(3'd0, '0, 1'b1, '{stepped.tag, OP_UPDATE, ST_POISON});
     model.row_response_beat(3'd0, '1, 1'b1, '{last.tag, OP_LOOKUP, ST_OKAY});
     model.row_response_beat(3'd0, '0, 1'b1, '{7'd99, OP_LOOKUP, ST_OKAY});
     model.check_host_response_beat(3'd0, '0, 1'b1, '{stepped.tag, OP_UPDATE, ST_POISON});
     model.check_host_response_beat(3'd0, '1, 1'b1, '{last.tag, OP_LOOKUP, ST_OKAY});
-    model.check_host_response_beat(3'd0, '0, 1'b1, '{7'd99, OP_LOOKUP, ST_OKAY});
     model.return_row_credits(4, 1);
 
     // The state step stays, and each event is logged in order
@@ -631,6 +631,64 @@ module tb_ada_ref_self;
     $display("tb_ada_ref_self: responses out of order, an own response, a stray and a row error");
   endtask
 
+  // Response credits kept per tenant over TENANT writes, a stray dropped
+  // before the host, and a row-side credit never spent logged with the
+  // counts left at their start values
+  task automatic check_credits();
+    bzt_ada_ref_model model;
+    req_t lookup;
+    int flagged;
+
+    model = new(LayoutStateRows, LayoutTenants);
+    model.quiet = 1'b1;
+    write(model, AdaRegCtrl, 1, "CTRL");
+    repeat (2) model.grant_response_credit(1);
+    model.grant_response_credit(2);
+    model.grant_response_credit();
+    if (model.rsp_credits_held() != 1) mismatch("response credit of the tenant served not held");
+    write(model, AdaRegTenant, 2, "TENANT");
+    if (model.rsp_credits_held() != 1) mismatch("tenant 2's response credit lost");
+    write(model, AdaRegTenant, 1, "TENANT");
+    if (model.rsp_credits_held() != 2) mismatch("tenant 1's response credits lost");
+    write(model, AdaRegTenant, 0, "TENANT");
+    if (model.rsp_credits_held() != 1) mismatch("tenant 0's response credit lost");
+    for (int index = 0; index < 300; index++) model.grant_response_credit(3);
+    write(model, AdaRegTenant, 3, "TENANT");
+    if (model.rsp_credits_held() != AdaRspCreditMax) mismatch("tenant 3's count not saturated");
+
+    // A lookup of tenant 3 spends its credit only
+    lookup = '{3'd3, 6'd0, 28'd2, 7'd10, OP_LOOKUP};
+    void'(model.take_request(lookup));
+    void'(model.admit());
+    model.check_row_request(lookup);
+    if (model.rsp_credits_held() != AdaRspCreditMax - 1 || model.rsp_credits[1] != 2)
+      mismatch("response credit spent from another tenant");
+
+    // A stray is dropped: a host beat carrying it is one with none due
+    model.row_response_beat(3'd3, '1, 1'b1, '{lookup.tag, OP_LOOKUP, ST_OKAY});
+    model.row_response_beat(3'd3, '0, 1'b1, '{7'd99, OP_LOOKUP, ST_OKAY});
+    model.check_host_response_beat(3'd3, '1, 1'b1, '{lookup.tag, OP_LOOKUP, ST_OKAY});
+    if (model.errors != 0) mismatch($sformatf("%0d mismatches before the stray", model.errors));
+    flagged = model.errors;
+    model.check_host_response_beat(3'd3, '0, 1'b1, '{7'd99, OP_LOOKUP, ST_OKAY});
+    expect_flag(model, flagged, "a stray passed to the host");
+    model.return_row_credits(1, 0);
+
+    // Credits returned beyond those spent
+    model.errors = 0;
+    void'(model.write_register(AdaRegErrClear, 0));
+    model.return_row_credits(1, 0);
+    model.return_row_credits(1, 1);
+    model.return_row_credits(0, 1);
+    if (model.req_credits != model.req_credit_start || model.pay_credits != model.pay_credit_start)
+      mismatch("row credit counts moved past their start values");
+    if (model.events.size() != 3 || model.events[0].code != AdaErrCreditSurplus ||
+        model.events[2].code != AdaErrCreditSurplus || model.errors != 0)
+      mismatch($sformatf("events after three surplus cycles: %s", model.events_text()));
+    if (!model.idle()) mismatch("model not idle after the credit checks");
+    $display("tb_ada_ref_self: response credits per tenant, a stray dropped, credit surplus logged");
+  endtask
+
   initial begin
     errors = 0;
     model_errors = 0;
@@ -639,6 +697,7 @@ module tb_ada_ref_self;
     check_sequences();
     check_flags();
     check_order();
+    check_credits();
     if (model_errors != 0) mismatch($sformatf("the model flagged %0d mismatches", model_errors));
     if (errors == 0) $display("tb_ada_ref_self: PASS");
     else $error("tb_ada_ref_self: %0d mismatches", errors);

@@ -48,17 +48,19 @@ module bzt_ada_host
   int              payload_ahead = 0;
   int              payload_delay = 0;
   bit              paused;
-  // Responses to no request of this host, which the row server sends unasked
-  int              strays_expected;
 
   // Work
   ada_host_item_t  items                [$];
   ada_host_row_t   rows                 [$];
 
-  // Credits held, and response credits granted and not yet spent
+  // Credits held, and response credits granted and not yet spent for the
+  // tenant served; those of the other tenants are kept for a later switch
   int              request_credits;
   int              payload_credits;
   int              granted;
+  int              granted_kept         [NumTenants];
+  // Response credits that a test asks for, per tenant, sent one a cycle
+  int              grants_asked         [NumTenants];
 
   // Requests sent and not answered, by tag
   typedef struct {
@@ -104,17 +106,36 @@ module bzt_ada_host
     request_credits = ReqQueueDepth;
     payload_credits = PayloadRows;
     granted = 0;
+    foreach (granted_kept[index]) granted_kept[index] = 0;
+    foreach (grants_asked[index]) grants_asked[index] = 0;
   endfunction
 
-  // Tenant changed while the engine was idle: every credit is back and the
-  // response credits granted for the old tenant are gone
+  // Tenant changed while the engine was idle: every request and payload
+  // credit is back, and the response credits granted for each tenant stay
+  // with it
   function automatic void set_tenant(input int value);
     if (outstanding_count != 0 || rows.size() != 0)
       fail($sformatf("host: tenant changed with %0d requests outstanding", outstanding_count));
+    granted_kept[tenant] = granted;
     tenant = value;
     request_credits = ReqQueueDepth;
     payload_credits = PayloadRows;
-    granted = 0;
+    granted = granted_kept[tenant];
+  endfunction
+
+  // Response credits granted and not yet spent for any tenant
+  function automatic int granted_for(input int tenant_index);
+    return tenant_index == tenant ? granted : granted_kept[tenant_index];
+  endfunction
+
+  // Grant count response credits for a tenant, served or not
+  function automatic void grant_for(input int tenant_index, input int count);
+    grants_asked[tenant_index] += count;
+  endfunction
+
+  function automatic bit grants_pending();
+    foreach (grants_asked[index]) if (grants_asked[index] > 0) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic bit busy();
@@ -233,10 +254,6 @@ module bzt_ada_host
       return;
     end
     request = outstanding[rsp_tag];
-    if (!request.busy && strays_expected > 0) begin
-      strays_expected--;
-      return;
-    end
     if (!request.busy) begin
       fail($sformatf("host: response tag %0d with no request outstanding", rsp_tag));
       return;
@@ -280,6 +297,8 @@ module bzt_ada_host
       request_credits = ReqQueueDepth;
       payload_credits = PayloadRows;
       granted = 0;
+      foreach (granted_kept[index]) granted_kept[index] = 0;
+      foreach (grants_asked[index]) grants_asked[index] = 0;
     end else begin
       // Credits returned, at the engine's tenant only
       if (req_credit_i[tenant]) request_credits++;
@@ -340,12 +359,24 @@ module bzt_ada_host
       end
       queue_early();
 
-      // Response ready and credits
-      rsp_tready_o <= chance(ready_percent);
-      rsp_credit_o <= '0;
-      if (granted < credit_limit && chance(credit_percent)) begin
-        rsp_credit_o[tenant] <= 1'b1;
-        granted++;
+      // Response ready and credits, the tenant served at random and any
+      // tenant on request
+      begin
+        logic [NumTenants-1:0] grants;
+        grants = '0;
+        if (granted < credit_limit && chance(credit_percent)) begin
+          grants[tenant] = 1'b1;
+          granted++;
+        end
+        for (int index = 0; index < NumTenants; index++) begin
+          if (grants_asked[index] == 0 || grants[index]) continue;
+          grants[index] = 1'b1;
+          grants_asked[index]--;
+          if (index == tenant) granted++;
+          else granted_kept[index]++;
+        end
+        rsp_tready_o <= chance(ready_percent);
+        rsp_credit_o <= grants;
       end
     end
   end

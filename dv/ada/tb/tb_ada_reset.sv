@@ -45,58 +45,62 @@ module tb_ada_reset;
     end
   endtask
 
-  // Reset with requests, payloads, responses and possibly a state command in flight, then a
-  // transfer on every input port and an APB write in the first cycle after reset
-  task automatic reset_in_traffic(input int round);
-    longint unsigned requests_before;
-    row_t refused_row;
-    logic [31:0] value;
-    $display("tb_ada_reset: round %0d, reset at cycle %0d with %0d requests outstanding, %0d taken and %0d admitted requests not yet sent",
-             round, cycle, tb.u_host.outstanding_count, tb.ada_ref.taken.size(),
-             tb.ada_ref.forwards.size());
-    tb.reset_assert($urandom_range(1, 6));
-
-    // The host presents a lookup and the first beat of an update's payload in the first cycle
-    refused_row = row_t'($urandom_range(100, 200));
-    tb.lookup(RawFp32, refused_row);
-    tb.u_host.payload_ahead = 1;
-    tb.update(RawBf16, 5, tb.random_grad(FMT_BF16));
+  // Release reset with an update on the host request port and the first beat
+  // of its payload in the first cycle after it, a transfer on every other
+  // input port and an APB write. The update is taken and held until software
+  // has set the engine up again, and is then served as any other: stepped if
+  // its table is an Adagrad table by then, raw otherwise.
+  task automatic first_cycle_update(input string what);
+    int table_id;
+    row_t row;
+    table_id = $urandom_range(Fp32Table, RawBf16);
+    row = row_t'($urandom_range(0, 12));
+    tb.update(table_id, row, tb.random_grad(table_id % 2 ? FMT_BF16 : FMT_FP32));
     learning_rate = 32'h3C00_0000 + 32'($urandom_range(0, 1 << 20));
+    $display("tb_ada_reset: %s: update of table %0d row %0d and its payload in the first cycle",
+             what, table_id, row);
     fork
       tb.set_lr(learning_rate);
       tb.reset_release();
     join
-    tb.u_host.payload_ahead = 0;
-    requests_before = tb.requests_taken;
 
-    // Registers are at their reset values, the refused lookup is logged, the payload row is held
+    // Registers are at their reset values, nothing is logged, the update and its payload are held
     repeat (12) @(posedge tb.clk);
     tb.reg_expect(AdaRegLr, learning_rate, "LR written in the first cycle after reset");
     tb.reg_expect(AdaRegCtrl, '0, "CTRL after reset");
     tb.reg_expect(AdaRegTenant, '0, "TENANT after reset");
     tb.reg_expect(AdaRegStateStatus, '0, "STATE_STATUS after reset");
-    for (int table_id = 0; table_id < 4; table_id++) begin
-      tb.reg_expect(tb.table_reg(table_id, AdaRegTableCtrl), '0, "TABLE_CTRL after reset");
-      tb.reg_expect(tb.table_reg(table_id, AdaRegTableStateRows), '0, "TABLE_STATE_ROWS after reset");
+    for (int index = 0; index < 4; index++) begin
+      tb.reg_expect(tb.table_reg(index, AdaRegTableCtrl), '0, "TABLE_CTRL after reset");
+      tb.reg_expect(tb.table_reg(index, AdaRegTableStateRows), '0, "TABLE_STATE_ROWS after reset");
     end
     for (int counter = 0; counter < AdaNumCounters; counter++)
       tb.reg_expect(tb.counter_reg(ada_counter_e'(counter)), '0, "counter after reset");
-    tb.reg_expect(AdaRegErrStatus, tb.ada_ref.err_status(), "ERR_STATUS after reset");
-    tb.reg_expect(AdaRegErrRow, 32'(refused_row), "ERR_ROW after reset");
-    tb.reg_expect(AdaRegErrCount, 32'(tb.ada_ref.err_count), "ERR_COUNT after reset");
-    if (tb.ada_ref.err_status() != {10'h0, 6'(RawFp32), 1'b0, tb.ada_ref.events[0].tag,
-                                    ADA_ERR_NO_CREDIT, 4'h1} || tb.ada_ref.events.size() != 1)
-      fail("tb_ada_reset: the request in the first cycle after reset was not refused alone");
+    tb.reg_expect(AdaRegErrStatus, '0, "ERR_STATUS after reset");
+    tb.reg_expect(AdaRegErrRow, '0, "ERR_ROW after reset");
+    tb.reg_expect(AdaRegErrCount, '0, "ERR_COUNT after reset");
+    if (tb.ada_ref.events.size() != 0)
+      fail($sformatf("tb_ada_reset: %s: %0d events logged after reset, expected none (%s)", what,
+                     tb.ada_ref.events.size(), tb.ada_ref.events_text()));
     if (tb.ada_ref.taken.size() != 1 || tb.ada_ref.ready_rows.size() != 1)
-      fail($sformatf("tb_ada_reset: %0d requests and %0d payload rows held after reset, expected one each",
-                     tb.ada_ref.taken.size(), tb.ada_ref.ready_rows.size()));
+      fail($sformatf("tb_ada_reset: %s: %0d requests and %0d payload rows held after reset, expected one each",
+                     what, tb.ada_ref.taken.size(), tb.ada_ref.ready_rows.size()));
     tb.reg_expect(AdaRegStatus, {4'h0, 4'(tb.PayCredits), 8'(tb.ReqCredits), 8'h00},
                   "STATUS with a request held", 32'h000F_FF03);
 
     // Software initialises the state again before it sends updates of Adagrad tables
     initialise();
-    tb.wait_quiet(50000, "the request held over reset");
-    tb.check_registers($sformatf("after reset %0d", round));
+    tb.wait_quiet(50000, $sformatf("the update of the first cycle after %s", what));
+    tb.check_registers($sformatf("after %s", what));
+  endtask
+
+  // Reset with requests, payloads, responses and possibly a state command in flight
+  task automatic reset_in_traffic(input int round);
+    $display("tb_ada_reset: round %0d, reset at cycle %0d with %0d requests outstanding, %0d taken and %0d admitted requests not yet sent",
+             round, cycle, tb.u_host.outstanding_count, tb.ada_ref.taken.size(),
+             tb.ada_ref.forwards.size());
+    tb.reset_assert($urandom_range(1, 6));
+    first_cycle_update($sformatf("reset %0d in traffic", round));
   endtask
 
   // Wait with a loop, because some simulators evaluate a wait condition
@@ -106,9 +110,8 @@ module tb_ada_reset;
   endtask
 
   initial begin
-    tb.start("tb_ada_reset", 3_000_000);
-    learning_rate = 32'h3C23_D70A;
-    initialise();
+    tb.start("tb_ada_reset", 3_000_000, 1'b1);
+    first_cycle_update("the reset at power-up");
 
     for (int round = 0; round < Rounds; round++) begin
       longint unsigned start_count, threshold;
@@ -168,8 +171,7 @@ module tb_ada_reset;
 
     // A reset with nothing in flight, then traffic to the end
     tb.reset_assert(3);
-    tb.reset_release(1'b0);
-    initialise();
+    first_cycle_update("a reset with nothing in flight");
     traffic(200, 1'b0);
     tb.wait_quiet(500000, "final traffic");
     tb.check_registers("end");

@@ -403,21 +403,23 @@ module tb_ada_rows;
   endtask
 
   // Responses from the row server while none is owed, of the engine's tenant
-  // and of another. The first passes to the host and is logged, the second is
-  // dropped.
+  // and of another. Both are dropped, and only the first is logged.
   task automatic strays();
     rsp_user_t user;
+    longint unsigned responses_before;
     $display("tb_ada_rows: responses from the row server while none is owed");
     tb.clear_errors();
+    responses_before = tb.u_host.responses;
     user = '{tag: 7'd93, opcode: OP_LOOKUP, status: ST_OKAY};
-    tb.u_host.strays_expected = 1;
     tb.u_server.raw_beats.push_back('{tb.ada_ref.tenant, user, 1'b1, {16{$urandom()}}, 1'b1});
     user.tag = 7'd94;
     tb.u_server.raw_beats.push_back('{tenant_t'((tb.ada_ref.tenant + 1) % tb.NumTenants), user,
                                       1'b1, '0, 1'b1});
     while (tb.u_server.raw_beats.size() > 0) @(posedge tb.clk);
     repeat (10) @(posedge tb.clk);
-    if (tb.u_host.strays_expected != 0) fail("tb_ada_rows: the stray response did not reach the host");
+    if (tb.u_host.responses != responses_before)
+      fail($sformatf("tb_ada_rows: %0d responses reached the host from strays",
+                     tb.u_host.responses - responses_before));
     tb.check_registers("stray responses");
     tb.lookup(RawFp32, 93);
     tb.wait_quiet(20000, "lookup after the strays");
@@ -480,9 +482,9 @@ module tb_ada_rows;
     repeat (4) @(posedge tb.clk);
     tb.reg_write(AdaRegTenant, 32'hFFFF_FFF8);
     tb.reg_read(AdaRegStatus, status);
-    if (status[31:24] !== 8'(tb.ada_ref.rsp_credits))
+    if (status[31:24] !== 8'(tb.ada_ref.rsp_credits_held()))
       fail($sformatf("tb_ada_rows: %0d response credits held after the TENANT write, %0d expected",
-                     status[31:24], tb.ada_ref.rsp_credits));
+                     status[31:24], tb.ada_ref.rsp_credits_held()));
     tb.u_host.credit_percent = 100;
     tb.lookup(StepFp32, 3);
     tb.wait_quiet(20000, "after the TENANT write");

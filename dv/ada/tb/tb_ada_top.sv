@@ -299,7 +299,6 @@ module tb_ada_top
   // after the admissions of this cycle, because the engine counts its intake
   // queue and payload rows in the cycle after the handshake
   bit              prev_req_seen;
-  bit              prev_req_first;
   longint unsigned prev_req_cycle;
   // Cycles in which the requests taken and not yet admitted were presented
   longint unsigned taken_cycles[$];
@@ -481,12 +480,10 @@ module tb_ada_top
       end
     end
 
-    // Ready outputs: low in the first cycle after reset, high from the second on
-    if (rst_n && cycles_since_reset == 1 &&
-        {host_req_ready, host_pay_tready, row_rsp_tready} !== '0) begin
-      fail($sformatf("harness: a ready is high in the first cycle after reset (req %b pay %b rsp %b)",
-                     host_req_ready, host_pay_tready, row_rsp_tready));
-    end
+    // Ready outputs high from the second cycle after reset on. A request in
+    // the first cycle is taken whatever host_req_ready_o shows, as the cache
+    // takes it, and a payload beat or row response then counts only at its
+    // handshake.
     if (rst_n && cycles_since_reset >= 2 && {host_req_ready, host_pay_tready} !== 2'b11) begin
       fail($sformatf("harness: host_req_ready_o %b and host_pay_tready_o %b after the first cycle out of reset",
                      host_req_ready, host_pay_tready));
@@ -541,7 +538,7 @@ module tb_ada_top
       // Requests and beats of the cycle before
       if (prev_req_seen) begin
         ada_err_e refusal;
-        refusal = ada_ref.take_request(prev_req, prev_req_first);
+        refusal = ada_ref.take_request(prev_req);
         if (refusal != ADA_ERR_NONE) begin
           requests_refused++;
           u_host.refused(prev_req);
@@ -555,14 +552,11 @@ module tb_ada_top
       end
       prev_req_seen = host_req_valid;
       prev_req_cycle = cycle;
-      prev_req_first = 1'b0;
       prev_req = host_req_now;
       if (host_req_valid) begin
         last_req_present_cycle = cycle;
-        if (!host_req_ready) begin
-          if (cycles_since_reset == 1) prev_req_first = 1'b1;
-          else fail("harness: request presented while host_req_ready_o is low");
-        end
+        if (!host_req_ready && cycles_since_reset > 1)
+          fail("harness: request presented while host_req_ready_o is low");
       end
       prev_beat_seen = host_pay_tvalid && host_pay_tready;
       prev_beat_tid = host_pay_tid;
@@ -642,8 +636,10 @@ module tb_ada_top
       if (row_rsp_tvalid && row_rsp_tready)
         ada_ref.row_response_beat(row_rsp_tid, row_rsp_tdata, row_rsp_tlast, row_rsp_tuser);
 
-      // Credits into the engine, counted after what they pay for in this cycle
-      if (host_rsp_credit[tenant]) ada_ref.grant_response_credit();
+      // Credits into the engine, counted after what they pay for in this
+      // cycle. Every tenant's response credits are counted.
+      for (int index = 0; index < NumTenants; index++)
+        if (host_rsp_credit[index]) ada_ref.grant_response_credit(index);
       if (row_req_credit[tenant] || row_pay_credit[tenant])
         ada_ref.return_row_credits(row_req_credit[tenant], row_pay_credit[tenant]);
     end
@@ -932,9 +928,9 @@ module tb_ada_top
     reg_read(AdaRegStatus, status);
     if (status[AdaStatusIdle] !== 1'b1 || status[AdaStatusFence] !== 1'b0 ||
         status[15:8] !== 8'(ReqCredits) || status[19:16] !== 4'(PayCredits) ||
-        status[31:24] !== 8'(ada_ref.rsp_credits)) begin
+        status[31:24] !== 8'(ada_ref.rsp_credits_held())) begin
       fail($sformatf("%s: %s: STATUS %h, expected idle with %0d response credits", test_name, what,
-                     status, ada_ref.rsp_credits));
+                     status, ada_ref.rsp_credits_held()));
     end
     if (status[AdaStatusIdle]) ada_ref.settle();
     for (int counter = 0; counter < AdaNumCounters; counter++) begin
@@ -983,8 +979,9 @@ module tb_ada_top
   // Test control
   // ---------------------------------------------------------------------------
 
-  // Tests that share one build wait here unless +test= names them
-  task automatic start(input string name, input longint unsigned cycles);
+  // Tests that share one build wait here unless +test= names them. With hold
+  // set, the first reset stays asserted until the test calls reset_release.
+  task automatic start(input string name, input longint unsigned cycles, input bit hold = 1'b0);
     string chosen;
     if ($value$plusargs("test=%s", chosen) && chosen != name) wait (1'b0);
     test_name = name;
@@ -996,7 +993,8 @@ module tb_ada_top
     $display("%s: %s size, %0d tenants, %0d state words, watchdog %0d cycles", name,
              Layout ? "layout" : "full", NumTenants, StateRows, cycles);
     @(negedge clk);
-    reset_block(8);
+    if (hold) reset_assert(8);
+    else reset_block(8);
   endtask
 
   // Assert reset now, hold it, and release it just after a falling edge
