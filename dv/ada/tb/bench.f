@@ -16,3 +16,4 @@ dv/ada/tb/tb_ada_stress.sv
 dv/ada/tb/tb_ada_fence.sv
 dv/ada/tb/tb_ada_reset.sv
 dv/ada/tb/tb_ada_perf.sv
+dv/ada/tb/tb_ada_rsp_credits.sv
