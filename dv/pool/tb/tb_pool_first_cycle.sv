@@ -11,6 +11,9 @@ module tb_pool_first_cycle;
 
   localparam logic [63:0] Formats = 64'h0000_0000_0000_00F0;
 
+  // Error code of a downstream credit returned that was never spent
+  localparam pool_err_e CreditSurplus = pool_err_e'(4'd10);
+
   typedef enum int {
     APB_NONE,
     APB_READ_STATUS,
@@ -267,6 +270,10 @@ module tb_pool_first_cycle;
       fail($sformatf("tb_pool_first_cycle: credit pulses %b %b in the first cycle, %b in the second",
                      req_credit_first, pay_credit_first, credit_second));
 
+    // A credit pulse of the engine's own tenant in the first cycle returns a
+    // credit never spent, which is logged once for the cycle
+    if (spec.credit == CREDIT_OWN_TENANT) pool_ref.error_event(CreditSurplus, '0, '0, '0, '0);
+
     // A stray response of the engine's tenant is taken in the second cycle and dropped for its tag
     if (spec.response == RSP_STRAY) pool_ref.error_event(POOL_ERR_RSP_TAG, stray_tag, '0, '0, '0);
 
@@ -334,7 +341,7 @@ module tb_pool_first_cycle;
     tb.enable(1'b1);
 
     // Each access alone, then together. A credit pulse of the engine's own tenant returns a credit that
-    // was never spent, so those rounds run apart, under +own_credit.
+    // was never spent, a row-server error that is logged, so those rounds run apart, under +own_credit.
     if ($test$plusargs("own_credit")) begin
       rounds.push_back(make_round(APB_NONE, 1'b0, 1'b0, RSP_NONE, CREDIT_OWN_TENANT));
       rounds.push_back(make_round(APB_WRITE_FORMAT, 1'b1, 1'b1, RSP_WITHDRAWN, CREDIT_OWN_TENANT));
