@@ -17,3 +17,4 @@ dv/ada/tb/tb_ada_fence.sv
 dv/ada/tb/tb_ada_reset.sv
 dv/ada/tb/tb_ada_perf.sv
 dv/ada/tb/tb_ada_rsp_credits.sv
+dv/ada/tb/tb_ada_credit_surplus.sv
