@@ -511,7 +511,11 @@ module tb_ada_rows;
     setup();
     lookups_and_updates();
     range_errors();
+`ifdef BZT_NETLIST
+    $display("tb_ada_rows: state store errors left out, the netlist has no path into the store");
+`else
     store_errors();
+`endif
     row_server_errors();
     state_commands();
     counters_and_log();

@@ -1,5 +1,7 @@
 // Adagrad engine testbench harness
 
+`include "bzt_tb_ports.svh"
+
 `ifdef BZT_LAYOUT
 `define BZT_ADA_LAYOUT_DEFAULT 1'b1
 `else
@@ -101,68 +103,19 @@ module tb_ada_top
   logic [3:0] pstrb;
   logic [2:0] pprot;
 
-  `BZT_ADA_DUT #(
-      .NumTenants(NumTenants),
-      .ReqCredits(ReqCredits),
-      .PayCredits(PayCredits),
-      .StateRows (StateRows)
-  ) u_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .host_req_valid_i (host_req_valid),
-      .host_req_ready_o (host_req_ready),
-      .host_req_tenant_i(host_req_tenant),
-      .host_req_table_i (host_req_table),
-      .host_req_row_i   (host_req_row),
-      .host_req_tag_i   (host_req_tag),
-      .host_req_opcode_i(host_req_opcode),
-      .host_req_credit_o(host_req_credit),
-      .host_pay_tvalid_i(host_pay_tvalid),
-      .host_pay_tready_o(host_pay_tready),
-      .host_pay_tdata_i (host_pay_tdata),
-      .host_pay_tid_i   (host_pay_tid),
-      .host_pay_tlast_i (host_pay_tlast),
-      .host_pay_credit_o(host_pay_credit),
-      .host_rsp_tvalid_o(host_rsp_tvalid),
-      .host_rsp_tready_i(host_rsp_tready),
-      .host_rsp_tdata_o (host_rsp_tdata),
-      .host_rsp_tid_o   (host_rsp_tid),
-      .host_rsp_tlast_o (host_rsp_tlast),
-      .host_rsp_tuser_o (host_rsp_tuser),
-      .host_rsp_credit_i(host_rsp_credit),
-      .row_req_valid_o  (row_req_valid),
-      .row_req_ready_i  (row_req_ready),
-      .row_req_tenant_o (row_req_tenant),
-      .row_req_table_o  (row_req_table),
-      .row_req_row_o    (row_req_row),
-      .row_req_tag_o    (row_req_tag),
-      .row_req_opcode_o (row_req_opcode),
-      .row_req_credit_i (row_req_credit),
-      .row_pay_tvalid_o (row_pay_tvalid),
-      .row_pay_tready_i (row_pay_tready),
-      .row_pay_tdata_o  (row_pay_tdata),
-      .row_pay_tid_o    (row_pay_tid),
-      .row_pay_tlast_o  (row_pay_tlast),
-      .row_pay_credit_i (row_pay_credit),
-      .row_rsp_tvalid_i (row_rsp_tvalid),
-      .row_rsp_tready_o (row_rsp_tready),
-      .row_rsp_tdata_i  (row_rsp_tdata),
-      .row_rsp_tid_i    (row_rsp_tid),
-      .row_rsp_tlast_i  (row_rsp_tlast),
-      .row_rsp_tuser_i  (row_rsp_tuser),
-      .row_rsp_credit_o (row_rsp_credit),
-      .psel_i           (psel),
-      .penable_i        (penable),
-      .pwrite_i         (pwrite),
-      .paddr_i          (paddr),
-      .pwdata_i         (pwdata),
-      .pstrb_i          (pstrb),
-      .pprot_i          (pprot),
-      .pready_o         (pready),
-      .prdata_o         (prdata),
-      .pslverr_o        (pslverr),
-      .irq_o            (irq)
-  );
+  // Give a netlist no size parameters, since it has the layout size built in
+`ifdef BZT_NETLIST
+  `define BZT_ADA_TOP_SIZE
+
+  initial if (!Layout) $fatal(1, "tb_ada_top: the netlist is built at the layout size only");
+`else
+  `define BZT_ADA_TOP_SIZE \
+    #(.NumTenants(NumTenants), .ReqCredits(ReqCredits), .PayCredits(PayCredits), .StateRows(StateRows))
+`endif
+
+  // Keep the instance on one line, where the layout flow's port check looks
+  // for width findings
+  `BZT_ADA_DUT `BZT_ADA_TOP_SIZE u_dut (`BZT_ADA_PORTS_TOP(host_, row_, ));
 
   bzt_ada_host #(
       .NumTenants(NumTenants)
