@@ -433,14 +433,16 @@ module tb_ada_top
       end
     end
 
-    // Ready outputs high from the second cycle after reset on. A request in
-    // the first cycle is taken whatever host_req_ready_o shows, as the cache
-    // takes it, and a payload beat or row response then counts only at its
-    // handshake.
-    if (rst_n && cycles_since_reset >= 2 && {host_req_ready, host_pay_tready} !== 2'b11) begin
-      fail($sformatf("harness: host_req_ready_o %b and host_pay_tready_o %b after the first cycle out of reset",
-                     host_req_ready, host_pay_tready));
+    // Ready outputs: host_req_ready_o high from the first cycle after reset,
+    // the payload and row response readies low in it and high from the second
+    if (rst_n && cycles_since_reset == 1 && {host_pay_tready, row_rsp_tready} !== '0) begin
+      fail($sformatf("harness: a ready is high in the first cycle after reset (pay %b rsp %b)",
+                     host_pay_tready, row_rsp_tready));
     end
+    if (rst_n && host_req_ready !== 1'b1)
+      fail("harness: host_req_ready_o low out of reset");
+    if (rst_n && cycles_since_reset >= 2 && host_pay_tready !== 1'b1)
+      fail("harness: host_pay_tready_o low after the first cycle out of reset");
     if (rst_n && cycles_since_reset == 2 && row_rsp_tready !== 1'b1)
       fail("harness: row_rsp_tready_o low in the second cycle after reset");
 
@@ -508,8 +510,7 @@ module tb_ada_top
       prev_req = host_req_now;
       if (host_req_valid) begin
         last_req_present_cycle = cycle;
-        if (!host_req_ready && cycles_since_reset > 1)
-          fail("harness: request presented while host_req_ready_o is low");
+        if (!host_req_ready) fail("harness: request presented while host_req_ready_o is low");
       end
       prev_beat_seen = host_pay_tvalid && host_pay_tready;
       prev_beat_tid = host_pay_tid;
