@@ -322,9 +322,11 @@ Admission
 
 A request is checked in its input register, in the cycle after it is
 presented. It is refused with ``REQ_TENANT`` when its tenant is not
-``tenant_i``, and otherwise with ``NO_CREDIT`` when it was presented while
-``host_req_ready_o`` was low or when the intake queue holds
-``AdaIntakeDepth`` requests in that cycle. An admission in the same cycle
+``tenant_i``, and otherwise with ``NO_CREDIT`` when the intake queue holds
+``AdaIntakeDepth`` requests in that cycle. The input register is out of
+reset at the end of the first cycle after reset, so a request presented in
+that cycle is checked like any other, and ``host_req_ready_o`` is ``rst_ni``
+itself. An admission in the same cycle
 does not make room for it, because a host within its credits never needs it.
 The queue is a head register and a ring of ``AdaIntakeDepth`` - 1 entries
 behind it. The head's table is also held one-hot, so that the table's
@@ -517,6 +519,14 @@ after the request's handshake. That handshake is registered, and beat 0
 enters the payload slice in the next cycle, so it leaves the port no earlier
 than two cycles after the request's handshake. The beats of one payload
 follow in order, one a cycle while the slice has room.
+
+Issue keeps an 8-bit upstream response credit count for every tenant, each
+counting the registered pulses of its own bit of ``host_rsp_credit_i`` and
+saturating at ``AdaRspCreditMax``. A send or an own response spends from the
+count of ``tenant_i`` only. Beside each count sits a registered flag that
+the count is not zero, formed from the old count, the grant and the spend
+rather than from the new count, and the send decision reads only the flag
+of ``tenant_i`` through a one-bit select.
 
 When the entry at the claim pointer is an own entry, issue waits until it is
 at the head of the payload queue and the payload slice is empty, and for
@@ -842,8 +852,8 @@ Issue
        response
    * - ``tenant_i``
      - from csr: ``tenant_t``
-     - tenant of the downstream ports and of the credit bits. A change of it
-       clears the upstream response credits held
+     - tenant of the downstream ports and of the credit bits, and the
+       tenant whose upstream response credits are spent
    * - ``issue_status_o``
      - to csr: ``ada_issue_status_t``
      - idle when the flight queue, the payload queue and both port slices
@@ -916,10 +926,11 @@ Reset
 
 ``rst_ni`` resets every control register: the frame counter, queue pointers
 and counts, the buffer ring, places, credit counts (downstream to
-``ReqCredits`` and ``PayCredits``, upstream response credits to zero), the
-owed count, the valid pipelines of every lane and of the rate unit, the
+``ReqCredits`` and ``PayCredits``, every tenant's upstream response credits
+to zero), the owed count, the valid pipelines of every lane and of the rate unit, the
 fence, the counters, the error log and every register of the map. RAM
 contents, queue data and lane data are not reset. None is read before it is
 written, except the state store, whose contents the interface specification
-declares unknown after any reset. ``host_req_ready_o``, ``host_pay_tready_o``
-and ``row_rsp_tready_o`` are low in reset and in the first cycle after it.
+declares unknown after any reset. ``host_req_ready_o`` is low in reset only.
+``host_pay_tready_o`` and ``row_rsp_tready_o`` are low in reset and in the
+first cycle after it.
