@@ -456,7 +456,8 @@ Responses to the host
 
 Every request taken gets exactly one response on the host response port.
 Responses come from the row server and pass unchanged, or are made by the
-engine.
+engine. A response of the row server that no request is owed is dropped
+(section Responses from the row server).
 
 The engine passes every beat of the row server's responses that carries its
 tenant, with its data, TID, TLAST and TUSER unchanged, at the earliest two
@@ -516,10 +517,15 @@ After reset the engine holds ``ReqCredits`` request credits and
 request credit and an upstream response credit, and an update only while it
 also holds a payload credit. Each request spends the first two, and an update
 also the payload credit. Every cycle in which ``row_req_credit_i`` or
-``row_pay_credit_i`` is high at the engine's tenant returns one credit. The
-row server must never return more credits than were spent. The engine checks
-this with an assertion in simulation, and its counts never rise above their
-start values.
+``row_pay_credit_i`` is high at the engine's tenant returns one credit. A
+pulse that finds its count at the start value returns a credit that was never
+spent, which is an error of the row server. The engine does not count it and
+logs it as ``CREDIT_SURPLUS``, also when a credit of the same kind is spent in
+that cycle, so its counts never rise above their start values. A request
+credit surplus and a payload credit surplus in one cycle are one event. The
+engine counts a pulse in the cycle after it is on the port, and the pulse is
+a surplus when no credit of its kind is spent and unreturned at the start of
+that cycle.
 
 The engine grants one response credit for every request it sends, as a pulse
 on ``row_rsp_credit_o`` in the cycle after the request's handshake. The
@@ -539,12 +545,24 @@ Responses from the row server
 
 The engine owes a response for each request it has sent. A response is the
 run of beats of the engine's tenant up to and including a beat with
-``row_rsp_tlast_i`` high, and it is settled at its last beat. A response that
-ends while no response is owed is passed upstream and logged as
-``RSP_STRAY``. A request is owed from the cycle after the engine decides to
-send it, which is the first cycle in which it is presented on the row
-request port, so a stray that ends while a request waits there settles that
-request instead.
+``row_rsp_tlast_i`` high. Its beats leave the row response slice in order,
+each one cycle after its handshake on the row response port or later while
+beats ahead of it wait for the host response path. A request is owed from
+the first cycle in which it is presented on the row request port.
+
+A response whose first beat leaves the slice while a response is owed is
+passed upstream and settles one owed response at its last beat. A response
+whose first beat leaves the slice while none is owed is a stray. No upstream
+response credit pays for it, so every beat of it is dropped, and it is
+logged once as ``RSP_STRAY`` with the tag of its last beat. A stray settles
+nothing, also when a request is presented on the row request port while its
+later beats leave, so that request stays owed.
+
+A response that leaves the slice in the first cycle in which a request is
+presented, with no other response owed, settles that request. It is passed
+upstream, and it counts as a response to a stepped update by that request's
+kind, whatever its tag. The row server's own response to that request is
+then a stray.
 
 Order
 -----
@@ -669,9 +687,9 @@ Where requests meet
    * - Responses of the row server out of request order
      - order free. They pass upstream in the order the row server sends
        them, as the cache's own responses would
-   * - An own response and a response of the row server that is owed to no
-       request, at one time
-     - order free
+   * - An own response and a stray from the row server, at one time
+     - the stray is dropped, and the own response leaves as it would
+       without it
    * - An update of an Adagrad table during a fence
      - waits, and uses the state written by the command (section Fences)
    * - An ``INIT`` or ``WRITE`` while another command is busy
@@ -695,7 +713,8 @@ Where requests meet
      - requests are still taken into the intake queue, but none is admitted
        after the access cycle. Requests admitted earlier are completed
    * - A credit pulse in the cycle in which a credit is spent
-     - both are counted
+     - both are counted, unless the pulse is a surplus (section Requests and
+       payloads)
    * - A counter, ``ECC_CORRECTED`` or the error log cleared in the cycle of
        an event on it
      - the clear takes effect first and the event is still counted or logged
@@ -801,7 +820,7 @@ Errors
    * - Payload whose first beat arrives while 8 rows are held
      - dropped whole, logged as ``NO_PAY_CREDIT``
    * - Response from the row server while none is owed
-     - passed upstream, logged as ``RSP_STRAY``
+     - dropped whole, not passed upstream, logged as ``RSP_STRAY``
    * - Response POISON, DECERR or status 3 from the row server to a
        forwarded stepped update
      - passed upstream, state step kept, counted in ``ROW_ERRORS``, logged
@@ -818,9 +837,9 @@ Errors
    * - Any write with strobes other than ``4'hF``, or to a read-only
        register
      - refused with ``PSLVERR``, no effect, not logged
-   * - More credits returned than spent on the row side
-     - the count stays at its start value. Checked by an assertion in
-       simulation only
+   * - Request or payload credit returned on the row side while its count
+       is at its start value
+     - not counted, logged as ``CREDIT_SURPLUS``
 
 Every error event adds one to ``ERR_COUNT`` and sets ``IRQ_STATUS[0]``.
 
@@ -835,9 +854,9 @@ highest priority is logged and the others set ``overflow``. ``ERR_CLEAR``
 zeroes the log and ``ERR_COUNT``. An event is in the log, ``ERR_COUNT``,
 ``IRQ_STATUS`` and ``irq_o`` at most three cycles after the cycle in which
 the engine sees it: the request or beat reaching its input register, the
-admission or state step of the update, or the response's last beat passing
-from the row response slice toward the host. That last step waits while the
-host response path is full.
+admission or state step of the update, or the response's last beat leaving
+the row response slice, toward the host or dropped. That last step waits
+while the host response path is full.
 
 .. list-table::
    :header-rows: 1
@@ -897,6 +916,12 @@ host response path is full.
      - 6
      - none
      - ``TENANT`` write refused
+   * - 11
+     - ``CREDIT_SURPLUS``
+     - 7 (lowest)
+     - none
+     - request or payload credit returned by the row server beyond those
+       spent
 
 At most one event of each priority occurs in a cycle.
 
@@ -953,7 +978,9 @@ does.
      - not taken. ``row_rsp_tready_o`` rises in the second cycle, and a row
        server reset at the same time has nothing to send
    * - credit inputs
-     - counted. Downstream counts stay at their start values
+     - counted. A pulse of ``row_req_credit_i`` or ``row_pay_credit_i`` at
+       the engine's tenant is a surplus, logged as ``CREDIT_SURPLUS``,
+       because the row server is reset with the engine
    * - APB
      - a setup cycle is served as usual
 
@@ -966,7 +993,8 @@ high. Read data, ``PSLVERR`` and the checks of a write are decided in the
 wait cycle from the state in that cycle, and a write takes effect at the end
 of the wait cycle. Reads never get ``PSLVERR``. Unlisted offsets read zero and
 ignore writes with all strobes set without ``PSLVERR``. Write-only registers
-read zero.
+read zero. A WC register is cleared by a write of any value with all strobes
+set, which gets no ``PSLVERR``, as the counters are.
 
 .. list-table::
    :header-rows: 1
@@ -1078,14 +1106,14 @@ read zero.
      - FP32 value for ``INIT``
    * - 0x058
      - ``ECC_CORRECTED``
-     - RO, write clears
+     - WC
      - 0
      - corrected words used by updates, saturating
 
 The engine is idle when it holds no request in the intake queue and no
 payload beat, holds no admitted request, holds every downstream request and
-payload credit, is owed no response by the row server and has no own
-response waiting. ``STATUS.idle`` reads that state, and a ``TENANT`` write is
+payload credit, is owed no response by the row server, is not part way
+through dropping a stray and has no own response waiting. ``STATUS.idle`` reads that state, and a ``TENANT`` write is
 refused unless the engine is idle in its wait cycle. To change the tenant,
 stop the host, wait for ``STATUS.idle``, write ``TENANT``, and restart the
 host for the new tenant.
