@@ -36,9 +36,6 @@ package bzt_ada_ref_pkg;
 
   typedef bit [BeatsPerRow*DataW-1:0] ada_row_t;
 
-  // Error code of a credit returned on the row side that was never spent
-  localparam ada_err_e AdaErrCreditSurplus = ada_err_e'(4'd11);
-
   // Every intermediate value of one stepped update
   typedef struct {
     format_e   format;
@@ -692,7 +689,7 @@ package bzt_ada_ref_pkg;
     // the count stays at its start value
     function void return_row_credits(input int unsigned requests, input int unsigned rows);
       if (req_credits + requests > req_credit_start || pay_credits + rows > pay_credit_start)
-        log_event(AdaErrCreditSurplus);
+        log_event(ADA_ERR_CREDIT_SURPLUS);
       req_credits = req_credits + requests > req_credit_start ? req_credit_start :
           req_credits + requests;
       pay_credits = pay_credits + rows > pay_credit_start ? pay_credit_start : pay_credits + rows;

@@ -682,8 +682,8 @@ module tb_ada_ref_self;
     model.return_row_credits(0, 1);
     if (model.req_credits != model.req_credit_start || model.pay_credits != model.pay_credit_start)
       mismatch("row credit counts moved past their start values");
-    if (model.events.size() != 3 || model.events[0].code != AdaErrCreditSurplus ||
-        model.events[2].code != AdaErrCreditSurplus || model.errors != 0)
+    if (model.events.size() != 3 || model.events[0].code != ADA_ERR_CREDIT_SURPLUS ||
+        model.events[2].code != ADA_ERR_CREDIT_SURPLUS || model.errors != 0)
       mismatch($sformatf("events after three surplus cycles: %s", model.events_text()));
     if (!model.idle()) mismatch("model not idle after the credit checks");
     $display("tb_ada_ref_self: response credits per tenant, a stray dropped, credit surplus logged");

@@ -62,7 +62,7 @@ module tb_ada_credit_surplus;
     pulse(req_bits, pay_bits);
     repeat (8) @(posedge tb.clk);
     if (((req_bits | pay_bits) & own) != '0 &&
-        (tb.ada_ref.events.size() != 1 || tb.ada_ref.events[0].code != AdaErrCreditSurplus))
+        (tb.ada_ref.events.size() != 1 || tb.ada_ref.events[0].code != ADA_ERR_CREDIT_SURPLUS))
       fail($sformatf("tb_ada_credit_surplus: %s: model events %s", what, tb.ada_ref.events_text()));
     tb.check_registers(what);
   endtask

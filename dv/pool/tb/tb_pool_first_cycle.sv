@@ -11,9 +11,6 @@ module tb_pool_first_cycle;
 
   localparam logic [63:0] Formats = 64'h0000_0000_0000_00F0;
 
-  // Error code of a downstream credit returned that was never spent
-  localparam pool_err_e CreditSurplus = pool_err_e'(4'd10);
-
   typedef enum int {
     APB_NONE,
     APB_READ_STATUS,
@@ -272,7 +269,7 @@ module tb_pool_first_cycle;
 
     // A credit pulse of the engine's own tenant in the first cycle returns a
     // credit never spent, which is logged once for the cycle
-    if (spec.credit == CREDIT_OWN_TENANT) pool_ref.error_event(CreditSurplus, '0, '0, '0, '0);
+    if (spec.credit == CREDIT_OWN_TENANT) pool_ref.error_event(POOL_ERR_CREDIT_SURPLUS, '0, '0, '0, '0);
 
     // A stray response of the engine's tenant is taken in the second cycle and dropped for its tag
     if (spec.response == RSP_STRAY) pool_ref.error_event(POOL_ERR_RSP_TAG, stray_tag, '0, '0, '0);
