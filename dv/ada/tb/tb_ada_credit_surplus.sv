@@ -41,11 +41,11 @@ module tb_ada_credit_surplus;
     tb.check_registers(what);
   endtask
 
-  // Credit pulses of the row server added to its own in this cycle. The
-  // engine is idle, so the row server returns none of its own.
+  // Credit pulses added to the row server's own in this cycle. The engine is
+  // idle, so the row server returns none of its own.
   task automatic pulse(input logic [MaxTenants-1:0] req_bits, input logic [MaxTenants-1:0] pay_bits);
-    tb.u_server.req_credit_o = tb.u_server.req_credit_o | req_bits;
-    tb.u_server.pay_credit_o = tb.u_server.pay_credit_o | pay_bits;
+    tb.extra_req_credit = req_bits;
+    tb.extra_pay_credit = pay_bits;
   endtask
 
   // A surplus while idle: logged once for the cycle if a pulse is at the

@@ -92,6 +92,11 @@ module tb_ada_top
   logic                              server_rsp_tlast;
   rsp_user_t                         server_rsp_tuser;
   logic                              extra_rsp_valid;
+  // Row server's credit pulses, to which a test can add pulses of its own
+  logic            [NumTenants-1:0]  server_req_credit;
+  logic            [NumTenants-1:0]  server_pay_credit;
+  logic            [NumTenants-1:0]  extra_req_credit;
+  logic            [NumTenants-1:0]  extra_pay_credit;
   data_t                             extra_rsp_data;
   tenant_t                           extra_rsp_tid;
   rsp_user_t                         extra_rsp_user;
@@ -158,13 +163,13 @@ module tb_ada_top
       .req_row_i   (row_req_row),
       .req_tag_i   (row_req_tag),
       .req_opcode_i(row_req_opcode),
-      .req_credit_o(row_req_credit),
+      .req_credit_o(server_req_credit),
       .pay_tvalid_i(row_pay_tvalid),
       .pay_tready_o(row_pay_tready),
       .pay_tdata_i (row_pay_tdata),
       .pay_tid_i   (row_pay_tid),
       .pay_tlast_i (row_pay_tlast),
-      .pay_credit_o(row_pay_credit),
+      .pay_credit_o(server_pay_credit),
       .rsp_tvalid_o(server_rsp_tvalid),
       .rsp_tready_i(row_rsp_tready && !extra_rsp_valid),
       .rsp_tdata_o (server_rsp_tdata),
@@ -174,6 +179,8 @@ module tb_ada_top
       .rsp_credit_i(row_rsp_credit)
   );
 
+  assign row_req_credit = server_req_credit | extra_req_credit;
+  assign row_pay_credit = server_pay_credit | extra_pay_credit;
   assign row_rsp_tvalid = extra_rsp_valid || server_rsp_tvalid;
   assign row_rsp_tdata  = extra_rsp_valid ? extra_rsp_data : server_rsp_tdata;
   assign row_rsp_tid    = extra_rsp_valid ? extra_rsp_tid : server_rsp_tid;
@@ -224,6 +231,8 @@ module tb_ada_top
   initial begin
     rst_n = 1'b1;
     extra_rsp_valid = 1'b0;
+    extra_req_credit = '0;
+    extra_pay_credit = '0;
     extra_rsp_data = '0;
     extra_rsp_tid = '0;
     extra_rsp_user = '0;
@@ -602,6 +611,12 @@ module tb_ada_top
   // Drop the extra row response beat once it is taken
   always @(posedge clk) begin
     if (rst_n && extra_rsp_valid && row_rsp_tready) extra_rsp_valid <= 1'b0;
+  end
+
+  // Added credit pulses last one cycle
+  always @(posedge clk) begin
+    extra_req_credit <= '0;
+    extra_pay_credit <= '0;
   end
 
   // ---------------------------------------------------------------------------
