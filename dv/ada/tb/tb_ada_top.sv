@@ -1,5 +1,7 @@
 // Adagrad engine testbench harness
 
+`include "bzt_tb_ports.svh"
+
 `ifdef BZT_LAYOUT
 `define BZT_ADA_LAYOUT_DEFAULT 1'b1
 `else
@@ -90,6 +92,11 @@ module tb_ada_top
   logic                              server_rsp_tlast;
   rsp_user_t                         server_rsp_tuser;
   logic                              extra_rsp_valid;
+  // Row server's credit pulses, to which a test can add pulses of its own
+  logic            [NumTenants-1:0]  server_req_credit;
+  logic            [NumTenants-1:0]  server_pay_credit;
+  logic            [NumTenants-1:0]  extra_req_credit;
+  logic            [NumTenants-1:0]  extra_pay_credit;
   data_t                             extra_rsp_data;
   tenant_t                           extra_rsp_tid;
   rsp_user_t                         extra_rsp_user;
@@ -101,68 +108,19 @@ module tb_ada_top
   logic [3:0] pstrb;
   logic [2:0] pprot;
 
-  `BZT_ADA_DUT #(
-      .NumTenants(NumTenants),
-      .ReqCredits(ReqCredits),
-      .PayCredits(PayCredits),
-      .StateRows (StateRows)
-  ) u_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .host_req_valid_i (host_req_valid),
-      .host_req_ready_o (host_req_ready),
-      .host_req_tenant_i(host_req_tenant),
-      .host_req_table_i (host_req_table),
-      .host_req_row_i   (host_req_row),
-      .host_req_tag_i   (host_req_tag),
-      .host_req_opcode_i(host_req_opcode),
-      .host_req_credit_o(host_req_credit),
-      .host_pay_tvalid_i(host_pay_tvalid),
-      .host_pay_tready_o(host_pay_tready),
-      .host_pay_tdata_i (host_pay_tdata),
-      .host_pay_tid_i   (host_pay_tid),
-      .host_pay_tlast_i (host_pay_tlast),
-      .host_pay_credit_o(host_pay_credit),
-      .host_rsp_tvalid_o(host_rsp_tvalid),
-      .host_rsp_tready_i(host_rsp_tready),
-      .host_rsp_tdata_o (host_rsp_tdata),
-      .host_rsp_tid_o   (host_rsp_tid),
-      .host_rsp_tlast_o (host_rsp_tlast),
-      .host_rsp_tuser_o (host_rsp_tuser),
-      .host_rsp_credit_i(host_rsp_credit),
-      .row_req_valid_o  (row_req_valid),
-      .row_req_ready_i  (row_req_ready),
-      .row_req_tenant_o (row_req_tenant),
-      .row_req_table_o  (row_req_table),
-      .row_req_row_o    (row_req_row),
-      .row_req_tag_o    (row_req_tag),
-      .row_req_opcode_o (row_req_opcode),
-      .row_req_credit_i (row_req_credit),
-      .row_pay_tvalid_o (row_pay_tvalid),
-      .row_pay_tready_i (row_pay_tready),
-      .row_pay_tdata_o  (row_pay_tdata),
-      .row_pay_tid_o    (row_pay_tid),
-      .row_pay_tlast_o  (row_pay_tlast),
-      .row_pay_credit_i (row_pay_credit),
-      .row_rsp_tvalid_i (row_rsp_tvalid),
-      .row_rsp_tready_o (row_rsp_tready),
-      .row_rsp_tdata_i  (row_rsp_tdata),
-      .row_rsp_tid_i    (row_rsp_tid),
-      .row_rsp_tlast_i  (row_rsp_tlast),
-      .row_rsp_tuser_i  (row_rsp_tuser),
-      .row_rsp_credit_o (row_rsp_credit),
-      .psel_i           (psel),
-      .penable_i        (penable),
-      .pwrite_i         (pwrite),
-      .paddr_i          (paddr),
-      .pwdata_i         (pwdata),
-      .pstrb_i          (pstrb),
-      .pprot_i          (pprot),
-      .pready_o         (pready),
-      .prdata_o         (prdata),
-      .pslverr_o        (pslverr),
-      .irq_o            (irq)
-  );
+  // Give a netlist no size parameters, since it has the layout size built in
+`ifdef BZT_NETLIST
+  `define BZT_ADA_TOP_SIZE
+
+  initial if (!Layout) $fatal(1, "tb_ada_top: the netlist is built at the layout size only");
+`else
+  `define BZT_ADA_TOP_SIZE \
+    #(.NumTenants(NumTenants), .ReqCredits(ReqCredits), .PayCredits(PayCredits), .StateRows(StateRows))
+`endif
+
+  // Keep the instance on one line, where the layout flow's port check looks
+  // for width findings
+  `BZT_ADA_DUT `BZT_ADA_TOP_SIZE u_dut (`BZT_ADA_PORTS_TOP(host_, row_, ));
 
   bzt_ada_host #(
       .NumTenants(NumTenants)
@@ -205,13 +163,13 @@ module tb_ada_top
       .req_row_i   (row_req_row),
       .req_tag_i   (row_req_tag),
       .req_opcode_i(row_req_opcode),
-      .req_credit_o(row_req_credit),
+      .req_credit_o(server_req_credit),
       .pay_tvalid_i(row_pay_tvalid),
       .pay_tready_o(row_pay_tready),
       .pay_tdata_i (row_pay_tdata),
       .pay_tid_i   (row_pay_tid),
       .pay_tlast_i (row_pay_tlast),
-      .pay_credit_o(row_pay_credit),
+      .pay_credit_o(server_pay_credit),
       .rsp_tvalid_o(server_rsp_tvalid),
       .rsp_tready_i(row_rsp_tready && !extra_rsp_valid),
       .rsp_tdata_o (server_rsp_tdata),
@@ -221,6 +179,8 @@ module tb_ada_top
       .rsp_credit_i(row_rsp_credit)
   );
 
+  assign row_req_credit = server_req_credit | extra_req_credit;
+  assign row_pay_credit = server_pay_credit | extra_pay_credit;
   assign row_rsp_tvalid = extra_rsp_valid || server_rsp_tvalid;
   assign row_rsp_tdata  = extra_rsp_valid ? extra_rsp_data : server_rsp_tdata;
   assign row_rsp_tid    = extra_rsp_valid ? extra_rsp_tid : server_rsp_tid;
@@ -271,6 +231,8 @@ module tb_ada_top
   initial begin
     rst_n = 1'b1;
     extra_rsp_valid = 1'b0;
+    extra_req_credit = '0;
+    extra_pay_credit = '0;
     extra_rsp_data = '0;
     extra_rsp_tid = '0;
     extra_rsp_user = '0;
@@ -299,7 +261,6 @@ module tb_ada_top
   // after the admissions of this cycle, because the engine counts its intake
   // queue and payload rows in the cycle after the handshake
   bit              prev_req_seen;
-  bit              prev_req_first;
   longint unsigned prev_req_cycle;
   // Cycles in which the requests taken and not yet admitted were presented
   longint unsigned taken_cycles[$];
@@ -481,16 +442,16 @@ module tb_ada_top
       end
     end
 
-    // Ready outputs: low in the first cycle after reset, high from the second on
-    if (rst_n && cycles_since_reset == 1 &&
-        {host_req_ready, host_pay_tready, row_rsp_tready} !== '0) begin
-      fail($sformatf("harness: a ready is high in the first cycle after reset (req %b pay %b rsp %b)",
-                     host_req_ready, host_pay_tready, row_rsp_tready));
+    // Ready outputs: host_req_ready_o high from the first cycle after reset,
+    // the payload and row response readies low in it and high from the second
+    if (rst_n && cycles_since_reset == 1 && {host_pay_tready, row_rsp_tready} !== '0) begin
+      fail($sformatf("harness: a ready is high in the first cycle after reset (pay %b rsp %b)",
+                     host_pay_tready, row_rsp_tready));
     end
-    if (rst_n && cycles_since_reset >= 2 && {host_req_ready, host_pay_tready} !== 2'b11) begin
-      fail($sformatf("harness: host_req_ready_o %b and host_pay_tready_o %b after the first cycle out of reset",
-                     host_req_ready, host_pay_tready));
-    end
+    if (rst_n && host_req_ready !== 1'b1)
+      fail("harness: host_req_ready_o low out of reset");
+    if (rst_n && cycles_since_reset >= 2 && host_pay_tready !== 1'b1)
+      fail("harness: host_pay_tready_o low after the first cycle out of reset");
     if (rst_n && cycles_since_reset == 2 && row_rsp_tready !== 1'b1)
       fail("harness: row_rsp_tready_o low in the second cycle after reset");
 
@@ -541,7 +502,7 @@ module tb_ada_top
       // Requests and beats of the cycle before
       if (prev_req_seen) begin
         ada_err_e refusal;
-        refusal = ada_ref.take_request(prev_req, prev_req_first);
+        refusal = ada_ref.take_request(prev_req);
         if (refusal != ADA_ERR_NONE) begin
           requests_refused++;
           u_host.refused(prev_req);
@@ -555,14 +516,10 @@ module tb_ada_top
       end
       prev_req_seen = host_req_valid;
       prev_req_cycle = cycle;
-      prev_req_first = 1'b0;
       prev_req = host_req_now;
       if (host_req_valid) begin
         last_req_present_cycle = cycle;
-        if (!host_req_ready) begin
-          if (cycles_since_reset == 1) prev_req_first = 1'b1;
-          else fail("harness: request presented while host_req_ready_o is low");
-        end
+        if (!host_req_ready) fail("harness: request presented while host_req_ready_o is low");
       end
       prev_beat_seen = host_pay_tvalid && host_pay_tready;
       prev_beat_tid = host_pay_tid;
@@ -642,8 +599,10 @@ module tb_ada_top
       if (row_rsp_tvalid && row_rsp_tready)
         ada_ref.row_response_beat(row_rsp_tid, row_rsp_tdata, row_rsp_tlast, row_rsp_tuser);
 
-      // Credits into the engine, counted after what they pay for in this cycle
-      if (host_rsp_credit[tenant]) ada_ref.grant_response_credit();
+      // Credits into the engine, counted after what they pay for in this
+      // cycle. Every tenant's response credits are counted.
+      for (int index = 0; index < NumTenants; index++)
+        if (host_rsp_credit[index]) ada_ref.grant_response_credit(index);
       if (row_req_credit[tenant] || row_pay_credit[tenant])
         ada_ref.return_row_credits(row_req_credit[tenant], row_pay_credit[tenant]);
     end
@@ -652,6 +611,12 @@ module tb_ada_top
   // Drop the extra row response beat once it is taken
   always @(posedge clk) begin
     if (rst_n && extra_rsp_valid && row_rsp_tready) extra_rsp_valid <= 1'b0;
+  end
+
+  // Added credit pulses last one cycle
+  always @(posedge clk) begin
+    extra_req_credit <= '0;
+    extra_pay_credit <= '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -932,9 +897,9 @@ module tb_ada_top
     reg_read(AdaRegStatus, status);
     if (status[AdaStatusIdle] !== 1'b1 || status[AdaStatusFence] !== 1'b0 ||
         status[15:8] !== 8'(ReqCredits) || status[19:16] !== 4'(PayCredits) ||
-        status[31:24] !== 8'(ada_ref.rsp_credits)) begin
+        status[31:24] !== 8'(ada_ref.rsp_credits_held())) begin
       fail($sformatf("%s: %s: STATUS %h, expected idle with %0d response credits", test_name, what,
-                     status, ada_ref.rsp_credits));
+                     status, ada_ref.rsp_credits_held()));
     end
     if (status[AdaStatusIdle]) ada_ref.settle();
     for (int counter = 0; counter < AdaNumCounters; counter++) begin
@@ -983,8 +948,9 @@ module tb_ada_top
   // Test control
   // ---------------------------------------------------------------------------
 
-  // Tests that share one build wait here unless +test= names them
-  task automatic start(input string name, input longint unsigned cycles);
+  // Tests that share one build wait here unless +test= names them. With hold
+  // set, the first reset stays asserted until the test calls reset_release.
+  task automatic start(input string name, input longint unsigned cycles, input bit hold = 1'b0);
     string chosen;
     if ($value$plusargs("test=%s", chosen) && chosen != name) wait (1'b0);
     test_name = name;
@@ -996,7 +962,8 @@ module tb_ada_top
     $display("%s: %s size, %0d tenants, %0d state words, watchdog %0d cycles", name,
              Layout ? "layout" : "full", NumTenants, StateRows, cycles);
     @(negedge clk);
-    reset_block(8);
+    if (hold) reset_assert(8);
+    else reset_block(8);
   endtask
 
   // Assert reset now, hold it, and release it just after a falling edge
