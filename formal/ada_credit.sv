@@ -97,8 +97,32 @@ module bzt_ada_credit_formal
   );
 
   // ---------------------------------------------------------------------------
+  // Saturation run: credits at every bit, no requests
+  // ---------------------------------------------------------------------------
+
+`ifdef SATURATE
+  always_comb begin
+    assume (!flight_any.valid && !pay_any.valid && (rsp_credit_any == '1));
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
   // Harness invariants
   // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    req_t      req;
+    ada_kind_e kind;
+  } req_slice_t;
+
+  req_slice_t skid;
+  tenant_t    own_tenant_q;
+
+  assign skid = u_issue.u_req_slice.skid_data_q;
+
+  always_ff @(posedge clk_i) begin
+    if (u_issue.own_take) own_tenant_q <= tenant_any;
+  end
 
   always_comb begin
     if (rst_ni) begin
@@ -106,12 +130,22 @@ module bzt_ada_credit_formal
       assert (u_issue.u_req_slice.in_ready_q == !u_issue.u_req_slice.skid_valid_q);
       if (u_issue.u_req_slice.skid_valid_q) assert (u_issue.u_req_slice.out_valid_q);
 
-      // The checker's copy of the tenant is the unit's own, and the credits
-      // in the unit's input register are counted by the checker
-      assert (u_issue.u_credit_rules.tenant_q == u_issue.tenant_q);
-      if (u_issue.rsp_grant_q[u_issue.tenant_idx] && !u_issue.tenant_change) begin
-        assert (32'(u_issue.u_credit_rules.ledger_q) >= 32'(u_issue.rsp_credits_q) +
-                32'(u_issue.u_credit_rules.owed) + 1);
+      // Requests in the slice carry a tenant that the unit serves
+      if (req_valid) assert (32'(req_tenant) < NumTenants);
+      if (u_issue.u_req_slice.skid_valid_q) assert (32'(skid.req.tenant) < NumTenants);
+
+      // The checker's pulses and own responses are the unit's
+      assert (u_issue.u_credit_rules.pulse_q == u_issue.rsp_grant_q);
+      assert (u_issue.u_credit_rules.own_spent_q == u_issue.own_q);
+
+      // Each tenant's flag, and its requests without a grant in the slice and
+      // in the grant register
+      for (int tenant = 0; tenant < NumTenants; tenant++) begin
+        assert (u_issue.rsp_nonzero_q[tenant] == (u_issue.rsp_counts_q[tenant] != '0));
+        assert (32'(u_issue.u_credit_rules.unpaid_q[tenant]) ==
+                32'(req_valid && (32'(req_tenant) == tenant)) +
+                32'(u_issue.u_req_slice.skid_valid_q && (32'(skid.req.tenant) == tenant)) +
+                32'(row_rsp_credit[tenant]));
       end
     end
   end
@@ -120,14 +154,39 @@ module bzt_ada_credit_formal
   // Reachability
   // ---------------------------------------------------------------------------
 
+  logic [NumTenants-1:0] held;
+  logic                  other_pulse;
+  tenant_t               tenant_prev_q;
+
+  always_ff @(posedge clk_i) begin
+    tenant_prev_q <= tenant_any;
+  end
+
+  always_comb begin
+    other_pulse = 1'b0;
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      held[tenant] = (u_issue.rsp_counts_q[tenant] != '0);
+      if ((32'(tenant) != 32'(tenant_any)) && u_issue.rsp_grant_q[tenant]) other_pulse = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
+`ifdef SATURATE
+      Saturated: cover ((u_issue.rsp_counts_q[0] == 8'(AdaRspCreditMax)) && u_issue.rsp_grant_q[0]);
+`else
       FullDepth: cover (cycle_q == 8'(`COVER_DEPTH - 2));
-      SpendLast: cover (u_issue.send && (u_issue.rsp_credits_q == 8'd1) && !u_issue.rsp_grant);
+      SpendLast: cover (u_issue.send && (u_issue.rsp_credits_q == 8'd1) &&
+                        !u_issue.rsp_grant_q[u_issue.tenant_idx]);
       OwnTaken: cover (u_issue.own_take);
+      OwnLast: cover (u_issue.own_take && (u_issue.rsp_credits_q == 8'd1) &&
+                      !u_issue.rsp_grant_q[u_issue.tenant_idx]);
       GrantDown: cover ((row_rsp_credit != '0) && (u_issue.rsp_credits_q == '0));
-      ChangeWithOwed: cover (u_issue.tenant_change && (u_issue.u_credit_rules.owed != '0));
+      SpendWithOtherPulse: cover (u_issue.send && other_pulse);
+      SwitchKeeps: cover ((tenant_any != tenant_prev_q) && (held == '1));
+      GrantAfterSwitch: cover ((row_rsp_credit != '0) && !row_rsp_credit[u_issue.tenant_idx]);
       SliceFull: cover (!u_issue.u_req_slice.in_ready_q);
+`endif
     end
   end
 

@@ -5,8 +5,7 @@
     .tenant_i         (tenant_i),
     .host_rsp_credit_i(host_rsp_credit_i),
     .row_rsp_credit_o (row_rsp_credit_o),
-    .row_req_valid_o  (row_req_valid_o),
-    .req_room         (req_room),
+    .own_o            (own_o),
     .send             (send),
     .own_take         (own_take),
-    .rsp_credits_q    (rsp_credits_q)
+    .rsp_counts_q     (rsp_counts_q)

@@ -7,67 +7,68 @@ module bzt_ada_credit_rules
     parameter  int unsigned NumTenants = MaxTenants,
     localparam int unsigned TenantIdxW = (NumTenants > 1) ? $clog2(NumTenants) : 1
 ) (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input tenant_t                              tenant_i,
-    input logic                [NumTenants-1:0] host_rsp_credit_i,
-    input logic                [NumTenants-1:0] row_rsp_credit_o,
-    input logic                                 row_req_valid_o,
-    input logic                                 req_room,
-    input logic                                 send,
-    input logic                                 own_take,
-    input logic [AdaCreditCountW-1:0]           rsp_credits_q
+    input logic                                             clk_i,
+    input logic                                             rst_ni,
+    input tenant_t                                          tenant_i,
+    input logic         [NumTenants-1:0]                    host_rsp_credit_i,
+    input logic         [NumTenants-1:0]                    row_rsp_credit_o,
+    input ada_own_rsp_t                                     own_o,
+    input logic                                             send,
+    input logic                                             own_take,
+    input logic         [NumTenants-1:0][AdaCreditCountW-1:0] rsp_counts_q
 );
 
   `include "bzt_rules.svh"
 
-  localparam int unsigned LedgerW = AdaCreditCountW + 2;
+  localparam int unsigned CountW = AdaCreditCountW + 1;
 
-  typedef logic [LedgerW-1:0] ledger_t;
+  typedef logic [CountW-1:0] count_t;
+  typedef logic [TenantIdxW-1:0] tenant_idx_t;
 
   // ---------------------------------------------------------------------------
-  // Credits received from upstream at the tenant's bit and not yet granted
-  // downstream, saturating far above anything the unit can hold
+  // Credits of each tenant as the specification counts them
   // ---------------------------------------------------------------------------
 
-  tenant_t tenant_q;
-  logic    change;
-  logic    spend;
-  logic    received;
-  logic    granted;
-  ledger_t owed;
-  ledger_t ledger_q;
+  // A pulse at bit t counts for tenant t in the next cycle, saturating at the
+  // maximum, and a forwarded request or an own response spends one of the
+  // tenant in TENANT
+  tenant_idx_t             tenant_idx;
+  logic                    spend;
+  logic [NumTenants-1:0]   pulse_q;
+  logic [NumTenants-1:0]   spend_bit;
+  count_t [NumTenants-1:0] held_q;
+  count_t [NumTenants-1:0] unpaid_q;
+  logic                    own_spent_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tenant_q <= '0;
-    end else begin
-      tenant_q <= tenant_i;
-    end
+  assign tenant_idx = tenant_idx_t'(tenant_i);
+  assign spend      = send || own_take;
+
+  always_comb begin
+    spend_bit = '0;
+    spend_bit[tenant_idx] = spend;
   end
 
-  assign change   = (tenant_q != tenant_i);
-  assign spend    = send || own_take;
-  assign received = host_rsp_credit_i[TenantIdxW'(tenant_i)];
-  assign granted  = (row_rsp_credit_o != '0);
-
-  // Credits spent on requests that are still in the request slice or whose
-  // grant pulses now
-  assign owed = ledger_t'(row_req_valid_o) + ledger_t'(!req_room) + ledger_t'(granted);
-
-  // A tenant change drops the credits held, as the unit drops them, but not
-  // those already spent on requests
-  ledger_t kept;
-
-  assign kept = change ? ledger_q - ledger_t'(rsp_credits_q) + ledger_t'(send) : ledger_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ledger_q <= '0;
-    end else if (received && (kept != '1)) begin
-      ledger_q <= kept + 1'b1 - ledger_t'(granted);
+      pulse_q     <= '0;
+      held_q      <= '0;
+      unpaid_q    <= '0;
+      own_spent_q <= 1'b0;
     end else begin
-      ledger_q <= kept - ledger_t'(granted);
+      pulse_q     <= host_rsp_credit_i;
+      own_spent_q <= own_take;
+      for (int tenant = 0; tenant < NumTenants; tenant++) begin
+        if (held_q[tenant] + count_t'(pulse_q[tenant]) - count_t'(spend_bit[tenant]) >
+            count_t'(AdaRspCreditMax)) begin
+          held_q[tenant] <= count_t'(AdaRspCreditMax);
+        end else begin
+          held_q[tenant] <= held_q[tenant] + count_t'(pulse_q[tenant]) - count_t'(spend_bit[tenant]);
+        end
+
+        // Credits spent on requests and not yet granted downstream
+        unpaid_q[tenant] <= unpaid_q[tenant] + count_t'(spend_bit[tenant] && send) -
+                            count_t'(row_rsp_credit_o[tenant]);
+      end
     end
   end
 
@@ -75,18 +76,23 @@ module bzt_ada_credit_rules
   // Rules
   // ---------------------------------------------------------------------------
 
-  // The count never goes below zero or above its saturation count
-  `BZT_RULE(AdaRspCreditHeld, !spend || (rsp_credits_q != '0))
-  `BZT_RULE(AdaRspCreditsInRange, 32'(rsp_credits_q) <= AdaRspCreditMax)
+  // A request is forwarded or an own response made only while the tenant in
+  // TENANT holds a credit
+  `BZT_RULE(AdaRspCreditHeld, !spend || (held_q[tenant_idx] != '0))
 
-  // Every grant downstream is paid from a credit received from upstream
-  `BZT_RULE(AdaRspGrantReceived, !granted || (ledger_q != '0))
+  // Every own response leaving issue spent exactly one credit, in the cycle
+  // before
+  `BZT_RULE(AdaRspOwnSpent, own_o.valid == own_spent_q)
 
-  // The credits received and not granted cover those held and those spent on
-  // requests not yet granted
-  `BZT_RULE(AdaRspCreditsCovered, 32'(ledger_q) >= 32'(rsp_credits_q) + 32'(owed))
-
-  // One grant a cycle
+  // Every grant downstream pays for a forwarded request of its tenant that
+  // spent a credit and has no grant yet, and at most one goes out a cycle
   `BZT_RULE(AdaRspGrantOneHot, (row_rsp_credit_o & (row_rsp_credit_o - 1'b1)) == '0)
+
+  for (genvar tenant = 0; tenant < NumTenants; tenant++) begin : g_tenant
+    // Each count is the specification's: grants of its own bit, saturating,
+    // less one for each request or own response of its tenant
+    `BZT_RULE(AdaRspCountKept, count_t'(rsp_counts_q[tenant]) == held_q[tenant])
+    `BZT_RULE(AdaRspGrantSpent, !row_rsp_credit_o[tenant] || (unpaid_q[tenant] != '0))
+  end
 
 endmodule
