@@ -1,3 +1,6 @@
+# Adagrad response credits: prove by k-induction of depth 2, cover to depth 16,
+# saturation cover to depth 262 (255 grants after reset)
+
 [tasks]
 check
 cover

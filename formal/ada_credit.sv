@@ -1,4 +1,4 @@
-// Adagrad response credit proof harness
+// Adagrad response credit proof harness, k-induction depth 2
 
 module bzt_ada_credit_formal
   import bzt_pkg::*;

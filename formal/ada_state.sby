@@ -1,7 +1,11 @@
+# Adagrad state step: prove and faults by k-induction of depth 4, cover to
+# depth 42
+
 [tasks]
 check
 cover
 prove
+faults
 
 [options]
 check: mode bmc
@@ -11,14 +15,20 @@ cover: depth 42
 cover: vcd off
 prove: mode prove
 prove: depth 4
+faults: mode prove
+faults: depth 4
 
 [engines]
 check: abc bmc3
 cover: smtbmc yices
 prove: smtbmc bitwuzla
+faults: smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=42 -I rtl -I checkers --top bzt_ada_state_formal rtl/bzt_pkg.sv rtl/bzt_fp_pkg.sv rtl/bzt_ada_pkg.sv rtl/bzt_fp_add.sv rtl/bzt_secded_enc.sv rtl/bzt_secded_dec.sv rtl/bzt_ram_sp.sv rtl/bzt_ada_state.sv checkers/bzt_ada_state_rules.sv ada_state.sv
+check: read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=42 -I rtl -I checkers --top bzt_ada_state_formal rtl/bzt_pkg.sv rtl/bzt_fp_pkg.sv rtl/bzt_ada_pkg.sv rtl/bzt_fp_add.sv rtl/bzt_secded_enc.sv rtl/bzt_secded_dec.sv ada_state_store.sv rtl/bzt_ada_state.sv checkers/bzt_ada_state_rules.sv ada_state.sv
+prove: read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=42 -I rtl -I checkers --top bzt_ada_state_formal rtl/bzt_pkg.sv rtl/bzt_fp_pkg.sv rtl/bzt_ada_pkg.sv rtl/bzt_fp_add.sv rtl/bzt_secded_enc.sv rtl/bzt_secded_dec.sv ada_state_store.sv rtl/bzt_ada_state.sv checkers/bzt_ada_state_rules.sv ada_state.sv
+cover: read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=42 -D STORE_FAULTS -I rtl -I checkers --top bzt_ada_state_formal rtl/bzt_pkg.sv rtl/bzt_fp_pkg.sv rtl/bzt_ada_pkg.sv rtl/bzt_fp_add.sv rtl/bzt_secded_enc.sv rtl/bzt_secded_dec.sv ada_state_store.sv rtl/bzt_ada_state.sv checkers/bzt_ada_state_rules.sv ada_state.sv
+faults: read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=42 -D STORE_FAULTS -I rtl -I checkers --top bzt_ada_state_formal rtl/bzt_pkg.sv rtl/bzt_fp_pkg.sv rtl/bzt_ada_pkg.sv rtl/bzt_fp_add.sv rtl/bzt_secded_enc.sv rtl/bzt_secded_dec.sv ada_state_store.sv rtl/bzt_ada_state.sv checkers/bzt_ada_state_rules.sv ada_state.sv
 prep -top bzt_ada_state_formal
 flatten
 memory_map
@@ -30,3 +40,4 @@ opt -fast
 rtl ../rtl
 checkers ../dv/checkers
 ada_state.sv
+ada_state_store.sv

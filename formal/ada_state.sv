@@ -1,4 +1,4 @@
-// Adagrad state step proof harness
+// Adagrad state step proof harness, k-induction depth 4
 
 module bzt_ada_state_formal
   import bzt_pkg::*;
@@ -11,7 +11,8 @@ module bzt_ada_state_formal
     input logic           rst_ni,
     input ada_admit_t     admit_any,
     input fp32_t          g_any,
-    input ada_state_cmd_t cmd_any
+    input ada_state_cmd_t cmd_any,
+    input logic [StateRows-1:0][StateCodeW-1:0] fault_any
 );
 
   localparam int unsigned AddrW = $clog2(StateRows);
@@ -29,6 +30,12 @@ module bzt_ada_state_formal
   localparam int unsigned AgeSum = AdmitToRate - 1;
   localparam int unsigned AgeRate = AdmitToRate;
   localparam int unsigned AgeWrite = AdmitToStateWrite;
+  localparam int unsigned ReadValues = 3;
+`ifdef STORE_FAULTS
+  localparam bit Faults = 1'b1;
+`else
+  localparam bit Faults = 1'b0;
+`endif
 
   typedef logic [AddrW-1:0] word_t;
   typedef logic [SlotW-1:0] slot_t;
@@ -120,6 +127,27 @@ module bzt_ada_state_formal
   end
 
   // ---------------------------------------------------------------------------
+  // Faults at rest, at most two bits of a word between its writes
+  // ---------------------------------------------------------------------------
+
+  // The store model reads this by name and applies it to written words only
+  logic [StateRows-1:0][StateCodeW-1:0] store_fault;
+
+  assign store_fault = Faults ? fault_any : '0;
+
+  for (genvar row = 0; row < StateRows; row++) begin : g_fault
+    state_code_t flips;
+    state_code_t rest;
+
+    assign flips = u_state.u_ram.flip_q[row] | store_fault[row];
+    assign rest  = flips & (flips - 1'b1);
+
+    always_comb begin
+      assume ((rest & (rest - 1'b1)) == '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Unit
   // ---------------------------------------------------------------------------
 
@@ -154,30 +182,59 @@ module bzt_ada_state_formal
 
   fp32_t store_data    [StateRows];
   logic  store_poison  [StateRows];
+  logic  store_corrected [StateRows];
+  logic  code_valid    [StateRows];
+  fp32_t code_data     [StateRows];
+  logic  [StateRows-1:0] written;
   logic  [StateRows-1:0] known;
   logic  [StateRows-1:0] poison;
   fp32_t value         [StateRows];
-  logic  expect_poison [StateRows];
-  fp32_t expect_value  [StateRows];
   logic  rate_poisoned;
   state_code_t walk_code;
 
+  // Decode each word as a read finds it, and check that the word as written
+  // is a code word
   for (genvar row = 0; row < StateRows; row++) begin : g_store
-    logic unused_corrected;
+    state_code_t recoded;
 
     bzt_secded_dec #(
         .DataBits(StateDataW)
     ) u_dec (
-        .code_i         (u_state.u_ram.g_flops.mem_q[row]),
+        .code_i         (u_state.u_ram.view[row]),
         .data_o         (store_data[row]),
-        .corrected_o    (unused_corrected),
+        .corrected_o    (store_corrected[row]),
         .uncorrectable_o(store_poison[row])
     );
 
-    assign value[row] = u_state.u_rules.value_q[row];
-    assign expect_poison[row] = known[row] ? poison[row] : store_poison[row];
-    assign expect_value[row] = known[row] ? value[row] : store_data[row];
+    bzt_secded_enc #(
+        .DataBits(StateDataW)
+    ) u_enc (
+        .data_i(u_state.u_ram.code_q[row][StateDataW-1:0]),
+        .code_o(recoded)
+    );
+
+    assign code_data[row]  = u_state.u_ram.code_q[row][StateDataW-1:0];
+    assign code_valid[row] = (recoded == u_state.u_ram.code_q[row]);
+    assign value[row]      = u_state.u_rules.value_q[row];
   end
+
+  // A word read for an update: a word not yet known reads as the store holds
+  // it, a known poisoned one uncorrectable, and a known clean one its value,
+  // or uncorrectable after a fault, which the store then still shows
+  function automatic logic pick_right(word_t pick_word, logic read_poison, fp32_t read_data);
+    logic right;
+    if (!known[pick_word]) begin
+      right = (read_poison == store_poison[pick_word]) &&
+              (read_poison || (read_data == store_data[pick_word]));
+    end else if (poison[pick_word]) begin
+      right = read_poison;
+    end else if (read_poison) begin
+      right = Faults && store_poison[pick_word];
+    end else begin
+      right = (read_data == value[pick_word]);
+    end
+    return right;
+  endfunction
 
   bzt_secded_enc #(
       .DataBits(StateDataW)
@@ -193,12 +250,13 @@ module bzt_ada_state_formal
   bzt_secded_dec #(
       .DataBits(StateDataW)
   ) u_rdata_dec (
-      .code_i         (u_state.u_ram.g_flops.rdata_q),
+      .code_i         (u_state.u_ram.rdata_q),
       .data_o         (rdata_data),
       .corrected_o    (unused_rdata_corrected),
       .uncorrectable_o(rdata_poison)
   );
 
+  assign written       = u_state.u_ram.written_q;
   assign known         = u_state.u_rules.known_q;
   assign poison        = u_state.u_rules.poison_q;
   assign rate_poisoned = (u_state.rate_side_q.status == ST_POISON);
@@ -237,6 +295,61 @@ module bzt_ada_state_formal
   assign walking    = (u_state.cmd_state_q == CmdWalk) || walk_done;
   assign walked_end = walk_done ? u_state.u_rules.cmd_end_q :
                       u_state.u_rules.cmd_end_q - (AddrW + 1)'(u_state.cmd_left_q);
+
+  // The values of a READ, kept by the checker from its access cycle, and
+  // which of them the port cycle read
+  logic                          read_busy;
+  logic                          read_done;
+  word_t                         read_word;
+  logic [$clog2(ReadValues)-1:0] read_index_q;
+
+  assign read_busy = u_state.u_rules.read_busy;
+  assign read_done = done.valid && read_busy;
+  assign read_word = u_state.u_rules.read_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_index_q <= '0;
+    end else if (u_state.indirect_port_q) begin
+      read_index_q <= $bits(read_index_q)'(u_state.u_rules.read_step);
+    end else if (u_state.u_rules.read_step && (32'(read_index_q) < ReadValues - 1)) begin
+      read_index_q <= read_index_q + 1'b1;
+    end
+  end
+
+  logic  read_known;
+  logic  read_poison;
+  fp32_t read_value;
+
+  always_comb begin
+    read_known  = 1'b0;
+    read_poison = 1'b0;
+    read_value  = '0;
+    for (int index = 0; index < ReadValues; index++) begin
+      if (32'(read_index_q) == index) begin
+        read_known  = u_state.u_rules.read_known_q[index];
+        read_poison = u_state.u_rules.read_poison_q[index];
+        read_value  = u_state.u_rules.read_value_q[index];
+      end
+    end
+  end
+
+  // A READ of a value not known gives anything, of a poisoned one
+  // uncorrectable, and of a clean one its value, or uncorrectable after a
+  // fault
+  function automatic logic read_right(logic got_poison, fp32_t got_data);
+    logic right;
+    if (!read_known) begin
+      right = 1'b1;
+    end else if (read_poison) begin
+      right = got_poison;
+    end else if (got_poison) begin
+      right = Faults;
+    end else begin
+      right = (got_data == read_value);
+    end
+    return right;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Harness invariants
@@ -352,18 +465,21 @@ module bzt_ada_state_formal
 
       // Words read from the store and picked, against the shadow or, for a
       // word not yet written since reset, against the store itself
+      for (int age = AgeRead + 1; age < AgePick; age++) begin
+        if (stepped[age]) assert (u_state.u_rules.quiet_q[age] == !u_state.pick_forward_q);
+      end
       if (stepped[AgeRead+1] && !u_state.pick_forward_q) begin
-        assert (rdata_poison == expect_poison[word[AgeRead+1]]);
-        if (!expect_poison[word[AgeRead+1]]) assert (rdata_data == expect_value[word[AgeRead+1]]);
+        assert (pick_right(word[AgeRead+1], rdata_poison, rdata_data));
       end
       if (stepped[AgeRead+2] && !u_state.pick_forward_q) begin
-        assert (u_state.decoded.uncorrectable == expect_poison[word[AgeRead+2]]);
-        if (!expect_poison[word[AgeRead+2]]) assert (u_state.decoded.data == expect_value[word[AgeRead+2]]);
+        assert (pick_right(word[AgeRead+2], u_state.decoded.uncorrectable, u_state.decoded.data));
       end
       for (int age = AgePick; age <= AgeSum; age++) begin
-        if (stepped[age]) begin
-          assert (u_state.pick_poisoned_q == expect_poison[word[age]]);
-          if (!expect_poison[word[age]]) assert (u_state.pick_m_q == expect_value[word[age]]);
+        if (stepped[age] && u_state.u_rules.quiet_q[age]) begin
+          assert (pick_right(word[age], u_state.pick_poisoned_q, u_state.pick_m_q));
+        end else if (stepped[age]) begin
+          assert (known[word[age]] && (u_state.pick_poisoned_q == poison[word[age]]));
+          if (!poison[word[age]]) assert (u_state.pick_m_q == value[word[age]]);
         end
       end
 
@@ -378,19 +494,56 @@ module bzt_ada_state_formal
           if (!poison[word[age]]) assert (u_state.rate_m_q == value[word[age]]);
         end
       end
+      for (int age = AgeRate; age <= AgeWrite; age++) begin
+        if (stepped[age] && rate_poisoned) assert (store_poison[word[age]]);
+      end
 
-      // The store holds the shadow of every known word not being written
+      // Faults only in written words, and only in the proof with faults
+      for (int row = 0; row < StateRows; row++) begin
+        if (!written[row] || !Faults) assert (u_state.u_ram.flip_q[row] == '0);
+        if (written[row]) assert (code_valid[row]);
+      end
+
+      // The store holds the shadow of every known word not being written, a
+      // poisoned word reads uncorrectable, and a word not yet known was
+      // never written
       for (int row = 0; row < StateRows; row++) begin
         if (walking && ((AddrW + 1)'(row) >= u_state.u_rules.cmd_start_q) &&
             ((AddrW + 1)'(row) < walked_end)) begin
           if (!(u_state.port_req_q && u_state.port_q.we && (32'(u_state.port_q.addr) == row))) begin
-            assert (!store_poison[row] && (store_data[row] == u_state.u_rules.cmd_data_q));
+            assert (written[row] && (code_data[row] == u_state.u_rules.cmd_data_q));
           end
-        end else if (known[row] && !(stepped[AgeWrite] && (32'(word[AgeWrite]) == row))) begin
-          assert (store_poison[row] == poison[row]);
-          if (!poison[row]) assert (store_data[row] == value[row]);
+        end else if (known[row] && poison[row]) begin
+          assert (store_poison[row]);
+        end else if (known[row]) begin
+          if (!(stepped[AgeWrite] && (32'(word[AgeWrite]) == row))) begin
+            assert (written[row] && (code_data[row] == value[row]));
+          end
+        end else begin
+          assert (!written[row]);
         end
       end
+
+      // READ: its word, the newest value kept is the shadow's, and the value
+      // read at the port cycle is kept until the READ ends
+      if (read_busy) begin
+        assert (u_state.u_rules.read_word_q == word_t'(u_state.cmd_addr_q));
+        assert (u_state.u_rules.read_count_q != '0);
+        assert (u_state.u_rules.read_known_q[0] == known[read_word]);
+        if (known[read_word]) begin
+          assert (u_state.u_rules.read_poison_q[0] == poison[read_word]);
+          if (!poison[read_word]) assert (u_state.u_rules.read_value_q[0] == value[read_word]);
+        end
+      end
+      if (u_state.indirect_port_q) assert (u_state.port_q.addr == u_state.cmd_addr_q);
+      if (u_state.indirect_data_q || u_state.indirect_code_q || read_done) begin
+        assert (read_busy && (32'(read_index_q) < 32'(u_state.u_rules.read_count_q)));
+      end
+      if (u_state.indirect_data_q) assert (read_right(rdata_poison, rdata_data));
+      if (u_state.indirect_code_q) begin
+        assert (read_right(u_state.decoded.uncorrectable, u_state.decoded.data));
+      end
+      if (read_done) assert (read_right(done.uncorrectable, done.rdata));
     end
   end
 
@@ -421,6 +574,25 @@ module bzt_ada_state_formal
                                                   u_state.u_rules.cmd_data_q) && known[word[AgePick]] &&
                              !poison[word[AgePick]] && (cycle_q > 8'd5));
       IndirectRead: cover (done.valid && !walk_done);
+      ReadKnown: cover (read_done && read_known &&
+                        !read_poison && !done.uncorrectable);
+      ReadPoisoned: cover (read_done && read_known &&
+                           read_poison);
+      ReadNewest: cover (read_done && (u_state.u_rules.read_count_q >= 2) && (read_index_q == '0) &&
+                         read_known);
+      ReadOlder: cover (read_done && (read_index_q != '0) && read_known);
+`ifdef STORE_FAULTS
+      FaultCorrected: cover (stepped[AgeRead+2] && !u_state.pick_forward_q && known[word[AgeRead+2]] &&
+                             u_state.decoded.corrected);
+      FaultPoisons: cover (stepped[AgeRead+2] && !u_state.pick_forward_q && known[word[AgeRead+2]] &&
+                           !poison[word[AgeRead+2]] && u_state.decoded.uncorrectable);
+      FaultPoisonKept: cover (stepped[AgePick] && known[word[AgePick]] && poison[word[AgePick]] &&
+                              written[word[AgePick]]);
+      ReadFaultCorrected: cover (read_done && read_known &&
+                                 done.corrected && (done.rdata == read_value));
+      ReadFaultPoisoned: cover (read_done && read_known &&
+                                !read_poison && done.uncorrectable);
+`endif
     end
   end
 
@@ -428,7 +600,11 @@ endmodule
 
 bind bzt_ada_state bzt_ada_state_rules #(
     .StateRows  (StateRows),
+`ifdef STORE_FAULTS
+    .StoreFaults(1'b1),
+`else
     .StoreFaults(1'b0),
+`endif
     .Ages       (AdmitToStateWrite + 2)
 ) u_rules (
     `include "bzt_ada_state_ports.svh"

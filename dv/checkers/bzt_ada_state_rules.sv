@@ -173,6 +173,96 @@ module bzt_ada_state_rules
   end
 
   // ---------------------------------------------------------------------------
+  // Values of the word of a READ from its access cycle to its end
+  // ---------------------------------------------------------------------------
+
+  // A READ takes the store in one cycle of its own, so it returns one of the
+  // values that the shadow gives its word while the READ runs. The last
+  // three are kept, newest first, because updates change a word at most once
+  // a frame and a READ ends within eight cycles.
+  localparam int unsigned ReadValues = 3;
+
+  typedef logic [$clog2(ReadValues+1)-1:0] read_count_t;
+
+  logic        read_cmd;
+  logic        read_busy;
+  logic        read_end;
+  logic        read_step;
+  word_t       read_word;
+  word_t       read_word_q;
+  read_count_t read_count;
+  read_count_t read_count_q;
+  logic        read_known   [ReadValues];
+  logic        read_poison  [ReadValues];
+  fp32_t       read_value   [ReadValues];
+  logic        read_known_q [ReadValues];
+  logic        read_poison_q[ReadValues];
+  fp32_t       read_value_q [ReadValues];
+
+  assign read_cmd  = cmd_i.valid && (cmd_i.op == STATE_OP_READ);
+  assign read_busy = busy_q && (cmd_op_q == STATE_OP_READ);
+  assign read_end  = read_busy && done_o.valid;
+  assign read_word = read_cmd ? word_t'(cmd_i.addr) : read_word_q;
+  assign read_step = (read_cmd || (read_busy && !read_end)) && rate_stepped &&
+                     (word[AgeRate] == read_word);
+
+  // Take the shadow of the word in the access cycle, or the value of a fence
+  // that ends in it
+  always_comb begin
+    read_count = read_count_q;
+    for (int index = 0; index < ReadValues; index++) begin
+      read_known[index]  = read_known_q[index];
+      read_poison[index] = read_poison_q[index];
+      read_value[index]  = read_value_q[index];
+    end
+    if (read_cmd && fence_end && ((AddrW + 1)'(read_word) >= cmd_start_q) &&
+        ((AddrW + 1)'(read_word) < cmd_end_q)) begin
+      read_count     = read_count_t'(1);
+      read_known[0]  = 1'b1;
+      read_poison[0] = 1'b0;
+      read_value[0]  = cmd_data_q;
+    end else if (read_cmd) begin
+      read_count     = read_count_t'(1);
+      read_known[0]  = known_q[read_word];
+      read_poison[0] = poison_q[read_word];
+      read_value[0]  = value_q[read_word];
+    end
+  end
+
+  // Shift in each new value of the word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_count_q <= '0;
+    end else if (read_cmd || (read_busy && !read_end)) begin
+      read_count_q <= (read_step && (32'(read_count) < ReadValues)) ? read_count + 1'b1 : read_count;
+    end else begin
+      read_count_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_step) begin
+      read_known_q[0]  <= 1'b1;
+      read_poison_q[0] <= (rate_o.side.status == ST_POISON);
+      read_value_q[0]  <= rate_o.m;
+      for (int index = 1; index < ReadValues; index++) begin
+        read_known_q[index]  <= read_known[index-1];
+        read_poison_q[index] <= read_poison[index-1];
+        read_value_q[index]  <= read_value[index-1];
+      end
+    end else begin
+      for (int index = 0; index < ReadValues; index++) begin
+        read_known_q[index]  <= read_known[index];
+        read_poison_q[index] <= read_poison[index];
+        read_value_q[index]  <= read_value[index];
+      end
+    end
+    if (read_cmd) begin
+      read_word_q <= read_word;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Rule terms
   // ---------------------------------------------------------------------------
 
@@ -196,6 +286,28 @@ module bzt_ada_state_rules
     value_seen = pick_poisoned_q || poison_q[pick_word] || (pick_m_q == value_q[pick_word]);
   end
 
+  // A READ of a word never written since reset may return anything, a
+  // poisoned value reads uncorrectable, and a clean one its value, or
+  // uncorrectable after a fault at rest
+  logic read_seen;
+
+  always_comb begin
+    read_seen = 1'b0;
+    for (int index = 0; index < ReadValues; index++) begin
+      if (32'(index) < 32'(read_count_q)) begin
+        if (!read_known_q[index]) begin
+          read_seen = 1'b1;
+        end else if (read_poison_q[index]) begin
+          read_seen = read_seen || done_o.uncorrectable;
+        end else if (done_o.uncorrectable) begin
+          read_seen = read_seen || StoreFaults;
+        end else begin
+          read_seen = read_seen || (done_o.rdata == read_value_q[index]);
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Rules
   // ---------------------------------------------------------------------------
@@ -204,6 +316,10 @@ module bzt_ada_state_rules
   // word or of the last fence that wrote it
   `BZT_RULE(AdaStatePoisonSeen, !pick_checked || poison_seen)
   `BZT_RULE(AdaStateValueSeen, !pick_checked || value_seen)
+
+  // A READ returns the value of its word after the steps of a prefix of the
+  // updates admitted before it
+  `BZT_RULE(AdaStateReadSeen, !read_end || read_seen)
 
   // Environment: one update a frame, no stepped update whose read meets the
   // write of an earlier one on the port, and no stepped update admitted
