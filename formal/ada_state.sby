@@ -1,5 +1,5 @@
 # Adagrad state step: prove and faults by k-induction of depth 4, cover to
-# depth 42
+# depth 48
 
 [tasks]
 check
@@ -11,7 +11,7 @@ faults
 check: mode bmc
 check: depth 42
 cover: mode cover
-cover: depth 42
+cover: depth 48
 cover: vcd off
 prove: mode prove
 prove: depth 4
@@ -27,7 +27,7 @@ faults: smtbmc bitwuzla
 [script]
 check: read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=42 -I rtl -I checkers --top bzt_ada_state_formal rtl/bzt_pkg.sv rtl/bzt_fp_pkg.sv rtl/bzt_ada_pkg.sv rtl/bzt_fp_add.sv rtl/bzt_secded_enc.sv rtl/bzt_secded_dec.sv ada_state_store.sv rtl/bzt_ada_state.sv checkers/bzt_ada_state_rules.sv ada_state.sv
 prove: read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=42 -I rtl -I checkers --top bzt_ada_state_formal rtl/bzt_pkg.sv rtl/bzt_fp_pkg.sv rtl/bzt_ada_pkg.sv rtl/bzt_fp_add.sv rtl/bzt_secded_enc.sv rtl/bzt_secded_dec.sv ada_state_store.sv rtl/bzt_ada_state.sv checkers/bzt_ada_state_rules.sv ada_state.sv
-cover: read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=42 -D STORE_FAULTS -I rtl -I checkers --top bzt_ada_state_formal rtl/bzt_pkg.sv rtl/bzt_fp_pkg.sv rtl/bzt_ada_pkg.sv rtl/bzt_fp_add.sv rtl/bzt_secded_enc.sv rtl/bzt_secded_dec.sv ada_state_store.sv rtl/bzt_ada_state.sv checkers/bzt_ada_state_rules.sv ada_state.sv
+cover: read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=48 -D STORE_FAULTS -I rtl -I checkers --top bzt_ada_state_formal rtl/bzt_pkg.sv rtl/bzt_fp_pkg.sv rtl/bzt_ada_pkg.sv rtl/bzt_fp_add.sv rtl/bzt_secded_enc.sv rtl/bzt_secded_dec.sv ada_state_store.sv rtl/bzt_ada_state.sv checkers/bzt_ada_state_rules.sv ada_state.sv
 faults: read_slang -D SYNTHESIS -D FORMAL -D COVER_DEPTH=42 -D STORE_FAULTS -I rtl -I checkers --top bzt_ada_state_formal rtl/bzt_pkg.sv rtl/bzt_fp_pkg.sv rtl/bzt_ada_pkg.sv rtl/bzt_fp_add.sv rtl/bzt_secded_enc.sv rtl/bzt_secded_dec.sv ada_state_store.sv rtl/bzt_ada_state.sv checkers/bzt_ada_state_rules.sv ada_state.sv
 prep -top bzt_ada_state_formal
 flatten

@@ -586,8 +586,7 @@ module bzt_ada_state_formal
                              u_state.decoded.corrected);
       FaultPoisons: cover (stepped[AgeRead+2] && !u_state.pick_forward_q && known[word[AgeRead+2]] &&
                            !poison[word[AgeRead+2]] && u_state.decoded.uncorrectable);
-      FaultPoisonKept: cover (stepped[AgePick] && known[word[AgePick]] && poison[word[AgePick]] &&
-                              written[word[AgePick]]);
+      FaultPoisonNoWrite: cover (stepped[AgeWrite] && rate_poisoned && written[word[AgeWrite]]);
       ReadFaultCorrected: cover (read_done && read_known &&
                                  done.corrected && (done.rdata == read_value));
       ReadFaultPoisoned: cover (read_done && read_known &&
