@@ -74,12 +74,14 @@ elab:
 
 # SymbiYosys proofs of the MSHR, write-back and tag rules, the retirement
 # bounds, the pooling engine's reorder ring and gradient buffer rules, and the
-# Adagrad engine's state step and response credit rules, one job a core. Jobs
-# start longest first, so that the long bounded checks do not end the run
-# alone on a machine with few cores.
-FORMAL_JOBS ?= mshr:check wbuf:bound ada_state:cover wbuf:reach ada_state:prove wbuf:cover \
-	pool_rob:prove mshr:cover tagpipe:cover wbuf:prove tagpipe:prove mshr:reach mshr:prove \
-	pool_grad:prove ada_credit:cover pool_grad:cover mshr:bound pool_rob:cover ada_credit:prove
+# Adagrad engine's state step, with and without faults in the store, and
+# response credit rules, one job a core. Jobs start longest first, so that
+# the long bounded checks do not end the run alone on a machine with few
+# cores.
+FORMAL_JOBS ?= ada_state:faults mshr:check wbuf:bound ada_state:prove ada_state:cover \
+	wbuf:reach ada_credit:saturate wbuf:cover pool_rob:prove mshr:cover tagpipe:cover \
+	wbuf:prove tagpipe:prove mshr:reach mshr:prove pool_grad:prove ada_credit:cover \
+	pool_grad:cover mshr:bound pool_rob:cover ada_credit:prove
 FORMAL_PARALLEL ?= $(CORES)
 FORMAL_TIMEOUT ?= 1200
 
