@@ -185,6 +185,7 @@ module bzt_ada_state_formal
   logic  store_corrected [StateRows];
   logic  code_valid    [StateRows];
   fp32_t code_data     [StateRows];
+  logic  [1:0] flip_count [StateRows];
   logic  [StateRows-1:0] written;
   logic  [StateRows-1:0] known;
   logic  [StateRows-1:0] poison;
@@ -213,6 +214,10 @@ module bzt_ada_state_formal
         .code_o(recoded)
     );
 
+    state_code_t flip_rest;
+
+    assign flip_rest = u_state.u_ram.flip_q[row] & (u_state.u_ram.flip_q[row] - 1'b1);
+    assign flip_count[row] = (u_state.u_ram.flip_q[row] == '0) ? 2'd0 : (flip_rest == '0) ? 2'd1 : 2'd2;
     assign code_data[row]  = u_state.u_ram.code_q[row][StateDataW-1:0];
     assign code_valid[row] = (recoded == u_state.u_ram.code_q[row]);
     assign value[row]      = u_state.u_rules.value_q[row];
@@ -502,6 +507,16 @@ module bzt_ada_state_formal
       for (int row = 0; row < StateRows; row++) begin
         if (!written[row] || !Faults) assert (u_state.u_ram.flip_q[row] == '0);
         if (written[row]) assert (code_valid[row]);
+      end
+
+      // A written word with no flipped bit or one reads its value, with two
+      // uncorrectable
+      for (int row = 0; row < StateRows; row++) begin
+        if (written[row] && (flip_count[row] < 2)) begin
+          assert (!store_poison[row] && (store_data[row] == code_data[row]));
+          assert (store_corrected[row] == (flip_count[row] == 1));
+        end
+        if (written[row] && (flip_count[row] == 2)) assert (store_poison[row]);
       end
 
       // The store holds the shadow of every known word not being written, a
