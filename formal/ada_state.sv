@@ -217,7 +217,8 @@ module bzt_ada_state_formal
     state_code_t flip_rest;
 
     assign flip_rest = u_state.u_ram.flip_q[row] & (u_state.u_ram.flip_q[row] - 1'b1);
-    assign flip_count[row] = (u_state.u_ram.flip_q[row] == '0) ? 2'd0 : (flip_rest == '0) ? 2'd1 : 2'd2;
+    assign flip_count[row] = (u_state.u_ram.flip_q[row] == '0) ? 2'd0 :
+                             (flip_rest == '0) ? 2'd1 : 2'd2;
     assign code_data[row]  = u_state.u_ram.code_q[row][StateDataW-1:0];
     assign code_valid[row] = (recoded == u_state.u_ram.code_q[row]);
     assign value[row]      = u_state.u_rules.value_q[row];
@@ -597,8 +598,8 @@ module bzt_ada_state_formal
                          read_known);
       ReadOlder: cover (read_done && (read_index_q != '0) && read_known);
 `ifdef STORE_FAULTS
-      FaultCorrected: cover (stepped[AgeRead+2] && !u_state.pick_forward_q && known[word[AgeRead+2]] &&
-                             u_state.decoded.corrected);
+      FaultCorrected: cover (stepped[AgeRead+2] && !u_state.pick_forward_q &&
+                             known[word[AgeRead+2]] && u_state.decoded.corrected);
       FaultPoisons: cover (stepped[AgeRead+2] && !u_state.pick_forward_q && known[word[AgeRead+2]] &&
                            !poison[word[AgeRead+2]] && u_state.decoded.uncorrectable);
       FaultPoisonNoWrite: cover (stepped[AgeWrite] && rate_poisoned && written[word[AgeWrite]]);

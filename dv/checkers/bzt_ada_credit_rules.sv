@@ -37,6 +37,7 @@ module bzt_ada_credit_rules
   logic [NumTenants-1:0]   pulse_q;
   logic [NumTenants-1:0]   spend_bit;
   count_t [NumTenants-1:0] held_q;
+  count_t [NumTenants-1:0] next_held;
   count_t [NumTenants-1:0] unpaid_q;
   logic                    own_spent_q;
 
@@ -46,6 +47,9 @@ module bzt_ada_credit_rules
   always_comb begin
     spend_bit = '0;
     spend_bit[tenant_idx] = spend;
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      next_held[tenant] = held_q[tenant] + count_t'(pulse_q[tenant]) - count_t'(spend_bit[tenant]);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -58,11 +62,10 @@ module bzt_ada_credit_rules
       pulse_q     <= host_rsp_credit_i;
       own_spent_q <= own_take;
       for (int tenant = 0; tenant < NumTenants; tenant++) begin
-        if (held_q[tenant] + count_t'(pulse_q[tenant]) - count_t'(spend_bit[tenant]) >
-            count_t'(AdaRspCreditMax)) begin
+        if (next_held[tenant] > count_t'(AdaRspCreditMax)) begin
           held_q[tenant] <= count_t'(AdaRspCreditMax);
         end else begin
-          held_q[tenant] <= held_q[tenant] + count_t'(pulse_q[tenant]) - count_t'(spend_bit[tenant]);
+          held_q[tenant] <= next_held[tenant];
         end
 
         // Credits spent on requests and not yet granted downstream
@@ -84,14 +87,16 @@ module bzt_ada_credit_rules
   // before
   `BZT_RULE(AdaRspOwnSpent, own_o.valid == own_spent_q)
 
-  // Every grant downstream pays for a forwarded request of its tenant that
-  // spent a credit and has no grant yet, and at most one goes out a cycle
+  // At most one grant downstream a cycle
   `BZT_RULE(AdaRspGrantOneHot, (row_rsp_credit_o & (row_rsp_credit_o - 1'b1)) == '0)
 
   for (genvar tenant = 0; tenant < NumTenants; tenant++) begin : g_tenant
-    // Each count is the specification's: grants of its own bit, saturating,
-    // less one for each request or own response of its tenant
+    // Each count is the specification's: the grants of its own bit,
+    // saturating, less one for each request or own response of its tenant
     `BZT_RULE(AdaRspCountKept, count_t'(rsp_counts_q[tenant]) == held_q[tenant])
+
+    // Every grant downstream pays for a forwarded request of its tenant that
+    // spent a credit and has had no grant yet
     `BZT_RULE(AdaRspGrantSpent, !row_rsp_credit_o[tenant] || (unpaid_q[tenant] != '0))
   end
 

@@ -234,7 +234,7 @@ module bzt_ada_state_rules
     if (!rst_ni) begin
       read_count_q <= '0;
     end else if (read_cmd || (read_busy && !read_end)) begin
-      read_count_q <= (read_step && (32'(read_count) < ReadValues)) ? read_count + 1'b1 : read_count;
+      read_count_q <= read_count + read_count_t'(read_step && (32'(read_count) < ReadValues));
     end else begin
       read_count_q <= '0;
     end
