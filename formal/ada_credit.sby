@@ -1,5 +1,6 @@
-# Adagrad response credits: prove by k-induction of depth 2, cover to depth 16,
-# saturation cover to depth 262 (255 grants after reset)
+# Adagrad response credits: prove by k-induction of depth 2, without a bound.
+# The cover task goes to depth 16, and saturate to depth 262, because the
+# count saturates only after 255 grants.
 
 [tasks]
 check

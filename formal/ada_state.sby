@@ -1,5 +1,7 @@
-# Adagrad state step: prove and faults by k-induction of depth 4, cover to
-# depth 48
+# Adagrad state step: prove and faults by k-induction of depth 4, without a
+# bound. The cover task goes to depth 48, because a READ that meets an
+# update's rate and a poisoned update of a written word come only after the
+# first update's rate, near step 38.
 
 [tasks]
 check
