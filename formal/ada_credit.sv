@@ -116,13 +116,8 @@ module bzt_ada_credit_formal
   } req_slice_t;
 
   req_slice_t skid;
-  tenant_t    own_tenant_q;
 
   assign skid = u_issue.u_req_slice.skid_data_q;
-
-  always_ff @(posedge clk_i) begin
-    if (u_issue.own_take) own_tenant_q <= tenant_any;
-  end
 
   always_comb begin
     if (rst_ni) begin
