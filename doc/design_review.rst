@@ -432,22 +432,28 @@ rest held.
      - A request in the first cycle after reset is refused as NO_CREDIT while its payload is taken, so every later update pairs with the wrong payload, the request gets no response and a credit is lost.
      - data corruption, lost response, credit leak
      - The request is taken in the first cycle after reset, as the cache does, and the refusal is dropped.
-     - ``ada_reset`` and ``ada_reset_layout``, whose first-cycle access after every reset is an update with its payload, served and checked against the model. Not yet run on the fixed RTL
+     - ``ada_reset`` and ``ada_reset_layout``, whose first-cycle access after every reset is an update with its payload, served and checked against the model, and the same test on the synthesized netlist (``make pnr-gate-ada``)
    * - A7
      - Response credits of any tenant but the current one are thrown away and a ``TENANT`` write clears them, so the first request after a switch, or after a late ``TENANT`` write, waits for ever.
      - hang
      - One saturating response-credit count per tenant, counted from every bit of the credit input and spent only from the tenant in ``TENANT``. A ``TENANT`` write clears no credits.
-     - ``ada_rsp_credits``, with credits granted before ``TENANT`` is written and a switch away and back with credits held, each followed by traffic that must complete. Not yet run on the fixed RTL
+     - ``ada_rsp_credits``, with credits granted before ``TENANT`` is written and a switch away and back with credits held, each followed by traffic that must complete, and ``ada_credit:prove`` and ``ada_credit:saturate`` (``make formal``)
 
 The later review also settled these smaller points in the specification:
 
 * A stray response has no response credit behind it, so it is dropped and
-  logged as ``RSP_STRAY`` instead of being passed to the host.
+  logged as ``RSP_STRAY`` instead of being passed to the host. A response
+  that settles a request forwarded in the same cycle takes that request's
+  stepped flag. ``ada_issue`` reaches both in its random traffic, and
+  ``ada_rsp_stray`` and ``ada_rows`` check them directed.
+* A credit returned by the row server that was never spent is logged as
+  ``CREDIT_SURPLUS`` in both engines, with the counts held
+  (``ada_credit_surplus``, ``pool_first_cycle_own_credit``).
 * The forwarding condition is stated once, as "the earlier update writes at or
   after the later one's read", which is the only form that is right at a
   spacing of eight cycles.
-* The access type of ``ECC_CORRECTED`` (read, and cleared by a write) is
-  stated so that it no longer conflicts with the refusal of writes to
-  read-only registers.
+* ``ECC_CORRECTED`` is a write-clear register, so a write to it clears it
+  without PSLVERR, which no longer conflicts with the refusal of writes to
+  read-only registers (``ada_csr``).
 * The register table's ``TENANT`` entry agrees with A7: a ``TENANT`` write
   clears no credits.
