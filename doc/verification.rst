@@ -245,7 +245,9 @@ settings in force, steps the word of a stepped update, and queues the
 forwarded request with its payload or the engine's own DECERR or POISON. It
 checks every forwarded request and its order, every payload beat bit for
 bit, the row server's beats passed upstream unchanged, and the place of each
-own response (Adagrad engine interface specification, section Order). It
+own response (Adagrad engine interface specification, section Order). A
+response that starts while nothing is owed is a stray, which the model
+expects dropped whole and logged once as ``RSP_STRAY``. It
 accepts a ``READ`` that returns the word after any prefix of its updates, and
 counts a stepped update of an unknown word as a mismatch, because the
 specification leaves its outcome open. It keeps no time, so it predicts
@@ -260,8 +262,10 @@ requests and payload beats taken in the cycle before, the row and host beats,
 and last the credit pulses the engine receives. The harness checks these
 rules of the Adagrad engine interface specification:
 
-* outputs in reset and in the first cycles after it, and no output unknown
-  (section Reset),
+* outputs in reset and in the first cycles after it, with
+  ``host_req_ready_o`` high from the first cycle after reset and
+  ``host_pay_tready_o`` and ``row_rsp_tready_o`` low in that cycle, and no
+  output unknown (section Reset),
 * credit pulses and their timing (sections Requests and credits and Requests
   and payloads),
 * beat 0 of a row payload after its request's handshake (section Requests
@@ -305,6 +309,11 @@ run in the simulator and in the proofs. In the simulator they compare keys
 only in cycles where they can change, and the proofs bind them with
 ``FullCheck`` set.
 
+The three register files (``bzt_csr``, ``bzt_pool_csr`` and ``bzt_ada_csr``)
+share ``bzt_apb_port``, which holds the APB4 setup, wait and access handling
+with the strobe and ``PSLVERR`` decisions and asserts the handshake rules.
+The register tests were not changed for it and pass under ``make test``.
+
 .. list-table:: Checkers bound in the simulator
    :header-rows: 1
 
@@ -339,10 +348,11 @@ only in cycles where they can change, and the proofs bind them with
      - 512
      - 2
    * - ``StoreFaults`` of the state checker
-     - a clean word read back uncorrectable is accepted when no earlier
+     - 1, so a clean word read back uncorrectable is accepted when no earlier
        update of the word writes at or after the read, because the tests
        flip bits through the backdoor
-     - 0
+     - 0 in ``ada_state:prove``, 1 in ``ada_state:faults`` and
+       ``ada_state:cover``
    * - hashed-set invariants of tagpipe
      - off in ``tb_tagpipe`` only (``BZT_TAGPIPE_FREE_SETS``), which places
        keys in sets of its choice
@@ -423,14 +433,7 @@ stopped and fails. That limit only catches a stuck process, and the
 testbench's cycle watchdog is what decides that a test hangs.
 
 A failing run fails ``make test`` unless its entry is in
-``dv/known_failures.txt``, which lists ``pool_first_cycle_own_credit`` and
-``pool_first_cycle_own_credit_infer``. They pulse the engine's own tenant bit
-of ``req_credit_i`` (and of ``pay_credit_i`` on the training top) in the
-first cycle after reset, returning credits never spent, which the Pooling
-engine interface specification (sections Reset and Errors) makes a
-row-server error. The counts stay at their start values and the assertions
-``ReqCreditNotSurplus`` and ``PayCreditNotSurplus`` fire, as specified, so
-the runs fail by design of their stimulus.
+``dv/known_failures.txt``, which holds no entry at present.
 
 Tests
 -----
@@ -847,9 +850,11 @@ whose rules the test checks.
        in the first cycle after it an APB access, an entry, a gradient beat,
        a response beat and other tenants' credits, alone and together.
        ``+own_credit`` also pulses the engine's own credit bits in three
-       rounds (known failures)
+       rounds
      - section Reset, table Access in the first cycle after reset,
-       ``ERR_COUNT`` and the log
+       ``ERR_COUNT`` and the log. With ``+own_credit``, ``ERR_STATUS`` code
+       10 (``CREDIT_SURPLUS``), ``ERR_COUNT`` one up a round,
+       ``IRQ_STATUS[0]`` set and the ``STATUS`` counts at their start values
    * - ``pool_tenant_cut`` (1, 2), ``pool_tenant_cut_layout`` (1),
        ``pool_tenant_cut_infer`` (1, 2)
      - 15 tenant changes of an idle engine with responses cut, ended or
@@ -915,15 +920,20 @@ whose rules the test checks.
    * - ``ada_csr`` (1, 2, 3), ``ada_csr_layout`` (1, 2)
      - every field, state commands, counters, the log, 20,000 random
        accesses with 20 resets
-     - a cycle model and the header over DPI, section Register map, listed
+     - a cycle model and the header over DPI, section Register map,
+       ``ECC_CORRECTED`` cleared by a full write without ``PSLVERR``, listed
        cases reached
    * - ``ada_issue`` (1, 2, 3)
      - ``bzt_ada_issue`` and ``bzt_ada_rsp`` with an out-of-order row server
-       in phases of about 6,000 cycles
-     - order, exact credit counts saturating at 255, ``RSP_STRAY`` and row
-       error logging, a payload beat in 95
+       in phases of about 6,000 cycles. Every seed reaches strays dropped
+       (four-beat ones among them), 12 to 30 strays dropped while a request
+       is forwarded, 14 to 19 responses settling the forward of their own
+       cycle, credit surpluses, and switches to a tenant holding credits
+       and back
+     - order, exact credit counts saturating at 255, ``RSP_STRAY``,
+       ``CREDIT_SURPLUS`` and row error logging, a payload beat in 95
        percent of full-rate cycles, a lone lookup two cycles after its
-       flight entry, 18 listed cases reached
+       flight entry, 25 listed cases reached
    * - ``ada_rsp_stray`` (1)
      - tag 3 leaving the input slice as ``fwd_i`` forwards tag 9, then tag 9
        with nothing owed
@@ -937,8 +947,10 @@ whose rules the test checks.
    * - ``ada_rows`` (1, 2), ``ada_rows_layout`` (1)
      - stepped updates of one row at spacings 0 to 24, shared words, special
        gradients, an uncorrectable word, row errors, commands, excess and
-       foreign traffic, ``TENANT`` writes, 300 response credits
-     - every error code logged first after a clear, 255 credits held
+       foreign traffic, strays of the engine's and another tenant,
+       ``TENANT`` writes, 300 response credits
+     - every error code logged first after a clear, no stray reaching the
+       host and ``RSP_STRAY`` logged, 255 credits held
    * - ``ada_stress`` (1, 2, 3), ``ada_stress_layout`` (1, 2)
      - eight rounds of 1,500 requests over twelve tables, row server 20 to
        400 cycles, up to 3 percent each of POISON and DECERR, commands, bit
@@ -951,8 +963,27 @@ whose rules the test checks.
        one held
    * - ``ada_reset`` (1, 2), ``ada_reset_layout`` (1)
      - seven resets in mid-traffic (in an ``INIT``, with state written, in a
-       run of one row), then first-cycle traffic
-     - section Reset, the lookup refused as ``NO_CREDIT``
+       run of one row) and a final reset while idle. After each, and after
+       the power-up reset, an update of a stepped or raw table drawn at
+       random with its first payload beat in the first cycle after reset
+     - section Reset, each first-cycle update served and checked against the
+       model
+   * - ``ada_rsp_credits`` (1, 2), ``ada_rsp_credits_layout`` (1)
+     - response credits granted for every tenant before ``TENANT`` is
+       written, a switch to tenant 7 (3 at layout size) and exactly its
+       credit count of requests. Then switches to tenant 1 and back with
+       credits held, grants for tenants not served, one tenant granted past
+       255
+     - every request completing with no further grant, the count saturated,
+       tenant 0's two credits kept to the end, ``STATUS`` credits after each
+       switch
+   * - ``ada_credit_surplus`` (1), ``ada_credit_surplus_layout`` (1)
+     - request and payload credit pulses at the engine's tenant in the first
+       cycle after reset, then while idle: request only, payload only, both,
+       other tenants' bits, and the old and new tenant's bits after a
+       ``TENANT`` write
+     - one ``CREDIT_SURPLUS`` a cycle with a pulse at the engine's tenant,
+       counts at their start values, traffic after each step completing
    * - ``ada_perf_update``, ``ada_perf_hot``, ``ada_latency_lookup``,
        ``ada_latency_update`` (1 each)
      - ``tb_ada_perf`` with ``+measure=``: 20,000 updates over
@@ -1011,8 +1042,8 @@ whose rules the test checks.
 ``DECERRS`` rises by 8 over the 8 DECERRs, and ``WB_BYTES`` by 256 for the
 evicted row and by 2,304 for the flush of 9 rows.
 
-The Adagrad tests pulse no row credit in the first cycle after reset, which
-would return a credit never spent, and clear counters and the log only at
+Apart from ``ada_credit_surplus`` and ``ada_issue``, the Adagrad tests return
+no row credit that was never spent. They clear counters and the log only at
 quiet points, because the specification does not give the cycle in which a
 port event reaches a counter. ``STALLS`` of the Adagrad engine is not
 checked, because its model keeps no time. Faults of the Adagrad unit tests' kind were
@@ -1432,12 +1463,14 @@ layout size. The engines' reset tests (``tb_pool_gate_reset``,
 for 8 cycles, check that the handshake, credit and interrupt outputs, ``pready_o`` and
 ``pslverr_o`` are known in reset and for 200 cycles after it, that the
 handshake and credit outputs and ``pready_o`` are low in reset, and read the
-identification registers. With ``tb_pool_rows`` they
-passed on both pooling tops (``make pnr-gate-pool_train
-pnr-gate-pool_infer``, commit ff2879b, seed 1), and with ``tb_ada_smoke`` on
-the Adagrad engine (``make pnr-gate-ada``, seed 1). The routed netlists were
-proved equal to their RTL (Synthesis, sections Layout results and Adagrad
-engine layout).
+identification registers. With ``tb_pool_rows`` they passed on both pooling
+tops (``make pnr-gate-pool_train pnr-gate-pool_infer``, commit ff2879b, seed
+1). ``make pnr-gate-ada`` runs ``tb_ada_gate_reset``, ``tb_ada_reset`` and
+``tb_ada_rows`` on the Adagrad engine's layout-size netlist from an unknown
+state. There ``tb_ada_rows`` leaves out its state store fault section,
+because the netlist has no backdoor into the store, and prints a line saying
+so. The routed netlists were proved equal to their RTL (Synthesis, section
+Layout results).
 
 Cover points
 ------------
@@ -1591,7 +1624,7 @@ answered by the engine.
        write
      - APB access cycle, all strobes set
    * - ``ada_error_log_cg``
-     - each of the ten codes
+     - every code but ``CREDIT_SURPLUS`` (ten bins)
      - ``ERR_STATUS`` reads with the valid bit set
 
 An update takes its state from the update before when the last stepped
@@ -1620,8 +1653,9 @@ any build, size or variant, hit it. The merged data is left in
 points and bins not hit in ``build/coverage/gaps.txt``.
 
 The cache's units are those of the Microarchitecture page, with
-``bzt_fp_add`` in gradacc and the packages, ``bzt_quota``, ``bzt_ram_sp`` and
-``bzt_queued_bank`` in ``shared``. The pooling engine's are ``pool_csr``,
+``bzt_fp_add`` in gradacc and the packages, ``bzt_quota``, ``bzt_ram_sp``,
+``bzt_queued_bank`` and the register files' APB port ``bzt_apb_port`` in
+``shared``. The pooling engine's are ``pool_csr``,
 ``pool_cmd`` (with ``bzt_pool_cmd_grad``), ``pool_issue``, ``pool_scale``,
 ``pool_lanes`` (``bzt_fp_mul``, ``bzt_fp_narrow``), ``pool_rob``,
 ``pool_mac`` and ``pool_out``, and the Adagrad engine's ``ada_csr``,
@@ -1677,13 +1711,13 @@ change::
 ``--candidates`` runs every entry on its first seed (``--all``: every seed)
 and keeps each run's data and CPU times. It leaves out a ``_layout`` list
 when another entry runs the same test module from a list without it, and
-skips ``ref_fp_self``, whose list holds no RTL. ``ada_ref_self`` does not
-build under Verilator 5.052, which lacks a string conversion for a queue of
-the model's event structs. ``--select`` takes, one at a time, the run adding
-the most waived-out points and bins per CPU second, counting a build not yet
-taken, until every bin a candidate hit is hit and lines and branches reach 95
-percent of the candidates' points, then drops runs that later runs made
-redundant. ``--add`` replaces the runs of the named tests only, and
+skips ``ref_fp_self``, whose list holds no RTL. ``ada_ref_self`` builds and
+passes under Verilator (``make verilate TESTS=ada_ref_self``), because the
+model prints its error events field by field. ``--select`` takes, one at a
+time, the run adding the most waived-out points and bins per CPU second,
+counting a build not yet taken, until every bin a candidate hit is hit and
+lines and branches reach 95 percent of the candidates' points, then drops
+runs that later runs made redundant. ``--add`` replaces the runs of the named tests only, and
 ``--file-goal 90 --file-pattern 'rtl/bzt_pool_*'`` goes on until each
 matching file reaches that share. The cache's five runs were chosen from 90
 candidates (commit 08c1f30), the pooling engine's six from 15, and the
@@ -1874,21 +1908,25 @@ cycles apart, so depth 24 covers five slots.
      - ``smtbmc yices``, ``smtbmc bitwuzla``
      - 24
      - cover points and the full depth
-   * - ``ada_state:prove``, ``ada_credit:prove``
+   * - ``ada_state:prove``, ``ada_state:faults``, ``ada_credit:prove``
      - ``smtbmc bitwuzla``
-     - 4, 2
-     - state step and credit rules, unbounded
+     - 4, 4, 2
+     - state step without and with faults at rest, credit rules, unbounded
    * - ``ada_state:cover``, ``ada_credit:cover``
      - ``smtbmc yices``, ``smtbmc bitwuzla``
-     - 42, 16
+     - 48, 16
      - cover points and the full depth
+   * - ``ada_credit:saturate``
+     - ``smtbmc yices``
+     - 262
+     - a response credit count saturating at 255
 
 In ``make formal`` every prove job was decided, no check found a
 counterexample and every cover point was reached. Jobs outside the defaults
 are ``tagpipe:check`` and ``wbuf:check`` (BMC of rules the prove jobs decide
 unbounded), ``pool_rob:check`` and ``pool_grad:check`` (BMC to depth 24,
 which passed when tried), ``ada_state:check`` and ``ada_credit:check``
-(never run), and ``mshr:boundcover`` and ``wbuf:boundcover``. One run of
+(not run), and ``mshr:boundcover`` and ``wbuf:boundcover``. One run of
 ``mshr:boundcover`` reached the four error covers by step 22 and was stopped
 at step 50 after 660 s without a hold close to the bound, so it failed.
 ``wbuf:boundcover`` was not run.
@@ -2135,12 +2173,12 @@ a shadow of every word (value, poison bit, known), all unknown after reset.
 A word becomes known when a stepped update's result leaves on ``rate_o``
 (poisoned under POISON), and a fence's words known and clean at the end of
 its ``done_o`` cycle. In the cycle after each stepped update picks m, the
-pick is compared with the shadow unless the word is unknown. The credit
-checker keeps a ledger, saturating at 1,023, of credits received at the
-tenant's bit of ``host_rsp_credit_i`` and not yet granted on
-``row_rsp_credit_o``, less what issue drops on a tenant change. Own responses
-spend from issue's count but not the ledger, so only the simulator assertion
-``RspCreditsFromReceived`` checks that each is paid.
+pick is compared with the shadow unless the word is unknown. For a ``READ``
+the checker keeps the last three values that the shadow gives its word from
+the ``READ``'s access cycle to its end. The credit checker keeps each
+tenant's response credit count as the Adagrad engine interface specification
+counts it (section Requests and credits), and each tenant's requests sent
+downstream that have had no grant yet.
 
 .. list-table:: Adagrad engine rules
    :header-rows: 1
@@ -2153,14 +2191,21 @@ spend from issue's count but not the ledger, so only the simulator assertion
    * - A stepped update of a word not poisoned picks the value the last
        stepped update or fence wrote
      - ``AdaStateValueSeen``
-   * - Issue spends a response credit only while it holds one, and holds at
-       most 255
-     - ``AdaRspCreditHeld``, ``AdaRspCreditsInRange``
-   * - Every credit granted was received and not granted before
-     - ``AdaRspGrantReceived``
-   * - Credits received and not granted cover those held and those spent on
-       requests not yet granted
-     - ``AdaRspCreditsCovered``
+   * - A ``READ`` returns one of the values kept for it. A poisoned word
+       reads uncorrectable, a clean one its value (uncorrectable only after a
+       fault), and a word not yet known may read anything
+     - ``AdaStateReadSeen``
+   * - For each tenant, issue's count equals the specified count: one up a
+       cycle after each pulse of its bit, saturating at 255, and one down for
+       each request or own response while the tenant is in ``TENANT``
+     - ``AdaRspCountKept``
+   * - Nothing is spent without a credit
+     - ``AdaRspCreditHeld``
+   * - Every own response spent exactly one credit, in the cycle before
+     - ``AdaRspOwnSpent``
+   * - For each tenant, every grant downstream pays for a request of that
+       tenant not yet paid for
+     - ``AdaRspGrantSpent``
    * - At most one grant a cycle
      - ``AdaRspGrantOneHot``
 
@@ -2171,27 +2216,76 @@ cycle to the cycle after its ``done_o`` (``AdaStateFenceRespected``), one
 command at a time (``AdaStateCmdWhenFree``) and a stepped word inside the
 store (``AdaStateAddrInStore``). It allows any spacing of four cycles or more
 but seven, G in cycle A + 34 with a free value, and ``INIT``, ``READ`` and
-``WRITE`` inside the store, at ``StateRows`` 4 with the project's RAM wrapper
-and the real ``bzt_fp_add``. The wrapper has no fault input, so poison comes
-only from the store's contents (free until first written), and the checker
-is bound with ``StoreFaults`` at 0. The credit harness takes issue with two
-tenants and free flight entries, beats, readies and credits. Harness
-invariants tie the pipelines, slot ring, forwarding and RAM words to the
-shadow and to the checker's pipeline of admissions, bound two cycles longer
-(``Ages``).
+``WRITE`` inside the store, at ``StateRows`` 4 with the real ``bzt_fp_add``.
+The proof uses its own model of the store (``formal/ada_state_store.sv``),
+which holds each word as written and the bits flipped since, taken from a
+free input of the harness. A written word takes at most two flipped bits
+between its writes, and a word not yet written takes none. ``ada_state:prove``
+runs without faults and binds the checker with ``StoreFaults`` 0, and
+``ada_state:faults`` with faults and ``StoreFaults`` 1. Harness invariants
+tie the pipelines, slot ring, forwarding and store words to the shadow and
+to the checker's pipeline of admissions, bound two cycles longer
+(``Ages``), and state that SECDED corrects a word with zero or one flipped
+bit and flags one with two. The credit harness takes issue with two tenants
+and free flight entries, beats, readies and credits, with the tenant free in
+every cycle, which is more than the specification allows.
 
-``ada_state:cover`` reaches forwarding at distances 4, 5 and 6, a poisoned
-read from the store, poison taken by forwarding, a known poisoned word picked
-again, a read of a known word, a read after a fence, an ``INIT`` of two words
-or more, a ``WRITE``, a fence waiting for updates in flight, an indirect read
-and depth 42. ``ada_credit:cover`` reaches a request spending the last
-credit, an own response, a grant with no credit left, a tenant change with a
-grant owed, a full request slice and depth 16. On a copy of the RTL whose
-forwarded pick drops the poison bit (design review finding A2),
-``ada_state:prove`` passed the base case and failed the induction, so the job
-failed. The state rules are proved at four words only, the indirect read is
-not checked against the shadow, and the saturation of the credit count at 255
-is proved safe but reached by no cover trace.
+``ada_state:cover`` runs with faults and reaches forwarding at distances 4, 5
+and 6, a poisoned read from the store, poison taken by forwarding, a known
+poisoned word picked again, a read of a known word, a read after a fence, an
+``INIT`` of two words or more, a ``WRITE``, a fence waiting for updates in
+flight, an indirect read, ``READ``\ s of a clean and a poisoned word and of
+the newest and an older value, faults corrected and made uncorrectable under
+updates and ``READ``\ s, and the full depth (``FullDepth`` at step 47).
+``ada_credit:cover`` reaches a request spending the last credit, an own
+response (also with the last credit), a grant with no credit left, a request
+beside another tenant's pulse, a tenant change with every tenant holding
+credits, a grant for a tenant not in ``TENANT``, a full request slice and
+depth 16. ``ada_credit:saturate`` takes no request and a pulse at every bit, and
+reaches a count of 255 at step 258.
+
+The faults below were planted in copies of the RTL. They are deliberate test
+bugs and never reach the product, and each made its job fail. On a copy
+whose forwarded pick drops the poison bit (design review finding A2),
+``ada_state:prove`` passed the base case and failed the induction, so the
+job failed.
+
+.. list-table:: Deliberate test bugs planted in copies for the Adagrad proofs
+   :header-rows: 1
+
+   * - Fault
+     - Failed
+   * - own responses spend no credit
+     - ``AdaRspCountKept``
+   * - an own response made without a credit
+     - ``AdaRspCreditHeld``
+   * - the response credit count not saturating
+     - harness invariant of the nonzero flag
+   * - a ``READ`` keeping stale data
+     - harness invariant of the ``READ`` pipeline
+   * - the pick taking uncorrected data
+     - harness invariant of the pick
+
+.. list-table:: Run times of ``make formal`` with ``FORMAL_JOBS`` set to the six Adagrad jobs and ``FORMAL_PARALLEL=2``, on a shared machine
+   :header-rows: 1
+
+   * - Job
+     - Run time
+   * - ``ada_state:faults``
+     - 339 s
+   * - ``ada_state:prove``
+     - 164 s
+   * - ``ada_state:cover``
+     - 145 s
+   * - ``ada_credit:saturate``
+     - 117 s
+   * - ``ada_credit:cover``
+     - 16 s
+   * - ``ada_credit:prove``
+     - 9 s
+
+The state rules are proved at four words only, and the credit rules at two
+tenants.
 
 Deliberate faults
 -----------------
@@ -2233,7 +2327,7 @@ and is caught by the bank's assertion ``WriteInOrder``.
    * - Adagrad engine
      - 12: M43 to M54, one control and one data per unit
      - rate, state, intake, lanes (both rows in norm), issue (both in issue)
-       and csr
+       and csr (M54 in the shared ``bzt_apb_port.sv``)
 
 In the release 1.1 CI run (commit 01a3de9) ``make mutants`` caught 50 of the
 51 faults, and M16 (gradacc) is proved equivalent by
@@ -2313,10 +2407,15 @@ Limits
 
 These cases are not tested or not proved:
 
-* Data errors are injected only into the flop model of the data RAMs. A
-  build with RAM macros is not reached, and no other RAM (tags, fill
-  buffers, write-back data, the Adagrad store after a word is written in
-  the proof) is corrupted.
+* Data errors are injected only into the flop models of the cache's data
+  RAMs and the Adagrad store, and in the state proof into its own store
+  model. A build with RAM macros gets none, and no other RAM (tags, fill
+  buffers, write-back data) is corrupted.
+* The Adagrad reference model takes a response as a stray when it starts
+  before any request has been taken on the row request port, while the
+  specification owes a request from the first cycle in which it is
+  presented. The harness tests inject strays only while the engine is idle,
+  so that race is left to ``ada_rsp_stray`` and ``ada_issue``.
 * Findings 17 and 18 and C1 and C2 of the implementation review are passed
   through by sweeps of two to eight cycles or reached by chance, not hit at
   an exact cycle. The sweep for C3 moves in single cycles counted from the
