@@ -276,7 +276,8 @@ module bzt_ada_state_rules
 
   // A word read from the store that reads uncorrectable while the shadow is
   // clean took a fault at rest, which the testbench makes through the
-  // backdoor. The proofs set StoreFaults to 0.
+  // backdoor or the fault proof through its store model. The proof without
+  // faults sets StoreFaults to 0.
   always_comb begin
     if (poison_q[pick_word]) begin
       poison_seen = pick_poisoned_q;
