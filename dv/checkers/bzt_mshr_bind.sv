@@ -1,8 +1,9 @@
 // MSHR rules bound to every mshr
 
 bind bzt_mshr bzt_mshr_rules #(
-    .NumTenants(NumTenants),
-    .NumMshrs  (NumMshrs)
+    .NumTenants (NumTenants),
+    .NumMshrs   (NumMshrs),
+    .NumRespRows(NumRespRows)
 ) u_rules (
     `include "bzt_mshr_ports.svh"
 );
