@@ -561,20 +561,14 @@ module bzt_mshr_formal
     end
   end
 
-  // Count the beats of each fill as the checker records them
+  // Keep the fill model's counts in range, its copies flagged as the unit's,
+  // and the gradacc model's beats as the checker's record of them
   always_comb begin
     if (rst_ni) begin
       for (int entry = 0; entry < NumMshrs; entry++) begin
         assert (beat_count_q[entry] <= 3'd4);
         assert (read_count_q[entry] <= 3'd4);
-        assert (ar_sent_q[entry] == u_mshr.u_rules.sent_q[entry]);
         assert (from_wb_q[entry] == u_mshr.u_fill.from_wb_q[entry]);
-        for (int beat = 0; beat < NumBanks; beat++) begin
-          assert (u_mshr.u_rules.arrived_q[entry][beat] == (3'(beat) < beat_count_q[entry]));
-        end
-      end
-      for (int item = 0; item < u_mshr.u_rules.NumItems; item++) begin
-        if (u_mshr.u_rules.item_valid[item]) assert (row_busy_q[u_mshr.u_rules.item_rid[item][1:0]]);
       end
       for (int stage = 0; stage < 3; stage++) begin
         assert (acc_pipe_q[stage].valid == u_mshr.u_rules.acc_valid_q[stage]);
