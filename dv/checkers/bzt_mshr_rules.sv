@@ -192,9 +192,9 @@ module bzt_mshr_rules
 
   always_comb begin
     for (int entry = 0; entry < NumMshrs; entry++) begin
-      wait_agrees[entry] = !valid_q[entry] ||
-                           ((fill_from_wb[entry] || (awaiting_q[entry] == fill_wait[entry])) &&
-                            (await_trk_q[entry] == fill_trk[entry]));
+      wait_agrees[entry] = !valid_q[entry] || fill_from_wb[entry] ||
+                           ((awaiting_q[entry] == fill_wait[entry]) &&
+                            (!awaiting_q[entry] || (await_trk_q[entry] == fill_trk[entry])));
     end
   end
 
