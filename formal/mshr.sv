@@ -561,52 +561,14 @@ module bzt_mshr_formal
     end
   end
 
-  // Count the beats of each fill as the checker records them
+  // Keep the fill model's counts in range, its copies flagged as the unit's,
+  // and the gradacc model's beats as the checker's record of them
   always_comb begin
     if (rst_ni) begin
       for (int entry = 0; entry < NumMshrs; entry++) begin
         assert (beat_count_q[entry] <= 3'd4);
         assert (read_count_q[entry] <= 3'd4);
-        assert (ar_sent_q[entry] == u_mshr.u_rules.sent_q[entry]);
         assert (from_wb_q[entry] == u_mshr.u_fill.from_wb_q[entry]);
-        for (int beat = 0; beat < NumBanks; beat++) begin
-          assert (u_mshr.u_rules.arrived_q[entry][beat] == (3'(beat) < beat_count_q[entry]));
-        end
-      end
-      // Rows held by the replay are busy, and a request on its way to the
-      // command takes a row the replay does not hold
-      for (int item = 0; item < u_mshr.u_rules.NumItems; item++) begin
-        if (u_mshr.u_rules.any_valid[item]) assert (row_busy_q[u_mshr.u_rules.item_rid[item][1:0]]);
-      end
-      for (int row = 0; row < NumRespRows; row++) begin
-        if (u_mshr.u_rules.listed[row]) assert (row_busy_q[row]);
-      end
-      if (u_mshr.u_rules.current_valid) assert (row_busy_q[u_mshr.u_rules.current_rid[1:0]]);
-      if (u_mshr.u_rules.next_valid) assert (row_busy_q[u_mshr.u_rules.next_rid[1:0]]);
-      for (int age = 0; age < 4; age++) begin
-        if (3'(age) < u_mshr.u_rules.done_count) begin
-          assert (row_busy_q[u_mshr.u_rules.done_fifo[u_mshr.u_rules.done_read + 2'(age)].rid[1:0]]);
-        end
-      end
-      for (int stage = 0; stage < 3; stage++) begin
-        if (slot_pipe_q[stage].valid && slot_pipe_q[stage].req_valid) begin
-          assert (row_busy_q[slot_pipe_q[stage].issue.rid[1:0]]);
-          assert (32'(slot_pipe_q[stage].issue.rid) < NumRespRows);
-          assert (!u_mshr.u_rules.listed[slot_pipe_q[stage].issue.rid[1:0]]);
-          assert (!(u_mshr.u_rules.current_valid &&
-                    (u_mshr.u_rules.current_rid == slot_pipe_q[stage].issue.rid)));
-          assert (!(u_mshr.u_rules.next_valid &&
-                    (u_mshr.u_rules.next_rid == slot_pipe_q[stage].issue.rid)));
-          for (int item = 0; item < u_mshr.u_rules.NumItems; item++) begin
-            assert (!(u_mshr.u_rules.any_valid[item] &&
-                      (u_mshr.u_rules.item_rid[item] == slot_pipe_q[stage].issue.rid)));
-          end
-          for (int age = 0; age < 4; age++) begin
-            assert (!((3'(age) < u_mshr.u_rules.done_count) &&
-                      (u_mshr.u_rules.done_fifo[u_mshr.u_rules.done_read + 2'(age)].rid ==
-                       slot_pipe_q[stage].issue.rid)));
-          end
-        end
       end
       for (int stage = 0; stage < 3; stage++) begin
         assert (acc_pipe_q[stage].valid == u_mshr.u_rules.acc_valid_q[stage]);

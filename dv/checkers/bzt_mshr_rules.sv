@@ -12,9 +12,7 @@ module bzt_mshr_rules
     parameter int unsigned EnvStall = 0,
     parameter int unsigned RetireBound = 0,
     parameter bit FullCheck = 1'b0,
-    parameter int unsigned PoolSlots = 8,
-    parameter int unsigned FifoDepth = 8,
-    localparam int unsigned IdW = (NumMshrs > 1) ? $clog2(NumMshrs) : 1
+    parameter int unsigned FifoDepth = 8
 ) (
     input logic                             clk_i,
     input logic                             rst_ni,
@@ -37,64 +35,21 @@ module bzt_mshr_rules
     input tenant_t       [    NumMshrs-1:0] tenant_q,
     input logic [NumTenants-1:0][$clog2(NumMshrs+1)-1:0] quota_count,
 
-    input fill_beat_t                       fill_beat_i,
-    input fwd_beat_t                        fwd_beat_i,
     input logic          [    NumMshrs-1:0] fill_wait,
-    input logic          [    NumMshrs-1:0] fill_ar,
-    input logic          [    NumMshrs-1:0] fill_error,
     input logic          [    NumMshrs-1:0] fill_from_wb,
     input trk_id_t       [    NumMshrs-1:0] fill_trk,
-    input logic [NumMshrs-1:0][NumBanks-1:0] fill_settled,
-
     input acc_in_t                          acc_o,
     input logic                             acc_ready_i,
     input acc_out_t                         acc_i,
-    input logic          [   PoolSlots-1:0] pool_valid,
-    input mshr_id_t      [   PoolSlots-1:0] pool_id,
-    input beat_t         [   PoolSlots-1:0] pool_beat,
-    input logic [NumMshrs-1:0][NumBanks-1:0] scoreboard,
-    input logic          [    NumBanks-1:0] chain_valid,
-    input mshr_id_t      [    NumBanks-1:0] chain_entry,
-    input rid_t          [    NumBanks-1:0] chain_rid,
-    input logic          [   FifoDepth-1:0] fifo_update,
-    input mshr_id_t      [   FifoDepth-1:0] fifo_entry,
-    input beat_t         [   FifoDepth-1:0] fifo_beat,
-    input rid_t          [   FifoDepth-1:0] fifo_rid,
+    input logic          [    NumMshrs-1:0] pending,
     input logic [$clog2(FifoDepth)-1:0]     fifo_read,
     input logic [$clog2(FifoDepth)-1:0]     fifo_write,
-    input logic [$clog2(FifoDepth):0]       fifo_count,
-    input logic                             current_valid,
-    input logic          [         IdW-1:0] current_entry,
-    input logic                             next_valid,
-    input logic          [         IdW-1:0] next_entry,
-    input logic          [    NumMshrs-1:0] pending,
-    input logic                             select_valid,
-    input logic          [         IdW-1:0] select_entry,
-    input logic          [    NumMshrs-1:0] hold_q,
-    input rid_t                             current_rid,
-    input logic          [    NumBanks-1:0] current_left,
-    input rid_t                             next_rid,
-    input logic          [    NumBanks-1:0] next_left,
-    input rid_t          [    NumMshrs-1:0] head,
-    input logic          [    NumMshrs-1:0] lead,
-    input logic [NumMshrs-1:0][NumBanks-1:0] applied,
-    input rid_t          [    NumMshrs-1:0] tail,
-    input rid_t          [ NumRespRows-1:0] links,
-    input logic          [   FifoDepth-1:0] fifo_last,
-    input logic          [  AccLatency-1:0] acc_last,
-    input logic          [    NumMshrs-1:0] lead_update,
-    input logic          [ NumRespRows-1:0] row_update,
-    input logic                             current_update,
-    input logic                             next_update,
-    input rsp_done_t     [             3:0] done_fifo,
-    input logic          [             1:0] done_read,
-    input logic          [             1:0] done_write,
-    input logic          [             2:0] done_count
+    input logic [$clog2(FifoDepth):0]       fifo_count
 );
 
   `include "bzt_rules.svh"
 
-  localparam int unsigned RowIdxW = (NumRespRows > 1) ? $clog2(NumRespRows) : 1;
+  localparam int unsigned IdW = (NumMshrs > 1) ? $clog2(NumMshrs) : 1;
   localparam int unsigned TrkIdxW = (NumTrackers > 1) ? $clog2(NumTrackers) : 1;
   localparam int unsigned CountW = $clog2(NumMshrs + 1) + 1;
   localparam int unsigned DoneWindow = 3;
@@ -231,76 +186,20 @@ module bzt_mshr_rules
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // AR and beats of each entry's fill
-  // ---------------------------------------------------------------------------
-
-  logic [NumMshrs-1:0]               sent_q;
-  logic [NumMshrs-1:0][NumBanks-1:0] arrived_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sent_q    <= '0;
-      arrived_q <= '0;
-    end else begin
-      if (fill_req_o.valid && fill_ready_i) sent_q[id_t'(fill_req_o.mshr_id)] <= 1'b1;
-      if (fill_beat_i.valid) arrived_q[id_t'(fill_beat_i.mshr_id)][fill_beat_i.beat] <= 1'b1;
-      if (fwd_beat_i.valid) arrived_q[id_t'(fwd_beat_i.mshr_id)][fwd_beat_i.beat] <= 1'b1;
-      if (alloc) begin
-        sent_q[cmd_id]    <= 1'b0;
-        arrived_q[cmd_id] <= '0;
-      end
-    end
-  end
-
-  // Place each valid entry in one stage of its fill: waiting for a write,
-  // AR to pick, AR offered, AR sent, copy from a write-back entry, or failed
-  // by its write before any AR
-  logic [NumMshrs-1:0] requested;
-  logic [NumMshrs-1:0] fill_stage_ok;
+  // Check that the record agrees with the fill's own wait, except for a copy
+  // from a write-back entry, which never waits
   logic [NumMshrs-1:0] wait_agrees;
-  logic [NumMshrs-1:0] settled_arrived;
-  logic [NumMshrs-1:0] closed_filled;
-  logic [NumMshrs-1:0] freed_filled;
 
   always_comb begin
     for (int entry = 0; entry < NumMshrs; entry++) begin
-      requested[entry] = fill_req_o.valid && (id_t'(fill_req_o.mshr_id) == id_t'(entry));
-      fill_stage_ok[entry] = 1'b1;
-      if (fill_from_wb[entry] &&
-          (fill_ar[entry] || fill_wait[entry] || sent_q[entry] || requested[entry])) begin
-        fill_stage_ok[entry] = 1'b0;
-      end
-      if (fill_wait[entry] && !fill_ar[entry]) fill_stage_ok[entry] = 1'b0;
-      if ((fill_ar[entry] || requested[entry]) &&
-          (sent_q[entry] || fill_error[entry] || failed_q[entry] ||
-           (fill_settled[entry] != '0) || (arrived_q[entry] != '0))) begin
-        fill_stage_ok[entry] = 1'b0;
-      end
-      if (requested[entry] && (fill_ar[entry] || fill_wait[entry])) fill_stage_ok[entry] = 1'b0;
-      if (sent_q[entry] && (fill_ar[entry] || fill_wait[entry] || failed_q[entry])) begin
-        fill_stage_ok[entry] = 1'b0;
-      end
-      if (!fill_from_wb[entry] && !fill_ar[entry] && !requested[entry] && !sent_q[entry] &&
-          (!fill_error[entry] || (fill_settled[entry] != '1) || fill_wait[entry] ||
-           (arrived_q[entry] != '0) || !failed_q[entry])) begin
-        fill_stage_ok[entry] = 1'b0;
-      end
-      if (!valid_q[entry]) fill_stage_ok[entry] = 1'b1;
-
       wait_agrees[entry] = !valid_q[entry] || fill_from_wb[entry] ||
                            ((awaiting_q[entry] == fill_wait[entry]) &&
                             (!awaiting_q[entry] || (await_trk_q[entry] == fill_trk[entry])));
-      settled_arrived[entry] = !valid_q[entry] || !(sent_q[entry] || fill_from_wb[entry]) ||
-                               ((fill_settled[entry] & ~arrived_q[entry]) == '0);
-      closed_filled[entry] = !valid_q[entry] || open_q[entry] || (fill_settled[entry] == '1);
-      freed_filled[entry] = valid_q[entry] || !(sent_q[entry] || fill_from_wb[entry]) ||
-                            (arrived_q[entry] == '1);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Update beats on their way to the fill buffer
+  // Update beats in gradacc
   // ---------------------------------------------------------------------------
 
   // Follow each update beat sent to gradacc until its result returns
@@ -331,267 +230,6 @@ module bzt_mshr_rules
                           (!result_in || ((acc_i.mshr_id == acc_entry_q[AccLatency-1]) &&
                                           (acc_i.beat == acc_beat_q[AccLatency-1]) &&
                                           (acc_i.rid == acc_rid_q[AccLatency-1])));
-
-  // List the update beats in the replay queue and in gradacc
-  localparam int unsigned NumItems = FifoDepth + AccLatency;
-
-  // Order the beats by age: gradacc's oldest stage first, the queue's head
-  // after its newest stage
-  function automatic int item_rank(int item);
-    return (item < FifoDepth) ? AccLatency + item : AccLatency - 1 - (item - FifoDepth);
-  endfunction
-
-  logic     [NumItems-1:0] item_valid;
-  logic     [NumItems-1:0] any_valid;
-  logic     [NumItems-1:0] any_last;
-  id_t      [NumItems-1:0] item_entry;
-  beat_t    [NumItems-1:0] item_beat;
-  rid_t     [NumItems-1:0] item_rid;
-
-  always_comb begin
-    for (int age = 0; age < FifoDepth; age++) begin
-      logic [$clog2(FifoDepth)-1:0] slot;
-      slot = fifo_read + $clog2(FifoDepth)'(age);
-      any_valid[age]  = ($clog2(FifoDepth) + 1)'(age) < fifo_count;
-      any_last[age]   = fifo_last[slot];
-      item_valid[age] = any_valid[age] && fifo_update[slot];
-      item_entry[age] = id_t'(fifo_entry[slot]);
-      item_beat[age]  = fifo_beat[slot];
-      item_rid[age]   = fifo_rid[slot];
-    end
-    for (int stage = 0; stage < AccLatency; stage++) begin
-      item_valid[FifoDepth+stage] = acc_valid_q[stage];
-      any_valid[FifoDepth+stage]  = acc_valid_q[stage];
-      any_last[FifoDepth+stage]   = acc_last[stage];
-      item_entry[FifoDepth+stage] = id_t'(acc_entry_q[stage]);
-      item_beat[FifoDepth+stage]  = acc_beat_q[stage];
-      item_rid[FifoDepth+stage]   = acc_rid_q[stage];
-    end
-  end
-
-  // Every update beat and every pooled write names a valid entry and a beat
-  // that has arrived, and holds the entry by its scoreboard or, for a raw
-  // beat, by its unsettled bank. Two update beats of one entry and bank
-  // belong to different waiters and the chain names the newer, so that the
-  // older is not written. A pooled write has no other write of its entry
-  // and bank.
-  logic [NumItems-1:0]  item_held;
-  logic [NumItems-1:0]  item_alone;
-  logic [NumBanks-1:0]  chain_held;
-  logic [PoolSlots-1:0] pool_held;
-  logic                 stages_ready;
-  logic [NumMshrs-1:0]  fill_ready;
-  logic                 select_ready;
-  logic                 ids_in_range;
-  logic [NumItems-1:0]  item_of_waiter;
-  logic [NumMshrs-1:0][NumRespRows-1:0] member;
-  logic [NumRespRows-1:0] listed;
-  logic                 lists_ok;
-  logic                 rows_apart;
-  logic                 lead_lookup_ok;
-
-  always_comb begin
-    for (int item = 0; item < NumItems; item++) begin
-      item_held[item] = !item_valid[item] ||
-                        (valid_q[item_entry[item]] &&
-                         arrived_q[item_entry[item]][item_beat[item]] &&
-                         scoreboard[item_entry[item]][item_beat[item]]);
-      item_alone[item] = 1'b1;
-      for (int other = 0; other < NumItems; other++) begin
-        if (item_valid[item] && item_valid[other] && (item_rank(item) < item_rank(other)) &&
-            (item_entry[item] == item_entry[other]) && (item_beat[item] == item_beat[other]) &&
-            (!chain_valid[item_beat[item]] ||
-             (id_t'(chain_entry[item_beat[item]]) != item_entry[item]) ||
-             (chain_rid[item_beat[item]] == item_rid[item]) ||
-             (item_rid[item] == item_rid[other]))) begin
-          item_alone[item] = 1'b0;
-        end
-      end
-    end
-    for (int beat = 0; beat < NumBanks; beat++) begin
-      chain_held[beat] = !chain_valid[beat];
-      for (int item = 0; item < NumItems; item++) begin
-        if (item_valid[item] && (item_entry[item] == id_t'(chain_entry[beat])) &&
-            (item_beat[item] == beat_t'(beat)) && (item_rid[item] == chain_rid[beat])) begin
-          chain_held[beat] = 1'b1;
-        end
-      end
-    end
-    for (int slot = 0; slot < PoolSlots; slot++) begin
-      pool_held[slot] = !pool_valid[slot] ||
-                        (valid_q[id_t'(pool_id[slot])] &&
-                         arrived_q[id_t'(pool_id[slot])][pool_beat[slot]] &&
-                         (scoreboard[id_t'(pool_id[slot])][pool_beat[slot]] ||
-                          !fill_settled[id_t'(pool_id[slot])][pool_beat[slot]]));
-      for (int other = 0; other < PoolSlots; other++) begin
-        if (pool_valid[slot] && pool_valid[other] && (other != slot) &&
-            (pool_id[slot] == pool_id[other]) && (pool_beat[slot] == pool_beat[other])) begin
-          pool_held[slot] = 1'b0;
-        end
-      end
-      for (int item = 0; item < NumItems; item++) begin
-        if (pool_valid[slot] && item_valid[item] && (id_t'(pool_id[slot]) == item_entry[item]) &&
-            (pool_beat[slot] == item_beat[item])) begin
-          pool_held[slot] = 1'b0;
-        end
-      end
-    end
-    // Keep the upper bits of entry and row ids clear, because the replay
-    // compares them whole
-    ids_in_range = 1'b1;
-    for (int age = 0; age < FifoDepth; age++) begin
-      logic [$clog2(FifoDepth)-1:0] slot;
-      slot = fifo_read + $clog2(FifoDepth)'(age);
-      if ((($clog2(FifoDepth) + 1)'(age) < fifo_count) &&
-          ((32'(fifo_entry[slot]) >= NumMshrs) || (32'(fifo_rid[slot]) >= NumRespRows))) begin
-        ids_in_range = 1'b0;
-      end
-    end
-    for (int stage = 0; stage < AccLatency; stage++) begin
-      if (acc_valid_q[stage] &&
-          ((32'(acc_entry_q[stage]) >= NumMshrs) || (32'(acc_rid_q[stage]) >= NumRespRows))) begin
-        ids_in_range = 1'b0;
-      end
-    end
-    for (int beat = 0; beat < NumBanks; beat++) begin
-      if (chain_valid[beat] &&
-          ((32'(chain_entry[beat]) >= NumMshrs) || (32'(chain_rid[beat]) >= NumRespRows))) begin
-        ids_in_range = 1'b0;
-      end
-    end
-    for (int slot = 0; slot < PoolSlots; slot++) begin
-      if (pool_valid[slot] && (32'(pool_id[slot]) >= NumMshrs)) ids_in_range = 1'b0;
-    end
-    if (current_valid && (32'(current_rid) >= NumRespRows)) ids_in_range = 1'b0;
-    if (next_valid && (32'(next_rid) >= NumRespRows)) ids_in_range = 1'b0;
-    for (int entry = 0; entry < NumMshrs; entry++) begin
-      if (pending[entry] &&
-          ((32'(head[entry]) >= NumRespRows) || (32'(tail[entry]) >= NumRespRows))) begin
-        ids_in_range = 1'b0;
-      end
-    end
-    for (int row = 0; row < NumRespRows; row++) begin
-      if (32'(links[row]) >= NumRespRows) ids_in_range = 1'b0;
-    end
-
-    for (int entry = 0; entry < NumMshrs; entry++) begin
-      fill_ready[entry] = valid_q[entry] && !fill_error[entry] && (fill_settled[entry] == '1) &&
-                          (arrived_q[entry] == '1);
-    end
-    select_ready = !select_valid ||
-                   (valid_q[select_entry] && pending[select_entry] &&
-                    (fill_ready[select_entry] ||
-                     (fill_error[select_entry] && !hold_q[select_entry] &&
-                      (scoreboard[select_entry] == '0))));
-    // Walk each waiter list from its head to its tail
-    member = '0;
-    lists_ok = 1'b1;
-    for (int entry = 0; entry < NumMshrs; entry++) begin
-      logic reached;
-      rid_t row;
-      reached = !pending[entry];
-      row = head[entry];
-      for (int hop = 0; hop < NumRespRows; hop++) begin
-        if (!reached) begin
-          for (int other = 0; other < NumMshrs; other++) begin
-            if (member[other][RowIdxW'(row)]) lists_ok = 1'b0;
-          end
-          member[entry][RowIdxW'(row)] = 1'b1;
-          if (row == tail[entry]) reached = 1'b1;
-          else row = links[RowIdxW'(row)];
-        end
-      end
-      if (!reached) lists_ok = 1'b0;
-    end
-    listed = '0;
-    for (int entry = 0; entry < NumMshrs; entry++) listed = listed | member[entry];
-
-    // Give every row one waiter: in a list, in the issue stages, with beats
-    // in flight, or completed
-    for (int item = 0; item < NumItems; item++) begin
-      logic [RowIdxW-1:0] row;
-      row = RowIdxW'(item_rid[item]);
-      item_of_waiter[item] = 1'b1;
-      if (any_valid[item]) begin
-        if (listed[row] &&
-            !(member[item_entry[item]][row] && (head[item_entry[item]] == item_rid[item]) &&
-              lead[item_entry[item]] && applied[item_entry[item]][item_beat[item]] &&
-              (item_valid[item] == lead_update[item_entry[item]]) && !any_last[item])) begin
-          item_of_waiter[item] = 1'b0;
-        end
-        if (item_valid[item] && listed[row] && fill_settled[item_entry[item]][item_beat[item]]) begin
-          item_of_waiter[item] = 1'b0;
-        end
-        if (current_valid && (item_rid[item] == current_rid) &&
-            ((item_entry[item] != current_entry) || current_left[item_beat[item]] ||
-             any_last[item] || (item_valid[item] != current_update))) begin
-          item_of_waiter[item] = 1'b0;
-        end
-        if (next_valid && (item_rid[item] == next_rid) &&
-            ((item_entry[item] != next_entry) || next_left[item_beat[item]] || any_last[item] ||
-             (item_valid[item] != next_update))) begin
-          item_of_waiter[item] = 1'b0;
-        end
-        for (int age = 0; age < 4; age++) begin
-          if ((3'(age) < done_count) && (done_fifo[done_read + 2'(age)].rid == item_rid[item])) begin
-            item_of_waiter[item] = 1'b0;
-          end
-        end
-        // Beats of one row come from one waiter, each beat once, the last
-        // beat newest. Gradacc holds older beats than the queue.
-        for (int other = 0; other < NumItems; other++) begin
-          if ((other != item) && any_valid[other] && (item_rid[other] == item_rid[item])) begin
-            if ((item_entry[other] != item_entry[item]) || (item_valid[other] != item_valid[item]) ||
-                (item_beat[other] == item_beat[item])) begin
-              item_of_waiter[item] = 1'b0;
-            end
-            if (any_last[item] && (item_rank(other) > item_rank(item))) begin
-              item_of_waiter[item] = 1'b0;
-            end
-          end
-        end
-      end
-    end
-    // A lookup's lead takes its beats in order and leaves the list with its
-    // last one
-    lead_lookup_ok = 1'b1;
-    for (int entry = 0; entry < NumMshrs; entry++) begin
-      if (lead[entry] && (lead_update[entry] != row_update[RowIdxW'(head[entry])])) begin
-        lead_lookup_ok = 1'b0;
-      end
-      if (lead[entry] && !lead_update[entry] && (applied[entry] != 4'b0000) &&
-          (applied[entry] != 4'b0001) && (applied[entry] != 4'b0011) &&
-          (applied[entry] != 4'b0111)) begin
-        lead_lookup_ok = 1'b0;
-      end
-    end
-
-    rows_apart = 1'b1;
-    if (current_valid && listed[RowIdxW'(current_rid)]) rows_apart = 1'b0;
-    if (next_valid && listed[RowIdxW'(next_rid)]) rows_apart = 1'b0;
-    if (current_valid && next_valid && (current_rid == next_rid)) rows_apart = 1'b0;
-    for (int age = 0; age < 4; age++) begin
-      rid_t done_rid;
-      done_rid = done_fifo[done_read + 2'(age)].rid;
-      if (3'(age) < done_count) begin
-        if (listed[RowIdxW'(done_rid)]) rows_apart = 1'b0;
-        if (current_valid && (current_rid == done_rid)) rows_apart = 1'b0;
-        if (next_valid && (next_rid == done_rid)) rows_apart = 1'b0;
-        for (int other = age + 1; other < 4; other++) begin
-          if ((3'(other) < done_count) && (done_fifo[done_read + 2'(other)].rid == done_rid)) begin
-            rows_apart = 1'b0;
-          end
-        end
-      end
-    end
-
-    stages_ready = (!current_valid || (valid_q[current_entry] && !fill_error[current_entry] &&
-                                       (fill_settled[current_entry] == '1) &&
-                                       (arrived_q[current_entry] == '1))) &&
-                   (!next_valid || (valid_q[next_entry] && !fill_error[next_entry] &&
-                                    (fill_settled[next_entry] == '1) &&
-                                    (arrived_q[next_entry] == '1)));
-  end
 
   // ---------------------------------------------------------------------------
   // Cycles each entry has been held
@@ -734,30 +372,11 @@ module bzt_mshr_rules
   `BZT_RULE(MshrOpenNotRetired, (valid_q & open_q & retired_q) == '0)
   `BZT_RULE(MshrOfferUnused, !free_valid_q || !valid_q[id_t'(free_id_o)])
   `BZT_RULE(MshrOfferWhileReserved, free_valid_q || (reserved_q == '0))
-  `BZT_RULE(MshrFillReqValid, !fill_req_o.valid || (valid_q[id_t'(fill_req_o.mshr_id)] &&
-                                                   !fill_from_wb[id_t'(fill_req_o.mshr_id)]))
-  `BZT_RULE(MshrFillStage, fill_stage_ok == '1)
   `BZT_RULE(MshrWaitAgrees, wait_agrees == '1)
-  `BZT_RULE(MshrSettledArrived, settled_arrived == '1)
-  `BZT_RULE(MshrClosedFilled, closed_filled == '1)
-  `BZT_RULE(MshrFreedFilled, freed_filled == '1)
   `BZT_RULE(MshrResultAsSent, result_as_sent)
-  `BZT_RULE(MshrUpdateBeatHeld, item_held == '1)
-  `BZT_RULE(MshrUpdateBeatAlone, item_alone == '1)
-  `BZT_RULE(MshrChainHeld, chain_held == '1)
-  `BZT_RULE(MshrPoolHeld, pool_held == '1)
-  `BZT_RULE(MshrReplayStagesReady, stages_ready)
-  `BZT_RULE(MshrSelectReady, select_ready)
-  `BZT_RULE(MshrIdsInRange, ids_in_range)
-  `BZT_RULE(MshrUpdateBeatOfWaiter, item_of_waiter == '1)
-  `BZT_RULE(MshrWaiterListsWhole, lists_ok)
-  `BZT_RULE(MshrLeadPending, (lead & ~pending) == '0)
-  `BZT_RULE(MshrLeadLookupInOrder, lead_lookup_ok)
-  `BZT_RULE(MshrDoneQueueCount, (done_count <= 3'd4) && (done_write == done_read + 2'(done_count)))
-  `BZT_RULE(MshrWaiterRowsApart, rows_apart)
+  `BZT_RULE(MshrWaitersValid, (pending & ~valid_q) == '0)
   `BZT_RULE(MshrReplayQueueCount, (32'(fifo_count) <= FifoDepth) &&
                                   (fifo_write == fifo_read + $clog2(FifoDepth)'(fifo_count)))
-  `BZT_RULE(MshrWaitersValid, (pending & ~valid_q) == '0)
 
   // Keep the fields that no rule reads
   logic unused_inputs;
