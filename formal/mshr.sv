@@ -561,6 +561,27 @@ module bzt_mshr_formal
     end
   end
 
+  // Keep the fill model's counts in range, its copies flagged as the unit's,
+  // and the gradacc model's beats as the checker's record of them
+  always_comb begin
+    if (rst_ni) begin
+      for (int entry = 0; entry < NumMshrs; entry++) begin
+        assert (beat_count_q[entry] <= 3'd4);
+        assert (read_count_q[entry] <= 3'd4);
+        assert (from_wb_q[entry] == u_mshr.u_fill.from_wb_q[entry]);
+      end
+      for (int stage = 0; stage < 3; stage++) begin
+        assert (acc_pipe_q[stage].valid == u_mshr.u_rules.acc_valid_q[stage]);
+        if (acc_pipe_q[stage].valid) begin
+          assert (acc_pipe_q[stage].src == ACC_SRC_MSHR);
+          assert (acc_pipe_q[stage].mshr_id == u_mshr.u_rules.acc_entry_q[stage]);
+          assert (acc_pipe_q[stage].beat == u_mshr.u_rules.acc_beat_q[stage]);
+          assert (acc_pipe_q[stage].rid == u_mshr.u_rules.acc_rid_q[stage]);
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Reachability of the rule triggers
   // ---------------------------------------------------------------------------

@@ -18,4 +18,14 @@
     .free_valid_q(free_valid_q),
     .free_id_o   (free_id_o),
     .tenant_q    (tenant_q),
-    .quota_count (quota_count)
+    .quota_count (quota_count),
+    .fill_wait   (u_fill.wait_q),
+    .fill_from_wb(u_fill.from_wb_q),
+    .fill_trk    (u_fill.trk_q),
+    .acc_o       (acc_o),
+    .acc_ready_i (acc_ready_i),
+    .acc_i       (acc_i),
+    .pending     (u_fill.u_replay.pending_q),
+    .fifo_read   (u_fill.u_replay.fifo_read_q),
+    .fifo_write  (u_fill.u_replay.fifo_write_q),
+    .fifo_count  (u_fill.u_replay.fifo_count_q)

@@ -11,7 +11,8 @@ module bzt_mshr_rules
     parameter int unsigned EnvLatency = 0,
     parameter int unsigned EnvStall = 0,
     parameter int unsigned RetireBound = 0,
-    parameter bit FullCheck = 1'b0
+    parameter bit FullCheck = 1'b0,
+    parameter int unsigned FifoDepth = 8
 ) (
     input logic                             clk_i,
     input logic                             rst_ni,
@@ -32,7 +33,18 @@ module bzt_mshr_rules
     input mshr_id_t                         free_id_o,
 
     input tenant_t       [    NumMshrs-1:0] tenant_q,
-    input logic [NumTenants-1:0][$clog2(NumMshrs+1)-1:0] quota_count
+    input logic [NumTenants-1:0][$clog2(NumMshrs+1)-1:0] quota_count,
+
+    input logic          [    NumMshrs-1:0] fill_wait,
+    input logic          [    NumMshrs-1:0] fill_from_wb,
+    input trk_id_t       [    NumMshrs-1:0] fill_trk,
+    input acc_in_t                          acc_o,
+    input logic                             acc_ready_i,
+    input acc_out_t                         acc_i,
+    input logic          [    NumMshrs-1:0] pending,
+    input logic [$clog2(FifoDepth)-1:0]     fifo_read,
+    input logic [$clog2(FifoDepth)-1:0]     fifo_write,
+    input logic [$clog2(FifoDepth):0]       fifo_count
 );
 
   `include "bzt_rules.svh"
@@ -173,6 +185,51 @@ module bzt_mshr_rules
       end
     end
   end
+
+  // Check that the record agrees with the fill's own wait, except for a copy
+  // from a write-back entry, which never waits
+  logic [NumMshrs-1:0] wait_agrees;
+
+  always_comb begin
+    for (int entry = 0; entry < NumMshrs; entry++) begin
+      wait_agrees[entry] = !valid_q[entry] || fill_from_wb[entry] ||
+                           ((awaiting_q[entry] == fill_wait[entry]) &&
+                            (!awaiting_q[entry] || (await_trk_q[entry] == fill_trk[entry])));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Update beats in gradacc
+  // ---------------------------------------------------------------------------
+
+  // Follow each update beat sent to gradacc until its result returns
+  logic     [AccLatency-1:0] acc_valid_q;
+  mshr_id_t [AccLatency-1:0] acc_entry_q;
+  beat_t    [AccLatency-1:0] acc_beat_q;
+  rid_t     [AccLatency-1:0] acc_rid_q;
+  logic                      result_in;
+  logic                      result_as_sent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_valid_q <= '0;
+      acc_entry_q <= '0;
+      acc_beat_q  <= '0;
+      acc_rid_q   <= '0;
+    end else begin
+      acc_valid_q <= {acc_valid_q[AccLatency-2:0],
+                      acc_o.valid && acc_ready_i && (acc_o.src == ACC_SRC_MSHR)};
+      acc_entry_q <= {acc_entry_q[AccLatency-2:0], acc_o.mshr_id};
+      acc_beat_q  <= {acc_beat_q[AccLatency-2:0], acc_o.beat};
+      acc_rid_q   <= {acc_rid_q[AccLatency-2:0], acc_o.rid};
+    end
+  end
+
+  assign result_in = acc_i.valid && (acc_i.src == ACC_SRC_MSHR);
+  assign result_as_sent = (result_in == acc_valid_q[AccLatency-1]) &&
+                          (!result_in || ((acc_i.mshr_id == acc_entry_q[AccLatency-1]) &&
+                                          (acc_i.beat == acc_beat_q[AccLatency-1]) &&
+                                          (acc_i.rid == acc_rid_q[AccLatency-1])));
 
   // ---------------------------------------------------------------------------
   // Cycles each entry has been held
@@ -315,6 +372,11 @@ module bzt_mshr_rules
   `BZT_RULE(MshrOpenNotRetired, (valid_q & open_q & retired_q) == '0)
   `BZT_RULE(MshrOfferUnused, !free_valid_q || !valid_q[id_t'(free_id_o)])
   `BZT_RULE(MshrOfferWhileReserved, free_valid_q || (reserved_q == '0))
+  `BZT_RULE(MshrWaitAgrees, wait_agrees == '1)
+  `BZT_RULE(MshrResultAsSent, result_as_sent)
+  `BZT_RULE(MshrWaitersValid, (pending & ~valid_q) == '0)
+  `BZT_RULE(MshrReplayQueueCount, (32'(fifo_count) <= FifoDepth) &&
+                                  (fifo_write == fifo_read + $clog2(FifoDepth)'(fifo_count)))
 
   // Keep the fields that no rule reads
   logic unused_inputs;
