@@ -10,6 +10,12 @@ SIM_TOP_OPT ?= --top
 # CPU time than the default threads on two idle cores.
 SIM_RUN_OPT ?= --threads 1 --build-threads 1
 
+# Simulator: folder where the runs of one design share its compile, {dir}
+# filled in by the test runner. The simulator keeps no compile of a design
+# that loads C code or starts from a random two-state register state, so only
+# the unit tests without C code reuse one.
+SIM_CACHE_OPT ?= --cache {dir}
+
 # Simulator: start the block from a random two-state register state, {seed} and {module}
 # are filled in per run by the test runner
 SIM_RANDOM_STATE_OPT ?= --two-state=random:{seed} --two-state-module {module}
