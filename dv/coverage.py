@@ -12,8 +12,9 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import (COVERAGE_RUNS, HARNESSES, ROOT, block_under_test, cores, coverage_tests,  # noqa: E402
-                       plan_builds, read_list, read_times, run_capped, run_plusargs, write_shared_top)
+from run_tests import (COVERAGE_RUNS, HARNESSES, RECORDED_TIMES, ROOT, block_under_test, cores,  # noqa: E402
+                       coverage_tests, plan_builds, read_list, read_times, run_capped, run_plusargs,
+                       write_shared_top)
 
 TARGET = 90.0
 
@@ -31,6 +32,15 @@ WAIVERS = "dv/coverage_waivers.txt"
 # kept to the harness builds, whose tests check every response.
 CFLAGS = os.environ.get("COVERAGE_CFLAGS", "-O1")
 UNIT_CFLAGS = os.environ.get("COVERAGE_UNIT_CFLAGS", "-O0")
+
+# Compile a harness build at QUICK_CFLAGS when the CPU seconds of its runs in
+# the simulator add up to less than QUICK_SECONDS, because such a build takes
+# far longer than its runs. At -O0 against -O1, the pooling engine's inference
+# build took 160 CPU seconds against 295 and its three runs 42 against 6, and
+# the Adagrad engine's build 264 against 550 and its two runs 42 against 21,
+# with the same coverage. A run of unknown time counts as long.
+QUICK_CFLAGS = os.environ.get("COVERAGE_QUICK_CFLAGS", "-O0")
+QUICK_SECONDS = float(os.environ.get("COVERAGE_QUICK_SECONDS", "20"))
 SPLIT = os.environ.get("COVERAGE_SPLIT", "200")
 
 # Compile a harness build in this many pieces whatever the number of
@@ -74,7 +84,14 @@ UNITS = [
 ]
 
 
-def verilate(build, folder, threads, timeout):
+def harness_cflags(build, times):
+    """Compiler flags of a harness build, from the simulator's CPU times of its runs."""
+    seconds = sum(times.get((test["name"], seed), times.get(test["name"], float("inf")))
+                  for test in build["tests"] for seed in test["seeds"])
+    return QUICK_CFLAGS if seconds < QUICK_SECONDS else CFLAGS
+
+
+def verilate(build, folder, threads, timeout, cflags=CFLAGS):
     os.makedirs(folder, exist_ok=True)
     if build["shared"]:
         write_shared_top(build, folder)
@@ -87,7 +104,7 @@ def verilate(build, folder, threads, timeout):
               "-Wno-fatal", "-Wno-ENUMVALUE", "-Irtl", CONTROL, "-f", build["filelist"]]
            + build["sources"] + checker
            + ["--top-module", build["top"]]
-           + (["--output-split-cfuncs", SPLIT, "--output-groups", GROUPS, "-CFLAGS", CFLAGS] if harness
+           + (["--output-split-cfuncs", SPLIT, "--output-groups", GROUPS, "-CFLAGS", cflags] if harness
               else ["-CFLAGS", UNIT_CFLAGS])
            + ["-j", str(threads), "--Mdir", folder, "-o", "Vsim"])
     # Compile the runtime library once for all builds where ccache is installed
@@ -108,7 +125,7 @@ def verilate(build, folder, threads, timeout):
                 path = os.path.join(folder, item)
                 shutil.rmtree(path) if os.path.isdir(path) else os.remove(path)
     wall = time.time() - start
-    print(f"  build {build['name']}: {'done' if ok else 'FAILED, see ' + os.path.relpath(log_path, ROOT)} "
+    print(f"  build {build['name']} at {cflags}: {'done' if ok else 'FAILED, see ' + os.path.relpath(log_path, ROOT)} "
           f"({wall:.0f} s, {cpu:.0f} s CPU)", flush=True)
     return (binary if ok else None), wall, cpu
 
@@ -133,9 +150,10 @@ def run_one(binary, build, test, seed, out, timeout):
     return test["name"], seed, passed, log_path, wall, cpu
 
 
-def build_and_queue(build, out, threads, args, runs, times, spent):
+def build_and_queue(build, out, threads, args, runs, times, sim_cpu, spent):
     """Build once, then queue every seed of every test of the build, the longest first."""
-    binary, wall, cpu = verilate(build, os.path.join(out, "obj", build["name"]), threads, args.build_timeout)
+    binary, wall, cpu = verilate(build, os.path.join(out, "obj", build["name"]), threads, args.build_timeout,
+                                 harness_cflags(build, sim_cpu))
     spent[build["name"]] = (wall, cpu)
     pairs = [(test, seed) for test in build["tests"] for seed in test["seeds"]]
     # Start runs of unknown time first
@@ -526,7 +544,10 @@ def main():
         with ThreadPoolExecutor(max_workers=args.jobs) as builders, \
                 ThreadPoolExecutor(max_workers=args.runs) as runs:
             times = read_times(args.times)
-            queued = [builders.submit(build_and_queue, build, out, args.threads, args, runs, times, spent)
+            # CPU seconds of the runs in the simulator, by which a build may be compiled quickly
+            sim_cpu = read_times(RECORDED_TIMES, 3)
+            sim_cpu.update(read_times(args.times, 3))
+            queued = [builders.submit(build_and_queue, build, out, args.threads, args, runs, times, sim_cpu, spent)
                       for build in builds]
             results = [run.result() for future in queued for run in future.result()]
         # Keep the wall and CPU seconds of every build and run, from which --select chooses
