@@ -81,7 +81,8 @@ elab:
 FORMAL_JOBS ?= ada_state:faults mshr:check wbuf:bound ada_state:prove ada_state:cover \
 	wbuf:reach ada_credit:saturate wbuf:cover pool_rob:prove mshr:cover tagpipe:cover \
 	wbuf:prove tagpipe:prove mshr:reach mshr:prove pool_grad:prove ada_credit:cover \
-	pool_grad:cover mshr:bound pool_rob:cover ada_credit:prove
+	pool_grad:cover mshr:bound pool_rob:cover ada_credit:prove mshr:lookup \
+	mshr:lookupcover
 FORMAL_PARALLEL ?= $(CORES)
 FORMAL_TIMEOUT ?= 1200
 

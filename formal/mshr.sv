@@ -42,6 +42,7 @@ module bzt_mshr_formal
   localparam int unsigned IdW = $clog2(NumMshrs);
   localparam int unsigned KeyRows = 4;
   localparam int unsigned KeyTables = 2;
+  localparam int unsigned PoolSlots = 8;
 
   typedef logic [IdW-1:0] id_t;
 
@@ -581,6 +582,102 @@ module bzt_mshr_formal
       end
     end
   end
+
+`ifdef LOOKUP_ONLY
+  // ---------------------------------------------------------------------------
+  // Lookup traffic and the fill stages of each entry
+  // ---------------------------------------------------------------------------
+
+  // Issue lookups only. With updates the fill-error rules are proved to the
+  // depth of the check task, because their update beats in gradacc are not
+  // yet tied to the waiter that sent them.
+  always_comb begin
+    if (!init_q) assume (cmd_any.opcode == OP_LOOKUP);
+    if (rst_ni) begin
+      // Keep every update flag clear
+      assert (u_mshr.u_fill.u_replay.update_q == '0);
+      assert (u_mshr.u_fill.u_replay.lead_update_q == '0);
+      assert (!u_mshr.u_fill.u_replay.next_update_q);
+      assert (!u_mshr.u_fill.u_replay.current_update_q);
+      assert (u_mshr.u_fill.u_replay.fifo_update_q == '0);
+      assert (u_mshr.u_fill.u_replay.scoreboard_q == '0);
+      assert (u_mshr.u_fill.u_replay.chain_valid_q == '0);
+      assert (u_mshr.u_fill.u_replay.acc_sent_q == '0);
+      assert (u_mshr.u_fill.u_replay.results_q == '0);
+      assert (u_mshr.u_rules.acc_valid_q == '0);
+    end
+  end
+
+  logic [NumMshrs-1:0] requested;
+  logic [NumMshrs-1:0] no_fill;
+
+  always_comb begin
+    for (int entry = 0; entry < NumMshrs; entry++) begin
+      requested[entry] = fill_req.valid && (id_t'(fill_req.mshr_id) == id_t'(entry));
+      no_fill[entry] = !from_wb_q[entry] && !u_mshr.u_fill.ar_q[entry] && !ar_sent_q[entry] &&
+                       !requested[entry];
+    end
+    if (rst_ni) begin
+      // Offer only settled entries, with their error as it stands
+      if (fill_req.valid) assert (32'(fill_req.mshr_id) < NumMshrs);
+      if (u_mshr.retire_q.valid) begin
+        assert (32'(u_mshr.retire_q.mshr_id) < NumMshrs);
+        assert (u_mshr.valid_q[id_t'(u_mshr.retire_q.mshr_id)] &&
+                u_mshr.open_q[id_t'(u_mshr.retire_q.mshr_id)] &&
+                (u_mshr.u_fill.settled_q[id_t'(u_mshr.retire_q.mshr_id)] == '1) &&
+                (u_mshr.retire_q.fill_error ==
+                 u_mshr.u_fill.error_q[id_t'(u_mshr.retire_q.mshr_id)]));
+      end
+
+      // Place each entry in one fill stage and settle only arrived beats
+      for (int entry = 0; entry < NumMshrs; entry++) begin
+        if (u_mshr.valid_q[entry]) begin
+          if (!u_mshr.open_q[entry]) assert (u_mshr.u_fill.settled_q[entry] == '1);
+          for (int bank = 0; bank < NumBanks; bank++) begin
+            if (u_mshr.u_fill.settled_q[entry][bank]) begin
+              assert ((beat_count_q[entry] > 3'(bank)) || no_fill[entry]);
+            end
+          end
+          if (!from_wb_q[entry] && !ar_sent_q[entry]) assert (beat_count_q[entry] == '0);
+          if (no_fill[entry]) begin
+            assert (u_mshr.u_fill.error_q[entry] && (u_mshr.u_fill.settled_q[entry] == '1) &&
+                    !u_mshr.u_fill.wait_q[entry]);
+          end
+          if (u_mshr.u_fill.wait_q[entry]) assert (u_mshr.u_fill.ar_q[entry]);
+          if (u_mshr.u_fill.ar_q[entry] || requested[entry]) begin
+            assert (!from_wb_q[entry] && !ar_sent_q[entry] && !u_mshr.u_fill.error_q[entry] &&
+                    (u_mshr.u_fill.settled_q[entry] == '0) && !u_mshr.u_rules.failed_q[entry]);
+          end
+          if (requested[entry]) assert (!u_mshr.u_fill.ar_q[entry] && !u_mshr.u_fill.wait_q[entry]);
+          if (from_wb_q[entry]) assert (!ar_sent_q[entry]);
+          if (!from_wb_q[entry] && u_mshr.u_rules.failed_q[entry]) assert (no_fill[entry]);
+        end else begin
+          assert (!requested[entry]);
+          assert ((!from_wb_q[entry] && !ar_sent_q[entry]) || (beat_count_q[entry] == 3'd4));
+        end
+      end
+
+      // Pool only arrived, unsettled beats, one per entry and bank
+      for (int slot = 0; slot < PoolSlots; slot++) begin
+        if (u_mshr.u_fill.u_buffer.slot_valid_q[slot]) begin
+          assert (u_mshr.valid_q[id_t'(u_mshr.u_fill.u_buffer.slot_id_q[slot])]);
+          assert (beat_count_q[id_t'(u_mshr.u_fill.u_buffer.slot_id_q[slot])] >
+                  3'(u_mshr.u_fill.u_buffer.slot_beat_q[slot]));
+          assert (!u_mshr.u_fill.settled_q[id_t'(u_mshr.u_fill.u_buffer.slot_id_q[slot])]
+                                          [u_mshr.u_fill.u_buffer.slot_beat_q[slot]]);
+          for (int other = slot + 1; other < PoolSlots; other++) begin
+            if (u_mshr.u_fill.u_buffer.slot_valid_q[other] &&
+                (u_mshr.u_fill.u_buffer.slot_beat_q[other] ==
+                 u_mshr.u_fill.u_buffer.slot_beat_q[slot])) begin
+              assert (id_t'(u_mshr.u_fill.u_buffer.slot_id_q[other]) !=
+                      id_t'(u_mshr.u_fill.u_buffer.slot_id_q[slot]));
+            end
+          end
+        end
+      end
+    end
+  end
+`endif
 
   // ---------------------------------------------------------------------------
   // Reachability of the rule triggers
