@@ -1887,6 +1887,11 @@ cycles apart, so depth 24 covers five slots.
      - ``abc bmc3``
      - 24
      - the three bounded MSHR rules
+   * - ``mshr:lookup``, ``mshr:lookupcover``
+     - ``smtbmc bitwuzla``
+     - 8, 24
+     - every MSHR rule but ``MshrHeldInLimit`` by k-induction with lookups
+       only, and its covers
    * - ``tagpipe:cover``, ``mshr:cover``, ``wbuf:cover``
      - ``smtbmc bitwuzla``
      - 24
@@ -1983,13 +1988,13 @@ at step 50 after 660 s without a hold close to the bound, so it failed.
    * - No AR of a key before the awaited write has its B, nor after that B
        failed
      - ``MshrNoReadBeforeWriteDone``
-     - 24
+     - 24, U for lookups
    * - A retirement taken carries the MSHR's current fill error
      - ``TakenErrorCurrent``
-     - 24
+     - 24, U for lookups
    * - An MSHR gains no error once its retirement is taken
      - ``NoErrorAfterTaken``
-     - 24
+     - 24, U for lookups
    * - An MSHR allocated by cycle 7 is held at most 48 cycles
      - ``MshrHeldInLimit``
      - 58, bounded environment
@@ -2015,11 +2020,23 @@ at step 50 after 660 s without a hold close to the bound, so it failed.
      - ``WbufHeldInLimit``
      - 47, bounded environment
 
-The write-back cap is not a formal rule. Three MSHR rules stay bounded
-because an induction step finds states where the harness's count of R and
-forwarded beats disagrees with what the fill buffer has settled, and the
-invariants that would follow each beat through fill buffer and replay were
-not written. The hold rules stay bounded because an induction step starts
+The write-back cap is not a formal rule. With updates, three MSHR rules
+stay bounded. An induction step can start with two update beats of one
+entry, bank and response row in flight, and when the older one is written
+it clears the scoreboard bit that the newer one relies on. Invariants that
+tie each update beat in gradacc to the waiter and row that sent it would
+rule this out. Two sets of fill-buffer invariants written to that end were
+not inductive, the last left the induction step undecided after 20
+minutes, and ``abc pdr`` proved the other assertions of the full
+environment but left these three undecided after 16 minutes. The harness's
+second environment (``lookupenv``) issues lookups only. In it
+``mshr:lookup`` proves the three rules by k-induction at depth 8 (52 s),
+with invariants of each entry's fill stage: a settled bank has had its beat
+arrive, a closed entry is fully settled, a freed entry had no fill or all
+four beats, and a pooled write holds an arrived beat not yet settled. The
+environment's assumption is the only restriction, and ``mshr:lookupcover``
+(depth 24, 47 s) shows that errored fills and errored writes still reach a
+free and an error retirement in it. The hold rules stay bounded because an induction step starts
 from any hold count, and bounding each counter by its entry's state was not
 attempted. ``abc pdr`` did not decide the bounds within five minutes.
 
@@ -2034,14 +2051,21 @@ simulator:
 * mshr: ``MshrTenantInRange``, ``MshrQuotaCountsHeld`` (a tenant's quota
   count is its valid MSHRs plus its undecided reservations),
   ``MshrHeldInPool``, ``MshrOpenNotRetired``, ``MshrOfferUnused``,
-  ``MshrOfferWhileReserved``;
+  ``MshrOfferWhileReserved``, ``MshrWaitAgrees`` (a valid MSHR that is not
+  a write-back copy awaits a write in the checker's record exactly when its
+  fill waits, for the same tracker), ``MshrResultAsSent`` (every result from
+  gradacc is an update beat that the replay sent three cycles earlier),
+  ``MshrWaitersValid`` (only valid MSHRs have waiters) and
+  ``MshrReplayQueueCount`` (at most eight beats, write pointer equal to read
+  pointer plus count);
 * wbuf: ``WbufTrackerAgrees`` (the tracker's busy writes are the pending
   writes), ``WbufRequestsFree``, ``WbufEntriesTracked``, ``WbufPendingOrder``
   (a strict total order), ``WbufKeyWritesChained``.
 
 The harness invariants, proved only, tie each harness's models of the
 neighbouring units (MSHR table, slot pipeline, the AXI model's W order and B
-owed, W FIFO, copy-in beats) to the unit. The wbuf harness can send a
+owed, W FIFO, copy-in beats, the MSHR's fill beats and copy reads, and the
+beats that gradacc holds) to the unit. The wbuf harness can send a
 copy-in beat while that source's skid is full, which ``CopySkidNoOverflow``
 forbids but the proof leaves out, so that harness is looser than the
 interface.

@@ -128,7 +128,7 @@ the present RTL names it.
 | Layouts at the layout size, WC and BC corners | no negative slack, every net routed, no DRC violation | training setup +107.9 and +888.6 ps, hold +47.1 and +13.3 ps; inference setup +157.2 and +1,004.9 ps, hold +52.2 and +22.2 ps; no violation or unrouted net (commit 92e77ed) | `make pnr-layout-train pnr-check-train` and the same for `infer` |
 | Routed netlists equal to their RTL | proved | training 592 s, 21,240 points; inference 237 s, 16,349 points (RTL of commit b0101d2) | `make pnr-equiv-train pnr-equiv-infer` |
 | Gate-level tests of the layout-size netlists from an unknown state | pass, every control output known out of reset | the reset test and tb_rows or tb_infer_lookup pass (commit 92e77ed) | `make pnr-gate-train pnr-gate-infer` |
-| Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | all 8 tag rules, all 6 write-back rules and 6 of 9 MSHR rules by k-induction, the other 3 bounded to depth 24, every cover reached | `make formal` (tagpipe:prove, mshr:prove, wbuf:prove, mshr:check) |
+| Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | all 8 tag rules, all 6 write-back rules and 6 of 9 MSHR rules by k-induction; the other 3 (`MshrNoReadBeforeWriteDone`, `TakenErrorCurrent`, `NoErrorAfterTaken`) by k-induction for lookup traffic (depth 8) and bounded to depth 24 with updates; every cover reached | `make formal` (tagpipe:prove, mshr:prove, mshr:lookup, mshr:lookupcover, wbuf:prove, mshr:check) |
 | Retirement of an MSHR and a write-back entry, memory latency 6 | within the bound (97 and 68 cycles at this size) | at most 48 cycles (depth 58) and 40 (depth 47) | `make formal` (mshr:bound, wbuf:bound, mshr:reach, wbuf:reach) |
 | Deliberate one-line faults of the cache caught by their unit's test | 30 | 29 caught, 1 proved equivalent (M01 to M10, M12 to M30, M41) | `make mutants` |
 | Line and branch coverage of `rtl/`, and the test plan's cover bins | at least 90% each, every bin hit | 99.4% of lines (1,053 of 1,059), 99.0% of branches (2,098 of 2,120), all 213 bins, 11 waived points, from 13 runs (commit 208fd0e); the cache alone 99.9% and 98.7% (commit a9d7ea1) | `make coverage` |
@@ -142,7 +142,7 @@ the present RTL names it.
 | In CI the 13 coverage runs run under Verilator only | `make test` leaves them to `make coverage` (`TEST_ARGS=--leave-coverage-runs`), and without that setting runs every seed in the simulator |
 | Coverage in CI misses 28 points | the other tests run only in the simulator, which counts no coverage, and the runs are chosen again (`COVERAGE_ARGS=--candidates`, then `--select`) when the RTL or tests change (Verification, section Coverage) |
 | Eleven points are waived, four of them hit | `dv/coverage_waivers.txt` gives each with its reason |
-| Three MSHR rules are proved only to depth 24, and the retirement bounds to depths 58 and 47 | the rules need invariants that follow each beat through the fill buffer, which were not written, and deeper bounds do not decide in the time budget |
+| With update traffic, three MSHR rules are proved only to depth 24 (`mshr:check` stays in CI), and the retirement bounds to depths 58 and 47 | the invariants that tie each update beat in gradacc to the waiter and row that sent it are not written. Two sets of fill-buffer invariants were not inductive, the last left the induction step undecided after 20 minutes, and abc pdr left the three rules undecided after 16 minutes. Deeper bounds do not decide in the time budget |
 | The write-back retirement bound leaves out errors and the poison store | with them the last step was undecided after 18 minutes |
 | The inference RTL holds 345 register bits that it leaves constant | they are fields of whole-struct registers, which synthesis removes (Microarchitecture, section Sizes and variants) |
 | `.ci/run` takes 92 minutes on two cores, over its 75-minute target | `make test` took 48 minutes, `make coverage` 25 and `make formal` 15 (Verification, section Continuous integration). No seed or check was moved out of CI |
@@ -182,8 +182,8 @@ in its reorder ring.
 The engine is tested alone against a row-server model and a reference
 model, and into the cache's tops by system tests that compare every pooled
 row and the flushed image with NumPy and ml-dtypes. Each top is laid out
-whole at 32 slots and four tenants (321,235 synthesized cells for training,
-185,162 for inference), because its lanes keep their width at any size and
+whole at 32 slots and four tenants (321,234 synthesized cells for training,
+186,212 for inference), because its lanes keep their width at any size and
 both layouts met every check that way.
 
 | Result | Target | Measured | Make target |
@@ -193,10 +193,10 @@ both layouts met every check that way.
 | Output latency, last response beat to first output beat | at most 16 cycles | 12 cycles | `make test` (pool_latency) |
 | One-entry bags, 2,000 forward and 2,000 backward | one bag every four cycles | 4.0 cycles a bag, both | `make test` (pool_perf_bags) |
 | Engine into the cache, Zipf bags with flushes under traffic, pooled rows and memory image | bit for bit as NumPy and ml-dtypes | pass on both tops, layout and full-size cache, 32 and 128 slots | `make test` (pool_sys_*) |
-| Setup slack of the full-size tops, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +8.1 ps, 313,443 cells (training); +5.0 ps, 178,735 cells (inference); 9 macros each (commit af3e001) | `make synth SYNTH_TOP=bzt_pool_train_top SYNTH_FILES=rtl/bzt_pool_train.f`, and the same for `bzt_pool_infer_top` |
-| Top layouts at the layout size, WC and BC corners | no negative setup or hold slack, every net routed, no DRC violation | setup +247.1 and +1,040.4 ps, hold +55.6 and +13.8 ps (training); setup +246.6 and +1,120.7 ps, hold +59.3 and +15.0 ps (inference); 0 router violations and 0 unrouted nets in both (RTL of commit 92e77ed) | `make pnr-layout-pool_train pnr-check-pool_train pnr-layout-pool_infer pnr-check-pool_infer` |
-| Routed netlists equal to their RTL | proved | training in 429 s, 3,258 compare points; inference in 363 s, 2,739 points (RTL of commit b0101d2) | `make pnr-equiv-pool_train pnr-equiv-pool_infer` |
-| Gate-level test of the synthesized layout-size netlists from an unknown state | passes, every control output known out of reset | both tops: the reset test and tb_pool_rows pass, and the ports match each netlist (RTL of commit 92e77ed) | `make pnr-gate-pool_train pnr-gate-pool_infer` |
+| Setup slack of the full-size tops, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +9.1 ps, 315,018 cells (training); +4.4 ps, 178,061 cells (inference); 9 macros each (commit 8152903) | `make synth SYNTH_TOP=bzt_pool_train_top SYNTH_FILES=rtl/bzt_pool_train.f`, and the same for `bzt_pool_infer_top` |
+| Top layouts at the layout size, WC and BC corners | no negative setup or hold slack, every net routed, no DRC violation | setup +201.8 and +1,021.6 ps, hold +54.6 and +14.9 ps (training); setup +301.7 and +1,140.3 ps, hold +63.3 and +13.8 ps (inference); 0 router violations and 0 unrouted nets in both (commit 8152903) | `make pnr-layout-pool_train pnr-check-pool_train pnr-layout-pool_infer pnr-check-pool_infer` |
+| Routed netlists equal to their RTL | proved | training in 838 s, 3,258 compare points; inference in 1,350 s, 2,739 points (commit 8152903) | `make pnr-equiv-pool_train pnr-equiv-pool_infer` |
+| Gate-level test of the synthesized layout-size netlists from an unknown state | passes, every control output known out of reset | both tops: the reset test and tb_pool_rows pass, and the ports match each netlist (commit 8152903) | `make pnr-gate-pool_train pnr-gate-pool_infer` |
 | Deliberate one-line faults of the engine caught by their unit's test | every one | 10 of 10 (M32 to M40, M42) | `make mutants` |
 | Reorder ring and gradient buffer rules at four slots and four rows | proved | by k-induction all 16 ring rules and all 9 buffer rules (Verification, section Pooling engine rules); every cover reached | `make formal` (pool_rob:prove, pool_grad:prove, pool_rob:cover, pool_grad:cover) |
 
@@ -204,7 +204,6 @@ both layouts met every check that way.
 |---|---|
 | Synthesis merges mac's 32 copies of the weight register into one | the merged register starts the worst path at full size, but the layouts met setup with it, so it was not split |
 | A gradient row sent only after all the entries of its bag is not run | the Pooling engine interface specification forbids it (Design review, row P1) |
-| A credit pulse of the engine's own tenant in the first cycle after reset fails its run (`pool_first_cycle_own_credit`, `pool_first_cycle_own_credit_infer`) | the pulse returns a credit that was never spent, which the Pooling engine interface specification (section Reset) makes a row-server error, and the credit assertions flag it as specified |
 
 ## Adagrad engine
 
@@ -218,7 +217,9 @@ update of such a row it adds the mean square of the gradient to the word,
 computes k = lr / (sqrt(m) + eps) with correctly rounded square root and
 divide, and forwards the update with the payload -k x g. Lookups and updates
 of other tables pass through unchanged, in acceptance order. It ships as one
-top, `bzt_ada_top`, with a registered boundary on every port.
+top, `bzt_ada_top`, with a registered boundary on every port but
+`host_req_ready_o`, which follows `rst_ni` so that a request presented in the
+first cycle after reset is taken, as the cache takes it.
 
 ```
  request, payload --> intake (intake queue, tenant checks, gradient buffer, admission) ---+
@@ -263,22 +264,22 @@ results).
 | Update with nothing ahead and every credit held, last payload beat to the row request port | at most 128 cycles | 84 cycles | `make test` (ada_latency_update) |
 | Update, payload credit pulse to the row request port, and to its last payload beat (H) | at most 152 and 150 cycles | 78 and 83 cycles | `make test` (ada_perf_update, ada_perf_hot) |
 | Pooling engine, Adagrad engine and cache in a chain with the AXI memory model, Zipf bags, state commands, flushes and failing memory reads | every pooled row, payload, response status, state word and the memory image bit for bit as NumPy row-wise Adagrad in acceptance order | pass, layout size seeds 1 and 2, full size seed 1 | `make test` (ada_sys, ada_sys_full) |
-| State step at four state words, and the response credits | proved | unbounded by k-induction: every stepped update picks the value and poison bit written by the last earlier update of its word or by the last `INIT` or `WRITE` of it, at every spacing of four cycles or more but seven (depth 4); response credits within 0 to 255, every credit granted downstream received upstream (depth 2); every cover reached | `make formal` (ada_state:prove, ada_credit:prove, ada_state:cover, ada_credit:cover) |
-| Stray response ending in the cycle a request is forwarded | settles that request, the request's own response is the stray | pass | `make test` (ada_rsp_stray) |
-| Setup slack of the full-size top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +0.4 ps, 259,951 cells, 136 macros (commit 4e88c38); +38.1 ps on commit 3a4a715, before the review changes | `make synth SYNTH_TOP=bzt_ada_top SYNTH_FILES=rtl/bzt_ada.f` |
-| Top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +195.3 and +1,080.5 ps, hold +39.0 and +7.4 ps, 0 router violations, 0 unrouted nets, 313,462 standard cells and 9 macros (commit 85568e9) | `make pnr-layout-ada pnr-check-ada` |
-| Routed netlist equal to its RTL | proved | proved in 335 s, 3,313 compare points (layout of commit 85568e9, RTL of commit 6d1cd12) | `make pnr-equiv-ada` |
-| Gate-level test of the synthesized layout-size netlist, from an unknown state | passes, every control output known out of reset | the reset test and tb_ada_smoke pass; the harness's ports match the netlist's widths (netlist of commit 85568e9, tests of commit 6d1cd12) | `make pnr-gate-ada` |
+| State step at four state words, and the response credits | proved | unbounded by k-induction: every stepped update picks the value and poison bit written by the last earlier update of its word or by the last `INIT` or `WRITE` of it, at every spacing of four cycles or more but seven, and every indirect `READ` returns a value its word held, without and with faults of up to two bits arising in a written word (depth 4); each tenant's response credit count as specified, every own response spends exactly one credit and none is sent without one, every grant downstream pays for a request of its tenant (depth 2); the count reaches 255 (cover at step 258); every cover reached | `make formal` (ada_state:prove, ada_state:faults, ada_credit:prove, ada_credit:saturate, ada_state:cover, ada_credit:cover) |
+| First-cycle request after every reset (review row A6), response credits per tenant across `TENANT` writes (A7), credits returned that were never spent | served and checked against the model; credits kept per tenant; `CREDIT_SURPLUS` logged with the counts held | pass at full and layout size | `make test` (ada_reset, ada_rsp_credits, ada_credit_surplus and their layout entries) |
+| Stray responses, also one ending in the cycle a request is forwarded | dropped and logged as `RSP_STRAY`; a response settling the request forwarded in its cycle takes that request's stepped flag | pass, directed and in the random traffic of the unit test on every seed | `make test` (ada_rsp_stray, ada_issue, ada_rows) |
+| Setup slack of the full-size top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +10.3 ps, 256,132 cells, 136 macros (commit 72abde0) | `make synth SYNTH_TOP=bzt_ada_top SYNTH_FILES=rtl/bzt_ada.f` |
+| Top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +213.7 and +798.8 ps, hold +40.4 and +13.8 ps, 0 router violations, 0 unrouted nets, 305,187 standard cells and 9 macros (commit 72abde0) | `make pnr-layout-ada pnr-check-ada` |
+| Routed netlist equal to its RTL | proved | proved in 671 s, 3,313 compare points (commit 72abde0) | `make pnr-equiv-ada` |
+| Gate-level tests of the synthesized layout-size netlist, from an unknown state | pass, every control output known out of reset | the reset test, `tb_ada_reset` and `tb_ada_rows` pass (state-store faults left out, since the netlist has no store backdoor); the harness's ports match the netlist's widths (netlist of commit 72abde0, tests of commit abc9478) | `make pnr-gate-ada` |
 | Deliberate one-line faults of the engine caught by their unit's test | every one | 12 of 12 (M43 to M54) | `make mutants` |
-| Line and branch coverage of each engine file, and the engine's cover bins | at least 90% each, every bin hit | every file at least 90.2% of lines and 95.7% of branches, 219 of 224 lines and 486 of 490 branches of the engine's units, all 52 bins, from `ada_rows` and `ada_reset` (commit 208fd0e) | `make coverage` |
+| Line and branch coverage of each engine file, and the engine's cover bins | at least 90% each, every bin hit | every file at least 90.2% of lines and 95.7% of branches, 225 of 230 lines and 489 of 494 branches of the engine's units, all 52 bins, from `ada_rows` and `ada_reset` (RTL of commit 72abde0) | `make coverage` |
 
 | Item | Reason |
 |---|---|
-| The full-size top meets the clock by 0.4 ps in the synthesis estimate (commit 4e88c38) | synthesis shares an operand register among the multiply lanes of a group in scale, and that register starts the latest path. It was not split, because the estimate meets the clock and the layout at the layout size meets setup by +195.3 ps at the slow corner. A change that lengthens these lanes needs the register kept per lane |
-| The engine's gate-level top-level test is the smoke test | the harness of the top-level tests written from the specification (`tb_ada_top`) has no netlist switch yet, so `make pnr-gate-ada` runs `tb_ada_smoke` with the reset test |
-| A stray that ends in the cycle a request is forwarded is tested by one directed case only (`ada_rsp_stray`) | the random traffic of `ada_issue` sends strays only while nothing is owed, so it never reaches that cycle |
+| The state proofs run at four state words, with at most two bits flipped in a word between its writes, and the `check` tasks of the two proof files are not run | two flipped bits are the errors that SECDED corrects or detects. The `check` tasks are bounded runs of the rules that the `prove` task decides without a bound (Verification, section Adagrad engine rules) |
 | Inside the engine, the rate unit's latency (`RateLatency`) is checked only through scale's assertion that rate results arrive in its take phase | the rate unit's file list does not read the package, so the unit holds no check of its own latency. Its unit test checks the latency of every result |
-| The state proof runs at four state words and leaves out faults that arise in a word after it was written, the indirect read and the payment of own responses from credits | the store's wrapper has no fault input, so poison comes only from its contents after reset. Own-response payment is checked by an assertion in simulation only, the credit count's saturation at 255 is proved safe but reached by no cover trace, and the `check` tasks of the two proof files are not run (Verification, section Adagrad engine rules) |
-| Coverage in CI counts the engine at full size only | the selection, made again on the present RTL from 24 candidates, chose two runs of the full-size harness (`ada_rows`, `ada_reset`), which hit every engine bin and the file targets at the lowest CPU time; its build measured 8 CPU seconds less than the layout-size build, which the earlier selection had taken. The layout-size harness, the unit tests and the system test run in the simulator only, where no coverage is counted. `bzt_ada_rate` is at 90.2% of lines, the least margin of any file |
+| Coverage in CI counts the engine at full size only | the selection, made from 24 candidates on commit 208fd0e, chose two runs of the full-size harness (`ada_rows`, `ada_reset`), which still hit every engine bin and the file targets on the present RTL. The layout-size harness, the unit tests and the system test run in the simulator only, where no coverage is counted. `bzt_ada_rate` is at 90.2% of lines, the least margin of any file |
 | Two engine cover bins are counted at the ports, not inside the engine | the gradient buffer counts the payload rows held and the updates admitted whose payload has not left the row port, and the flight queue counts a request until its handshake, so both can exceed the engine's own count by the payload queue and the request slice (Verification, section Cover points) |
-| `ada_ref_self` does not build under Verilator | the C++ compiler stops on a string conversion that Verilator 5.052 lacks for a queue of the model's event structs. It passes in the simulator, and its file list holds no RTL point |
+| `CREDIT_SURPLUS` has no bin in the engine's error-log cover group, and a surplus in the same cycle as a send (cover point `SurplusWithSend`) is not reached by the unit test | the code was added after the cover group was chosen, and the unit test returns surplus credits only while nothing is sent. `ada_credit_surplus` and `ada_issue` check the code itself |
+| The reference model takes a response as a stray when it starts before the request's first cycle on the row request port has ended in a handshake | the specification counts a request as owed from its first presented cycle, so the two differ only when a stray starts while a request waits at the row port. The top tests send strays only while the engine is idle, and `ada_issue` and `ada_rsp_stray` check that race at the unit |
+| No register test makes a refused `TENANT` write meet a `CREDIT_SURPLUS` event in the same cycle | the csr unit test has no such case |
