@@ -115,7 +115,6 @@ module bzt_wbuf_rules
 
   // A write whose completion is shown in this cycle is no longer pending
   logic [NumTrackers-1:0] live;
-  logic [NumTrackers-1:0] newest;
 
   always_comb begin
     for (int trk = 0; trk < NumTrackers; trk++) begin
@@ -123,10 +122,12 @@ module bzt_wbuf_rules
     end
   end
 
-  // What the probe of the slot must report one cycle later
+  // What the probe of the slot must report one cycle later, the newest live
+  // write of its key. The order is searched only for a tracker of the key.
   logic    probe_expect_q;
   trk_id_t probe_trk_q;
   logic    probe_check_q;
+  logic    newest;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,7 +141,13 @@ module bzt_wbuf_rules
         for (int trk = 0; trk < NumTrackers; trk++) begin
           if (live[trk] && (trk_key_q[trk] == slot_i.issue.key)) begin
             probe_expect_q <= 1'b1;
-            if (newest[trk]) probe_trk_q <= trk_id_t'(trk);
+            newest = 1'b1;
+            for (int other = 0; other < NumTrackers; other++) begin
+              if (live[other] && before_q[trk][other] && (trk_key_q[other] == trk_key_q[trk])) begin
+                newest = 1'b0;
+              end
+            end
+            if (newest) probe_trk_q <= trk_id_t'(trk);
           end
         end
       end
@@ -189,17 +196,6 @@ module bzt_wbuf_rules
   logic done_in_order;
 
   always_comb begin
-    for (int trk = 0; trk < NumTrackers; trk++) begin
-      newest[trk] = 1'b1;
-      for (int other = 0; other < NumTrackers; other++) begin
-        if (live[other] && before_q[trk][other] && (trk_key_q[other] == trk_key_q[trk])) begin
-          newest[trk] = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
     one_live_per_key = 1'b1;
     older_superseded = 1'b1;
     for (int first = 0; first < Entries; first++) begin
@@ -213,30 +209,41 @@ module bzt_wbuf_rules
     end
   end
 
-  // Two writes of a key can only be in flight after an AW, so the trackers are
-  // compared only then, which keeps the simulator fast. The proofs set
-  // FullCheck and compare in every cycle, because an induction step starts
-  // from any state.
-  logic aw_fire_q;
+  // Two writes of a key can only be in flight after an AW, so the simulator
+  // compares only the tracker of the last AW with the others, and a violation
+  // is seen in the same cycle as by comparing every pair. The proofs set
+  // FullCheck and compare every pair in every cycle, because an induction
+  // step starts from any state.
+  logic     aw_fire_q;
+  trk_idx_t aw_trk_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_fire_q <= 1'b0;
+      aw_trk_q  <= '0;
     end else begin
       aw_fire_q <= aw_fire;
+      aw_trk_q  <= aw_trk;
     end
   end
 
   always_comb begin
     one_write_in_flight = 1'b1;
     done_in_order       = 1'b1;
-    if (FullCheck || aw_fire_q) begin
+    if (FullCheck) begin
       for (int first = 0; first < NumTrackers; first++) begin
         for (int second = first + 1; second < NumTrackers; second++) begin
           if (pending_q[first] && pending_q[second] && aw_q[first] && aw_q[second] &&
               (trk_key_q[first] == trk_key_q[second])) begin
             one_write_in_flight = 1'b0;
           end
+        end
+      end
+    end else if (aw_fire_q && pending_q[aw_trk_q] && aw_q[aw_trk_q]) begin
+      for (int other = 0; other < NumTrackers; other++) begin
+        if ((trk_idx_t'(other) != aw_trk_q) && pending_q[other] && aw_q[other] &&
+            (trk_key_q[other] == trk_key_q[aw_trk_q])) begin
+          one_write_in_flight = 1'b0;
         end
       end
     end
@@ -258,6 +265,44 @@ module bzt_wbuf_rules
     return valid_q[entry] && !entry_sent[entry] && entry_req[entry] &&
            (trk_idx_t'(entry_trk[entry]) == trk);
   endfunction
+
+  // The order of pending writes changes only after an allocation or a
+  // completion, so the simulator decides it in the cycle after one and keeps
+  // that verdict, which is the verdict of the same state, until the next.
+  // The proofs set FullCheck and decide it in every cycle.
+  logic order_changed_q;
+  logic order_kept_q;
+  logic order_kept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_changed_q <= 1'b0;
+      order_kept_q    <= 1'b1;
+    end else begin
+      order_changed_q <= alloc_i.valid || write_done_o.valid;
+      order_kept_q    <= order_kept;
+    end
+  end
+
+  // Check that the pending writes are in a strict total order
+  always_comb begin
+    order_kept = order_kept_q;
+    if (FullCheck || order_changed_q) begin
+      order_kept = 1'b1;
+      for (int first = 0; first < NumTrackers; first++) begin
+        if (pending_q[first] && before_q[first][first]) order_kept = 1'b0;
+        for (int second = 0; second < NumTrackers; second++) begin
+          if ((first != second) && pending_q[first] && pending_q[second]) begin
+            if (before_q[first][second] == before_q[second][first]) order_kept = 1'b0;
+            if (before_q[first][second] &&
+                ((pending_q & before_q[second] & ~before_q[first]) != '0)) begin
+              order_kept = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
 
   // Check the tracker against the writes from allocation to completion: the
   // same writes and keys, allocation order among pending writes, and each
@@ -330,20 +375,7 @@ module bzt_wbuf_rules
       end
     end
     if (FullCheck || alloc_i.valid || write_done_o.valid || trk_comp || aw_fire) begin
-      for (int first = 0; first < NumTrackers; first++) begin
-        if (pending_q[first] && before_q[first][first]) order_total = 1'b0;
-        for (int second = 0; second < NumTrackers; second++) begin
-          if ((first != second) && pending_q[first] && pending_q[second]) begin
-            if (before_q[first][second] == before_q[second][first]) order_total = 1'b0;
-            for (int third = 0; third < NumTrackers; third++) begin
-              if (pending_q[third] && before_q[first][second] && before_q[second][third] &&
-                  !before_q[first][third]) begin
-                order_total = 1'b0;
-              end
-            end
-          end
-        end
-      end
+      order_total = order_kept;
       for (int later = 0; later < NumTrackers; later++) begin
         if (trk_busy[later]) begin
           // Look for a newer write of the key
