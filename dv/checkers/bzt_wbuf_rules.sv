@@ -115,6 +115,7 @@ module bzt_wbuf_rules
 
   // A write whose completion is shown in this cycle is no longer pending
   logic [NumTrackers-1:0] live;
+  logic [NumTrackers-1:0] newest;
 
   always_comb begin
     for (int trk = 0; trk < NumTrackers; trk++) begin
@@ -122,12 +123,10 @@ module bzt_wbuf_rules
     end
   end
 
-  // What the probe of the slot must report one cycle later, the newest live
-  // write of its key. The order is searched only for a tracker of the key.
+  // What the probe of the slot must report one cycle later
   logic    probe_expect_q;
   trk_id_t probe_trk_q;
   logic    probe_check_q;
-  logic    newest;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -141,13 +140,7 @@ module bzt_wbuf_rules
         for (int trk = 0; trk < NumTrackers; trk++) begin
           if (live[trk] && (trk_key_q[trk] == slot_i.issue.key)) begin
             probe_expect_q <= 1'b1;
-            newest = 1'b1;
-            for (int other = 0; other < NumTrackers; other++) begin
-              if (live[other] && before_q[trk][other] && (trk_key_q[other] == trk_key_q[trk])) begin
-                newest = 1'b0;
-              end
-            end
-            if (newest) probe_trk_q <= trk_id_t'(trk);
+            if (newest[trk]) probe_trk_q <= trk_id_t'(trk);
           end
         end
       end
@@ -194,6 +187,17 @@ module bzt_wbuf_rules
   logic older_superseded;
   logic one_write_in_flight;
   logic done_in_order;
+
+  always_comb begin
+    for (int trk = 0; trk < NumTrackers; trk++) begin
+      newest[trk] = 1'b1;
+      for (int other = 0; other < NumTrackers; other++) begin
+        if (live[other] && before_q[trk][other] && (trk_key_q[other] == trk_key_q[trk])) begin
+          newest[trk] = 1'b0;
+        end
+      end
+    end
+  end
 
   always_comb begin
     one_live_per_key = 1'b1;
