@@ -88,16 +88,18 @@ step and their versions are listed in `tools/README.rst`.
 Release 1.0 is commit 838113a and holds the cache alone. Release 1.1 is
 commit 93fea92. It adds the pooling engine, the pieces that both blocks
 share (the queued single-port bank and the FP32 and BF16 lanes), and an
-inference top of the cache whose RTL leaves out the write side. Its RTL of
-the cache and the pooling engine is that of commit b0101d2. It holds the
-four tops, the register headers `sw/bzt_regs.h` and `sw/bzt_pool_regs.h`,
-the interface specifications of both blocks, the testbenches and tests, `formal/`, `model/`,
-`syn/` and `pnr/`. Every feature of the requirements is in the cache and
-tested at the top level, and no data corruption or hang is known in either
-block. `make pnr` passed for all four tops, laid out from commit 92e77ed,
-whose RTL differs from b0101d2's only in how the SECDED decoder writes its
-one-bit check. The Adagrad engine is in the same tree and its checks ran in
-CI, but it is not part of release 1.1.
+inference top of the cache whose RTL leaves out the write side.
+
+Release 1.2 adds the Adagrad engine (section Adagrad engine), with the
+header `sw/bzt_ada_regs.h` and its interface specification. It also gives
+the three register files one APB front end (`bzt_apb_port`), and both
+engines log a credit that the row server returns but never received as
+`CREDIT_SURPLUS`. `make pnr` passed for all five tops: the cache's and the
+pooling engine's tops laid out from commit 8152903, the Adagrad top from
+commit 72abde0, whose RTL is that of the release. `make synth` met the clock
+at full size for all five. Every feature of the requirements is in the cache
+and tested at the top level, and no data corruption or hang is known in any
+of the three blocks.
 
 ## Results
 
@@ -123,11 +125,11 @@ the present RTL names it.
 | HITS, MISSES, ADMITS, REJECTS, WB_BYTES and DECERRS over a directed sequence | exact | exact, full and layout size | `make test` (iso_hit_miss*) |
 | Every feature under random traffic, errors, maintenance and reset, 50,000 requests a seed | every response and image correct | pass, full size seeds 1 to 4, layout size, inference top, caps above the pool | `make test` (top_stress*) |
 | The same against a memory that pauses, sets aside or defers R bursts | every response and image correct | pass, full and layout size seeds 1 and 2, inference seed 1 | `make test` (axi_r_stress_*) |
-| Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +33.7 ps, 571,578 cells, 243 macros (commit a9d7ea1) | `make synth` |
-| The same, inference top | 0 ps or more at 480 MHz | +28.9 ps, 350,068 cells, 227 macros (commit 01a3de9, write side left out); +5.2 ps on commit a9d7ea1 | `make synth SYNTH_TOP=bzt_infer_top SYNTH_FILES=rtl/bzt_infer.f` |
-| Layouts at the layout size, WC and BC corners | no negative slack, every net routed, no DRC violation | training setup +107.9 and +888.6 ps, hold +47.1 and +13.3 ps; inference setup +157.2 and +1,004.9 ps, hold +52.2 and +22.2 ps; no violation or unrouted net (commit 92e77ed) | `make pnr-layout-train pnr-check-train` and the same for `infer` |
-| Routed netlists equal to their RTL | proved | training 592 s, 21,240 points; inference 237 s, 16,349 points (RTL of commit b0101d2) | `make pnr-equiv-train pnr-equiv-infer` |
-| Gate-level tests of the layout-size netlists from an unknown state | pass, every control output known out of reset | the reset test and tb_rows or tb_infer_lookup pass (commit 92e77ed) | `make pnr-gate-train pnr-gate-infer` |
+| Setup slack of the full-size training top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +29.1 ps, 574,494 cells, 243 macros (commit 8152903) | `make synth` |
+| The same, inference top | 0 ps or more at 480 MHz | +50.4 ps, 349,600 cells, 227 macros (commit 8152903) | `make synth SYNTH_TOP=bzt_infer_top SYNTH_FILES=rtl/bzt_infer.f` |
+| Layouts at the layout size, WC and BC corners | no negative slack, every net routed, no DRC violation | training setup +51.3 and +959.1 ps, hold +33.3 and +16.4 ps; inference setup +130.1 and +1,031.9 ps, hold +50.6 and +19.3 ps; no violation or unrouted net (commit 8152903) | `make pnr-layout-train pnr-check-train` and the same for `infer` |
+| Routed netlists equal to their RTL | proved | training 802 s, 21,240 points; inference 612 s, 16,349 points (commit 8152903) | `make pnr-equiv-train pnr-equiv-infer` |
+| Gate-level tests of the layout-size netlists from an unknown state | pass, every control output known out of reset | the reset test and tb_rows or tb_infer_lookup pass (commit 8152903) | `make pnr-gate-train pnr-gate-infer` |
 | Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | all 8 tag rules, all 6 write-back rules and 6 of 9 MSHR rules by k-induction; the other 3 (`MshrNoReadBeforeWriteDone`, `TakenErrorCurrent`, `NoErrorAfterTaken`) by k-induction for lookup traffic (depth 8) and bounded to depth 24 with updates; every cover reached | `make formal` (tagpipe:prove, mshr:prove, mshr:lookup, mshr:lookupcover, wbuf:prove, mshr:check) |
 | Retirement of an MSHR and a write-back entry, memory latency 6 | within the bound (97 and 68 cycles at this size) | at most 48 cycles (depth 58) and 40 (depth 47) | `make formal` (mshr:bound, wbuf:bound, mshr:reach, wbuf:reach) |
 | Deliberate one-line faults of the cache caught by their unit's test | 30 | 29 caught, 1 proved equivalent (M01 to M10, M12 to M30, M41) | `make mutants` |
@@ -270,7 +272,7 @@ results).
 | Setup slack of the full-size top, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +10.3 ps, 256,132 cells, 136 macros (commit 72abde0) | `make synth SYNTH_TOP=bzt_ada_top SYNTH_FILES=rtl/bzt_ada.f` |
 | Top layout at the layout size, WC and BC corners | no negative setup or hold slack, routed, no DRC violation | setup +213.7 and +798.8 ps, hold +40.4 and +13.8 ps, 0 router violations, 0 unrouted nets, 305,187 standard cells and 9 macros (commit 72abde0) | `make pnr-layout-ada pnr-check-ada` |
 | Routed netlist equal to its RTL | proved | proved in 671 s, 3,313 compare points (commit 72abde0) | `make pnr-equiv-ada` |
-| Gate-level tests of the synthesized layout-size netlist, from an unknown state | pass, every control output known out of reset | the reset test, `tb_ada_reset` and `tb_ada_rows` pass (state-store faults left out, since the netlist has no store backdoor); the harness's ports match the netlist's widths (netlist of commit 72abde0, tests of commit abc9478) | `make pnr-gate-ada` |
+| Gate-level tests of the synthesized layout-size netlist, from an unknown state | pass, every control output known out of reset | the reset test, `tb_ada_reset` and `tb_ada_rows` pass (state-store faults left out, since the netlist has no store backdoor); the harness's ports match the netlist's widths (netlist of commit 72abde0, tests of commit 4c66786) | `make pnr-gate-ada` |
 | Deliberate one-line faults of the engine caught by their unit's test | every one | 12 of 12 (M43 to M54) | `make mutants` |
 | Line and branch coverage of each engine file, and the engine's cover bins | at least 90% each, every bin hit | every file at least 90.2% of lines and 95.7% of branches, 225 of 230 lines and 489 of 494 branches of the engine's units, all 52 bins, from `ada_rows` and `ada_reset` (RTL of commit 72abde0) | `make coverage` |
 
