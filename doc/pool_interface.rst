@@ -707,11 +707,10 @@ ring stops at that slot until both are reset. Every error event adds one to
 
 The engine counts a pulse on ``req_credit_i`` or ``pay_credit_i`` in the
 cycle after it. If the count of that kind (``STATUS`` request or payload
-credits) is then at its start value, and no entry spends a credit of that
-kind in that cycle, the pulse returns a credit that was never spent. An entry
-spends its credits when it takes its slot, before its request is presented,
-so while the engine is idle and accepts no entry every pulse at its tenant is
-such a pulse. The count stays at its start value. A cycle with a surplus
+credits) is then at its start value, no credit of that kind is out, so the
+pulse returns a credit that was never spent, also in a cycle in which an
+entry takes its slot and spends a credit. The pulse is not counted, so the
+count stays at its start value, less the credit spent in that cycle. A cycle with a surplus
 pulse on either input or on both is one ``CREDIT_SURPLUS`` event. A surplus
 pulse in cycle P is in the log, ``ERR_COUNT``, ``IRQ_STATUS`` and ``irq_o``
 from cycle P + 3. The engine and the row server no longer agree on the

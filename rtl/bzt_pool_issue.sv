@@ -169,6 +169,13 @@ module bzt_pool_issue
   credit_t req_kept;
   credit_t pay_kept;
   logic [ReserveW-1:0] reserved_kept;
+  logic req_add;
+  logic pay_add;
+
+  // A return counts only below the start value. At the start value no
+  // credit is out, so the return is a surplus, also in a cycle with a take.
+  assign req_add = req_return && (req_credits_q != credit_t'(ReqCredits));
+  assign pay_add = pay_return && (pay_credits_q != credit_t'(PayCredits));
 
   always_comb begin
     slots_kept  = slots_q - SlotCountW'(slot_free_i);
@@ -176,16 +183,16 @@ module bzt_pool_issue
     slots_d     = take ? slots_taken : slots_kept;
 
     req_kept    = req_credits_q;
-    if (req_return && (req_credits_q != credit_t'(ReqCredits))) begin
+    if (req_add) begin
       req_kept = req_credits_q + 1'b1;
     end
-    req_credits_d = take_request ? (req_credits_q - credit_t'(!req_return)) : req_kept;
+    req_credits_d = take_request ? (req_credits_q - credit_t'(!req_add)) : req_kept;
 
     pay_kept = pay_credits_q;
-    if (pay_return && (pay_credits_q != credit_t'(PayCredits))) begin
+    if (pay_add) begin
       pay_kept = pay_credits_q + 1'b1;
     end
-    pay_credits_d = take_update ? (pay_credits_q - credit_t'(!pay_return)) : pay_kept;
+    pay_credits_d = take_update ? (pay_credits_q - credit_t'(!pay_add)) : pay_kept;
 
     reserved_kept = reserved_q - ReserveW'(pay_leave_q);
     reserved_d    = take_update ? (reserved_kept + ReserveW'(BeatsPerRow)) : reserved_kept;
@@ -230,16 +237,15 @@ module bzt_pool_issue
   // Credit surplus
   // ---------------------------------------------------------------------------
 
-  // A return that finds its count at the start value, with no take spending
-  // a credit of its kind in the same cycle, returns a credit that was never
-  // spent. The count holds, and one error event goes to csr from a register.
+  // A return that finds its count at the start value returns a credit that
+  // was never spent. It is not counted, and one error event goes to csr from
+  // a register.
   logic req_surplus;
   logic pay_surplus;
   logic surplus_q;
 
-  assign req_surplus = req_return && (req_credits_q == credit_t'(ReqCredits)) && !take_request;
-  assign pay_surplus = Training && pay_return && (pay_credits_q == credit_t'(PayCredits)) &&
-                       !take_update;
+  assign req_surplus = req_return && (req_credits_q == credit_t'(ReqCredits));
+  assign pay_surplus = Training && pay_return && (pay_credits_q == credit_t'(PayCredits));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -611,8 +617,10 @@ module bzt_pool_issue
   `BZT_ASSERT(ReqSurplusLogged, req_surplus |=> credit_err_o.valid)
   `BZT_ASSERT(PaySurplusLogged, pay_surplus |=> credit_err_o.valid)
   `BZT_ASSERT(SurplusOnlyLogged, credit_err_o.valid |-> $past(req_surplus || pay_surplus))
-  `BZT_ASSERT(ReqSurplusHeld, req_surplus |=> req_credits_q == credit_t'(ReqCredits))
-  `BZT_ASSERT(PaySurplusHeld, pay_surplus |=> pay_credits_q == credit_t'(PayCredits))
+  `BZT_ASSERT(ReqSurplusHeld,
+              req_surplus |=> req_credits_q == credit_t'(ReqCredits) - credit_t'($past(take_request)))
+  `BZT_ASSERT(PaySurplusHeld,
+              pay_surplus |=> pay_credits_q == credit_t'(PayCredits) - credit_t'($past(take_update)))
   `BZT_ASSERT(
       IdleMatchesCounts,
       idle_q == ((slots_q == '0) && (req_credits_q == credit_t'(ReqCredits)) && (!Training || (pay_credits_q == credit_t'(PayCredits)))))
@@ -648,10 +656,8 @@ module bzt_pool_issue
   `BZT_COVER(ReqCreditSurplus, req_surplus)
   `BZT_COVER(PayCreditSurplus, pay_surplus)
   `BZT_COVER(BothCreditsSurplus, req_surplus && pay_surplus)
-  `BZT_COVER(ReqReturnAtStartWithTake, req_return && (req_credits_q == credit_t'(ReqCredits))
-                                       && take_request)
-  `BZT_COVER(PayReturnAtStartWithTake, pay_return && (pay_credits_q == credit_t'(PayCredits))
-                                       && take_update)
+  `BZT_COVER(ReqSurplusWithTake, req_surplus && take_request)
+  `BZT_COVER(PaySurplusWithTake, pay_surplus && take_update)
 `endif
 
 endmodule

@@ -221,7 +221,7 @@ module tb_pool_issue #(
   int          req_surplus_events = 0;
   int          pay_surplus_events = 0;
   int          both_surplus_events = 0;
-  int          returns_at_start_with_take = 0;
+  int          surplus_with_take = 0;
   int          resets = 0;
 
   function automatic void report_error(string text);
@@ -660,17 +660,15 @@ module tb_pool_issue #(
     end
 
     // Credit counts as the engine keeps them, from its input registers. A
-    // return that finds its count at the start value, with no take of its
-    // kind, is a surplus: the count holds and one event follows.
-    req_surplus = req_return_q && (model_req_credits == ReqCredits) &&
-        !(take && cmd_plan.entry.kind != KIND_NONE);
-    pay_surplus = pay_return_q && (model_pay_credits == PayCredits) &&
-        !(take && cmd_plan.entry.kind == KIND_UPDATE);
+    // return that finds its count at the start value is a surplus, also in a
+    // cycle with a take: it is not counted and one event follows.
+    req_surplus = req_return_q && (model_req_credits == ReqCredits);
+    pay_surplus = pay_return_q && (model_pay_credits == PayCredits);
     if (req_surplus) req_surplus_events++;
     if (pay_surplus) pay_surplus_events++;
     if (req_surplus && pay_surplus) both_surplus_events++;
-    if (req_return_q && !req_surplus && model_req_credits == ReqCredits) begin
-      returns_at_start_with_take++;
+    if (req_surplus && take && cmd_plan.entry.kind != KIND_NONE) begin
+      surplus_with_take++;
     end
     surplus_expected_q = req_surplus || pay_surplus;
     if (take && cmd_plan.entry.kind != KIND_NONE) model_req_credits--;
@@ -946,7 +944,7 @@ module tb_pool_issue #(
     if (req_surplus_events == 0) report_error("no request credit surplus");
     if (Training && pay_surplus_events == 0) report_error("no payload credit surplus");
     if (Training && both_surplus_events == 0) report_error("no cycle with both surpluses");
-    if (returns_at_start_with_take == 0) report_error("no return at the start value with a take");
+    if (surplus_with_take == 0) report_error("no surplus return in a cycle with a take");
 
     $display("%s: %0d entries taken: %0d lookups, %0d updates, %0d without a request", Name, takes,
              lookups, updates, nones);
@@ -956,7 +954,7 @@ module tb_pool_issue #(
              Name, ring_full_cycles, req_credit_empty_cycles, pay_credit_empty_cycles, grad_waits);
     $display("%s: credit surplus cycles: request %0d, payload %0d, both %0d, spent at once %0d",
              Name, req_surplus_events, pay_surplus_events, both_surplus_events,
-             returns_at_start_with_take);
+             surplus_with_take);
     if (errors != 0) begin
       $error("%s: FAIL with %0d errors", Name, errors);
       $finish(1);
