@@ -305,9 +305,18 @@ Assertions and bound rules
 No test defines ``SYNTHESIS``, so every module's assertions are on in every
 run. The rules of section Formal checks are checker modules in
 ``dv/checkers/``, bound to every instance of their unit, so the same checkers
-run in the simulator and in the proofs. In the simulator they compare keys
-only in cycles where they can change, and the proofs bind them with
-``FullCheck`` set.
+run in the simulator and in the proofs. In the simulator (parameter
+``FullCheck`` clear) the tag and write-back rules check a set, an MSHR or a
+write only in the cycle after it changes. A violation is first reported in
+the same cycle as by the full check, but a persisting one is reported once.
+The proofs bind the same checkers with ``FullCheck`` set and check every set
+and pair in every cycle. In paired runs on two cores ``top_stress`` seed 3
+took 38 to 54 CPU seconds against 67 to 81 before, and ``tb_rows`` showed no
+measurable change. Faults planted in copies of the RTL (deliberate test bugs:
+tagpipe never hits in way 1, and ``wbuf_track`` never makes a new write wait
+for the older write of its key) were first reported at the same times by the
+old and the new checkers in ``tb_tagpipe``, ``tb_rows``, ``tb_wbuf`` and
+``tb_wbuf_full``, and only repeats were dropped.
 
 The three register files (``bzt_csr``, ``bzt_pool_csr`` and ``bzt_ada_csr``)
 share ``bzt_apb_port``, which holds the APB4 setup, wait and access handling
@@ -424,11 +433,22 @@ the C model, for example with ``SIM_CMD`` of the tool settings::
 
 A failing seed repeats. ``make test`` starts one run a core (``TEST_JOBS``,
 from ``nproc``), each on one thread (``SIM_RUN_OPT``), and prints each run's
-wall and CPU time as it ends. Every run compiles its own design, because the
-simulator shares a compile only between runs that load no C code. The times
-go to ``build/test/times.txt``, by which the next run starts the longest runs
-first. Without the file, as in CI, the stress runs start first and the unit
-tests last. A run still going after 1,800 s of wall time (``--timeout``) is
+wall and CPU time as it ends. A unit test without C code is compiled once for
+all its seeds, which then run one after the other in one slot. Each run is
+given a cache folder in the build folder (``build/test/sim_cache``), which
+``make test`` empties at its start and removes at its end. The simulator keeps
+no compile of a design that loads C code or starts from a random register
+state, so every top-level run compiles its own design. On the 79 runs that can
+share a compile, the CPU time fell from 145 and 163 s to 118 and 126 s in two
+trials. ``make mutants`` does not use the cache, because in a trial every
+fault was killed by its first seed.
+
+The wall and CPU time of each run are written to ``build/test/times.txt``,
+and a run of some tests keeps the times of the others. The next run starts
+its longest runs first by their CPU time, and takes the time of a run missing
+there from ``dv/test_times.txt``, which ``dv/run_tests.py --record`` wrote
+from a whole ``make test``. CI starts from a fresh clone and uses that file.
+A run still going after 1,800 s of wall time (``--timeout``) is
 stopped and fails. That limit only catches a stuck process, and the
 testbench's cycle watchdog is what decides that a test hangs.
 
@@ -1727,7 +1747,11 @@ The harness tests of one file list share one build (top ``tb_shared``),
 because Verilator gives every instance of the block its own code, and a
 unit test keeps its own. Harness builds are compiled at ``-O1`` with
 functions split at 200 statements in 12 pieces (``COVERAGE_CFLAGS``,
-``COVERAGE_SPLIT``, ``COVERAGE_GROUPS``). Unit builds are compiled at
+``COVERAGE_SPLIT``, ``COVERAGE_GROUPS``), except that a harness build whose
+runs took under 20 CPU seconds in the simulator (``COVERAGE_QUICK_SECONDS``)
+is compiled at ``-O0`` (``COVERAGE_QUICK_CFLAGS``). This took the pooling
+engine's inference build and runs from 301 to 202 CPU seconds and the Adagrad
+engine's from 571 to 306, with the same coverage. Unit builds are compiled at
 ``-O0`` and not split (``COVERAGE_UNIT_CFLAGS``), because with split
 functions the tagpipe unit test lost a stimulus struct local to a task and
 failed in that build only. ``COVERAGE_JOBS`` builds (one per four cores)
@@ -1767,14 +1791,15 @@ arm of a waived branch goes with it.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-On commit 208fd0e, ``make coverage`` passed with the 13 runs: all 213 bins
-(86 of the cache, 75 of the pooling engine, 52 of the Adagrad engine), 1,053
-of 1,059 line points (99.4 percent), 2,098 of 2,120 branch points (99.0
-percent), 11 points waived (4 of them hit), every engine file at 90 percent
-or more (``bzt_ada_rate`` lowest, 90.2 percent of lines and 95.7 of
-branches), and 28 points not hit. The Adagrad engine's units reached 219 of
-224 lines and 486 of 490 branches. The table gives each unit as measured on
-commit 6470678, with the Adagrad engine's former layout-size runs.
+``make coverage`` on the release RTL (that of commit 72abde0, run on main
+after the Adagrad engine's fixes) passed with the 13 runs of
+``dv/coverage_runs.txt`` in five builds. It hit all 213 cover bins (86 of the
+cache, 75 of the pooling engine, 52 of the Adagrad engine), 1,061 of 1,067
+line points (99.4 percent) and 2,101 of 2,124 branch points (98.9 percent),
+with 11 points waived, 4 of them hit. Every engine file reached at least 90.2
+percent of its lines (``bzt_ada_rate``, 37 of 41) and 95.7 percent of its
+branches. The table gives each unit as last measured by unit, on commit
+6470678, with the Adagrad engine's former layout-size runs.
 
 .. list-table:: Line and branch points hit by unit, ``make coverage``, commit 6470678
    :header-rows: 1
