@@ -2,27 +2,26 @@ Verification
 ============
 
 Each block is verified at its top level by a module-based SystemVerilog
-testbench. The testbench drives the ports of the top through bus-functional
-models and checks every response, every request the block passes on and the
-final memory image against a transaction-level reference model. The models
-and the tests are written from the interface specifications alone. Expected
-values come from the models, from C routines called over DPI, or from case
-files that NumPy and ml_dtypes write from fixed seeds, never from the design.
-Only the hardest units have a testbench of their own. Every test runs with
-assertions on, from a random register state of the block, and prints
-``tb_<name>: PASS`` only when every check passed and every accepted request
-was answered.
+testbench, which drives the ports through bus-functional models and checks
+every response, every request passed on and the final memory image against a
+transaction-level reference model. The models and tests are written from the
+interface specifications alone. Expected values come from the models, from C
+routines called over DPI, or from case files that NumPy and ml_dtypes write
+from fixed seeds, never from the design. Only the hardest units have a
+testbench of their own. Every test runs with assertions on, from a random
+register state, and prints ``tb_<name>: PASS`` only when every check passed
+and every accepted request was answered.
 
 Testbench
 ---------
 
-A test is a small top module (``tb_<name>``) that instantiates its harness
-as ``tb`` and runs its sequence with the harness tasks. The file list chooses
+A test is a small top module (``tb_<name>``) that instantiates its harness as
+``tb`` and runs its sequence with the harness tasks. The file list chooses
 the top and its size. When a file list defines ``BZT_SHARED_HARNESS``, a
 generated top holds one harness, which each test reaches upwards as ``tb``,
 and a test waits in ``tb.start()`` unless ``+test=tb_<name>`` names it, so
-one build runs every test of its list (section Coverage). Test runs,
-coverage builds and the random start state read the harnesses from the table
+one build runs every test of its list (section Coverage). Test runs, coverage
+builds and the random start state read the harnesses from the table
 ``HARNESSES`` of ``dv/run_tests.py``.
 
 .. list-table:: Harnesses
@@ -43,7 +42,7 @@ coverage builds and the random start state read the harnesses from the table
      - ``BZT_POOL_INFER``
      - ``dv/pool/tb/bzt_pool_cover.sv``
      - ``pool_harness_*``
-   * - ``tb_pool_sys`` (``dv/pool/sys/tb_pool_sys.sv``), inside each test
+   * - ``tb_pool_sys`` (``dv/pool/sys/tb_pool_sys.sv``), in each test
      - pooling engine driving the cache
      - ``BZT_POOL_SYS_INFER``
      - none
@@ -53,12 +52,12 @@ coverage builds and the random start state read the harnesses from the table
      - none (one top)
      - ``dv/ada/tb/bzt_ada_cover.sv``
      - ``ada_harness_*``
-   * - ``tb_ada_sys`` (``dv/ada/sys/tb_ada_sys.sv``), inside each test
+   * - ``tb_ada_sys`` (``dv/ada/sys/tb_ada_sys.sv``), in each test
      - pooling engine, Adagrad engine and cache in a chain
      - none
      - none
      - none
-   * - ``dv/pool/review/pool_review_env.svh``, included by each review test
+   * - ``dv/pool/review/pool_review_env.svh``, in each review test
      - pooling engine
      - ``POOL_INFER``
      - none
@@ -70,9 +69,9 @@ Cache
 ``tb_top`` instantiates the block, the memory model, one host model per
 tenant and an APB master, and tests instantiate it through the macro
 ``BZT_HARNESS``. ``BZT_INFER`` selects the inference top and ``BZT_LAYOUT``
-the layout size. The port connections, the memory model, the host port and
-the APB master are macros in ``dv/tb/bzt_tb_ports.svh``, which the other
-harnesses reuse.
+the layout size. The port connections, memory model, host port and APB
+master are macros in ``dv/tb/bzt_tb_ports.svh``, which the other harnesses
+reuse.
 
 .. list-table:: Cache testbench components
    :header-rows: 1
@@ -81,46 +80,32 @@ harnesses reuse.
      - Behaviour
      - Checks
    * - ``dv/tb/bzt_axi_mem.sv``
-     - Sparse image of 64-byte lines (an unwritten line is a fixed function
-       of its address), fixed or random latency (80 to 400 cycles by
-       default), R beats of different IDs interleaved, B out of order, 64
-       reads and 64 writes outstanding, random AR, AW and W ready, SLVERR or
-       DECERR by address range or once at an address
-     - burst fields, ID reuse, WLAST and strobes, and the rules of the
-       Interface specification, sections Memory port and Reset
+     - Sparse image of 64-byte lines, latency fixed or random (80 to 400
+       cycles by default), interleaved R, B out of order, 64 reads and 64
+       writes outstanding, random readies, SLVERR or DECERR by address
+     - burst fields, ID reuse, WLAST and strobes, Interface specification,
+       sections Memory port and Reset
    * - ``dv/tb/bzt_host.sv``, ``dv/tb/bzt_host_port.sv``
-     - One host per tenant with 16 request and 8 payload credits, requests
-       and payloads in order, response credits at a random rate, payloads
-       held back at random or started before their request. The port picks
-       one request and one payload beat a cycle and drives a random
-       ``rsp_tready_i``
+     - One host per tenant within its credits, response credits at a random
+       rate, payloads held back or sent early, random ``rsp_tready_i``
      - Interface specification, sections Request and credits and Responses.
        A response credit granted in the cycle a response starts counts for
        it, and ``pay_tready_o`` may be low in the first cycle after reset
    * - ``dv/tb/bzt_apb.sv``
-     - APB4 master: write, read, write expecting ``PSLVERR``, helpers for
-       descriptors, masks, weights, counters and maintenance, and ``abort``
-       for a transfer cut short by reset
+     - APB4 master with helpers, and ``abort`` for a transfer cut by reset
      - none
    * - ``dv/tb/bzt_data_backdoor.svh``
-     - finds the way holding a row by its value and flips chosen bits of one
-       72-bit word in the data RAM's flop model (Microarchitecture, section
-       RAMs)
+     - flips chosen bits of one word in the data RAM's flop model
      - stops a build with RAM macros
    * - ``dv/tb/bzt_tenant_monitor.sv``
-     - per tenant, the reads outstanding, read bytes, response rows held and
-       each response's latency to its first beat. A response is a miss when
-       an AR of its row follows the request, and its latency less the memory
-       time (AR handshake to last R beat) is what the block adds
+     - per tenant reads outstanding, response rows held and each response's
+       latency, less the memory time for a miss
      - none
    * - ``dv/tb/bzt_stub_train.sv``
-     - a behavioural training top serving each request from memory, for the
-       harness self-tests
+     - behavioural training top for the harness self-tests
      - none
 
-The memory model has three read behaviours, off unless a plusarg sets them
-so that every other run draws the same random stream, and prints how many
-pauses, set-aside bursts and deferred bursts it made.
+The memory model has three read behaviours, off unless a plusarg sets them.
 
 .. list-table:: Read behaviours of the memory model
    :header-rows: 1
@@ -128,51 +113,39 @@ pauses, set-aside bursts and deferred bursts it made.
    * - Plusarg
      - Behaviour
    * - ``+axi_r_pause=P``
-     - after P percent of the beats not last in their burst,
-       ``m_axi_rvalid_i`` stays low for 1 to ``+axi_r_pause_max`` cycles (32)
+     - after P percent of non-last beats, R valid low for 1 to
+       ``+axi_r_pause_max`` cycles (32)
    * - ``+axi_r_step=P``
      - after P percent of such beats the burst is set aside for 1 to
-       ``+axi_r_step_max`` cycles (64) while due beats of other IDs go first
+       ``+axi_r_step_max`` cycles (64)
    * - ``+axi_r_defer=P``
-     - P percent of the bursts get 1 to ``+axi_r_defer_max`` cycles (200) more
-       latency at their AR, and every burst is sent whole, so later bursts
-       overtake them
+     - P percent of bursts get 1 to ``+axi_r_defer_max`` cycles (200) more
+       latency and are sent whole, so later bursts overtake them
 
-The reference model (``dv/model/bzt_ref_pkg.sv``) keeps every row's value
-in acceptance order, read from the memory model at first use, and predicts
-the status and data of every response (DECERR from the descriptors, POISON
-for the keys the test marks). It checks that each accepted request gets one
-response with its tag, opcode, length, status and data, and that a tenant's
-responses to one row come in acceptance order. Since the last reset it also
-keeps each tenant's requests answered with and without DECERR, the rows
-answered OKAY, each row's values since a maintenance command was written and,
-for a row whose writes fail, the values it can hold. ``dv/model/bzt_ref_fp.c``
-does the FP32 and BF16 arithmetic over DPI (round to nearest even, subnormals
-kept, canonical NaNs), with the FP32 multiply, the rounding to BF16 and the
+The reference model (``dv/model/bzt_ref_pkg.sv``) keeps every row's value in
+acceptance order and predicts the status and data of every response. It
+checks that each accepted request gets one response with its tag, opcode,
+length, status and data, and that a tenant's responses to one row come in
+acceptance order. For a row whose writes fail it keeps the values the row
+can hold. ``dv/model/bzt_ref_fp.c`` does the FP32 and BF16 arithmetic over
+DPI (round to nearest even, subnormals kept, canonical NaNs), including the
 Adagrad engine's square root, divide and scaling.
 
-The sketch predictor (``dv/model/bzt_sketch_ref_pkg.sv``) holds the four
-sketch rows of the Interface specification (section Admission and
-replacement), each tenant's region, the H3 matrices of ``bzt_pkg``,
-conservative update, the estimates read by updates and victims, and the
-halving at the end of each aging window. A lookup that completes a window
-returns its estimate halved, because its miss compares it with its victim's
-on the halved scale. The predictor halves a region at once, so it holds only
-while the tenant's previous sweep has finished.
+The sketch predictor (``dv/model/bzt_sketch_ref_pkg.sv``) models the sketch
+of the Interface specification, section Admission and replacement. A lookup
+that completes an aging window returns its estimate halved, because its miss
+compares it with its victim's on the halved scale. The predictor halves
+a region at once, so it holds only while the tenant's previous sweep has
+finished.
 
 The harness checks the outputs in reset (Interface specification, section
-Reset) and stops a test when its cycle watchdog expires. At the end the model
-prints the requests answered by opcode and status and the per-row order
-checks made. A test starts with ``setup``, which resets the block, sets the
-default hosts and gives each tenant one table. Shared steps are harness tasks,
-so a change of timing is made in one place: ``drain`` (every request
-answered, then 300 cycles), ``read_counter``, ``expect_delta``,
-``sum_counter``, ``clear_counters``, ``set_way_masks``, ``fixed_memory``,
-``fill_every_way`` (a dirty row in every way) and ``key_of``. The includes
-``dv/tb/bzt_aw_count.svh`` (AW handshakes per row) and
-``dv/tb/bzt_miss_stream.svh`` (the two miss bandwidth tests with dirty
-victims) hold processes of a test module and stand where the tests had them,
-because a module's random streams depend on the order of its processes.
+Reset) and stops a test when its cycle watchdog expires. A test starts with
+``setup``, which resets the block and gives each tenant one table. Shared
+steps such as ``drain`` (every request answered, then 300 cycles) are harness
+tasks, so a change of timing is made in one place. The includes
+``dv/tb/bzt_aw_count.svh`` and ``dv/tb/bzt_miss_stream.svh`` hold processes of
+a test module, because a module's random streams depend on the order of its
+processes.
 
 Pooling engine
 ~~~~~~~~~~~~~~
@@ -182,37 +155,30 @@ Pooling engine
 the index and gradient stream drivers, an APB master and the reference model
 (``dv/pool/model/bzt_pool_ref_pkg.sv``). Its file lists are
 ``dv/pool/tb/train.f``, ``train_layout.f``, ``infer.f`` and
-``infer_layout.f``. It reuses the cache's host port and APB macros (the APB
-macro takes a prefix for the engine's register signals in ``tb_pool_sys``),
-and each harness connects the engine's request ready itself, because the
-cache has none and ``tb_pool_sys`` holds it high.
+``infer_layout.f``.
 
 The row server (``dv/pool/tb/bzt_pool_server.sv``) has fixed or random
 latency and answers in completion order with each row's order kept. It gives
-POISON by row, DECERR by table or at random with status 3 in place of every
-other DECERR, returns credits after a random delay and drives random
-readies. It can also offer beats that answer no request, held until taken or
-for one cycle only, between responses or in the first cycle after reset.
+POISON by row, DECERR by table or at random (status 3 in place of every
+other DECERR), returns credits after a random delay, drives random readies,
+and can offer beats that answer no request.
 
 The engine's arithmetic comes from ``dv/model/bzt_ref_fp.c``. The unit tests
 compare it operand by operand with the independent paths of
 ``dv/pool/model/bzt_pool_ref_fp.c``: the product taken exactly in double and
 rounded once, the product in integers alone, and the BF16 rounding by the
-distances to both neighbours. That file also classifies the operands the
-tests count (ties, subnormal and overflowing products) and checks the host's
-rounding mode. The review tests (``tb_pool_review_*``) include
-``dv/pool/review/pool_review_env.svh``, which holds the engine inside each
-test module, and share no build.
+distances to both neighbours. The review tests (``tb_pool_review_*``) include
+``dv/pool/review/pool_review_env.svh`` and share no build.
 
 Adagrad engine
 ~~~~~~~~~~~~~~
 
-``tb_ada_top`` instantiates ``bzt_ada_top`` with a host model on the host
-ports, the pooling tests' row server on the row ports, the cache's APB master
-and the reference model ``bzt_ada_ref_model`` (``dv/ada/model/bzt_ada_ref_pkg.sv``),
-and tests instantiate it through ``BZT_ADA_HARNESS``. ``dv/ada/tb/train.f``
-builds the full size and ``dv/ada/tb/layout.f`` the layout size (four
-tenants, 1,024 state words).
+``tb_ada_top`` instantiates ``bzt_ada_top`` with a host model, the pooling
+tests' row server, the cache's APB master and the reference model
+``bzt_ada_ref_model`` (``dv/ada/model/bzt_ada_ref_pkg.sv``), and tests
+instantiate it through ``BZT_ADA_HARNESS``. ``dv/ada/tb/train.f`` builds the
+full size and ``dv/ada/tb/layout.f`` the layout size (four tenants, 1,024
+state words).
 
 .. list-table:: Adagrad engine testbench components
    :header-rows: 1
@@ -220,83 +186,53 @@ tenants, 1,024 state words).
    * - File
      - Behaviour and checks
    * - ``dv/ada/tb/bzt_ada_host.sv``
-     - The cache's host for the engine's tenant: requests for one cycle each
-       within 16 credits, one a cycle at full rate, tags distinct while
-       outstanding, payloads within 8 credits after their request or up to
-       ``payload_ahead`` rows ahead, response credits up to a limit and a
-       random response ready. A test can add requests and payloads of
-       another tenant or beyond the credits, or present one in a chosen
-       cycle. Checks that each response was paid with a credit, names an
-       outstanding tag with its opcode and length, and overtakes no earlier
-       request of its row
+     - Host of the engine's tenant within its credits, optionally with
+       another tenant's or excess requests. Checks each response's credit,
+       tag, opcode, length and order within its row
    * - ``dv/pool/tb/bzt_pool_server.sv``
      - the row server, also checking the row-side credits and that no
        payload starts before its request
    * - ``dv/ada/tb/bzt_ada_backdoor.sv``
-     - bound into ``bzt_ada_state``. Reads and writes a state word with its
-       check bits in the RAM wrapper's flop store, and stops a test whose
-       store is built from macros
+     - reads and writes a state word with its check bits in the flop store,
+       and stops a test whose store is built from macros
 
-The model keeps the registers as written, the state store, the requests
-taken and not admitted, the payload rows held, and what the engine owes
-downstream and upstream. Every state word is unknown after ``reset()`` until
-an ``INIT`` or ``WRITE`` writes it. At each admission the model takes the
+The model keeps the registers, the state store and what the engine owes
+downstream and upstream. Every state word is unknown after reset until an
+``INIT`` or ``WRITE`` writes it. At each admission the model takes the
 settings in force, steps the word of a stepped update, and queues the
-forwarded request with its payload or the engine's own DECERR or POISON. It
-checks every forwarded request and its order, every payload beat bit for
-bit, the row server's beats passed upstream unchanged, and the place of each
-own response (Adagrad engine interface specification, section Order). A
-response that starts while nothing is owed is a stray, which the model
-expects dropped whole and logged once as ``RSP_STRAY``. It
-accepts a ``READ`` that returns the word after any prefix of its updates, and
-counts a stepped update of an unknown word as a mismatch, because the
-specification leaves its outcome open. It keeps no time, so it predicts
-neither ``STALLS`` nor which event the log keeps when several come in one
-cycle. Mismatches are counted in ``errors`` and the first 40 are reported.
+forwarded request or the engine's own DECERR or POISON. It checks every
+forwarded request, every payload beat bit for bit, the row server's beats
+passed upstream unchanged and the place of each own response (Adagrad engine
+interface specification, section Order). A response that starts while
+nothing is owed must be dropped whole and logged once as ``RSP_STRAY``. A
+``READ`` may return the word after any prefix of its updates, and a stepped
+update of an unknown word counts as a mismatch. The model keeps no time, so
+it predicts neither ``STALLS`` nor which event the log keeps when several
+come in one cycle. Mismatches are counted in ``errors`` and the first 40 are
+reported.
 
 A test reports each port event to the model (``take_request``, ``admit``,
-``write_register``, ``row_response_beat`` and the like) in its cycle, in this
-order within a cycle, which follows the engine's counting: admissions (each a
-pulse of ``host_req_credit_o``), a register write in its access cycle, the
-requests and payload beats taken in the cycle before, the row and host beats,
-and last the credit pulses the engine receives. The harness checks these
-rules of the Adagrad engine interface specification:
-
-* outputs in reset and in the first cycles after it, with
-  ``host_req_ready_o`` high from the first cycle after reset and
-  ``host_pay_tready_o`` and ``row_rsp_tready_o`` low in that cycle, and no
-  output unknown (section Reset),
-* credit pulses and their timing (sections Requests and credits and Requests
-  and payloads),
-* beat 0 of a row payload after its request's handshake (section Requests
-  and payloads),
-* no update of an Adagrad table admitted before a ``STATE_STATUS`` read
-  shows the ``INIT`` or ``WRITE`` ended, and each command's end bound
-  (sections Fences and Initialising and saving).
-
-The harness takes a command as ended at the first ``STATE_STATUS`` read that
-shows it idle, or the first update of an Adagrad table admitted after it.
-``tb.corrupt_word()`` flips one or two bits of a word through the backdoor
-and tells the model, only while the word holds no fault, no update has
-stepped it for 100 cycles and no command is busy, so the next update is the
-first to read it. ``tb.check_registers()`` compares ``STATUS``, every counter
-but ``STALLS``, ``ECC_CORRECTED``, ``ERR_COUNT``, ``IRQ_STATUS``, ``irq_o``
-and the error log with the model at a quiet point. Where the model counted
-several events since the log was cleared, the log must hold one of them with
-``overflow`` set.
+``write_register``, ``row_response_beat`` and the like) in its cycle, in the
+order of the engine's counting. The harness checks the Adagrad engine
+interface specification, sections Reset, Requests and credits, Requests and
+payloads, Fences and Initialising and saving. It takes a command as ended at
+the first ``STATE_STATUS`` read that shows it idle, or the first update of an
+Adagrad table admitted after it. ``tb.corrupt_word()`` flips one or two bits
+of a word through the backdoor only while no update will read it within 100
+cycles and no command is busy. ``tb.check_registers()`` compares ``STATUS``,
+every counter but ``STALLS``, the interrupt and the error log with the model
+at a quiet point. Where several events came since the log was cleared, the
+log must hold one of them with ``overflow`` set.
 
 Random initial state
 ~~~~~~~~~~~~~~~~~~~~
 
 Every test whose harness holds a block starts it from a random two-state
-register state drawn from the test's seed: the cache in ``tb_top`` and
-``tb_pool_sys``, the pooling engine in ``tb_pool_top`` and its review tests,
-and the Adagrad engine in ``tb_ada_top`` and ``tb_ada_sys``.
-``dv/run_tests.py`` adds ``SIM_RANDOM_STATE_OPT`` of the tool settings with
-the seed and the block's module, taken from the file list, and stops a run
-whose list names the harness without the module. An empty
-``SIM_RANDOM_STATE_OPT`` runs from the simulator's default state. The unit
-tests and the harness self-tests run without it, and under
+register state drawn from the test's seed. ``dv/run_tests.py`` adds
+``SIM_RANDOM_STATE_OPT`` of the tool settings with the seed and the block's
+module, and stops a run whose file list names the harness without the
+module. An empty ``SIM_RANDOM_STATE_OPT`` runs from the simulator's default
+state. The unit tests and the harness self-tests run without it, and under
 ``make verilate`` every register starts random in any case.
 
 Assertions and bound rules
@@ -318,10 +254,9 @@ for the older write of its key) were first reported at the same times by the
 old and the new checkers in ``tb_tagpipe``, ``tb_rows``, ``tb_wbuf`` and
 ``tb_wbuf_full``, and only repeats were dropped.
 
-The three register files (``bzt_csr``, ``bzt_pool_csr`` and ``bzt_ada_csr``)
-share ``bzt_apb_port``, which holds the APB4 setup, wait and access handling
-with the strobe and ``PSLVERR`` decisions and asserts the handshake rules.
-The register tests were not changed for it and pass under ``make test``.
+The three register files share ``bzt_apb_port``, which holds the APB4
+handling with the strobe and ``PSLVERR`` decisions and asserts the handshake
+rules. The register tests pass with it under ``make test``.
 
 .. list-table:: Checkers bound in the simulator
    :header-rows: 1
@@ -329,19 +264,16 @@ The register tests were not changed for it and pass under ``make test``.
    * - Checkers
      - Bound in
    * - tagpipe, mshr and wbuf rules
-     - ``tb_tagpipe``, ``tb_mshr``, ``tb_wbuf`` and their variants, and every
+     - ``tb_tagpipe``, ``tb_mshr``, ``tb_wbuf``, their variants and every
        top-level test of the cache
    * - reorder ring (``bzt_pool_rob_rules``)
-     - the rob and chain unit tests, the review and engine tests, the
-       measurements and ``pool_sys_*``
+     - rob and chain unit tests, review and engine tests, ``pool_sys_*``
    * - gradient buffer (``bzt_pool_grad_rules``)
-     - the cmd unit tests and the same tests on the training top (the
-       inference top has no gradient buffer)
-   * - ``bzt_ada_state_rules`` and ``bzt_ada_credit_rules``
+     - cmd unit tests and the same tests on the training top
+   * - ``bzt_ada_state_rules``, ``bzt_ada_credit_rules``
        (``dv/checkers/ada.f``)
-     - state rules in the ``ada_state*`` entries, credit rules in
-       ``ada_issue``, both in ``ada_smoke*``, every test of ``tb_ada_top``
-       (``dv/ada/tb/bench.f``) and ``ada_sys*``
+     - state rules in ``ada_state*``, credit rules in ``ada_issue``, both in
+       ``ada_smoke*``, every ``tb_ada_top`` test and ``ada_sys*``
 
 .. list-table:: Checker settings that differ between simulator and proof
    :header-rows: 1
@@ -349,22 +281,20 @@ The register tests were not changed for it and pass under ``make test``.
    * - Setting
      - Simulator
      - Proof
-   * - retirement bound (``EnvLatency`` L, ``EnvStall`` K, ``RetireBound``)
-     - L = 0, which selects ``HeldLimit`` (50,000 cycles), because no
-       simulation environment meets the bound's assumptions
+   * - retirement bound (``EnvLatency``, ``EnvStall``, ``RetireBound``)
+     - ``HeldLimit`` (50,000 cycles), because no simulation meets the bound's
+       assumptions
      - the bound (section Retirement bounds)
    * - data bits compared by the ring and buffer checkers (``DataCheckW``)
      - 512
      - 2
    * - ``StoreFaults`` of the state checker
-     - 1, so a clean word read back uncorrectable is accepted when no earlier
-       update of the word writes at or after the read, because the tests
-       flip bits through the backdoor
+     - 1, because the tests flip bits through the backdoor
      - 0 in ``ada_state:prove``, 1 in ``ada_state:faults`` and
        ``ada_state:cover``
    * - hashed-set invariants of tagpipe
-     - off in ``tb_tagpipe`` only (``BZT_TAGPIPE_FREE_SETS``), which places
-       keys in sets of its choice
+     - off in ``tb_tagpipe`` (``BZT_TAGPIPE_FREE_SETS``), which places keys
+       in sets of its choice
      - on
 
 The gate-level lists bind no checker, because the netlist has no units.
@@ -378,11 +308,10 @@ ml_dtypes by ``dv/gen/gen_traces.py`` (the cache's), ``dv/pool/gen/``
 its first lines. Run a generator from the repository root, for example
 ``python3 dv/gen/gen_traces.py``. ``make cases`` runs every generator into
 the build folder and compares the output with ``dv/tests/cases/``. The
-Adagrad generators perform row-wise Adagrad in NumPy float32 step by step,
-with the pairwise sum written out level by level, ml_dtypes for BF16 and
-every NaN made canonical after each step. ``gen_ada_sys.py`` takes the
-pooling engine's products and sums and the cache's accumulation from the
-generators of those blocks.
+Adagrad generators step row-wise Adagrad in NumPy float32 with the pairwise
+sum written out level by level and every NaN made canonical after each step.
+``gen_ada_sys.py`` takes the pooling engine's and the cache's arithmetic from
+the generators of those blocks.
 
 .. list-table:: Generated files
    :header-rows: 1
@@ -392,32 +321,24 @@ generators of those blocks.
    * - ``fp_vectors.hex``
      - FP32 and BF16 sums (specials, subnormals, exact ties)
    * - ``pay_fp32.hex``, ``pay_bf16.hex``
-     - 32 payload rows in each format
+     - payload rows in each format
    * - ``zipf_trace.hex``, ``zipf_image.hex``, ``scan_trace.hex``,
        ``scan_image.hex``
-     - 3,000 Zipf requests (exponent 1.2, 4,096 FP32 rows, 15 percent
-       updates) and 1,600 requests scanning 768 BF16 rows with 16 hot rows
-       taking every update, each with its final image
+     - a Zipf trace (exponent 1.2, FP32) and a BF16 scan with hot updated
+       rows, each with its final image
    * - ``pool_mul.txt``, ``pool_narrow.txt``
-     - 1,241 FP32 products and 263 roundings to BF16 (specials, ties,
-       underflow, overflow, NaNs, random)
+     - FP32 products and roundings to BF16, special and random
    * - ``pool_fwd.txt``, ``pool_bwd.txt``
-     - 62 forward bags and 52 backward payloads over special values, ties,
-       cancellation and overflow
+     - forward bags and backward payloads over special values
    * - ``pool_sys_train.txt``, ``pool_sys_infer.txt``
-     - Zipf bag traces (exponent 1.1, three tables of tenant 2): 320 bags
-       (128 backward, 8,316 entries, 774 rows updated) and 240 forward bags
-       (5,649 entries)
+     - Zipf bag traces (exponent 1.1, three tables of tenant 2)
    * - ``ada/ada_rate.txt``, ``ada/ada_steps.txt``
-     - 2,624 factors and 68 stepped updates with every intermediate value,
-       over special values, ties below the normal range and overflow
+     - factors and stepped updates with every intermediate value
    * - ``ada/ada_seq.txt``
-     - three request sequences at 1,024 state words, with commands, settings
-       and bit errors between requests, every final word and the corrected
-       count
+     - request sequences with commands, settings and bit errors, every final
+       word and the corrected count
    * - ``ada/ada_zipf_rows.txt``
-     - 20,000 Zipf rows (exponent 1.2) over 4,096 rows in two tables, naming
-       2,602 rows, the two hottest taking 2,164 and 2,163 updates
+     - 20,000 Zipf rows (exponent 1.2) over two tables
    * - ``ada/ada_sys.txt``
      - the trace of ``tb_ada_sys`` with every expected value
 
@@ -438,9 +359,9 @@ all its seeds, which then run one after the other in one slot. Each run is
 given a cache folder in the build folder (``build/test/sim_cache``), which
 ``make test`` empties at its start and removes at its end. The simulator keeps
 no compile of a design that loads C code or starts from a random register
-state, so every top-level run compiles its own design. On the 79 runs that can
-share a compile, the CPU time fell from 145 and 163 s to 118 and 126 s in two
-trials. ``make mutants`` does not use the cache, because in a trial every
+state, so every top-level run compiles its own design. On the 79 runs that
+can share a compile, the CPU time fell from 145 and 163 s to 118 and 126 s in
+two trials. ``make mutants`` does not use the cache, because in a trial every
 fault was killed by its first seed.
 
 The wall and CPU time of each run are written to ``build/test/times.txt``,
@@ -448,27 +369,22 @@ and a run of some tests keeps the times of the others. The next run starts
 its longest runs first by their CPU time, and takes the time of a run missing
 there from ``dv/test_times.txt``, which ``dv/run_tests.py --record`` wrote
 from a whole ``make test``. CI starts from a fresh clone and uses that file.
-A run still going after 1,800 s of wall time (``--timeout``) is
-stopped and fails. That limit only catches a stuck process, and the
-testbench's cycle watchdog is what decides that a test hangs.
-
-A failing run fails ``make test`` unless its entry is in
-``dv/known_failures.txt``, which holds no entry at present.
+A run still going after 1,800 s of wall time (``--timeout``) is stopped and
+fails. That limit only catches a stuck process, and the testbench's cycle
+watchdog decides that a test hangs. A failing run fails ``make test`` unless
+its entry is in ``dv/known_failures.txt``, which holds no entry at present.
 
 Tests
 -----
 
-The table lists every entry of ``dv/tests.txt`` in its order with its seeds,
-one row for the entries that run one test module in one harness. Entries
-ending in ``_layout`` run at the layout size (four tenants, 32 sets and 16
-MSHRs for the cache) and those ending in ``_infer`` on the inference top.
-Every harness test compares every response with its reference model, and
-every cache test that writes ends with a flush and compares the memory image
-with the model. The checks column gives what is checked beyond these. A
-section named there is one of this guide where it is one of its own
-(Isolation bound, Stress test, Adagrad engine system test, Results), and
-otherwise a section of the interface specification of the block under test,
-whose rules the test checks.
+The table lists every entry of ``dv/tests.txt`` in its order with its seeds.
+Entries ending in ``_layout`` run at the layout size (four tenants, 32 sets
+and 16 MSHRs for the cache) and those ending in ``_infer`` on the inference
+top. Every harness test compares every response with its reference model,
+and every cache test that writes ends with a flush and compares the memory
+image with the model. The checks column gives what is checked beyond these.
+A section named there is one of this guide where it is one of its own, and
+otherwise a section of the interface specification of the block under test.
 
 .. list-table:: Tests of ``dv/tests.txt``
    :header-rows: 1
@@ -479,11 +395,10 @@ whose rules the test checks.
      - Checks
    * - ``ram_sp`` (1, 2)
      - single-port RAM wrapper
-     - read data only in the cycle after a read, as the macros give it
+     - read data only in the cycle after a read
    * - ``reg_slice`` (1, 2, 3)
      - register slice at random valid and ready rates
-     - order, no loss or duplication, stable stalled output, one transfer a
-       cycle
+     - order, no loss, stable stalled output, one transfer a cycle
    * - ``quota`` (1, 2, 3)
      - quota module
      - a take below the minimum, or below the cap with a spare entry
@@ -491,237 +406,167 @@ whose rules the test checks.
      - gradient accumulator
      - against ``gradacc_ref.c``
    * - ``csr`` (1, 2, 3), ``csr_layout`` (1, 2)
-     - register file, full and layout size
+     - register file
      - against the register header over DPI (``regs_dpi.c``)
    * - ``keyhash`` (1, 2, 3), ``keyhash_layout`` (1, 2)
-     - key hash unit, full and layout size
+     - key hash unit
      - the unit test's own checks
    * - ``axim`` (1, 2, 3)
-     - AXI manager, both builds, DRR at weights 4:2:1:1 with writes waiting
-       for tenants 0 and 3
+     - AXI manager, DRR at 4:2:1:1 with writes waiting
      - picks against the AR term of the isolation bound
    * - ``sketch`` (1, 2, 3, 4)
      - sketch unit
-     - reference counters of the four rows and the expected admissions
+     - reference counters and the expected admissions
    * - ``ingress`` (1, 2, 3)
-     - ingress, payload buffer also at eight tenants, five tenants sending
-       beat 0 while one tenant's two rows move back to back
-     - a model of its port rules, and both places of bank 0's queue filled
-       (required)
+     - ingress, payload buffer also at eight tenants
+     - port rules model, both places of bank 0's queue filled (required)
    * - ``egress`` (1, 2, 3, 5, 7)
      - egress
      - every response row against a model
    * - ``dataarr`` (1, 2, 3)
-     - data array with its bank scheduler and SECDED
+     - data array, bank scheduler and SECDED
      - the unit test's own checks
    * - ``secded`` (1, 2)
-     - every data word clean, every single flip, double flips
+     - every clean word, every single flip, double flips
      - correction and detection, columns distinct and of odd weight
    * - ``axi_mem_self`` (1, 2)
-     - the memory model under a simple manager, default and each read
-       behaviour
-     - every beat and the image in each phase against the manager's shadow
+     - memory model under a simple manager, each read behaviour
+     - every beat and the image against the manager's shadow
    * - ``ref_fp_self`` (1)
      - ``bzt_ref_fp.c``
-     - against ``fp_vectors.hex``, the pooling case files, and 116 Adagrad
-       cases worked from their bit patterns
+     - against the case files and hand-worked Adagrad cases
    * - ``tagpipe`` (1, 2, 3), ``tagpipe_infer`` (1, 2)
-     - tag pipeline, both builds
+     - tag pipeline
      - tagpipe rules bound
    * - ``mshr`` (1, 2, 3), ``mshr_infer`` (1, 2)
-     - MSHR unit, both builds, ready dropped at random, errors, R beats out
-       of order 3 to 40 cycles apart, poisoned forwards
+     - MSHR unit, errors, R out of order, poisoned forwards
      - mshr rules bound
    * - ``harness_rows`` (1, 2), ``harness_trace`` (1)
-     - ``tb_rows`` and ``tb_trace`` on the uncached stand-in
-       (``dv/tb/stub.f``)
+     - ``tb_rows`` and ``tb_trace`` on the stand-in (``dv/tb/stub.f``)
      - the harness itself
    * - ``maint`` (1, 2, 3)
      - maintenance unit, both builds
      - against a reference model
    * - ``wbuf`` (1, 2, 3), ``wbuf_full`` (1, 2)
-     - write-back buffer at proof and full size, with the poison store's
-       mark and lift
-     - a sent entry probed in every slot released within 12 cycles of its
-       last W beat
+     - write-back buffer at proof and full size, poison store
+     - a probed sent entry released within 12 cycles of its last W beat
    * - ``top_rows`` (1, 2), ``top_rows_layout`` (1)
-     - hits and misses of both formats, special payloads, merges into a
-       pending miss, 3,000 random requests of four tenants, a flush, more
-       traffic
+     - hits, misses, merges, special payloads, random traffic, a flush
      - the model
    * - ``top_review_rmw`` (1, 2)
-     - update then lookup of a resident row in consecutive slots, 60 percent
-       updates over six rows a table
+     - update then lookup of a resident row in consecutive slots
      - the model
    * - ``top_review_wbread`` (1, 2)
-     - a dirty row evicted by a one-way mask, looked up from the write-back
-       buffer, dropped, looked up again with its B held 300 to 400 cycles
+     - lookups of a dirty row from the write-back buffer, B held
      - no AR overlaps the write
    * - ``top_review_fillbuf`` (1, 2)
-     - 600 update misses, each followed by update, lookup and update of the
-       row, four tenants, interleaved R
+     - update misses, each followed by requests of its row
      - ``RREADY`` never low
    * - ``top_maint`` (1, 2), ``top_maint_layout`` (1)
-     - 60 to 70 percent updates, flush and invalidate of everything, a flush
-       under traffic
+     - flush and invalidate of everything, a flush under traffic
      - image after each command, rows read back after the invalidate
    * - ``top_decerr`` (1, 2)
-     - disabled table, another tenant's table, one row past the count, the
-       largest row index, tables enabled and disabled again
+     - every decode error case, tables enabled and disabled
      - ``DECERRS`` of the tenant
    * - ``top_reset`` (1, 2), ``top_reset_layout`` (1)
-     - three resets between clock edges in mid-traffic, a request presented
-       through reset
-     - section Reset, that request answered DECERR (descriptors reset)
+     - three resets in mid-traffic, a request presented through reset
+     - section Reset, that request answered DECERR
    * - ``top_trace`` (1, 2), ``top_trace_layout`` (1)
-     - Zipf trace on tenant 0, scan trace on tenant 1, disjoint masks,
-       random backpressure
+     - Zipf and scan traces on disjoint masks, backpressure
      - image equal to NumPy's bit for bit, untouched rows unchanged
    * - ``perf_hit`` (1)
-     - 16 lone lookups of resident rows, then 20,000 lookups of 64 rows
+     - lone lookups of resident rows, then a hit stream
      - ``hit_latency_cycles``, ``hit_port_utilisation`` (section Results)
    * - ``perf_miss`` (1)
-     - 6,000 lookups of distinct rows, every tenant, 150-cycle memory
+     - lookups of distinct rows, 150-cycle memory
      - ``miss_read_bandwidth``
    * - ``perf_shares`` (1)
-     - four tenants at 4:2:1:1 missing at a 150-cycle memory, 100,000 cycles
+     - four tenants at 4:2:1:1 missing, 150-cycle memory
      - ``share_tenant<t>`` within 5 percent
    * - ``infer_lookup`` (1, 2), ``infer_lookup_layout`` (1)
-     - miss, merge and hit on every tenant, decode errors, 4,000 random
-       lookups with a failing row and backpressure
+     - miss, merge, hit, decode errors, random lookups, a failing row
      - the model
    * - ``top_review_victim`` (1, 2)
-     - update and lookups of a reserved victim swept around its MSHR's
-       retirement (one-way mask, latency 100)
+     - requests of a reserved victim swept around its MSHR's retirement
      - the model
    * - ``top_fill_error`` (1, 2)
-     - SLVERR on every fill of ten rows, a failed fill with merged waiters,
-       an error on B in a table flush, then ``POISON_CLEAR``
-     - ``ERR_STATUS``, ``ERR_ROW``, ``MAINT_DONE`` after the clear
+     - SLVERR on fills, merged waiters, a failed B in a flush
+     - ``ERR_STATUS``, ``ERR_ROW``, ``MAINT_DONE`` after ``POISON_CLEAR``
    * - ``top_model_cases`` (1, 2)
-     - the protocol models' reachable cases: rejected update written back
-       and looked up with B held, with B failing, clear of a poisoned key
-       with a clean copy, flush-update-flush-evict, a lookup swept around
-       another's retirement
+     - the protocol models' reachable cases
      - one AR per fill
    * - ``perf_isolation`` (1)
-     - Zipf tenant (exponent 1.0, 262,144 rows, ways 7:0) alone for 131,072
-       lookups, then a scan on ways 15:8, aging every 8,192 lookups, windows
-       of 32,768 lookups
-     - ``isolation_hit_rate_change`` (change of ``HITS`` over the window's
-       lookups, merges counting as misses)
+     - Zipf tenant alone, then beside a scan on disjoint ways
+     - ``isolation_hit_rate_change``
    * - ``perf_update_shares`` (1)
-     - every way dirty, four tenants at 4:2:1:1 sending update misses,
-       150-cycle memory, 100,000 cycles
+     - update misses of four tenants at 4:2:1:1, every way dirty
      - ``update_share_tenant<t>`` within 5 percent
    * - ``perf_update_miss`` (1)
-     - every way dirty, 6,000 update misses of distinct rows, each row first
-       looked up with an empty mask so it beats a dirty victim
-     - ``update_miss_read_bandwidth``, ``update_miss_write_bandwidth``, one
-       read and one write a miss, ``MISSES``, ``WB_BYTES``
+     - update misses of distinct rows with dirty victims
+     - ``update_miss_read_bandwidth``, ``update_miss_write_bandwidth``,
+       one read and one write a miss, ``MISSES``, ``WB_BYTES``
    * - ``top_poison_window`` (1, 2)
-     - a key poisoned by a failed flush, ``POISON_CLEAR``, then a dirty row
-       evicted with SLVERR on B, with B after and before the clear's done,
-       each followed by a second clear
-     - the earlier key reads HBM's copy after the first clear, the late key
-       POISON until the second
+     - poisoned keys around a ``POISON_CLEAR``'s done
+     - HBM's copy after the first clear, POISON until the second
    * - ``perf_writeback`` (1)
-     - W held while a flush fills the write-back buffer with 16 rows of
-       eight tenants, then a flush of 4,096 dirty rows at a 150-cycle memory
-     - ``writeback_w_use_backlog``, ``writeback_w_use_flush``, no idle W
-       cycle in the 16 queued writes
+     - W held under 16 queued rows, then a flush of 4,096 dirty rows
+     - ``writeback_w_use_*``, no idle W cycle in the 16 queued writes
    * - ``iso_admission`` (1, 2), ``iso_admission_layout`` (1)
-     - one-way mask, each request alone: frequent row, one-touch row, four
-       updates then a lookup, a tie, an aging window of 10 over two windows
-       (a 3-against-3 miss halved to 1 against 1, then 2 against 1), a
-       one-word region beside 120 lookups, 16 hot rows with and without a
-       one-touch scan
-     - each step's ``HITS``, ``MISSES``, ``ADMITS``, ``REJECTS`` against the
-       predictor and by hand, 96 hits a hot phase, the scan only in
-       ``MISSES`` and ``REJECTS``, ``scan_hot_hit_rate_alone`` and
-       ``_with_scan``
+     - one-way mask, admission and aging cases, a one-touch scan
+     - counters against the predictor, the scan only in ``MISSES`` and
+       ``REJECTS``, ``scan_hot_hit_rate_*``
    * - ``iso_quota`` (1, 2), ``iso_quota_layout`` (1)
-     - a flood (minimum 4, cap 24, empty mask) at a 400-cycle memory beside
-       a quiet tenant (minimum 8) missing every 300 cycles, then the cap at
-       the pool, no flood credits (response cap 16), AW held off
+     - a flood at its cap, at the pool, without credits, AW held off
      - section Isolation bound
    * - ``iso_stall`` (1, 2), ``iso_stall_layout`` (1)
-     - 2,000 hits and 16 misses of one tenant, then two tenants' streams,
-       alone and beside a tenant stalled without credits or on a held
-       payload, a flush of each in each stall
-     - section Isolation bound, the running tenant's flush first
+     - hit streams beside a tenant stalled on credits or a payload
+     - section Isolation bound
    * - ``iso_wbfull`` (1, 2), ``iso_wbfull_layout`` (1)
-     - AW held off, 24 update misses of a filler fill the buffer, another
-       tenant's lookup of a victim row sent twice, AW released, two lookups
-     - section Isolation bound, misses not placed, fill not waiting, row
-       placed and hitting after the drain
+     - a filler fills the write-back buffer, another tenant misses
+     - section Isolation bound
    * - ``iso_counters`` (1, 2), ``iso_counters_layout`` (1)
-     - a payload 500 cycles after its update, two hit streams, 3,000 random
-       requests with counters cleared once and ``HITS`` read 30 times
-     - ``STALLS`` by the request-to-payload cycles (less one to plus four),
-       section Counters
+     - a late payload, hit streams, random requests
+     - ``STALLS`` within -1 to +4 of the wait, section Counters
    * - ``iso_reprogram`` (1, 2), ``iso_reprogram_layout`` (1)
-     - weights 4:2:1:1 then 1:1:4:2 under misses, then a mask shrunk to
-       ways 7:0 under traffic while a second tenant takes 15:8
-     - ``reprogram_<first|second>_share_tenant<t>`` within 5 percent, the
-       second tenant's rows in the removed ways still hit
+     - weights and way masks rewritten under traffic
+     - ``reprogram_*_share_tenant<t>`` within 5 percent, no row lost
    * - ``top_data_errors`` (1, 2), ``top_data_errors_layout`` (1),
        ``infer_data_errors`` (1, 2)
-     - one and two bits flipped through the backdoor under hits, updates,
-       chains, write-backs, flushes and a swept eviction, then a tenant's
-       writes failing until its poison share is full (lookup cases only on
-       the inference top)
-     - section Errors: counters, log, ``irq_o``, no write of an
-       uncorrectable row, POISON until ``POISON_CLEAR``
+     - one and two bit flips in every path, a full poison share
+     - section Errors
    * - ``top_corner_wb_update`` (1, 2), ``top_corner_wb_update_layout`` (1)
-     - update of a row swept in 8-cycle steps across its write-back (B 250
-       to 350 cycles), then lookups, then random latencies
+     - update swept in 8-cycle steps across its row's write-back
      - the row written back
    * - ``top_corner_way_mask`` (1, 2), ``top_corner_way_mask_layout`` (1)
-     - 16 dirty rows in one set, the mask shrunk to ways 3:0, new misses, a
-       flush, a second tenant on ways 15:4
-     - ways through the backdoor, ``HITS`` and ``MISSES`` of rows in removed
-       ways
+     - a mask shrunk with dirty rows in the removed ways
+     - ways through the backdoor, ``HITS`` and ``MISSES``
    * - ``top_corner_fill_merge`` (1, 2), ``top_corner_fill_merge_layout`` (1)
-     - SLVERR or DECERR on fills of ten merged groups, with a dirty victim,
-       and a lookup swept in 4-cycle steps across a failed fill
-     - error log once a fill, ``MISSES``, the row neither placed nor
-       written, the victim kept
+     - fill errors on merged groups, a lookup swept across one
+     - one log entry a fill, the row neither placed nor written, the victim
+       kept
    * - ``top_corner_flush_updates`` (1, 2),
        ``top_corner_flush_updates_layout`` (1)
-     - updates and lookups to 24 rows with two allowed ways, eight flushes
-       and invalidates under the stream
-     - at each completion every row in memory holds its value after the
-       updates accepted before the command, or a later one
+     - flushes and invalidates under an update stream
+     - every row in memory holds the updates accepted before the command
    * - ``sketch_sweep`` (1)
-     - a counter looked up again 4 to 24 cycles plus two a word after its
-       window ends, for every word of regions of 1, 4 and 16 words
-     - each counter its halved value plus the increment, some sweep writes
-       dropped (required)
+     - a counter looked up just after its window ends
+     - halved value plus the increment, some sweep writes dropped (required)
    * - ``top_review_impl`` (1, 2), ``top_review_impl_layout`` (1)
-     - 400 dirty evictions through one way, lookups around a failing B,
-       AWREADY low 100 cycles with W ahead, a flush of all while a stalled
-       tenant's flush waits
-     - POISON around the failing B, ``PSLVERR`` and
-       ``MAINT_STATUS.refused``
+     - implementation review cases
+     - POISON around a failing B, ``PSLVERR`` and ``MAINT_STATUS.refused``
    * - ``perf_mixed_miss`` (1, 2)
-     - as the update-miss bandwidth test, lookups and updates taking turns
+     - lookups and updates taking turns, dirty victims
      - ``mixed_miss_read_bandwidth``, ``mixed_miss_write_bandwidth``
    * - ``perf_merge_miss`` (1)
-     - eight requests to each of 384 rows, one tenant, 150-cycle memory
-     - ``merge_cycles_per_waiter``,
-       ``merge_last_r_to_last_response_cycles``, ``merge_response_rate`` (at
-       most 0.25), one read a row
+     - eight requests to each row, 150-cycle memory
+     - ``merge_*`` figures, ``merge_response_rate`` at most 0.25
    * - ``top_stress`` (1, 3, 4), ``top_stress_order`` (2),
        ``top_stress_layout`` (1, 3), ``top_stress_infer`` (1, 2),
        ``top_stress_error_count`` (14),
        ``top_stress_layout_error_count`` (2),
        ``top_stress_caps`` (1, 2), ``top_stress_caps_layout`` (1)
-     - every feature at once, ``_caps`` with ``+caps_above_pool``. The
-       ``_order`` and ``_error_count`` seeds once found faults, now fixed (a
-       response ahead of an earlier request of its row, also caught by
-       ``NoBeatBehindClosedKey``, and an extra event from a fill cancelled
-       by a failed write)
+     - every feature at once, ``+caps_above_pool`` for the caps entries.
+       The order and error-count seeds once found faults, now fixed
      - section Stress test
    * - ``axi_r_stress_pause``, ``axi_r_stress_step``,
        ``axi_r_stress_defer``, ``axi_r_stress_layout_pause``,
@@ -744,66 +589,50 @@ whose rules the test checks.
        ``axi_r_iso_reprogram_layout_defer`` (1 each),
        ``axi_r_perf_shares_pause``, ``axi_r_perf_shares_step``,
        ``axi_r_perf_shares_defer`` (1 each)
-     - ``tb_stress`` at 20 percent and the isolation tests and ``tb_shares``
-       at 30 percent of each read behaviour. With deferral the quiet misses
-       of ``tb_iso_quota`` and ``tb_iso_stall`` are spaced by the largest
-       deferral to keep the quiet tenant within its minimums
-     - each bound against the test's own figures under the same memory.
-       ``tb_iso_reprogram`` at layout size reports shares without a limit,
-       because its 16 MSHRs, not the port, limit the reads
+     - stress at 20 percent, isolation and share tests at 30 percent of
+       each read behaviour
+     - each bound against the test's own figures. Layout-size
+       ``tb_iso_reprogram`` reports shares without a limit (16 MSHRs limit
+       its reads)
    * - ``iso_hit_miss`` (1, 2), ``iso_hit_miss_layout`` (1, 2)
-     - one tenant, each step drained (table below), a dirty row evicted with
-       AW held off 2,000 cycles, and at an MSHR cap of 1 a failed write with
-       an update and a lookup waiting
-     - the counts below, POISON and one ``WRITE`` event, the MSHR freed
-       within 5,000 cycles, and ``hit_miss_buffer_lookup_held_to_b``
-       reporting whether the evicted row's lookup waited for its B
+     - one tenant, each step drained (table below), a failed write at MSHR
+       cap 1
+     - the counts below, POISON, one ``WRITE`` event, the MSHR freed within
+       5,000 cycles
    * - ``mshr_replay`` (1)
-     - replay with a fill buffer answering every read: tenant 1's burst
-       paused 64 cycles among four fills of tenant 0, egress refusing beats,
-       an R error after two taken beats, two tenants' waiters with fills 0
-       to 12 cycles apart
-     - each lookup within 8 cycles of its last R beat with no buffer read,
-       exactly the beats it missed, both waiters POISON, a merged lookup at
-       most 12 cycles later than alone
+     - replay with a fill buffer answering every read
+     - each lookup within 8 cycles of its last R beat with exactly the beats
+       it missed, POISON waiters, a merged lookup at most 12 cycles later
    * - ``top_review_wbfwd_error`` (1, 2),
        ``top_review_wbfwd_error_layout`` (1)
-     - update and lookup copied from a write-back entry held by W
-       backpressure, W released 8 to 56 cycles later, SLVERR on B 1 or 21
-       cycles after the last W, MSHR cap 1
-     - copied requests answered with the row, ``WRITE`` logged, POISON until
-       a clear, every round reaching the case
-       (``wbfwd_error_copied_rounds``)
+     - requests copied from a write-back entry whose B fails
+     - copies answered with the row, ``WRITE`` logged, POISON until a clear,
+       every round reaching the case
    * - ``top_credit_errors`` (1, 2), ``top_credit_errors_layout`` (1)
-     - one tenant: a ninth payload, a lookup behind 16 waiting updates, a
-       request and payload in one cycle while full, tenant 4 at layout
-       size, 300 response credits to an idle tenant
-     - section Request and credits and Error log, exactly 255 responses
-       started
+     - requests and payloads beyond the credits, 300 response credits
+     - sections Request and credits and Error log, 255 responses started
    * - ``top_reset_writes`` (1, 2), ``top_reset_writes_layout`` (1)
-     - flush of everything and misses behind it (B 300 to 400), reset twice
-       with four writes, a read and a response outstanding
+     - resets with writes, a read and a response outstanding
      - section Reset, the first request answered DECERR
    * - ``top_quota_caps`` (1, 2), ``top_quota_caps_layout`` (1)
-     - MSHR cap 2 beside another tenant, then write-back cap 1 with a
-       one-way mask (reads 200 to 300, B 300 to 400)
+     - MSHR cap 2, then write-back cap 1
      - at most 2 reads of its table outstanding, and 2 reached
    * - ``pool_csr`` (1, 2, 3), ``pool_csr_infer`` (1, 2)
-     - pooling register file, the inference build at layout size
+     - pooling register file
      - against the register header over DPI
    * - ``pool_cmd`` (1, 2, 3), ``pool_cmd_infer`` (1, 2)
-     - intake, framing and in training the gradient buffer
-     - entry packing of the header over DPI, gradient rules bound
+     - intake, framing and the gradient buffer
+     - entry packing over DPI, gradient rules bound
    * - ``pool_issue`` (1, 2, 3), ``pool_issue_layout`` (1, 2),
        ``pool_issue_infer`` (1, 2)
-     - issue at full and layout size and in the inference build
+     - issue unit
      - the unit test's own checks
    * - ``pool_scale`` (1, 2, 3)
      - backward payload scaling
      - both C paths
    * - ``pool_lanes`` (1, 2, 3)
      - multiply and narrowing lanes
-     - both C paths and cases worked by hand
+     - both C paths and hand-worked cases
    * - ``pool_out`` (1, 2, 3)
      - output unit
      - a model, with the bag counters
@@ -811,17 +640,15 @@ whose rules the test checks.
      - ring, accumulate and output together
      - ring rules bound
    * - ``pool_mac`` (1, 2, 3)
-     - accumulate loop over bags of several value profiles
+     - accumulate loop over several value profiles
      - the unit test's own checks
    * - ``pool_rob`` (1, 2, 3), ``pool_rob_layout`` (1, 2),
        ``pool_rob_ring4`` (1, 2), ``pool_rob_tenant_cut`` (1, 2),
        ``pool_rob_tenant_cut_layout`` (1)
-     - reorder ring at full and layout size and four slots
-       (``POOL_ROB_SLOTS``), ``+tenant_cut`` changing tenant with a response
-       under way
+     - reorder ring, also at four slots and with ``+tenant_cut``
      - ring rules bound
    * - ``pool_review_p1`` (1, 2), ``pool_review_p1_layout`` (1)
-     - gradient rows before, between and after their bags' entries
+     - gradient rows around their bags' entries
      - Design review, section Pooling engine, P1
    * - ``pool_review_p2`` (1, 2), ``pool_review_p2_layout`` (1),
        ``pool_review_p2_infer`` (1, 2)
@@ -833,182 +660,126 @@ whose rules the test checks.
      - P3, refused and logged under traffic
    * - ``pool_review_p4`` (1, 2), ``pool_review_p4_layout`` (1),
        ``pool_review_p4_infer`` (1)
-     - engine and row server reset together in mid-traffic
+     - engine and row server reset together
      - P4
    * - ``pool_review_p5`` (1, 2)
-     - every pair of 22 special operands and 20,000 random pairs through the
-       multiply lane, specials through rounding, scale and mac
+     - special and random operands through every arithmetic unit
      - P5, against a reference with canonical NaNs
    * - ``pool_review_p5_engine`` (1, 2),
        ``pool_review_p5_engine_layout`` (1),
        ``pool_review_p5_engine_infer`` (1)
-     - 300 bags of both directions and formats carrying those values
+     - those values in bags of both directions and formats
      - P5 through the whole engine
    * - ``pool_ref_self`` (1)
      - both C files
-     - every path against the case files, host arithmetic against the exact
-       paths
+     - every path against the case files
    * - ``pool_rows`` (1, 2), ``pool_rows_layout`` (1), ``pool_rows_infer``
        (1, 2)
-     - registers, refused accesses, directed bags of both directions, empty
-       bags, refused entries
-     - registers after reset, refused accesses, the model
+     - registers, refused accesses, directed bags
+     - registers after reset, the model
    * - ``pool_stress`` (1, 2, 3), ``pool_stress_layout`` (1),
        ``pool_stress_infer`` (1, 2)
-     - random bags under backpressure and row errors, format and tenant
-       writes
+     - random bags, backpressure, row errors, format and tenant writes
      - the model
    * - ``pool_reset`` (1, 2), ``pool_reset_infer`` (1)
-     - engine and row server reset in mid-traffic over eight tables, four
-       BF16
+     - resets in mid-traffic
      - section Reset
    * - ``pool_first_cycle`` (1, 2), ``pool_first_cycle_layout`` (1),
        ``pool_first_cycle_infer`` (1, 2),
        ``pool_first_cycle_own_credit`` (1, 2),
        ``pool_first_cycle_own_credit_infer`` (1)
-     - 13 rounds (12 on the inference top) of a reset in mid-traffic, then
-       in the first cycle after it an APB access, an entry, a gradient beat,
-       a response beat and other tenants' credits, alone and together.
-       ``+own_credit`` also pulses the engine's own credit bits in three
-       rounds
-     - section Reset, table Access in the first cycle after reset,
-       ``ERR_COUNT`` and the log. With ``+own_credit``, ``ERR_STATUS`` code
-       10 (``CREDIT_SURPLUS``), ``ERR_COUNT`` one up a round,
-       ``IRQ_STATUS[0]`` set and the ``STATUS`` counts at their start values
+     - every port's access in the first cycle after reset, ``+own_credit``
+       pulsing the engine's own credit bits
+     - section Reset, and ``CREDIT_SURPLUS`` for the own credits
    * - ``pool_tenant_cut`` (1, 2), ``pool_tenant_cut_layout`` (1),
        ``pool_tenant_cut_infer`` (1, 2)
-     - 15 tenant changes of an idle engine with responses cut, ended or
-       begun around the write, and old-tenant credits after it
-     - one ``RSP_TAG`` a response of the engine's tenant, none for other
-       tenants' beats, the engine idle with every credit
+     - tenant changes of an idle engine with responses cut
+     - one ``RSP_TAG`` a cut response of its tenant, none for others, the
+       engine idle with every credit
    * - ``pool_grad_between`` (1, 2), ``pool_grad_between_layout`` (1)
-     - 24 backward bags of 9 to 200 entries among 26, rows 3 to 2,000 cycles
-       after the first entry, backpressure, 20 to 400 cycle row server
+     - gradient rows arriving during their bags
      - entries of every backward bag taken both before and after its row
    * - ``pool_perf_fwd`` (1), ``pool_perf_fwd_slow`` (1)
-     - 20,000 rows of forward bags of 1 to 64 entries, both formats, at a 20
-       and (``+latency=400``) 400-cycle row server
+     - forward bags at a 20 and a 400-cycle row server
      - response-port use
    * - ``pool_perf_bwd`` (1)
-     - 20,000 updates in bags of 1 to 64 with their rows
+     - backward bags with their rows
      - payload-port use
    * - ``pool_latency`` (1)
-     - one bag at a time, its last request answered last
+     - one bag at a time
      - last response to first output beat
    * - ``pool_perf_bags`` (1)
-     - 1,900 one-entry bags each way
+     - one-entry bags each way
      - bags per cycle on the output
    * - ``pool_sys_train`` (1, 2), ``pool_sys_train_small_ring`` (1, 2),
        ``pool_sys_train_full`` (1)
-     - ``pool_sys_train.txt`` through the training engine and cache, a
-       table flush at a third and an invalidate at two thirds. Layout-size
-       cache with a ring of 128 slots or 32 (``BZT_POOL_SYS_SMALL_RING``),
-       and full size
+     - training trace through engine and cache, with a flush and an
+       invalidate
      - every pooled row, payload and the image against NumPy
    * - ``pool_sys_infer`` (1, 2), ``pool_sys_infer_small_ring`` (1, 2),
        ``pool_sys_infer_full`` (1)
-     - ``pool_sys_infer.txt`` through the inference engine and cache, the
-       same three builds
+     - inference trace through engine and cache
      - every pooled row against NumPy
    * - ``ada_ref_self`` (1)
-     - the Adagrad model on every case file, five faults, responses out of
-       order, a stray, a POISON to a stepped update
+     - the Adagrad model on every case file, planted faults
      - every value bit for bit, the faults flagged, the rest passed
    * - ``ada_rate`` (1, 2, 3)
-     - every triple of 20 specials of m, lr and eps, ties below the normal
-       range, 4,000 exact and 8,000 near-tie cases, 200,000 random, a reset
-       in flight, lr = sqrt(m) x 2\ :sup:`j` so a root one unit off shows
+     - special, near-tie and random rate inputs, a reset in flight
      - k bit for bit exactly ``RateLatency`` (33) cycles after its input
    * - ``ada_state`` (1, 2, 3), ``ada_state_macros`` (1, 2),
        ``ada_state_full`` (1)
-     - 1,024 words in flops, 4,096 on two ``fakeram7_2048x39``, 262,144 in
-       flops: spacings 4 to 16 but 7, fenced commands, ``READ`` under
-       traffic, 6,000 updates with bit flips, six resets
-     - state rules bound, ``READ`` between the last state written and the
-       last started, command end within ``FenceDrainCycles`` + n (seven for
-       ``READ``)
+     - state store in flops and macros, commands, bit flips, resets
+     - state rules bound, ``READ`` value in range, command end within
+       ``FenceDrainCycles`` + n
    * - ``ada_intake`` (1, 2, 3)
-     - twelve rounds of 20,000 cycles with other tenants, excess requests,
-       setting changes, fences, held pops, two resets a round
+     - other tenants, excess requests, fences, resets
      - a cycle model, every credit home after each round, a lone lookup's
-       credit three cycles after it, 18 listed cases reached
+       credit 3 cycles after it, 18 listed cases reached
    * - ``ada_lanes`` (1, 2, 3)
-     - ``bzt_ada_norm`` and ``bzt_ada_scale``: ``ada_steps.txt``, specials
-       in every position, full rate, 2,500 random rows, a reset
+     - ``bzt_ada_norm`` and ``bzt_ada_scale`` on case files and specials
      - G bit for bit 32 cycles after beat 0, each beat against -(k x g), a
        beat every cycle at full rate
    * - ``ada_csr`` (1, 2, 3), ``ada_csr_layout`` (1, 2)
-     - every field, state commands, counters, the log, 20,000 random
-       accesses with 20 resets
-     - a cycle model and the header over DPI, section Register map,
-       ``ECC_CORRECTED`` cleared by a full write without ``PSLVERR``, listed
+     - every field, commands, counters, log, random accesses, resets
+     - a cycle model and the header over DPI, section Register map, listed
        cases reached
    * - ``ada_issue`` (1, 2, 3)
-     - ``bzt_ada_issue`` and ``bzt_ada_rsp`` with an out-of-order row server
-       in phases of about 6,000 cycles. Every seed reaches strays dropped
-       (four-beat ones among them), 12 to 30 strays dropped while a request
-       is forwarded, 14 to 19 responses settling the forward of their own
-       cycle, credit surpluses, and switches to a tenant holding credits
-       and back
-     - order, exact credit counts saturating at 255, ``RSP_STRAY``,
-       ``CREDIT_SURPLUS`` and row error logging, a payload beat in 95
+     - issue and response units with an out-of-order row server, strays
+     - order, exact credit counts, error logging, a payload beat in 95
        percent of full-rate cycles, a lone lookup two cycles after its
        flight entry, 25 listed cases reached
    * - ``ada_rsp_stray`` (1)
-     - tag 3 leaving the input slice as ``fwd_i`` forwards tag 9, then tag 9
-       with nothing owed
-     - no ``RSP_STRAY``, then one with tag 9, ``drained_o`` and
+     - a stray tag leaving the input slice as its tag is forwarded
+     - no ``RSP_STRAY``, then one with nothing owed, ``drained_o`` and
        ``rsp_idle_o`` high
    * - ``ada_smoke`` (1, 2), ``ada_smoke_full`` (1)
-     - layout and full size, in-order row server at 20 cycles: registers,
-       ``INIT`` of both formats, ``WRITE``, ``READ``, 400 mixed requests with
-       commands under traffic
-     - ``STATUS``, counters, log and the most updated word against the model
+     - registers, commands and mixed requests, in-order row server
+     - ``STATUS``, counters, log and the most updated word
    * - ``ada_rows`` (1, 2), ``ada_rows_layout`` (1)
-     - stepped updates of one row at spacings 0 to 24, shared words, special
-       gradients, an uncorrectable word, row errors, commands, excess and
-       foreign traffic, strays of the engine's and another tenant,
-       ``TENANT`` writes, 300 response credits
-     - every error code logged first after a clear, no stray reaching the
-       host and ``RSP_STRAY`` logged, 255 credits held
+     - directed updates, errors, strays, ``TENANT`` writes, credits
+     - every error code logged, no stray reaching the host, 255 credits
+       held
    * - ``ada_stress`` (1, 2, 3), ``ada_stress_layout`` (1, 2)
-     - eight rounds of 1,500 requests over twelve tables, row server 20 to
-       400 cycles, up to 3 percent each of POISON and DECERR, commands, bit
-       errors, ``TENANT`` and ``CTRL.enable`` writes
+     - random requests, errors, commands, bit flips, setting writes
      - every stepped word read back at the end
    * - ``ada_fence`` (1, 2), ``ada_fence_layout`` (1)
-     - ``INIT`` of 2,048 words (512 at layout size) and ``WRITE`` with
-       requests around the access cycle, ``READ`` under a back-to-back word
+     - ``INIT`` and ``WRITE`` with requests around the access cycle
      - section Fences, an update admitted just before the access cycle and
        one held
    * - ``ada_reset`` (1, 2), ``ada_reset_layout`` (1)
-     - seven resets in mid-traffic (in an ``INIT``, with state written, in a
-       run of one row) and a final reset while idle. After each, and after
-       the power-up reset, an update of a stepped or raw table drawn at
-       random with its first payload beat in the first cycle after reset
-     - section Reset, each first-cycle update served and checked against the
-       model
+     - resets in mid-traffic, an update in the first cycle after each
+     - section Reset, each first-cycle update served
    * - ``ada_rsp_credits`` (1, 2), ``ada_rsp_credits_layout`` (1)
-     - response credits granted for every tenant before ``TENANT`` is
-       written, a switch to tenant 7 (3 at layout size) and exactly its
-       credit count of requests. Then switches to tenant 1 and back with
-       credits held, grants for tenants not served, one tenant granted past
-       255
-     - every request completing with no further grant, the count saturated,
-       tenant 0's two credits kept to the end, ``STATUS`` credits after each
-       switch
+     - response credits before and across ``TENANT`` switches
+     - requests complete without a further grant, the count saturated, the
+       ``STATUS`` credits after each switch
    * - ``ada_credit_surplus`` (1), ``ada_credit_surplus_layout`` (1)
-     - request and payload credit pulses at the engine's tenant in the first
-       cycle after reset, then while idle: request only, payload only, both,
-       other tenants' bits, and the old and new tenant's bits after a
-       ``TENANT`` write
-     - one ``CREDIT_SURPLUS`` a cycle with a pulse at the engine's tenant,
-       counts at their start values, traffic after each step completing
+     - credit pulses at the engine's tenant while idle
+     - one ``CREDIT_SURPLUS`` a cycle with such a pulse, counts unchanged,
+       traffic after each step completing
    * - ``ada_perf_update``, ``ada_perf_hot``, ``ada_latency_lookup``,
        ``ada_latency_update`` (1 each)
-     - ``tb_ada_perf`` with ``+measure=``: 20,000 updates over
-       ``ada_zipf_rows.txt``, 20,000 of one row, 64 lone lookups and
-       updates, 20-cycle row server
+     - ``tb_ada_perf`` with ``+measure=``, 20-cycle row server
      - section Results
    * - ``ada_sys`` (1, 2), ``ada_sys_full`` (1)
      - pooling engine, Adagrad engine and cache in a chain
@@ -1059,25 +830,24 @@ whose rules the test checks.
      - 1
      - 1
 
-``DECERRS`` rises by 8 over the 8 DECERRs, and ``WB_BYTES`` by 256 for the
-evicted row and by 2,304 for the flush of 9 rows.
+In ``iso_hit_miss`` ``DECERRS`` rises by 8 over the 8 DECERRs, and
+``WB_BYTES`` by 256 for the evicted row and by 2,304 for the flush of 9 rows.
 
 Apart from ``ada_credit_surplus`` and ``ada_issue``, the Adagrad tests return
 no row credit that was never spent. They clear counters and the log only at
 quiet points, because the specification does not give the cycle in which a
 port event reaches a counter. ``STALLS`` of the Adagrad engine is not
-checked, because its model keeps no time. Faults of the Adagrad unit tests' kind were
-also planted by hand in copies of intake (9), lanes (10), issue (12) and csr
-(6), and each was reported on seed 1.
+checked, because its model keeps no time. Faults of the Adagrad unit tests'
+kind were also planted by hand in copies of intake (9), lanes (10), issue
+(12) and csr (6), and each was reported on seed 1.
 
 Isolation bound
 ~~~~~~~~~~~~~~~
 
-The latency limits come from the Interface specification (section Isolation
-between tenants). With N other tenants sending requests while a quiet tenant
-is measured, their weights adding up to W and at most M MSHRs held among
-them, the delay they add to each request of the quiet tenant is at most B,
-the sum of these terms:
+The latency limits come from the Interface specification, section Isolation
+between tenants. With N other tenants sending requests, their weights adding
+up to W and at most M MSHRs held among them, the delay they add to each
+request of the quiet tenant is at most B, the sum of these terms:
 
 .. list-table:: Terms of the isolation bound
    :header-rows: 1
@@ -1094,20 +864,18 @@ the sum of these terms:
      - 4 N + 3
 
 A maintenance walk would add 4 (W + N) cycles, and no test runs one while it
-measures. A tenant that has sent nothing is not counted.
-``interference_bound`` in ``dv/tb/bzt_iso_common.svh`` computes B and prints
-its terms. A latency passes when it is at most the largest latency of the
-same kind (hit or miss) of the same tenant measured alone in the same test,
-plus B, a miss being measured less its memory time. While they measure, the
-tests keep to the specification's conditions: the quiet tenant grants
-response credits, keeps ``rsp_tready_i`` high and stays within its MSHR and
-response-row minimums (every check fails when the ports show it past
-either), and no other tenant has an operation in a data array bank (the
-flood has an empty way mask, the stalled tenant has stopped issuing, the
-filler has no request left). Traffic in which another tenant hits is
-measured with no bound. The quiet tenant of ``tb_iso_wbfull`` has a
-write-back minimum of 0, so its miss is not allocated instead of waiting
-(section Tenant registers) and the bound applies to it.
+measures. ``interference_bound`` in ``dv/tb/bzt_iso_common.svh`` computes B
+and prints its terms. A latency passes when it is at most the largest
+latency of the same kind (hit or miss) of the same tenant measured alone in
+the same test, plus B, a miss being measured less its memory time. While
+they measure, the tests keep to the specification's conditions, and every
+check fails when the ports show the quiet tenant past its MSHR or
+response-row minimum. Traffic in which another tenant hits is measured with
+no bound. With deferred bursts the quiet misses of ``tb_iso_quota`` and
+``tb_iso_stall`` are spaced by the largest deferral to keep the quiet tenant
+within its minimums. The quiet tenant of ``tb_iso_wbfull`` has a write-back
+minimum of 0, so its miss is not allocated instead of waiting and the bound
+applies to it.
 
 .. list-table:: Limits of the isolation tests (layout size in parentheses)
    :header-rows: 1
@@ -1115,22 +883,18 @@ write-back minimum of 0, so its miss is not allocated instead of waiting
    * - Test
      - Limits
    * - ``tb_iso_quota``
-     - W = 1, N = 1. B is 119 (47) against the flood at its cap (M = 24
-       (6)), 151 (63) at the pool (M = 32 (10)) and 119 (47) without credits.
-       The quiet tenant holds at most 8 (2) reads and 4 (2) response rows.
-       The flood's reads reach exactly 24 (6) at its cap and 32 (10) at the
-       pool, and its response rows exactly 16 (4) without credits. With AW
-       held off the flood makes 24 to 30 (6 to 12) reads (MSHR cap plus
-       write-back cap plus four entries that can drain W ahead of AW), and
-       the quiet tenant's two lookups of its changed rows count two misses
-       and no hit. ``RREADY`` never low
+     - W = 1, N = 1. B is 119 (47) at the flood's cap (M = 24 (6)), 151 (63)
+       at the pool (M = 32 (10)) and 119 (47) without credits. The quiet
+       tenant holds at most 8 (2) reads and 4 (2) response rows. The flood
+       reaches exactly its cap of reads, the pool, and 16 (4) response rows
+       without credits. With AW held off it makes 24 to 30 (6 to 12) reads,
+       and the quiet tenant's two lookups of its changed rows count two
+       misses. ``RREADY`` never low
    * - ``tb_iso_stall``
-     - W = 1, N = 1. Without credits M is the stalled tenant's response cap
-       of 16 (4), so B is 87 (39). With the payload held M = 0 and B is 15.
-       The 2,000-hit stream takes at most its cycles alone plus B. The first
-       tenant holds at most 4 (2) reads and 16 (4) response rows, the stalled
-       tenant exactly 16 (4) rows and 9 requests outstanding while its
-       payload is held. ``RREADY`` never low
+     - W = 1, N = 1. Without credits M = 16 (4) and B is 87 (39). With the
+       payload held M = 0 and B is 15. The first tenant holds at most 4 (2)
+       reads and 16 (4) response rows, the stalled tenant exactly 16 (4) rows
+       and 9 requests while its payload is held. ``RREADY`` never low
    * - ``tb_iso_wbfull``
      - W = 1, N = 1, M = 24 (16), so B is 119 (87). Each miss with the buffer
        full adds one to ``MISSES`` and ``ADMITS`` only, and no AW handshake
@@ -1144,41 +908,29 @@ Stress test
 ``tb_stress`` sends at least 50,000 accepted requests a seed from every
 tenant in two reset epochs, each drawing a new configuration:
 
-* tables: two or three a tenant, FP32 or BF16, of 1,500 to 12,000 rows, so
-  most requests miss and evict. One starts 1 MiB below the top of the address
-  space in the second epoch (and the first on about half the seeds), so its
-  rows past 4,095 wrap to address 0. A tenant sends 10 to 40 percent of its
-  requests to 16 hot rows a table and 10 to 60 percent updates (training
-  only), and about 1.5 percent are answered DECERR;
-* tenants: 0 and 1 on one and two ways, the others on random masks, weights
-  0 to 15, minimums summing to at most the pool with caps of 1 to the pool
-  (with ``+caps_above_pool`` one cap in eight from the pool plus one to 255),
-  a write-back minimum of at least 1 on the training top, random sketch
-  regions, and aging windows of 8 to 1,500 lookups (off for about one tenant
-  in eight);
+* tables: two or three a tenant, FP32 or BF16, large enough that most
+  requests miss, one wrapping at the top of the address space, hot rows,
+  updates on the training top and about 1.5 percent DECERR;
+* tenants: random masks, weights, minimums and caps (with
+  ``+caps_above_pool`` some caps above the pool), sketch regions and aging
+  windows;
 * memory: 80 to 400 cycles, interleaved R, B out of order, random readies,
-  SLVERR or DECERR on every fill of three ranges of 4 to 8 rows and three hot
-  rows, and on every write of one or two hot rows of about half the tenants.
-  In the second epoch one tenant gets two failing rows more than its share,
-  so its tables can be poisoned whole;
-* hosts: rates redrawn every 3,000 to 15,000 cycles, payloads held up to 300
-  cycles or sent early, and one tenant granting no response credit for
-  5,000 to 40,000 cycles at a time.
+  SLVERR or DECERR on fills and writes of chosen rows, and in the second
+  epoch one tenant with more failing rows than its poison share;
+* hosts: rates redrawn at random, payloads held or sent early, and one
+  tenant granting no response credit for long stretches.
 
-Under traffic two workers write flushes and invalidates of a table, a tenant
-or everything and ``POISON_CLEAR`` at random times, and a third rewrites way
-masks and weights. A refusal fails the test unless another command was busy
-or the same place finished a poison clear less than 5,000 cycles before.
-Each epoch ends with a drain, a flush of everything and the counter check.
-The second starts with reset asserted between clock edges under traffic and
-maintenance, after which the model and configuration start over. The checks
-are:
+Under traffic workers write flushes, invalidates and ``POISON_CLEAR`` at
+random times and rewrite way masks and weights. A refusal fails the test
+unless another command was busy or the same place finished a poison clear
+less than 5,000 cycles before. Each epoch ends with a drain, a flush of
+everything and the counter check, and the second starts with reset asserted
+under traffic and maintenance. The checks are:
 
 * every response. A row whose writes fail holds the value built by its
-  updates answered OKAY or, once the block may have dropped it (after a
-  POISON response or while a maintenance command of its table runs), HBM's
-  value, and its responses may be POISON;
-* after each maintenance command, every row in scope holds in HBM a value it
+  updates answered OKAY or, once the block may have dropped it, HBM's value,
+  and its responses may be POISON;
+* after each maintenance command every row in scope holds in HBM a value it
   had between the command's write and its completion, and after the final
   flush HBM equals the model;
 * per tenant and epoch, ``DECERRS`` equals the model's DECERRs,
@@ -1196,105 +948,78 @@ are:
 
 For investigation, ``+requests=N``, ``+no_fill_errors``,
 ``+no_write_errors``, ``+no_poison_full``, ``+no_error_count`` and
-``+wb_minimum_zero`` (write-back minimums from 0, which the specification
-allows only for tenants that send no updates) change the run.
+``+wb_minimum_zero`` change the run.
 
 Adagrad engine system test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``tb_ada_sys`` (``dv/ada/sys/``) places the Adagrad engine between
 ``bzt_pool_train_top`` and ``bzt_train_top``, with the memory model at 80 to
-400 cycles. The engine's ``host_req_ready_o`` drives the pooling engine's
-request ready and its ``row_req_ready_i`` is tied high. ``ada_sys`` runs the
-cache and store at the layout size (four tenants, 32 sets, 16 MSHRs, 1,024
-state words) and ``ada_sys_full`` at full size. The seed sets the stream
-rates, the output backpressure and the memory latencies. All tables belong
-to tenant 2: 5 and 6 (FP32, 512 and 64 rows, words 0x000 to 0x1FF, with 6 on
-0x1C0 to 0x1FF shared with 5), 17 and 45 (FP32 and BF16, 1,024 rows each,
-raw), 40 (BF16, 384 rows, 0x200 to 0x37F), and 50 and 51 (FP32 and BF16, 32
-rows each, 0x380 to 0x39F and 0x3A0 to 0x3BF).
+400 cycles. ``ada_sys`` runs the cache and store at the layout size and
+``ada_sys_full`` at full size. The seed sets the stream rates, the output
+backpressure and the memory latencies. All tables belong to tenant 2: 5 and
+6 (FP32, 6 sharing state words with 5), 17 and 45 (FP32 and BF16, raw), 40
+(BF16), and 50 and 51 (FP32 and BF16).
 
-The trace is sent in five runs. Between runs the harness waits until the last
-bag has left and the engine reads idle with every credit home (``STATUS``
-0x00081001), then writes the next run's settings. Actions under traffic
-start once a given number of bags are out.
+The trace is sent in five runs. Between runs the harness waits until the
+last bag has left and the engine reads idle with every credit home
+(``STATUS`` 0x00081001), then writes the next run's settings.
 
 .. list-table:: Runs of the system test
    :header-rows: 1
 
    * - Run
-     - Bags
      - Before
      - Under traffic (after n bags)
    * - 1
-     - 128 over 5, 6, 17, 40, 45
      - ``LR`` 0.1, ``EPS`` 1e-8, ``INIT`` of 5, 6, 40
      - flush of table 5 (64)
    * - 2
-     - 96, none updating 40
-     - ``LR`` 0.05, ``EPS`` 1e-3, ``WRITE`` of the most stepped word of 5
-       and 40
+     - ``LR`` 0.05, ``EPS`` 1e-3, ``WRITE`` of a word of 5 and 40
      - ``INIT`` of 40 (24), flush of the tenant (60)
    * - 3
-     - 128
      - none
      - ``CTRL.enable`` clear for 3,000 cycles (32), invalidate of 40 (64)
    * - 4
-     - 64 over 50, 51, 17, 45 with zeros, subnormals, overflows, infinities
-       and NaNs
-     - ``INIT`` of 50, 51
+     - ``INIT`` of 50, 51, special values in the trace
      - flush of table 51 (32)
    * - 5
-     - 48, entries of 5, 40, 17, 45 naming a failing row with probability
-       0.15
-     - SLVERR on two rows each of 5 and 17, DECERR on two each of 40 and 45,
-       untouched before
+     - SLVERR on two rows each of 5 and 17, DECERR on two each of 40 and 45
      - flush of the tenant (24)
 
-Rows are Zipf (exponent 1.1). Bags are backward with probability 0.45 (0.6
-in run 4, 0.5 in run 5), BF16 with 0.45, and hold 1 to 32 entries (16 in runs
-4 and 5). The trace has 464 bags (235 backward, 31 POISON), 6,731 entries,
-3,498 lookups, 1,628 stepped and 1,447 raw updates and 842 updated rows, and
-50 requests name the eight failing rows. The ``INIT`` under traffic rewrites
-a region no update of its run reaches, and every other command and setting
-comes with the chain drained, so the expected values do not depend on
-timing. Every request of a failing row is answered POISON (Interface
-specification, section Errors). The state step of a stepped update answered
-POISON stays, and the next update of the word uses it. A POISON forward
-bag's data is not compared (Pooling engine interface specification, section
-Output).
+The ``INIT`` under traffic rewrites a region no update of its run reaches,
+and every other command and setting comes with the chain drained, so the
+expected values do not depend on timing. Every request of a failing row is
+answered POISON (Interface specification, section Errors). The state step of
+a stepped update answered POISON stays. A POISON forward bag's data is not
+compared (Pooling engine interface specification, section Output).
 
 The harness checks the host link, the admissions and the row link against
-the rules of the harness (section Adagrad engine, under Testbench), with no
-stepped update admitted while ``CTRL.enable`` is clear, requests in entry
-order, no tag reused before its response, POISON for a failing row and OKAY
-otherwise, stepped payloads bit for bit against the generator, raw payloads
-equal to the pooling engine's, every output beat, and at the end every
-updated row of the image bit for bit, no write of a failing row, every state
-word by ``READ`` and the counters of all three blocks. The cache's
-``ERR_COUNT`` lies between 1 and the requests of failing rows, because one
-failed fill can serve several requests. No error interrupt is raised before
-the first failing row, and all three are raised at the end. The test sends
-no error on B, no RAM fault, no other tenant's request and no reset, and the
-engine makes no own response.
+the harness rules of section Adagrad engine, with no stepped update admitted
+while ``CTRL.enable`` is clear, requests in entry order, no tag reused before
+its response, stepped payloads bit for bit against the generator, raw
+payloads equal to the pooling engine's, every output beat, and at the end
+every updated row of the image, no write of a failing row, every state word
+by ``READ`` and the counters of all three blocks. The cache's ``ERR_COUNT``
+lies between 1 and the requests of failing rows. No error interrupt is raised
+before the first failing row, and all three are raised at the end. The test
+sends no error on B, no RAM fault, no other tenant's request and no reset,
+and the engine makes no own response.
 
 Corner cases
 ~~~~~~~~~~~~
 
-The corner cases of the requirements run in ``top_corner_wb_update`` (an
-update to a row whose write-back is in flight, then a read),
-``top_corner_way_mask`` (a way mask shrunk with dirty rows in the removed
-ways), ``top_corner_fill_merge`` (a fill error with merged lookups and
-updates), ``sketch_sweep`` (a sweep halving a counter word being
-incremented) and ``top_corner_flush_updates`` (a table flush while updates
-to it keep arriving). The findings of the design review and the protocol
-models name their tests in the Design review document.
+The corner cases of the requirements run in ``top_corner_wb_update``,
+``top_corner_way_mask``, ``top_corner_fill_merge``, ``sketch_sweep`` (a sweep
+halving a counter word being incremented) and ``top_corner_flush_updates``.
+The findings of the design review and the protocol models name their tests
+in the Design review document.
 
 Results
 -------
 
 The figures below were measured by ``make test`` on seed 1 at full size,
-unless another seed or size is named. Every measured target is met. The
+unless another seed or size is named, and every measured target is met. The
 pooling engine's figures were measured again, unchanged, in
 ``make test TESTS='pool_*'`` on commit 5c87dac.
 
@@ -1333,12 +1058,12 @@ pooling engine's figures were measured again, unchanged, in
      - at most 0.01
      - +0.0013 (0.5662 alone, 0.5675 with the scan)
      - ``perf_isolation``
-   * - eight waiters per miss: cycles between responses of a row, last R
-       beat to last response, responses per cycle
+   * - eight waiters a miss: cycles between a row's responses, last R to
+       last response, responses a cycle
      - none set (the replay issues one beat a cycle)
      - 8.40, 85.2, 0.246
      - ``perf_merge_miss``
-   * - W use, 16 queued write-backs, and a flush of 4,096 dirty rows
+   * - W use, 16 queued write-backs and a flush of 4,096 rows
      - none set
      - 1.00 and 0.80
      - ``perf_writeback``
@@ -1358,7 +1083,7 @@ pooling engine's figures were measured again, unchanged, in
      - one bag per 4 cycles
      - 4.0 cycles a bag both ways
      - ``pool_perf_bags``
-   * - Adagrad row payload cycles with a beat, Zipf rows, and one hot row
+   * - Adagrad row payload cycles with a beat, Zipf rows and one hot row
      - at least 95%
      - 100% (80,000 beats in 80,000 cycles) and 100%
      - ``ada_perf_update``, ``ada_perf_hot``
@@ -1366,8 +1091,7 @@ pooling engine's figures were measured again, unchanged, in
      - at most 6 cycles
      - 5 in every sample
      - ``ada_latency_lookup``
-   * - lone update with every credit held, last host payload beat to row
-       request port, 64 samples
+   * - lone update, last host payload beat to row request port
      - at most 128 cycles
      - at most 84, 82.1 on average
      - ``ada_latency_update``
@@ -1381,9 +1105,8 @@ pooling engine's figures were measured again, unchanged, in
      - ``ada_perf_update``, ``ada_perf_hot``
 
 The flush figure of ``perf_writeback`` is bound by the walk, which copies one
-dirty row every five cycles (4,096 writes in 20,463 cycles), not by W. Two
-windows of the Zipf tenant alone gave 0.5679 and 0.5670, so that measurement
-repeats to about 0.001.
+dirty row every five cycles, not by W. Two windows of the Zipf tenant alone
+gave 0.5679 and 0.5670, so that measurement repeats to about 0.001.
 
 .. list-table:: Tenant isolation figures of ``make test`` (``iso_*``, seed 1, layout size in parentheses where it differs)
    :header-rows: 1
@@ -1400,20 +1123,17 @@ repeats to about 0.001.
    * - flood's reads with AW held off
      - 32 (14)
      - 31 (13)
-   * - quiet tenant's largest miss alone, then against the flood at its
-       cap, at the pool and without credits
+   * - quiet tenant's largest miss alone, then at the flood's cap, at the
+       pool and without credits
      - alone plus 119, 151, 119 (47, 63, 47)
      - 20, then 27, 23, 27 (20, then 27, 27, 27)
-   * - first tenant's 2,000-hit stream alone, beside a tenant without
-       credits, beside a tenant holding its payload
+   * - first tenant's hit stream alone, beside a tenant without credits,
+       beside one holding its payload
      - alone plus 87 (39), then plus 15
      - 8,012, 8,012 and 8,012 cycles
    * - that stream's largest hit and miss latency in the three cases
      - alone plus 87 (39), then plus 15
      - hits 71, misses 20 in every case
-   * - both running tenants' stream in the three cases
-     - none
-     - 8,012 cycles in every case
    * - miss whose dirty victim meets a full write-back buffer
      - alone plus 119 (87)
      - 20, as alone
@@ -1432,9 +1152,9 @@ repeats to about 0.001.
      - none lost
      - 64 and 64
 
-Against the read behaviours of the memory model, the quiet tenant alone
-measured 20 cycles, or 22 on seeds 2 and 3 with deferred bursts, and each
-limit is that plus B.
+Under the read behaviours of the memory model each limit is the quiet
+tenant's own miss alone (20 cycles, or 22 on seeds 2 and 3 with deferred
+bursts) plus B.
 
 .. list-table:: Quiet tenant's largest miss less memory time, ``axi_r_iso_quota_*`` of ``make test``, largest over the seeds, limit in parentheses
    :header-rows: 1
@@ -1472,24 +1192,20 @@ Under the same behaviours ``tb_iso_reprogram`` and ``tb_shares`` at full size
 kept every share within 2.2 percent of its target (0.1277 against 0.125 with
 pauses, seed 2). At layout size ``tb_iso_reprogram`` reported weight 4 at
 0.4644 with bursts set aside and 0.4545 with deferred bursts (seed 1), with
-no limit. In each stress run the memory made 23,364 to 26,096 set-aside
-bursts, 366,798 to 400,215 pause cycles or 11,226 to 12,606 deferred bursts,
-out of 37,000 to 43,300 bursts.
+no limit.
 
 The gate-level lists define ``BZT_NETLIST``, so the harness instantiates the
-synthesized netlist without size parameters and stops unless it runs at the
-layout size. The engines' reset tests (``tb_pool_gate_reset``,
-``tb_ada_gate_reset``) start the netlist from an unknown state, hold reset
-for 8 cycles, check that the handshake, credit and interrupt outputs, ``pready_o`` and
-``pslverr_o`` are known in reset and for 200 cycles after it, that the
-handshake and credit outputs and ``pready_o`` are low in reset, and read the
-identification registers. With ``tb_pool_rows`` they passed on both pooling
+synthesized netlist and stops unless it runs at the layout size. The
+engines' reset tests (``tb_pool_gate_reset``, ``tb_ada_gate_reset``) start
+the netlist from an unknown state, hold reset for 8 cycles, check the
+handshake, credit, interrupt and APB outputs known in reset and for 200
+cycles after it, the handshake and credit outputs and ``pready_o`` low in
+reset, and read the identification registers. With ``tb_pool_rows`` they passed on both pooling
 tops (``make pnr-gate-pool_train pnr-gate-pool_infer``, commit ff2879b, seed
 1). ``make pnr-gate-ada`` runs ``tb_ada_gate_reset``, ``tb_ada_reset`` and
 ``tb_ada_rows`` on the Adagrad engine's layout-size netlist from an unknown
-state. There ``tb_ada_rows`` leaves out its state store fault section,
-because the netlist has no backdoor into the store, and prints a line saying
-so. The routed netlists were proved equal to their RTL (Synthesis, section
+state, with ``tb_ada_rows`` leaving out (and saying so) its store fault
+section, because the netlist has no backdoor into the store. The routed netlists were proved equal to their RTL (Synthesis, section
 Layout results).
 
 Cover points
@@ -1497,10 +1213,9 @@ Cover points
 
 The cover points are covergroups in ``dv/tb/bzt_cover.sv``,
 ``dv/pool/tb/bzt_pool_cover.sv`` and ``dv/ada/tb/bzt_ada_cover.sv``, each a
-class of groups built at the first clock edge by a module that only the
-coverage build binds into its harness. A class is used because Verilator
-samples a group declared in a module with several instances from one
-instance only, and a shared build holds one instance per test. The report of
+class of groups built by a module that only the coverage build binds into
+its harness. A class is used because Verilator samples a group declared in a
+module with several instances from one instance only. The report of
 ``make coverage`` reads the bins (``__vlAnonCG_<group>.<point>.<bin>``) from
 the coverage data. An event lasting several cycles is sampled in its first
 cycle.
@@ -1550,15 +1265,13 @@ cycle.
        being swept
      - sketch epoch and sweep registers
    * - ``reset_cg``
-     - reset with reads, writes or responses outstanding (counted at the
-       last edge before reset), a request in the first cycle after reset
+     - reset with reads, writes or responses outstanding, a request in the
+       first cycle after reset
      - reset, memory port, reference model
 
-The pooling engine's groups sample its ports only. The module keeps
-``TENANT``, ``CTRL``, ``FORMAT_LO`` and ``FORMAT_HI`` as written, and the row
-port's unanswered requests by tag, the credits held and the response it
-follows, by the Pooling engine interface specification (sections Responses
-and Index entries and bags).
+The pooling engine's groups sample its ports only, keeping the registers as
+written and the row port's requests by the Pooling engine interface
+specification, sections Responses and Index entries and bags.
 
 .. list-table:: Pooling engine covergroups
    :header-rows: 1
@@ -1567,8 +1280,7 @@ and Index entries and bags).
      - Bins
      - Sampled from
    * - ``pool_bag_cg``
-     - bag size (one empty entry, one entry, 2 to 8, 9 to 64, over 64) x
-       direction x format of the first entry
+     - bag size (empty, 1, 2 to 8, 9 to 64, over 64) x direction x format
      - index entry with TLAST
    * - ``pool_status_cg``
      - direction x status (OKAY, POISON, DECERR)
@@ -1587,14 +1299,12 @@ and Index entries and bags).
        partial strobes
      - access cycle of a ``TENANT`` write
    * - ``pool_response_cg``
-     - a response with status OKAY, POISON, DECERR or 3, dropped as
-       ``RSP_TAG``, ``RSP_OPCODE``, too short or too long, of another
-       tenant, cut by a tenant change
+     - each status (3 included), each drop cause, another tenant's, cut by a
+       tenant change
      - response port
    * - ``pool_reset_cg``
-     - reset with requests unanswered, a payload half sent or an output beat
-       waiting, and an APB setup, entry, gradient beat, response beat and
-       credit pulse in the first cycle after reset
+     - reset with work outstanding, and each port's access in the first
+       cycle after reset
      - reset and the first cycle after it
 
 Backpressure reaches issue in a cycle in which the output has been stalled
@@ -1604,11 +1314,8 @@ A gradient row is before its bag when its last beat comes before the bag's
 first entry, and after when all the bag's entries came first.
 
 The Adagrad engine's groups sample its ports and its registers as APB shows
-them. The module keeps ``TENANT`` and each table's ``TABLE_CTRL``,
-``TABLE_STATE_BASE`` and ``TABLE_STATE_ROWS``, and the intake queue by the
-Adagrad engine interface specification (section Requests and credits), with
-an admitted request kept in a flight list until taken on the row port or
-answered by the engine.
+them, and keep the intake queue by the Adagrad engine interface
+specification, section Requests and credits.
 
 .. list-table:: Adagrad engine covergroups
    :header-rows: 1
@@ -1649,15 +1356,9 @@ answered by the engine.
 
 An update takes its state from the update before when the last stepped
 update admitted before it is of the same word and at most seven cycles
-earlier. An own response is a last host beat with POISON or DECERR whose tag
-is that of an update admitted and not yet sent. A row-server error counts for
-a stepped update when the last request sent with its tag was one. The
-gradient buffer bin counts payload rows held before admission plus admitted
-updates whose payload has not left or that the engine has not answered, so it
-shows 48 rows in the engine or behind it. The flight queue counts a request
-until its handshake, the request slice included. The error log keeps only the
-first event after a clear, so a code is sampled only where a test clears the
-log first.
+earlier. The gradient buffer bin counts rows held in the engine or behind
+it. The error log keeps only the first event after a clear, so a code is
+sampled only where a test clears the log first.
 
 Coverage
 --------
@@ -1674,20 +1375,16 @@ points and bins not hit in ``build/coverage/gaps.txt``.
 
 The cache's units are those of the Microarchitecture page, with
 ``bzt_fp_add`` in gradacc and the packages, ``bzt_quota``, ``bzt_ram_sp``,
-``bzt_queued_bank`` and the register files' APB port ``bzt_apb_port`` in
-``shared``. The pooling engine's are ``pool_csr``,
-``pool_cmd`` (with ``bzt_pool_cmd_grad``), ``pool_issue``, ``pool_scale``,
-``pool_lanes`` (``bzt_fp_mul``, ``bzt_fp_narrow``), ``pool_rob``,
-``pool_mac`` and ``pool_out``, and the Adagrad engine's ``ada_csr``,
-``ada_intake`` (with ``bzt_ada_intake_buffer``), ``ada_norm``,
-``ada_state``, ``ada_rate``, ``ada_scale``, ``ada_issue`` and ``ada_rsp``.
-The engines' tops and cores hold no point, and a shared leaf counts in the
-unit that already holds it.
+``bzt_queued_bank`` and ``bzt_apb_port`` in ``shared``. An engine's units
+are named after its files, with ``bzt_pool_cmd_grad`` in ``pool_cmd``,
+``bzt_fp_mul`` and ``bzt_fp_narrow`` in ``pool_lanes`` and
+``bzt_ada_intake_buffer`` in ``ada_intake``. The engines' tops and cores hold
+no point, and a shared leaf counts in the unit that already holds it.
 
 The target fails when the line or branch total is below 90 percent, when a
 file of the pooling engine (``rtl/bzt_pool_*.sv``, ``bzt_fp_mul``,
 ``bzt_fp_narrow``) or of the Adagrad engine (``rtl/bzt_ada_*.sv``) is below
-90 percent of its own lines or branches, when a bin is not hit, when a
+90 percent of its own lines or branches, when a bin is not hit or a
 covergroup has no data, when a unit has no points or a point lies in no
 unit, and when a test not in ``dv/known_failures.txt`` fails, a build fails
 or a data file is missing.
@@ -1732,14 +1429,13 @@ change::
 and keeps each run's data and CPU times. It leaves out a ``_layout`` list
 when another entry runs the same test module from a list without it, and
 skips ``ref_fp_self``, whose list holds no RTL. ``ada_ref_self`` builds and
-passes under Verilator (``make verilate TESTS=ada_ref_self``), because the
-model prints its error events field by field. ``--select`` takes, one at a
-time, the run adding the most waived-out points and bins per CPU second,
-counting a build not yet taken, until every bin a candidate hit is hit and
-lines and branches reach 95 percent of the candidates' points, then drops
-runs that later runs made redundant. ``--add`` replaces the runs of the named tests only, and
-``--file-goal 90 --file-pattern 'rtl/bzt_pool_*'`` goes on until each
-matching file reaches that share. The cache's five runs were chosen from 90
+passes under Verilator (``make verilate TESTS=ada_ref_self``). ``--select``
+takes, one at a time, the run adding the most points and bins per CPU
+second, counting a build not yet taken, until every bin a candidate hit is
+hit and lines and branches reach 95 percent of the candidates' points, then
+drops runs that later runs made redundant. ``--add`` replaces the runs of
+the named tests only, and ``--file-goal 90 --file-pattern 'rtl/bzt_pool_*'``
+goes on until each matching file reaches that share. The cache's five runs were chosen from 90
 candidates (commit 08c1f30), the pooling engine's six from 15, and the
 Adagrad engine's two from 24 (commit 208fd0e, system test left out).
 
@@ -1750,14 +1446,12 @@ functions split at 200 statements in 12 pieces (``COVERAGE_CFLAGS``,
 ``COVERAGE_SPLIT``, ``COVERAGE_GROUPS``), except that a harness build whose
 runs took under 20 CPU seconds in the simulator (``COVERAGE_QUICK_SECONDS``)
 is compiled at ``-O0`` (``COVERAGE_QUICK_CFLAGS``). This took the pooling
-engine's inference build and runs from 301 to 202 CPU seconds and the Adagrad
-engine's from 571 to 306, with the same coverage. Unit builds are compiled at
+engine's inference build and runs from 301 to 202 CPU seconds and the
+Adagrad engine's from 571 to 306, with the same coverage. Unit builds are compiled at
 ``-O0`` and not split (``COVERAGE_UNIT_CFLAGS``), because with split
 functions the tagpipe unit test lost a stimulus struct local to a task and
-failed in that build only. ``COVERAGE_JOBS`` builds (one per four cores)
-with ``COVERAGE_THREADS`` compilers each and ``COVERAGE_RUNS`` runs go on at
-once, and ccache, where installed, shares one compile of Verilator's
-runtime.
+failed in that build only. ``COVERAGE_JOBS``, ``COVERAGE_THREADS`` and
+``COVERAGE_RUNS`` set how many builds, compilers and runs go on at once.
 
 Waivers
 ~~~~~~~
@@ -1779,14 +1473,11 @@ arm of a waived branch goes with it.
      - every path that sets ``decision`` gives one of its six values
    * - the two early-return lines of ``port_of`` in ``bzt_dataarr_bank``
      - Verilator 5.052 never counts the taken arm of an ``if`` whose body is
-       a ``return`` in a function. In the dataarr unit test the function was
-       entered 881,504 times and the else arm counted 664,459, so the return
-       arm ran 217,045 times
+       a ``return`` in a function, although the dataarr unit test runs it
    * - saturation of ``copy_age_q`` in ``bzt_mshr`` and of ``drain_held_q``
        in ``bzt_wbuf``
-     - simulation-only counters read only by ``CopyServedInLimit`` and
-       ``DrainHoldEnds``, which fail in any cycle where the counter
-       saturates
+     - simulation-only counters read by ``CopyServedInLimit`` and
+       ``DrainHoldEnds``, which fail wherever the counter saturates
 
 Coverage results
 ~~~~~~~~~~~~~~~~
@@ -1862,12 +1553,11 @@ branches. The table gives each unit as last measured by unit, on commit
 
 The points not hit are not waived, because runs that CI makes in the
 simulator only reach them. Among the cache's are three arms that only the
-inference variant takes (``Training`` false in ``bzt_dataarr_egress``,
-``bzt_mshr_replay`` and ``bzt_maint``) and the weight-0 arms of ``bzt_axim``
-and ``bzt_ingress``, all hit by the cache's 90 candidates. No candidate
-reaches the saturation arms of the 32-bit counters in ``bzt_pool_csr`` and
-of the counter add in ``bzt_ada_csr``, nor the ``default`` of the Adagrad
-state unit's command state. Every test that passes under ``make test`` also
+inference variant takes and the weight-0 arms of ``bzt_axim`` and
+``bzt_ingress``, all hit by the cache's 90 candidates. No candidate reaches
+the saturation arms of the 32-bit counters in ``bzt_pool_csr`` and of the
+counter add in ``bzt_ada_csr``, nor the ``default`` of the Adagrad state
+unit's command state. Every test that passes under ``make test`` also
 passes in its coverage build.
 
 Formal checks
@@ -2046,51 +1736,36 @@ at step 50 after 660 s without a hold close to the bound, so it failed.
      - 47, bounded environment
 
 The write-back cap is not a formal rule. With updates, three MSHR rules
-stay bounded. An induction step can start with two update beats of one
-entry, bank and response row in flight, and when the older one is written
-it clears the scoreboard bit that the newer one relies on. Invariants that
-tie each update beat in gradacc to the waiter and row that sent it would
-rule this out. Two sets of fill-buffer invariants written to that end were
-not inductive, the last left the induction step undecided after 20
-minutes, and ``abc pdr`` proved the other assertions of the full
-environment but left these three undecided after 16 minutes. The harness's
-second environment (``lookupenv``) issues lookups only. In it
-``mshr:lookup`` proves the three rules by k-induction at depth 8 (52 s),
-with invariants of each entry's fill stage: a settled bank has had its beat
-arrive, a closed entry is fully settled, a freed entry had no fill or all
-four beats, and a pooled write holds an arrived beat not yet settled. The
-environment's assumption is the only restriction, and ``mshr:lookupcover``
-(depth 24, 47 s) shows that errored fills and errored writes still reach a
-free and an error retirement in it. The hold rules stay bounded because an induction step starts
-from any hold count, and bounding each counter by its entry's state was not
-attempted. ``abc pdr`` did not decide the bounds within five minutes.
+stay bounded, because an induction step can start with two update beats of
+one entry, bank and response row in flight, and the older one's write clears
+the scoreboard bit that the newer one relies on. Two sets of fill-buffer
+invariants written to rule this out were not inductive (the last left the
+step undecided after 20 minutes), and ``abc pdr`` left the three rules
+undecided after 16 minutes. In the harness's second environment
+(``lookupenv``), which issues lookups only, ``mshr:lookup`` proves them by
+k-induction at depth 8 (52 s) with invariants of each entry's fill stage,
+and ``mshr:lookupcover`` (depth 24, 47 s) shows that errored fills and
+errored writes still reach a free and an error retirement there. The hold
+rules stay bounded because an induction step starts from any hold count, and
+bounding each counter by its entry's state was not attempted. ``abc pdr``
+did not decide the bounds within five minutes.
 
 The invariants that make the rules inductive are proved in the same jobs,
 and none restricts the environment. Those in the checkers also run in the
 simulator:
 
-* tagpipe: ``TagRamHoldsResident`` (the tag RAM holds every placed key but
-  one placed in the last three cycles), ``TagOneOpenPerKey``,
+* tagpipe: ``TagRamHoldsResident``, ``TagOneOpenPerKey``,
   ``TagOpenWaysDistinct``, ``TagOpenWayReserved``, ``TagReservedByOpen``,
   ``TagOnlyBuiltWays``, ``TagResidentInHashedSet``, ``TagOpenInHashedSet``;
-* mshr: ``MshrTenantInRange``, ``MshrQuotaCountsHeld`` (a tenant's quota
-  count is its valid MSHRs plus its undecided reservations),
-  ``MshrHeldInPool``, ``MshrOpenNotRetired``, ``MshrOfferUnused``,
-  ``MshrOfferWhileReserved``, ``MshrWaitAgrees`` (a valid MSHR that is not
-  a write-back copy awaits a write in the checker's record exactly when its
-  fill waits, for the same tracker), ``MshrResultAsSent`` (every result from
-  gradacc is an update beat that the replay sent three cycles earlier),
-  ``MshrWaitersValid`` (only valid MSHRs have waiters) and
-  ``MshrReplayQueueCount`` (at most eight beats, write pointer equal to read
-  pointer plus count);
-* wbuf: ``WbufTrackerAgrees`` (the tracker's busy writes are the pending
-  writes), ``WbufRequestsFree``, ``WbufEntriesTracked``, ``WbufPendingOrder``
-  (a strict total order), ``WbufKeyWritesChained``.
+* mshr: ``MshrTenantInRange``, ``MshrQuotaCountsHeld``, ``MshrHeldInPool``,
+  ``MshrOpenNotRetired``, ``MshrOfferUnused``, ``MshrOfferWhileReserved``,
+  ``MshrWaitAgrees``, ``MshrResultAsSent``, ``MshrWaitersValid``,
+  ``MshrReplayQueueCount``;
+* wbuf: ``WbufTrackerAgrees``, ``WbufRequestsFree``, ``WbufEntriesTracked``,
+  ``WbufPendingOrder``, ``WbufKeyWritesChained``.
 
 The harness invariants, proved only, tie each harness's models of the
-neighbouring units (MSHR table, slot pipeline, the AXI model's W order and B
-owed, W FIFO, copy-in beats, the MSHR's fill beats and copy reads, and the
-beats that gradacc holds) to the unit. The wbuf harness can send a
+neighbouring units to the unit. The wbuf harness can send a
 copy-in beat while that source's skid is full, which ``CopySkidNoOverflow``
 forbids but the proof leaves out, so that harness is looser than the
 interface.
@@ -2125,16 +1800,13 @@ B\ :sub:`mshr` = max(L + K, R + C) + K + 1 + L + max(R, T) + C + 2, where
 R = N\ :sub:`r` (4 (K + 1) + 3), T = N\ :sub:`m` (4 + K) + 3 and
 C = 4 (K + 1) N\ :sub:`m`, and B\ :sub:`wbuf` = L + (N\ :sub:`e` - 1)
 (5 (K + 1) + L) + (K + 1) (4 N\ :sub:`e` + 1) + 12, which are 97 and 68
-cycles at the proof size. The proofs check the tighter 48 and 40, which
-imply them for the entries the depth reaches (allocated up to cycle
-N - B - 3, so only the first MSHR, cycle 5, and the first write-back entry,
-cycle 4). ``mshr:reach`` and ``wbuf:reach`` show a trace of the full depth.
-Copies with smaller bounds fail: mshr at 40 (depth 56, step 50) and 32 (depth
-48, step 42, also under ``abc bmc3``), and wbuf at 32 (depth 40, step 38), in
-an environment that the present one only loosens. ``mshr:cover`` shows MSHRs
-freed after a failed R beat, a failed awaited write and a failed write of the
-entry they were copied from, and ``wbuf:cover`` entries freed after a
-poisoned copy-in and a failed write.
+cycles at the proof size. The proofs check the tighter 48 and 40 for the
+entries the depth reaches (allocated up to cycle N - B - 3, so only the first
+MSHR and the first write-back entry). ``mshr:reach`` and ``wbuf:reach`` show
+a trace of the full depth. Copies with smaller bounds fail: mshr at 40
+(depth 56, step 50) and 32 (depth 48, step 42), and wbuf at 32 (depth 40,
+step 38). ``mshr:cover`` and ``wbuf:cover`` show entries freed after each
+kind of error.
 
 Pooling engine rules
 ~~~~~~~~~~~~~~~~~~~~
@@ -2142,10 +1814,10 @@ Pooling engine rules
 ``bzt_pool_rob_rules`` and ``bzt_pool_grad_rules`` keep their own copy of the
 ring or buffer, built from the unit's ports and decisions. ``pool_rob:prove``
 and ``pool_grad:prove`` prove every rule below unbounded by k-induction of
-depth 3, at four slots and the buffer's four rows. The two 3-cycle bounds are
-unbounded too, because an invariant bounds each wait counter by the work left
-ahead of it. The ``.sby`` files flatten the design, map RAMs to registers and
-map to gates, so that data bits no assertion reads are dropped.
+depth 3, at four slots and the buffer's four rows, the two 3-cycle bounds
+included, because an invariant bounds each wait counter by the work left
+ahead of it. The ``.sby`` files map the design to gates, so that data bits no
+assertion reads are dropped.
 
 .. list-table:: Reorder ring (rob) and gradient buffer (grad) rules
    :header-rows: 1
@@ -2189,24 +1861,17 @@ map to gates, so that data bits no assertion reads are dropped.
    * - (grad) A payload read returns the beat given for that row and beat
      - ``ReadData``
 
-The environment rules, assumed by the harnesses and checked in the
-simulator, are ``PoolRobCreditReturnOwed`` (out returns a credit only for a
-beat spent), ``PoolGradTakenPresent`` (a backward entry taken only with
-``grad_present_o``) and ``PoolGradReleaseForBag`` (a release only for a bag
-whose last entry was taken). The harnesses also assume reset in the first
-cycle only, allocation in ring order at most one slot a cycle (also a cycle
-early), well-formed records, free response beats, a tenant change only while
-issue holds no slot, a gradient source that holds each beat and marks every
-fourth with TLAST, and reads of beats 0 to 3 in the four cycles after an
-update is taken. ``PoolRobRingWindow``, ``PoolRobHeldAgree`` and
-``PoolRobWaitReady`` also run in the simulator. The harness invariants show
-that neither unit holds a second write in a bank queue, although
-``BankQueueDepth`` is 2.
+The environment rules ``PoolRobCreditReturnOwed``, ``PoolGradTakenPresent``
+and ``PoolGradReleaseForBag`` are assumed by the harnesses and checked in the
+simulator. The harnesses also assume reset in the first cycle only,
+allocation in ring order, well-formed records, a tenant change only while
+issue holds no slot and a well-behaved gradient source. ``PoolRobRingWindow``,
+``PoolRobHeldAgree`` and ``PoolRobWaitReady`` also run in the simulator. The
+harness invariants show that neither unit holds a second write in a bank
+queue, although ``BankQueueDepth`` is 2.
 
-The cover jobs reach a slot freed from a full ring, a head waiting the full 3
-cycles, a drain held for credits, a tenant change after traffic, a row freed
-from a full buffer and a release waiting 3 cycles, among others. The rules
-are proved at four slots and four rows only, compare two bits a beat, cover a
+The cover jobs reach a full ring and buffer, waits of the full 3 cycles and
+a tenant change after traffic. The rules are proved at four slots and four rows only, compare two bits a beat, cover a
 tenant change only while issue holds no slot, and do not check
 ``rsp_err_o``. Copies of rob or cmd with a slot freed one beat early, the
 drain reading the wrong slot, or a row freed without waiting for the reads
@@ -2218,16 +1883,12 @@ Adagrad engine rules
 ``bzt_ada_state_rules`` is bound to ``bzt_ada_state`` and
 ``bzt_ada_credit_rules`` to ``bzt_ada_issue``, with port lists shared with
 ``formal/ada_state.sv`` and ``formal/ada_credit.sv``. The state checker keeps
-a shadow of every word (value, poison bit, known), all unknown after reset.
-A word becomes known when a stepped update's result leaves on ``rate_o``
-(poisoned under POISON), and a fence's words known and clean at the end of
-its ``done_o`` cycle. In the cycle after each stepped update picks m, the
-pick is compared with the shadow unless the word is unknown. For a ``READ``
-the checker keeps the last three values that the shadow gives its word from
-the ``READ``'s access cycle to its end. The credit checker keeps each
-tenant's response credit count as the Adagrad engine interface specification
-counts it (section Requests and credits), and each tenant's requests sent
-downstream that have had no grant yet.
+a shadow of every word (value, poison bit, known), all unknown after reset,
+and compares each stepped update's pick with it unless the word is unknown.
+For a ``READ`` it keeps the last three values the shadow gives the word while
+the ``READ`` runs. The credit checker keeps each tenant's response credit
+count as the Adagrad engine interface specification counts it (section
+Requests and credits), and the requests sent downstream without a grant.
 
 .. list-table:: Adagrad engine rules
    :header-rows: 1
@@ -2258,40 +1919,23 @@ downstream that have had no grant yet.
    * - At most one grant a cycle
      - ``AdaRspGrantOneHot``
 
-The state harness assumes, and the simulator checks, one update a frame
-(``AdaStateAdmitSpacing``), no stepped update seven cycles behind another
-(``AdaStatePortSpacing``), none from the cycle after a write command's access
-cycle to the cycle after its ``done_o`` (``AdaStateFenceRespected``), one
-command at a time (``AdaStateCmdWhenFree``) and a stepped word inside the
-store (``AdaStateAddrInStore``). It allows any spacing of four cycles or more
-but seven, G in cycle A + 34 with a free value, and ``INIT``, ``READ`` and
-``WRITE`` inside the store, at ``StateRows`` 4 with the real ``bzt_fp_add``.
-The proof uses its own model of the store (``formal/ada_state_store.sv``),
-which holds each word as written and the bits flipped since, taken from a
-free input of the harness. A written word takes at most two flipped bits
-between its writes, and a word not yet written takes none. ``ada_state:prove``
-runs without faults and binds the checker with ``StoreFaults`` 0, and
-``ada_state:faults`` with faults and ``StoreFaults`` 1. Harness invariants
-tie the pipelines, slot ring, forwarding and store words to the shadow and
-to the checker's pipeline of admissions, bound two cycles longer
-(``Ages``), and state that SECDED corrects a word with zero or one flipped
-bit and flags one with two. The credit harness takes issue with two tenants
-and free flight entries, beats, readies and credits, with the tenant free in
-every cycle, which is more than the specification allows.
+The state harness assumes, and the simulator checks, ``AdaStateAdmitSpacing``,
+``AdaStatePortSpacing``, ``AdaStateFenceRespected``, ``AdaStateCmdWhenFree``
+and ``AdaStateAddrInStore``, at ``StateRows`` 4 with the real
+``bzt_fp_add``. The proof uses its own model of the store
+(``formal/ada_state_store.sv``), in which a written word takes at most two
+flipped bits between its writes. ``ada_state:prove`` runs without faults
+(``StoreFaults`` 0) and ``ada_state:faults`` with them (``StoreFaults`` 1).
+The credit harness takes issue with two tenants and the tenant free in every
+cycle, which is more than the specification allows.
 
-``ada_state:cover`` runs with faults and reaches forwarding at distances 4, 5
-and 6, a poisoned read from the store, poison taken by forwarding, a known
-poisoned word picked again, a read of a known word, a read after a fence, an
-``INIT`` of two words or more, a ``WRITE``, a fence waiting for updates in
-flight, an indirect read, ``READ``\ s of a clean and a poisoned word and of
-the newest and an older value, faults corrected and made uncorrectable under
-updates and ``READ``\ s, and the full depth (``FullDepth`` at step 47).
-``ada_credit:cover`` reaches a request spending the last credit, an own
-response (also with the last credit), a grant with no credit left, a request
-beside another tenant's pulse, a tenant change with every tenant holding
-credits, a grant for a tenant not in ``TENANT``, a full request slice and
-depth 16. ``ada_credit:saturate`` takes no request and a pulse at every bit, and
-reaches a count of 255 at step 258.
+``ada_state:cover`` runs with faults and reaches forwarding at distances 4 to
+6, poison through the store and through forwarding, every command, fences
+waiting for updates, ``READ``\ s of each kind, corrected and uncorrectable
+faults, and the full depth (step 47). ``ada_credit:cover`` reaches the last
+credit spent by a request and by an own response, grants without credit or
+for another tenant, a tenant change with credits held and depth 16.
+``ada_credit:saturate`` reaches a count of 255 at step 258.
 
 The faults below were planted in copies of the RTL. They are deliberate test
 bugs and never reach the product, and each made its job fail. On a copy
@@ -2347,18 +1991,15 @@ its cycle watchdog included. A fault that does not build, a run stopped at
 the wall-clock limit and a survivor that ``dv/mutants_waived.txt`` does not
 settle fail the target. CI runs the units of ``dv/mutant_units.txt``.
 
-``scripts/mutants.py draw UNIT TEST`` draws the lines that a unit's share
-lacks with ``shuf`` from a fixed random stream, half from control logic and
-half from data, and applies the first operator of a fixed list that fits the
-line. Assertions, simulation-only code and lines already drawn are never
-drawn. Rows are only added, numbered after the highest. A row leaves only
-when it no longer builds or its line is gone. A moved line is followed to
-the nearest line of the same text, also into another file. M11 (ingress) and
-M31 (pool_cmd) left because their lines moved into ``bzt_queued_bank`` in
-another form, and their replacements M41 and M42 were drawn from that module
-with ``--file rtl/bzt_queued_bank.sv``. M41 needs the ingress test's payload
-buffer at eight tenants, the only place that fills a queue's second entry,
-and is caught by the bank's assertion ``WriteInOrder``.
+``scripts/mutants.py draw UNIT TEST`` draws a unit's lines from a fixed
+random stream, half from control logic and half from data, and applies the
+first operator of a fixed list that fits the line. Assertions and
+simulation-only code are never drawn. Rows are only added, and a row leaves
+only when it no longer builds or its line is gone. M11 (ingress) and M31
+(pool_cmd) left because their lines moved into ``bzt_queued_bank``, and
+their replacements M41 and M42 were drawn from that module. M41 is caught
+only with the ingress test's payload buffer at eight tenants, by the bank's
+assertion ``WriteInOrder``.
 
 .. list-table:: Rows of ``dv/mutants.tsv``
    :header-rows: 1
@@ -2389,10 +2030,9 @@ Continuous integration
 
 CI runs ``.ci/run`` on the submitting machine (2 or 8 cores), which must end
 within two hours. The script installs the Debian packages it misses, creates
-a virtual environment in a temporary folder with NumPy and ml-dtypes, because
-the system Python may refuse installs, and runs with an empty or unwritable
-home folder. Every Python step runs under ``$(PYTHON)``. The checks run one
-after the other, each printing its wall and CPU time::
+a virtual environment with NumPy and ml-dtypes, because the system Python may
+refuse installs, and runs with an empty or unwritable home folder. The checks
+run one after the other, each printing its wall and CPU time::
 
     make lint test elab cases mutants formal coverage
 
@@ -2457,43 +2097,29 @@ Limits
 These cases are not tested or not proved:
 
 * Data errors are injected only into the flop models of the cache's data
-  RAMs and the Adagrad store, and in the state proof into its own store
-  model. A build with RAM macros gets none, and no other RAM (tags, fill
-  buffers, write-back data) is corrupted.
-* The Adagrad reference model takes a response as a stray when it starts
-  before any request has been taken on the row request port, while the
-  specification owes a request from the first cycle in which it is
-  presented. The harness tests inject strays only while the engine is idle,
-  so that race is left to ``ada_rsp_stray`` and ``ada_issue``.
-* Findings 17 and 18 and C1 and C2 of the implementation review are passed
-  through by sweeps of two to eight cycles or reached by chance, not hit at
-  an exact cycle. The sweep for C3 moves in single cycles counted from the
-  host queue. A pause in response credits under an all-hit stream (C8) is
-  not tested.
-* ``tb_stress`` checks ``HITS`` and ``MISSES`` only against the
-  specification's bounds and ``WB_BYTES`` only as a sum. ``tb_iso_hit_miss``
-  and ``tb_iso_admission`` check them exactly on directed sequences, with
-  ``ADMITS`` and ``REJECTS`` predicted only through a one-way mask and for
-  misses read from HBM.
-* No counter is taken to its wrap, which needs 2\ :sup:`32` events. The
-  soonest, ``WB_BYTES``, needs 2\ :sup:`24` write-backs, about four hours of
-  simulation. ``ERR_COUNT`` and ``ECC_CORRECTED`` of the Adagrad engine and
-  the pooling engine's 32-bit counters do not saturate in any test.
-* Aging is checked with the window written before the tenant's first
-  lookup, and not with a sweep still running at the next window.
-* In ``tb_iso_hit_miss`` a lookup of a row whose W beats left ahead of its
-  AW is held to the row's B and read from HBM, which the Interface
-  specification (section Where requests meet) allows. A lookup answered from
-  the buffer before its write started is not reached.
-* The write-back entries a tenant holds are not visible at the ports, and
-  their bound from reads with AW held off is loose by two. The MSHR that a
-  hit reserves is not visible either.
-* ``STALLS`` is checked exactly only for a held payload and always-eligible
-  heads, not for response-row or MSHR caps.
-* No latency is bounded while another tenant has an operation in the data
-  array, while the quiet tenant sends updates, during a maintenance walk, at
-  other weights above 1, or while another tenant has reads and writes
-  waiting. The AR term with writes waiting is checked in picks by the
-  ``axim`` unit test. No memory that holds every burst open is run.
+  RAMs and the Adagrad store (and the state proof's store model), never with
+  RAM macros or into tags, fill buffers or write-back data.
+* The Adagrad model takes a response before any row request as a stray,
+  which the specification does not, so that race is left to
+  ``ada_rsp_stray`` and ``ada_issue``.
+* Implementation review findings 17, 18, C1 and C2 are passed by sweeps of
+  two to eight cycles or by chance, and C8 (a pause in response credits
+  under an all-hit stream) is not tested.
+* ``tb_stress`` checks ``HITS`` and ``MISSES`` only against their bounds and
+  ``WB_BYTES`` only as a sum, and the isolation tests check them exactly
+  only on directed sequences.
+* No counter is taken to its wrap (2\ :sup:`32` events), and the engines'
+  ``ERR_COUNT``, ``ECC_CORRECTED`` and 32-bit counters never saturate.
+* Aging is not checked with a sweep still running at the next window.
+* A lookup answered from the write-back buffer before its write started is
+  not reached.
+* A tenant's write-back entries and a hit's reserved MSHR are not visible
+  at the ports, and the entries' bound with AW held off is loose by two.
+* ``STALLS`` is checked exactly only for a held payload, not for
+  response-row or MSHR caps.
+* No latency is bounded beside another tenant's data array operation,
+  updates of the quiet tenant, a maintenance walk, other weights above 1 or
+  another tenant's waiting writes (the AR term with writes waiting is
+  checked by ``axim``), and no memory holding every burst open is run.
 
 The limits of the proofs are given in section Formal checks.
