@@ -105,7 +105,7 @@ reuse.
      - behavioural training top for the harness self-tests
      - none
 
-The memory model has three read behaviours, off unless a plusarg sets them.
+The memory model has three read behaviours, off unless set:
 
 .. list-table:: Read behaviours of the memory model
    :header-rows: 1
@@ -139,10 +139,9 @@ a region at once, so it holds only while the tenant's previous sweep has
 finished.
 
 The harness checks the outputs in reset (Interface specification, section
-Reset) and stops a test when its cycle watchdog expires. A test starts with
-``setup``, which resets the block and gives each tenant one table. Shared
-steps such as ``drain`` (every request answered, then 300 cycles) are harness
-tasks, so a change of timing is made in one place. The includes
+Reset) and stops a test when its cycle watchdog expires. Shared steps such as
+``setup`` and ``drain`` (every request answered, then 300 cycles) are harness
+tasks. The includes
 ``dv/tb/bzt_aw_count.svh`` and ``dv/tb/bzt_miss_stream.svh`` hold processes of
 a test module, because a module's random streams depend on the order of its
 processes.
@@ -197,13 +196,11 @@ state words).
        and stops a test whose store is built from macros
 
 The model keeps the registers, the state store and what the engine owes
-downstream and upstream. Every state word is unknown after reset until an
-``INIT`` or ``WRITE`` writes it. At each admission the model takes the
-settings in force, steps the word of a stepped update, and queues the
-forwarded request or the engine's own DECERR or POISON. It checks every
-forwarded request, every payload beat bit for bit, the row server's beats
-passed upstream unchanged and the place of each own response (Adagrad engine
-interface specification, section Order). A response that starts while
+each way. Every state word is unknown after reset until an ``INIT`` or
+``WRITE`` writes it. The model checks every forwarded request, every payload
+beat bit for bit, the row server's beats passed upstream unchanged and the
+place of each own response (Adagrad engine interface specification, section
+Order). A response that starts while
 nothing is owed must be dropped whole and logged once as ``RSP_STRAY``. A
 ``READ`` may return the word after any prefix of its updates, and a stepped
 update of an unknown word counts as a mismatch. The model keeps no time, so
@@ -254,9 +251,8 @@ for the older write of its key) were first reported at the same times by the
 old and the new checkers in ``tb_tagpipe``, ``tb_rows``, ``tb_wbuf`` and
 ``tb_wbuf_full``, and only repeats were dropped.
 
-The three register files share ``bzt_apb_port``, which holds the APB4
-handling with the strobe and ``PSLVERR`` decisions and asserts the handshake
-rules. The register tests pass with it under ``make test``.
+The three register files share ``bzt_apb_port``, which asserts the APB4
+handshake rules, and their tests pass with it under ``make test``.
 
 .. list-table:: Checkers bound in the simulator
    :header-rows: 1
@@ -318,25 +314,19 @@ the generators of those blocks.
 
    * - File
      - Contents
-   * - ``fp_vectors.hex``
-     - FP32 and BF16 sums (specials, subnormals, exact ties)
-   * - ``pay_fp32.hex``, ``pay_bf16.hex``
-     - payload rows in each format
+   * - ``fp_vectors.hex``, ``pay_fp32.hex``, ``pay_bf16.hex``
+     - FP32 and BF16 sums, payload rows in each format
    * - ``zipf_trace.hex``, ``zipf_image.hex``, ``scan_trace.hex``,
        ``scan_image.hex``
      - a Zipf trace (exponent 1.2, FP32) and a BF16 scan with hot updated
        rows, each with its final image
-   * - ``pool_mul.txt``, ``pool_narrow.txt``
-     - FP32 products and roundings to BF16, special and random
-   * - ``pool_fwd.txt``, ``pool_bwd.txt``
-     - forward bags and backward payloads over special values
+   * - ``pool_mul.txt``, ``pool_narrow.txt``, ``pool_fwd.txt``,
+       ``pool_bwd.txt``
+     - products, roundings, forward bags and backward payloads
    * - ``pool_sys_train.txt``, ``pool_sys_infer.txt``
      - Zipf bag traces (exponent 1.1, three tables of tenant 2)
-   * - ``ada/ada_rate.txt``, ``ada/ada_steps.txt``
-     - factors and stepped updates with every intermediate value
-   * - ``ada/ada_seq.txt``
-     - request sequences with commands, settings and bit errors, every final
-       word and the corrected count
+   * - ``ada/ada_rate.txt``, ``ada/ada_steps.txt``, ``ada/ada_seq.txt``
+     - factors, steps and request sequences with every expected value
    * - ``ada/ada_zipf_rows.txt``
      - 20,000 Zipf rows (exponent 1.2) over two tables
    * - ``ada/ada_sys.txt``
@@ -833,10 +823,10 @@ otherwise a section of the interface specification of the block under test.
 In ``iso_hit_miss`` ``DECERRS`` rises by 8 over the 8 DECERRs, and
 ``WB_BYTES`` by 256 for the evicted row and by 2,304 for the flush of 9 rows.
 
-Apart from ``ada_credit_surplus`` and ``ada_issue``, the Adagrad tests return
-no row credit that was never spent. They clear counters and the log only at
-quiet points, because the specification does not give the cycle in which a
-port event reaches a counter. ``STALLS`` of the Adagrad engine is not
+The Adagrad tests clear counters and the log only at quiet points, because
+the specification does not give the cycle in which a port event reaches a
+counter, and only ``ada_credit_surplus`` and ``ada_issue`` return row
+credits never spent. ``STALLS`` of the Adagrad engine is not
 checked, because its model keeps no time. Faults of the Adagrad unit tests'
 kind were also planted by hand in copies of intake (9), lanes (10), issue
 (12) and csr (6), and each was reported on seed 1.
@@ -863,8 +853,7 @@ request of the quiet tenant is at most B, the sum of these terms:
    * - other tenants at the response port, and one response under way
      - 4 N + 3
 
-A maintenance walk would add 4 (W + N) cycles, and no test runs one while it
-measures. ``interference_bound`` in ``dv/tb/bzt_iso_common.svh`` computes B
+No test runs a maintenance walk while it measures. ``interference_bound`` in ``dv/tb/bzt_iso_common.svh`` computes B
 and prints its terms. A latency passes when it is at most the largest
 latency of the same kind (hit or miss) of the same tenant measured alone in
 the same test, plus B, a miss being measured less its memory time. While
@@ -946,9 +935,8 @@ under traffic and maintenance. The checks are:
 * after the reset, ``MAINT_STATUS``, ``MAINT_DONE``, ``ERR_STATUS``, the way
   masks, ``HITS`` and ``MISSES`` read their reset values.
 
-For investigation, ``+requests=N``, ``+no_fill_errors``,
-``+no_write_errors``, ``+no_poison_full``, ``+no_error_count`` and
-``+wb_minimum_zero`` change the run.
+For investigation, plusargs such as ``+requests=N`` and ``+no_fill_errors``
+change the run.
 
 Adagrad engine system test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -961,9 +949,8 @@ backpressure and the memory latencies. All tables belong to tenant 2: 5 and
 6 (FP32, 6 sharing state words with 5), 17 and 45 (FP32 and BF16, raw), 40
 (BF16), and 50 and 51 (FP32 and BF16).
 
-The trace is sent in five runs. Between runs the harness waits until the
-last bag has left and the engine reads idle with every credit home
-(``STATUS`` 0x00081001), then writes the next run's settings.
+The trace is sent in five runs, each after the engine reads idle with every
+credit home (``STATUS`` 0x00081001).
 
 .. list-table:: Runs of the system test
    :header-rows: 1
@@ -994,13 +981,12 @@ answered POISON (Interface specification, section Errors). The state step of
 a stepped update answered POISON stays. A POISON forward bag's data is not
 compared (Pooling engine interface specification, section Output).
 
-The harness checks the host link, the admissions and the row link against
-the harness rules of section Adagrad engine, with no stepped update admitted
-while ``CTRL.enable`` is clear, requests in entry order, no tag reused before
-its response, stepped payloads bit for bit against the generator, raw
-payloads equal to the pooling engine's, every output beat, and at the end
-every updated row of the image, no write of a failing row, every state word
-by ``READ`` and the counters of all three blocks. The cache's ``ERR_COUNT``
+The harness checks the links against the harness rules of section Adagrad
+engine, with no stepped update admitted while ``CTRL.enable`` is clear,
+stepped payloads bit for bit against the generator, raw payloads equal to
+the pooling engine's, every output beat, and at the end every updated row,
+no write of a failing row, every state word by ``READ`` and the counters of
+all three blocks. The cache's ``ERR_COUNT``
 lies between 1 and the requests of failing rows. No error interrupt is raised
 before the first failing row, and all three are raised at the end. The test
 sends no error on B, no RAM fault, no other tenant's request and no reset,
@@ -1009,17 +995,15 @@ and the engine makes no own response.
 Corner cases
 ~~~~~~~~~~~~
 
-The corner cases of the requirements run in ``top_corner_wb_update``,
-``top_corner_way_mask``, ``top_corner_fill_merge``, ``sketch_sweep`` (a sweep
-halving a counter word being incremented) and ``top_corner_flush_updates``.
-The findings of the design review and the protocol models name their tests
+The corner cases of the requirements run in the ``top_corner_*`` entries and
+``sketch_sweep``. The findings of the design review and the protocol models name their tests
 in the Design review document.
 
 Results
 -------
 
-The figures below were measured by ``make test`` on seed 1 at full size,
-unless another seed or size is named, and every measured target is met. The
+The figures below were measured by ``make test`` on seed 1 at full size
+unless named otherwise, and every measured target is met. The
 pooling engine's figures were measured again, unchanged, in
 ``make test TESTS='pool_*'`` on commit 5c87dac.
 
@@ -1307,11 +1291,10 @@ specification, sections Responses and Index entries and bags.
        cycle after reset
      - reset and the first cycle after it
 
-Backpressure reaches issue in a cycle in which the output has been stalled
-and no request presented for 32 cycles while ``CTRL.enable`` is set, an
-entry waits, the credits are held and every backward bag taken has its row.
-A gradient row is before its bag when its last beat comes before the bag's
-first entry, and after when all the bag's entries came first.
+Backpressure reaches issue when the output has been stalled and no request
+presented for 32 cycles while an entry waits with credits held. A gradient
+row is before its bag when its last beat precedes the bag's first entry, and
+after when all the bag's entries came first.
 
 The Adagrad engine's groups sample its ports and its registers as APB shows
 them, and keep the intake queue by the Adagrad engine interface
@@ -1393,10 +1376,10 @@ Coverage runs
 ~~~~~~~~~~~~~
 
 By default, as in CI, ``make coverage`` makes the 13 runs of
-``dv/coverage_runs.txt`` on seed 1 from a random value in every register.
-CI's ``make test TEST_ARGS=--leave-coverage-runs`` leaves them out, so they
-run under Verilator only, and a failure there fails CI as in ``make test``.
-Every other seed runs only in the simulator, where no coverage is counted.
+``dv/coverage_runs.txt`` on seed 1 from a random register state. CI's
+``make test`` leaves them out (``TEST_ARGS=--leave-coverage-runs``), so they
+run under Verilator only, and a failure there fails CI. Every other seed
+runs only in the simulator, where no coverage is counted.
 
 .. list-table:: Runs of ``dv/coverage_runs.txt``
    :header-rows: 1
@@ -1426,13 +1409,10 @@ change::
     make coverage COVERAGE_ARGS=--select TESTS="..."
 
 ``--candidates`` runs every entry on its first seed (``--all``: every seed)
-and keeps each run's data and CPU times. It leaves out a ``_layout`` list
-when another entry runs the same test module from a list without it, and
-skips ``ref_fp_self``, whose list holds no RTL. ``ada_ref_self`` builds and
-passes under Verilator (``make verilate TESTS=ada_ref_self``). ``--select``
-takes, one at a time, the run adding the most points and bins per CPU
-second, counting a build not yet taken, until every bin a candidate hit is
-hit and lines and branches reach 95 percent of the candidates' points, then
+and keeps each run's data and CPU times, skipping ``ref_fp_self``, whose
+list holds no RTL. ``--select`` takes, one at a time, the run adding the
+most points and bins per CPU second until every bin a candidate hit is hit
+and lines and branches reach 95 percent of the candidates' points, then
 drops runs that later runs made redundant. ``--add`` replaces the runs of
 the named tests only, and ``--file-goal 90 --file-pattern 'rtl/bzt_pool_*'``
 goes on until each matching file reaches that share. The cache's five runs were chosen from 90
@@ -1489,67 +1469,7 @@ cache, 75 of the pooling engine, 52 of the Adagrad engine), 1,061 of 1,067
 line points (99.4 percent) and 2,101 of 2,124 branch points (98.9 percent),
 with 11 points waived, 4 of them hit. Every engine file reached at least 90.2
 percent of its lines (``bzt_ada_rate``, 37 of 41) and 95.7 percent of its
-branches. The table gives each unit as last measured by unit, on commit
-6470678, with the Adagrad engine's former layout-size runs.
-
-.. list-table:: Line and branch points hit by unit, ``make coverage``, commit 6470678
-   :header-rows: 1
-
-   * - Unit
-     - Line
-     - Branch
-   * - top, ports, keyhash, gradacc, egress, shared
-     - every point (146)
-     - every point (208)
-   * - csr
-     - 50 of 50
-     - 140 of 142
-   * - ingress
-     - 19 of 19
-     - 53 of 54
-   * - tagpipe
-     - 66 of 67
-     - 106 of 106
-   * - sketch
-     - 51 of 51
-     - 86 of 88
-   * - mshr
-     - 131 of 131
-     - 251 of 256
-   * - dataarr
-     - 114 of 114
-     - 141 of 142
-   * - wbuf
-     - 80 of 80
-     - 161 of 164
-   * - axim
-     - 37 of 37
-     - 91 of 92
-   * - maint
-     - 41 of 41
-     - 49 of 50
-   * - pool_csr
-     - 20 of 20
-     - 60 of 62
-   * - pool_cmd, pool_issue, pool_scale, pool_lanes, pool_rob, pool_mac,
-       pool_out
-     - every point (121)
-     - every point (266)
-   * - ada_csr
-     - 25 of 25
-     - 101 of 102
-   * - ada_intake, ada_norm, ada_scale, ada_issue, ada_rsp
-     - every point (119)
-     - every point (246)
-   * - ada_state
-     - 36 of 37
-     - 93 of 94
-   * - ada_rate
-     - 38 of 41
-     - 44 of 46
-   * - total
-     - 1,052 of 1,057 (99.5 percent)
-     - 2,096 of 2,118 (99.0 percent)
+branches.
 
 The points not hit are not waived, because runs that CI makes in the
 simulator only reach them. Among the cache's are three arms that only the
@@ -1580,12 +1500,10 @@ mode, depth, result and times. A job passes only when SymbiYosys reports
 PASS. A counterexample, a cover not reached, an undecided proof, a job past
 ``FORMAL_TIMEOUT`` (1,200 s) and a job that cannot start all fail.
 
-A prove job of depth k runs BMC for k steps from reset and shows that k
-steps on which the rules and invariants hold are always followed by one on
-which they hold, so a rule proved holds in every reachable state. A bounded
-job (BMC of depth N) shows that no trace from reset breaks a rule within N
-steps, the last state checked being that of step N - 2. Slots are four
-cycles apart, so depth 24 covers five slots.
+A prove job of depth k runs k-induction, so a rule proved holds in every
+reachable state. In a bounded job (BMC of depth N) the last state checked is
+that of step N - 2. Slots are four cycles apart, so depth 24 covers five
+slots.
 
 .. list-table:: Formal jobs of ``make formal``
    :header-rows: 1
@@ -2036,10 +1954,9 @@ run one after the other, each printing its wall and CPU time::
 
     make lint test elab cases mutants formal coverage
 
-``make test``, ``make mutants``, ``make formal`` and ``make coverage`` take
-their parallel jobs from ``nproc``. ``make test`` leaves the runs of
-``dv/coverage_runs.txt`` to ``make coverage``, so no seed runs twice, and
-every other seed runs at its full length. No seed was moved out of CI, and
+The targets take their parallel jobs from ``nproc``. ``make test`` leaves
+the runs of ``dv/coverage_runs.txt`` to ``make coverage``, so no seed runs
+twice, and every other seed runs at its full length. No seed was moved out of CI, and
 there is no ``make regress`` target.
 
 For release 1.1, ``.ci/run`` ran from a clean clone of commit 01a3de9 with
