@@ -5,10 +5,10 @@ Every plan in this repository was reviewed before its RTL by reviewers who had
 no part in it. They worked concrete cases through it, recomputed its budgets
 and reported only the faults they could show. Later changes to the
 architecture were reviewed the same way, and faults that tests and proofs
-found in the RTL are listed with them. Each row gives the failing case, its severity, the fix now in the
-specification and microarchitecture (or the reason for none), and the test or
-run that covers it. Every test named is listed in ``dv/tests.txt`` and passes,
-except where a cell says otherwise.
+found in the RTL are listed with them. Each row gives the failing case, its
+severity, the fix now in the specification (or the reason for none), and the
+test or run that covers it. Every test named passes unless its cell says
+otherwise.
 
 Cache
 -----
@@ -28,14 +28,14 @@ once the protocol models had run (Protocol models).
      - Fix
      - Covered by
    * - 1
-     - An update hit and a lookup of one resident row issue in consecutive slots, and the update's write reaches the bank queue after the lookup's read. An update of a victim about to be retired fails the same way.
+     - An update hit and a lookup of one resident row issue in consecutive slots, and the update's write reaches the bank queue after the lookup's read. A victim about to be retired fails the same way.
      - data corruption
-     - An update hit queues its read and a placeholder for its write together, and no operation on the row passes the placeholder. A following update takes gradacc's forwarded result.
+     - An update hit queues its read and a placeholder for its write together, and nothing on the row passes the placeholder. A following update takes gradacc's forwarded result.
      - ``tb_review_rmw``, ``tb_review_victim``, slot pipeline model
    * - 2
      - A dirty row is evicted and its write waits. A lookup copies the row from the write-back entry and drops it unadmitted, and the next lookup's AR overtakes the write.
      - data corruption
-     - An AR waits for the B of any pending write of its key (superseded entries included), and a second AW of a key waits behind the first.
+     - An AR waits for the B of every pending write of its key, and a second AW of a key waits behind the first.
      - ``tb_review_wbread``, ``tb_corner_wb_update``, the memory model's overlap check, row-state model
    * - 3
      - A flush finds a dirty row already evicted by traffic and reports completion before that row's write reaches HBM.
@@ -55,7 +55,7 @@ once the protocol models had run (Protocol models).
    * - 6
      - Sixteen write-back entries held until B drain 0.1 rows a cycle where a miss stream needs 0.25, and a slow tenant can hold them all.
      - target missed, isolation broken
-     - Entries hold data only until their W beats are sent, a 64-entry tracker holds keys until B, and entries count against the tenant's quota.
+     - Entries hold data only until their W beats are sent, and a 64-entry tracker holds keys until B. Entries count against the tenant's quota.
      - ``tb_perf_update_miss``, ``tb_iso_quota``. A slow tenant's effect on another's update throughput is not measured
    * - 7
      - Payload rows held for a whole update miss cap a tenant at about 19% of the read bandwidth.
@@ -85,7 +85,7 @@ once the protocol models had run (Protocol models).
    * - 12
      - Poisoned keys stay in the outstanding-write tracker, fill it and stop every tenant's writes.
      - isolation broken, hang
-     - Poisoned keys go to a poison store with a share per tenant (two at full size), and the tracker entry is freed at B. A poisoning that finds the share full poisons the whole table.
+     - Poisoned keys go to a poison store with a share per tenant (two at full size), and the tracker entry is freed at B. A full share poisons the whole table.
      - ``tb_data_errors`` (one tenant fills its share while another proceeds), row-state model
    * - 13
      - An update finds an uncorrectable word and is dropped, and the next update of the row takes the forwarded result as valid data.
@@ -95,7 +95,7 @@ once the protocol models had run (Protocol models).
    * - 14
      - The first response beat leaves before the last is checked, so a later uncorrectable word cannot change the status sent.
      - data corruption
-     - The status in TUSER is valid only on the beat with TLAST, and the host must not use the row before it.
+     - The status in TUSER is valid only on the TLAST beat, and the host must not use the row before it.
      - ``tb_data_errors`` (an uncorrectable word in each beat)
    * - 15
      - A flush of a stalled tenant blocks every other tenant's maintenance, because one command runs at a time.
@@ -105,7 +105,7 @@ once the protocol models had run (Protocol models).
    * - 16
      - A poisoned key is cleared while a clean copy is resident, the copy is dropped, and lookups then return HBM's older copy.
      - data corruption
-     - A clear takes effect once the key has no open MSHR and no pending write, and it drops any clean resident copy.
+     - A clear takes effect once the key has no open MSHR or pending write, and drops any clean resident copy.
      - ``tb_model_cases``, ``tb_data_errors``
    * - 17
      - A lookup matches a write-back entry that is freed before the slot allocates the MSHR, which then waits for ever.
@@ -128,8 +128,8 @@ Changes during implementation
 
 These changes were made while the cache's units were written. They were
 reviewed against the Interface specification and the Microarchitecture by
-working cases through the slot timing and the unit links, with no simulation
-or model run. The tests were written afterwards.
+working cases through the slot timing and unit links, without simulation or
+model runs. The tests came afterwards.
 
 .. list-table:: Changes during implementation
    :header-rows: 1
@@ -141,7 +141,7 @@ or model run. The tests were written afterwards.
      - Fix, or reason for none
      - Covered by
    * - C1
-     - A retirement reads its tag set in S+2 and writes it in S+3, because the RAM has no write mask. A walk step in the same slot and set reads the old key with the new valid and dirty bits and drops the new row.
+     - A retirement reads its tag set in S+2 and writes it in S+3 (the RAM has no write mask), so a walk step in the same slot and set drops the new row.
      - data corruption
      - The S+2 patch applies to the slot's tag word whatever the slot carries, request or walk step.
      - ``tb_corner_flush_updates``, ``tb_model_cases``. The exact case is reached only by chance
@@ -171,14 +171,14 @@ or model run. The tests were written afterwards.
      - The interface lists the refusal, and the overlapping places show busy.
      - ``tb_review_impl``, the ``maint`` unit test
    * - C7
-     - A slot needs three free entries in each bank queue, or six while an earlier slot's operations are pending, where the models' rule asked for four.
+     - A slot needs three free entries in each bank queue, or six while an earlier slot's operations are pending, where the models asked for four.
      - minor
      - The Microarchitecture (section Dataarr) gives three or six, and the Protocol models refer to it.
      - the queue-overflow assertion of ``tb_dataarr``
    * - C8
      - A lookup hit cuts through only with the port free, a credit, and no queued response holding a credit. No fault was found.
      - none
-     - None needed. Once one response is stored later hits are too, so the stored path must start in the cycle after the previous last beat.
+     - None needed. Once one response is stored later hits are too, so the stored path must start right after the previous last beat.
      - ``tb_perf_hit``. A pause in credits is not tested
    * - C9
      - The status is valid on the last beat only. No fault was found.
@@ -194,16 +194,15 @@ or model run. The tests were written afterwards.
 Update misses on the way into the fill buffer
 ---------------------------------------------
 
-The update-miss path was changed so that the request that allocates an MSHR is
-served from its R beats on their way into the fill buffer, the waiters of one
-MSHR are chained through gradacc results, and W carries a beat every cycle
-across back-to-back writes (Microarchitecture, sections Miss stream budget,
-Mshr and Memory port). Rows U1 to U5 come from the review of the plan before
-its RTL, and U6 to U10 were found by assertions and tests while it was
-written. U11 to U14 come from a review of the RTL change against the design
-documents, U15 from the stress test, and U16 and U17 from a review of the
-replay against a memory that pauses or interleaves a burst. Every test named
-was run on the final RTL.
+The update-miss path serves the request that allocates an MSHR from its R
+beats on their way into the fill buffer, chains the waiters of one MSHR
+through gradacc results, and keeps W busy across back-to-back writes
+(Microarchitecture, sections Miss stream budget, Mshr and Memory port). U1
+to U5 come from the review of the plan, U6 to U10 from assertions and tests
+while the RTL was written, U11 to U14 from a review of the RTL against the
+design documents, U15 from the stress test, and U16 and U17 from a review of
+the replay against a memory that pauses or interleaves a burst. Every test
+named was run on the final RTL.
 
 .. list-table:: Update-miss path
    :header-rows: 1
@@ -287,7 +286,7 @@ was run on the final RTL.
    * - U15
      - Lookup L's MSHR retires as dropped while L waits, so a later lookup of the row allocates a new MSHR and answers first.
      - response order
-     - An MSHR allocated while a closed MSHR of its key is valid holds its AR and POISON answers until that MSHR is freed.
+     - A new MSHR of a key whose closed MSHR is still valid holds its AR and POISON answers until the old one is freed.
      - ``top_stress_order``, an assertion
    * - U16
      - As U13.
@@ -305,8 +304,8 @@ Faults found in the RTL
 
 W1 and W2 were found by working cases through the RTL of wbuf and axim, and M1
 by the bounded proof of the MSHR rules once writes could fail. Each fix was
-planned here before the RTL changed, and each new check failed on the RTL
-before its fix.
+planned before the RTL changed, and each new check failed on the RTL before
+it.
 
 .. list-table:: Faults found in the RTL
    :header-rows: 1
@@ -318,7 +317,7 @@ before its fix.
      - Fix
      - Covered by
    * - W1
-     - Tenant A names key K in every slot after B's write-back entry for K has sent its W beats. Each probe renews the entry's hold, so B waits on A at its write-back minimum.
+     - Tenant A probes key K in every slot after B's write-back entry for K has sent its W beats, and each probe renews the hold, so B waits on A.
      - isolation broken
      - An entry stops answering the probe once its last W beat is taken, and a later request waits for B.
      - a ``wbuf`` directed case, assertions
@@ -337,10 +336,10 @@ Pooling engine
 --------------
 
 One reviewer took the pooling engine's plan with the requirements and the
-cache's Interface specification. The review found the accumulate loop, the
-beat bank ports, the slot count, the response credits and BF16 double
-rounding sound, and raised the output latency limit from 12 to 16 cycles,
-because 12 left no margin once the boundary registers were counted.
+cache's Interface specification. The accumulate loop, beat bank ports, slot
+count, response credits and BF16 double rounding held. The output latency
+limit was raised from 12 to 16 cycles, because 12 left no margin for the
+boundary registers.
 
 .. list-table:: Pooling engine plan
    :header-rows: 1
@@ -352,12 +351,12 @@ because 12 left no margin once the boundary registers were counted.
      - Fix
      - Covered by
    * - P1
-     - A source sends a backward bag of 40 entries and then its gradient row. The entries wait for the row, the intake queue fills, and the row is never sent.
+     - A source sends a backward bag of 40 entries and then its gradient row, so the intake queue fills and the row is never sent.
      - hang
      - The gradient buffer takes rows ahead of their bags, and a source must not make a row wait for the entries of its own or a later bag.
      - ``tb_pool_review_p1``, ``tb_pool_grad_between``. A row sent only after all its bag's entries is not run
    * - P2
-     - An empty backward bag frees no gradient row, so backward bags hang once the buffer is used up. A refused last entry leaves no last flag, so every later output is one bag off.
+     - An empty backward bag frees no gradient row, so the buffer runs out. A refused last entry leaves no last flag, so every later output is one bag off.
      - hang, data corruption
      - Every entry, empty or refused, takes a slot with its bag's last flag and status, and every backward bag consumes one gradient row.
      - ``tb_pool_review_p2``
@@ -382,17 +381,16 @@ Adagrad engine
 
 One reviewer took the Adagrad engine's plan with the requirements and the
 host and row port sections of the cache's and the pooling engine's interface
-specifications (A1 to A5). The chain of pooling engine, Adagrad engine and
-cache was found free of credit deadlock, because every forwarded request
-carries its response credit. A poisoned row that is updated often stays
-poisoned until software rewrites it, which was accepted.
+specifications (A1 to A5). The chain of the three blocks was found free of
+credit deadlock, because every forwarded request carries its response
+credit. A poisoned row that is updated often stays poisoned until software
+rewrites it, which was accepted.
 
 A later review, with the engine's specification and microarchitecture,
 worked cases through the points where the specification changed the plan
-(admission in the first cycle of a frame, one ``STATE_POISON`` event per
-update, rows outside the state region, the refusal after reset, ``TENANT``
-clearing credits, the 2048 x 39 store macro). It found A6 and A7, and the
-rest held.
+(admission in a frame's first cycle, one ``STATE_POISON`` event per update,
+rows outside the state region, the refusal after reset, ``TENANT`` clearing
+credits, the 2048 x 39 store macro). It found A6 and A7.
 
 .. list-table:: Adagrad engine plan and specification
    :header-rows: 1
@@ -406,7 +404,7 @@ rest held.
    * - A1
      - An update admitted during a walk of its region reads its word before the walker reaches it, and the walker then overwrites its step.
      - data corruption
-     - ``INIT`` and ``WRITE`` are fences. No update of an Adagrad table is admitted from the command's access cycle until it ends, and the command waits until the updates admitted before it have written their words.
+     - ``INIT`` and ``WRITE`` are fences. No update of an Adagrad table is admitted while one runs, and the command first waits for earlier updates to write their words.
      - ``ada_fence``, ``ada_stress``
    * - A2
      - U1 reads an uncorrectable word and is answered POISON, and U2 four cycles later takes U1's sum by forwarding, so a wrong payload is applied and the error disappears.
@@ -421,7 +419,7 @@ rest held.
    * - A4
      - 95% of the payload port needs 24 rows held at most 101 cycles each, and the planned stages take about 105.
      - target missed
-     - 48 buffer rows (40 for admitted updates), a 64-entry flight queue and a scalar queue entry for each admitted update.
+     - The engine has 48 buffer rows (40 for admitted updates), a 64-entry flight queue and a scalar queue entry for each admitted update.
      - ``ada_perf_update``, ``ada_perf_hot``
    * - A5
      - A reset between an update's state write and its payload leaves state and weights in disagreement.
@@ -429,31 +427,28 @@ rest held.
      - The store's contents are unknown after any reset, and software initialises them or restores state and weights together.
      - ``ada_reset``
    * - A6
-     - A request in the first cycle after reset is refused as NO_CREDIT while its payload is taken, so every later update pairs with the wrong payload, the request gets no response and a credit is lost.
+     - A request in the first cycle after reset is refused as NO_CREDIT while its payload is taken, so every later update takes the wrong payload, the request gets no response and a credit is lost.
      - data corruption, lost response, credit leak
      - The request is taken in the first cycle after reset, as the cache does, and the refusal is dropped.
-     - ``ada_reset`` and ``ada_reset_layout``, whose first-cycle access after every reset is an update with its payload, served and checked against the model, and the same test on the synthesized netlist (``make pnr-gate-ada``)
+     - ``ada_reset`` and ``ada_reset_layout`` send an update with its payload in the first cycle after every reset, also on the synthesized netlist (``make pnr-gate-ada``)
    * - A7
-     - Response credits of any tenant but the current one are thrown away and a ``TENANT`` write clears them, so the first request after a switch, or after a late ``TENANT`` write, waits for ever.
+     - Credits of any tenant but the current one are dropped and a ``TENANT`` write clears them, so the first request after a switch waits for ever.
      - hang
-     - One saturating response-credit count per tenant, counted from every bit of the credit input and spent only from the tenant in ``TENANT``. A ``TENANT`` write clears no credits.
-     - ``ada_rsp_credits``, with credits granted before ``TENANT`` is written and a switch away and back with credits held, each followed by traffic that must complete, and ``ada_credit:prove`` and ``ada_credit:saturate`` (``make formal``)
+     - Each tenant has a saturating response-credit count, spent only by the tenant in ``TENANT``, and a ``TENANT`` write clears none.
+     - ``ada_rsp_credits`` (credits granted before ``TENANT`` is written, and a switch away and back), ``ada_credit:prove`` and ``ada_credit:saturate`` (``make formal``)
 
 The later review also settled these smaller points in the specification:
 
-* A stray response has no response credit behind it, so it is dropped and
-  logged as ``RSP_STRAY`` instead of being passed to the host. A response
-  that settles a request forwarded in the same cycle takes that request's
-  stepped flag. ``ada_issue`` reaches both in its random traffic, and
-  ``ada_rsp_stray`` and ``ada_rows`` check them directed.
+* A stray response has no credit behind it, so it is dropped and logged as
+  ``RSP_STRAY``. A response that settles a request forwarded in the same
+  cycle takes that request's stepped flag (``ada_issue``, ``ada_rsp_stray``,
+  ``ada_rows``).
 * A credit returned by the row server that was never spent is logged as
   ``CREDIT_SURPLUS`` in both engines, with the counts held
   (``ada_credit_surplus``, ``pool_first_cycle_own_credit``).
 * The forwarding condition is stated once, as "the earlier update writes at or
-  after the later one's read", which is the only form that is right at a
-  spacing of eight cycles.
-* ``ECC_CORRECTED`` is a write-clear register, so a write to it clears it
-  without PSLVERR, which no longer conflicts with the refusal of writes to
-  read-only registers (``ada_csr``).
-* The register table's ``TENANT`` entry agrees with A7: a ``TENANT`` write
-  clears no credits.
+  after the later one's read", the only form that is right at a spacing of
+  eight cycles.
+* ``ECC_CORRECTED`` is write-clear, so a write to it clears it without
+  PSLVERR (``ada_csr``).
+* The register table's ``TENANT`` entry agrees with A7.
