@@ -615,8 +615,10 @@ otherwise a section of the interface specification of the block under test.
      - entry packing over DPI, gradient rules bound
    * - ``pool_issue`` (1, 2, 3), ``pool_issue_layout`` (1, 2),
        ``pool_issue_infer`` (1, 2)
-     - issue unit
-     - the unit test's own checks
+     - issue unit, with credit returns that were never spent, also in a
+       cycle with a take
+     - the unit test's own checks, and one ``CREDIT_SURPLUS`` event for
+       each cycle with such a return, the return left uncounted
    * - ``pool_scale`` (1, 2, 3)
      - backward payload scaling
      - both C paths
