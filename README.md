@@ -89,9 +89,10 @@ inference top of the cache whose RTL leaves out the write side.
 Release 1.2 adds the Adagrad engine. It also gives the three register files
 one APB front end (`bzt_apb_port`), and both engines log a credit that the
 row server returns but never received as `CREDIT_SURPLUS`. `make pnr` passed
-for all five tops, laid out from commit 8152903 and the Adagrad top from
-commit 72abde0, whose RTL is that of the release. `make synth` met the clock
-at full size for all five. Every feature of the requirements is in the cache
+for all five tops, laid out from the RTL of the release: the cache's tops
+from commit 8152903, the Adagrad top from commit 72abde0 and the pooling
+engine's tops from commit 3033fd5. `make synth` met the clock at full size
+for all five. Every feature of the requirements is in the cache
 and tested at the top level, and no data corruption or hang is known in any
 of the three blocks.
 
@@ -135,7 +136,7 @@ than the present RTL names it.
 | Item | Reason |
 |---|---|
 | In CI the 13 coverage runs run under Verilator only | `make test` leaves them to `make coverage` (`TEST_ARGS=--leave-coverage-runs`) |
-| Coverage in CI misses 28 points | the other tests run only in the simulator, which counts no coverage (Verification, section Coverage runs) |
+| Coverage in CI misses 29 points | the other tests run only in the simulator, which counts no coverage (Verification, section Coverage runs) |
 | Eleven points are waived, four of them hit | `dv/coverage_waivers.txt` gives each with its reason |
 | With update traffic, three MSHR rules are proved only to depth 24 (`mshr:check` stays in CI), and the retirement bounds to depths 58 and 47 | no invariants yet tie each update beat in gradacc to its waiter and row, and deeper bounds do not decide in the time budget (Verification, section Formal checks) |
 | The write-back retirement bound leaves out errors and the poison store | with them the last step was undecided after 18 minutes |
@@ -186,16 +187,16 @@ size (Synthesis, section Layout).
 | Output latency, last response beat to first output beat | at most 16 cycles | 12 cycles | `make test` (pool_latency) |
 | One-entry bags, 2,000 forward and 2,000 backward | one bag every four cycles | 4.0 cycles a bag, both | `make test` (pool_perf_bags) |
 | Engine into the cache, Zipf bags with flushes under traffic | pooled rows and memory image as NumPy and ml-dtypes | pass on both tops, layout and full-size cache, 32 and 128 slots | `make test` (pool_sys_*) |
-| Setup slack of the full-size tops, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +9.1 ps, 315,018 cells (training); +4.4 ps, 178,061 cells (inference); 9 macros each (commit 8152903) | `make synth SYNTH_TOP=bzt_pool_train_top SYNTH_FILES=rtl/bzt_pool_train.f`, and the same for `bzt_pool_infer_top` |
-| Top layouts at the layout size, WC and BC corners | no negative slack, every net routed, no DRC violation | training setup +201.8 and +1,021.6 ps, hold +54.6 and +14.9 ps; inference setup +301.7 and +1,140.3 ps, hold +63.3 and +13.8 ps; no violation or unrouted net (commit 8152903) | `make pnr-layout-pool_train pnr-check-pool_train pnr-layout-pool_infer pnr-check-pool_infer` |
-| Routed netlists equal to their RTL | proved | training 838 s, 3,258 points; inference 1,350 s, 2,739 points (commit 8152903) | `make pnr-equiv-pool_train pnr-equiv-pool_infer` |
-| Gate-level test of the synthesized layout-size netlists from an unknown state | passes, every control output known out of reset | the reset test and tb_pool_rows pass on both tops (commit 8152903) | `make pnr-gate-pool_train pnr-gate-pool_infer` |
+| Setup slack of the full-size tops, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +4.0 ps, 315,393 cells (training); +0.4 ps, 178,141 cells (inference); 9 macros each (commit 3033fd5) | `make synth SYNTH_TOP=bzt_pool_train_top SYNTH_FILES=rtl/bzt_pool_train.f`, and the same for `bzt_pool_infer_top` |
+| Top layouts at the layout size, WC and BC corners | no negative slack, every net routed, no DRC violation | training setup +189.9 and +1,002.4 ps, hold +60.8 and +19.0 ps; inference setup +263.8 and +1,102.8 ps, hold +63.8 and +13.2 ps; no violation or unrouted net (commit 3033fd5) | `make pnr-layout-pool_train pnr-check-pool_train pnr-layout-pool_infer pnr-check-pool_infer` |
+| Routed netlists equal to their RTL | proved | training 255 s, 3,258 points; inference 139 s, 2,739 points (commit 3033fd5) | `make pnr-equiv-pool_train pnr-equiv-pool_infer` |
+| Gate-level test of the synthesized layout-size netlists from an unknown state | passes, every control output known out of reset | the reset test and tb_pool_rows pass on both tops (commit 3033fd5) | `make pnr-gate-pool_train pnr-gate-pool_infer` |
 | Deliberate one-line faults of the engine caught by their unit's test | every one | 10 of 10 (M32 to M40, M42) | `make mutants` |
 | Reorder ring and gradient buffer rules at four slots and four rows | proved | all 16 ring rules and all 9 buffer rules by k-induction, every cover reached | `make formal` (pool_rob:prove, pool_grad:prove, pool_rob:cover, pool_grad:cover) |
 
 | Item | Reason |
 |---|---|
-| Synthesis merges mac's 32 copies of the weight register into one | it starts the worst path at full size, but the layouts met setup with it |
+| Synthesis merges mac's 32 copies of the weight register into one, and the full-size inference top meets the clock by 0.4 ps in the estimate | the merged register starts the worst path at full size, and it was not split because both estimates meet the clock and the layouts met setup by 189.9 ps or more |
 | A gradient row sent only after all the entries of its bag is not run | the Pooling engine interface specification forbids it (Design review, row P1) |
 
 ## Adagrad engine
