@@ -238,8 +238,8 @@ because its lanes keep their width at any size.
 |---|---|---|---|
 | Lint and elaboration of `bzt_ada_top` | clean | clean | `make lint elab` |
 | Register file against a cycle model of the register map and header, full and layout size | every output as specified | pass, about 990,000 outputs compared a seed | `make test` (ada_csr, ada_csr_layout) |
-| Smoke test with a row-server stand-in, every kind of update and state command under traffic | every row request, payload, response and counter as the reference model | pass, 380 to 390 row requests and 401 responses a seed, layout and full size | `make test` (ada_smoke, ada_smoke_full) |
-| Directed, random, fence and reset tests | as the reference model, also registers and state words | pass, 14 runs at full and layout size, 114 CPU seconds in all | `make test` (ada_rows, ada_stress, ada_fence, ada_reset and their layout entries) |
+| Smoke test with a row-server stand-in, every kind of update and state command under traffic | every row request, payload, response and counter as the reference model | pass, layout and full size | `make test` (ada_smoke, ada_smoke_full) |
+| Directed, random, fence and reset tests | as the reference model, also registers and state words | pass, 14 runs at full and layout size | `make test` (ada_rows, ada_stress, ada_fence, ada_reset and their layout entries) |
 | Row payload cycles that carry a beat, 20,000 mixed FP32 and BF16 stepped updates, Zipf rows and then one row | at least 95% | 100%, 100% | `make test` (ada_perf_update, ada_perf_hot) |
 | Lookup with nothing ahead, host request port to row request port | at most 6 cycles | 5 cycles | `make test` (ada_latency_lookup) |
 | Update with nothing ahead and every credit held, last payload beat to the row request port | at most 128 cycles | 84 cycles | `make test` (ada_latency_update) |
