@@ -1961,54 +1961,54 @@ the runs of ``dv/coverage_runs.txt`` to ``make coverage``, so no seed runs
 twice, and every other seed runs at its full length. No seed was moved out of CI, and
 there is no ``make regress`` target.
 
-For release 1.1, ``.ci/run`` ran from a clean clone of commit 01a3de9 with
-an empty home folder on two otherwise unused cores (``taskset -c 0,1``).
-During its first 25 minutes four layout runs used the other six cores. It
-passed in 92 minutes, over the 75 minutes set for two cores and within CI's
-limit. Every check passed: 381 runs of ``make test`` beside the three known
-failures, 51 deliberate faults, 19 formal jobs and 13 coverage runs. Later
-commits change only documents, except that the Adagrad engine's coverage
-runs were chosen again on commit 208fd0e, where ``make coverage`` passed on
-its own.
+For release 1.2, ``.ci/run`` ran from a clean clone of commit 3033fd5 with
+an empty home folder on two otherwise idle cores (``taskset -c 0,1``),
+while the other cores held the layout runs of the pooling tops for its first
+30 minutes and were idle after. It passed in 86 minutes, over the 75 minutes
+set for two cores and within CI's limit. Every check passed: 389 runs of
+``make test``, 52 deliberate faults (51 killed, M16 proved equivalent), 23
+formal jobs and 13 coverage runs. Later commits change only documents.
 
-.. list-table:: ``.ci/run`` on 2 cores, commit 01a3de9 (CPU is user plus system)
+.. list-table:: ``.ci/run`` on 2 cores, commit 3033fd5 (CPU is user plus system)
    :header-rows: 1
 
    * - Check
      - Wall
      - CPU
    * - ``lint``
-     - 60 s
-     - 60 s
+     - 51 s
+     - 51 s
    * - ``test``
-     - 2,904 s (381 runs)
-     - 5,786 s
+     - 2,653 s (389 runs)
+     - 5,281 s
    * - ``elab``
      - 5 s
      - 4 s
    * - ``cases``
-     - 17 s
-     - 17 s
+     - 21 s
+     - 21 s
    * - ``mutants``
-     - 113 s (51 faults)
-     - 222 s
+     - 114 s (52 faults)
+     - 224 s
    * - ``formal``
-     - 927 s (19 jobs)
-     - 1,845 s
+     - 1,046 s (23 jobs)
+     - 2,078 s
    * - ``coverage``
-     - 1,496 s (5 builds, 13 runs)
-     - 2,794 s
+     - 1,265 s (5 builds, 13 runs)
+     - 2,354 s
    * - total, with installs
-     - 5,544 s (92 minutes)
-     - about 10,750 s
+     - 5,171 s (86 minutes)
+     - about 10,030 s
 
-The Adagrad engine's share is about 1,070 CPU seconds: 381 in its runs of
-``make test``, 194 in its four formal jobs and 483 in its coverage build.
-``mshr:check`` (596 s) holds one core for most of ``make formal``. Earlier
-runs measured the cache alone at 47 minutes on two cores (commit a9d7ea1,
-231 runs, 30 faults, 11 formal jobs, five coverage runs) and the cache with
-the pooling engine at 20 minutes on an idle 8-core machine (commit 67990bd,
-324 runs, 40 faults, 11 formal jobs, eight coverage runs).
+Two attempts cut the time from 92 minutes on commit 01a3de9. The first
+shares a compile among the seeds of a unit test, starts the longest runs
+first and builds the short coverage harnesses at ``-O0`` (section Running
+the tests and section Coverage). The second checks the tag and write-back
+rules in simulation only where their state changed (section Assertions and
+bound rules). The rules bound into the cache's harness still take most of
+the CPU time of ``make test``. ``mshr:check`` holds one core for about ten
+minutes of ``make formal``, because the three MSHR rules with update traffic
+have no unbounded proof (section Formal checks).
 
 Limits
 ------

@@ -129,7 +129,7 @@ than the present RTL names it.
 | Deliberate one-line faults of the cache caught by their unit's test | 30 | 29 caught, 1 proved equivalent (M01 to M10, M12 to M30, M41) | `make mutants` |
 | Line and branch coverage of `rtl/`, and the test plan's cover bins | at least 90% each, every bin hit | 99.4% of lines (1,053 of 1,059), 99.0% of branches (2,098 of 2,120), all 213 bins, 11 waived points, from 13 runs (commit 208fd0e); the cache alone 99.9% and 98.7% (commit a9d7ea1) | `make coverage` |
 | Protocol models | no error | both pass | `make model` |
-| `.ci/run` from a clean clone | at most 75 minutes on 2 cores, about 30 on 8 | 92 minutes on 2 cores (commit 01a3de9); 47 for the cache alone (commit a9d7ea1) | `.ci/run` |
+| `.ci/run` from a clean clone, empty home folder | at most 75 minutes on 2 cores, about 30 on 8 | 86 minutes on 2 otherwise idle cores (`taskset -c 0,1`), every check passed (commit 3033fd5) | `.ci/run` |
 
 ## Known issues
 
@@ -141,7 +141,7 @@ than the present RTL names it.
 | With update traffic, three MSHR rules are proved only to depth 24 (`mshr:check` stays in CI), and the retirement bounds to depths 58 and 47 | no invariants yet tie each update beat in gradacc to its waiter and row, and deeper bounds do not decide in the time budget (Verification, section Formal checks) |
 | The write-back retirement bound leaves out errors and the poison store | with them the last step was undecided after 18 minutes |
 | The inference RTL holds 345 register bits that it leaves constant | they are fields of whole-struct registers, which synthesis removes (Microarchitecture, section Sizes and variants) |
-| `.ci/run` takes 92 minutes on two cores, over its 75-minute target | `make test` took 48 minutes, `make coverage` 25 and `make formal` 15 (Verification, section Continuous integration). No seed or check was moved out of CI |
+| `.ci/run` takes 86 minutes on two cores, over its 75-minute target | `make test` took 44 minutes, `make coverage` 21 and `make formal` 17, of which `mshr:check` holds one core for about 10 minutes. Two attempts cut it from 92 minutes (Verification, section Continuous integration). No seed, test or check was moved out of CI |
 | Gate-level tests run on synthesized netlists only, without delays | the routed netlists are proved equal to the RTL instead |
 | Layout ports are timed against an ideal clock | a clock that follows the tree failed fast-corner hold by 273 ps in a trial (Synthesis, section Limits) |
 | Data errors are injected through the flop model of the data RAMs only | the backdoor reaches no RAM macro and no tag, fill-buffer or write-back RAM |
