@@ -86,7 +86,7 @@ commit 93fea92. It adds the pooling engine, the pieces that both blocks
 share (the queued single-port bank and the FP32 and BF16 lanes), and an
 inference top of the cache whose RTL leaves out the write side.
 
-Release 1.2 adds the Adagrad engine. It also gives the three register files
+Release 1.2 is commit 0327a57. It adds the Adagrad engine. It also gives the three register files
 one APB front end (`bzt_apb_port`), and both engines log a credit that the
 row server returns but never received as `CREDIT_SURPLUS`. `make pnr` passed
 for all five tops, laid out from the RTL of the release: the cache's tops
