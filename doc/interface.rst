@@ -391,7 +391,7 @@ has a quantum equal to its weight, and each issue spends one from it. The
 pointer moves past each pick. A round ends when no eligible tenant has
 quantum left, and every quantum is then reloaded to its weight, so a tenant
 that was not eligible loses the rest of its round. While a maintenance
-command walks the sets and requests are waiting, the walk gets every second
+command walks the sets and requests are waiting, the walk gets every third
 slot.
 
 ``STALLS`` counts the cycles in which a tenant's queue head is valid but not
