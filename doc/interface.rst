@@ -1053,7 +1053,12 @@ Tenant t's registers are at 0x100 + 0x20 x t.
 
 The sum of the minimums of a pool must not exceed its size. A tenant below
 its minimum may take an entry. Otherwise it may take one below its cap while
-the pool holds an entry not owed to another tenant's minimum.
+the pool holds an entry not owed to another tenant's minimum. At the reset
+quotas of the full-size build, one tenant alone can therefore hold 36 MSHRs
+and 36 response rows (64 less the other seven tenants' minimums of 4), which
+is estimated to give it about 80% of the read bandwidth against a 150-cycle
+memory. Clear the MSHR and response-row minimums of idle tenants to give it
+the whole pool.
 
 A write-back minimum of 0 is allowed for a tenant that sends no updates. Such
 a tenant only needs an entry to evict another tenant's dirty row, and while it

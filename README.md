@@ -106,7 +106,7 @@ than the present RTL names it.
 |---|---|---|---|
 | Unloaded hit latency, request to first response beat | at most 12 cycles | 11 cycles | `make test` (perf_hit) |
 | All-hit response port use, 20,000 lookups | at least 95% | 100% | `make test` (perf_hit) |
-| All-miss read bandwidth, 150-cycle memory: lookups, updates with dirty victims, half of each | at least 90% | 99.4%, 92.5%, 99.3% | `make test` (perf_miss, perf_update_miss, perf_mixed_miss) |
+| All-miss read bandwidth, 150-cycle memory, all eight tenants missing with every register at its reset value (for one tenant alone see the interface specification, section Tenant registers): lookups, updates with dirty victims, half of each | at least 90% | 99.4%, 92.5%, 99.3% | `make test` (perf_miss, perf_update_miss, perf_mixed_miss) |
 | Read shares at weights 4:2:1:1, four tenants missing, then the weights rewritten to 1:1:4:2 under traffic | within 5% | 0.500, 0.250, 0.125, 0.125, then 0.125, 0.125, 0.500, 0.250 | `make test` (perf_shares, iso_reprogram) |
 | The same at the memory port alone, two tenants with writes waiting | within 5% | 0.500, 0.250, 0.125, 0.125 | `make test` (axim) |
 | AR picks of other tenants while a tenant waits, writes waiting | at most the AR term (7, 9, 10, 10) | 3, 3, 7, 7 | `make test` (axim) |
