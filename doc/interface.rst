@@ -489,9 +489,9 @@ Where requests meet
    * - A request to a poisoned key
      - POISON until software clears the key
    * - A write of a table that fails while a poison clear of the table runs
-     - the key stays poisoned after the clear, unless the B came one or more
-       cycles before the setup cycle of the write to ``POISON_CLEAR``
-       (section Errors)
+     - the key stays poisoned after the clear, unless the B's handshake on
+       the port came one or more cycles before the setup cycle of the write
+       to ``POISON_CLEAR`` (section Errors)
    * - A request while a maintenance command of its scope runs
      - if presented in or before the access cycle of the command's write, it
        is accepted before the command takes effect and takes effect before
@@ -766,15 +766,15 @@ place lifts nothing.
 
 A clear lifts only the poisonings recorded before it was written. A B reaches
 the block in the cycle after its handshake on the port (section Port
-registers). A key or table poisoned by a B that came one or more cycles
-before the setup cycle of the write to ``POISON_CLEAR`` is lifted. A B with
-an error in the setup cycle or later keeps its key poisoned
-until a later clear, and keeps the key's table poisoned where the table is
-poisoned or the share is full, also when the key or table was poisoned
-before. This covers the writes of the clear's own walk
-and the writes of the table sent after the walk, because HBM did not take
-their data. A write suppressed for an uncorrectable word counts from the
-cycle in which it is suppressed.
+registers). A key or table poisoned by a B whose handshake on the port came
+one or more cycles before the setup cycle of the write to ``POISON_CLEAR`` is
+lifted. A B with an error whose handshake is in the setup cycle or later keeps
+its key poisoned until a later clear, and keeps the key's table poisoned where
+the table is poisoned or the share is full, also when the key or table was
+poisoned before. This covers the writes of the clear's own walk and the writes
+of the table sent after the walk, because HBM did not take their data. A
+write suppressed for an uncorrectable word counts from the cycle in which it
+is suppressed.
 
 Error log
 ~~~~~~~~~
