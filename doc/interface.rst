@@ -850,10 +850,10 @@ After reset:
   has finished.
 
 A request in the first cycle after reset is accepted. The block has one reset
-domain. Asserting ``rst_ni`` mid-traffic drops every request, response,
-payload and dirty row held, and HBM keeps what it had. The AXI port is reset
-with it, so the integrator must reset the memory side at the same time or
-discard responses to IDs issued before the reset.
+domain. The AXI port is reset with it, so the memory side must be reset at
+the same time, as AXI4 requires. Asserting ``rst_ni`` mid-traffic then drops
+every request, response, payload and dirty row held, and HBM keeps what it
+had.
 
 Maintenance
 -----------
