@@ -493,9 +493,9 @@ Where requests meet
        the port came one or more cycles before the setup cycle of the write
        to ``POISON_CLEAR`` (section Errors)
    * - A request while a maintenance command of its scope runs
-     - if presented in or before the access cycle of the command's write, it
-       is accepted before the command takes effect and takes effect before
-       the walk. If presented later, it may land on either side
+     - if presented in or before the second access cycle of the command's
+       write, it is accepted before the command takes effect and takes effect
+       before the walk. If presented later, it may land on either side
    * - A descriptor write under traffic
      - requests issued after the APB write completes see the new value.
        Requests accepted but not yet issued may see either. Change the base
