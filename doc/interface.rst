@@ -605,11 +605,52 @@ Admission and replacement
 -------------------------
 
 A row can live in any of the 16 ways of one set. Its set is the H3 hash of its
-34-bit key ``{table, row}`` under the matrix ``H3_SET`` of the package
-``bzt_pkg``, taken modulo ``NumSets``. The four sketch hashes use
-``H3_SKETCH0`` to ``H3_SKETCH3`` the same way. Bit i of the key selects row i
-of a matrix, and the hash is the XOR of the selected rows. The matrices are
-generated with a fixed seed by ``scripts/gen_h3.py``.
+34-bit key ``{table, row}`` under the matrix ``H3_SET``, taken modulo
+``NumSets``. The key holds the row index in bits 27:0 and the table in bits
+33:28. The four sketch hashes use ``H3_SKETCH0`` to ``H3_SKETCH3`` the same
+way. Bit i of the key selects row i of a matrix, and the hash is the XOR of
+the selected rows. The table gives the rows in hex, 8 bits for ``H3_SET`` and
+14 bits for each sketch matrix. They are the matrices of the package
+``bzt_pkg``, generated with a fixed seed by ``scripts/gen_h3.py``.
+
+=======  ==========  ==============  ==============  ==============  ==============
+Key bit  ``H3_SET``  ``H3_SKETCH0``  ``H3_SKETCH1``  ``H3_SKETCH2``  ``H3_SKETCH3``
+=======  ==========  ==============  ==============  ==============  ==============
+0        9A          2421            2AB6            0E71            2878
+1        20          0DB5            0A0C            3D45            278F
+2        FF          316A            3FB0            2468            3E3F
+3        64          24E5            035D            2885            0D7D
+4        07          0066            0AF5            023E            1E5D
+5        70          3899            1A40            33DF            3215
+6        B3          2910            2186            1A12            386E
+7        F4          2DDE            148D            1A8A            2179
+8        26          01EB            1652            07E2            20EF
+9        B6          17D3            1874            0A56            0DEC
+10       C9          0391            3D96            2FD6            2C5B
+11       E1          0054            1C07            3191            390B
+12       3C          0DB2            15F2            0DF8            1126
+13       A2          1635            1E68            095C            0D3C
+14       38          1DBA            0465            2BE8            086D
+15       2F          27E4            12AC            3BFA            08A9
+16       E0          2893            34C8            0549            168E
+17       05          2119            1CE8            2EE3            28A3
+18       05          2331            1F6D            27EF            2437
+19       F3          209D            1BD5            0BBA            219E
+20       BA          38ED            3BA5            164D            3356
+21       0D          16A0            3F77            333A            3A6C
+22       04          2170            381B            1C61            22AE
+23       72          2B66            1F77            114C            0C8A
+24       42          11EC            0C9E            1032            3B51
+25       CD          06B0            09B3            3D30            2E53
+26       C2          10D6            19BF            35F0            0ABF
+27       BF          3F91            000C            16C2            14E1
+28       C4          35A9            39F0            22C7            01DA
+29       8F          1A7D            3D56            19FB            2639
+30       C7          0526            0D85            3DA8            11C7
+31       FA          11B3            2500            14CF            1EF9
+32       5E          2835            03C9            0173            1CB1
+33       B1          0177            1E16            2331            3898
+=======  ==========  ==============  ==============  ==============  ==============
 
 A missing row is read from HBM into an MSHR. It is placed in the cache
 (admitted) whatever its estimate when the tenant's way mask holds an invalid
