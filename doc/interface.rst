@@ -742,10 +742,11 @@ follow AW order, and the W beats of a write may be sent before its AW
 handshake, as AXI permits.
 
 The block never has a read and a write of one row outstanding at the same
-time, nor two writes of one row. A read of a row is not issued while a write
-of that row waits to be sent or awaits its B, and a second write of a row
-waits for the B of the first. Reads and writes of different rows are issued
-in any order.
+time, nor two reads or two writes of one row. A read of a row is not issued
+while a write of that row waits to be sent or awaits its B, a second read of
+a row waits for the last R beat of the first, also when that read failed,
+and a second write of a row waits for the B of the first. Reads and writes of
+different rows are issued in any order.
 
 Errors
 ------
