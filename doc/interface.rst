@@ -391,7 +391,7 @@ has a quantum equal to its weight, and each issue spends one from it. The
 pointer moves past each pick. A round ends when no eligible tenant has
 quantum left, and every quantum is then reloaded to its weight, so a tenant
 that was not eligible loses the rest of its round. While a maintenance
-command walks the sets and requests are waiting, the walk gets every second
+command walks the sets and requests are waiting, the walk gets every third
 slot.
 
 ``STALLS`` counts the cycles in which a tenant's queue head is valid but not
@@ -489,13 +489,13 @@ Where requests meet
    * - A request to a poisoned key
      - POISON until software clears the key
    * - A write of a table that fails while a poison clear of the table runs
-     - the key stays poisoned after the clear, unless the B came one or more
-       cycles before the setup cycle of the write to ``POISON_CLEAR``
-       (section Errors)
+     - the key stays poisoned after the clear, unless the B's handshake on
+       the port came one or more cycles before the setup cycle of the write
+       to ``POISON_CLEAR`` (section Errors)
    * - A request while a maintenance command of its scope runs
-     - if presented in or before the access cycle of the command's write, it
-       is accepted before the command takes effect and takes effect before
-       the walk. If presented later, it may land on either side
+     - if presented in or before the second access cycle of the command's
+       write, it is accepted before the command takes effect and takes effect
+       before the walk. If presented later, it may land on either side
    * - A descriptor write under traffic
      - requests issued after the APB write completes see the new value.
        Requests accepted but not yet issued may see either. Change the base
@@ -605,11 +605,52 @@ Admission and replacement
 -------------------------
 
 A row can live in any of the 16 ways of one set. Its set is the H3 hash of its
-34-bit key ``{table, row}`` under the matrix ``H3_SET`` of the package
-``bzt_pkg``, taken modulo ``NumSets``. The four sketch hashes use
-``H3_SKETCH0`` to ``H3_SKETCH3`` the same way. Bit i of the key selects row i
-of a matrix, and the hash is the XOR of the selected rows. The matrices are
-generated with a fixed seed by ``scripts/gen_h3.py``.
+34-bit key ``{table, row}`` under the matrix ``H3_SET``, taken modulo
+``NumSets``. The key holds the row index in bits 27:0 and the table in bits
+33:28. The four sketch hashes use ``H3_SKETCH0`` to ``H3_SKETCH3`` the same
+way. Bit i of the key selects row i of a matrix, and the hash is the XOR of
+the selected rows. The table gives the rows in hex, 8 bits for ``H3_SET`` and
+14 bits for each sketch matrix. They are the matrices of the package
+``bzt_pkg``, generated with a fixed seed by ``scripts/gen_h3.py``.
+
+=======  ==========  ==============  ==============  ==============  ==============
+Key bit  ``H3_SET``  ``H3_SKETCH0``  ``H3_SKETCH1``  ``H3_SKETCH2``  ``H3_SKETCH3``
+=======  ==========  ==============  ==============  ==============  ==============
+0        9A          2421            2AB6            0E71            2878
+1        20          0DB5            0A0C            3D45            278F
+2        FF          316A            3FB0            2468            3E3F
+3        64          24E5            035D            2885            0D7D
+4        07          0066            0AF5            023E            1E5D
+5        70          3899            1A40            33DF            3215
+6        B3          2910            2186            1A12            386E
+7        F4          2DDE            148D            1A8A            2179
+8        26          01EB            1652            07E2            20EF
+9        B6          17D3            1874            0A56            0DEC
+10       C9          0391            3D96            2FD6            2C5B
+11       E1          0054            1C07            3191            390B
+12       3C          0DB2            15F2            0DF8            1126
+13       A2          1635            1E68            095C            0D3C
+14       38          1DBA            0465            2BE8            086D
+15       2F          27E4            12AC            3BFA            08A9
+16       E0          2893            34C8            0549            168E
+17       05          2119            1CE8            2EE3            28A3
+18       05          2331            1F6D            27EF            2437
+19       F3          209D            1BD5            0BBA            219E
+20       BA          38ED            3BA5            164D            3356
+21       0D          16A0            3F77            333A            3A6C
+22       04          2170            381B            1C61            22AE
+23       72          2B66            1F77            114C            0C8A
+24       42          11EC            0C9E            1032            3B51
+25       CD          06B0            09B3            3D30            2E53
+26       C2          10D6            19BF            35F0            0ABF
+27       BF          3F91            000C            16C2            14E1
+28       C4          35A9            39F0            22C7            01DA
+29       8F          1A7D            3D56            19FB            2639
+30       C7          0526            0D85            3DA8            11C7
+31       FA          11B3            2500            14CF            1EF9
+32       5E          2835            03C9            0173            1CB1
+33       B1          0177            1E16            2331            3898
+=======  ==========  ==============  ==============  ==============  ==============
 
 A missing row is read from HBM into an MSHR. It is placed in the cache
 (admitted) whatever its estimate when the tenant's way mask holds an invalid
@@ -701,10 +742,11 @@ follow AW order, and the W beats of a write may be sent before its AW
 handshake, as AXI permits.
 
 The block never has a read and a write of one row outstanding at the same
-time, nor two writes of one row. A read of a row is not issued while a write
-of that row waits to be sent or awaits its B, and a second write of a row
-waits for the B of the first. Reads and writes of different rows are issued
-in any order.
+time, nor two reads or two writes of one row. A read of a row is not issued
+while a write of that row waits to be sent or awaits its B, a second read of
+a row waits for the last R beat of the first, also when that read failed,
+and a second write of a row waits for the B of the first. Reads and writes of
+different rows are issued in any order.
 
 Errors
 ------
@@ -766,15 +808,15 @@ place lifts nothing.
 
 A clear lifts only the poisonings recorded before it was written. A B reaches
 the block in the cycle after its handshake on the port (section Port
-registers). A key or table poisoned by a B that came one or more cycles
-before the setup cycle of the write to ``POISON_CLEAR`` is lifted. A B with
-an error in the setup cycle or later keeps its key poisoned
-until a later clear, and keeps the key's table poisoned where the table is
-poisoned or the share is full, also when the key or table was poisoned
-before. This covers the writes of the clear's own walk
-and the writes of the table sent after the walk, because HBM did not take
-their data. A write suppressed for an uncorrectable word counts from the
-cycle in which it is suppressed.
+registers). A key or table poisoned by a B whose handshake on the port came
+one or more cycles before the setup cycle of the write to ``POISON_CLEAR`` is
+lifted. A B with an error whose handshake is in the setup cycle or later keeps
+its key poisoned until a later clear, and keeps the key's table poisoned where
+the table is poisoned or the share is full, also when the key or table was
+poisoned before. This covers the writes of the clear's own walk and the writes
+of the table sent after the walk, because HBM did not take their data. A
+write suppressed for an uncorrectable word counts from the cycle in which it
+is suppressed.
 
 Error log
 ~~~~~~~~~
@@ -850,10 +892,10 @@ After reset:
   has finished.
 
 A request in the first cycle after reset is accepted. The block has one reset
-domain. Asserting ``rst_ni`` mid-traffic drops every request, response,
-payload and dirty row held, and HBM keeps what it had. The AXI port is reset
-with it, so the integrator must reset the memory side at the same time or
-discard responses to IDs issued before the reset.
+domain. The AXI port is reset with it, so the memory side must be reset at
+the same time, as AXI4 requires. Asserting ``rst_ni`` mid-traffic then drops
+every request, response, payload and dirty row held, and HBM keeps what it
+had.
 
 Maintenance
 -----------
@@ -1053,7 +1095,12 @@ Tenant t's registers are at 0x100 + 0x20 x t.
 
 The sum of the minimums of a pool must not exceed its size. A tenant below
 its minimum may take an entry. Otherwise it may take one below its cap while
-the pool holds an entry not owed to another tenant's minimum.
+the pool holds an entry not owed to another tenant's minimum. At the reset
+quotas of the full-size build, one tenant alone can therefore hold 36 MSHRs
+and 36 response rows (64 less the other seven tenants' minimums of 4), which
+is estimated to give it about 80% of the read bandwidth against a 150-cycle
+memory. Clear the MSHR and response-row minimums of idle tenants to give it
+the whole pool.
 
 A write-back minimum of 0 is allowed for a tenant that sends no updates. Such
 a tenant only needs an entry to evict another tenant's dirty row, and while it
