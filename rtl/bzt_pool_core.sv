@@ -102,7 +102,6 @@ module bzt_pool_core
   logic                              ctr_stall;
 
   // Rob, mac and out
-  logic                              rec_block;
   logic                              slot_free;
   pool_err_evt_t                     rsp_err;
   pool_err_evt_t                     row_err;
@@ -210,7 +209,6 @@ module bzt_pool_core
       .ctr_stall_o   (ctr_stall),
       .credit_err_o  (credit_err),
       .alloc_o       (alloc),
-      .rec_block_i   (rec_block),
       .slot_free_i   (slot_free),
       .grad_present_i(grad_present),
       .grad_rd_o     (grad_rd),
@@ -265,7 +263,6 @@ module bzt_pool_core
       .rsp_tlast_i (rsp_tlast_i),
       .rsp_tuser_i (rsp_tuser_i),
       .alloc_i     (alloc),
-      .rec_block_o (rec_block),
       .slot_free_o (slot_free),
       .tenant_i    (tenant),
       .rsp_err_o   (rsp_err),

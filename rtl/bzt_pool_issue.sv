@@ -30,7 +30,6 @@ module bzt_pool_issue
 
     // Rob
     output pool_alloc_t alloc_o,
-    input  logic        rec_block_i,
     input  logic        slot_free_i,
 
     // Gradient buffer and scale
@@ -139,7 +138,7 @@ module bzt_pool_issue
   assign read_ok = !is_update || !read_pending;
 
   // Ready does not depend on the entry's fields while no entry is offered
-  assign cmd_ready_o = slot_ok && !rec_block_i && !tenant_hold_i &&
+  assign cmd_ready_o = slot_ok && !tenant_hold_i &&
                        (!cmd_valid_i || (grad_ok && req_ok && pay_ok && read_ok));
   assign take = cmd_valid_i && cmd_ready_o;
   assign take_request = take && is_request;
@@ -625,7 +624,7 @@ module bzt_pool_issue
       IdleMatchesCounts,
       idle_q == ((slots_q == '0) && (req_credits_q == credit_t'(ReqCredits)) && (!Training || (pay_credits_q == credit_t'(PayCredits)))))
   `BZT_ASSERT(ReserveBounded, reserved_q <= ReserveW'(PayQueueBeats))
-  `BZT_ASSERT(NoTakeWhenBlocked, (rec_block_i || tenant_hold_i) |-> !take)
+  `BZT_ASSERT(NoTakeWhenHeld, tenant_hold_i |-> !take)
   `BZT_ASSERT(CmdHeldUntilTaken, (cmd_valid_i && !cmd_ready_o) |=> cmd_valid_i && $stable(cmd_i))
   `BZT_ASSERT(NoUpdateInInference, cmd_valid_i |-> Training || (cmd_i.kind != KIND_UPDATE))
   `BZT_ASSERT(NoBackwardInInference, cmd_valid_i |-> Training || (cmd_i.direction == DIR_FORWARD))

@@ -19,7 +19,6 @@ module bzt_pool_rob
 
     // Slot allocation
     input  pool_alloc_t alloc_i,
-    output logic        rec_block_o,
     output logic        slot_free_o,
 
     // Registers
@@ -276,49 +275,62 @@ module bzt_pool_rob
   // Slot records
   // ---------------------------------------------------------------------------
 
-  slot_idx_t               head_q;
-  slot_idx_t               head_next_q;
-  slot_idx_t               head_d;
-  logic                    start;
+  localparam int unsigned RecordDepth = NumSlots / 2;
 
-  logic                    rec_valid_q;
-  pool_cmd_t               rec_q;
-  logic      [        2:0] read_stage_q;
-  slot_idx_t               read_slot_q;
-  logic                    rec_free;
-  logic                    want_allocated;
-  logic                    read_decide;
-  logic                    bypass;
-  slot_idx_t               alloc_slot;
+  slot_idx_t                       head_q;
+  slot_idx_t                       head_next_q;
+  slot_idx_t                       head_d;
+  logic                            start;
 
-  logic                    rec_req;
-  slot_idx_t               rec_addr;
-  logic      [RecordW-1:0] rec_rdata;
+  logic                            rec_valid_q;
+  pool_cmd_t                       rec_q;
+  logic                            read_wait_q;
+  logic                            read_data_q;
+  slot_idx_t                       read_slot_q;
+  logic                            read_go;
+  logic                            rec_free;
+  logic                            read_idle;
+  logic                            want_allocated;
+  logic                            read_decide;
+  logic                            bypass;
+  slot_idx_t                       alloc_slot;
+
+  logic      [1:0]                 record_write;
+  logic      [1:0]                 record_req;
+  logic      [1:0][SlotIdxW-2:0]   record_addr;
+  logic      [1:0][ RecordW-1:0]   record_rdata;
 
   assign alloc_slot = alloc_i.slot[SlotIdxW-1:0];
   assign head_d = start ? head_next_q : head_q;
 
   // Fetch the next head's record while the current slot drains. A record
-  // allocated while rob waits for it is taken from the allocation itself,
-  // because a read of it could not be announced on rec_block_o in time.
+  // allocated while rob waits for it is taken from the allocation itself.
   assign rec_free = !rec_valid_q || start;
+  assign read_idle = !read_wait_q && !read_data_q;
   assign want_allocated = start ? (slot_q[head_next_q].state != SLOT_FREE) :
                                   (slot_q[head_q].state != SLOT_FREE);
-  assign read_decide = rec_free && (read_stage_q == '0) && want_allocated;
-  assign bypass = rec_free && (read_stage_q == '0) && !want_allocated && alloc_i.valid &&
+  assign read_decide = rec_free && read_idle && want_allocated;
+  assign bypass = rec_free && read_idle && !want_allocated && alloc_i.valid &&
                   (alloc_slot == head_d);
+
+  // Records of even and odd slots are kept in two banks. An allocation takes
+  // its bank in any cycle, and a read that meets it waits one cycle, because
+  // the allocation after it names the next slot, which is in the other bank.
+  assign read_go = read_wait_q && !record_write[read_slot_q[0]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_stage_q <= '0;
-      read_slot_q  <= '0;
-      rec_valid_q  <= 1'b0;
+      read_wait_q <= 1'b0;
+      read_data_q <= 1'b0;
+      read_slot_q <= '0;
+      rec_valid_q <= 1'b0;
     end else begin
-      read_stage_q <= {read_stage_q[1:0], read_decide};
+      read_wait_q <= read_decide || (read_wait_q && !read_go);
+      read_data_q <= read_go;
       if (read_decide) begin
         read_slot_q <= head_d;
       end
-      if (read_stage_q[2] || bypass) begin
+      if (read_data_q || bypass) begin
         rec_valid_q <= 1'b1;
       end else if (start) begin
         rec_valid_q <= 1'b0;
@@ -327,29 +339,32 @@ module bzt_pool_rob
   end
 
   always_ff @(posedge clk_i) begin
-    if (read_stage_q[2]) begin
-      rec_q <= pool_cmd_t'(rec_rdata);
+    if (read_data_q) begin
+      rec_q <= pool_cmd_t'(record_rdata[read_slot_q[0]]);
     end else if (bypass) begin
       rec_q <= alloc_i.entry;
     end
   end
 
-  assign rec_block_o = read_stage_q[0];
-  assign rec_req = alloc_i.valid || read_stage_q[1];
-  assign rec_addr = alloc_i.valid ? alloc_slot : read_slot_q;
+  for (genvar bank = 0; bank < 2; bank++) begin : g_records
+    assign record_write[bank] = alloc_i.valid && (alloc_slot[0] == 1'(bank));
+    assign record_req[bank] = record_write[bank] || (read_wait_q && (read_slot_q[0] == 1'(bank)));
+    assign record_addr[bank] = record_write[bank] ? alloc_slot[SlotIdxW-1:1] :
+                                                    read_slot_q[SlotIdxW-1:1];
 
-  bzt_ram_sp #(
-      .Depth(NumSlots),
-      .Width(RecordW)
-  ) u_records (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (rec_req),
-      .we_i   (alloc_i.valid),
-      .addr_i (rec_addr),
-      .wdata_i(alloc_i.entry),
-      .rdata_o(rec_rdata)
-  );
+    bzt_ram_sp #(
+        .Depth(RecordDepth),
+        .Width(RecordW)
+    ) u_records (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (record_req[bank]),
+        .we_i   (record_write[bank]),
+        .addr_i (record_addr[bank]),
+        .wdata_i(alloc_i.entry),
+        .rdata_o(record_rdata[bank])
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // Drain
@@ -548,13 +563,14 @@ module bzt_pool_rob
               alloc_i.valid && alloc_i.entry.kind != KIND_NONE |-> alloc_i.entry.status == ST_OKAY)
   `BZT_ASSERT(RingNotOverfilled, held_q <= (SlotIdxW + 1)'(NumSlots))
 
-  // The record read never meets a record write, and the record register
-  // always holds the head's record
-  `BZT_ASSERT(RecordPortFree, !(alloc_i.valid && read_stage_q[1]))
+  // A record read never meets a record write of its bank and waits at most
+  // one cycle, and the record register always holds the head's record
+  `BZT_ASSERT(RecordPortFree, read_go |-> !record_write[read_slot_q[0]])
+  `BZT_ASSERT(ReadWaitsOnce, read_wait_q && !read_go |=> read_go)
   `BZT_ASSERT(RecordIsHead, rec_valid_q |-> rec_q == shadow_q[head_q])
   `BZT_ASSERT(RecordAllocated, rec_valid_q |-> slot_q[head_q].state != SLOT_FREE)
   `BZT_ASSERT(StatusCoversRecord, rec_valid_q |-> slot_q[head_q].status >= rec_q.status)
-  `BZT_ASSERT(BlockBeforeRead, read_stage_q[1] |-> $past(rec_block_o))
+  `BZT_ASSERT(ReadForHead, (read_wait_q || read_data_q) |-> !rec_valid_q && (read_slot_q == head_q))
 
   // Responses complete only slots that wait for them
   `BZT_ASSERT(CompleteOnlyIssued, beat3_written |-> slot_q[beat3_slot].state == SLOT_ISSUED)
@@ -594,10 +610,11 @@ module bzt_pool_rob
   `BZT_ASSERT_KNOWN(OutFreeKnown, out_free_i)
   `BZT_ASSERT(RspFieldsKnown, rsp_tvalid_i |-> !$isunknown({rsp_tid_i, rsp_tlast_i, rsp_tuser_i}))
   `BZT_ASSERT(AllocKnown, alloc_i.valid |-> !$isunknown(alloc_i))
-  `BZT_ASSERT_KNOWN(OutputsKnown, {rsp_tready_o, rec_block_o, slot_free_o, rsp_err_o.valid,
-                                   row_err_o.valid, drain_o.valid})
+  `BZT_ASSERT_KNOWN(OutputsKnown, {rsp_tready_o, slot_free_o, rsp_err_o.valid, row_err_o.valid,
+                                   drain_o.valid})
 
   `BZT_COVER(Bypassed, bypass)
+  `BZT_COVER(ReadWaited, read_wait_q && !read_go)
   `BZT_COVER(BackToBack, start && drain_valid_q)
   `BZT_COVER(TenantCutDrop, tenant_cut && drop_q)
   `BZT_COVER(CreditWait, rec_valid_q && rec_q.last && !credits_ok)

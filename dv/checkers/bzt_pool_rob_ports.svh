@@ -7,7 +7,6 @@
     .rsp_tdata_i   (rsp_tdata_i),
     .rsp_tuser_i   (rsp_tuser_i),
     .alloc_i       (alloc_i),
-    .rec_block_o   (rec_block_o),
     .slot_free_o   (slot_free_o),
     .row_err_o     (row_err_o),
     .drain_o       (drain_o),

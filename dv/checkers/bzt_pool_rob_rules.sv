@@ -17,7 +17,6 @@ module bzt_pool_rob_rules
     input data_t                              rsp_tdata_i,
     input rsp_user_t                          rsp_tuser_i,
     input pool_alloc_t                        alloc_i,
-    input logic                               rec_block_o,
     input logic                               slot_free_o,
     input pool_err_evt_t                      row_err_o,
     input pool_drain_t                        drain_o,
@@ -256,15 +255,6 @@ module bzt_pool_rob_rules
 
   logic states_agree;
   logic free_after_drain;
-  logic rec_block_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rec_block_q <= 1'b0;
-    end else begin
-      rec_block_q <= rec_block_o;
-    end
-  end
 
   always_comb begin
     states_agree     = 1'b1;
@@ -338,7 +328,6 @@ module bzt_pool_rob_rules
                                 (slot_free_o && (drain_slot_q == alloc_slot))) &&
                                (32'(alloc_i.slot) < NumSlots)))
   `BZT_RULE(PoolRobHeldInRing, 32'(held_q) <= NumSlots)
-  `BZT_RULE(PoolRobRecordPortFree, !(alloc_i.valid && rec_block_q))
 
   // A response is taken once, by a slot waiting for it, and beats are
   // written only into a lookup slot waiting for its response

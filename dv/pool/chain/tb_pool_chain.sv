@@ -73,7 +73,6 @@ module tb_pool_chain #(
   logic           rsp_tlast;
   rsp_user_t      rsp_tuser;
   pool_alloc_t    alloc;
-  logic           rec_block;
   logic           slot_free;
   pool_err_evt_t  rsp_err;
   pool_err_evt_t  row_err;
@@ -101,7 +100,6 @@ module tb_pool_chain #(
       .rsp_tlast_i (rsp_tlast),
       .rsp_tuser_i (rsp_tuser),
       .alloc_i     (alloc),
-      .rec_block_o (rec_block),
       .slot_free_o (slot_free),
       .tenant_i    (OwnTenant),
       .rsp_err_o   (rsp_err),
@@ -147,7 +145,6 @@ module tb_pool_chain #(
   int            free_tag = -1;
   int            tail = 0;
   int            held = 0;
-  bit            block_q = 1'b0;
   bag_id_t       next_bag_id = '0;
   int            max_latency = 40;
   int            bad_chance = 0;
@@ -518,11 +515,9 @@ module tb_pool_chain #(
       beats_out++;
     end
 
-    // Issue: one allocation a cycle, never decided while rec_block is high
+    // Issue: at most one allocation a cycle
     alloc = '0;
-    if (!block_q && pending.size() > 0 && held < int'(NumSlots) && $urandom_range(
-            99
-        ) < issue_chance) begin
+    if (pending.size() > 0 && held < int'(NumSlots) && $urandom_range(99) < issue_chance) begin
       slot = tail;
       slot_plan[slot] = pending.pop_front();
       alloc.valid = 1'b1;
@@ -547,7 +542,6 @@ module tb_pool_chain #(
         end
       end
     end
-    block_q = (rec_block === 1'b1);
 
     // Row server: one beat a cycle, jobs in any order once due, beats of
     // other tenants in between
@@ -563,7 +557,10 @@ module tb_pool_chain #(
         jobs.delete(pick);
       end
     end
-    if ((sending.size() == 0 || !sending[0].no_gap) && $urandom_range(99) < 3) begin
+    // Offer no foreign beat in the first cycle after reset, in which rob is
+    // not ready
+    if (rsp_tready === 1'b1 && (sending.size() == 0 || !sending[0].no_gap) &&
+        $urandom_range(99) < 3) begin
       rsp_tvalid = 1'b1;
       if (rsp_tid == OwnTenant) rsp_tid = OwnTenant + 1'b1;
       foreign_beats++;
@@ -652,12 +649,11 @@ module tb_pool_chain #(
     row_err_want.delete();
     tail    = 0;
     held    = 0;
-    block_q = 1'b0;
     alloc   = '0;
     rsp_tvalid = 1'b0;
     for (int count = 0; count < cycles; count++) begin
       if (rsp_tready !== 1'b0 || drain.valid !== 1'b0 || out_tvalid !== 1'b0 ||
-          slot_free !== 1'b0 || rec_block !== 1'b0) begin
+          slot_free !== 1'b0) begin
         report_error("outputs active in reset");
       end
       @(negedge clk);

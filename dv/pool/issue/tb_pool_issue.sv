@@ -31,7 +31,6 @@ module tb_pool_issue #(
   logic                           ctr_stall;
   pool_err_evt_t                  credit_err;
   pool_alloc_t                    alloc;
-  logic                           rec_block;
   logic                           slot_free;
   logic                           grad_present;
   pool_grad_rd_t                  grad_rd;
@@ -74,7 +73,6 @@ module tb_pool_issue #(
       .ctr_stall_o   (ctr_stall),
       .credit_err_o  (credit_err),
       .alloc_o       (alloc),
-      .rec_block_i   (rec_block),
       .slot_free_i   (slot_free),
       .grad_present_i(grad_present),
       .grad_rd_o     (grad_rd),
@@ -136,7 +134,6 @@ module tb_pool_issue #(
 
   // Knobs of the running phase, in percent or cycles
   int          entry_rate;
-  int          rec_block_rate;
   int          hold_rate;
   int          free_rate;
   int          req_ready_rate;
@@ -484,7 +481,6 @@ module tb_pool_issue #(
     cmd_valid   = cmd_held;
     cmd         = cmd_held ? cmd_plan.entry : junk[$bits(pool_cmd_t)-1:0];
 
-    rec_block   = ($urandom_range(99) < rec_block_rate);
     tenant_hold = ($urandom_range(99) < hold_rate);
     free_now    = (slots_held > 0) && ($urandom_range(99) < free_rate);
     slot_free   = free_now;
@@ -557,7 +553,7 @@ module tb_pool_issue #(
                        (cmd_plan.entry.kind == KIND_UPDATE && model_pay_credits == 0);
     end
     if (take) begin
-      if (rec_block || tenant_hold) report_error("entry taken while blocked");
+      if (tenant_hold) report_error("entry taken while the tenant is written");
       if (slots_held >= NumSlots) report_error("entry taken with the ring full");
       if (cmd_plan.entry.kind != KIND_NONE && model_req_credits == 0) begin
         report_error("request taken without a request credit");
@@ -708,7 +704,6 @@ module tb_pool_issue #(
 
   task automatic set_defaults();
     entry_rate     = 80;
-    rec_block_rate = 15;
     hold_rate      = 3;
     free_rate      = 40;
     req_ready_rate = 70;
@@ -824,7 +819,6 @@ module tb_pool_issue #(
     tenant = tenant_t'($urandom_range(NumTenants - 1));
     cmd_valid = 1'b0;
     cmd = '0;
-    rec_block = 1'b0;
     tenant_hold = 1'b0;
     slot_free = 1'b0;
     grad_present = 1'b0;
@@ -868,7 +862,6 @@ module tb_pool_issue #(
       bag_len_max    = 1;
       none_rate      = 20;
       entry_rate     = 100;
-      rec_block_rate = 0;
       hold_rate      = 0;
       req_ready_rate = 100;
       pay_ready_rate = 100;
@@ -907,7 +900,6 @@ module tb_pool_issue #(
     run_phase("surplus credits while idle", PhaseCycles / 20);
     offer_entries  = 1'b1;
     entry_rate     = 100;
-    rec_block_rate = 0;
     hold_rate      = 0;
     req_ready_rate = 100;
     req_return_max = 2;

@@ -24,7 +24,6 @@ module tb_pool_rob;
   logic          rsp_tlast;
   rsp_user_t     rsp_tuser;
   pool_alloc_t   alloc;
-  logic          rec_block;
   logic          slot_free;
   tenant_t       tenant;
   pool_drain_t   drain;
@@ -44,7 +43,6 @@ module tb_pool_rob;
       .rsp_tlast_i (rsp_tlast),
       .rsp_tuser_i (rsp_tuser),
       .alloc_i     (alloc),
-      .rec_block_o (rec_block),
       .slot_free_o (slot_free),
       .tenant_i    (tenant),
       .drain_o     (drain),
@@ -120,7 +118,6 @@ module tb_pool_rob;
   int          frees_seen = 0;
   int          frees_seen_before = 0;
   int          frees_seen_before2 = 0;
-  bit          rec_block_last = 1'b0;
   longint      reset_release = 0;
 
   // Bag framing of the entry stream
@@ -178,7 +175,6 @@ module tb_pool_rob;
   int          decerr_slots = 0;
   int          bank_conflicts = 0;
   int          credit_stalls = 0;
-  int          rec_block_cycles = 0;
   int          late_hist                [        0:4];
   int          latency_hist             [        0:8];
   int          max_late = 0;
@@ -291,7 +287,7 @@ module tb_pool_rob;
     alloc.entry = pool_cmd_t'({$urandom(), $urandom(), $urandom()});
     // Issue counts a freed slot from the cycle after the pulse, or, in the
     // eager mode, already in the cycle of the pulse
-    allow = enable && !rec_block_last &&
+    allow = enable &&
         (allocs - (eager_free ? frees_seen_before : frees_seen_before2) < NumSlots);
     if (!allow || $urandom_range(99) >= alloc_percent || alloc_budget == 0) return;
     if (alloc_budget > 0) alloc_budget--;
@@ -790,12 +786,11 @@ module tb_pool_rob;
 
   // Run one cycle from its falling edge: check, drive, predict
   task automatic step(bit may_alloc = 1'b1);
-    if ($isunknown(rsp_tready) || $isunknown(rec_block)) report_error("ready or block unknown");
+    if ($isunknown(rsp_tready)) report_error("rsp_tready unknown");
     if (rsp_tready !== ((cycle > reset_release) ? 1'b1 : 1'b0)) begin
       report_error($sformatf(
                    "rsp_tready %b, %0d cycles after reset", rsp_tready, cycle - reset_release));
     end
-    if (rec_block === 1'b1) rec_block_cycles++;
     check_rsp_err();
     check_drain();
     if (slot_free === 1'b1) frees_seen++;
@@ -806,7 +801,6 @@ module tb_pool_rob;
     drive_response();
     drive_out_free();
     take_response();
-    rec_block_last     = (rec_block === 1'b1);
     frees_seen_before2 = frees_seen_before;
     frees_seen_before  = frees_seen;
 
@@ -848,7 +842,6 @@ module tb_pool_rob;
     frees_seen = 0;
     frees_seen_before = 0;
     frees_seen_before2 = 0;
-    rec_block_last = 1'b0;
     bag_open = 1'b0;
     draining = 1'b0;
     spent = 0;
@@ -1080,12 +1073,8 @@ module tb_pool_rob;
     $display("tb_pool_rob: %0d back-to-back drains, lateness 0..4+ %p, worst %0d", back_to_back,
              late_hist, max_late);
     $display("tb_pool_rob: unloaded response to drain beat 0, cycles 0..8 %p", latency_hist);
-    $display("tb_pool_rob: %0d rec_block cycles, %0d resets, %0d tenant changes", rec_block_cycles,
-             resets, tenant_changes);
+    $display("tb_pool_rob: %0d resets, %0d tenant changes", resets, tenant_changes);
 
-    if (rec_block_cycles > total_allocs + 2 * (resets + 1)) begin
-      report_error("rec_block high more often than there are records to read");
-    end
     for (int index = 5; index <= 8; index++) begin
       if (latency_hist[index] > 0) begin
         report_error("unloaded drain beat 0 later than four cycles after the response");
