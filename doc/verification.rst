@@ -1745,9 +1745,8 @@ assertion reads are dropped.
    * - Rule
      - SVA names (prefix ``PoolRob`` or ``PoolGrad``)
    * - Allocation at the tail with an id inside the ring, only when free or
-       in its own free pulse, at most ``NumSlots`` held, not in the cycle
-       after ``rec_block_o``
-     - ``AllocFree``, ``HeldInRing``, ``RecordPortFree``
+       in its own free pulse, at most ``NumSlots`` held
+     - ``AllocFree``, ``HeldInRing``
    * - A lookup (update) response taken only by a waiting lookup (update)
        slot, one a cycle, beats written only into a waiting lookup slot
      - ``TakeWaiting``, ``UpdateTakeWaiting``, ``OneTake``, ``WriteWaiting``
@@ -1762,8 +1761,10 @@ assertion reads are dropped.
    * - ``row_err_o`` reports each drained slot's row error in the cycle
        after the drain starts
      - ``RowError``
-   * - A complete head slot with output credits drains within 3 cycles
-     - ``DrainWithin``
+   * - A complete head slot with output credits drains within 3 cycles,
+       and at the latest in the cycle of the last drain beat of the slot
+       before it
+     - ``DrainWithin``, ``StartOnTime``
    * - Output credits between zero and ``OutQueueBeats`` (20), held plus
        spent equal to it
      - ``CreditsInRange``, ``CreditsCounted``

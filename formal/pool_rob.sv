@@ -43,14 +43,12 @@ module bzt_pool_rob_formal
   end
 
   // ---------------------------------------------------------------------------
-  // Issue: allocation in ring order while a slot is free, counting a slot
-  // free from the cycle of its free pulse, which is a cycle sooner than issue
-  // allocates, and never in the cycle after rob announces a record read
+  // Issue: allocation in ring order in any cycle while a slot is free,
+  // counting a slot free from the cycle of its free pulse, which is a cycle
+  // sooner than issue allocates
   // ---------------------------------------------------------------------------
 
-  logic        rec_block;
   logic        slot_free;
-  logic        rec_block_q;
   count_t      issue_held_q;
   slot_idx_t   issue_tail_q;
   logic        first_q;
@@ -61,8 +59,7 @@ module bzt_pool_rob_formal
 
   always_comb begin
     alloc       = '0;
-    alloc.valid = alloc_any && !init_q && !rec_block_q &&
-                  (32'(issue_held_q) - 32'(slot_free) < NumSlots);
+    alloc.valid = alloc_any && !init_q && (32'(issue_held_q) - 32'(slot_free) < NumSlots);
     alloc.slot  = slot_id_t'(issue_tail_q);
     alloc.entry = entry_any;
   end
@@ -89,7 +86,6 @@ module bzt_pool_rob_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_block_q     <= 1'b0;
       issue_held_q    <= '0;
       issue_tail_q    <= '0;
       first_q         <= 1'b1;
@@ -97,7 +93,6 @@ module bzt_pool_rob_formal
       bag_format_q    <= FMT_FP32;
       bag_id_q        <= '0;
     end else begin
-      rec_block_q  <= rec_block;
       issue_held_q <= issue_held_q + count_t'(alloc.valid) - count_t'(slot_free);
       if (alloc.valid) begin
         issue_tail_q    <= issue_tail_q + 1'b1;
@@ -156,7 +151,6 @@ module bzt_pool_rob_formal
       .rsp_tlast_i (rsp_last_any),
       .rsp_tuser_i (rsp_user_any),
       .alloc_i     (alloc),
-      .rec_block_o (rec_block),
       .slot_free_o (slot_free),
       .tenant_i    (tenant_q),
       .rsp_err_o   (rsp_err),
@@ -200,6 +194,7 @@ module bzt_pool_rob_formal
   slot_idx_t [BeatsPerRow-1:0] queue_slot;
   logic [BeatsPerRow-1:0][1:0] queue_data;
   pool_cmd_t record_ram [NumSlots];
+  pool_cmd_t record_rdata [2];
 
   for (genvar bank = 0; bank < BeatsPerRow; bank++) begin : g_bank_view
     for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slots
@@ -212,7 +207,11 @@ module bzt_pool_rob_formal
   end
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_record_view
-    assign record_ram[slot] = u_rob.u_records.g_flops.mem_q[slot];
+    assign record_ram[slot] = u_rob.g_records[slot%2].u_records.g_flops.mem_q[slot/2];
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_record_rdata
+    assign record_rdata[bank] = u_rob.g_records[bank].u_records.g_flops.rdata_q;
   end
 
   // Cycles until the drain and the record register let the head start
@@ -221,9 +220,8 @@ module bzt_pool_rob_formal
     drain_left  = (u_rob.drain_valid_q && (u_rob.drain_beat_q != 2'd3)) ?
                   3'd3 - 3'(u_rob.drain_beat_q) : 3'd0;
     record_left = u_rob.rec_valid_q ? 3'd0 :
-                  u_rob.read_stage_q[0] ? 3'd3 :
-                  u_rob.read_stage_q[1] ? 3'd2 :
-                  u_rob.read_stage_q[2] ? 3'd1 : 3'd7;
+                  u_rob.read_data_q ? 3'd1 :
+                  u_rob.read_wait_q ? ((u_rob.drain_beat_q == 2'd0) ? 3'd3 : 3'd2) : 3'd7;
   end
 
   always_comb begin
@@ -231,8 +229,6 @@ module bzt_pool_rob_formal
       // Issue's count and tail are the rules' own
       assert (issue_held_q == u_rob.u_rules.held_q);
       assert (issue_tail_q == u_rob.u_rules.tail_q);
-      assert (rec_block_q == u_rob.read_stage_q[1]);
-      assert (u_rob.u_rules.rec_block_q == u_rob.read_stage_q[1]);
 
       // Check the drain against the rules' copy of it
       assert (u_rob.drain_valid_q == u_rob.u_rules.drain_active_q);
@@ -254,15 +250,24 @@ module bzt_pool_rob_formal
         assert ((u_rob.slot_q[u_rob.drain_slot_q].state == SLOT_FREE) == (u_rob.drain_beat_q == 2'd3));
       end
 
-      // Check the record register and its read against the rules' records
-      assert ((u_rob.read_stage_q == 3'b000) || (u_rob.read_stage_q == 3'b001) ||
-              (u_rob.read_stage_q == 3'b010) || (u_rob.read_stage_q == 3'b100));
+      // Check the record register and its read against the rules' records.
+      // A read runs in the first three beats of the drain before it, and one
+      // that waited in beat 0 finds the next allocation in the other bank.
+      assert (!(u_rob.read_wait_q && u_rob.read_data_q));
       if (u_rob.rec_valid_q) begin
-        assert ((u_rob.read_stage_q == '0) && (u_rob.rec_q == u_rob.u_rules.head_record));
+        assert (!u_rob.read_wait_q && !u_rob.read_data_q &&
+                (u_rob.rec_q == u_rob.u_rules.head_record));
       end
-      if (u_rob.read_stage_q != '0) assert (u_rob.read_slot_q == u_rob.head_q);
-      if (u_rob.read_stage_q[2]) assert (u_rob.u_records.g_flops.rdata_q == u_rob.u_rules.head_record);
-      if (u_rob.rec_valid_q || (u_rob.read_stage_q != '0)) begin
+      if (u_rob.read_wait_q || u_rob.read_data_q) assert (u_rob.read_slot_q == u_rob.head_q);
+      if (u_rob.read_wait_q) begin
+        assert (u_rob.drain_valid_q && (u_rob.drain_beat_q <= 2'd1));
+        if (u_rob.drain_beat_q == 2'd1) assert (issue_tail_q[0] != u_rob.read_slot_q[0]);
+      end
+      if (u_rob.read_data_q) begin
+        assert (u_rob.drain_valid_q && (u_rob.drain_beat_q != 2'd0) && (u_rob.drain_beat_q != 2'd3));
+        assert (record_rdata[u_rob.read_slot_q[0]] == u_rob.u_rules.head_record);
+      end
+      if (u_rob.rec_valid_q || u_rob.read_wait_q || u_rob.read_data_q) begin
         assert ((ring[u_rob.head_q] != RING_FREE) && (ring[u_rob.head_q] != RING_DRAIN));
       end else begin
         assert (ring[u_rob.head_q] == RING_FREE);
@@ -370,6 +375,8 @@ module bzt_pool_rob_formal
       cover (u_rob.rec_valid_q && u_rob.rec_q.last && !u_rob.credits_ok);
       cover (alloc.valid && slot_free && (alloc.slot == slot_id_t'(u_rob.drain_slot_q)));
       cover (queue_count != '0);
+      cover (u_rob.read_wait_q && !u_rob.read_go);
+      cover (u_rob.read_go && alloc.valid);
       cover (alloc.valid && (allocs_q >= 4'd4));
       cover (rsp_err.valid && (rsp_err.code == POOL_ERR_RSP_LENGTH));
       cover (row_err.valid && (row_err.code == POOL_ERR_ROW_POISON));

@@ -235,9 +235,11 @@ module bzt_pool_rob_rules
 
   logic [WaitW-1:0] wait_q;
   logic             head_ready;
+  logic             drain_ending;
 
   assign head_ready = complete_now[next_q] && (!head_record.last ||
                       (6'(credits_q) >= credits_for(head_record.direction)));
+  assign drain_ending = !drain_active_q || (drain_beat_q == LastBeat);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -351,8 +353,10 @@ module bzt_pool_rob_rules
   `BZT_RULE(PoolRobFreePulse, slot_free_o == (drain_active_q && (drain_beat_q == LastBeat)))
   `BZT_RULE(PoolRobRowError, row_err_o == row_err_q)
 
-  // A complete head slot with its credits at hand starts within the bound
+  // A complete head slot with its credits at hand starts within the bound,
+  // and in the cycle of the last beat of the slot before it at the latest
   `BZT_RULE(PoolRobDrainWithin, 32'(wait_q) <= DrainBound)
+  `BZT_RULE(PoolRobStartOnTime, !(head_ready && drain_ending) || start)
 
   // Output credits stay between zero and their start value
   `BZT_RULE(PoolRobCreditsInRange, credits_q <= OutCreditW'(OutQueueBeats))
