@@ -13,6 +13,7 @@ module tb_pool_rob;
   localparam int unsigned MaxErrorsShown = 30;
   localparam int unsigned RspErrWindow = 4;
   localparam int unsigned LateDrainLimit = 3;
+  localparam int PacedSettle = 8;
   localparam longint WatchdogCycles = 2000000;
 
   logic          clk = 1'b0;
@@ -95,7 +96,8 @@ module tb_pool_rob;
     LAT_LONG,
     LAT_REVERSE,
     LAT_HOLD,
-    LAT_ZERO
+    LAT_ZERO,
+    LAT_FIXED
   } latency_e;
 
   typedef enum int {
@@ -155,6 +157,10 @@ module tb_pool_rob;
   int          gap_percent = 5;
   int          reverse_batch = 0;
   int          stall_left = 0;
+  int          fixed_latency = 20;
+  int          pace = 0;
+  bit          paced = 1'b0;
+  int          paced_drains = 0;
 
   // Counters
   int          errors = 0;
@@ -276,6 +282,7 @@ module tb_pool_rob;
       LAT_LONG:   return now + $urandom_range(20, 400);
       LAT_HOLD:   return now + 1000000;
       LAT_ZERO:   return now;
+      LAT_FIXED:  return now + fixed_latency;
       default:    return now + 1;
     endcase
   endfunction
@@ -289,6 +296,7 @@ module tb_pool_rob;
     // eager mode, already in the cycle of the pulse
     allow = enable &&
         (allocs - (eager_free ? frees_seen_before : frees_seen_before2) < NumSlots);
+    if (pace > 0 && cycle % pace != 0) allow = 1'b0;
     if (!allow || $urandom_range(99) >= alloc_percent || alloc_budget == 0) return;
     if (alloc_budget > 0) alloc_budget--;
     if (slots[tail].held) begin
@@ -702,6 +710,13 @@ module tb_pool_rob;
     if (late > int'(LateDrainLimit)) begin
       report_error($sformatf("slot %0d drained %0d cycles after it could start", head, late));
     end
+    if (paced) begin
+      if (paced_drains >= PacedSettle && cycle != last_drain_start + 4) begin
+        report_error($sformatf("paced slot %0d drained %0d cycles after the slot before it", head,
+                               cycle - last_drain_start));
+      end
+      paced_drains++;
+    end
     last_drain_start  = cycle;
     credit_wait_until = -100;
   endtask
@@ -956,6 +971,48 @@ module tb_pool_rob;
     gap_percent      = 5;
   endtask
 
+  // One-entry bags allocated one every four cycles, with every response a
+  // fixed time after its allocation. Allocations fall in every cycle of the
+  // record fetch as the latency changes. Where the ring holds every slot from
+  // its allocation to its drain, and once the first slots have settled the
+  // phase of responses against drain reads in the banks, each slot must drain
+  // four cycles after the one before it.
+  task automatic run_paced();
+    int latencies[5] = '{20, 21, 22, 23, 40};
+    int start;
+    out_mode        = OUT_FAST;
+    bad_percent     = 0;
+    foreign_percent = 0;
+    gap_percent     = 0;
+    none_percent    = 0;
+    alloc_percent   = 100;
+    single_bags     = 1'b1;
+    foreach (latencies[index]) begin
+      for (int backward = 0; backward < 2; backward++) begin
+        wait_quiet();
+        backward_percent = backward * 100;
+        fixed_latency    = latencies[index];
+        latency_mode     = LAT_FIXED;
+        pace             = 4;
+        paced            = (4 * NumSlots >= fixed_latency + 16);
+        paced_drains     = 0;
+        alloc_budget     = 100;
+        start            = drained;
+        for (int count = 0; count < 2000 && drained < start + 100; count++) step();
+        $display("tb_pool_rob: paced one-entry %s bags, latency %0d: %0d drained",
+                 backward ? "backward" : "forward", fixed_latency, drained - start);
+        if (drained < start + 100) report_error("paced bags did not all drain");
+        paced = 1'b0;
+        pace  = 0;
+      end
+    end
+    alloc_budget     = -1;
+    single_bags      = 1'b0;
+    none_percent     = 10;
+    backward_percent = 20;
+    gap_percent      = 5;
+  endtask
+
   // A stray response of the old tenant whose last beat is still in the input
   // register when the tenant changes. The first response of the new tenant
   // must be taken as a response of its own.
@@ -1028,6 +1085,7 @@ module tb_pool_rob;
       $finish;
     end
     run_latency();
+    run_paced();
     run_phase("full rate", 2000, LAT_FAST, OUT_FAST, 100, 0, 0);
     wait_quiet();
     reverse_batch = NumSlots;
