@@ -138,8 +138,8 @@ The slot ring
 Every entry takes one slot, in entry order, at most one a cycle, and the slot
 number is the tag of its request. Issue owns the tail pointer and the count
 of slots held. Rob owns the head pointer, the per-slot status
-(``slot_status_t``, in flops) and the slot records (``pool_cmd_t``, in a
-RAM). The ring is full when ``NumSlots`` slots are held.
+(``slot_status_t``, in flops) and the slot records (``pool_cmd_t``, in two
+RAM banks). The ring is full when ``NumSlots`` slots are held.
 
 .. list-table::
    :header-rows: 1
@@ -165,16 +165,18 @@ any response to it can reach rob. Rob frees a slot only after its last bank
 read, so a reused tag cannot have its new response written over beats not yet
 read.
 
-The record RAM is single-port. Rob reads the record of the next head while
-the current slot drains, so the record is in a register before the slot
-completes, and it raises ``rec_block_o`` in the cycle before each read.
-When the next head has not been allocated yet, rob makes no read. It takes
-the record straight from ``alloc_i`` into its record register in the cycle in
-which ``alloc_i`` names that slot, because a read announced on
-``rec_block_o`` could not come sooner. Issue decides no allocation in a cycle
-in which ``rec_block_i`` is high, so its record write never meets the read.
-This costs issue at most one cycle in four, which is below the rate of either
-row port.
+The slot records are kept in two single-port RAM banks, the records of even
+slots in one and those of odd slots in the other. An allocation writes its
+record in any cycle, so issue never waits for a record read. Rob decides the
+read of the next head's record in the cycle in which the current slot starts
+its drain (D) and reads in D + 1. When an allocation writes the same bank in
+that cycle, the read waits for D + 2, in which the bank is free, because an
+allocation in D + 2 names the next slot, which is in the other bank. The
+record is in rob's record register by D + 4 in either case, which is the
+first cycle in which the next slot can start. When the next head has not
+been allocated yet, rob makes no read. It takes the record straight from
+``alloc_i`` into its record register in the cycle in which ``alloc_i`` names
+that slot.
 
 Entry and request path
 ----------------------
@@ -221,7 +223,7 @@ the ``STALLS`` counter.
    * - a slot is free
      - every entry
      - yes
-   * - ``rec_block_i`` and ``tenant_hold_i`` are low
+   * - ``tenant_hold_i`` is low
      - every entry
      - no
    * - the bag's gradient row is present (``grad_present_i``)
@@ -590,9 +592,6 @@ Issue
    * - ``alloc_o``
      - to rob: ``pool_alloc_t``, cycle I + 1
      - the slot taken and its record
-   * - ``rec_block_i``
-     - from rob: ``logic``
-     - rob reads the record RAM in the next cycle
    * - ``slot_free_i``
      - from rob: ``logic``
      - one slot drained
@@ -665,7 +664,7 @@ Rob
      - from issue
      - write the record and the slot status, and load the record register
        when rob waits for that slot's record
-   * - ``rec_block_o``, ``slot_free_o``
+   * - ``slot_free_o``
      - to issue
      - as above
    * - ``tenant_i``
@@ -773,7 +772,7 @@ RAMs
      - per bank, one response write and one drain read per row on average
    * - slot records
      - rob
-     - 128 x 90 bits (``pool_cmd_t``)
+     - 2 banks x 64 x 90 bits (``pool_cmd_t``), even and odd slots
      - one write per slot taken, one read per slot drained
    * - gradient buffer
      - cmd
