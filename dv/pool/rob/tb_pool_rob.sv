@@ -13,6 +13,7 @@ module tb_pool_rob;
   localparam int unsigned MaxErrorsShown = 30;
   localparam int unsigned RspErrWindow = 4;
   localparam int unsigned LateDrainLimit = 3;
+  localparam int PacedSettle = 8;
   localparam longint WatchdogCycles = 2000000;
 
   logic          clk = 1'b0;
@@ -24,7 +25,6 @@ module tb_pool_rob;
   logic          rsp_tlast;
   rsp_user_t     rsp_tuser;
   pool_alloc_t   alloc;
-  logic          rec_block;
   logic          slot_free;
   tenant_t       tenant;
   pool_drain_t   drain;
@@ -44,7 +44,6 @@ module tb_pool_rob;
       .rsp_tlast_i (rsp_tlast),
       .rsp_tuser_i (rsp_tuser),
       .alloc_i     (alloc),
-      .rec_block_o (rec_block),
       .slot_free_o (slot_free),
       .tenant_i    (tenant),
       .drain_o     (drain),
@@ -97,7 +96,8 @@ module tb_pool_rob;
     LAT_LONG,
     LAT_REVERSE,
     LAT_HOLD,
-    LAT_ZERO
+    LAT_ZERO,
+    LAT_FIXED
   } latency_e;
 
   typedef enum int {
@@ -120,7 +120,6 @@ module tb_pool_rob;
   int          frees_seen = 0;
   int          frees_seen_before = 0;
   int          frees_seen_before2 = 0;
-  bit          rec_block_last = 1'b0;
   longint      reset_release = 0;
 
   // Bag framing of the entry stream
@@ -158,6 +157,10 @@ module tb_pool_rob;
   int          gap_percent = 5;
   int          reverse_batch = 0;
   int          stall_left = 0;
+  int          fixed_latency = 20;
+  int          pace = 0;
+  bit          paced = 1'b0;
+  int          paced_drains = 0;
 
   // Counters
   int          errors = 0;
@@ -178,7 +181,6 @@ module tb_pool_rob;
   int          decerr_slots = 0;
   int          bank_conflicts = 0;
   int          credit_stalls = 0;
-  int          rec_block_cycles = 0;
   int          late_hist                [        0:4];
   int          latency_hist             [        0:8];
   int          max_late = 0;
@@ -280,6 +282,7 @@ module tb_pool_rob;
       LAT_LONG:   return now + $urandom_range(20, 400);
       LAT_HOLD:   return now + 1000000;
       LAT_ZERO:   return now;
+      LAT_FIXED:  return now + fixed_latency;
       default:    return now + 1;
     endcase
   endfunction
@@ -291,8 +294,9 @@ module tb_pool_rob;
     alloc.entry = pool_cmd_t'({$urandom(), $urandom(), $urandom()});
     // Issue counts a freed slot from the cycle after the pulse, or, in the
     // eager mode, already in the cycle of the pulse
-    allow = enable && !rec_block_last &&
+    allow = enable &&
         (allocs - (eager_free ? frees_seen_before : frees_seen_before2) < NumSlots);
+    if (pace > 0 && cycle % pace != 0) allow = 1'b0;
     if (!allow || $urandom_range(99) >= alloc_percent || alloc_budget == 0) return;
     if (alloc_budget > 0) alloc_budget--;
     if (slots[tail].held) begin
@@ -706,6 +710,13 @@ module tb_pool_rob;
     if (late > int'(LateDrainLimit)) begin
       report_error($sformatf("slot %0d drained %0d cycles after it could start", head, late));
     end
+    if (paced) begin
+      if (paced_drains >= PacedSettle && cycle != last_drain_start + 4) begin
+        report_error($sformatf("paced slot %0d drained %0d cycles after the slot before it", head,
+                               cycle - last_drain_start));
+      end
+      paced_drains++;
+    end
     last_drain_start  = cycle;
     credit_wait_until = -100;
   endtask
@@ -790,12 +801,11 @@ module tb_pool_rob;
 
   // Run one cycle from its falling edge: check, drive, predict
   task automatic step(bit may_alloc = 1'b1);
-    if ($isunknown(rsp_tready) || $isunknown(rec_block)) report_error("ready or block unknown");
+    if ($isunknown(rsp_tready)) report_error("rsp_tready unknown");
     if (rsp_tready !== ((cycle > reset_release) ? 1'b1 : 1'b0)) begin
       report_error($sformatf(
                    "rsp_tready %b, %0d cycles after reset", rsp_tready, cycle - reset_release));
     end
-    if (rec_block === 1'b1) rec_block_cycles++;
     check_rsp_err();
     check_drain();
     if (slot_free === 1'b1) frees_seen++;
@@ -806,7 +816,6 @@ module tb_pool_rob;
     drive_response();
     drive_out_free();
     take_response();
-    rec_block_last     = (rec_block === 1'b1);
     frees_seen_before2 = frees_seen_before;
     frees_seen_before  = frees_seen;
 
@@ -848,7 +857,6 @@ module tb_pool_rob;
     frees_seen = 0;
     frees_seen_before = 0;
     frees_seen_before2 = 0;
-    rec_block_last = 1'b0;
     bag_open = 1'b0;
     draining = 1'b0;
     spent = 0;
@@ -963,6 +971,48 @@ module tb_pool_rob;
     gap_percent      = 5;
   endtask
 
+  // One-entry bags allocated one every four cycles, with every response a
+  // fixed time after its allocation. Allocations fall in every cycle of the
+  // record fetch as the latency changes. Where the ring holds every slot from
+  // its allocation to its drain, and once the first slots have settled the
+  // phase of responses against drain reads in the banks, each slot must drain
+  // four cycles after the one before it.
+  task automatic run_paced();
+    int latencies[5] = '{20, 21, 22, 23, 40};
+    int start;
+    out_mode        = OUT_FAST;
+    bad_percent     = 0;
+    foreign_percent = 0;
+    gap_percent     = 0;
+    none_percent    = 0;
+    alloc_percent   = 100;
+    single_bags     = 1'b1;
+    foreach (latencies[index]) begin
+      for (int backward = 0; backward < 2; backward++) begin
+        wait_quiet();
+        backward_percent = backward * 100;
+        fixed_latency    = latencies[index];
+        latency_mode     = LAT_FIXED;
+        pace             = 4;
+        paced            = (4 * NumSlots >= fixed_latency + 16);
+        paced_drains     = 0;
+        alloc_budget     = 100;
+        start            = drained;
+        for (int count = 0; count < 2000 && drained < start + 100; count++) step();
+        $display("tb_pool_rob: paced one-entry %s bags, latency %0d: %0d drained",
+                 backward ? "backward" : "forward", fixed_latency, drained - start);
+        if (drained < start + 100) report_error("paced bags did not all drain");
+        paced = 1'b0;
+        pace  = 0;
+      end
+    end
+    alloc_budget     = -1;
+    single_bags      = 1'b0;
+    none_percent     = 10;
+    backward_percent = 20;
+    gap_percent      = 5;
+  endtask
+
   // A stray response of the old tenant whose last beat is still in the input
   // register when the tenant changes. The first response of the new tenant
   // must be taken as a response of its own.
@@ -1035,6 +1085,7 @@ module tb_pool_rob;
       $finish;
     end
     run_latency();
+    run_paced();
     run_phase("full rate", 2000, LAT_FAST, OUT_FAST, 100, 0, 0);
     wait_quiet();
     reverse_batch = NumSlots;
@@ -1080,12 +1131,8 @@ module tb_pool_rob;
     $display("tb_pool_rob: %0d back-to-back drains, lateness 0..4+ %p, worst %0d", back_to_back,
              late_hist, max_late);
     $display("tb_pool_rob: unloaded response to drain beat 0, cycles 0..8 %p", latency_hist);
-    $display("tb_pool_rob: %0d rec_block cycles, %0d resets, %0d tenant changes", rec_block_cycles,
-             resets, tenant_changes);
+    $display("tb_pool_rob: %0d resets, %0d tenant changes", resets, tenant_changes);
 
-    if (rec_block_cycles > total_allocs + 2 * (resets + 1)) begin
-      report_error("rec_block high more often than there are records to read");
-    end
     for (int index = 5; index <= 8; index++) begin
       if (latency_hist[index] > 0) begin
         report_error("unloaded drain beat 0 later than four cycles after the response");
