@@ -44,6 +44,11 @@ module bzt_pool_server
   int              credit_delay_min = 3;
   int              credit_delay_max = 3;
   int              issue_gap = 1;
+  // Edges from the one that takes an update's last payload beat to the one that returns its credits.
+  // At zero the credits pulse in the cycle after that beat.
+  int              payload_credit_gap = 2;
+  // Count the latency from the cycle of the request's credit return instead of from its acceptance
+  bit              latency_from_credit;
   int              req_ready_percent = 100;
   int              pay_ready_percent = 100;
   int              poison_percent = 0;
@@ -59,6 +64,11 @@ module bzt_pool_server
 
   // Delay of one request, added to the drawn latency, for tests that order responses
   int              extra_latency           [longint unsigned];
+  // Latency of one request in place of the drawn one
+  int              fixed_latency           [longint unsigned];
+  // Edges from each request's credit return to its response's last beat, by serial, kept while the
+  // latency counts from the credit return
+  longint unsigned response_delay          [longint unsigned];
 
   // Measurements
   longint unsigned rsp_beats;
@@ -99,6 +109,7 @@ module bzt_pool_server
     longint unsigned accept_cycle;
     longint unsigned issue_cycle;
     longint unsigned ready_cycle;
+    longint unsigned credit_cycle;
     pool_row_t       data;
   } srv_req_t;
 
@@ -169,6 +180,7 @@ module bzt_pool_server
     request.accept_cycle = 0;
     request.issue_cycle = 0;
     request.ready_cycle = 0;
+    request.credit_cycle = 0;
     request.data = '0;
     return request;
   endfunction
@@ -287,7 +299,8 @@ module bzt_pool_server
       request = queue[tenant][0];
       if (now < request.issue_cycle) continue;
       if (request.opcode == OP_UPDATE &&
-          (payloads[tenant].size() == 0 || now < payloads[tenant][0].done_cycle + 2)) begin
+          (payloads[tenant].size() == 0 ||
+           now < payloads[tenant][0].done_cycle + longint'(payload_credit_gap))) begin
         continue;
       end
       void'(queue[tenant].pop_front());
@@ -310,7 +323,10 @@ module bzt_pool_server
       end
       if (pool_ref != null)
         pool_ref.execute(request.handle, request.status, table_format[request.table_id]);
-      request.ready_cycle = request.accept_cycle + longint'(draw(latency_min, latency_max));
+      request.credit_cycle = now;
+      request.ready_cycle = latency_from_credit ? now : request.accept_cycle;
+      request.ready_cycle += longint'(fixed_latency.exists(request.serial) ?
+                                      fixed_latency[request.serial] : draw(latency_min, latency_max));
       if (extra_latency.exists(request.serial))
         request.ready_cycle += longint'(extra_latency[request.serial]);
       if (request.ready_cycle <= now) request.ready_cycle = now + 1;
@@ -525,6 +541,7 @@ module bzt_pool_server
           sending = 1'b0;
           if (!sending_injected) begin
             last_response_end = now;
+            if (latency_from_credit) response_delay[current.serial] = now - current.credit_cycle;
             answered.push_back(current);
             answered_count++;
             if (answered.size() > 4 * NumSlots) void'(answered.pop_front());
