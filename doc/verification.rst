@@ -703,6 +703,10 @@ otherwise a section of the interface specification of the block under test.
    * - ``pool_perf_bags`` (1)
      - one-entry bags each way
      - bags per cycle on the output
+   * - ``pool_perf_bags_latency`` (1), ``pool_perf_bags_latency_infer`` (1)
+     - one-entry backward bags, forward on the inference top, at row-server
+       latencies 1 to 58 in steps of three and drawn from 1 to 60
+     - bags per cycle on the output at each latency
    * - ``pool_sys_train`` (1, 2), ``pool_sys_train_small_ring`` (1, 2),
        ``pool_sys_train_full`` (1)
      - training trace through engine and cache, with a flush and an
