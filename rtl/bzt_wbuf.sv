@@ -126,7 +126,8 @@ module bzt_wbuf
   // An entry whose write has left, or whose suppression is due, no longer
   // answers the probe. A request to its key then waits for the tracker like
   // one that comes after the entry is freed, and a probe in every slot cannot
-  // renew the hold that keeps the entry from being freed.
+  // renew the hold that keeps the entry from being freed. The sent term also
+  // covers an entry whose forward copy outlasts its last W beat.
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
       complete[entry] = (beats_q[entry] == '1);
@@ -134,7 +135,8 @@ module bzt_wbuf
       trk_wait[entry] = trk_wait_all[trk_idx_t'(trk_q[entry])];
       draining[entry] = valid_q[entry] && !fwd_q[entry] &&
                         (sent_q[entry] || (complete[entry] && poison_q[entry] && !trk_wait[entry]));
-      probe_hit[entry] = live[entry] && !draining[entry] && (key_q[entry] == slot_i.issue.key);
+      probe_hit[entry] = live[entry] && !sent_q[entry] && !draining[entry] &&
+                         (key_q[entry] == slot_i.issue.key);
     end
   end
 
@@ -629,11 +631,11 @@ module bzt_wbuf
       sent_d[alloc_entry] = 1'b0;
     end
 
-    // Supersede for an MSHR allocated from the entry. This comes after the
-    // allocation because a request can be decided on the entry that the
-    // retirement of its own slot allocates.
+    // Forward to an MSHR allocated from the entry. The entry stays live, so
+    // a request after the MSHR retires without placing the row is answered
+    // from it again. This comes after the allocation because a request can
+    // be decided on the entry that the retirement of its own slot allocates.
     if (supersede_i.valid) begin
-      superseded_d[entry_idx_t'(supersede_i.wb_id)] = 1'b1;
       fwd_d[entry_idx_t'(supersede_i.wb_id)] = 1'b1;
     end
   end
@@ -738,6 +740,8 @@ module bzt_wbuf
   `BZT_ASSERT(
       SupersedeHeld,
       supersede_i.valid |-> (live[entry_idx_t'(supersede_i.wb_id)] && hold_q[entry_idx_t'(supersede_i.wb_id)]) || (alloc_i.valid && (alloc_entry == entry_idx_t'(supersede_i.wb_id))))
+  `BZT_ASSERT(SupersedeNoForward,
+              supersede_i.valid |-> !fwd_q[entry_idx_t'(supersede_i.wb_id)])
   `BZT_ASSERT(
       DaBeatAllocated,
       da_beat_i.valid |-> valid_q[entry_idx_t'(da_beat_i.wb_id)] && !beats_q[entry_idx_t'(da_beat_i.wb_id)][da_beat_i.beat])
