@@ -41,9 +41,9 @@ module tb_review_impl;
     tb.u_apb.set_way_mask(0, 16'hFFFF);
   endtask
 
-  // A lookup held behind the second write of its key, whose older write fails on B
+  // Lookups beside the second write of a key, whose older write fails on B
   task automatic older_write_error();
-    $display("tb_review_impl: lookup held behind a newer write whose older write fails");
+    $display("tb_review_impl: lookups beside a newer write whose older write fails");
     tb.u_mem.write_latency_min = 400;
     tb.u_mem.write_latency_max = 400;
     tb.u_mem.read_latency_min = 80;
@@ -77,16 +77,17 @@ module tb_review_impl;
 
       tb.wait_idle(20000, "eviction of the row");
 
-      // The first lookup takes the row from the waiting entry and is not admitted. The second
-      // misses after it and must wait for the second write, which fails with the first
+      // Both lookups take the row from the waiting entry, whose last W beat waits for the
+      // first write's B, and neither is admitted. A lookup decided after the failed B gets
+      // POISON
       ref_model.maybe_poison_key(tb.key_of(1, row), 1'b1);
       tb.lookup(1, 1, row, 30);
       tb.wait_idle(20000, "first lookup");
+      tb.lookup(1, 1, row, 20 + 10 * round);
+      tb.wait_idle(200000, "lookups beside the writes");
+      tb.u_apb.wait_done(1, 200000, "flush with the failing write");
       ref_model.maybe_poison_key(tb.key_of(1, row), 1'b0);
       ref_model.poison_key(tb.key_of(1, row), 1'b1);
-      tb.lookup(1, 1, row, 20 + 10 * round);
-      tb.wait_idle(200000, "lookups behind the writes");
-      tb.u_apb.wait_done(1, 200000, "flush with the failing write");
 
       // The key answers POISON until cleared
       tb.lookup(1, 1, row);

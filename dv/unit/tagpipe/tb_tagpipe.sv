@@ -604,7 +604,6 @@ module tb_tagpipe #(
         };
         if (wb_probe.wb_hit) begin
           expected.supersede = '{valid: 1'b1, wb_id: wb_probe.wb_id, mshr_id: stim.free_id};
-          wbs[wb_probe.wb_id].superseded = 1'b1;
           stat_wb_hit++;
         end else begin
           stat_miss++;

@@ -308,6 +308,10 @@ module tb_wbuf #(
            (!ent[index].forward || ent[index].fwd_seen == 4'hF);
   endfunction
 
+  function automatic bit forwarding(int index);
+    return ent[index].forward && ent[index].fwd_seen != 4'hF;
+  endfunction
+
   task automatic maybe_releasable(int index);
     if (ent[index].state != EntLive) return;
     if (ent[index].forward && ent[index].fwd_seen != 4'hF) return;
@@ -739,7 +743,10 @@ module tb_wbuf #(
       int index;
       pend_supersede = 1'b0;
       pend_alloc = 1'b0;
-      if (slot_hit_entry != NoEntry && chance(supersede_percent)) begin
+      // Allocate no MSHR from an entry still forwarding, because tagpipe
+      // merges such a request into the MSHR that the forward fills
+      if (slot_hit_entry != NoEntry && !forwarding(slot_hit_entry) &&
+          chance(supersede_percent)) begin
         index = slot_hit_entry;
         pend_supersede = 1'b1;
         pend_supersede_rec = '{
@@ -747,7 +754,6 @@ module tb_wbuf #(
             wb_id: wb_id_t'(index),
             mshr_id: mshr_id_t'(next_mshr)
         };
-        ent[index].superseded = 1'b1;
         ent[index].forward = 1'b1;
         ent[index].fwd_mshr = next_mshr;
         ent[index].fwd_seen = '0;
