@@ -1238,6 +1238,114 @@ module tb_wbuf #(
     drain(5000);
   endtask
 
+  // An entry forwarded to an MSHR that retires without placing the row must
+  // answer every later request while its write waits for W. The stream asks
+  // for an MSHR from every hit on an entry that is not forwarding, so each
+  // forward after the first stands for a request after such a retirement.
+  // A newer entry of the key then takes over the probe.
+  task automatic case_forward_retired();
+    key_t hot_key;
+    int   tenant;
+    int   saved_ready;
+    int   saved_beat_ready;
+    int   saved_source;
+    int   index;
+    int   newer;
+    int   start;
+    int   fwd_start;
+    int   slots;
+    int   hits;
+    int   newer_hits;
+    int   start_writes;
+    int   allocs;
+    $display("%s: forwarded entry probed again while its W waits", Name);
+    drain(5000);
+    hot_key = '{table_id: table_t'(3), row: row_t'(NumKeyRows + 5)};
+    tenant = owner_of(hot_key);
+    saved_ready = ready_percent;
+    saved_beat_ready = beat_ready_percent;
+    saved_source = mshr_source_percent;
+    supersede_percent = 0;
+    da_poison_percent = 0;
+    b_error_percent = 0;
+    ready_percent = 0;
+    beat_ready_percent = 0;
+
+    // Place the key in an entry whose write cannot leave
+    fixed_tenant = tenant;
+    use_fixed_key = 1'b1;
+    fixed_key = hot_key;
+    mshr_source_percent = 0;
+    alloc_percent = 100;
+    start = n_allocs;
+    while (n_allocs == start && cycle < int'(MaxCycles)) tick();
+    alloc_percent = 0;
+    index = alloc_last_entry;
+    check(ent[index].key == hot_key, "hot key not placed");
+    start = cycle;
+    while (ent[index].pushed != int'(BeatsPerRow) && cycle < start + 200) tick();
+
+    // Probe the key in every slot and forward from each hit that may
+    stream_key = hot_key;
+    stream_on = 1'b1;
+    supersede_percent = 100;
+    fwd_start = n_fwd_beats;
+    slots = 0;
+    hits = 0;
+    start = cycle;
+    while (cycle < start + 400) begin
+      tick();
+      if (slot_cycle == cycle - 1) begin
+        slots++;
+        if (match.wb_hit && int'(match.wb_id) == index) hits++;
+      end
+    end
+    $display("%s: held entry answered %0d of %0d probes and forwarded %0d rows", Name, hits,
+             slots, (n_fwd_beats - fwd_start) / int'(BeatsPerRow));
+    check(ent[index].w_seen == 0, "held entry sent W beats");
+    check(n_fwd_beats - fwd_start >= 3 * int'(BeatsPerRow), $sformatf(
+          "held entry forwarded %0d beats, expected three rows or more", n_fwd_beats - fwd_start));
+    check(slots >= 50 && hits == slots, $sformatf("held entry answered %0d of %0d probes", hits,
+                                                   slots));
+
+    // Place the row an MSHR changed: the newer entry answers, the older not
+    supersede_percent = 0;
+    mshr_source_percent = 100;
+    alloc_percent = 100;
+    start = cycle;
+    allocs = n_allocs;
+    while (n_allocs == allocs && cycle < start + 400) tick();
+    alloc_percent = 0;
+    newer = alloc_last_entry;
+    check(newer != index && ent[newer].key == hot_key, "no newer entry of the hot key");
+    newer_hits = 0;
+    start = cycle;
+    while (cycle < start + 100) begin
+      tick();
+      if (slot_cycle == cycle - 1 && match.wb_hit) begin
+        check(int'(match.wb_id) != index, "superseded entry answered the probe");
+        if (int'(match.wb_id) == newer) newer_hits++;
+      end
+    end
+    $display("%s: %0d hits of the newer entry", Name, newer_hits);
+    check(newer_hits >= 10, $sformatf("newer entry answered %0d probes", newer_hits));
+
+    // Let both writes go
+    start_writes = tenant_writes[tenant];
+    stream_on = 1'b0;
+    use_fixed_key = 1'b0;
+    fixed_tenant = -1;
+    ready_percent = saved_ready;
+    beat_ready_percent = saved_beat_ready;
+    mshr_source_percent = saved_source;
+    drain(5000);
+    check(tenant_writes[tenant] >= start_writes + 2, "held writes of the hot key not sent");
+    alloc_percent = 70;
+    supersede_percent = 40;
+    da_poison_percent = 4;
+    b_error_percent = 5;
+  endtask
+
   // A flushed row updated and evicted again: the newer entry matches, the
   // older one writes first
   task automatic case_stale_pair();
@@ -1528,6 +1636,7 @@ module tb_wbuf #(
     end
     drain(10000);
 
+    case_forward_retired();
     case_stale_pair();
     case_probe_stream();
     case_slow_copy();
