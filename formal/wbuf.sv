@@ -151,6 +151,10 @@ module bzt_wbuf_formal
       supersede.wb_id = match_q.wb_id;
       if (supersede.valid) assume (match_q.wb_hit);
     end
+
+    // Name no entry that still forwards, because a request to its key merges
+    // into the MSHR that the forward fills
+    if (supersede.valid) assume (!u_wbuf.fwd_q[supersede.wb_id[EntryIdxW-1:0]]);
   end
 
   // ---------------------------------------------------------------------------

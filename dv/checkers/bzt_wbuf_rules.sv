@@ -147,6 +147,30 @@ module bzt_wbuf_rules
     end
   end
 
+  // The entry that the probe of the slot must name one cycle later: the
+  // unsent entry of the key that no newer entry superseded. A poisoned entry
+  // may be due for suppression, so it is left out.
+  logic       answer_expect_q;
+  entry_idx_t answer_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_expect_q <= 1'b0;
+      answer_entry_q  <= '0;
+    end else begin
+      answer_expect_q <= 1'b0;
+      if (slot_i.valid && slot_i.req_valid) begin
+        for (int entry = 0; entry < Entries; entry++) begin
+          if (valid_q[entry] && !superseded_q[entry] && !entry_sent[entry] &&
+              !entry_poison[entry] && (key_q[entry] == slot_i.issue.key)) begin
+            answer_expect_q <= 1'b1;
+            answer_entry_q  <= entry_idx_t'(entry);
+          end
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Cycles each entry has been held
   // ---------------------------------------------------------------------------
@@ -424,6 +448,9 @@ module bzt_wbuf_rules
   `BZT_RULE(WbufProbeShowsWrite, !probe_check_q ||
                                  ((match_o.write_pending == probe_expect_q) &&
                                   (!match_o.write_pending || (match_o.write_trk == probe_trk_q))))
+  `BZT_RULE(WbufUnsentEntryAnswers, !answer_expect_q ||
+                                     (match_o.wb_hit &&
+                                      (entry_idx_t'(match_o.wb_id) == answer_entry_q)))
   `BZT_RULE(WbufOneWriteOfKeyInFlight, one_write_in_flight)
   `BZT_RULE(WbufWritesOfKeyInOrder, done_in_order)
   `BZT_RULE(WbufHeldInLimit, held_in_limit)
