@@ -249,9 +249,11 @@ Row states and ordering
 -----------------------
 
 A key is in one of four places: resident in a way, pending in an MSHR, in a
-write-back entry that is not superseded, or only in HBM. Only tagpipe moves a
-key between places, at a decision or a retirement. Every request to a row
-comes from the table's owner, so issue order is acceptance order per row.
+write-back entry that is not superseded, or only in HBM. A write-back entry
+can hold the key beside an MSHR or a way, and the decision order below then
+picks the newest row. Only tagpipe moves a key between places, at a decision
+or a retirement. Every request to a row comes from the table's owner, so
+issue order is acceptance order per row.
 
 Tagpipe decides each request in the order of this table.
 
@@ -271,8 +273,8 @@ Tagpipe decides each request in the order of this table.
      - lookup: queue a read of the row. Update: queue a read-modify-write
        through gradacc and set dirty. The way's RRIP value becomes 0
    * - write-back match
-     - allocate an MSHR whose fill is copied from that entry, with no AR, and
-       mark the entry superseded
+     - allocate an MSHR whose fill is copied from that entry, with no AR. The
+       entry keeps its row and still matches
    * - miss
      - allocate an MSHR, reserve a victim way and ask sketch for admission
 
@@ -349,14 +351,23 @@ reads after its fill write.
 
 A write-back entry holds its row from copy-in until its W beats have been
 sent, and forwards it to any MSHR allocated from it. An entry matched at a
-slot's read stage is marked superseded there, so it cannot drain before the
-MSHR is allocated. A superseded entry stops matching, still completes its
-write and is released only when the MSHR has copied all four beats. When a
-key is placed in a write-back entry, every older entry of that key is marked
-superseded in the same slot, and the older entries still write in order. A
-flush copies a dirty row into an entry and clears dirty while the row stays
-resident. The entry matches the key, but a tag hit is decided first, so the
-entry serves only after the row has left its way.
+slot's read stage is held there, so it cannot drain before the MSHR is
+allocated, and it is released only when the MSHR has copied all four beats.
+The entry keeps matching while it forwards and afterwards. Requests to the key
+merge into the open MSHR, because an MSHR match is decided first, so an entry
+never forwards to a second MSHR before the first copy is done. Once the MSHR
+retires without placing the row, the next request is answered from the entry
+again, with no AR and without waiting for W or B.
+
+When a key is placed in a write-back entry (a dirty victim, a flushed row, or
+a row that an MSHR changed and did not place), every older entry of that key
+is marked superseded in the same slot. A superseded entry stops matching, and
+the older entries still write in order. A row placed in a way while its entry
+is unsent stays resident beside the entry, and so does a flushed row, whose
+flush copies it into an entry and clears dirty. A tag hit is decided first,
+so the entry serves only after the row has left its way. A clean row leaves
+its way unchanged, so the entry still holds it, and a dirty row leaves through
+a newer entry, which supersedes the older one.
 
 An entry also stops matching once its last W beat has been taken, or, with an
 uncorrectable word, once its suppression is due. A request to its key then
@@ -1126,8 +1137,8 @@ and the poison store (section Row states and ordering).
      - new entry, filled from dataarr beats or from an MSHR's buffer
    * - ``supersede_i``
      - from tagpipe: ``wb_supersede_t``
-     - an MSHR is allocated from the entry, which stops matching and
-       forwards its row to that MSHR
+     - an MSHR is allocated from the entry, which forwards its row to that
+       MSHR and keeps matching
    * - ``write_req_o`` with ``write_ready_i``
      - to axim: ``write_req_t``
      - a write to send as AW once every older write of its key has its B

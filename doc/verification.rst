@@ -439,7 +439,9 @@ otherwise a section of the interface specification of the block under test.
      - against a reference model
    * - ``wbuf`` (1, 2, 3), ``wbuf_full`` (1, 2)
      - write-back buffer at proof and full size, poison store
-     - a probed sent entry released within 12 cycles of its last W beat
+     - a probed sent entry released within 12 cycles of its last W beat, and
+       a forwarded entry answering every later probe while its write waits,
+       until a newer entry supersedes it
    * - ``top_rows`` (1, 2), ``top_rows_layout`` (1)
      - hits, misses, merges, special payloads, random traffic, a flush
      - the model
@@ -1641,6 +1643,10 @@ at step 50 after 660 s without a hold close to the bound, so it failed.
      - U
    * - The key probe reports the newest write of the key awaiting B
      - ``WbufProbeShowsWrite``
+     - U
+   * - The key probe names the unsent entry of the key that no newer entry
+       superseded, unless the entry holds an uncorrectable word
+     - ``WbufUnsentEntryAnswers``
      - U
    * - At most one write of a key between AW and B
      - ``WbufOneWriteOfKeyInFlight``
