@@ -364,6 +364,9 @@ module bzt_mshr_fill
       .wb_copy_o     (wb_copy_o)
   );
 
+  // Replay no waiter of an entry held behind an older MSHR of its key. A copy
+  // from a write-back entry completes without an AR, so its fill can be done
+  // while the older MSHR still has waiters to answer.
   bzt_mshr_replay #(
       .NumMshrs   (NumMshrs),
       .NumRespRows(NumRespRows),
@@ -377,7 +380,7 @@ module bzt_mshr_fill
       .append_id_i     (append_id_i),
       .append_rid_i    (append_rid_i),
       .append_opcode_i (append_opcode_i),
-      .ready_i         (valid_i & fill_done_o & ~error_q),
+      .ready_i         (valid_i & fill_done_o & ~error_q & ~hold_i),
       .failed_i        (valid_i & error_q & ~hold_i),
       .format_i        (format_i),
       .tenant_i        (tenant_i),

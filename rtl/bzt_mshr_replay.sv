@@ -834,6 +834,7 @@ module bzt_mshr_replay
   `BZT_ASSERT(PayStable, pay_rd_o.valid && !pay_rd_ready_i |=> $stable(pay_rd_o))
   `BZT_ASSERT(AccStable, acc_o.valid && !acc_ready_i |=> !acc_o.valid || $stable(acc_o))
   `BZT_ASSERT(PopHasWaiter, pop |-> pending_q[select_q])
+  `BZT_ASSERT(PopReadyOrFailed, pop |-> pop_skip || ready_i[select_q] || failed_i[select_q])
   `BZT_ASSERT(MergeKeptInList,
               append_i |=> pending_q[$past(append_entry)] &&
                            (tail_q[$past(append_entry)] == $past(append_rid_i)))
