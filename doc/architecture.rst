@@ -43,7 +43,7 @@ core leaves them open.
      - the ``WB_BYTES`` counters, which read as zero
    * - tagpipe
      - dirty bits, write-back probes and bypass, victim reads, write-back
-       allocations and supersedes
+       allocations and forwards
    * - maint
      - the snapshot of writes in flight at the end of a flush
    * - mshr
@@ -799,8 +799,8 @@ dirty and reserved bits reset to zero.
    * - ``wb_alloc_o``
      - to wbuf: ``wb_alloc_t``, cycle S+3
      - at most one write-back entry per slot
-   * - ``wb_supersede_o``
-     - to wbuf: ``wb_supersede_t``
+   * - ``wb_forward_o``
+     - to wbuf: ``wb_forward_t``
      - an MSHR is allocated from the entry
    * - ``wb_free_i``, ``wb_free_id_i``
      - from wbuf: per-tenant bit and ``wb_id_t``
@@ -1135,8 +1135,8 @@ and the poison store (section Row states and ordering).
    * - ``alloc_i``
      - from tagpipe: ``wb_alloc_t``
      - new entry, filled from dataarr beats or from an MSHR's buffer
-   * - ``supersede_i``
-     - from tagpipe: ``wb_supersede_t``
+   * - ``forward_i``
+     - from tagpipe: ``wb_forward_t``
      - an MSHR is allocated from the entry, which forwards its row to that
        MSHR and keeps matching
    * - ``write_req_o`` with ``write_ready_i``

@@ -260,7 +260,7 @@ module bzt_tagpipe_formal
       .da_ret_o      (),
       .da_maint_o    (),
       .wb_alloc_o    (),
-      .wb_supersede_o(),
+      .wb_forward_o(),
       .admit_req_o   (),
       .victim_key_o  (),
       .done_o        (),

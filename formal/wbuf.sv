@@ -19,9 +19,9 @@ module bzt_wbuf_formal
     input wb_src_e                       alloc_src_any,
     input tenant_t                       alloc_tenant_any,
     input key_t                          alloc_key_any,
-    input logic                          supersede_any,
+    input logic                          forward_any,
     input logic                          bypass_any,
-    input mshr_id_t                      supersede_mshr_any,
+    input mshr_id_t                      forward_mshr_any,
     input logic                          da_beat_any,
     input logic       [   EntryIdxW-1:0] da_entry_any,
     input logic                          da_poison_any,
@@ -85,7 +85,7 @@ module bzt_wbuf_formal
   end
 
   // ---------------------------------------------------------------------------
-  // Slots four cycles apart; allocation and supersede at the decision
+  // Slots four cycles apart; allocation and forward at the decision
   // ---------------------------------------------------------------------------
 
   slot_t       slot;
@@ -96,7 +96,7 @@ module bzt_wbuf_formal
   logic [NumTenants-1:0] wb_free;
   wb_id_t      wb_free_id;
   wb_alloc_t   alloc;
-  wb_supersede_t supersede;
+  wb_forward_t forward;
 
   always_comb begin
     slot                 = '0;
@@ -141,20 +141,20 @@ module bzt_wbuf_formal
       assume (alloc_src_any inside {WB_SRC_DATAARR, WB_SRC_MSHR});
     end
 
-    supersede         = '0;
-    supersede.valid   = slot_pipe_q[2].valid && slot_pipe_q[2].req_valid && supersede_any;
-    supersede.mshr_id = supersede_mshr_any;
+    forward         = '0;
+    forward.valid   = slot_pipe_q[2].valid && slot_pipe_q[2].req_valid && forward_any;
+    forward.mshr_id = forward_mshr_any;
     if (bypass_any) begin
-      supersede.wb_id = wb_free_id;
-      if (supersede.valid) assume (alloc.valid && (alloc_key_any == slot_pipe_q[2].issue.key));
+      forward.wb_id = wb_free_id;
+      if (forward.valid) assume (alloc.valid && (alloc_key_any == slot_pipe_q[2].issue.key));
     end else begin
-      supersede.wb_id = match_q.wb_id;
-      if (supersede.valid) assume (match_q.wb_hit);
+      forward.wb_id = match_q.wb_id;
+      if (forward.valid) assume (match_q.wb_hit);
     end
 
     // Name no entry that still forwards, because a request to its key merges
     // into the MSHR that the forward fills
-    if (supersede.valid) assume (!u_wbuf.fwd_q[supersede.wb_id[EntryIdxW-1:0]]);
+    if (forward.valid) assume (!u_wbuf.fwd_q[forward.wb_id[EntryIdxW-1:0]]);
   end
 
   // ---------------------------------------------------------------------------
@@ -274,7 +274,7 @@ module bzt_wbuf_formal
       .wb_free_o         (wb_free),
       .wb_free_id_o      (wb_free_id),
       .alloc_i           (alloc),
-      .supersede_i       (supersede),
+      .forward_i         (forward),
       .da_beat_i         (da_beat),
       .mshr_copy_i       (copy),
       .fwd_beat_o        (),
@@ -491,7 +491,7 @@ module bzt_wbuf_formal
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       FullDepth: cover (cycle_q == 8'(`COVER_DEPTH - 2));
-      cover (supersede.valid);
+      cover (forward.valid);
       cover (write_resp.valid);
       cover (match.write_pending && slot_pipe_q[0].valid);
       cover (u_wbuf.u_rules.pending_q[0] && u_wbuf.u_rules.pending_q[1] &&

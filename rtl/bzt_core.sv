@@ -155,7 +155,7 @@ module bzt_core
   da_op_t          [              1:0]                 da_ret;
   da_op_t                                              da_maint;
   wb_alloc_t                                           wb_alloc;
-  wb_supersede_t                                       wb_supersede;
+  wb_forward_t                                         wb_forward;
   logic            [   NumTenants-1:0]                 wb_free;
   wb_id_t                                              wb_free_id;
   admit_req_t                                          admit_req;
@@ -499,7 +499,7 @@ module bzt_core
       .da_ret_o      (da_ret),
       .da_maint_o    (da_maint),
       .wb_alloc_o    (wb_alloc),
-      .wb_supersede_o(wb_supersede),
+      .wb_forward_o  (wb_forward),
       .admit_req_o   (admit_req),
       .victim_key_o  (victim_key),
       .done_o        (tp_done),
@@ -692,7 +692,7 @@ module bzt_core
         .wb_free_o         (wb_free),
         .wb_free_id_o      (wb_free_id),
         .alloc_i           (wb_alloc),
-        .supersede_i       (wb_supersede),
+        .forward_i         (wb_forward),
         .da_beat_i         (wb_beat),
         .mshr_copy_i       (wb_copy),
         .fwd_beat_o        (fwd_beat),
@@ -722,7 +722,7 @@ module bzt_core
     assign write_done = '0;
     assign trk_busy = '0;
     assign err[5:4] = '0;
-    assign unused_write_side = ^{poison_mark, poison_clear, wb_alloc, wb_supersede, wb_beat, wb_copy,
+    assign unused_write_side = ^{poison_mark, poison_clear, wb_alloc, wb_forward, wb_beat, wb_copy,
                                  write_ready, write_next, write_beat_ready, write_resp};
   end
 

@@ -722,12 +722,12 @@ package bzt_pkg;
   // tagpipe
   // ---------------------------------------------------------------------------
 
-  // An MSHR is allocated from a write-back entry, which stops matching
+  // An MSHR is allocated from a write-back entry, which forwards its row to it
   typedef struct packed {
     logic     valid;
     wb_id_t   wb_id;
     mshr_id_t mshr_id;
-  } wb_supersede_t;
+  } wb_forward_t;
 
   // Retirement decided at the slot and carried to its outputs
   typedef struct packed {

@@ -29,7 +29,7 @@ module bzt_tagpipe
     output da_op_t          [           1:0] da_ret_o,
     output da_op_t                           da_maint_o,
     output wb_alloc_t                        wb_alloc_o,
-    output wb_supersede_t                    wb_supersede_o,
+    output wb_forward_t                      wb_forward_o,
     output admit_req_t                       admit_req_o,
     output victim_key_t                      victim_key_o,
     output rsp_done_t                        done_o,
@@ -525,7 +525,7 @@ module bzt_tagpipe
   da_op_t          [           1:0] da_ret_d;
   da_op_t                           da_maint_d;
   wb_alloc_t                        wb_alloc_d;
-  wb_supersede_t                    wb_supersede_d;
+  wb_forward_t                      wb_forward_d;
   admit_req_t                       admit_req_d;
   victim_key_t                      victim_key_d;
   rsp_done_t                        done_d;
@@ -602,7 +602,7 @@ module bzt_tagpipe
   always_comb begin
     mshr_cmd_d     = '0;
     da_req_d       = '0;
-    wb_supersede_d = '0;
+    wb_forward_d = '0;
     admit_req_d    = '0;
     victim_key_d   = '0;
     done_d         = '0;
@@ -668,9 +668,9 @@ module bzt_tagpipe
           mshr_cmd_d.wait_write   = wb_match_s2_q.write_pending;
           mshr_cmd_d.wait_trk     = wb_match_s2_q.write_trk;
 
-          wb_supersede_d.valid    = decision == DEC_WB_HIT;
-          wb_supersede_d.wb_id    = wb_hit_id;
-          wb_supersede_d.mshr_id  = mshr_free_id_i;
+          wb_forward_d.valid      = decision == DEC_WB_HIT;
+          wb_forward_d.wb_id      = wb_hit_id;
+          wb_forward_d.mshr_id    = mshr_free_id_i;
 
           admit_req_d.valid       = 1'b1;
           admit_req_d.mshr_id     = mshr_free_id_i;
@@ -725,12 +725,12 @@ module bzt_tagpipe
         da_ret_o       <= '0;
         da_maint_o     <= '0;
         wb_alloc_o     <= '0;
-        wb_supersede_o <= '0;
+        wb_forward_o   <= '0;
       end else begin
         da_ret_o       <= da_ret_d;
         da_maint_o     <= da_maint_d;
         wb_alloc_o     <= wb_alloc_d;
-        wb_supersede_o <= wb_supersede_d;
+        wb_forward_o   <= wb_forward_d;
       end
     end
   end else begin : g_no_write_back
@@ -748,8 +748,8 @@ module bzt_tagpipe
     assign da_ret_o          = {fill_op_q, da_op_t'('0)};
     assign da_maint_o        = '0;
     assign wb_alloc_o        = '0;
-    assign wb_supersede_o    = '0;
-    assign unused_write_back = ^{da_ret_d[0], da_maint_d, wb_alloc_d, wb_supersede_d};
+    assign wb_forward_o      = '0;
+    assign unused_write_back = ^{da_ret_d[0], da_maint_d, wb_alloc_d, wb_forward_d};
   end
 
   // ---------------------------------------------------------------------------
@@ -794,7 +794,7 @@ module bzt_tagpipe
   `BZT_ASSERT_KNOWN(KnownMshrCmd, mshr_cmd_o.valid)
   `BZT_ASSERT_KNOWN(KnownDaOps, {da_req_o.valid, da_ret_o[0].valid, da_ret_o[1].valid,
                                  da_maint_o.valid})
-  `BZT_ASSERT_KNOWN(KnownWb, {wb_alloc_o.valid, wb_supersede_o.valid})
+  `BZT_ASSERT_KNOWN(KnownWb, {wb_alloc_o.valid, wb_forward_o.valid})
   `BZT_ASSERT_KNOWN(KnownDone, {done_o.valid, effect_o.valid, retire_ack_o.valid, maint_ack_o.valid
                     })
 

@@ -18,11 +18,11 @@ module bzt_wbuf
     input  poison_probe_t poison_probe_i,
     output logic          poison_hit_o,
 
-    // Allocation and supersede from tagpipe
+    // Allocation and forward from tagpipe
     output logic          [NumTenants-1:0] wb_free_o,
     output wb_id_t                         wb_free_id_o,
     input  wb_alloc_t                      alloc_i,
-    input  wb_supersede_t                  supersede_i,
+    input  wb_forward_t                    forward_i,
 
     // Copy-in and forwarding
     input  wb_beat_t  da_beat_i,
@@ -635,8 +635,8 @@ module bzt_wbuf
     // a request after the MSHR retires without placing the row is answered
     // from it again. This comes after the allocation because a request can
     // be decided on the entry that the retirement of its own slot allocates.
-    if (supersede_i.valid) begin
-      fwd_d[entry_idx_t'(supersede_i.wb_id)] = 1'b1;
+    if (forward_i.valid) begin
+      fwd_d[entry_idx_t'(forward_i.wb_id)] = 1'b1;
     end
   end
 
@@ -666,8 +666,8 @@ module bzt_wbuf
         tenant_q[alloc_entry] <= alloc_i.tenant;
         trk_q[alloc_entry] <= trk_alloc_id;
       end
-      if (supersede_i.valid) begin
-        fwd_mshr_q[entry_idx_t'(supersede_i.wb_id)] <= supersede_i.mshr_id;
+      if (forward_i.valid) begin
+        fwd_mshr_q[entry_idx_t'(forward_i.wb_id)] <= forward_i.mshr_id;
       end
     end
   end
@@ -738,10 +738,10 @@ module bzt_wbuf
   `BZT_ASSERT(AllocTenantInRange, alloc_i.valid |-> 32'(alloc_i.tenant) < NumTenants)
   `BZT_ASSERT_ONEHOT0(MatchOnce, probe_hit)
   `BZT_ASSERT(
-      SupersedeHeld,
-      supersede_i.valid |-> (live[entry_idx_t'(supersede_i.wb_id)] && hold_q[entry_idx_t'(supersede_i.wb_id)]) || (alloc_i.valid && (alloc_entry == entry_idx_t'(supersede_i.wb_id))))
-  `BZT_ASSERT(SupersedeNoForward,
-              supersede_i.valid |-> !fwd_q[entry_idx_t'(supersede_i.wb_id)])
+      ForwardHeld,
+      forward_i.valid |-> (live[entry_idx_t'(forward_i.wb_id)] && hold_q[entry_idx_t'(forward_i.wb_id)]) || (alloc_i.valid && (alloc_entry == entry_idx_t'(forward_i.wb_id))))
+  `BZT_ASSERT(ForwardNotRunning,
+              forward_i.valid |-> !fwd_q[entry_idx_t'(forward_i.wb_id)])
   `BZT_ASSERT(
       DaBeatAllocated,
       da_beat_i.valid |-> valid_q[entry_idx_t'(da_beat_i.wb_id)] && !beats_q[entry_idx_t'(da_beat_i.wb_id)][da_beat_i.beat])

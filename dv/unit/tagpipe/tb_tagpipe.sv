@@ -40,7 +40,7 @@ module tb_tagpipe #(
   da_op_t          [           1:0] da_ret;
   da_op_t                           da_maint;
   wb_alloc_t                        wb_alloc;
-  wb_supersede_t                    wb_supersede;
+  wb_forward_t                      wb_forward;
   admit_req_t                       admit_req;
   victim_key_t                      victim_key;
   rsp_done_t                        done;
@@ -75,7 +75,7 @@ module tb_tagpipe #(
       .da_ret_o      (da_ret),
       .da_maint_o    (da_maint),
       .wb_alloc_o    (wb_alloc),
-      .wb_supersede_o(wb_supersede),
+      .wb_forward_o  (wb_forward),
       .admit_req_o   (admit_req),
       .victim_key_o  (victim_key),
       .done_o        (done),
@@ -181,7 +181,7 @@ module tb_tagpipe #(
     da_op_t                da_ret[2];
     da_op_t                da_maint;
     wb_alloc_t             wb_alloc;
-    wb_supersede_t         supersede;
+    wb_forward_t           forward;
     admit_req_t            admit;
     victim_key_t           vkey;
     rsp_done_t             done;
@@ -603,7 +603,7 @@ module tb_tagpipe #(
             key: m_key[set][victim]
         };
         if (wb_probe.wb_hit) begin
-          expected.supersede = '{valid: 1'b1, wb_id: wb_probe.wb_id, mshr_id: stim.free_id};
+          expected.forward = '{valid: 1'b1, wb_id: wb_probe.wb_id, mshr_id: stim.free_id};
           stat_wb_hit++;
         end else begin
           stat_miss++;
@@ -875,10 +875,10 @@ module tb_tagpipe #(
     end
 
     checks++;
-    if (wb_supersede.valid !== want.supersede.valid ||
-        (want.supersede.valid && (wb_supersede.wb_id !== want.supersede.wb_id ||
-                                  wb_supersede.mshr_id !== want.supersede.mshr_id))) begin
-      fail("wb_supersede");
+    if (wb_forward.valid !== want.forward.valid ||
+        (want.forward.valid && (wb_forward.wb_id !== want.forward.wb_id ||
+                                wb_forward.mshr_id !== want.forward.mshr_id))) begin
+      fail("wb_forward");
     end
 
     checks++;

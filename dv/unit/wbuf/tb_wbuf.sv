@@ -32,7 +32,7 @@ module tb_wbuf #(
   logic          [  NumTenants-1:0] wb_free;
   wb_id_t                           wb_free_id;
   wb_alloc_t                        alloc;
-  wb_supersede_t                    supersede;
+  wb_forward_t                      forward;
   wb_beat_t                         da_beat;
   wb_copy_t                         mshr_copy;
   fwd_beat_t                        fwd_beat;
@@ -63,7 +63,7 @@ module tb_wbuf #(
       .wb_free_o         (wb_free),
       .wb_free_id_o      (wb_free_id),
       .alloc_i           (alloc),
-      .supersede_i       (supersede),
+      .forward_i         (forward),
       .da_beat_i         (da_beat),
       .mshr_copy_i       (mshr_copy),
       .fwd_beat_o        (fwd_beat),
@@ -176,11 +176,11 @@ module tb_wbuf #(
   int            slot_hit_entry = NoEntry;
   bit            pend_alloc;
   wb_alloc_t     pend_alloc_rec;
-  bit            pend_supersede;
-  wb_supersede_t pend_supersede_rec;
+  bit            pend_forward;
+  wb_forward_t   pend_forward_rec;
   int            next_mshr = 0;
   int            alloc_percent = 70;
-  int            supersede_percent = 40;
+  int            forward_percent = 40;
   int            slot_gap_high = 8;
   int            mshr_source_percent = 40;
   int            da_poison_percent = 4;
@@ -216,7 +216,7 @@ module tb_wbuf #(
   int            n_allocs = 0;
   int            n_probe_hits = 0;
   int            n_late_hits = 0;
-  int            n_supersedes = 0;
+  int            n_forwards = 0;
   int            n_fwd_beats = 0;
   int            n_fwd_poison = 0;
   int            n_writes = 0;
@@ -711,7 +711,7 @@ module tb_wbuf #(
     slot = '0;
     probe = '0;
     alloc = '0;
-    supersede = '0;
+    forward = '0;
     da_beat = '0;
     mshr_copy = '0;
     write_ready = 1'b0;
@@ -727,29 +727,29 @@ module tb_wbuf #(
 
     // S+3: decisions registered by tagpipe
     if (cycle == slot_cycle + 3) begin
-      if (pend_supersede) begin
-        supersede = pend_supersede_rec;
-        n_supersedes++;
+      if (pend_forward) begin
+        forward = pend_forward_rec;
+        n_forwards++;
       end
       if (pend_alloc) begin
         alloc = pend_alloc_rec;
       end
-      pend_supersede = 1'b0;
+      pend_forward = 1'b0;
       pend_alloc = 1'b0;
     end
 
     // S+2: decide from the probe and the free port
     if (cycle == slot_cycle + 2) begin
       int index;
-      pend_supersede = 1'b0;
+      pend_forward = 1'b0;
       pend_alloc = 1'b0;
       // Allocate no MSHR from an entry still forwarding, because tagpipe
       // merges such a request into the MSHR that the forward fills
       if (slot_hit_entry != NoEntry && !forwarding(slot_hit_entry) &&
-          chance(supersede_percent)) begin
+          chance(forward_percent)) begin
         index = slot_hit_entry;
-        pend_supersede = 1'b1;
-        pend_supersede_rec = '{
+        pend_forward = 1'b1;
+        pend_forward_rec = '{
             valid: 1'b1,
             wb_id: wb_id_t'(index),
             mshr_id: mshr_id_t'(next_mshr)
@@ -1149,7 +1149,7 @@ module tb_wbuf #(
     any_slot_cycle = -100;
     slot_hit_entry = NoEntry;
     pend_alloc = 1'b0;
-    pend_supersede = 1'b0;
+    pend_forward = 1'b0;
     probe_pending = 1'b0;
     alloc_last = 1'b0;
     trk_busy_prev = '0;
@@ -1170,7 +1170,7 @@ module tb_wbuf #(
     key_t hot_key;
     int   tenant;
     quota_cfg_t saved_quota;
-    int   saved_supersede;
+    int   saved_forward;
     int   saved_poison;
     int   saved_b_error;
     int   index;
@@ -1183,12 +1183,12 @@ module tb_wbuf #(
     hot_key = '{table_id: table_t'(6), row: row_t'(NumKeyRows + 3)};
     tenant = (owner_of(hot_key) + 1) % int'(NumTenants);
     saved_quota = cfg[tenant].wb_quota;
-    saved_supersede = supersede_percent;
+    saved_forward = forward_percent;
     saved_poison = da_poison_percent;
     saved_b_error = b_error_percent;
     cfg[tenant].wb_quota.min = quota_t'(1);
     cfg[tenant].wb_quota.cap = quota_t'(1);
-    supersede_percent = 0;
+    forward_percent = 0;
     da_poison_percent = 0;
     b_error_percent = 0;
 
@@ -1232,7 +1232,7 @@ module tb_wbuf #(
     fixed_tenant = -1;
     alloc_percent = 70;
     cfg[tenant].wb_quota = saved_quota;
-    supersede_percent = saved_supersede;
+    forward_percent = saved_forward;
     da_poison_percent = saved_poison;
     b_error_percent = saved_b_error;
     drain(5000);
@@ -1265,7 +1265,7 @@ module tb_wbuf #(
     saved_ready = ready_percent;
     saved_beat_ready = beat_ready_percent;
     saved_source = mshr_source_percent;
-    supersede_percent = 0;
+    forward_percent = 0;
     da_poison_percent = 0;
     b_error_percent = 0;
     ready_percent = 0;
@@ -1288,7 +1288,7 @@ module tb_wbuf #(
     // Probe the key in every slot and forward from each hit that may
     stream_key = hot_key;
     stream_on = 1'b1;
-    supersede_percent = 100;
+    forward_percent = 100;
     fwd_start = n_fwd_beats;
     slots = 0;
     hits = 0;
@@ -1309,7 +1309,7 @@ module tb_wbuf #(
                                                    slots));
 
     // Place the row an MSHR changed: the newer entry answers, the older not
-    supersede_percent = 0;
+    forward_percent = 0;
     mshr_source_percent = 100;
     alloc_percent = 100;
     start = cycle;
@@ -1341,7 +1341,7 @@ module tb_wbuf #(
     drain(5000);
     check(tenant_writes[tenant] >= start_writes + 2, "held writes of the hot key not sent");
     alloc_percent = 70;
-    supersede_percent = 40;
+    forward_percent = 40;
     da_poison_percent = 4;
     b_error_percent = 5;
   endtask
@@ -1356,12 +1356,12 @@ module tb_wbuf #(
     fixed_key = '{table_id: table_t'(2), row: row_t'(1)};
     b_low = 300;
     b_high = 400;
-    supersede_percent = 0;
+    forward_percent = 0;
     run(400);
     use_fixed_key = 1'b0;
     b_low = 5;
     b_high = 200;
-    supersede_percent = 40;
+    forward_percent = 40;
     drain(5000);
     check(n_stale_pairs > pairs, "no second entry of one key was made");
   endtask
@@ -1389,18 +1389,18 @@ module tb_wbuf #(
   // Forwards from entries whose copy-in is slow
   task automatic case_slow_copy();
     int start_writes;
-    $display("%s: supersede with slow copy-in", Name);
+    $display("%s: forward with slow copy-in", Name);
     start_writes = n_fwd_beats;
     copy_delay_high = 60;
     copy_gap_percent = 60;
-    supersede_percent = 90;
+    forward_percent = 90;
     use_fixed_key = 1'b1;
     fixed_key = '{table_id: table_t'(5), row: row_t'(2)};
     run(3000);
     use_fixed_key = 1'b0;
     copy_delay_high = 8;
     copy_gap_percent = 20;
-    supersede_percent = 40;
+    forward_percent = 40;
     drain(5000);
     check(n_fwd_beats > start_writes + 40, "too few forwarded beats");
   endtask
@@ -1492,7 +1492,7 @@ module tb_wbuf #(
     clear_percent = 0;
     b_error_percent = 0;
     da_poison_percent = 0;
-    supersede_percent = 0;
+    forward_percent = 0;
 
     // Start from an empty poison store
     clear_now(1'b1, '0, 1);
@@ -1539,7 +1539,7 @@ module tb_wbuf #(
     clear_percent = 1;
     b_error_percent = 5;
     da_poison_percent = 4;
-    supersede_percent = 40;
+    forward_percent = 40;
     b_low = 5;
     b_high = 200;
     drain(5000);
@@ -1647,15 +1647,15 @@ module tb_wbuf #(
 
     $display("%s: %0d allocations, %0d probe hits (%0d late), %0d pending probes", Name, n_allocs,
              n_probe_hits, n_late_hits, n_pending_hits);
-    $display("%s: %0d supersedes, %0d forward beats (%0d poisoned), %0d writes, %0d W beats", Name,
-             n_supersedes, n_fwd_beats, n_fwd_poison, n_writes, n_w_beats);
+    $display("%s: %0d forwards, %0d forward beats (%0d poisoned), %0d writes, %0d W beats", Name,
+             n_forwards, n_fwd_beats, n_fwd_poison, n_writes, n_w_beats);
     $display("%s: %0d B (%0d errors), %0d suppressed, %0d table poisonings, %0d clears (%0d unmarks)", Name,
              n_b, n_b_errors, n_suppressed, n_table_poison, n_clears, n_unmarks);
     $display("%s: %0d stale pairs, %0d errors logged, %0d errors passed on", Name, n_stale_pairs,
              n_errors_seen, n_inherited);
     $display("%s: %0d checks, %0d failures", Name, checks, errors);
     if (errors != 0) $fatal(1, "%s: %0d failures", Name, errors);
-    if (n_allocs < 1000 || n_supersedes < 100 || n_suppressed < 10 || n_b_errors < 20 ||
+    if (n_allocs < 1000 || n_forwards < 100 || n_suppressed < 10 || n_b_errors < 20 ||
         n_table_poison < 1 || n_stale_pairs < 20 || n_fwd_poison < 4 || n_clears < 5) begin
       $fatal(1, "%s: too little traffic", Name);
     end
