@@ -48,8 +48,8 @@ prep -top bzt_mshr_formal
 reach: chformal -assert -remove
 reach: chformal -cover -remove bzt_mshr_formal/* bzt_mshr_formal/FullDepth %d
 bound: chformal -assert -remove bzt_mshr_formal/* bzt_mshr_formal/u_mshr.u_rules.MshrHeldInLimit %d
-prove: chformal -assert -remove bzt_mshr_formal/u_mshr.u_rules.MshrHeldInLimit bzt_mshr_formal/u_mshr.u_rules.MshrNoReadBeforeWriteDone bzt_mshr_formal/TakenErrorCurrent bzt_mshr_formal/NoErrorAfterTaken
-lookup: chformal -assert -remove bzt_mshr_formal/u_mshr.u_rules.MshrHeldInLimit
+prove: chformal -assert -remove bzt_mshr_formal/u_mshr.u_rules.MshrHeldInLimit bzt_mshr_formal/u_mshr.u_rules.MshrNoReadBeforeWriteDone bzt_mshr_formal/TakenErrorCurrent bzt_mshr_formal/NoErrorAfterTaken bzt_mshr_formal/u_mshr.u_rules.MshrAnswersInKeyOrder bzt_mshr_formal/u_mshr.u_rules.MshrNewerOfKeyHeld bzt_mshr_formal/u_mshr.u_rules.MshrSelectedNotHeld
+lookup: chformal -assert -remove bzt_mshr_formal/u_mshr.u_rules.MshrHeldInLimit bzt_mshr_formal/u_mshr.u_rules.MshrAnswersInKeyOrder bzt_mshr_formal/u_mshr.u_rules.MshrNewerOfKeyHeld bzt_mshr_formal/u_mshr.u_rules.MshrSelectedNotHeld
 
 [files]
 rtl ../rtl

@@ -26,6 +26,11 @@
     .acc_ready_i (acc_ready_i),
     .acc_i       (acc_i),
     .pending     (u_fill.u_replay.pending_q),
+    .hold_q      (hold_q),
+    .busy        (busy),
+    .select_valid(u_fill.u_replay.select_valid_q),
+    .select_onehot(NumMshrs'(1) << u_fill.u_replay.select_q),
+    .pop         (u_fill.u_replay.pop),
     .fifo_read   (u_fill.u_replay.fifo_read_q),
     .fifo_write  (u_fill.u_replay.fifo_write_q),
     .fifo_count  (u_fill.u_replay.fifo_count_q)

@@ -42,6 +42,11 @@ module bzt_mshr_rules
     input logic                             acc_ready_i,
     input acc_out_t                         acc_i,
     input logic          [    NumMshrs-1:0] pending,
+    input logic          [    NumMshrs-1:0] hold_q,
+    input logic          [    NumMshrs-1:0] busy,
+    input logic                             select_valid,
+    input logic          [    NumMshrs-1:0] select_onehot,
+    input logic                             pop,
     input logic [$clog2(FifoDepth)-1:0]     fifo_read,
     input logic [$clog2(FifoDepth)-1:0]     fifo_write,
     input logic [$clog2(FifoDepth):0]       fifo_count
@@ -269,6 +274,47 @@ module bzt_mshr_rules
   );
 
   // ---------------------------------------------------------------------------
+  // Allocation order of the entries of one key
+  // ---------------------------------------------------------------------------
+
+  // Record at each allocation the entries then valid, which are older
+  logic [NumMshrs-1:0][NumMshrs-1:0] older_q;
+  logic [NumMshrs-1:0][NumMshrs-1:0] older_of_key;
+  logic [NumMshrs-1:0] older_busy;
+  logic order_consistent;
+  logic newer_held;
+  logic pop_in_key_order;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else if (alloc) begin
+      for (int entry = 0; entry < NumMshrs; entry++) older_q[entry][cmd_id] <= 1'b0;
+      older_q[cmd_id] <= valid_q;
+    end
+  end
+
+  always_comb begin
+    order_consistent = 1'b1;
+    newer_held       = 1'b1;
+    pop_in_key_order = 1'b1;
+    for (int newer = 0; newer < NumMshrs; newer++) begin
+      older_busy[newer] = 1'b0;
+      for (int older = 0; older < NumMshrs; older++) begin
+        older_of_key[newer][older] = valid_q[newer] && valid_q[older] && older_q[newer][older] &&
+                                     (key_q[newer] == key_q[older]);
+        if (older_of_key[newer][older] && busy[older]) older_busy[newer] = 1'b1;
+        if (valid_q[newer] && valid_q[older] && older_q[newer][older] && older_q[older][newer]) begin
+          order_consistent = 1'b0;
+        end
+        if (older_of_key[newer][older] && !hold_q[newer]) newer_held = 1'b0;
+      end
+      if (older_q[newer][newer]) order_consistent = 1'b0;
+      if (pop && select_onehot[newer] && older_busy[newer]) pop_in_key_order = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Rule terms
   // ---------------------------------------------------------------------------
 
@@ -364,6 +410,7 @@ module bzt_mshr_rules
   `BZT_RULE(MshrReserveWithinCap, !reserve_i.valid || reserve_in_cap)
   `BZT_RULE(MshrHeldInLimit, held_in_limit)
   `BZT_RULE(MshrNoReadBeforeWriteDone, !(fill_req_o.valid && fill_ready_i) || read_clear)
+  `BZT_RULE(MshrAnswersInKeyOrder, pop_in_key_order)
 
   // Invariants that make the rules inductive
   `BZT_RULE(MshrTenantInRange, tenants_in_range)
@@ -375,6 +422,9 @@ module bzt_mshr_rules
   `BZT_RULE(MshrWaitAgrees, wait_agrees == '1)
   `BZT_RULE(MshrResultAsSent, result_as_sent)
   `BZT_RULE(MshrWaitersValid, (pending & ~valid_q) == '0)
+  `BZT_RULE(MshrOrderConsistent, order_consistent)
+  `BZT_RULE(MshrNewerOfKeyHeld, newer_held)
+  `BZT_RULE(MshrSelectedNotHeld, !select_valid || ((select_onehot & hold_q) == '0))
   `BZT_RULE(MshrReplayQueueCount, (32'(fifo_count) <= FifoDepth) &&
                                   (fifo_write == fifo_read + $clog2(FifoDepth)'(fifo_count)))
 

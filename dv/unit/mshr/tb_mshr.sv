@@ -225,6 +225,9 @@ module tb_mshr #(
   bit                          dir_early_b = 1'b0;
   int                          dir_trk = -1;
   int                          dir_delay = 60;
+  bit                          dir_from_wb = 1'b0;
+  int                          dir_fwd_delay;
+  int                          dir_stall_until = -1;
 
   // Merge placed against the allocating lookup's last R beat
   bit                          dir_sweep = 1'b0;
@@ -612,7 +615,7 @@ module tb_mshr #(
       cmd.way = way_t'($urandom);
       cmd.victim_valid = chance(60);
       cmd.victim_key = keys[$urandom_range(NumKeys-1)];
-      cmd.from_wb = Training && !dir_active && chance(20);
+      cmd.from_wb = Training && (dir_active ? dir_from_wb : chance(20));
       cmd.wb_id = wb_id_t'($urandom);
       trk = -1;
       if (Training && !cmd.from_wb && chance(35) && !dir_active) trk = pick_trk();
@@ -655,8 +658,15 @@ module tb_mshr #(
       e_kind[entry] = FILL_OK;
       if (cmd.from_wb) begin
         n_from_wb++;
-        if (chance(12)) e_kind[entry] = FILL_FWD_POISON;
-        e_next_beat_at[entry] = cycle + $urandom_range(1, 12);
+        if (dir_active ? (dir_kind == FILL_FWD_POISON) : chance(12)) begin
+          e_kind[entry] = FILL_FWD_POISON;
+        end
+        if (dir_active) begin
+          e_next_beat_at[entry] = cycle + dir_fwd_delay;
+          dir_fwd_delay = 1;
+        end else begin
+          e_next_beat_at[entry] = cycle + $urandom_range(1, 12);
+        end
       end else if (cmd.wait_write) begin
         n_wait_write++;
         if (t_err[trk]) e_kind[entry] = FILL_B_ERROR;
@@ -835,7 +845,7 @@ module tb_mshr #(
   endtask
 
   task automatic drive_egress();
-    rsp_beat_ready = chance(70);
+    rsp_beat_ready = chance(70) && (cycle >= dir_stall_until);
     pay_rd_ready   = chance(70);
     if (pay_rd_rid >= 0) pay_data = w_payload[pay_rd_rid][pay_rd_beat];
     else pay_data = rand_data();
@@ -1055,6 +1065,13 @@ module tb_mshr #(
               s_waiters[serial][s_next_done[serial]] == rid,
             $sformatf("rid %0d completed out of order in entry %0d", rid, s_id[serial]));
         s_next_done[serial]++;
+        foreach (s_key[older]) begin
+          if (older < serial && s_key[older] == s_key[serial] &&
+              s_next_done[older] < s_waiters[older].size()) begin
+            fail($sformatf("rid %0d of entry %0d completed before waiter %0d of an older entry of its key",
+                           rid, s_id[serial], s_waiters[older][s_next_done[older]]));
+          end
+        end
         if (serial_failed(serial)) begin
           check(done.status == ST_POISON, $sformatf("rid %0d of a failed fill not POISON", rid));
           check((w_beats[rid] == '0 && w_acc_issued[rid] == '0) || lead_before_error(rid, 0),
@@ -1291,6 +1308,39 @@ module tb_mshr #(
           "%s: %0d poisoned", title, n_poison - poison_before));
   endtask
 
+  // Copy a row from a write-back entry for lookups of one key while egress
+  // stalls. The first MSHR retires with waiters still to answer, the next
+  // lookup copies into a second MSHR, and egress resumes once both fills are
+  // done, so the second MSHR's waiters must wait for the first's.
+  task automatic run_forward_behind_closed();
+    int lookups = 20;
+    int merges_before;
+    int allocs_before;
+    opcode_e ops[$];
+    string title = "lookups copied from a write-back entry behind a retired copy";
+    $display("%s: directed, %s", Name, title);
+    drain();
+    merges_before = n_merge;
+    allocs_before = n_alloc;
+    for (int index = 0; index < lookups; index++) ops.push_back(OP_LOOKUP);
+    dir_active = 1'b1;
+    dir_kind = FILL_OK;
+    dir_early_b = 1'b0;
+    dir_from_wb = 1'b1;
+    dir_fwd_delay = 60;
+    dir_stall_until = cycle + 160;
+    dir_ops = ops;
+    while (dir_ops.size() > 0 || plan_slot || sl_active) run_cycle();
+    dir_active = 1'b0;
+    dir_from_wb = 1'b0;
+    drain();
+    dir_stall_until = -1;
+    check(n_alloc - allocs_before >= 2, $sformatf(
+          "%s: %0d allocations, wanted a second MSHR", title, n_alloc - allocs_before));
+    check(n_alloc + n_merge - allocs_before - merges_before == lookups, $sformatf(
+          "%s: %0d lookups decided", title, n_alloc + n_merge - allocs_before - merges_before));
+  endtask
+
   // Merge a second lookup from four cycles before to four cycles after the
   // allocating lookup's last R beat, which unlinks it when taken
   task automatic run_merge_sweep();
@@ -1372,6 +1422,7 @@ module tb_mshr #(
       run_directed("fill error behind an allocating lookup", FILL_R_ERROR, 1'b0,
                    '{OP_LOOKUP, OP_UPDATE, OP_LOOKUP}, 3);
       run_merge_sweep();
+      run_forward_behind_closed();
     end else begin
       run_directed("fill error with merged lookups", FILL_R_ERROR, 1'b0,
                    '{OP_LOOKUP, OP_LOOKUP, OP_LOOKUP}, 3);
