@@ -792,8 +792,19 @@ module bzt_wbuf
   for (genvar entry = 0; entry < Entries; entry++) begin : g_drain_checks
     `BZT_ASSERT(DrainHoldEnds, draining[entry] && held[entry] |-> drain_held_q[entry] < 2'd3)
     `BZT_ASSERT(DrainNoMatch, draining[entry] |-> !probe_hit[entry])
+    `BZT_ASSERT(SuppressDueNoMatch,
+                valid_q[entry] && !fwd_q[entry] && complete[entry] && poison_q[entry] &&
+                !trk_wait[entry] |-> !probe_hit[entry])
   end
 `endif
+
+  // A match takes the hold afresh, also in the cycle in which an earlier hold
+  // of the entry lapses
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_hold_checks
+    `BZT_ASSERT(MatchTakesHold,
+                slot_i.valid && slot_i.req_valid && probe_hit[entry] |=>
+                hold_q[entry] && (hold_timer_q == HoldCycles'(HoldCycles)))
+  end
 
   // One live entry per key, and tracker ids unique among entries
   for (genvar entry = 0; entry < Entries; entry++) begin : g_entry_checks
