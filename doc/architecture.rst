@@ -307,10 +307,14 @@ The way is marked dirty if any waiter merged before then is an update,
 replayed or not. The copy of the row to its destination is queued at
 retirement and released only when every waiter merged before the retirement
 has been replayed, so requests that follow are ordered behind it. An MSHR
-allocated while a closed MSHR of its key is still valid holds its fill request
-(and the POISON answers of a failed fill) until that MSHR is freed, so every
-older waiter of the row is answered before the first R beat of the new MSHR;
-the slot's key compare names the newest closed MSHR of the key.
+allocated while a closed MSHR of its key is still valid is held behind it
+until that MSHR is freed. A held MSHR sends no fill request and answers none
+of its waiters, neither from its buffer nor with the POISON of a failed fill.
+Its copy from a write-back entry still runs, because it needs no AR. Every
+older waiter of the row is therefore answered before the new MSHR answers or
+receives an R beat. The slot's key compare names the newest closed MSHR of
+the key, and an MSHR is freed only after its own waiters, none of which waits
+for a held MSHR, so the holds cannot wait on each other.
 
 .. list-table::
    :header-rows: 1
@@ -376,7 +380,9 @@ once the entry is freed. Because the hold is taken only on a match, a probe of
 the key in every slot (hits on a flushed row that is still resident, requests
 to a poisoned key, or wrong-owner requests, which are probed before their
 check) cannot keep a sent entry. Holds taken before it drained end within
-three cycles, and the entry is then freed at one entry a cycle.
+three cycles, and the entry is then freed at one entry a cycle. An entry
+matched again after its forward copy is held again, also when the match falls
+in the cycle in which the earlier hold lapses.
 
 Each write-back entry takes an outstanding-write tracker entry at allocation
 and keeps its id until B, so the id names the write from copy-in to B and is

@@ -429,8 +429,10 @@ otherwise a section of the interface specification of the block under test.
      - tag pipeline
      - tagpipe rules bound
    * - ``mshr`` (1, 2, 3), ``mshr_infer`` (1, 2)
-     - MSHR unit, errors, R out of order, poisoned forwards
-     - mshr rules bound
+     - MSHR unit, errors, R out of order, poisoned forwards, lookups copied
+       from a write-back entry into a second MSHR while the first, retired,
+       still has waiters behind a stalled egress
+     - mshr rules bound, completions of one key in allocation order
    * - ``harness_rows`` (1, 2), ``harness_trace`` (1)
      - ``tb_rows`` and ``tb_trace`` on the stand-in (``dv/tb/stub.f``)
      - the harness itself
@@ -1523,7 +1525,7 @@ slots.
    * - ``mshr:check``
      - ``abc bmc3``
      - 24
-     - the three bounded MSHR rules
+     - the four bounded MSHR rules
    * - ``mshr:lookup``, ``mshr:lookupcover``
      - ``smtbmc bitwuzla``
      - 8, 24
@@ -1632,6 +1634,10 @@ at step 50 after 660 s without a hold close to the bound, so it failed.
    * - An MSHR gains no error once its retirement is taken
      - ``NoErrorAfterTaken``
      - 24, U for lookups
+   * - No MSHR is replayed while an older MSHR of its key has waiters or
+       beats left
+     - ``MshrAnswersInKeyOrder``
+     - 24
    * - An MSHR allocated by cycle 7 is held at most 48 cycles
      - ``MshrHeldInLimit``
      - 58, bounded environment
@@ -1674,7 +1680,10 @@ and ``mshr:lookupcover`` (depth 24, 47 s) shows that errored fills and
 errored writes still reach a free and an error retirement there. The hold
 rules stay bounded because an induction step starts from any hold count, and
 bounding each counter by its entry's state was not attempted. ``abc pdr``
-did not decide the bounds within five minutes.
+did not decide the bounds within five minutes. ``MshrAnswersInKeyOrder`` and its invariants ``MshrNewerOfKeyHeld`` and
+``MshrSelectedNotHeld`` stay bounded, because k-induction at depth 8 failed
+on ``MshrNewerOfKeyHeld`` without an invariant of the chain of holds, which
+was not written.
 
 The invariants that make the rules inductive are proved in the same jobs,
 and none restricts the environment. Those in the checkers also run in the
