@@ -43,7 +43,7 @@ core leaves them open.
      - the ``WB_BYTES`` counters, which read as zero
    * - tagpipe
      - dirty bits, write-back probes and bypass, victim reads, write-back
-       allocations and supersedes
+       allocations and forwards
    * - maint
      - the snapshot of writes in flight at the end of a flush
    * - mshr
@@ -249,9 +249,11 @@ Row states and ordering
 -----------------------
 
 A key is in one of four places: resident in a way, pending in an MSHR, in a
-write-back entry that is not superseded, or only in HBM. Only tagpipe moves a
-key between places, at a decision or a retirement. Every request to a row
-comes from the table's owner, so issue order is acceptance order per row.
+write-back entry that is not superseded, or only in HBM. A write-back entry
+can hold the key beside an MSHR or a way, and the decision order below then
+picks the newest row. Only tagpipe moves a key between places, at a decision
+or a retirement. Every request to a row comes from the table's owner, so
+issue order is acceptance order per row.
 
 Tagpipe decides each request in the order of this table.
 
@@ -271,8 +273,8 @@ Tagpipe decides each request in the order of this table.
      - lookup: queue a read of the row. Update: queue a read-modify-write
        through gradacc and set dirty. The way's RRIP value becomes 0
    * - write-back match
-     - allocate an MSHR whose fill is copied from that entry, with no AR, and
-       mark the entry superseded
+     - allocate an MSHR whose fill is copied from that entry, with no AR. The
+       entry keeps its row and still matches
    * - miss
      - allocate an MSHR, reserve a victim way and ask sketch for admission
 
@@ -305,10 +307,14 @@ The way is marked dirty if any waiter merged before then is an update,
 replayed or not. The copy of the row to its destination is queued at
 retirement and released only when every waiter merged before the retirement
 has been replayed, so requests that follow are ordered behind it. An MSHR
-allocated while a closed MSHR of its key is still valid holds its fill request
-(and the POISON answers of a failed fill) until that MSHR is freed, so every
-older waiter of the row is answered before the first R beat of the new MSHR;
-the slot's key compare names the newest closed MSHR of the key.
+allocated while a closed MSHR of its key is still valid is held behind it
+until that MSHR is freed. A held MSHR sends no fill request and answers none
+of its waiters, neither from its buffer nor with the POISON of a failed fill.
+Its copy from a write-back entry still runs, because it needs no AR. Every
+older waiter of the row is therefore answered before the new MSHR answers or
+receives an R beat. The slot's key compare names the newest closed MSHR of
+the key, and an MSHR is freed only after its own waiters, none of which waits
+for a held MSHR, so the holds cannot wait on each other.
 
 .. list-table::
    :header-rows: 1
@@ -349,14 +355,23 @@ reads after its fill write.
 
 A write-back entry holds its row from copy-in until its W beats have been
 sent, and forwards it to any MSHR allocated from it. An entry matched at a
-slot's read stage is marked superseded there, so it cannot drain before the
-MSHR is allocated. A superseded entry stops matching, still completes its
-write and is released only when the MSHR has copied all four beats. When a
-key is placed in a write-back entry, every older entry of that key is marked
-superseded in the same slot, and the older entries still write in order. A
-flush copies a dirty row into an entry and clears dirty while the row stays
-resident. The entry matches the key, but a tag hit is decided first, so the
-entry serves only after the row has left its way.
+slot's read stage is held there, so it cannot drain before the MSHR is
+allocated, and it is released only when the MSHR has copied all four beats.
+The entry keeps matching while it forwards and afterwards. Requests to the key
+merge into the open MSHR, because an MSHR match is decided first, so an entry
+never forwards to a second MSHR before the first copy is done. Once the MSHR
+retires without placing the row, the next request is answered from the entry
+again, with no AR and without waiting for W or B.
+
+When a key is placed in a write-back entry (a dirty victim, a flushed row, or
+a row that an MSHR changed and did not place), every older entry of that key
+is marked superseded in the same slot. A superseded entry stops matching, and
+the older entries still write in order. A row placed in a way while its entry
+is unsent stays resident beside the entry, and so does a flushed row, whose
+flush copies it into an entry and clears dirty. A tag hit is decided first,
+so the entry serves only after the row has left its way. A clean row leaves
+its way unchanged, so the entry still holds it, and a dirty row leaves through
+a newer entry, which supersedes the older one.
 
 An entry also stops matching once its last W beat has been taken, or, with an
 uncorrectable word, once its suppression is due. A request to its key then
@@ -365,7 +380,9 @@ once the entry is freed. Because the hold is taken only on a match, a probe of
 the key in every slot (hits on a flushed row that is still resident, requests
 to a poisoned key, or wrong-owner requests, which are probed before their
 check) cannot keep a sent entry. Holds taken before it drained end within
-three cycles, and the entry is then freed at one entry a cycle.
+three cycles, and the entry is then freed at one entry a cycle. An entry
+matched again after its forward copy is held again, also when the match falls
+in the cycle in which the earlier hold lapses.
 
 Each write-back entry takes an outstanding-write tracker entry at allocation
 and keeps its id until B, so the id names the write from copy-in to B and is
@@ -788,8 +805,8 @@ dirty and reserved bits reset to zero.
    * - ``wb_alloc_o``
      - to wbuf: ``wb_alloc_t``, cycle S+3
      - at most one write-back entry per slot
-   * - ``wb_supersede_o``
-     - to wbuf: ``wb_supersede_t``
+   * - ``wb_forward_o``
+     - to wbuf: ``wb_forward_t``
      - an MSHR is allocated from the entry
    * - ``wb_free_i``, ``wb_free_id_i``
      - from wbuf: per-tenant bit and ``wb_id_t``
@@ -1124,10 +1141,10 @@ and the poison store (section Row states and ordering).
    * - ``alloc_i``
      - from tagpipe: ``wb_alloc_t``
      - new entry, filled from dataarr beats or from an MSHR's buffer
-   * - ``supersede_i``
-     - from tagpipe: ``wb_supersede_t``
-     - an MSHR is allocated from the entry, which stops matching and
-       forwards its row to that MSHR
+   * - ``forward_i``
+     - from tagpipe: ``wb_forward_t``
+     - an MSHR is allocated from the entry, which forwards its row to that
+       MSHR and keeps matching
    * - ``write_req_o`` with ``write_ready_i``
      - to axim: ``write_req_t``
      - a write to send as AW once every older write of its key has its B

@@ -18,11 +18,11 @@ module bzt_wbuf
     input  poison_probe_t poison_probe_i,
     output logic          poison_hit_o,
 
-    // Allocation and supersede from tagpipe
+    // Allocation and forward from tagpipe
     output logic          [NumTenants-1:0] wb_free_o,
     output wb_id_t                         wb_free_id_o,
     input  wb_alloc_t                      alloc_i,
-    input  wb_supersede_t                  supersede_i,
+    input  wb_forward_t                    forward_i,
 
     // Copy-in and forwarding
     input  wb_beat_t  da_beat_i,
@@ -126,7 +126,8 @@ module bzt_wbuf
   // An entry whose write has left, or whose suppression is due, no longer
   // answers the probe. A request to its key then waits for the tracker like
   // one that comes after the entry is freed, and a probe in every slot cannot
-  // renew the hold that keeps the entry from being freed.
+  // renew the hold that keeps the entry from being freed. The sent term also
+  // covers an entry whose forward copy outlasts its last W beat.
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
       complete[entry] = (beats_q[entry] == '1);
@@ -134,7 +135,8 @@ module bzt_wbuf
       trk_wait[entry] = trk_wait_all[trk_idx_t'(trk_q[entry])];
       draining[entry] = valid_q[entry] && !fwd_q[entry] &&
                         (sent_q[entry] || (complete[entry] && poison_q[entry] && !trk_wait[entry]));
-      probe_hit[entry] = live[entry] && !draining[entry] && (key_q[entry] == slot_i.issue.key);
+      probe_hit[entry] = live[entry] && !sent_q[entry] && !draining[entry] &&
+                         (key_q[entry] == slot_i.issue.key);
     end
   end
 
@@ -629,12 +631,12 @@ module bzt_wbuf
       sent_d[alloc_entry] = 1'b0;
     end
 
-    // Supersede for an MSHR allocated from the entry. This comes after the
-    // allocation because a request can be decided on the entry that the
-    // retirement of its own slot allocates.
-    if (supersede_i.valid) begin
-      superseded_d[entry_idx_t'(supersede_i.wb_id)] = 1'b1;
-      fwd_d[entry_idx_t'(supersede_i.wb_id)] = 1'b1;
+    // Forward to an MSHR allocated from the entry. The entry stays live, so
+    // a request after the MSHR retires without placing the row is answered
+    // from it again. This comes after the allocation because a request can
+    // be decided on the entry that the retirement of its own slot allocates.
+    if (forward_i.valid) begin
+      fwd_d[entry_idx_t'(forward_i.wb_id)] = 1'b1;
     end
   end
 
@@ -664,8 +666,8 @@ module bzt_wbuf
         tenant_q[alloc_entry] <= alloc_i.tenant;
         trk_q[alloc_entry] <= trk_alloc_id;
       end
-      if (supersede_i.valid) begin
-        fwd_mshr_q[entry_idx_t'(supersede_i.wb_id)] <= supersede_i.mshr_id;
+      if (forward_i.valid) begin
+        fwd_mshr_q[entry_idx_t'(forward_i.wb_id)] <= forward_i.mshr_id;
       end
     end
   end
@@ -736,8 +738,10 @@ module bzt_wbuf
   `BZT_ASSERT(AllocTenantInRange, alloc_i.valid |-> 32'(alloc_i.tenant) < NumTenants)
   `BZT_ASSERT_ONEHOT0(MatchOnce, probe_hit)
   `BZT_ASSERT(
-      SupersedeHeld,
-      supersede_i.valid |-> (live[entry_idx_t'(supersede_i.wb_id)] && hold_q[entry_idx_t'(supersede_i.wb_id)]) || (alloc_i.valid && (alloc_entry == entry_idx_t'(supersede_i.wb_id))))
+      ForwardHeld,
+      forward_i.valid |-> (live[entry_idx_t'(forward_i.wb_id)] && hold_q[entry_idx_t'(forward_i.wb_id)]) || (alloc_i.valid && (alloc_entry == entry_idx_t'(forward_i.wb_id))))
+  `BZT_ASSERT(ForwardNotRunning,
+              forward_i.valid |-> !fwd_q[entry_idx_t'(forward_i.wb_id)])
   `BZT_ASSERT(
       DaBeatAllocated,
       da_beat_i.valid |-> valid_q[entry_idx_t'(da_beat_i.wb_id)] && !beats_q[entry_idx_t'(da_beat_i.wb_id)][da_beat_i.beat])
@@ -788,8 +792,19 @@ module bzt_wbuf
   for (genvar entry = 0; entry < Entries; entry++) begin : g_drain_checks
     `BZT_ASSERT(DrainHoldEnds, draining[entry] && held[entry] |-> drain_held_q[entry] < 2'd3)
     `BZT_ASSERT(DrainNoMatch, draining[entry] |-> !probe_hit[entry])
+    `BZT_ASSERT(SuppressDueNoMatch,
+                valid_q[entry] && !fwd_q[entry] && complete[entry] && poison_q[entry] &&
+                !trk_wait[entry] |-> !probe_hit[entry])
   end
 `endif
+
+  // A match takes the hold afresh, also in the cycle in which an earlier hold
+  // of the entry lapses
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_hold_checks
+    `BZT_ASSERT(MatchTakesHold,
+                slot_i.valid && slot_i.req_valid && probe_hit[entry] |=>
+                hold_q[entry] && (hold_timer_q == HoldCycles'(HoldCycles)))
+  end
 
   // One live entry per key, and tracker ids unique among entries
   for (genvar entry = 0; entry < Entries; entry++) begin : g_entry_checks
