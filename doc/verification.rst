@@ -598,6 +598,13 @@ otherwise a section of the interface specification of the block under test.
      - requests copied from a write-back entry whose B fails
      - copies answered with the row, ``WRITE`` logged, POISON until a clear,
        every round reaching the case
+   * - ``top_review_wbfwd_retired`` (1, 2, 3),
+       ``top_review_wbfwd_retired_layout`` (1)
+     - requests to a row in the write-back buffer after an earlier copy
+       retired, with W held: refused admission, spaced requests, placement
+       and a second eviction, a failed B, random requests
+     - each answered within 120 cycles with no AR of the row, POISON after
+       the B error, the model and the image
    * - ``top_credit_errors`` (1, 2), ``top_credit_errors_layout`` (1)
      - requests and payloads beyond the credits, 300 response credits
      - sections Request and credits and Error log, 255 responses started
