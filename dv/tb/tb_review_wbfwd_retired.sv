@@ -187,8 +187,9 @@ module tb_review_wbfwd_retired;
     return rows;
   endfunction
 
-  // Steps 3 to 6: X and A dirty, W held, X's beats in the W path and A's entry in the buffer
-  task automatic fill_buffer(input rows_t rows, input string what);
+  // Steps 3 to 6: X and A dirty, W held, X's beats in the W path and A's entry in the buffer. The
+  // memory decides a write's response at its AW, so a failing write of A is set up before then.
+  task automatic fill_buffer(input rows_t rows, input string what, input bit fail_a = 1'b0);
     int writes_before;
     tb.update(0, 0, rows.x, random_payload(1'b0));
     tb.update(0, 0, rows.a, random_payload(1'b0));
@@ -201,6 +202,7 @@ module tb_review_wbfwd_retired;
     wait_write(rows.x, writes_before, what);
     repeat (20) @(posedge tb.clk);
 
+    if (fail_a) tb.u_mem.inject_write_error_once(ref_model.row_addr(0, rows.a), AXI_SLVERR);
     tb.lookup(0, 0, rows.b);
     tb.wait_idle(20000, {what, ": lookup of B"});
     repeat (10) @(posedge tb.clk);
@@ -354,10 +356,9 @@ module tb_review_wbfwd_retired;
     what = $sformatf("B error after the copy, round %0d", round);
     $display("tb_review_wbfwd_retired: %s", what);
     b_before = b_of(rows.a);
-    fill_buffer(rows, what);
+    fill_buffer(rows, what, 1'b1);
 
     // Requests while the last W beat is in the buffer are answered with the row
-    tb.u_mem.inject_write_error_once(ref_model.row_addr(0, rows.a), AXI_SLVERR);
     tb.lookup(0, 0, rows.a);
     wait_answers({what, ": lookup of A"});
     tb.update(0, 0, rows.a, random_payload(1'b0), 10);
