@@ -603,8 +603,8 @@ otherwise a section of the interface specification of the block under test.
      - requests to a row in the write-back buffer after an earlier copy
        retired, with W held: refused admission, spaced requests, placement
        and a second eviction, a failed B, random requests
-     - each answered within 120 cycles with no AR of the row, POISON after
-       the B error, the model and the image
+     - each answered within 120 cycles (200 in the random part) with no AR
+       of the row, POISON after the B error, the model and the image
    * - ``top_credit_errors`` (1, 2), ``top_credit_errors_layout`` (1)
      - requests and payloads beyond the credits, 300 response credits
      - sections Request and credits and Error log, 255 responses started

@@ -28,6 +28,8 @@ module tb_review_wbfwd_retired;
   bit reported[longint unsigned];
   int unsigned late_answers;
   int unsigned held_ar;
+  longint unsigned held_wait_max;
+  longint unsigned stretch_wait_max;
 
   // Writes seen on the port, by row address index and by write ID
   int outstanding_writes[longint unsigned];
@@ -95,6 +97,14 @@ module tb_review_wbfwd_retired;
         longint unsigned index;
         item = ref_model.pending[0][position];
         index = item.addr >> 8;
+        if (held_since.exists(index) && item.accept_cycle >= held_since[index] &&
+            cycle - item.accept_cycle > held_wait_max) begin
+          held_wait_max = cycle - item.accept_cycle;
+        end
+        if (stretch_open && item.accept_cycle >= stretch_start && longint'(index) != stretch_first_write &&
+            cycle - item.accept_cycle > stretch_wait_max) begin
+          stretch_wait_max = cycle - item.accept_cycle;
+        end
         if (!reported.exists(item.serial)) begin
           if (held_since.exists(index) && item.accept_cycle >= held_since[index] &&
               cycle - item.accept_cycle > ForwardBound) begin
@@ -440,7 +450,12 @@ module tb_review_wbfwd_retired;
         else tb.lookup(0, 0, row, $urandom_range(0, 30));
       end
       requests += count;
-      tb.wait_idle(RandomBound, "random part");
+
+      // Wait for their answers, but not for those to the row written first, which wait for W
+      for (int wait_cycles = 0; wait_cycles < RandomBound && (tb.hosts_busy() || ref_model.outstanding_all() > 0);
+           wait_cycles++) begin
+        @(posedge tb.clk);
+      end
 
       // Then requests to the row written last, which is in the write-back buffer unless it was
       // written first, and enough cycles for each to pass its bound
@@ -477,7 +492,7 @@ module tb_review_wbfwd_retired;
 
   initial begin
     int round;
-    tb.setup("tb_review_wbfwd_retired", 2_000_000, 1 << 20);
+    tb.setup("tb_review_wbfwd_retired", 400_000, 1 << 20);
     active = 1'b1;
     stretch_first_write = -1;
 
@@ -506,6 +521,9 @@ module tb_review_wbfwd_retired;
 
     $display("tb_review_wbfwd_retired: %0d rounds, %0d W beats, %0d late answers, %0d ARs of held rows", round,
              w_seen, late_answers, held_ar);
+    $display("%s", $sformatf({"tb_review_wbfwd_retired: longest wait %0d cycles of a request to a held row, %0d of ",
+                              "a request with W held in the random part, %0d cycles in all"},
+                             held_wait_max, stretch_wait_max, cycle));
     tb.flush_and_check(MAINT_FLUSH, "after flush");
     tb.finish();
   end
