@@ -362,7 +362,8 @@ from a whole ``make test``. CI starts from a fresh clone and uses that file.
 A run still going after 1,800 s of wall time (``--timeout``) is stopped and
 fails. That limit only catches a stuck process, and the testbench's cycle
 watchdog decides that a test hangs. A failing run fails ``make test`` unless
-its entry is in ``dv/known_failures.txt``, which holds no entry at present.
+its entry is in ``dv/known_failures.txt``, which names each such test with
+its reason.
 
 Tests
 -----
@@ -605,6 +606,13 @@ otherwise a section of the interface specification of the block under test.
        and a second eviction, a failed B, random requests
      - each answered within 120 cycles (200 in the random part) with no AR
        of the row, POISON after the B error, the model and the image
+   * - ``top_review_wbfwd_order`` (1, 2, 3),
+       ``top_review_wbfwd_order_layout`` (1)
+     - lookups of a row held in the write-back buffer, the later ones
+       allocated after the first copy retired unplaced, behind replayed
+       waiters of other tenants' misses, gaps of 0 to 40 cycles
+     - per-row response order, each answered within 3,000 cycles with no
+       AR of the row, the case reached
    * - ``top_credit_errors`` (1, 2), ``top_credit_errors_layout`` (1)
      - requests and payloads beyond the credits, 300 response credits
      - sections Request and credits and Error log, 255 responses started

@@ -8,3 +8,4 @@ dv/tb/tb_corner_flush_updates.sv
 dv/tb/tb_review_impl.sv
 dv/tb/tb_review_wbfwd_error.sv
 dv/tb/tb_review_wbfwd_retired.sv
+dv/tb/tb_review_wbfwd_order.sv
