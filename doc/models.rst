@@ -8,7 +8,7 @@ Every fix described below is a constant at the top of its model (``FIX_...``). S
 Row-state model
 ---------------
 
-``model/row_state.m`` models the messages between the tag pipeline, the MSHRs, the write-back entries, the outstanding-write tracker and HBM. Each pipeline decision is one atomic step, in the order of the decision table. Each of the following is also a step of its own: an AR issue, HBM serving an AR (R is OKAY or SLVERR), a victim read completing into its write-back entry, an MSHR copying from an entry, an AW and its W beats issuing, HBM serving a write (B is OKAY or SLVERR), a write suppressed for an uncorrectable word, a retirement, a flush of the dirty row, an uncorrectable word appearing in the resident row, and software clearing a poisoned key or table. HBM serves any outstanding read or write in any order. An R or a B for an entry that is not waiting for it fails an assertion.
+``model/row_state.m`` models the messages between the tag pipeline, the MSHRs, the write-back entries, the outstanding-write tracker and HBM. Each pipeline decision is one atomic step, in the order of the decision table. Each of the following is also a step of its own: an AR issue, HBM serving an AR (R is OKAY or SLVERR), a victim read completing into its write-back entry, an MSHR copying from an entry, an AW and its W beats issuing, HBM serving a write (B is OKAY or SLVERR), a write suppressed for an uncorrectable word, a retirement, a flush of the dirty row, an uncorrectable word appearing in the resident row, and software clearing a poisoned key or table. HBM serves any outstanding read or write in any order. An R or a B for an entry that is not waiting for it fails an assertion, and so does a request that matches a write-back entry whose forward copy is still running.
 
 .. list-table:: Row-state model sizes
    :header-rows: 1
@@ -36,10 +36,14 @@ Row-state model
    * - uncorrectable words injected
      - 1 per run
 
-A ghost value per key follows the updates in acceptance order. Each lookup records the ghost value when it is accepted, and every OKAY lookup response is compared with it. An update dropped with POISON is taken out of the ghost value. POISON is given only for a fill error, an uncorrectable word or a poisoned key, and an OKAY response must never carry data that passed through an uncorrectable word. The invariants are:
+A ghost value per key follows the updates in acceptance order. Each lookup records the ghost value when it is accepted, and every OKAY lookup response is compared with it. An update dropped with POISON is taken out of the ghost value. POISON is given only for a fill error, an uncorrectable word or a poisoned key, and an OKAY response must never carry data that passed through an uncorrectable word.
 
-- a key is in at most one live place (resident way, open MSHR, non-superseded write-back entry), except that a flushed row stays resident beside its entry;
-- a key has at most one non-superseded write-back entry;
+A write-back entry is live (it matches its key) from its placement until its last W beat is sent or a newer entry of its key is placed. An MSHR allocated from an entry holds the entry only for its forward copy, so the entry stays live beside that MSHR, and beside the row if the MSHR places it. A live entry therefore shares its key with the resident way or an open MSHR, and the decision order (open MSHR, poisoned key, resident way, write-back entry) always picks the newest copy. The invariants are:
+
+- a key is never both resident and in an open MSHR, and an open MSHR shares its key with a live entry only if the MSHR was allocated from that entry;
+- a key has at most one live write-back entry;
+- a key that has an unsent write-back entry, no resident row and no open MSHR has a live entry, so a request to it is answered from the write-back buffer;
+- no MSHR waits to send an AR while a write-back entry of its key is unsent;
 - the victim way is reserved by at most one MSHR, and only while that MSHR is open;
 - the tracker holds at most one write per key;
 - HBM never holds a read and a write of one key at the same time;
@@ -55,6 +59,8 @@ Slot pipeline model
 ``model/slot_pipe.m`` steps the slot pipeline one clock at a time. A slot lasts four cycles. At its first cycle the retirement, if any, takes effect, and then the request reads the tags, the MSHR match, the write-back match and the poison store and is decided. The decision's bank operations are queued at once, and its tag, MSHR and write-back changes are written in the slot's fourth cycle. The next slot starts no earlier than the cycle after. A slot starts for a request, for a retirement or for both, and a request issues only with a free response row, a free MSHR and room in the bank queue for four operations.
 
 When a fill arrives, the MSHR's first waiter (the request that allocated it) may be served in the same step, as the RTL does with the R beats on their way into the fill buffer, or left for the replay, as when the replay queue has no room. Both choices are explored.
+
+A retirement can take effect while waiters that merged before it still wait for the replay. An MSHR allocated while such a closed MSHR of its key is valid holds its AR, the POISON answers of a cancelled AR, and its copy from a write-back entry until the closed MSHR is freed. Every answer from an MSHR asserts that no older MSHR of the row still holds waiters, which checks per-row response order across MSHRs.
 
 The data bank has one in-order queue. An update hit queues its read and a placeholder for its write. The placeholder blocks the queue until gradacc's result for it arrives, three cycles after its input. A following update to a row with an update still pending takes that update's result from gradacc instead of reading the bank. A retirement queues the victim read ahead of the fill write, and the fill write waits until every waiter merged before the retirement has been replayed. The bank, HBM and the MSHR replay are free-running events, so their latencies are arbitrary.
 
@@ -80,14 +86,14 @@ The data bank has one in-order queue. An update hit queues its read and a placeh
    * - uncorrectable words injected
      - 1 per run
 
-The data checks and the drain check are those of the row-state model, with the ghost taint carried through gradacc. The model leaves out: rows other than the one data row (so operations passing a placeholder are not exercised), the tracker and B responses, R errors, the response port, maintenance and the sketch (admission is an arbitrary choice). Gradacc is modeled only for update hits, and an MSHR replays one waiter per step, so the chaining of waiters of one MSHR through gradacc results, the partial service of a first waiter whose later beats are written raw, and R errors after some beats were served are not modeled. Serving the first waiter with the fill did not change the number of states, because it is one of the orders in which the earlier model already let the fill and the first replay step happen.
+The data checks, the drain check and the write-back entry invariants are those of the row-state model, with the ghost taint carried through gradacc. A slot that matched the entry at its read stage counts as holding it until its write stage allocates the MSHR. The model leaves out: rows other than the one data row (so operations passing a placeholder are not exercised), the tracker and B responses, R errors, the response port (response order is checked only between MSHRs of one row), maintenance and the sketch (admission is an arbitrary choice). Gradacc is modeled only for update hits, and an MSHR replays one waiter per step, so the chaining of waiters of one MSHR through gradacc results, the partial service of a first waiter whose later beats are written raw, and R errors after some beats were served are not modeled. Serving the first waiter with the fill did not change the number of states, because it is one of the orders in which the earlier model already let the fill and the first replay step happen.
 
 Results
 -------
 
-The run times were measured with other jobs sharing the machine, which explains their spread. The slot_pipe figure is from the run after the first waiter could be served with its fill. In that run row_state, which did not change, took 1,151 s with the machine at a load of about 80 on its 8 cores, against 107 to 161 s before.
+The runs below were made with ``make model`` held to 2 of the machine's 8 cores (``taskset -c 6,7``), with other jobs running. Under the same conditions the row-state model before entries were kept live after a forward took 518 s for 11,120,848 states. The row-state run is longer than five minutes on 2 cores and was not cut down, because its state count fell with this change. It was not timed on 8 cores.
 
-.. list-table:: Model runs (``make model``, 8 cores)
+.. list-table:: Model runs (``make model``, 2 cores)
    :header-rows: 1
 
    * - model
@@ -96,14 +102,14 @@ The run times were measured with other jobs sharing the machine, which explains 
      - run time
      - result
    * - row_state
-     - 11,120,848
-     - 65,401,624
-     - 107 to 161 s
+     - 8,400,368
+     - 50,520,216
+     - 473 s
      - no error
    * - slot_pipe
-     - 3,559,314
-     - 18,845,020
-     - 70 s
+     - 2,954,818
+     - 15,459,868
+     - 61 s
      - no error
 
 With each fix turned off the models fail as follows. Each trace lists only the steps that matter.
@@ -129,6 +135,9 @@ With each fix turned off the models fail as follows. Each trace lists only the s
    * - ``FIX_CLEAR_DROPS_CLEAN`` (row-state)
      - lookup data
      - Update K0 misses and K0 is installed dirty. A flush copies K0 and leaves it clean. The flush's write gets SLVERR and K0 is poisoned. Software clears the record, and the resident copy would now return the newer value. A miss on K1 evicts clean K0 and drops it, and the next lookup of K0 returns HBM's older copy.
+   * - ``FIX_KEEP_LIVE`` (row-state)
+     - unsent entry answers its key
+     - Update K1 misses and is not admitted, so its changed row goes to a write-back entry. Lookup K1 allocates an MSHR from the entry, which marks the entry superseded. The copy completes and the row is not admitted. The entry has not sent its W beats but matches nothing, so the next request to K1 misses and waits for the write's B.
    * - ``FIX_PLACEHOLDER`` (slot)
      - lookup data
      - K0 is resident. Update K0 and lookup K0 issue in consecutive slots. The update's read, then the lookup's read, are served before the update's write is queued, so the lookup misses the update.
@@ -147,6 +156,12 @@ With each fix turned off the models fail as follows. Each trace lists only the s
    * - none, found while writing (slot)
      - forwarding source still held
      - K1 is resident. Update U1 hits and reads the bank. Update U2 is decided in the cycle where U1's result leaves gradacc, and U1's write is served before U2 takes the result, so U2 has nothing to forward.
+   * - ``FIX_KEEP_LIVE`` (slot)
+     - unsent entry answers its key
+     - Update K1 misses and K1 is installed dirty. Lookup K0 misses, and its retirement evicts K1 into the write-back entry. Lookup K1 matches the entry in that slot, copies the row and is dropped for want of a way. The entry is unsent and superseded, so no place answers K1.
+   * - ``FIX_HOLD_COPY`` (slot)
+     - a newer MSHR of a row answers before an older one
+     - K1 is resident and dirty. Update K0 has no way, so its changed row goes to the write-back entry. Lookup L1 of K0 copies from the entry, and its MSHR retires as a drop (the dirty victim finds the entry taken) before L1 is replayed. Lookup L2 of K0 matches the entry, which is still live, copies it into a second MSHR and is answered before L1.
    * - ``FIX_POISON_AT_AR`` (slot)
      - lookup data
      - K1 is resident and dirty. K0's retirement evicts K1, and an uncorrectable word appears before the victim read. Lookup K1 copies from the entry and fails. The next lookup of K1 misses at its read stage. The entry's write is suppressed and K1 is poisoned before that slot's write stage allocates the MSHR, so no held AR is cancelled, and the AR returns the old HBM copy as OKAY.
@@ -172,6 +187,12 @@ named, and the Interface specification gives what the ports show of it.
    new entry.
 #. A write-back entry matched at a slot's read stage, held for its forward
    copy.
+#. A write-back entry that keeps matching its key after an MSHR is allocated
+   from it, until its last W beat is sent or a newer entry of the key is
+   placed.
+#. The forward copy of an MSHR allocated while a closed MSHR of its key is
+   valid, held until that MSHR is freed, as its AR would be. The
+   Microarchitecture does not state this yet for the copy.
 #. A flushed row kept resident beside its write-back entry, with the tag hit
    decided first.
 #. A retirement that waits with its MSHR open for a write-back entry.

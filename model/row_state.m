@@ -16,6 +16,7 @@ const
   FIX_CANCEL_HELD: true;
   FIX_COPY_POISON: true;
   FIX_CLEAR_DROPS_CLEAN: true;
+  FIX_KEEP_LIVE: true;
 
 type
   key_t: 0..NKEY-1;
@@ -124,9 +125,16 @@ begin
   return n;
 end;
 
+-- An entry matches its key until its last W beat is sent or a newer entry of
+-- the key is placed.
 function wb_live(e: wb_t; k: key_t): boolean;
 begin
-  return wb[e].state != E_FREE & wb[e].key = k & !wb[e].superseded;
+  return (wb[e].state = E_COPYIN | wb[e].state = E_FULL) & wb[e].key = k & !wb[e].superseded;
+end;
+
+function wb_unsent(k: key_t): boolean;
+begin
+  return exists e: wb_t do (wb[e].state = E_COPYIN | wb[e].state = E_FULL) & wb[e].key = k endexists;
 end;
 
 function wb_match(k: key_t): boolean;
@@ -389,11 +397,13 @@ ruleset k: key_t; op: op_t do
     ==>
     var m: mshr_t;
     begin
+      assert !wb[e].forward "entry matched while its forward copy runs";
       accept(k, op);
       alloc_mshr(k, op, m);
       mshr[m].state := M_COPY;
       mshr[m].source := e;
-      wb[e].superseded := true;
+      -- hold the entry for the copy only, so that it keeps answering the key
+      if !FIX_KEEP_LIVE then wb[e].superseded := true; endif;
       wb[e].forward := true;
     end;
   end;
@@ -646,12 +656,28 @@ end;
 
 -- Ownership and order
 
-invariant "key in at most one live place"
+-- A live entry may sit beside the resident row (flushed, or placed from the
+-- entry) and beside the MSHR that copies from it.
+invariant "key in one live place besides its entry"
   forall k: key_t do
     (way.valid & way.key = k -> !mshr_open(k))
-    & (mshr_open(k) -> !wb_match(k))
+    & (forall e: wb_t do forall m: mshr_t do
+         (wb_live(e, k) & mshr[m].state != M_FREE & mshr[m].key = k)
+         -> ((mshr[m].state = M_COPY | mshr[m].state = M_FILLED | mshr[m].state = M_FAILED)
+             & !isundefined(mshr[m].source) & mshr[m].source = e)
+       endforall endforall)
     & (forall e: wb_t do forall f: wb_t do
          (e != f & wb_live(e, k) & wb_live(f, k)) -> false endforall endforall)
+  endforall;
+
+invariant "unsent entry answers its key"
+  forall k: key_t do
+    (wb_unsent(k) & !(way.valid & way.key = k) & !mshr_open(k)) -> wb_match(k)
+  endforall;
+
+invariant "no miss waits behind an unsent entry"
+  forall m: mshr_t do
+    mshr[m].state = M_AR -> !wb_unsent(mshr[m].key)
   endforall;
 
 invariant "victim reserved by exactly one MSHR"

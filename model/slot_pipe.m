@@ -17,6 +17,8 @@ const
   FIX_CLOSE_MERGE: true;
   FIX_CLAIM_AT_READ: true;
   FIX_POISON_AT_AR: true;
+  FIX_KEEP_LIVE: true;
+  FIX_HOLD_COPY: true;
 
 type
   key_t: 0..NKEY-1;
@@ -59,6 +61,7 @@ type
     key: key_t;
     has_way: boolean;
     closed: boolean;
+    behind: boolean;
     install: boolean;
     to_wb: boolean;
     data: word_t;
@@ -190,8 +193,22 @@ end;
 procedure free_mshr(m: mshr_t);
 begin
   if mshr[m].has_way then way_reserved := false; endif;
+
+  -- release the newer MSHR of the key held behind this one
+  for n: mshr_t do
+    if n != m & mshr[n].state != M_FREE & mshr[n].key = mshr[m].key then mshr[n].behind := false; endif;
+  endfor;
   undefine mshr[m];
   mshr[m].state := M_FREE;
+end;
+
+-- Every older waiter of a row is answered before a newer MSHR of the row answers.
+procedure check_order(m: mshr_t);
+begin
+  assert !(mshr[m].behind
+           & exists n: mshr_t do n != m & mshr[n].state != M_FREE & mshr[n].key = mshr[m].key
+                                 & mshr[n].count > 0 endexists)
+    "a newer MSHR of a row answers before an older one";
 end;
 
 -- A closed MSHR is freed once its row has been copied out.
@@ -207,6 +224,7 @@ end;
 -- Fill error: every waiter is answered POISON and dropped updates leave the truth.
 procedure fail(m: mshr_t);
 begin
+  if mshr[m].count > 0 then check_order(m); endif;
   for i: 0..NWAIT-1 do
     if i < mshr[m].count then
       if mshr[m].op[i] = UPDATE then truth[mshr[m].key] := prev(truth[mshr[m].key]); endif;
@@ -223,6 +241,7 @@ end;
 -- Serve the head waiter from the fill buffer and pop it
 procedure serve_head(m: mshr_t);
 begin
+  check_order(m);
   if mshr[m].op[0] = LOOKUP then
     respond_lookup(mshr[m].data, mshr[m].expect[0]);
   else
@@ -375,9 +394,10 @@ begin
     endif;
   elsif wb_live(k) then
     slot.decision := D_WB;
+    assert !wb.forward "entry matched while its forward copy runs";
     if FIX_CLAIM_AT_READ then
       -- claim the entry now so that it cannot drain before the write stage
-      wb.superseded := true;
+      if !FIX_KEEP_LIVE then wb.superseded := true; endif;
       wb.forward := true;
     endif;
   else
@@ -415,6 +435,7 @@ begin
     mshr[m].has_way := !way_reserved;
     way_reserved := true;
     mshr[m].closed := false;
+    mshr[m].behind := exists n: mshr_t do n != m & mshr[n].state != M_FREE & mshr[n].key = slot.key endexists;
     mshr[m].install := false;
     mshr[m].to_wb := false;
     mshr[m].count := 1;
@@ -424,7 +445,7 @@ begin
     if slot.decision = D_WB then
       assert wb.state != E_FREE & wb.key = slot.key "matched entry drained before the write stage";
       mshr[m].state := M_WAIT_COPY;
-      wb.superseded := true;
+      if !FIX_KEEP_LIVE then wb.superseded := true; endif;
       wb.forward := true;
     else
       mshr[m].state := M_WAIT_R;
@@ -556,8 +577,10 @@ end;
 
 ruleset m: mshr_t do
   -- An AR is checked against the poison store when it leaves its hold.
+  -- A new MSHR holds its AR and the POISON answers of a cancelled AR while a
+  -- closed MSHR of its key is still valid.
   rule "AR cancelled for a poisoned key"
-    FIX_POISON_AT_AR & mshr[m].state = M_WAIT_R & poisoned[mshr[m].key]
+    FIX_POISON_AT_AR & mshr[m].state = M_WAIT_R & poisoned[mshr[m].key] & !mshr[m].behind
   ==>
   begin
     fail(m);
@@ -568,7 +591,7 @@ ruleset m: mshr_t do
   -- when the replay queue has no room.
   ruleset on_the_way: boolean do
   rule "R arrives"
-    mshr[m].state = M_WAIT_R & !write_pending(mshr[m].key)
+    mshr[m].state = M_WAIT_R & !write_pending(mshr[m].key) & !mshr[m].behind
     & (!FIX_POISON_AT_AR | !poisoned[mshr[m].key])
     & (!on_the_way | mshr[m].count > 0)
   ==>
@@ -585,7 +608,7 @@ ruleset m: mshr_t do
   endruleset;
 
   rule "fill copies from the write-back entry"
-    mshr[m].state = M_WAIT_COPY & wb.state = E_FULL
+    mshr[m].state = M_WAIT_COPY & wb.state = E_FULL & (!FIX_HOLD_COPY | !mshr[m].behind)
   ==>
   begin
     assert wb.forward & wb.key = mshr[m].key "copy from the wrong entry";
@@ -670,14 +693,30 @@ end;
 
 -- Ownership
 
-invariant "key in at most one live place"
+-- A live entry may sit beside the MSHR that copies from it, which never waits
+-- for R.
+invariant "key in one live place besides its entry"
   forall k: key_t do
     (way_valid & way_key = k -> !mshr_match(k))
-    & (mshr_match(k) -> !wb_live(k))
+    & (forall m: mshr_t do
+         (wb_live(k) & mshr[m].state != M_FREE & mshr[m].key = k) -> mshr[m].state != M_WAIT_R
+       endforall)
     & (forall m: mshr_t do forall n: mshr_t do
          (m != n & mshr[m].state != M_FREE & mshr[n].state != M_FREE
           & mshr[m].key = k & mshr[n].key = k) -> (mshr[m].closed | mshr[n].closed)
        endforall endforall)
+  endforall;
+
+-- A slot that matched the entry holds it from its read stage to its write stage.
+invariant "unsent entry answers its key"
+  forall k: key_t do
+    (write_pending(k) & !(way_valid & way_key = k) & !mshr_match(k)
+     & !(slot.active & slot.decision = D_WB & slot.key = k)) -> wb_live(k)
+  endforall;
+
+invariant "no miss waits behind an unsent entry"
+  forall m: mshr_t do
+    mshr[m].state = M_WAIT_R -> !write_pending(mshr[m].key)
   endforall;
 
 invariant "one forwarding source per update"
