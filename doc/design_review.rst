@@ -110,7 +110,7 @@ once the protocol models had run (Protocol models).
    * - 17
      - A lookup matches a write-back entry that is freed before the slot allocates the MSHR, which then waits for ever.
      - hang
-     - An entry matched at the read stage is marked superseded and held for its forward copy.
+     - An entry matched at the read stage is held for its forward copy.
      - ``tb_corner_wb_update`` (8-cycle sweep, exact cycle not targeted), slot pipeline model
    * - 18
      - A miss is decided while the write of its key is being suppressed, and its AR returns the old HBM copy as OKAY.
@@ -298,6 +298,67 @@ named was run on the final RTL.
      - bound incomplete (about 8 cycles)
      - The bound in the Interface specification counts them. The RTL is unchanged, because returning a popped waiter costs replay rate.
      - ``mshr_replay``
+
+Write-back entries that keep answering after a forward
+------------------------------------------------------
+
+An MSHR allocated from a write-back entry used to mark the entry superseded,
+so once that MSHR retired without placing the row, later requests to the row
+waited for the write's B and read HBM again (F1). Now the MSHR holds the entry
+only for its forward copy, and the entry answers its key until its last W beat
+is sent or a newer entry of the key is placed. The change was reviewed from
+the requirements, the design documents and the protocol models, without the
+RTL. Rows F1 and F2 were shown by the models (Protocol models).
+
+.. list-table:: Write-back entries after a forward
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - F1
+     - Dirty row A is evicted into entry E, whose W beats wait. A lookup of A copies from E, which marks E superseded, and A is not admitted. The next request of A finds no MSHR and no entry, so it waits for E's write and B and reads HBM again.
+     - requirement missed (a read on a row in the write-back buffer waits for W)
+     - An MSHR allocated from an entry holds it only for its forward copy. The entry keeps matching until its last W beat is sent, and placing a newer entry of the key still supersedes it.
+     - ``tb_review_wbfwd_retired`` (not run in this review), row-state and slot pipeline models (``FIX_KEEP_LIVE``)
+   * - F2
+     - Lookup L1 of A copies from live entry E, and its MSHR retires as a drop while L1 still waits for its replay. Lookup L2 of A matches E, which is still live, and its new MSHR copies from E without waiting, so L2 is answered before L1.
+     - response order (data correct)
+     - The hold of row U15 also covers the forward copy. An MSHR allocated while a closed MSHR of its key is valid copies from its entry only once that MSHR is freed.
+     - slot pipeline model (``FIX_HOLD_COPY``). No test covers it yet, and whether the RTL holds the copy was not checked
+
+These cases held under the rule, each worked from the decision order (MSHR
+match, poisoned key, tag hit, write-back match) and the rule that a newer
+entry supersedes older ones:
+
+* The forwarded row is placed, updated in the cache and evicted dirty, or
+  flushed. The new entry supersedes E and writes after E's B.
+* The forwarded row is placed clean and then evicted, or dropped by an
+  invalidate. E holds the same value and answers the next request.
+* A non-admitted update copied from E goes back out through a new entry at
+  retirement, which supersedes E in that slot. The next request copies from
+  the new entry once its copy-in is done.
+* A flush or invalidate walk meets E unsent. A tag hit is decided before E,
+  and completion waits for E's B as for any write in the buffer.
+* E holds an uncorrectable word. Each MSHR copied from it completes as a fill
+  error with POISON, and the suppression then poisons the key.
+* E's write fails on B. Requests decided before E's last W beat are answered
+  from E, and later ones get POISON, as the Interface specification states.
+* A request arrives while E's forward copy runs. It merges into the open
+  MSHR, and the models assert that no entry is matched during its copy.
+* A way mask changes. Lookups search every way, so a placed row in a removed
+  way still hits first.
+
+Two points could not be shown without the RTL's timing, and its assertions
+should cover them. An entry can now be held again after its hold was
+released, so a release and a new match in one cycle must leave the entry
+held. An entry with an uncorrectable word must stop matching once its
+suppression is due, whatever its hold, or requests that keep taking the hold
+can postpone the suppression and the entry's release. The models have no
+fairness, so they cannot show the second.
 
 Faults found in the RTL
 -----------------------
