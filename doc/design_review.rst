@@ -148,7 +148,7 @@ model runs. The tests came afterwards.
    * - C2
      - A request whose key its own slot's retirement places in a write-back entry claims an older entry of the key, which is never freed. Sixteen leaks stop every retirement.
      - hang
-     - The same-slot entry takes priority over the match, and a read-stage claim lapses at S+3 unless a supersede names the entry.
+     - The same-slot entry takes priority over the match, and a read-stage claim lapses at S+3 unless a forward names the entry.
      - ``tb_review_impl``, ``tb_model_cases``. The exact case is not targeted
    * - C3
      - An MSHR waits for the newest pending write of its key. An older write fails on B, the newer completes, and the held lookup returns OKAY where POISON is required.
@@ -323,12 +323,12 @@ RTL. Rows F1 and F2 were shown by the models (Protocol models).
      - Dirty row A is evicted into entry E, whose W beats wait. A lookup of A copies from E, which marks E superseded, and A is not admitted. The next request of A finds no MSHR and no entry, so it waits for E's write and B and reads HBM again.
      - requirement missed (a read on a row in the write-back buffer waits for W)
      - An MSHR allocated from an entry holds it only for its forward copy. The entry keeps matching until its last W beat is sent, and placing a newer entry of the key still supersedes it.
-     - ``tb_review_wbfwd_retired`` (not run in this review), row-state and slot pipeline models (``FIX_KEEP_LIVE``)
+     - ``tb_review_wbfwd_retired``, ``tb_wbuf`` (forwarded entry probed again), row-state and slot pipeline models (``FIX_KEEP_LIVE``)
    * - F2
      - Lookup L1 of A copies from live entry E, and its MSHR retires as a drop while L1 still waits for its replay. Lookup L2 of A matches E, which is still live, and its new MSHR copies from E without waiting, so L2 is answered before L1.
      - response order (data correct)
-     - The hold of row U15 also covers the forward copy. An MSHR allocated while a closed MSHR of its key is valid copies from its entry only once that MSHR is freed.
-     - slot pipeline model (``FIX_HOLD_COPY``). No test covers it yet, and whether the RTL holds the copy was not checked
+     - The hold of row U15 also covers the replay. An MSHR allocated while a closed MSHR of its key is valid answers no waiter until that MSHR is freed, while its forward copy runs. The slot pipeline model holds the copy instead, which gives the same order of answers.
+     - ``tb_review_wbfwd_order``, ``tb_mshr`` (one key copied by successive MSHRs), rule ``MshrAnswersInKeyOrder`` (bounded, depth 24), slot pipeline model (``FIX_HOLD_COPY``)
 
 These cases held under the rule, each worked from the decision order (MSHR
 match, poisoned key, tag hit, write-back match) and the rule that a newer

@@ -190,9 +190,10 @@ named, and the Interface specification gives what the ports show of it.
 #. A write-back entry that keeps matching its key after an MSHR is allocated
    from it, until its last W beat is sent or a newer entry of the key is
    placed.
-#. The forward copy of an MSHR allocated while a closed MSHR of its key is
-   valid, held until that MSHR is freed, as its AR would be. The
-   Microarchitecture does not state this yet for the copy.
+#. The answers of an MSHR allocated while a closed MSHR of its key is valid,
+   held until that MSHR is freed, as its AR is. The model holds the forward
+   copy, and the RTL lets the copy run and holds the replay, which gives the
+   same order of answers.
 #. A flushed row kept resident beside its write-back entry, with the tag hit
    decided first.
 #. A retirement that waits with its MSHR open for a write-back entry.
