@@ -185,18 +185,18 @@ size (Synthesis, section Layout).
 | Forward response-port use, bags of 1 to 64 entries in both formats, 20,000 rows, 20-cycle and 400-cycle row server | at least 95% | 100%, 100% | `make test` (pool_perf_fwd, pool_perf_fwd_slow) |
 | Backward payload-port use, 20,000 updates | at least 95% | 100% | `make test` (pool_perf_bwd) |
 | Output latency, last response beat to first output beat | at most 16 cycles | 12 cycles | `make test` (pool_latency) |
-| One-entry bags, 2,000 forward and 2,000 backward | one bag every four cycles | 4.0 cycles a bag, both | `make test` (pool_perf_bags) |
+| One-entry bags, 2,000 forward and 2,000 backward, also at row-server latencies of 1 to 58 cycles in steps of three and drawn from 1 to 60 | one bag every four cycles | 4.0 cycles a bag, both, at every latency | `make test` (pool_perf_bags, pool_perf_bags_latency, pool_perf_bags_latency_infer) |
 | Engine into the cache, Zipf bags with flushes under traffic | pooled rows and memory image as NumPy and ml-dtypes | pass on both tops, layout and full-size cache, 32 and 128 slots | `make test` (pool_sys_*) |
-| Setup slack of the full-size tops, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +4.0 ps, 315,393 cells (training); +0.4 ps, 178,141 cells (inference); 9 macros each (commit 3033fd5) | `make synth SYNTH_TOP=bzt_pool_train_top SYNTH_FILES=rtl/bzt_pool_train.f`, and the same for `bzt_pool_infer_top` |
-| Top layouts at the layout size, WC and BC corners | no negative slack, every net routed, no DRC violation | training setup +189.9 and +1,002.4 ps, hold +60.8 and +19.0 ps; inference setup +263.8 and +1,102.8 ps, hold +63.8 and +13.2 ps; no violation or unrouted net (commit 3033fd5) | `make pnr-layout-pool_train pnr-check-pool_train pnr-layout-pool_infer pnr-check-pool_infer` |
-| Routed netlists equal to their RTL | proved | training 255 s, 3,258 points; inference 139 s, 2,739 points (commit 3033fd5) | `make pnr-equiv-pool_train pnr-equiv-pool_infer` |
-| Gate-level test of the synthesized layout-size netlists from an unknown state | passes, every control output known out of reset | the reset test and tb_pool_rows pass on both tops (commit 3033fd5) | `make pnr-gate-pool_train pnr-gate-pool_infer` |
+| Setup slack of the full-size tops, slow corner, synthesis estimate | 0 ps or more at 480 MHz | +22.2 ps, 314,806 cells (training); +25.2 ps, 179,276 cells (inference); 10 macros each (commit 544154d) | `make synth SYNTH_TOP=bzt_pool_train_top SYNTH_FILES=rtl/bzt_pool_train.f`, and the same for `bzt_pool_infer_top` |
+| Top layouts at the layout size, WC and BC corners | no negative slack, every net routed, no DRC violation | training setup +244.5 and +1,052.9 ps, hold +56.5 and +12.6 ps; inference setup +230.3 and +1,039.5 ps, hold +51.6 and +15.3 ps; no violation or unrouted net (commit 544154d) | `make pnr-layout-pool_train pnr-check-pool_train pnr-layout-pool_infer pnr-check-pool_infer` |
+| Routed netlists equal to their RTL | proved | training 271 s, inference 164 s (commit 544154d) | `make pnr-equiv-pool_train pnr-equiv-pool_infer` |
+| Gate-level test of the synthesized layout-size netlists from an unknown state | passes, every control output known out of reset | the reset test and tb_pool_rows pass on both tops (commit 544154d) | `make pnr-gate-pool_train pnr-gate-pool_infer` |
 | Deliberate one-line faults of the engine caught by their unit's test | every one | 10 of 10 (M32 to M40, M42) | `make mutants` |
 | Reorder ring and gradient buffer rules at four slots and four rows | proved | all 16 ring rules and all 9 buffer rules by k-induction, every cover reached | `make formal` (pool_rob:prove, pool_grad:prove, pool_rob:cover, pool_grad:cover) |
 
 | Item | Reason |
 |---|---|
-| Synthesis merges mac's 32 copies of the weight register into one, and the full-size inference top meets the clock by 0.4 ps in the estimate | the merged register starts the worst path at full size, and it was not split because both estimates meet the clock and the layouts met setup by 189.9 ps or more |
+| Synthesis merges mac's 32 copies of the weight register into one | the merged register starts the worst path at full size, and it was not split because both estimates meet the clock by 22.2 ps or more and the layouts met setup by 230.3 ps or more |
 | A gradient row sent only after all the entries of its bag is not run | the Pooling engine interface specification forbids it (Design review, row P1) |
 
 ## Adagrad engine
