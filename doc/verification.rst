@@ -1699,10 +1699,10 @@ and ``mshr:lookupcover`` (depth 24, 47 s) shows that errored fills and
 errored writes still reach a free and an error retirement there. The hold
 rules stay bounded because an induction step starts from any hold count, and
 bounding each counter by its entry's state was not attempted. ``abc pdr``
-did not decide the bounds within five minutes. ``MshrAnswersInKeyOrder`` and its invariants ``MshrNewerOfKeyHeld`` and
-``MshrSelectedNotHeld`` stay bounded, because k-induction at depth 8 failed
-on ``MshrNewerOfKeyHeld`` without an invariant of the chain of holds, which
-was not written.
+did not decide the bounds within five minutes. ``MshrAnswersInKeyOrder``
+and its invariants ``MshrNewerOfKeyHeld`` and ``MshrSelectedNotHeld`` stay
+bounded, because k-induction at depth 8 failed on ``MshrNewerOfKeyHeld``
+without an invariant of the chain of holds, which was not written.
 
 The invariants that make the rules inductive are proved in the same jobs,
 and none restricts the environment. Those in the checkers also run in the

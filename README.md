@@ -96,6 +96,16 @@ for all five. Every feature of the requirements is in the cache
 and tested at the top level, and no data corruption or hang is known in any
 of the three blocks.
 
+Commit fb655fc mends two defects of release 1.2. In the training top, once
+a copy of a row from the write-back buffer had retired without placing the
+row, a later request to the row waited for the row's write and read HBM
+again. In the pooling engine, the reorder ring's record fetch could delay a
+take, so one-entry bags came slower than one every four cycles at some
+row-server latencies. Neither defect corrupts data. `make pnr` passed again for the four tops whose RTL
+the mends change, the cache's from commit fb655fc and the pooling engine's
+from commit 544154d, and `make synth` met the clock at full size for all
+four.
+
 ## Results
 
 The top-level testbench checks every response, and the memory image after
@@ -113,6 +123,7 @@ than the present RTL names it.
 | Zipf tenant's hit rate when a scanning tenant with a disjoint mask starts | moves by at most 1 point | +0.13 point (0.5662 to 0.5675) | `make test` (perf_isolation) |
 | Quiet tenant's largest miss latency against a flood at its MSHR cap, at the pool, without credits | alone (20) plus the isolation bound (139, 171, 139) | 27, 23, 27 cycles | `make test` (iso_quota) |
 | The same against a memory that pauses, sets aside or defers R bursts | alone (20, or 22 deferred) plus the bound (139, 171, 139, or 141, 173, 141 deferred; 67, 83, 67 at the layout size) | paused 26, 29, 26; set aside 26, 25, 24; deferred 23, 24, 23; at most 25 at the layout size | `make test` (axi_r_iso_quota_*) |
+| Requests to a row whose write waits in the write-back buffer with W held, after an earlier copy of the row retired unplaced | answered from the buffer, with no AR of the row, in acceptance order | longest wait 51 to 59 cycles (test bound 120), no AR, no response out of order in 92 to 99 reached trials a seed | `make test` (top_review_wbfwd_retired, top_review_wbfwd_order) |
 | Hot rows' hit rate with a one-touch scan in their ways | every hot lookup hits | 1.0000 | `make test` (iso_admission) |
 | Replay of eight waiters per miss, half updates | none set | 8.40 cycles between a row's responses, 0.246 responses a cycle (limit 0.25) | `make test` (perf_merge_miss) |
 | W use, 16 queued write-backs | none set | 100% | `make test` (perf_writeback) |
@@ -120,16 +131,16 @@ than the present RTL names it.
 | HITS, MISSES, ADMITS, REJECTS, WB_BYTES and DECERRS over a directed sequence | exact | exact, full and layout size | `make test` (iso_hit_miss*) |
 | Every feature under random traffic, errors, maintenance and reset, 50,000 requests a seed | every response and image correct | pass, full size seeds 1 to 4, layout size, inference top, caps above the pool | `make test` (top_stress*) |
 | The same against a memory that pauses, sets aside or defers R bursts | every response and image correct | pass, full and layout size seeds 1 and 2, inference seed 1 | `make test` (axi_r_stress_*) |
-| Setup slack of the full-size tops, slow corner, synthesis estimate | 0 ps or more at 480 MHz | training +29.1 ps, 574,494 cells, 243 macros; inference +50.4 ps, 349,600 cells, 227 macros (commit 8152903) | `make synth`, and `make synth SYNTH_TOP=bzt_infer_top SYNTH_FILES=rtl/bzt_infer.f` |
-| Layouts at the layout size, WC and BC corners | no negative slack, every net routed, no DRC violation | training setup +51.3 and +959.1 ps, hold +33.3 and +16.4 ps; inference setup +130.1 and +1,031.9 ps, hold +50.6 and +19.3 ps; no violation or unrouted net (commit 8152903) | `make pnr-layout-train pnr-check-train` and the same for `infer` |
-| Routed netlists equal to their RTL | proved | training 802 s, 21,240 points; inference 612 s, 16,349 points (commit 8152903) | `make pnr-equiv-train pnr-equiv-infer` |
-| Gate-level tests of the layout-size netlists from an unknown state | pass, every control output known out of reset | the reset test and tb_rows or tb_infer_lookup pass (commit 8152903) | `make pnr-gate-train pnr-gate-infer` |
-| Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | all 8 tag rules, all 6 write-back rules and 6 of 9 MSHR rules by k-induction; the other 3 (`MshrNoReadBeforeWriteDone`, `TakenErrorCurrent`, `NoErrorAfterTaken`) by k-induction for lookup traffic (depth 8) and bounded to depth 24 with updates; every cover reached | `make formal` (tagpipe:prove, mshr:prove, mshr:lookup, mshr:lookupcover, wbuf:prove, mshr:check) |
+| Setup slack of the full-size tops, slow corner, synthesis estimate | 0 ps or more at 480 MHz | training +48.0 ps, 576,323 cells, 243 macros; inference +24.1 ps, 348,544 cells, 227 macros (commit fb655fc) | `make synth`, and `make synth SYNTH_TOP=bzt_infer_top SYNTH_FILES=rtl/bzt_infer.f` |
+| Layouts at the layout size, WC and BC corners | no negative slack, every net routed, no DRC violation | training setup +80.6 and +893.9 ps, hold +49.1 and +16.9 ps; inference setup +191.4 and +1,035.9 ps, hold +49.9 and +17.7 ps; no violation or unrouted net (commit fb655fc) | `make pnr-layout-train pnr-check-train` and the same for `infer` |
+| Routed netlists equal to their RTL | proved | training 480 s, inference 363 s (commit fb655fc) | `make pnr-equiv-train pnr-equiv-infer` |
+| Gate-level tests of the layout-size netlists from an unknown state | pass, every control output known out of reset | the reset test and tb_rows or tb_infer_lookup pass (commit fb655fc) | `make pnr-gate-train pnr-gate-infer` |
+| Tag, MSHR and write-back rules at two tenants, four sets, four ways, four MSHRs | proved | all 8 tag rules, all 7 write-back rules and 6 of 10 MSHR rules by k-induction; 3 more (`MshrNoReadBeforeWriteDone`, `TakenErrorCurrent`, `NoErrorAfterTaken`) by k-induction for lookup traffic (depth 8) and bounded to depth 24 with updates, and `MshrAnswersInKeyOrder` bounded to depth 24; every cover reached | `make formal` (tagpipe:prove, mshr:prove, mshr:lookup, mshr:lookupcover, wbuf:prove, mshr:check) |
 | Retirement of an MSHR and a write-back entry, memory latency 6 | within the bound (97 and 68 cycles at this size) | at most 48 cycles (depth 58) and 40 (depth 47) | `make formal` (mshr:bound, wbuf:bound, mshr:reach, wbuf:reach) |
 | Deliberate one-line faults of the cache caught by their unit's test | 30 | 29 caught, 1 proved equivalent (M01 to M10, M12 to M30, M41) | `make mutants` |
-| Line and branch coverage of `rtl/`, and the test plan's cover bins | at least 90% each, every bin hit | 99.4% of lines (1,053 of 1,059), 99.0% of branches (2,098 of 2,120), all 213 bins, 11 waived points, from 13 runs (commit 208fd0e); the cache alone 99.9% and 98.7% (commit a9d7ea1) | `make coverage` |
+| Line and branch coverage of `rtl/`, and the test plan's cover bins | at least 90% each, every bin hit | 99.4% of lines (1,061 of 1,067), 98.9% of branches (2,101 of 2,124), all 213 bins, 11 waived points, from 13 runs (commit 5f1a907); the cache alone 99.9% and 98.7% (commit a9d7ea1) | `make coverage` |
 | Protocol models | no error | both pass | `make model` |
-| `.ci/run` from a clean clone, empty home folder | at most 75 minutes on 2 cores, about 30 on 8 | 86 minutes on 2 otherwise idle cores (`taskset -c 0,1`), every check passed (commit 3033fd5) | `.ci/run` |
+| `.ci/run` from a clean clone, empty home folder | at most 75 minutes on 2 cores, about 30 on 8 | 86 minutes on 2 otherwise idle cores (`taskset -c 0,1`), every check passed (commit 3033fd5); 38 minutes on 8 cores shared with layout and synthesis runs, every check passed (commit 5f1a907) | `.ci/run` |
 
 ## Known issues
 
@@ -139,6 +150,7 @@ than the present RTL names it.
 | Coverage in CI misses 29 points | the other tests run only in the simulator, which counts no coverage (Verification, section Coverage runs) |
 | Eleven points are waived, four of them hit | `dv/coverage_waivers.txt` gives each with its reason |
 | With update traffic, three MSHR rules are proved only to depth 24 (`mshr:check` stays in CI), and the retirement bounds to depths 58 and 47 | no invariants yet tie each update beat in gradacc to its waiter and row, and deeper bounds do not decide in the time budget (Verification, section Formal checks) |
+| `MshrAnswersInKeyOrder` (no MSHR answers while an older MSHR of its key has waiters) is proved only to depth 24 (`mshr:check`) | k-induction at depth 8 failed on its invariant `MshrNewerOfKeyHeld` without an invariant of the chain of holds, which is not written |
 | The write-back retirement bound leaves out errors and the poison store | with them the last step was undecided after 18 minutes |
 | The inference RTL holds 345 register bits that it leaves constant | they are fields of whole-struct registers, which synthesis removes (Microarchitecture, section Sizes and variants) |
 | `.ci/run` takes 86 minutes on two cores, over its 75-minute target | `make test` took 44 minutes, `make coverage` 21 and `make formal` 17, of which `mshr:check` holds one core for about 10 minutes. Two attempts cut it from 92 minutes (Verification, section Continuous integration). No seed, test or check was moved out of CI |
