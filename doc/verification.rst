@@ -1722,7 +1722,10 @@ The harness invariants, proved only, tie each harness's models of the
 neighbouring units to the unit. The wbuf harness can send a
 copy-in beat while that source's skid is full, which ``CopySkidNoOverflow``
 forbids but the proof leaves out, so that harness is looser than the
-interface.
+interface. It also assumes that no forward names an entry whose forward copy
+still runs, because tagpipe decides a request to that key as a merge into
+the MSHR that the copy fills. Tagpipe's proof does not show this, and the
+RTL assertion ``ForwardNotRunning`` of wbuf checks it in every simulation.
 
 Retirement bounds
 ~~~~~~~~~~~~~~~~~
