@@ -140,7 +140,7 @@ than the present RTL names it.
 | Deliberate one-line faults of the cache caught by their unit's test | 30 | 29 caught, 1 proved equivalent (M01 to M10, M12 to M30, M41) | `make mutants` |
 | Line and branch coverage of `rtl/`, and the test plan's cover bins | at least 90% each, every bin hit | 99.4% of lines (1,061 of 1,067), 98.9% of branches (2,101 of 2,124), all 213 bins, 11 waived points, from 13 runs (commit 5f1a907); the cache alone 99.9% and 98.7% (commit a9d7ea1) | `make coverage` |
 | Protocol models | no error | both pass | `make model` |
-| `.ci/run` from a clean clone, empty home folder | at most 75 minutes on 2 cores, about 30 on 8 | 86 minutes on 2 otherwise idle cores (`taskset -c 0,1`), every check passed (commit 3033fd5); 38 minutes on 8 cores shared with layout and synthesis runs, every check passed (commit 5f1a907) | `.ci/run` |
+| `.ci/run` from a clean clone, empty home folder | at most 75 minutes on 2 cores, about 30 on 8 | 86 minutes on 2 otherwise idle cores (`taskset -c 0,1`), every check passed (commit 3033fd5); 26 minutes on 8 otherwise idle cores, every check passed (commit 4291b55) | `.ci/run` |
 
 ## Known issues
 
