@@ -944,6 +944,15 @@ module tb_pool_rob;
     end
   endtask
 
+  // Return to the mixed traffic of the random phases after a directed run
+  task automatic restore_mixed_traffic();
+    alloc_budget     = -1;
+    single_bags      = 1'b0;
+    none_percent     = 10;
+    backward_percent = 20;
+    gap_percent      = 5;
+  endtask
+
   // One lookup at a time with the ring otherwise empty: drain beat 0 must be
   // on drain_o three cycles after the last response beat
   task automatic run_latency();
@@ -964,11 +973,7 @@ module tb_pool_rob;
       backward_percent = (round % 2) * 100;
       wait_quiet();
     end
-    alloc_budget     = -1;
-    single_bags      = 1'b0;
-    none_percent     = 10;
-    backward_percent = 20;
-    gap_percent      = 5;
+    restore_mixed_traffic();
   endtask
 
   // One-entry bags allocated one every four cycles, with every response a
@@ -1006,11 +1011,7 @@ module tb_pool_rob;
         pace  = 0;
       end
     end
-    alloc_budget     = -1;
-    single_bags      = 1'b0;
-    none_percent     = 10;
-    backward_percent = 20;
-    gap_percent      = 5;
+    restore_mixed_traffic();
   endtask
 
   // A stray response of the old tenant whose last beat is still in the input
